@@ -1,0 +1,160 @@
+Architecture
+============
+
+Guapore-VENC is one macroblock pipeline shared by up to 16 streams. A frame
+is a job. The control unit dispatches jobs into four frame slots, and the
+pipeline carries macroblocks of up to four frames, of different streams, at
+once. Everything runs on ``clk`` (384 MHz, 2.604 ns) with one synchronous
+active-low reset ``rst_n``. The two AXI ports run on the same clock.
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Units
+     - Work per macroblock
+     - Budget (cycles/MB)
+   * - Fetch
+     - gv_fetch
+     - source rows into an 8-slot buffer, reference window strips, both in
+       64-byte bursts that carry four MB columns
+     - one four-MB group ahead, 27 read bursts per MB on average
+   * - IME
+     - gv_ime
+     - 65 x 33 integer positions, 41 partition SADs, estimated predictor,
+       early-skip flag
+     - 600
+   * - FME
+     - gv_fme
+     - half then quarter refinement of four partition modes, chroma
+       prediction
+     - 560
+   * - MD
+     - gv_md with gv_intra, gv_tq, gv_rate; gv_rc
+     - intra search, RDO of the shortlist, reconstruction, MB QP, slice fit
+     - 640
+   * - Entropy and deblocking
+     - gv_bsw with gv_odma; gv_dbf
+     - CAVLC writing and output; deblocking and reference writeback
+     - 640 and 400
+
+Stages work on one macroblock at a time, in raster order within a frame and
+in dispatch order across frames. No unit reorders.
+
+Unit boundaries
+---------------
+
+The top level (gv_venc_top) connects the units. Layouts of the MB token,
+frame descriptor, MB record, deblocking parameters and the IME and FME
+results are in ``rtl/include/gv_defs.vh``.
+
+Handshakes
+~~~~~~~~~~
+
+* Every token transfer is valid/ready. A transfer happens in a cycle where
+  both are high. While valid is high and ready low, valid and the data stay
+  stable.
+* A token carries its frame slot. Every unit reads the frame descriptor of
+  that slot from ``desc_flat``. A descriptor is written once at dispatch and
+  never changes while its frame is in flight.
+* Buffers between stages are owned by the producer. The consumer reads them
+  through a read port with the latency given in ``gv_defs.vh`` and returns
+  each buffer with a one-cycle release pulse, oldest first.
+
+Kill
+~~~~
+
+``slot_kill[s]`` is high from an abort, reset or bus error of slot ``s``
+until the control unit has completed that frame.
+
+* A unit drops a killed slot's tokens from its inputs at once, without work
+  and without output, and abandons a killed macroblock in progress at its
+  next 4x4 block boundary.
+* A consumer never pulses a release or done for a macroblock whose slot is
+  killed in that cycle. The owner of a buffer frees every entry held for a
+  killed slot by itself, so nothing leaks and nothing is freed twice.
+* The fetch unit issues no request for a killed slot and drops the data of
+  its outstanding reads.
+* ``busy[s]`` of a unit is high while the unit holds anything of slot ``s``:
+  a token, a macroblock in progress, an output not yet taken, an outstanding
+  AXI transaction or frame state not yet reported. The control unit
+  completes a killed frame once the OR of all units' ``busy[s]`` has been
+  low for two cycles.
+
+Reads into the fetch unit
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Source buffer: eight slots of one macroblock (luma 16 rows of 16 bytes,
+  chroma 8 rows of 8 interleaved Cb and Cr pairs). IME, FME and MD each have
+  a read port (slot, plane, row) with ``GV_SRC_RD_LAT`` cycles of latency.
+  The fetch unit hands a token with its source slot to IME. The slot number
+  travels with the token through IME and FME to MD, and MD releases the slot
+  at the end of the macroblock.
+* Window, IME port: ``win_rd_dy`` 0..47 selects luma row
+  ``16*mb_y - 16 + dy`` and returns 80 samples from column
+  ``16*mb_x - 32``, the first sample in the low byte, with the picture edge
+  clamped. The macroblock is the oldest one IME holds.
+* Window, FME and MD ports: ``win_rd_dy`` and ``win_rd_dx`` are signed
+  offsets from the macroblock's top-left corner (luma rows -20..+35, columns
+  -48..+32; chroma rows -10..+17 and byte columns -48..+32 of the
+  interleaved Cb and Cr plane, relative to byte ``16*mb_x``). A read returns
+  32 bytes, the first in the low byte. Latency is ``GV_WIN_RD_LAT``. MD's
+  port has a ready and yields to FME on a bank conflict, and its data comes
+  with ``win_rd_rvalid``.
+* Each reader pulses ``win_done`` when it no longer needs the window of its
+  oldest macroblock. Readers pulse ``win_done`` for I-frame macroblocks too.
+
+Motion search
+~~~~~~~~~~~~~
+
+* IME holds macroblock ``n`` of a P frame until MD has finished the last
+  macroblock of the row above that it reads: ``n - WMB + 1`` when
+  ``mb_x < WMB - 1``, ``n - WMB`` in the last column, none in row 0. IME
+  learns MD's progress and the final vectors from MD's done broadcast
+  (``md_done_*``), one pulse per finished, not killed, macroblock.
+* IME passes I-frame macroblocks on without work. FME does the same.
+
+Mode decision outputs
+~~~~~~~~~~~~~~~~~~~~~
+
+* MD owns two output buffers, each holding one macroblock's record, levels
+  and unfiltered reconstruction. BSW and DBF each take the token with their
+  own valid/ready and return the buffer with their own release pulse. MD
+  reuses a buffer when both have released it.
+* MD sends a record for every macroblock, skipped ones included. A record
+  with ``GV_R_SLICE_START`` set on a macroblock other than the first of the
+  frame first closes the previous slice with the skip run
+  ``GV_R_END_RUN``. The last macroblock of the frame carries
+  ``GV_R_SLICE_END`` and closes the last slice the same way.
+* Levels are read one block a cycle (16 levels of 16 bits in scan order,
+  the first in the low bits). Block index 0..15 is the luma 4x4 block in
+  decoding order, 16 the Intra 16x16 DC, 17 and 18 the Cb and Cr DC (four
+  levels), 19..22 Cb AC and 23..26 Cr AC (15 levels, scan positions 1..15
+  stored at 0..14).
+* Reconstruction is read one row of 16 bytes a cycle: luma rows 0..15, and
+  chroma rows 0..7 of interleaved Cb and Cr pairs.
+
+Bitstream and completion
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+* BSW sends Annex B bytes to the output DMA in beats of up to 16 bytes
+  (``bs_nbytes``, the first byte in the low bits) with the frame slot. The
+  beat with ``bs_last`` ends the frame and may carry no bytes.
+* BSW, the output DMA and DBF each report a frame done with its slot. The
+  control unit completes a frame when all three have reported.
+* The fetch unit is the only reader on the AXI master (ARID 0 source, 1
+  reference). DBF (AWID 2) and the output DMA (AWID 3) write through the
+  write arbiter, which grants a whole burst at a time and routes B
+  responses by BID.
+
+Rate control
+~~~~~~~~~~~~
+
+* At dispatch the control unit asks gv_rc for the frame QP of the stream
+  and writes it into the descriptor. When a frame completes DONE the control
+  unit sends its bits to gv_rc, which updates that stream's bucket.
+* ``rc_mb_qp`` gives, per slot, the QP for MD's next macroblock of that
+  slot. MD reports each macroblock's exact bits on ``mb_bits``.
