@@ -1,0 +1,102 @@
+# Guapore-VENC build and test entry points
+include tools/tools.mk
+
+BUILD      := build
+SEED       ?= 1
+JOBS       ?= $(shell nproc)
+
+# SHIPPED BUILDS: name, file list, parameters
+BUILDS          := default intra single
+FLIST_default   := rtl/gv_venc.f
+FLIST_intra     := rtl/gv_venc_intra.f
+FLIST_single    := rtl/gv_venc.f
+PARAMS_default  := -GNUM_STREAMS=16 -GINTER_ENABLE=1
+PARAMS_intra    := -GNUM_STREAMS=16 -GINTER_ENABLE=0
+PARAMS_single   := -GNUM_STREAMS=1 -GINTER_ENABLE=1
+
+# UNIT TESTS: directory under dv/unit and the module that starts from random state
+UNIT_TESTS := $(notdir $(patsubst %/test.f,%,$(wildcard dv/unit/*/test.f)))
+DUT_rate   := gv_rate
+DUT_tq     := gv_tq
+DUT_intra  := gv_intra
+DUT_ctrl   := gv_ctrl
+DUT_rc     := gv_rc
+DUT_bsw    := gv_bsw
+DUT_odma   := gv_odma
+DUT_wrarb  := gv_axi_wr_arb
+DUT_fetch  := gv_fetch
+DUT_dbf    := gv_dbf
+DUT_ime    := gv_ime
+DUT_fme    := gv_fme
+DUT_interp := gv_interp_luma
+DUT_md     := gv_md
+
+# TOP-LEVEL TESTS
+TOP_TESTS  ?=
+
+.PHONY: all ci lint elab test unit top model mutants clean
+all: lint test elab
+
+# CONTINUOUS INTEGRATION: every check runs, then one summary line
+ci:
+	@rm -rf $(BUILD)/ci ; mkdir -p $(BUILD)/ci
+	@for t in lint elab unit top mutants ; do \
+	  if $(MAKE) --no-print-directory $$t > $(BUILD)/ci/$$t.log 2>&1 ; then echo "PASS $$t" ; echo $$t >> $(BUILD)/ci/passed ; \
+	  else echo "FAIL $$t" ; tail -40 $(BUILD)/ci/$$t.log ; echo $$t >> $(BUILD)/ci/failed ; fi ; \
+	done
+	@p=$$(cat $(BUILD)/ci/passed 2>/dev/null | wc -l) ; f=$$(cat $(BUILD)/ci/failed 2>/dev/null | wc -l) ; \
+	echo "$$p passed, $$f failed" ; test $$f -eq 0
+
+# LINT
+lint: $(foreach b,$(BUILDS),$(BUILD)/lint/$(b).verilator $(BUILD)/lint/$(b).slang)
+
+$(BUILD)/lint/%.verilator: FORCE
+	@mkdir -p $(dir $@)
+	verilator --lint-only -Wall -Irtl/include -f $(FLIST_$*) --top-module gv_venc_top $(PARAMS_$*) > $@.log 2>&1 || (cat $@.log; exit 1)
+	@touch $@
+
+$(BUILD)/lint/%.slang: FORCE
+	@mkdir -p $(dir $@)
+	slang -Irtl/include -f $(FLIST_$*) --top gv_venc_top $(PARAMS_$*) --error-limit=50 > $@.log 2>&1 || (cat $@.log; exit 1)
+	@if grep -q "warning" $@.log; then cat $@.log; exit 1; fi
+	@touch $@
+
+# SYNTHESIS LINT OF EACH BUILD
+elab: $(foreach b,$(BUILDS),$(BUILD)/elab/$(b).ok)
+
+$(BUILD)/elab/%.ok: FORCE
+	@mkdir -p $(dir $@)
+	$(call elab_run,$(FLIST_$*),gv_venc_top,$(subst -G,-G ,$(PARAMS_$*)),$(BUILD)/elab/$*.log) || (cat $(BUILD)/elab/$*.log; exit 1)
+	@touch $@
+
+# TESTS
+test: unit top
+
+unit: $(foreach u,$(UNIT_TESTS),$(BUILD)/unit/$(u).ok)
+	@echo "$(words $(UNIT_TESTS)) unit tests passed"
+
+$(BUILD)/unit/%.ok: FORCE
+	@mkdir -p $(BUILD)/unit
+	@rm -f $@
+	@$(call sim_run,dv/unit/$*/test.f,tb_$*,$(SEED),$(DUT_$*),$(BUILD)/unit/$*.log,) ; rc=$$? ; \
+	if [ $$rc -eq 0 ] && grep -q "^PASS tb_$*" $(BUILD)/unit/$*.log ; then echo "PASS unit $*" ; touch $@ ; \
+	else echo "FAIL unit $* (exit $$rc, log $(BUILD)/unit/$*.log)" ; tail -20 $(BUILD)/unit/$*.log ; exit 1 ; fi
+
+top: model
+	@for t in $(TOP_TESTS) ; do \
+	  SIM_RUN="$(SIM_RUN_CMD)" python3 dv/scripts/run_top.py --test $$t --seed $(SEED) --build $(BUILD)/top || exit 1 ; \
+	done
+
+# REFERENCE MODEL
+model:
+	@true
+
+# MUTANTS of the units whose own tests pass
+MUTANT_UNITS ?=
+mutants:
+	SIM_RUN="$(SIM_RUN_CMD)" python3 dv/mutants/run.py --build $(BUILD)/mutants --units "$(MUTANT_UNITS)"
+
+FORCE:
+
+clean:
+	rm -rf $(BUILD)

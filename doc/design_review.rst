@@ -1,0 +1,123 @@
+Design review
+=============
+
+The plan was reviewed twice by engineers who had no part in it and who were
+given only the requirements and the plan. They worked concrete cases through
+it and reported faults they could show. The first review found DR-1 to DR-8,
+all fixed in the plan before design work began. The second review found
+R2-1 to R2-5, which were settled in the specification as the units were
+built.
+
+The last column names the test or run that covers each case. Its state is
+given in doc/verification.rst, and a case whose test does not pass yet is in
+the known-issues list there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 34 30 22
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - DR-1
+     - high
+     - A P frame one MB wide held IME(n) until MD finished MB n itself, so
+       the shared pipeline deadlocked. At width 2 the right column waited
+       on its left neighbour for nothing.
+     - IME holds on n - WMB + 1 when mb_x < WMB - 1, on n - WMB in the last
+       column, and not at all in row 0.
+     - Top-level P-frame tests 16 and 32 pixels wide with a second stream
+       queued (e2e_narrow). IME unit test with frames one and two MBs wide.
+   * - DR-2
+     - high
+     - With ten window strips and four source slots a four-column group
+       could land only after MD went idle, about 900 cycles per MB.
+     - Window copies of 16 strips, source buffer of eight slots, fetch one
+       group ahead, 27 bursts per MB.
+     - 1080p P-frame throughput run (make throughput). Fetch unit test
+       reports bursts per MB and lead cycles.
+   * - DR-3
+     - high
+     - An abort behind another stream's small-slice MBs waited about 4,200
+       cycles in MD before any AXI drain.
+     - Stages drop killed MBs from their inputs at once and abandon a
+       killed MB at the next 4x4 block boundary.
+     - Random abort test measuring the drain against 4,000 cycles
+       (e2e_abort).
+   * - DR-4
+     - high
+     - A dropped IDR left the next frame a P frame without a valid
+       reference, and partial slices of a dropped frame were published.
+     - The write position returns to the frame start, the record reports
+       zero bytes, and stream state updates only on DONE.
+     - Ring overflow on an IDR and on a multi-slice P frame, each followed
+       by a decode of the ring (e2e_overflow). Output DMA unit test.
+   * - DR-5
+     - high
+     - A resize commit with three jobs queued made those jobs run at the new
+       size, and deblocking wrote past their buffers.
+     - The generation is latched at push, the commit applies at the
+       dispatch of the first job pushed after it, and the shadow is locked
+       until then.
+     - Resize with three queued jobs and bounds checks in the memory model
+       (e2e_resize). Control unit test.
+   * - DR-6
+     - medium
+     - A slice closing on skipped MBs charged its mb_skip_run to no MB, so
+       slices overran and the per-MB bit check had a hole.
+     - A slice-end entry carries the closing run, counted by the writer,
+       the bit checker and rate control.
+     - Slice limit with long skip runs in mid-row, checking NAL sizes and
+       the bit invariant (e2e_slices). Writer unit test.
+   * - DR-7
+     - medium
+     - The NAL header byte and emulation prevention bytes came on top of
+       the slice limit, so RTP packets overflowed.
+     - The NAL header counts, a per-stream reserve is kept, and the writer
+       reports oversize NAL units.
+     - Noise frame at low QP with a slice limit, reporting oversize units
+       (e2e_slices). Writer unit test with emulation prevention patterns.
+   * - DR-8
+     - medium
+     - A global early-skip threshold written mid-frame changed four frames
+       in flight at an MB set by bus timing.
+     - Every field that affects encoding is per-stream configuration
+       committed at frame boundaries.
+     - Random reconfiguration test changing the threshold during traffic,
+       compared against the model (e2e_reconfig).
+   * - R2-1
+     - high
+     - A rejected configuration let jobs pushed after it run at the old
+       size and write past their buffers.
+     - Jobs that carry a rejected generation complete CONFIG_ERROR without
+       any memory access, and the shadow unlocks.
+     - Control unit test. Top-level rejected-commit test (e2e_badcfg).
+   * - R2-2
+     - high
+     - Ring base and size could change on a running stream with no rule for
+       the pointers, so a write could pass the read pointer.
+     - A ring change is refused unless the stream is stopped and all its
+       records are popped, and both pointers are zeroed when it applies.
+     - Control unit test. Top-level ring change test (e2e_ringchange).
+   * - R2-3
+     - high
+     - At QP 0 on noise every candidate exceeded the 3,200-bit macroblock
+       limit, and an Intra 16x16 DC level exceeded what level_prefix 15
+       codes.
+     - Such candidates are invalid, and I_PCM is the fallback.
+     - Noise frame at QP 0 checking every MB's size and level range
+       (e2e_qp0). Rate estimator unit test for uncodable levels.
+   * - R2-4
+     - medium
+     - From level 3.1 two consecutive MBs could carry 17 motion vectors.
+     - From level_idc 31 IME chooses sub-types with at most eight vectors
+       per MB.
+     - IME unit test at level 31. Vector count check in the top-level tests.
+   * - R2-5
+     - medium
+     - The last MB row of a 1080-line source read past the luma plane and
+       past the end of the chroma buffer.
+     - Source rows and columns are clamped to the configured size.
+     - Fetch unit test and e2e_crop with bounds checks on every source read.

@@ -1,0 +1,77 @@
+#!/usr/bin/env python3
+"""Draw mutant lines for one unit and append them to the mutant table."""
+import argparse
+import csv
+import os
+import re
+import subprocess
+
+TABLE = os.path.join(os.path.dirname(__file__), "mutants.tsv")
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+
+# Fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"(?<![<>=!])<(?![<=])", "<="),
+    (r">=", ">"),
+    (r"\+ 1'b1", "- 1'b1"),
+    (r"1'b1;", "1'b0;"),
+    (r"1'b0;", "1'b1;"),
+    (r"if \(", "if (!"),
+]
+
+SKIP = re.compile(r"^\s*(//|`|module|endmodule|input|output|parameter|localparam|wire|reg|integer|genvar|end|begin|case|default|assign\s+\w+\s*=\s*\w+;)")
+
+
+def candidates(path):
+    rows = []
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            if SKIP.match(text):
+                continue
+            for pattern, replacement in OPERATORS:
+                if re.search(pattern, text):
+                    rows.append((number, text.rstrip("\n"), pattern, replacement))
+                    break
+    return rows
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--unit", required=True)
+    parser.add_argument("--kind", required=True, choices=["control", "data"])
+    parser.add_argument("--test", required=True)
+    parser.add_argument("--count", type=int, required=True)
+    parser.add_argument("files", nargs="+")
+    args = parser.parse_args()
+
+    pool = []
+    for path in args.files:
+        for number, text, pattern, replacement in candidates(path):
+            pool.append((path, number, text, pattern, replacement))
+    listing = "\n".join(str(index) for index in range(len(pool))) + "\n"
+    drawn = subprocess.run(["shuf", "-n", str(args.count)], input=listing, capture_output=True,
+                           text=True, check=True).stdout.split()
+
+    existing = []
+    if os.path.exists(TABLE):
+        with open(TABLE) as handle:
+            existing = list(csv.DictReader(handle, delimiter="\t"))
+    next_id = 1 + max([int(row["id"][1:]) for row in existing] or [0])
+    with open(TABLE, "a", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
+        if not existing:
+            writer.writeheader()
+        for index in drawn:
+            path, number, text, pattern, replacement = pool[int(index)]
+            new_text = re.sub(pattern, replacement, text, count=1)
+            writer.writerow({"id": "M%02d" % next_id, "unit": args.unit, "kind": args.kind, "file": path,
+                             "line": number, "old": text.strip(), "new": new_text.strip(), "test": args.test})
+            next_id += 1
+
+
+if __name__ == "__main__":
+    main()
