@@ -1,0 +1,41 @@
+// Latency and range checks bound into every gv_cavlc_len
+module gv_cavlc_len_chk #(
+    parameter TAG_W = 8
+) (
+    input wire             clk,
+    input wire             rst_n,
+    input wire             in_valid,
+    input wire [TAG_W-1:0] in_tag,
+    input wire [1:0]       in_kind,
+    input wire signed [5:0] in_nc,
+    input wire             out_valid,
+    input wire [TAG_W-1:0] out_tag,
+    input wire [4:0]       out_total_coeff
+);
+
+    default clocking cb @(posedge clk); endclocking
+    default disable iff (!rst_n);
+
+    a_latency:   assert property (in_valid |-> ##6 out_valid && out_tag == $past(in_tag, 6));
+    a_cause:     assert property (out_valid |-> $past(in_valid, 6));
+    a_kind:      assert property (in_valid |-> in_kind != 2'd3);
+    a_nc:        assert property (in_valid && in_kind != 2'd2 |-> in_nc >= 0 && in_nc <= 6'sd16);
+    a_total:     assert property (out_valid |-> out_total_coeff <= 5'd16);
+    a_ac_total:  assert property (in_valid && in_kind == 2'd1 |-> ##6 out_total_coeff <= 5'd15);
+    a_cdc_total: assert property (in_valid && in_kind == 2'd2 |-> ##6 out_total_coeff <= 5'd4);
+
+endmodule
+
+bind gv_cavlc_len gv_cavlc_len_chk #(
+    .TAG_W (TAG_W)
+) u_gv_cavlc_len_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .in_valid        (in_valid),
+    .in_tag          (in_tag),
+    .in_kind         (in_kind),
+    .in_nc           (in_nc),
+    .out_valid       (out_valid),
+    .out_tag         (out_tag),
+    .out_total_coeff (out_total_coeff)
+);
