@@ -1,0 +1,1294 @@
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define MAX_MBS    128
+#define REC_WORDS  26
+#define MAX_BYTES  (1 << 18)
+#define MAX_BITS   (1 << 21)
+
+/* CODE TABLES (ITU-T H.264 Tables 9-4, 9-5, 9-7 to 9-10) */
+
+static const char *tok_0[17][4] = {
+    {"1"}, {"000101", "01"}, {"00000111", "000100", "001"},
+    {"000000111", "00000110", "0000101", "00011"},
+    {"0000000111", "000000110", "00000101", "000011"},
+    {"00000000111", "0000000110", "000000101", "0000100"},
+    {"0000000001111", "00000000110", "0000000101", "00000100"},
+    {"0000000001011", "0000000001110", "00000000101", "000000100"},
+    {"0000000001000", "0000000001010", "0000000001101", "0000000100"},
+    {"00000000001111", "00000000001110", "0000000001001", "00000000100"},
+    {"00000000001011", "00000000001010", "00000000001101", "0000000001100"},
+    {"000000000001111", "000000000001110", "00000000001001", "00000000001100"},
+    {"000000000001011", "000000000001010", "000000000001101", "00000000001000"},
+    {"0000000000001111", "000000000000001", "000000000001001", "000000000001100"},
+    {"0000000000001011", "0000000000001110", "0000000000001101", "000000000001000"},
+    {"0000000000000111", "0000000000001010", "0000000000001001", "0000000000001100"},
+    {"0000000000000100", "0000000000000110", "0000000000000101", "0000000000001000"}};
+static const char *tok_2[17][4] = {
+    {"11"}, {"001011", "10"}, {"000111", "00111", "011"},
+    {"0000111", "001010", "001001", "0101"},
+    {"00000111", "000110", "000101", "0100"},
+    {"00000100", "0000110", "0000101", "00110"},
+    {"000000111", "00000110", "00000101", "001000"},
+    {"00000001111", "000000110", "000000101", "000100"},
+    {"00000001011", "00000001110", "00000001101", "0000100"},
+    {"000000001111", "00000001010", "00000001001", "000000100"},
+    {"000000001011", "000000001110", "000000001101", "00000001100"},
+    {"000000001000", "000000001010", "000000001001", "00000001000"},
+    {"0000000001111", "0000000001110", "0000000001101", "000000001100"},
+    {"0000000001011", "0000000001010", "0000000001001", "0000000001100"},
+    {"0000000000111", "00000000001011", "0000000000110", "0000000001000"},
+    {"00000000001001", "00000000001000", "00000000001010", "0000000000001"},
+    {"00000000000111", "00000000000110", "00000000000101", "00000000000100"}};
+static const char *tok_4[17][4] = {
+    {"1111"}, {"001111", "1110"}, {"001011", "01111", "1101"},
+    {"001000", "01100", "01110", "1100"},
+    {"0001111", "01010", "01011", "1011"},
+    {"0001011", "01000", "01001", "1010"},
+    {"0001001", "001110", "001101", "1001"},
+    {"0001000", "001010", "001001", "1000"},
+    {"00001111", "0001110", "0001101", "01101"},
+    {"00001011", "00001110", "0001010", "001100"},
+    {"000001111", "00001010", "00001101", "0001100"},
+    {"000001011", "000001110", "00001001", "00001100"},
+    {"000001000", "000001010", "000001101", "00001000"},
+    {"0000001101", "000000111", "000001001", "000001100"},
+    {"0000001001", "0000001100", "0000001011", "0000001010"},
+    {"0000000101", "0000001000", "0000000111", "0000000110"},
+    {"0000000001", "0000000100", "0000000011", "0000000010"}};
+static const char *tok_cdc[5][4] = {
+    {"01"}, {"000111", "1"}, {"000100", "000110", "001"},
+    {"000011", "0000011", "0000010", "000101"},
+    {"000010", "00000011", "00000010", "0000000"}};
+static const char *tz_4x4[15][16] = {
+    {"1", "011", "010", "0011", "0010", "00011", "00010", "000011", "000010",
+     "0000011", "0000010", "00000011", "00000010", "000000011", "000000010", "000000001"},
+    {"111", "110", "101", "100", "011", "0101", "0100", "0011", "0010", "00011",
+     "00010", "000011", "000010", "000001", "000000"},
+    {"0101", "111", "110", "101", "0100", "0011", "100", "011", "0010", "00011",
+     "00010", "000001", "00001", "000000"},
+    {"00011", "111", "0101", "0100", "110", "101", "100", "0011", "011", "0010",
+     "00010", "00001", "00000"},
+    {"0101", "0100", "0011", "111", "110", "101", "100", "011", "0010", "00001", "0001", "00000"},
+    {"000001", "00001", "111", "110", "101", "100", "011", "010", "0001", "001", "000000"},
+    {"000001", "00001", "101", "100", "011", "11", "010", "0001", "001", "000000"},
+    {"000001", "0001", "00001", "011", "11", "10", "010", "001", "000000"},
+    {"000001", "000000", "0001", "11", "10", "001", "01", "00001"},
+    {"00001", "00000", "001", "11", "10", "01", "0001"},
+    {"0000", "0001", "001", "010", "1", "011"},
+    {"0000", "0001", "01", "1", "001"},
+    {"000", "001", "1", "01"},
+    {"00", "01", "1"},
+    {"0", "1"}};
+static const char *tz_cdc[3][4] = {{"1", "01", "001", "000"}, {"1", "01", "00"}, {"1", "0"}};
+static const char *run_tab[7][15] = {
+    {"1", "0"}, {"1", "01", "00"}, {"11", "10", "01", "00"},
+    {"11", "10", "01", "001", "000"}, {"11", "10", "011", "010", "001", "000"},
+    {"11", "000", "001", "011", "010", "101", "100"},
+    {"111", "110", "101", "100", "011", "010", "001", "0001", "00001", "000001",
+     "0000001", "00000001", "000000001", "0000000001", "00000000001"}};
+static const int cbp_intra_tab[48] = {
+    47, 31, 15, 0, 23, 27, 29, 30, 7, 11, 13, 14, 39, 43, 45, 46, 16, 3, 5, 10, 12, 19, 21, 26,
+    28, 35, 37, 42, 44, 1, 2, 4, 8, 17, 18, 20, 24, 6, 9, 22, 25, 32, 33, 34, 36, 40, 38, 41};
+static const int cbp_inter_tab[48] = {
+    0, 16, 1, 2, 4, 8, 32, 3, 5, 10, 12, 15, 47, 7, 11, 13, 14, 6, 9, 31, 35, 37, 42, 44,
+    33, 34, 36, 40, 39, 43, 45, 46, 17, 18, 20, 24, 19, 21, 26, 28, 23, 27, 29, 30, 22, 25, 38, 41};
+
+/* The generator makes legal, consistent records (nC from the neighbours,
+ * available intra modes), so a real decoder can check the stream as well. */
+
+/* RANDOM NUMBERS */
+
+static uint64_t rng_state = 1;
+
+static uint32_t rnd(void)
+{
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return (uint32_t)(rng_state >> 11);
+}
+
+static int rnd_range(int low, int high)
+{
+    return low + (int)(rnd() % (uint32_t)(high - low + 1));
+}
+
+/* MACROBLOCK DESCRIPTION */
+
+typedef struct {
+    int skip, intra, i16, pcm, mb_type;
+    int sub[4];
+    int i4_mode[16];       /* chosen mode per block in decoding order */
+    int i4_code[16];       /* 8 = predicted, else rem_intra4x4_pred_mode */
+    int i16_mode, cmode, cbp, dqp, qp;
+    int slice_start, slice_end, skip_run, end_run, est_bits, end_bits;
+    int nmvd, mvd[16][2];
+    int level[27][16];     /* level buffer layout */
+    int total[27], nc[27];
+    int slice;
+    int tc_luma[16];       /* total_coeff for neighbour nC, by 4x4 raster position */
+    int tc_chroma[2][4];
+} mb_t;
+
+typedef struct {
+    int width, height, wmb, hmb, nmb;
+    int idr, pframe, frame_num, idr_id, qp, level_idc, slice_max;
+    int dbf_idc, alpha, beta, cqp;
+} frame_t;
+
+static frame_t frm;
+static mb_t    mbs[MAX_MBS];
+static uint32_t hdr_words[MAX_MBS][REC_WORDS];
+
+/* stream state, advanced only when a frame is committed */
+static int next_frame_num = 0;
+static int next_idr_id    = 0;
+static int need_idr       = 1;
+static int decoded_frames = 0;
+
+/* expected output of the current frame */
+static uint8_t exp_bytes[MAX_BYTES];
+static int     exp_count;
+static int     exp_oversize;
+static int     exp_ep;
+static int     exp_qp_sum;
+
+/* BIT WRITER */
+
+static int     first_slice_bytes;       /* NAL unit size of the frame's first slice */
+static uint8_t rbsp_bits[MAX_BITS];
+static int     rbsp_len;
+static int     nal_header;
+
+static void put_bits(uint32_t value, int count)
+{
+    if (rbsp_len + count > MAX_BITS) {
+        fprintf(stderr, "bsw_model: NAL unit too long\n");
+        exit(2);
+    }
+    for (int k = count - 1; k >= 0; k--) {
+        rbsp_bits[rbsp_len++] = (value >> k) & 1;
+    }
+}
+
+static void put_string(const char *code)
+{
+    if (code == NULL || rbsp_len + (int)strlen(code) > MAX_BITS) {
+        fprintf(stderr, "bsw_model: missing table entry or NAL unit too long\n");
+        exit(2);
+    }
+    for (; *code; code++) {
+        rbsp_bits[rbsp_len++] = (*code == '1');
+    }
+}
+
+static void put_ue(uint32_t value)
+{
+    uint32_t plus = value + 1;
+    int width = 0;
+    while ((plus >> (width + 1)) != 0) {
+        width++;
+    }
+    put_bits(0, width);
+    put_bits(plus, width + 1);
+}
+
+static void put_se(int value)
+{
+    put_ue(value > 0 ? (uint32_t)(2 * value - 1) : (uint32_t)(-2 * value));
+}
+
+static int ue_len(uint32_t value)
+{
+    int width = 0;
+    while (((value + 1) >> (width + 1)) != 0) {
+        width++;
+    }
+    return 2 * width + 1;
+}
+
+static void nal_begin(int header)
+{
+    rbsp_len = 0;
+    nal_header = header;
+}
+
+static void nal_end(void)
+{
+    int nal_bytes = 1;
+    int zeros = 0;
+
+    /* rbsp_trailing_bits */
+    put_bits(1, 1);
+    while (rbsp_len % 8) {
+        put_bits(0, 1);
+    }
+    exp_bytes[exp_count++] = 0;
+    exp_bytes[exp_count++] = 0;
+    exp_bytes[exp_count++] = 0;
+    exp_bytes[exp_count++] = 1;
+    exp_bytes[exp_count++] = (uint8_t)nal_header;
+    for (int i = 0; i < rbsp_len; i += 8) {
+        int value = 0;
+        for (int k = 0; k < 8; k++) {
+            value = (value << 1) | rbsp_bits[i + k];
+        }
+        if (zeros >= 2 && value <= 3) {
+            exp_bytes[exp_count++] = 3;
+            exp_ep++;
+            nal_bytes++;
+            zeros = 0;
+        }
+        exp_bytes[exp_count++] = (uint8_t)value;
+        nal_bytes++;
+        zeros = (value == 0) ? zeros + 1 : 0;
+    }
+    if (frm.slice_max != 0 && nal_bytes > frm.slice_max) {
+        exp_oversize++;
+    }
+    if ((nal_header & 0x1f) != 7 && (nal_header & 0x1f) != 8 && first_slice_bytes == 0) {
+        first_slice_bytes = nal_bytes;
+    }
+}
+
+/* RESIDUAL BLOCK (clause 7.3.5.3.2 and 9.2) */
+
+static void put_block(const int *coeff, int max_coeff, int nc)
+{
+    int total = 0, ones = 0, last = -1;
+    int levels[16], runs[16];
+
+    for (int i = max_coeff - 1; i >= 0; i--) {
+        if (coeff[i] != 0) {
+            if (last < 0) {
+                last = i;
+            }
+            levels[total++] = coeff[i];
+        }
+    }
+    for (int i = 0; i < total && i < 3; i++) {
+        if (abs(levels[i]) != 1) {
+            break;
+        }
+        ones++;
+    }
+
+    /* coeff_token */
+    if (nc == -1) {
+        put_string(tok_cdc[total][ones]);
+    } else if (nc < 2) {
+        put_string(tok_0[total][ones]);
+    } else if (nc < 4) {
+        put_string(tok_2[total][ones]);
+    } else if (nc < 8) {
+        put_string(tok_4[total][ones]);
+    } else if (total == 0) {
+        put_bits(3, 6);
+    } else {
+        put_bits((uint32_t)(((total - 1) << 2) | ones), 6);
+    }
+    if (total == 0) {
+        return;
+    }
+
+    /* levels */
+    int suffix_length = (total > 10 && ones < 3) ? 1 : 0;
+    for (int i = 0; i < total; i++) {
+        if (i < ones) {
+            put_bits(levels[i] < 0, 1);
+            continue;
+        }
+        int code = levels[i] > 0 ? 2 * levels[i] - 2 : -2 * levels[i] - 1;
+        if (i == ones && ones < 3) {
+            code -= 2;
+        }
+        /* the decoder's prefix walk, run backwards */
+        int prefix = 0;
+        int rest = code;
+        int suffix_size;
+        for (;;) {
+            suffix_size = suffix_length;
+            if (prefix == 14 && suffix_length == 0) {
+                suffix_size = 4;
+            }
+            if (prefix >= 15) {
+                suffix_size = prefix - 3;
+            }
+            if (rest < (1 << suffix_size)) {
+                break;
+            }
+            rest -= 1 << suffix_size;
+            prefix++;
+        }
+        if (prefix > 15) {
+            fprintf(stderr, "bsw_model: level %d needs level_prefix %d\n", levels[i], prefix);
+            exit(2);
+        }
+        put_bits(0, prefix);
+        put_bits(1, 1);
+        put_bits((uint32_t)rest, suffix_size);
+        if (suffix_length == 0) {
+            suffix_length = 1;
+        }
+        if (abs(levels[i]) > (3 << (suffix_length - 1)) && suffix_length < 6) {
+            suffix_length++;
+        }
+    }
+
+    /* total_zeros and run_before */
+    int total_zeros = last + 1 - total;
+    if (total < max_coeff) {
+        if (max_coeff == 4) {
+            put_string(tz_cdc[total - 1][total_zeros]);
+        } else {
+            put_string(tz_4x4[total - 1][total_zeros]);
+        }
+    }
+    {
+        int n = 0;
+        int prev = -1;
+        for (int i = max_coeff - 1; i >= 0; i--) {
+            if (coeff[i] != 0) {
+                if (prev >= 0) {
+                    runs[n++] = prev - i - 1;
+                }
+                prev = i;
+            }
+        }
+    }
+    int zeros_left = total_zeros;
+    for (int i = 0; i < total - 1 && zeros_left > 0; i++) {
+        put_string(run_tab[(zeros_left > 6 ? 7 : zeros_left) - 1][runs[i]]);
+        zeros_left -= runs[i];
+    }
+}
+
+/* MACROBLOCK LAYER (clause 7.3.5) */
+
+static void put_mb(const mb_t *m)
+{
+    put_ue((uint32_t)(m->pcm ? (frm.pframe ? 30 : 25) : m->mb_type));
+    if (m->pcm) {
+        while (rbsp_len % 8) {
+            put_bits(0, 1);
+        }
+        for (int i = 0; i < 384; i++) {
+            put_bits((uint32_t)(m->level[i / 16][i % 16] & 0xff), 8);
+        }
+        return;
+    }
+    if (!m->intra && m->mb_type == 3) {
+        for (int k = 0; k < 4; k++) {
+            put_ue((uint32_t)m->sub[k]);
+        }
+    }
+    if (m->intra && !m->i16) {
+        for (int k = 0; k < 16; k++) {
+            if (m->i4_code[k] == 8) {
+                put_bits(1, 1);
+            } else {
+                put_bits(0, 1);
+                put_bits((uint32_t)m->i4_code[k], 3);
+            }
+        }
+    }
+    if (m->intra) {
+        put_ue((uint32_t)m->cmode);
+    }
+    for (int k = 0; k < m->nmvd; k++) {
+        put_se(m->mvd[k][0]);
+        put_se(m->mvd[k][1]);
+    }
+    if (!m->i16) {
+        const int *table = (m->intra) ? cbp_intra_tab : cbp_inter_tab;
+        int code = 0;
+        while (table[code] != m->cbp) {
+            code++;
+        }
+        put_ue((uint32_t)code);
+    }
+    if (m->cbp != 0 || m->i16) {
+        put_se(m->dqp);
+    }
+    if (m->i16) {
+        put_block(m->level[16], 16, m->nc[16]);
+    }
+    for (int b = 0; b < 16; b++) {
+        if (m->cbp & (1 << (b >> 2))) {
+            put_block(m->level[b], m->i16 ? 15 : 16, m->nc[b]);
+        }
+    }
+    if ((m->cbp >> 4) != 0) {
+        put_block(m->level[17], 4, -1);
+        put_block(m->level[18], 4, -1);
+    }
+    if ((m->cbp >> 4) == 2) {
+        for (int b = 19; b < 27; b++) {
+            put_block(m->level[b], 15, m->nc[b]);
+        }
+    }
+}
+
+static void put_slice_header(int first_mb, int slice_qp)
+{
+    nal_begin(frm.idr ? 0x65 : 0x61);
+    put_ue((uint32_t)first_mb);
+    put_ue(frm.pframe ? 5 : 7);
+    put_ue(0);
+    put_bits((uint32_t)frm.frame_num, 16);
+    if (frm.idr) {
+        put_ue((uint32_t)frm.idr_id);
+    }
+    if (frm.pframe) {
+        put_bits(0, 1);
+        put_bits(0, 1);
+    }
+    if (frm.idr) {
+        put_bits(0, 2);
+    } else {
+        put_bits(0, 1);
+    }
+    put_se(slice_qp - 26);
+    put_ue((uint32_t)frm.dbf_idc);
+    if (frm.dbf_idc != 1) {
+        put_se(frm.alpha);
+        put_se(frm.beta);
+    }
+}
+
+static void put_parameter_sets(void)
+{
+    nal_begin(0x67);
+    put_bits(66, 8);
+    put_bits(0xc0, 8);
+    put_bits((uint32_t)frm.level_idc, 8);
+    put_ue(0);
+    put_ue(12);
+    put_ue(2);
+    put_ue(1);
+    put_bits(0, 1);
+    put_ue((uint32_t)(frm.wmb - 1));
+    put_ue((uint32_t)(frm.hmb - 1));
+    put_bits(1, 1);
+    put_bits(1, 1);
+    if (frm.width % 16 || frm.height % 16) {
+        put_bits(1, 1);
+        put_ue(0);
+        put_ue((uint32_t)((16 * frm.wmb - frm.width) / 2));
+        put_ue(0);
+        put_ue((uint32_t)((16 * frm.hmb - frm.height) / 2));
+    } else {
+        put_bits(0, 1);
+    }
+    put_bits(0, 1);
+    nal_end();
+
+    nal_begin(0x68);
+    put_ue(0);
+    put_ue(0);
+    put_bits(0, 1);
+    put_bits(0, 1);
+    put_ue(0);
+    put_ue(0);
+    put_ue(0);
+    put_bits(0, 1);
+    put_bits(0, 2);
+    put_se(0);
+    put_se(0);
+    put_se(frm.cqp);
+    put_bits(1, 1);
+    put_bits(0, 1);
+    put_bits(0, 1);
+    nal_end();
+}
+
+/* Writes the whole frame, filling est_bits and end_bits of every record */
+static void write_frame(void)
+{
+    int pending = 0;
+    int qp_pred = 0;
+
+    exp_count = 0;
+    first_slice_bytes = 0;
+    exp_oversize = 0;
+    exp_ep = 0;
+    exp_qp_sum = 0;
+    if (frm.idr) {
+        put_parameter_sets();
+    }
+    for (int n = 0; n < frm.nmb; n++) {
+        mb_t *m = &mbs[n];
+        if (m->slice_start && n != 0) {
+            mbs[n].end_bits = (frm.pframe && pending) ? ue_len((uint32_t)pending) : 0;
+            if (frm.pframe && pending) {
+                put_ue((uint32_t)pending);
+            }
+            nal_end();
+        }
+        if (m->slice_start || n == 0) {
+            qp_pred = m->qp - m->dqp;
+            put_slice_header(n, qp_pred);
+            pending = 0;
+        }
+        exp_qp_sum += m->qp;
+        if (m->skip) {
+            pending++;
+            m->est_bits = 0;
+            continue;
+        }
+        int start = rbsp_len;
+        if (frm.pframe) {
+            put_ue((uint32_t)pending);
+            pending = 0;
+        }
+        put_mb(m);
+        m->est_bits = rbsp_len - start;
+    }
+    {
+        mb_t *m = &mbs[frm.nmb - 1];
+        int bits = (frm.pframe && pending) ? ue_len((uint32_t)pending) : 0;
+        if (!(m->slice_start && frm.nmb > 1)) {
+            m->end_bits = bits;
+        }
+        if (frm.pframe && pending) {
+            put_ue((uint32_t)pending);
+        }
+        nal_end();
+    }
+}
+
+/* NEIGHBOURS AND NC (clause 9.2.1) */
+
+static int mb_available(int n, int neighbour)
+{
+    return neighbour >= 0 && neighbour < frm.nmb && mbs[neighbour].slice == mbs[n].slice;
+}
+
+static int mb_left(int n)
+{
+    return (n % frm.wmb) ? n - 1 : -1;
+}
+
+static int mb_top(int n)
+{
+    return n - frm.wmb;
+}
+
+static int mb_top_left(int n)
+{
+    return (n % frm.wmb) ? n - frm.wmb - 1 : -1;
+}
+
+static int luma_count(int n, int x, int y)
+{
+    return mbs[n].tc_luma[4 * y + x];
+}
+
+static int nc_luma(int n, int x, int y)
+{
+    int have_a, have_b, na = 0, nb = 0;
+    if (x > 0) {
+        have_a = 1;
+        na = luma_count(n, x - 1, y);
+    } else {
+        have_a = mb_available(n, mb_left(n));
+        if (have_a) {
+            na = luma_count(mb_left(n), 3, y);
+        }
+    }
+    if (y > 0) {
+        have_b = 1;
+        nb = luma_count(n, x, y - 1);
+    } else {
+        have_b = (mb_top(n) >= 0) && mb_available(n, mb_top(n));
+        if (have_b) {
+            nb = luma_count(mb_top(n), x, 3);
+        }
+    }
+    if (have_a && have_b) {
+        return (na + nb + 1) >> 1;
+    }
+    return have_a ? na : (have_b ? nb : 0);
+}
+
+static int nc_chroma(int n, int comp, int x, int y)
+{
+    int have_a, have_b, na = 0, nb = 0;
+    if (x > 0) {
+        have_a = 1;
+        na = mbs[n].tc_chroma[comp][2 * y + x - 1];
+    } else {
+        have_a = mb_available(n, mb_left(n));
+        if (have_a) {
+            na = mbs[mb_left(n)].tc_chroma[comp][2 * y + 1];
+        }
+    }
+    if (y > 0) {
+        have_b = 1;
+        nb = mbs[n].tc_chroma[comp][x];
+    } else {
+        have_b = (mb_top(n) >= 0) && mb_available(n, mb_top(n));
+        if (have_b) {
+            nb = mbs[mb_top(n)].tc_chroma[comp][2 + x];
+        }
+    }
+    if (have_a && have_b) {
+        return (na + nb + 1) >> 1;
+    }
+    return have_a ? na : (have_b ? nb : 0);
+}
+
+/* INTRA MODE AVAILABILITY */
+
+static int block_x(int b)
+{
+    return ((b >> 2) & 1) * 2 + (b & 1);
+}
+
+static int block_y(int b)
+{
+    return ((b >> 3) & 1) * 2 + ((b >> 1) & 1);
+}
+
+static int random_level(int big)
+{
+    int magnitude;
+    int pick = rnd_range(0, 99);
+    if (big && pick < 8) {
+        magnitude = rnd_range(16, 2063);
+    } else if (pick < 60) {
+        magnitude = 1;
+    } else if (pick < 85) {
+        magnitude = rnd_range(2, 4);
+    } else {
+        magnitude = rnd_range(5, 40);
+    }
+    return (rnd() & 1) ? -magnitude : magnitude;
+}
+
+static int fill_block(int *coeff, int positions, int density, int big)
+{
+    int count = 0;
+    int full = (rnd_range(0, 29) == 0);
+    for (int i = 0; i < 16; i++) {
+        coeff[i] = 0;
+    }
+    for (int i = 0; i < positions; i++) {
+        if (full || rnd_range(0, 99) < density) {
+            coeff[i] = random_level(big);
+            count++;
+        }
+    }
+    return count;
+}
+
+static void gen_residual(mb_t *m, int n)
+{
+    int density = rnd_range(5, 70);
+    int big = 1;
+
+    memset(m->total, 0, sizeof(m->total));
+    memset(m->tc_luma, 0, sizeof(m->tc_luma));
+    memset(m->tc_chroma, 0, sizeof(m->tc_chroma));
+    for (int b = 0; b < 27; b++) {
+        for (int i = 0; i < 16; i++) {
+            m->level[b][i] = 0;
+        }
+        m->nc[b] = 0;
+    }
+
+    /* luma in decoding order, so nC sees the blocks already coded */
+    if (m->i16) {
+        m->nc[16] = nc_luma(n, 0, 0);
+        m->total[16] = fill_block(m->level[16], 16, density, big);
+    }
+    for (int b = 0; b < 16; b++) {
+        int x = block_x(b), y = block_y(b);
+        m->nc[b] = nc_luma(n, x, y);
+        if (m->cbp & (1 << (b >> 2))) {
+            m->total[b] = fill_block(m->level[b], m->i16 ? 15 : 16, density, big);
+        }
+        m->tc_luma[4 * y + x] = m->total[b];
+    }
+    m->nc[17] = -1;
+    m->nc[18] = -1;
+    if ((m->cbp >> 4) != 0) {
+        m->total[17] = fill_block(m->level[17], 4, density + 20, big);
+        m->total[18] = fill_block(m->level[18], 4, density + 20, big);
+    }
+    for (int b = 19; b < 27; b++) {
+        int comp = (b >= 23);
+        int k = (b - 19) & 3;
+        m->nc[b] = nc_chroma(n, comp, k & 1, k >> 1);
+        if ((m->cbp >> 4) == 2) {
+            m->total[b] = fill_block(m->level[b], 15, density, big);
+        }
+        m->tc_chroma[comp][k] = m->total[b];
+    }
+}
+
+static int i4_predicted(int n, int b)
+{
+    int x = block_x(b), y = block_y(b);
+    int have_a, have_b, mode_a = 2, mode_b = 2;
+    int left = mb_left(n), top = mb_top(n);
+
+    if (x > 0) {
+        have_a = 1;
+    } else {
+        have_a = mb_available(n, left);
+    }
+    if (y > 0) {
+        have_b = 1;
+    } else {
+        have_b = (top >= 0) && mb_available(n, top);
+    }
+    if (!have_a || !have_b) {
+        return 2;
+    }
+    for (int k = 0; k < 16; k++) {
+        int kx = block_x(k), ky = block_y(k);
+        if (x > 0 && kx == x - 1 && ky == y) {
+            mode_a = mbs[n].i4_mode[k];
+        }
+        if (x == 0 && kx == 3 && ky == y && mbs[left].intra && !mbs[left].i16 && !mbs[left].pcm) {
+            mode_a = mbs[left].i4_mode[k];
+        }
+        if (y > 0 && kx == x && ky == y - 1) {
+            mode_b = mbs[n].i4_mode[k];
+        }
+        if (y == 0 && kx == x && ky == 3 && mbs[top].intra && !mbs[top].i16 && !mbs[top].pcm) {
+            mode_b = mbs[top].i4_mode[k];
+        }
+    }
+    return mode_a < mode_b ? mode_a : mode_b;
+}
+
+static void gen_i4_modes(mb_t *m, int n)
+{
+    int left_ok = mb_available(n, mb_left(n));
+    int top_ok = (mb_top(n) >= 0) && mb_available(n, mb_top(n));
+    int corner_ok = (mb_top_left(n) >= 0) && mb_available(n, mb_top_left(n));
+
+    for (int b = 0; b < 16; b++) {
+        int x = block_x(b), y = block_y(b);
+        int has_left = (x > 0) || left_ok;
+        int has_top = (y > 0) || top_ok;
+        int has_corner = (x > 0 && y > 0) || (x == 0 && y > 0 && left_ok) ||
+                         (x > 0 && y == 0 && top_ok) || (x == 0 && y == 0 && corner_ok);
+        int modes[9], count = 0;
+        for (int mode = 0; mode < 9; mode++) {
+            int ok = 1;
+            if ((mode == 0 || mode == 3 || mode == 7) && !has_top) {
+                ok = 0;
+            }
+            if ((mode == 1 || mode == 8) && !has_left) {
+                ok = 0;
+            }
+            if ((mode >= 4 && mode <= 6) && !(has_top && has_left && has_corner)) {
+                ok = 0;
+            }
+            if (ok) {
+                modes[count++] = mode;
+            }
+        }
+        int pred = i4_predicted(n, b);
+        int mode = (rnd_range(0, 2) == 0) ? pred : modes[rnd_range(0, count - 1)];
+        int pred_ok = 0;
+        for (int k = 0; k < count; k++) {
+            pred_ok |= (modes[k] == pred);
+        }
+        if (!pred_ok && mode == pred) {
+            mode = 2;
+        }
+        m->i4_mode[b] = mode;
+        m->i4_code[b] = (mode == pred) ? 8 : (mode < pred ? mode : mode - 1);
+    }
+}
+
+static int gen_i16_mode(int n)
+{
+    int left_ok = mb_available(n, mb_left(n));
+    int top_ok = (mb_top(n) >= 0) && mb_available(n, mb_top(n));
+    int corner_ok = (mb_top_left(n) >= 0) && mb_available(n, mb_top_left(n));
+    int modes[4], count = 0;
+    modes[count++] = 2;
+    if (top_ok) {
+        modes[count++] = 0;
+    }
+    if (left_ok) {
+        modes[count++] = 1;
+    }
+    if (top_ok && left_ok && corner_ok) {
+        modes[count++] = 3;
+    }
+    return modes[rnd_range(0, count - 1)];
+}
+
+static int gen_chroma_mode(int n)
+{
+    int left_ok = mb_available(n, mb_left(n));
+    int top_ok = (mb_top(n) >= 0) && mb_available(n, mb_top(n));
+    int corner_ok = (mb_top_left(n) >= 0) && mb_available(n, mb_top_left(n));
+    int modes[4], count = 0;
+    modes[count++] = 0;
+    if (left_ok) {
+        modes[count++] = 1;
+    }
+    if (top_ok) {
+        modes[count++] = 2;
+    }
+    if (top_ok && left_ok && corner_ok) {
+        modes[count++] = 3;
+    }
+    return modes[rnd_range(0, count - 1)];
+}
+
+static int random_mvd(void)
+{
+    if (rnd_range(0, 19) == 0) {
+        return rnd_range(-1024, 1023);
+    }
+    return rnd_range(-24, 24);
+}
+
+/* RECORD PACKING */
+
+static void set_field(uint32_t *words, int lsb, int width, int64_t value)
+{
+    for (int k = 0; k < width; k++) {
+        int bit = lsb + k;
+        uint32_t mask = 1u << (bit & 31);
+        if ((value >> k) & 1) {
+            words[bit >> 5] |= mask;
+        } else {
+            words[bit >> 5] &= ~mask;
+        }
+    }
+}
+
+static void pack_record(int n)
+{
+    const mb_t *m = &mbs[n];
+    uint32_t *w = hdr_words[n];
+    memset(w, 0, sizeof(hdr_words[n]));
+    set_field(w, 0, 1, m->skip);
+    set_field(w, 1, 1, m->intra);
+    set_field(w, 2, 1, m->i16);
+    set_field(w, 3, 1, m->pcm);
+    set_field(w, 4, 5, m->mb_type);
+    for (int k = 0; k < 4; k++) {
+        set_field(w, 9 + 2 * k, 2, m->sub[k]);
+    }
+    for (int k = 0; k < 16; k++) {
+        set_field(w, 17 + 4 * k, 4, m->i4_code[k]);
+    }
+    set_field(w, 81, 2, m->cmode);
+    set_field(w, 83, 6, m->cbp);
+    set_field(w, 89, 7, m->dqp);
+    set_field(w, 96, 6, m->qp);
+    set_field(w, 102, 1, m->slice_start);
+    set_field(w, 103, 1, m->slice_end);
+    set_field(w, 104, 14, m->skip_run);
+    set_field(w, 118, 14, m->end_run);
+    set_field(w, 132, 13, m->est_bits);
+    set_field(w, 145, 8, m->end_bits);
+    set_field(w, 153, 5, m->nmvd);
+    for (int k = 0; k < 16; k++) {
+        set_field(w, 158 + 22 * k, 11, m->mvd[k][0]);
+        set_field(w, 158 + 22 * k + 11, 11, m->mvd[k][1]);
+    }
+    for (int b = 0; b < 27; b++) {
+        set_field(w, 510 + 5 * b, 5, m->total[b]);
+        set_field(w, 645 + 6 * b, 6, m->nc[b]);
+    }
+}
+
+/* FRAME GENERATION */
+
+static void gen_mb(int n, int mode, int *qp_pred, int slice)
+{
+    mb_t *m = &mbs[n];
+    int pick = rnd_range(0, 99);
+    memset(m, 0, sizeof(*m));
+    m->slice = slice;
+    for (int k = 0; k < 16; k++) {
+        m->i4_code[k] = 8;
+        m->i4_mode[k] = 2;
+    }
+
+    if (mode == 1 && frm.pframe && n >= 2) {
+        pick = 0;
+    }
+    if (mode == 2) {
+        pick = (pick < 70) ? 99 : pick;
+    }
+
+    if (frm.pframe && pick < 30) {
+        m->skip = 1;
+    } else if (pick >= 94) {
+        m->intra = 1;
+        m->pcm = 1;
+        for (int b = 0; b < 24; b++) {
+            for (int i = 0; i < 16; i++) {
+                int sample = (mode == 2 || rnd_range(0, 3) == 0) ? rnd_range(0, 3) : rnd_range(0, 255);
+                m->level[b][i] = sample | (rnd_range(0, 255) << 8);
+            }
+        }
+    } else if (pick >= 76) {
+        m->intra = 1;
+        m->i16 = 1;
+        m->i16_mode = gen_i16_mode(n);
+        m->cmode = gen_chroma_mode(n);
+        m->cbp = (rnd_range(0, 1) ? 15 : 0) | (rnd_range(0, 2) << 4);
+        m->mb_type = 1 + m->i16_mode + 4 * (m->cbp >> 4) + ((m->cbp & 15) ? 12 : 0) + (frm.pframe ? 5 : 0);
+    } else if (pick >= 58 || !frm.pframe) {
+        m->intra = 1;
+        gen_i4_modes(m, n);
+        m->cmode = gen_chroma_mode(n);
+        m->cbp = rnd_range(0, 47);
+        m->mb_type = frm.pframe ? 5 : 0;
+    } else {
+        int kind = rnd_range(0, 3);
+        m->mb_type = kind;
+        m->cbp = (rnd_range(0, 4) == 0) ? 0 : rnd_range(0, 47);
+        if (kind == 0) {
+            m->nmvd = 1;
+        } else if (kind < 3) {
+            m->nmvd = 2;
+        } else {
+            for (int k = 0; k < 4; k++) {
+                m->sub[k] = rnd_range(0, 3);
+                m->nmvd += (m->sub[k] == 0) ? 1 : (m->sub[k] == 3 ? 4 : 2);
+            }
+        }
+        for (int k = 0; k < m->nmvd; k++) {
+            m->mvd[k][0] = random_mvd();
+            m->mvd[k][1] = random_mvd();
+        }
+    }
+
+    /* QP: mb_qp_delta only where the syntax has it */
+    if (!m->skip && !m->pcm && (m->cbp != 0 || m->i16)) {
+        int low = -(*qp_pred < 26 ? *qp_pred : 26);
+        int high = (51 - *qp_pred) < 25 ? 51 - *qp_pred : 25;
+        m->dqp = (rnd_range(0, 2) == 0) ? 0 : rnd_range(low > -4 ? low : -4, high < 4 ? high : 4);
+        if (rnd_range(0, 19) == 0) {
+            m->dqp = rnd_range(low, high);
+        }
+    }
+    m->qp = *qp_pred + m->dqp;
+    *qp_pred = m->qp;
+
+    if (!m->skip && !m->pcm) {
+        gen_residual(m, n);
+    }
+    if (m->pcm) {
+        for (int k = 0; k < 16; k++) {
+            m->tc_luma[k] = 16;
+        }
+        for (int k = 0; k < 4; k++) {
+            m->tc_chroma[0][k] = 16;
+            m->tc_chroma[1][k] = 16;
+        }
+        for (int b = 0; b < 27; b++) {
+            m->nc[b] = 0;
+            m->total[b] = 0;
+        }
+    }
+}
+
+/* The worked example of "CAVLC bit-length estimation": with nC 7 the block
+ * takes 73 bits. The first macroblock carries it in luma block 0. */
+static const int example_block[16] = {-2, -2, 1, 10, 0, 3, -1, 8, -4, 1, 5, -1, 4, 1, 0, 0};
+
+static void directed_mb(void)
+{
+    mb_t *m = &mbs[0];
+    int slice = m->slice;
+    memset(m, 0, sizeof(*m));
+    m->slice = slice;
+    for (int k = 0; k < 16; k++) {
+        m->i4_code[k] = 8;
+        m->i4_mode[k] = 2;
+    }
+    m->mb_type = 0;
+    m->nmvd = 1;
+    m->cbp = 1;
+    m->qp = frm.qp;
+    for (int i = 0; i < 16; i++) {
+        m->level[0][i] = example_block[i];
+    }
+    m->total[0] = 13;
+    m->nc[0] = 7;
+    for (int b = 1; b < 16; b++) {
+        m->nc[b] = 0;
+    }
+    m->nc[17] = -1;
+    m->nc[18] = -1;
+    m->tc_luma[0] = 13;
+}
+
+/* Bits of the worked examples, measured with the reference writer */
+int bsw_example_bits(int which)
+{
+    int saved = rbsp_len;
+    int bits;
+    if (which == 0) {
+        put_block(example_block, 16, 7);
+    } else {
+        put_string(tok_0[10][2]);
+    }
+    bits = rbsp_len - saved;
+    rbsp_len = saved;
+    return bits;
+}
+
+/* mode 0: random, 1: P frame of long skip runs, 2: PCM heavy with start-code-like payloads,
+ * 3: P frame with the worked example (nC not from the neighbours, so not decodable).
+ * A negative slice_max sets the limit to the size of the first slice NAL unit. */
+int bsw_new_frame(int mode, int force_idr, int slice_max, int dbf_idc)
+{
+    int qp_pred, slice = 0, pending = 0;
+
+    memset(&frm, 0, sizeof(frm));
+    frm.width = 168;
+    frm.height = 136;
+    frm.wmb = 11;
+    frm.hmb = 9;
+    frm.nmb = frm.wmb * frm.hmb;
+    frm.idr = need_idr || force_idr;
+    frm.pframe = !frm.idr && (mode == 1 || mode == 3 || rnd_range(0, 3) != 0);
+    frm.frame_num = frm.idr ? 0 : next_frame_num;
+    frm.idr_id = next_idr_id;
+    frm.qp = rnd_range(10, 45);
+    frm.level_idc = 30;
+    frm.slice_max = slice_max > 0 ? slice_max : 0;
+    frm.dbf_idc = dbf_idc;
+    frm.alpha = rnd_range(-6, 6);
+    frm.beta = rnd_range(-6, 6);
+    frm.cqp = rnd_range(-12, 12);
+
+    qp_pred = frm.qp;
+    for (int n = 0; n < frm.nmb; n++) {
+        int start = (n == 0) || (rnd_range(0, 9) == 0);
+        if (start && n != 0) {
+            slice++;
+            qp_pred = rnd_range(4, 48);
+        }
+        int saved_qp = qp_pred;
+        for (;;) {
+            gen_mb(n, mode, &qp_pred, slice);
+            if (mbs[n].skip) {
+                break;
+            }
+            /* keep macroblock_layer within the encoder's 3,200-bit limit */
+            int saved_len = rbsp_len;
+            put_mb(&mbs[n]);
+            int bits = rbsp_len - saved_len;
+            rbsp_len = saved_len;
+            if (bits <= 3200) {
+                break;
+            }
+            qp_pred = saved_qp;
+        }
+        mbs[n].slice_start = start;
+    }
+
+    if (mode == 3) {
+        directed_mb();
+    }
+
+    /* skip runs and closing runs */
+    for (int n = 0; n < frm.nmb; n++) {
+        mb_t *m = &mbs[n];
+        if (m->slice_start && n != 0) {
+            m->end_run = pending;
+            pending = 0;
+        } else if (n == 0) {
+            pending = 0;
+        }
+        m->skip_run = pending;
+        if (m->skip) {
+            pending++;
+        } else {
+            pending = 0;
+        }
+    }
+    {
+        mb_t *m = &mbs[frm.nmb - 1];
+        m->slice_end = 1;
+        if (!(m->slice_start && frm.nmb > 1)) {
+            m->end_run = pending;
+        }
+    }
+
+    write_frame();
+    if (slice_max < 0) {
+        /* a limit equal to the first slice's size, which must not count */
+        frm.slice_max = first_slice_bytes;
+        write_frame();
+    }
+    for (int n = 0; n < frm.nmb; n++) {
+        pack_record(n);
+    }
+    return frm.nmb;
+}
+
+/* DPI ACCESSORS */
+
+int bsw_desc_word(int index)
+{
+    uint32_t words[15];
+    memset(words, 0, sizeof(words));
+    set_field(words, 4, 1, frm.idr);
+    set_field(words, 5, 1, frm.pframe);
+    set_field(words, 6, 16, frm.frame_num);
+    set_field(words, 22, 16, frm.idr_id);
+    set_field(words, 38, 6, frm.qp);
+    set_field(words, 44, 11, frm.width);
+    set_field(words, 55, 11, frm.height);
+    set_field(words, 66, 7, frm.wmb);
+    set_field(words, 73, 7, frm.hmb);
+    set_field(words, 80, 14, frm.nmb);
+    set_field(words, 366, 8, frm.level_idc);
+    set_field(words, 374, 16, frm.slice_max);
+    set_field(words, 414, 2, frm.dbf_idc);
+    set_field(words, 416, 4, frm.alpha);
+    set_field(words, 420, 4, frm.beta);
+    set_field(words, 424, 5, frm.cqp);
+    return (int)words[index];
+}
+
+int bsw_tok_word(int mb, int index)
+{
+    uint32_t words[2] = {0, 0};
+    int x = mb % frm.wmb, y = mb / frm.wmb;
+    set_field(words, 2, 7, x);
+    set_field(words, 9, 7, y);
+    set_field(words, 16, 14, mb);
+    set_field(words, 30, 1, x == 0);
+    set_field(words, 31, 1, x == frm.wmb - 1);
+    set_field(words, 32, 1, mb == 0);
+    set_field(words, 33, 1, mb == frm.nmb - 1);
+    return (int)words[index];
+}
+
+int bsw_hdr_word(int mb, int index)
+{
+    return (int)hdr_words[mb][index];
+}
+
+int bsw_level(int mb, int blk, int index)
+{
+    return mbs[mb].level[blk][index] & 0xffff;
+}
+
+int bsw_exp_nbytes(void)
+{
+    return exp_count;
+}
+
+int bsw_exp_byte(int index)
+{
+    return exp_bytes[index];
+}
+
+int bsw_exp_qp_sum(void)
+{
+    return exp_qp_sum;
+}
+
+int bsw_exp_oversize(void)
+{
+    return exp_oversize;
+}
+
+int bsw_exp_ep(void)
+{
+    return exp_ep;
+}
+
+void bsw_seed(int seed)
+{
+    rng_state = 0x9e3779b97f4a7c15ull ^ (uint64_t)(uint32_t)seed;
+    for (int k = 0; k < 8; k++) {
+        rnd();
+    }
+}
+
+/* STREAM FILE AND DECODER REFERENCE */
+
+static FILE *stream_file;
+static FILE *pcm_file;
+
+int bsw_open(const char *stream_path, const char *pcm_path)
+{
+    stream_file = fopen(stream_path, "wb");
+    pcm_file = fopen(pcm_path, "w");
+    if (stream_file == NULL || pcm_file == NULL) {
+        return 0;
+    }
+    fprintf(pcm_file, "168 136\n");
+    return 1;
+}
+
+static uint8_t dut_bytes[MAX_BYTES];
+static int     dut_count;
+
+void bsw_dut_byte(int value)
+{
+    if (dut_count < MAX_BYTES) {
+        dut_bytes[dut_count++] = (uint8_t)value;
+    }
+}
+
+/* Appends the design's bytes of a completed frame to the stream file */
+void bsw_commit(void)
+{
+    fwrite(dut_bytes, 1, (size_t)dut_count, stream_file);
+    dut_count = 0;
+}
+
+/* Takes the generated frame as decoded: stream state moves on and its I_PCM
+ * macroblocks become decoder references (only without deblocking) */
+void bsw_advance(void)
+{
+    for (int n = 0; n < frm.nmb && frm.dbf_idc == 1; n++) {
+        if (!mbs[n].pcm) {
+            continue;
+        }
+        fprintf(pcm_file, "%d %d %d", decoded_frames, n % frm.wmb, n / frm.wmb);
+        for (int i = 0; i < 384; i++) {
+            fprintf(pcm_file, " %d", mbs[n].level[i / 16][i % 16] & 0xff);
+        }
+        fprintf(pcm_file, "\n");
+    }
+    decoded_frames++;
+    if (frm.idr) {
+        next_idr_id = (next_idr_id + 1) & 0xffff;
+        next_frame_num = 1;
+    } else {
+        next_frame_num = (next_frame_num + 1) & 0xffff;
+    }
+    need_idr = 0;
+}
+
+int bsw_close(void)
+{
+    fclose(stream_file);
+    fprintf(pcm_file, "frames %d\n", decoded_frames);
+    fclose(pcm_file);
+    return decoded_frames;
+}
+
+#ifdef __cplusplus
+}
+#endif

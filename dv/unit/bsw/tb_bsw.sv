@@ -1,0 +1,480 @@
+`include "gv_defs.vh"
+
+module tb_bsw;
+
+    import "DPI-C" function void bsw_seed(input int seed);
+    import "DPI-C" function int  bsw_new_frame(input int mode, input int force_idr, input int slice_max, input int dbf_idc);
+    import "DPI-C" function int  bsw_desc_word(input int index);
+    import "DPI-C" function int  bsw_tok_word(input int mb, input int index);
+    import "DPI-C" function int  bsw_hdr_word(input int mb, input int index);
+    import "DPI-C" function int  bsw_level(input int mb, input int blk, input int index);
+    import "DPI-C" function int  bsw_exp_nbytes();
+    import "DPI-C" function int  bsw_exp_byte(input int index);
+    import "DPI-C" function int  bsw_exp_qp_sum();
+    import "DPI-C" function int  bsw_exp_oversize();
+    import "DPI-C" function int  bsw_exp_ep();
+    import "DPI-C" function int  bsw_open(input string stream_path, input string pcm_path);
+    import "DPI-C" function void bsw_dut_byte(input int value);
+    import "DPI-C" function void bsw_commit();
+    import "DPI-C" function void bsw_advance();
+    import "DPI-C" function int  bsw_close();
+    import "DPI-C" function int  bsw_example_bits(input int which);
+
+    localparam NUM_FRAMES  = 60;
+    localparam KILL_FRAME  = 17;
+    localparam RESET_FRAME = 41;
+    localparam MAX_MB      = 128;
+    localparam WATCHDOG    = 200000;
+
+    reg clk = 1'b0;
+    reg rst_n = 1'b0;
+    always #1 clk = ~clk;
+
+    // DUT PORTS
+    reg  [`GV_NUM_SLOTS*`GV_D_W-1:0] desc_flat = '0;
+    reg  [`GV_NUM_SLOTS-1:0]         slot_kill = '0;
+    wire [`GV_NUM_SLOTS-1:0]         busy;
+    reg                              in_valid = 1'b0;
+    wire                             in_ready;
+    reg  [`GV_TOK_W-1:0]             in_tok = '0;
+    reg                              in_buf = 1'b0;
+    reg  [`GV_R_W-1:0]               in_hdr = '0;
+    wire                             lvl_rd_en;
+    wire                             lvl_rd_buf;
+    wire [`GV_BLK_W-1:0]             lvl_rd_blk;
+    reg  [255:0]                     lvl_rd_data;
+    wire                             in_release;
+    wire                             bs_valid;
+    reg                              bs_ready = 1'b0;
+    wire [127:0]                     bs_data;
+    wire [4:0]                       bs_nbytes;
+    wire                             bs_last;
+    wire [`GV_SLOT_W-1:0]            bs_slot;
+    wire                             done_valid;
+    wire [`GV_SLOT_W-1:0]            done_slot;
+    wire [31:0]                      done_bits;
+    wire [7:0]                       done_oversize;
+    wire [19:0]                      done_qp_sum;
+
+    gv_bsw dut (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .desc_flat     (desc_flat),
+        .slot_kill     (slot_kill),
+        .busy          (busy),
+        .in_valid      (in_valid),
+        .in_ready      (in_ready),
+        .in_tok        (in_tok),
+        .in_buf        (in_buf),
+        .in_hdr        (in_hdr),
+        .lvl_rd_en     (lvl_rd_en),
+        .lvl_rd_buf    (lvl_rd_buf),
+        .lvl_rd_blk    (lvl_rd_blk),
+        .lvl_rd_data   (lvl_rd_data),
+        .in_release    (in_release),
+        .bs_valid      (bs_valid),
+        .bs_ready      (bs_ready),
+        .bs_data       (bs_data),
+        .bs_nbytes     (bs_nbytes),
+        .bs_last       (bs_last),
+        .bs_slot       (bs_slot),
+        .done_valid    (done_valid),
+        .done_slot     (done_slot),
+        .done_bits     (done_bits),
+        .done_oversize (done_oversize),
+        .done_qp_sum   (done_qp_sum)
+    );
+
+    // FRAME DATA PER SLOT
+    reg [255:0]        levels   [0:`GV_NUM_SLOTS-1][0:MAX_MB-1][0:26];
+    reg [`GV_R_W-1:0]  records  [0:`GV_NUM_SLOTS-1][0:MAX_MB-1];
+    reg [`GV_TOK_W-1:0] tokens  [0:`GV_NUM_SLOTS-1][0:MAX_MB-1];
+    int                nmb_of   [0:`GV_NUM_SLOTS-1];
+    byte unsigned      exp_q    [`GV_NUM_SLOTS][$];
+    byte unsigned      got_q    [`GV_NUM_SLOTS][$];
+    int                exp_total[0:`GV_NUM_SLOTS-1];
+    int                exp_qp   [0:`GV_NUM_SLOTS-1];
+    int                exp_over [0:`GV_NUM_SLOTS-1];
+    int                exp_ep   [0:`GV_NUM_SLOTS-1];
+    bit                in_flight[0:`GV_NUM_SLOTS-1];
+    bit                doomed   [0:`GV_NUM_SLOTS-1];
+    bit                to_file  [0:`GV_NUM_SLOTS-1];
+    bit                done_seen[0:`GV_NUM_SLOTS-1];
+    bit                last_seen[0:`GV_NUM_SLOTS-1];
+
+    int errors = 0;
+    int frames_done = 0;
+    int frames_checked = 0;
+    int beats = 0;
+    int cycle = 0;
+    int last_progress = 0;
+    int ep_total = 0;
+    int oversize_total = 0;
+
+    always @(posedge clk) begin
+        cycle <= cycle + 1;
+        if (cycle - last_progress > WATCHDOG) begin
+            $fatal(1, "tb_bsw: no progress for %0d cycles (in flight %b%b%b%b, busy %b)", WATCHDOG, in_flight[0], in_flight[1], in_flight[2], in_flight[3], busy);
+        end
+    end
+
+    // Handshakes seen at the clock edge, read by the driving tasks at the falling edge
+    bit in_fire = 1'b0;
+
+    always @(posedge clk) begin
+        in_fire = in_valid && in_ready;
+    end
+
+    // MD MODEL: TWO RECORD BUFFERS, RELEASED OLDEST FIRST
+    bit buf_busy [0:1];
+    int buf_slot [0:1];
+    int buf_mb   [0:1];
+    int held_q   [$];
+    int next_buf = 0;
+
+    always @(posedge clk) begin
+        if (lvl_rd_en) begin
+            if (!buf_busy[lvl_rd_buf]) begin
+                $error("tb_bsw: level read of free buffer %0d", lvl_rd_buf);
+                errors++;
+            end
+            lvl_rd_data <= levels[buf_slot[lvl_rd_buf]][buf_mb[lvl_rd_buf]][lvl_rd_blk];
+        end else begin
+            lvl_rd_data <= {256{1'bx}};
+        end
+        if (rst_n && in_release) begin
+            if (held_q.size() == 0) begin
+                $error("tb_bsw: release without a held buffer");
+                errors++;
+            end else begin
+                int b;
+                b = held_q.pop_front();
+                buf_busy[b] = 1'b0;
+            end
+        end
+    end
+
+    task automatic free_slot_buffers(input int slot);
+        int keep_q[$];
+        foreach (held_q[k]) begin
+            if (buf_slot[held_q[k]] == slot) begin
+                buf_busy[held_q[k]] = 1'b0;
+            end else begin
+                keep_q.push_back(held_q[k]);
+            end
+        end
+        held_q = keep_q;
+    endtask
+
+    // OUTPUT CHECK
+    always @(posedge clk) begin
+        bs_ready <= ($urandom_range(0, 99) < 70);
+    end
+
+    always @(posedge clk) begin
+        if (rst_n && bs_valid && bs_ready) begin
+            beats++;
+            last_progress = cycle;
+            if (bs_nbytes > 16) begin
+                $error("tb_bsw: beat of %0d bytes", bs_nbytes);
+                errors++;
+            end
+            if (!doomed[bs_slot]) begin
+                for (int k = 0; k < bs_nbytes; k++) begin
+                    byte unsigned value;
+                    value = bs_data[8*k +: 8];
+                    if (exp_q[bs_slot].size() == 0) begin
+                        $error("tb_bsw: slot %0d extra byte %02x", bs_slot, value);
+                        errors++;
+                    end else begin
+                        byte unsigned want;
+                        want = exp_q[bs_slot].pop_front();
+                        if (want !== value) begin
+                            $error("tb_bsw: slot %0d byte %0d is %02x, expected %02x", bs_slot,
+                                   exp_total[bs_slot] - exp_q[bs_slot].size() - 1, value, want);
+                            errors++;
+                        end
+                    end
+                    got_q[bs_slot].push_back(value);
+                end
+                if (bs_last) begin
+                    if (exp_q[bs_slot].size() != 0) begin
+                        $error("tb_bsw: slot %0d frame ended %0d bytes short", bs_slot, exp_q[bs_slot].size());
+                        errors++;
+                    end
+                    if (to_file[bs_slot]) begin
+                        for (int k = 0; k < got_q[bs_slot].size(); k++) begin
+                            bsw_dut_byte(got_q[bs_slot][k]);
+                        end
+                        bsw_commit();
+                    end
+                    got_q[bs_slot].delete();
+                    frames_checked++;
+                    last_seen[bs_slot] = 1'b1;
+                    if (done_seen[bs_slot]) begin
+                        in_flight[bs_slot] = 1'b0;
+                    end
+                end
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (rst_n && done_valid) begin
+            last_progress = cycle;
+            if (doomed[done_slot]) begin
+                $error("tb_bsw: done for killed slot %0d", done_slot);
+                errors++;
+            end
+            if (done_bits != 8 * exp_total[done_slot]) begin
+                $error("tb_bsw: done_bits %0d, expected %0d", done_bits, 8 * exp_total[done_slot]);
+                errors++;
+            end
+            if (done_qp_sum != exp_qp[done_slot]) begin
+                $error("tb_bsw: done_qp_sum %0d, expected %0d", done_qp_sum, exp_qp[done_slot]);
+                errors++;
+            end
+            if (done_oversize != exp_over[done_slot]) begin
+                $error("tb_bsw: done_oversize %0d, expected %0d", done_oversize, exp_over[done_slot]);
+                errors++;
+            end
+            if (dut.u_nal.done_ep_bytes != exp_ep[done_slot]) begin
+                $error("tb_bsw: %0d emulation prevention bytes, expected %0d",
+                       dut.u_nal.done_ep_bytes, exp_ep[done_slot]);
+                errors++;
+            end
+            ep_total += exp_ep[done_slot];
+            oversize_total += exp_over[done_slot];
+            done_seen[done_slot] = 1'b1;
+            if (last_seen[done_slot]) begin
+                in_flight[done_slot] = 1'b0;
+            end
+            frames_done++;
+        end
+    end
+
+    // FRAME LOADING
+    task automatic load_frame(input int slot, input int mode, input int force_idr, input int slice_max,
+                              input int dbf_idc, input bit commit);
+        int nmb;
+        nmb = bsw_new_frame(mode, force_idr, slice_max, dbf_idc);
+        nmb_of[slot] = nmb;
+        for (int w = 0; w < 15; w++) begin
+            desc_flat[slot*`GV_D_W + 32*w +: 32] = bsw_desc_word(w);
+        end
+        for (int n = 0; n < nmb; n++) begin
+            reg [63:0] tok;
+            reg [831:0] hdr;
+            tok = {bsw_tok_word(n, 1), bsw_tok_word(n, 0)};
+            tok[`GV_TOK_SLOT_LSB +: `GV_SLOT_W] = slot[1:0];
+            tokens[slot][n] = tok[`GV_TOK_W-1:0];
+            for (int w = 0; w < 26; w++) begin
+                hdr[32*w +: 32] = bsw_hdr_word(n, w);
+            end
+            records[slot][n] = hdr[`GV_R_W-1:0];
+            for (int b = 0; b < 27; b++) begin
+                for (int i = 0; i < 16; i++) begin
+                    levels[slot][n][b][16*i +: 16] = bsw_level(n, b, i);
+                end
+            end
+        end
+        exp_q[slot].delete();
+        exp_total[slot] = bsw_exp_nbytes();
+        for (int k = 0; k < exp_total[slot]; k++) begin
+            exp_q[slot].push_back(bsw_exp_byte(k));
+        end
+        exp_qp[slot]   = bsw_exp_qp_sum();
+        exp_over[slot] = bsw_exp_oversize();
+        exp_ep[slot]   = bsw_exp_ep();
+        if (commit) begin
+            bsw_advance();
+        end
+    endtask
+
+    task automatic send_record(input int slot, input int n);
+        int b;
+        b = next_buf;
+        while (buf_busy[b] && !slot_kill[slot]) begin
+            @(negedge clk);
+        end
+        repeat ($urandom_range(0, 3)) @(negedge clk);
+        if (slot_kill[slot]) begin
+            return;
+        end
+        in_valid = 1'b1;
+        in_tok   = tokens[slot][n];
+        in_hdr   = records[slot][n];
+        in_buf   = b[0];
+        do begin
+            @(negedge clk);
+        end while (!in_fire);
+        in_valid = 1'b0;
+        if (!slot_kill[slot]) begin
+            buf_busy[b] = 1'b1;
+            buf_slot[b] = slot;
+            buf_mb[b]   = n;
+            held_q.push_back(b);
+        end
+        next_buf = 1 - next_buf;
+        last_progress = cycle;
+    endtask
+
+    task automatic kill_slot(input int slot);
+        int drain;
+        slot_kill[slot] = 1'b1;
+        @(negedge clk);
+        free_slot_buffers(slot);
+        drain = 0;
+        while (busy[slot]) begin
+            @(negedge clk);
+            drain++;
+        end
+        // the drop is at once, apart from a beat waiting in the output register
+        if (drain > 64) begin
+            $error("tb_bsw: slot %0d took %0d cycles to drop", slot, drain);
+            errors++;
+        end
+        repeat (2) @(negedge clk);
+        if (busy[slot]) begin
+            $error("tb_bsw: slot %0d busy again after the kill", slot);
+            errors++;
+        end
+        slot_kill[slot] = 1'b0;
+        in_flight[slot] = 1'b0;
+        @(negedge clk);
+    endtask
+
+    task automatic wait_idle();
+        for (int s = 0; s < `GV_NUM_SLOTS; s++) begin
+            while (in_flight[s]) begin
+                @(negedge clk);
+            end
+        end
+    endtask
+
+    // MAIN SEQUENCE
+    initial begin
+        string out_dir;
+        int ok;
+        int mode;
+        int slot;
+
+        if (!$value$plusargs("out_dir=%s", out_dir)) begin
+            out_dir = "build/tb_bsw";
+        end
+        void'($system({"mkdir -p ", out_dir}));
+        bsw_seed(7);
+        if (bsw_open({out_dir, "/stream.264"}, {out_dir, "/pcm.txt"}) == 0) begin
+            $fatal(1, "tb_bsw: cannot open output files in %s", out_dir);
+        end
+        for (int s = 0; s < `GV_NUM_SLOTS; s++) begin
+            in_flight[s] = 1'b0;
+            doomed[s] = 1'b0;
+        end
+        buf_busy[0] = 1'b0;
+        buf_busy[1] = 1'b0;
+
+        if (bsw_example_bits(0) != 73 || bsw_example_bits(1) != 14) begin
+            $error("tb_bsw: worked examples give %0d and %0d bits", bsw_example_bits(0), bsw_example_bits(1));
+            errors++;
+        end
+
+        repeat (5) @(negedge clk);
+        rst_n = 1'b1;
+        @(negedge clk);
+
+        for (int f = 0; f < NUM_FRAMES; f++) begin
+            bit commit;
+            int kill_at;
+            int slice_max;
+            int dbf_idc;
+
+            slot = f % `GV_NUM_SLOTS;
+            while (in_flight[slot]) begin
+                @(negedge clk);
+            end
+            if (f == RESET_FRAME) begin
+                wait_idle();
+            end
+            doomed[slot] = 1'b0;
+            mode = (f % 7 == 3) ? 1 : ((f % 5 == 2) ? 2 : ((f == 8) ? 3 : 0));
+            slice_max = (f % 3 == 1) ? 60 : ((f % 3 == 2) ? -1 : 0);
+            dbf_idc = (f % 11 == 5) ? 0 : ((f % 11 == 9) ? 2 : 1);
+            commit = (f != KILL_FRAME) && (f != RESET_FRAME) && (mode != 3);
+            to_file[slot] = commit;
+            load_frame(slot, mode, (f == 12), slice_max, dbf_idc, commit);
+            in_flight[slot] = 1'b1;
+            done_seen[slot] = 1'b0;
+            last_seen[slot] = 1'b0;
+            kill_at = $urandom_range(1, nmb_of[slot] - 1);
+
+            for (int n = 0; n < nmb_of[slot]; n++) begin
+                if (f == KILL_FRAME && n == kill_at) begin
+                    doomed[slot] = 1'b1;
+                    exp_q[slot].delete();
+                    got_q[slot].delete();
+                    kill_slot(slot);
+                    break;
+                end
+                if (f == RESET_FRAME && n == kill_at) begin
+                    repeat ($urandom_range(0, 40)) @(negedge clk);
+                    rst_n = 1'b0;
+                    doomed[slot] = 1'b1;
+                    repeat (3) @(negedge clk);
+                    held_q.delete();
+                    buf_busy[0] = 1'b0;
+                    buf_busy[1] = 1'b0;
+                    next_buf = 0;
+                    in_flight[slot] = 1'b0;
+                    exp_q[slot].delete();
+                    got_q[slot].delete();
+                    rst_n = 1'b1;
+                    @(negedge clk);
+                    if (busy != '0 || bs_valid || done_valid) begin
+                        $error("tb_bsw: state left after reset");
+                        errors++;
+                    end
+                    break;
+                end
+                send_record(slot, n);
+            end
+        end
+
+        wait_idle();
+        repeat (100) @(negedge clk);
+        if (busy != '0) begin
+            $error("tb_bsw: busy at the end: %b", busy);
+            errors++;
+        end
+        if (frames_done != NUM_FRAMES - 2 || frames_checked != NUM_FRAMES - 2) begin
+            $error("tb_bsw: %0d frames done, %0d checked, expected %0d", frames_done, frames_checked,
+                   NUM_FRAMES - 2);
+            errors++;
+        end
+        if (ep_total == 0 || oversize_total == 0) begin
+            $error("tb_bsw: stimulus gap, %0d emulation prevention bytes, %0d oversize NAL units",
+                   ep_total, oversize_total);
+            errors++;
+        end
+        ok = bsw_close();
+
+        // Real decoder check of the stream
+        ok = $system({"python3 dv/unit/bsw/check_decode.py ", out_dir, "/stream.264 ", out_dir, "/pcm.txt"});
+        if (ok != 0) begin
+            $error("tb_bsw: decoder check failed (%0d)", ok);
+            errors++;
+        end
+
+        $display("tb_bsw: %0d frames, %0d beats, %0d emulation prevention bytes, %0d oversize NAL units, %0d cycles",
+                 frames_done, beats, ep_total, oversize_total, cycle);
+        if (dut.u_gv_bsw_chk.failures != 0) begin
+            $error("tb_bsw: %0d checker assertions failed", dut.u_gv_bsw_chk.failures);
+            errors++;
+        end
+        if (errors == 0) begin
+            $display("PASS tb_bsw");
+        end
+        $finish;
+    end
+
+endmodule

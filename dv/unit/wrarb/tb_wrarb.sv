@@ -1,0 +1,386 @@
+`include "gv_defs.vh"
+
+module tb_wrarb;
+
+    localparam BURSTS   = 400;       // per client and per phase
+    localparam WATCHDOG = 20000;
+
+    reg clk = 1'b0;
+    reg rst_n = 1'b0;
+    always #1 clk = ~clk;
+
+    // CLIENT SIDE
+    reg  [1:0]                   awvalid = '0;
+    wire [1:0]                   awready;
+    reg  [`GV_ADDR_W-1:0]        awaddr [0:1];
+    reg  [7:0]                   awlen  [0:1];
+    reg  [1:0]                   wvalid = '0;
+    wire [1:0]                   wready;
+    reg  [`GV_AXI_DATA_W-1:0]    wdata  [0:1];
+    reg  [`GV_AXI_STRB_W-1:0]    wstrb  [0:1];
+    reg  [1:0]                   wlast = '0;
+    wire [1:0]                   bvalid;
+    reg  [1:0]                   bready = '0;
+    wire [1:0]                   bresp  [0:1];
+
+    // MASTER SIDE
+    wire                         m_awvalid;
+    reg                          m_awready = 1'b0;
+    wire [`GV_AXI_ID_W-1:0]      m_awid;
+    wire [`GV_ADDR_W-1:0]        m_awaddr;
+    wire [7:0]                   m_awlen;
+    wire [2:0]                   m_awsize;
+    wire [1:0]                   m_awburst;
+    wire                         m_wvalid;
+    reg                          m_wready = 1'b0;
+    wire [`GV_AXI_DATA_W-1:0]    m_wdata;
+    wire [`GV_AXI_STRB_W-1:0]    m_wstrb;
+    wire                         m_wlast;
+    reg                          m_bvalid = 1'b0;
+    wire                         m_bready;
+    reg  [`GV_AXI_ID_W-1:0]      m_bid = '0;
+    reg  [1:0]                   m_bresp = '0;
+
+    gv_axi_wr_arb dut (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .c0_awvalid    (awvalid[0]),
+        .c0_awready    (awready[0]),
+        .c0_awaddr     (awaddr[0]),
+        .c0_awlen      (awlen[0]),
+        .c0_wvalid     (wvalid[0]),
+        .c0_wready     (wready[0]),
+        .c0_wdata      (wdata[0]),
+        .c0_wstrb      (wstrb[0]),
+        .c0_wlast      (wlast[0]),
+        .c0_bvalid     (bvalid[0]),
+        .c0_bready     (bready[0]),
+        .c0_bresp      (bresp[0]),
+        .c1_awvalid    (awvalid[1]),
+        .c1_awready    (awready[1]),
+        .c1_awaddr     (awaddr[1]),
+        .c1_awlen      (awlen[1]),
+        .c1_wvalid     (wvalid[1]),
+        .c1_wready     (wready[1]),
+        .c1_wdata      (wdata[1]),
+        .c1_wstrb      (wstrb[1]),
+        .c1_wlast      (wlast[1]),
+        .c1_bvalid     (bvalid[1]),
+        .c1_bready     (bready[1]),
+        .c1_bresp      (bresp[1]),
+        .m_axi_awvalid (m_awvalid),
+        .m_axi_awready (m_awready),
+        .m_axi_awid    (m_awid),
+        .m_axi_awaddr  (m_awaddr),
+        .m_axi_awlen   (m_awlen),
+        .m_axi_awsize  (m_awsize),
+        .m_axi_awburst (m_awburst),
+        .m_axi_wvalid  (m_wvalid),
+        .m_axi_wready  (m_wready),
+        .m_axi_wdata   (m_wdata),
+        .m_axi_wstrb   (m_wstrb),
+        .m_axi_wlast   (m_wlast),
+        .m_axi_bvalid  (m_bvalid),
+        .m_axi_bready  (m_bready),
+        .m_axi_bid     (m_bid),
+        .m_axi_bresp   (m_bresp)
+    );
+
+    int errors = 0;
+    int cycle = 0;
+    int last_progress = 0;
+    int grants [0:1];
+    int b_seen [0:1];
+
+    always @(posedge clk) begin
+        cycle <= cycle + 1;
+        if (cycle - last_progress > WATCHDOG) begin
+            $fatal(1, "tb_wrarb: no progress for %0d cycles", WATCHDOG);
+        end
+    end
+
+    // SCOREBOARD QUEUES
+    // A burst is {client, beats, address}; its beats and strobes follow in data_q.
+    typedef struct {
+        int                        client;
+        int                        beats;
+        logic [`GV_ADDR_W-1:0]     addr;
+    } burst_t;
+
+    burst_t                       sent_q [0:1][$];
+    logic [`GV_AXI_DATA_W-1:0]    data_q [0:1][$];
+    logic [`GV_AXI_STRB_W-1:0]    strb_q [0:1][$];
+    logic [1:0]                   resp_q [0:1][$];
+    int                           issued [0:1];
+
+    // Handshakes seen at the clock edge, read by the client tasks at the falling edge
+    bit aw_fire [0:1];
+    bit w_fire  [0:1];
+
+    always @(posedge clk) begin
+        for (int c = 0; c < 2; c++) begin
+            aw_fire[c] = awvalid[c] && awready[c];
+            w_fire[c]  = wvalid[c] && wready[c];
+        end
+    end
+
+    // CLIENTS
+    task automatic run_client(input int c, input int count);
+        for (int k = 0; k < count; k++) begin
+            burst_t burst;
+            int beats;
+            repeat ($urandom_range(0, 6)) @(negedge clk);
+            if (!rst_n) begin
+                return;
+            end
+            beats = $urandom_range(1, 4);
+            burst.client = c;
+            burst.beats = beats;
+            burst.addr = {$urandom, $urandom} & {{(`GV_ADDR_W-6){1'b1}}, 6'd0};
+            sent_q[c].push_back(burst);
+            awvalid[c] = 1'b1;
+            awaddr[c] = burst.addr;
+            awlen[c] = beats - 1;
+            do begin
+                @(negedge clk);
+                if (!rst_n) begin
+                    return;
+                end
+            end while (!aw_fire[c]);
+            awvalid[c] = 1'b0;
+            issued[c]++;
+            for (int b = 0; b < beats; b++) begin
+                logic [`GV_AXI_DATA_W-1:0] data;
+                logic [`GV_AXI_STRB_W-1:0] strb;
+                data = {$urandom, $urandom, $urandom, c[3:0], k[11:0], b[15:0]};
+                strb = $urandom;
+                data_q[c].push_back(data);
+                strb_q[c].push_back(strb);
+                while ($urandom_range(0, 3) == 0) begin
+                    wvalid[c] = 1'b0;
+                    @(negedge clk);
+                end
+                wvalid[c] = 1'b1;
+                wdata[c] = data;
+                wstrb[c] = strb;
+                wlast[c] = (b == beats - 1);
+                do begin
+                    @(negedge clk);
+                    if (!rst_n) begin
+                        return;
+                    end
+                end while (!w_fire[c]);
+                wvalid[c] = 1'b0;
+            end
+        end
+    endtask
+
+    // Responses must reach the client in its own issue order
+    always @(posedge clk) begin
+        for (int c = 0; c < 2; c++) begin
+            bready[c] <= ($urandom_range(0, 3) != 0);
+            if (rst_n && bvalid[c] && bready[c]) begin
+                if (resp_q[c].size() == 0) begin
+                    $error("tb_wrarb: client %0d response without a burst", c);
+                    errors++;
+                end else begin
+                    logic [1:0] want;
+                    want = resp_q[c].pop_front();
+                    if (bresp[c] !== want) begin
+                        $error("tb_wrarb: client %0d bresp %0d, expected %0d", c, bresp[c], want);
+                        errors++;
+                    end
+                end
+                b_seen[c]++;
+                last_progress = cycle;
+            end
+        end
+    end
+
+    // SLAVE
+    burst_t      aw_q [$];
+    int          beat_count = 0;
+    int          pend_id [$];
+    int          pend_due [$];
+    logic [1:0]  pend_resp [$];
+
+    always @(posedge clk) begin
+        m_awready <= ($urandom_range(0, 2) != 0);
+        m_wready  <= ($urandom_range(0, 3) != 0);
+        if (!rst_n) begin
+            aw_q.delete();
+            pend_id.delete();
+            pend_due.delete();
+            pend_resp.delete();
+            beat_count = 0;
+            m_bvalid <= 1'b0;
+        end else begin
+            if (m_awvalid && m_awready) begin
+                burst_t burst;
+                int c;
+                c = (m_awid == `GV_AWID_DBF) ? 0 : ((m_awid == `GV_AWID_ODMA) ? 1 : -1);
+                if (c < 0 || m_awsize != 3'b100 || m_awburst != 2'b01) begin
+                    $error("tb_wrarb: bad AW id %0d size %0d burst %0d", m_awid, m_awsize, m_awburst);
+                    errors++;
+                    c = 0;
+                end
+                if (sent_q[c].size() == 0) begin
+                    $error("tb_wrarb: AW that client %0d never sent", c);
+                    errors++;
+                end else begin
+                    burst = sent_q[c].pop_front();
+                    if (burst.addr !== m_awaddr || burst.beats - 1 != m_awlen) begin
+                        $error("tb_wrarb: client %0d AW %h/%0d, expected %h/%0d", c, m_awaddr, m_awlen,
+                               burst.addr, burst.beats - 1);
+                        errors++;
+                    end
+                    aw_q.push_back(burst);
+                end
+                grants[c]++;
+                last_progress = cycle;
+            end
+            if (m_wvalid && m_wready) begin
+                if (aw_q.size() == 0) begin
+                    $error("tb_wrarb: W beat before its AW");
+                    errors++;
+                end else begin
+                    int c;
+                    logic [`GV_AXI_DATA_W-1:0] data;
+                    logic [`GV_AXI_STRB_W-1:0] strb;
+                    c = aw_q[0].client;
+                    data = data_q[c].pop_front();
+                    strb = strb_q[c].pop_front();
+                    if (m_wdata !== data || m_wstrb !== strb) begin
+                        $error("tb_wrarb: client %0d beat data differs", c);
+                        errors++;
+                    end
+                    beat_count++;
+                    if (m_wlast != (beat_count == aw_q[0].beats)) begin
+                        $error("tb_wrarb: wlast %0d on beat %0d of %0d", m_wlast, beat_count, aw_q[0].beats);
+                        errors++;
+                    end
+                    if (beat_count == aw_q[0].beats) begin
+                        logic [1:0] resp;
+                        resp = ($urandom_range(0, 9) == 0) ? 2'b10 : 2'b00;
+                        resp_q[c].push_back(resp);
+                        pend_id.push_back(c);
+                        pend_due.push_back(cycle + $urandom_range(1, 40));
+                        pend_resp.push_back(resp);
+                        void'(aw_q.pop_front());
+                        beat_count = 0;
+                    end
+                end
+            end
+
+            // Responses of one ID in order, the two IDs in any order
+            if (m_bvalid && m_bready) begin
+                m_bvalid <= 1'b0;
+            end
+            if (!m_bvalid || m_bready) begin
+                int pick;
+                pick = -1;
+                for (int k = 0; k < pend_id.size(); k++) begin
+                    bit first_of_id;
+                    first_of_id = 1'b1;
+                    for (int j = 0; j < k; j++) begin
+                        if (pend_id[j] == pend_id[k]) begin
+                            first_of_id = 1'b0;
+                        end
+                    end
+                    if (pick < 0 && first_of_id && pend_due[k] <= cycle && $urandom_range(0, 1)) begin
+                        pick = k;
+                    end
+                end
+                if (pick >= 0) begin
+                    int c;
+                    c = pend_id[pick];
+                    m_bvalid <= 1'b1;
+                    m_bid <= (c == 0) ? `GV_AWID_DBF : `GV_AWID_ODMA;
+                    m_bresp <= pend_resp[pick];
+                    pend_id.delete(pick);
+                    pend_due.delete(pick);
+                    pend_resp.delete(pick);
+                end
+            end
+        end
+    end
+
+    task automatic drain();
+        int guard;
+        guard = 0;
+        while ((resp_q[0].size() != 0 || resp_q[1].size() != 0 || awvalid != 0) && guard < 10000) begin
+            @(negedge clk);
+            guard++;
+        end
+    endtask
+
+    initial begin
+        grants[0] = 0;
+        grants[1] = 0;
+        b_seen[0] = 0;
+        b_seen[1] = 0;
+        issued[0] = 0;
+        issued[1] = 0;
+        repeat (4) @(negedge clk);
+        rst_n = 1'b1;
+        @(negedge clk);
+
+        // Phase one, then a reset in mid-traffic, then phase two
+        fork
+            run_client(0, BURSTS);
+            run_client(1, BURSTS);
+            begin
+                repeat (3000) @(negedge clk);
+                rst_n = 1'b0;
+            end
+        join
+        awvalid = '0;
+        wvalid = '0;
+        repeat (3) @(negedge clk);
+        for (int c = 0; c < 2; c++) begin
+            sent_q[c].delete();
+            data_q[c].delete();
+            strb_q[c].delete();
+            resp_q[c].delete();
+        end
+        rst_n = 1'b1;
+        @(negedge clk);
+        if (m_awvalid || m_wvalid || m_bready === 1'bx) begin
+            $error("tb_wrarb: outputs active after reset");
+            errors++;
+        end
+        fork
+            run_client(0, BURSTS);
+            run_client(1, BURSTS);
+        join
+        drain();
+        repeat (50) @(negedge clk);
+
+        for (int c = 0; c < 2; c++) begin
+            if (sent_q[c].size() != 0 || data_q[c].size() != 0 || resp_q[c].size() != 0) begin
+                $error("tb_wrarb: client %0d left %0d bursts, %0d beats, %0d responses", c,
+                       sent_q[c].size(), data_q[c].size(), resp_q[c].size());
+                errors++;
+            end
+        end
+        if (grants[0] < BURSTS || grants[1] < BURSTS) begin
+            $error("tb_wrarb: grants %0d and %0d", grants[0], grants[1]);
+            errors++;
+        end
+        if (dut.u_gv_axi_wr_arb_chk.contended < 50) begin
+            $error("tb_wrarb: only %0d contended grants", dut.u_gv_axi_wr_arb_chk.contended);
+            errors++;
+        end
+        if (dut.u_gv_axi_wr_arb_chk.failures != 0) begin
+            $error("tb_wrarb: %0d checker assertions failed", dut.u_gv_axi_wr_arb_chk.failures);
+            errors++;
+        end
+        $display("tb_wrarb: grants %0d and %0d, %0d contended, responses %0d and %0d, %0d cycles",
+                 grants[0], grants[1], dut.u_gv_axi_wr_arb_chk.contended, b_seen[0], b_seen[1], cycle);
+        if (errors == 0) begin
+            $display("PASS tb_wrarb");
+        end
+        $finish;
+    end
+
+endmodule

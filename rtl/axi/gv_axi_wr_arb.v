@@ -1,0 +1,130 @@
+// Round-robin AXI write arbiter granting whole bursts
+`include "gv_defs.vh"
+
+module gv_axi_wr_arb (
+    input  wire                        clk,
+    input  wire                        rst_n,
+
+    // CLIENT 0, DEBLOCKING WRITEBACK
+    input  wire                        c0_awvalid,
+    output wire                        c0_awready,
+    input  wire [`GV_ADDR_W-1:0]       c0_awaddr,
+    input  wire [7:0]                  c0_awlen,
+    input  wire                        c0_wvalid,
+    output wire                        c0_wready,
+    input  wire [`GV_AXI_DATA_W-1:0]   c0_wdata,
+    input  wire [`GV_AXI_STRB_W-1:0]   c0_wstrb,
+    input  wire                        c0_wlast,
+    output wire                        c0_bvalid,
+    input  wire                        c0_bready,
+    output wire [1:0]                  c0_bresp,
+
+    // CLIENT 1, OUTPUT DMA
+    input  wire                        c1_awvalid,
+    output wire                        c1_awready,
+    input  wire [`GV_ADDR_W-1:0]       c1_awaddr,
+    input  wire [7:0]                  c1_awlen,
+    input  wire                        c1_wvalid,
+    output wire                        c1_wready,
+    input  wire [`GV_AXI_DATA_W-1:0]   c1_wdata,
+    input  wire [`GV_AXI_STRB_W-1:0]   c1_wstrb,
+    input  wire                        c1_wlast,
+    output wire                        c1_bvalid,
+    input  wire                        c1_bready,
+    output wire [1:0]                  c1_bresp,
+
+    // MASTER
+    output wire                        m_axi_awvalid,
+    input  wire                        m_axi_awready,
+    output wire [`GV_AXI_ID_W-1:0]     m_axi_awid,
+    output wire [`GV_ADDR_W-1:0]       m_axi_awaddr,
+    output wire [7:0]                  m_axi_awlen,
+    output wire [2:0]                  m_axi_awsize,
+    output wire [1:0]                  m_axi_awburst,
+    output wire                        m_axi_wvalid,
+    input  wire                        m_axi_wready,
+    output wire [`GV_AXI_DATA_W-1:0]   m_axi_wdata,
+    output wire [`GV_AXI_STRB_W-1:0]   m_axi_wstrb,
+    output wire                        m_axi_wlast,
+    input  wire                        m_axi_bvalid,
+    output wire                        m_axi_bready,
+    input  wire [`GV_AXI_ID_W-1:0]     m_axi_bid,
+    input  wire [1:0]                  m_axi_bresp
+);
+
+    localparam [1:0] ST_IDLE = 2'd0;
+    localparam [1:0] ST_ADDR = 2'd1;
+    localparam [1:0] ST_DATA = 2'd2;
+
+    reg [1:0] state_reg;
+    reg       grant_reg;      // 0 = client 0, 1 = client 1
+    reg       last_reg;       // client granted last
+
+    // ARBITRATION
+    wire pick_one = c1_awvalid && (!c0_awvalid || !last_reg);
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            state_reg <= ST_IDLE;
+            grant_reg <= 1'b0;
+            last_reg  <= 1'b1;
+        end else begin
+            case (state_reg)
+                ST_IDLE: begin
+                    if (c0_awvalid || c1_awvalid) begin
+                        grant_reg <= pick_one;
+                        last_reg  <= pick_one;
+                        state_reg <= ST_ADDR;
+                    end
+                end
+                ST_ADDR: begin
+                    if (m_axi_awready) begin
+                        state_reg <= ST_DATA;
+                    end
+                end
+                ST_DATA: begin
+                    if (m_axi_wvalid && m_axi_wready && m_axi_wlast) begin
+                        state_reg <= ST_IDLE;
+                    end
+                end
+                default: begin
+                    state_reg <= ST_IDLE;
+                end
+            endcase
+        end
+    end
+
+    // ADDRESS CHANNEL
+    wire addr_phase = (state_reg == ST_ADDR);
+    wire data_phase = (state_reg == ST_DATA);
+
+    assign m_axi_awvalid = addr_phase;
+    assign m_axi_awid    = grant_reg ? `GV_AWID_ODMA : `GV_AWID_DBF;
+    assign m_axi_awaddr  = grant_reg ? c1_awaddr : c0_awaddr;
+    assign m_axi_awlen   = grant_reg ? c1_awlen : c0_awlen;
+    assign m_axi_awsize  = 3'b100;
+    assign m_axi_awburst = 2'b01;
+    assign c0_awready    = addr_phase && !grant_reg && m_axi_awready;
+    assign c1_awready    = addr_phase && grant_reg && m_axi_awready;
+
+    // DATA CHANNEL
+    assign m_axi_wvalid = data_phase && (grant_reg ? c1_wvalid : c0_wvalid);
+    assign m_axi_wdata  = grant_reg ? c1_wdata : c0_wdata;
+    assign m_axi_wstrb  = grant_reg ? c1_wstrb : c0_wstrb;
+    assign m_axi_wlast  = grant_reg ? c1_wlast : c0_wlast;
+    assign c0_wready    = data_phase && !grant_reg && m_axi_wready;
+    assign c1_wready    = data_phase && grant_reg && m_axi_wready;
+
+    // RESPONSE CHANNEL
+    // A response with an ID of neither client is accepted and dropped so the
+    // bus cannot hang; the bound checker flags it.
+    wire to_c0 = (m_axi_bid == `GV_AWID_DBF);
+    wire to_c1 = (m_axi_bid == `GV_AWID_ODMA);
+
+    assign c0_bvalid    = m_axi_bvalid && to_c0;
+    assign c1_bvalid    = m_axi_bvalid && to_c1;
+    assign c0_bresp     = m_axi_bresp;
+    assign c1_bresp     = m_axi_bresp;
+    assign m_axi_bready = to_c0 ? c0_bready : (to_c1 ? c1_bready : 1'b1);
+
+endmodule

@@ -1,0 +1,73 @@
+// Burst shape, handshake and kill checks bound into gv_odma
+`include "gv_defs.vh"
+
+module gv_odma_chk (
+    input wire                      clk,
+    input wire                      rst_n,
+    input wire [`GV_NUM_SLOTS-1:0]  slot_kill,
+    input wire                      bs_valid,
+    input wire                      bs_ready,
+    input wire [4:0]                bs_nbytes,
+    input wire                      m_awvalid,
+    input wire                      m_awready,
+    input wire [`GV_ADDR_W-1:0]     m_awaddr,
+    input wire [7:0]                m_awlen,
+    input wire                      m_wvalid,
+    input wire                      m_wready,
+    input wire [127:0]              m_wdata,
+    input wire [15:0]               m_wstrb,
+    input wire                      m_wlast,
+    input wire                      done_valid,
+    input wire [`GV_SLOT_W-1:0]     done_slot,
+    input wire [3:0]                done_status,
+    input wire [31:0]               done_bytes
+);
+
+    default clocking cb @(posedge clk); endclocking
+    default disable iff (!rst_n);
+
+    int failures = 0;     // read by the unit testbench
+
+    // BURSTS
+    a_aw_block:  assert property (m_awvalid |-> m_awaddr[3:0] == 4'd0 && m_awlen <= 8'd3 &&
+                                  ({1'b0, m_awaddr[5:4]} + m_awlen[2:0]) <= 3'd3)
+        else begin failures++; $error("%m"); end
+    a_aw_stable: assert property (m_awvalid && !m_awready |=> m_awvalid && $stable(m_awaddr) && $stable(m_awlen))
+        else begin failures++; $error("%m"); end
+    a_w_stable:  assert property (m_wvalid && !m_wready |=> m_wvalid && $stable(m_wdata) && $stable(m_wstrb) &&
+                                  $stable(m_wlast))
+        else begin failures++; $error("%m"); end
+    a_w_strobe:  assert property (m_wvalid |-> m_wstrb != 16'd0)
+        else begin failures++; $error("%m"); end
+
+    // INPUT AND COMPLETION
+    a_bs_size:   assert property (bs_valid |-> bs_nbytes <= 5'd16)
+        else begin failures++; $error("%m"); end
+    a_done_live: assert property (done_valid |-> !slot_kill[done_slot])
+        else begin failures++; $error("%m"); end
+    a_drop_zero: assert property (done_valid && done_status != `GV_ST_DONE |-> done_bytes == 32'd0)
+        else begin failures++; $error("%m"); end
+
+endmodule
+
+bind gv_odma gv_odma_chk u_gv_odma_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .slot_kill   (slot_kill),
+    .bs_valid    (bs_valid),
+    .bs_ready    (bs_ready),
+    .bs_nbytes   (bs_nbytes),
+    .m_awvalid   (m_awvalid),
+    .m_awready   (m_awready),
+    .m_awaddr    (m_awaddr),
+    .m_awlen     (m_awlen),
+    .m_wvalid    (m_wvalid),
+    .m_wready    (m_wready),
+    .m_wdata     (m_wdata),
+    .m_wstrb     (m_wstrb),
+    .m_wlast     (m_wlast),
+    .done_valid  (done_valid),
+    .done_slot   (done_slot),
+    .done_status (done_status),
+    .done_bytes  (done_bytes)
+);
