@@ -1,0 +1,614 @@
+`include "gv_defs.vh"
+
+module tb_md #(
+    parameter INTER_ENABLE = 1
+);
+
+    import "DPI-C" function void md_c_frame(input int seed, input int w, input int h, input int pf, input int qp,
+                                            input int cqp, input int idr, input int idrid, input int fnum,
+                                            input int idc, input int alpha, input int beta, input int noise,
+                                            input int smax, input int epres);
+    import "DPI-C" function int md_c_slices();
+    import "DPI-C" function int md_c_oversize_slices();
+    import "DPI-C" function int md_c_src(input int p, input int x, input int y);
+    import "DPI-C" function int md_c_win(input int chroma, input int mbx, input int mby, input int dy, input int dx,
+                                         input int j);
+    import "DPI-C" function void md_c_gen_fme(input int mbx, input int mby, input int eskip_mode);
+    import "DPI-C" function int md_c_fc_mv(input int c, input int b, input int comp);
+    import "DPI-C" function int md_c_fc_cost(input int c);
+    import "DPI-C" function int md_c_fc_sub();
+    import "DPI-C" function int md_c_fc_pred(input int c, input int chroma, input int row, input int j);
+    import "DPI-C" function int md_c_eskip();
+    import "DPI-C" function int md_c_skipmv(input int comp);
+    import "DPI-C" function int md_c_check(input int mbx, input int mby, input int last, input bit [807:0] hdr,
+                                           input bit [357:0] par, input bit [27*256-1:0] lvl,
+                                           input bit [24*128-1:0] rrow, output int est);
+    import "DPI-C" function int md_c_bottom_mv(input int mbx, input int mby, input int k, input int comp);
+
+    // CLOCK AND RESET
+    reg clk = 1'b0;
+    reg rst_n = 1'b0;
+    always #1 clk = !clk;
+
+    // DUT PORTS
+    reg  [`GV_NUM_SLOTS*`GV_D_W-1:0]  desc_flat;
+    reg  [`GV_NUM_SLOTS-1:0]          slot_kill;
+    wire [`GV_NUM_SLOTS-1:0]          busy;
+    reg                               in_valid;
+    wire                              in_ready;
+    reg  [`GV_TOK_W-1:0]              in_tok;
+    reg  [`GV_SRC_SLOT_W-1:0]         in_src_slot;
+    reg  [`GV_FR_W-1:0]               in_res;
+    reg                               in_buf;
+    wire                              pred_rd_en;
+    wire                              pred_rd_buf;
+    wire [1:0]                        pred_rd_cand;
+    wire                              pred_rd_chroma;
+    wire [3:0]                        pred_rd_row;
+    reg  [127:0]                      pred_rd_data;
+    wire                              pred_release;
+    wire                              src_rd_en;
+    wire [`GV_SRC_SLOT_W-1:0]         src_rd_slot;
+    wire                              src_rd_chroma;
+    wire [3:0]                        src_rd_row;
+    reg  [127:0]                      src_rd_data;
+    wire                              src_release;
+    wire                              win_rd_valid;
+    reg                               win_rd_ready;
+    wire                              win_rd_chroma;
+    wire [6:0]                        win_rd_dy;
+    wire [7:0]                        win_rd_dx;
+    reg                               win_rd_rvalid;
+    reg  [255:0]                      win_rd_data;
+    wire                              win_done;
+    reg  [`GV_NUM_SLOTS*`GV_QP_W-1:0] rc_mb_qp;
+    wire                              mb_bits_valid;
+    wire [`GV_SLOT_W-1:0]             mb_bits_slot;
+    wire [12:0]                       mb_bits;
+    wire                              done_valid;
+    wire [`GV_TOK_W-1:0]              done_tok;
+    wire [`GV_MDI_W-1:0]              done_info;
+    wire                              bsw_valid;
+    reg                               bsw_ready;
+    wire [`GV_TOK_W-1:0]              bsw_tok;
+    wire                              bsw_buf;
+    wire [`GV_R_W-1:0]                bsw_hdr;
+    reg                               lvl_rd_en;
+    reg                               lvl_rd_buf;
+    reg  [`GV_BLK_W-1:0]              lvl_rd_blk;
+    wire [255:0]                      lvl_rd_data;
+    reg                               bsw_release;
+    wire                              dbf_valid;
+    reg                               dbf_ready;
+    wire [`GV_TOK_W-1:0]              dbf_tok;
+    wire                              dbf_buf;
+    wire [`GV_F_W-1:0]                dbf_par;
+    reg                               rec_rd_en;
+    reg                               rec_rd_buf;
+    reg                               rec_rd_chroma;
+    reg  [3:0]                        rec_rd_row;
+    wire [127:0]                      rec_rd_data;
+    reg                               dbf_release;
+
+    gv_md #(
+        .INTER_ENABLE (INTER_ENABLE)
+    ) dut (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .desc_flat      (desc_flat),
+        .slot_kill      (slot_kill),
+        .busy           (busy),
+        .in_valid       (in_valid),
+        .in_ready       (in_ready),
+        .in_tok         (in_tok),
+        .in_src_slot    (in_src_slot),
+        .in_res         (in_res),
+        .in_buf         (in_buf),
+        .pred_rd_en     (pred_rd_en),
+        .pred_rd_buf    (pred_rd_buf),
+        .pred_rd_cand   (pred_rd_cand),
+        .pred_rd_chroma (pred_rd_chroma),
+        .pred_rd_row    (pred_rd_row),
+        .pred_rd_data   (pred_rd_data),
+        .pred_release   (pred_release),
+        .src_rd_en      (src_rd_en),
+        .src_rd_slot    (src_rd_slot),
+        .src_rd_chroma  (src_rd_chroma),
+        .src_rd_row     (src_rd_row),
+        .src_rd_data    (src_rd_data),
+        .src_release    (src_release),
+        .win_rd_valid   (win_rd_valid),
+        .win_rd_ready   (win_rd_ready),
+        .win_rd_chroma  (win_rd_chroma),
+        .win_rd_dy      (win_rd_dy),
+        .win_rd_dx      (win_rd_dx),
+        .win_rd_rvalid  (win_rd_rvalid),
+        .win_rd_data    (win_rd_data),
+        .win_done       (win_done),
+        .rc_mb_qp       (rc_mb_qp),
+        .mb_bits_valid  (mb_bits_valid),
+        .mb_bits_slot   (mb_bits_slot),
+        .mb_bits        (mb_bits),
+        .done_valid     (done_valid),
+        .done_tok       (done_tok),
+        .done_info      (done_info),
+        .bsw_valid      (bsw_valid),
+        .bsw_ready      (bsw_ready),
+        .bsw_tok        (bsw_tok),
+        .bsw_buf        (bsw_buf),
+        .bsw_hdr        (bsw_hdr),
+        .lvl_rd_en      (lvl_rd_en),
+        .lvl_rd_buf     (lvl_rd_buf),
+        .lvl_rd_blk     (lvl_rd_blk),
+        .lvl_rd_data    (lvl_rd_data),
+        .bsw_release    (bsw_release),
+        .dbf_valid      (dbf_valid),
+        .dbf_ready      (dbf_ready),
+        .dbf_tok        (dbf_tok),
+        .dbf_buf        (dbf_buf),
+        .dbf_par        (dbf_par),
+        .rec_rd_en      (rec_rd_en),
+        .rec_rd_buf     (rec_rd_buf),
+        .rec_rd_chroma  (rec_rd_chroma),
+        .rec_rd_row     (rec_rd_row),
+        .rec_rd_data    (rec_rd_data),
+        .dbf_release    (dbf_release)
+    );
+
+    // TEST STATE
+    int      errors = 0;
+    int      cycle = 0;
+    int      last_progress = 0;
+    int      checked = 0;          // MBs of the current frame checked
+    int      frame_wmb;
+    int      frame_hmb;
+    int      frame_slot;
+    int      frame_killed = 0;
+    int      feed_mbx;
+    int      feed_mby;
+    int      total_mbs = 0;
+    longint  md_cycles_sum = 0;
+    int      md_cycles_max = 0;
+    int      accept_cycle;
+    int      timed_mbs = 0;
+    int      expect_bits [$];
+    bit [`GV_MDI_W-1:0] done_q [$];
+    int      killed_outputs = 0;
+    int      pcm_count = 0;
+    int      skip_count = 0;
+    int      i16_count = 0;
+    int      i4_count = 0;
+    int      inter_count = 0;
+
+    always @(posedge clk) begin
+        cycle <= cycle + 1;
+        if (cycle - last_progress > 20000) begin
+            $fatal(1, "watchdog: no macroblock finished for 20000 cycles");
+        end
+    end
+
+    // SOURCE AND PREDICTION READ PORTS
+    always @(posedge clk) begin
+        if (src_rd_en) begin
+            for (int j = 0; j < 16; j++) begin
+                if (!src_rd_chroma) begin
+                    src_rd_data[8*j +: 8] <= md_c_src(0, 16*feed_mbx + j, 16*feed_mby + src_rd_row);
+                end else begin
+                    src_rd_data[8*j +: 8] <= md_c_src(1 + (j % 2), 8*feed_mbx + j/2, 8*feed_mby + src_rd_row);
+                end
+            end
+        end
+        if (pred_rd_en) begin
+            if (pred_rd_buf !== in_buf && !slot_kill[frame_slot]) begin
+                $error("prediction read from buffer %0d, token came with %0d", pred_rd_buf, in_buf);
+                errors++;
+            end
+            for (int j = 0; j < 16; j++) begin
+                pred_rd_data[8*j +: 8] <= md_c_fc_pred(pred_rd_cand, pred_rd_chroma, pred_rd_row, j);
+            end
+        end
+    end
+
+    // WINDOW PORT WITH RANDOM CONFLICTS
+    bit        win_pipe_v [0:1];
+    bit [255:0] win_pipe_d [0:1];
+    always @(posedge clk) begin
+        win_rd_ready <= ($urandom % 4) != 0;
+        win_pipe_v[0] <= win_rd_valid && win_rd_ready;
+        if (win_rd_valid && win_rd_ready) begin
+            for (int j = 0; j < 32; j++) begin
+                win_pipe_d[0][8*j +: 8] <= md_c_win(win_rd_chroma, feed_mbx, feed_mby, $signed(win_rd_dy),
+                                                    $signed(win_rd_dx), j);
+            end
+        end
+        win_pipe_v[1] <= win_pipe_v[0];
+        win_pipe_d[1] <= win_pipe_d[0];
+        win_rd_rvalid <= win_pipe_v[1];
+        win_rd_data   <= win_pipe_d[1];
+    end
+
+    // DONE AND BITS MONITORS
+    always @(posedge clk) begin
+        if (done_valid) begin
+            last_progress <= cycle;
+            done_q.push_back(done_info);
+            md_cycles_sum += cycle - accept_cycle;
+            if (cycle - accept_cycle > md_cycles_max) begin
+                md_cycles_max = cycle - accept_cycle;
+            end
+            timed_mbs++;
+            if (slot_kill[done_tok[1:0]]) begin
+                $error("done broadcast for a killed slot");
+                errors++;
+            end
+        end
+        if (mb_bits_valid) begin
+            expect_bits.push_back(mb_bits);
+            if (mb_bits_slot != frame_slot) begin
+                $error("mb_bits slot %0d", mb_bits_slot);
+                errors++;
+            end
+        end
+        if (in_valid && in_ready) begin
+            accept_cycle <= cycle;
+        end
+        if ((src_release || pred_release) && slot_kill[frame_slot]) begin
+            $error("release for a killed slot");
+            errors++;
+        end
+    end
+
+    // OUTPUT CONSUMER
+    bit [807:0]        c_hdr;
+    bit [357:0]        c_par;
+    bit [27*256-1:0]   c_lvl;
+    bit [24*128-1:0]   c_rec;
+    bit [`GV_TOK_W-1:0] c_tok;
+    int                est;
+
+    task automatic consume_one();
+        int mbx;
+        int mby;
+        int bits_seen;
+        bit [`GV_MDI_W-1:0] info;
+        bit [`GV_MDI_W-1:0] want;
+        // Writer side
+        while (!bsw_valid && !slot_kill[frame_slot]) @(posedge clk);
+        if (slot_kill[frame_slot]) begin
+            return;
+        end
+        repeat ($urandom % 6) @(posedge clk);
+        bsw_ready <= 1'b1;
+        @(posedge clk);
+        while (!bsw_valid && !slot_kill[frame_slot]) @(posedge clk);
+        if (slot_kill[frame_slot]) begin
+            bsw_ready <= 1'b0;
+            return;
+        end
+        c_tok = bsw_tok;
+        c_hdr = bsw_hdr;
+        bsw_ready <= 1'b0;
+        for (int b = 0; b <= 27; b++) begin
+            lvl_rd_en  <= (b < 27);
+            lvl_rd_buf <= bsw_buf;
+            lvl_rd_blk <= b[4:0];
+            @(posedge clk);
+            if (b > 0) begin
+                #0 c_lvl[256*(b-1) +: 256] = lvl_rd_data;
+            end
+        end
+        lvl_rd_en <= 1'b0;
+
+        // Deblocking side
+        repeat ($urandom % 6) @(posedge clk);
+        while (!dbf_valid && !slot_kill[frame_slot]) @(posedge clk);
+        dbf_ready <= 1'b1;
+        @(posedge clk);
+        while (!dbf_valid && !slot_kill[frame_slot]) @(posedge clk);
+        c_par = dbf_par;
+        if (dbf_tok !== c_tok) begin
+            $error("deblocking and writer tokens differ");
+            errors++;
+        end
+        dbf_ready <= 1'b0;
+        for (int r = 0; r <= 24; r++) begin
+            rec_rd_en     <= (r < 24);
+            rec_rd_buf    <= dbf_buf;
+            rec_rd_chroma <= (r >= 16);
+            rec_rd_row    <= (r >= 16) ? r - 16 : r;
+            @(posedge clk);
+            if (r > 0) begin
+                #0 c_rec[128*(r-1) +: 128] = rec_rd_data;
+            end
+        end
+        rec_rd_en <= 1'b0;
+
+        mbx = c_tok[`GV_TOK_MBX_LSB +: 7];
+        mby = c_tok[`GV_TOK_MBY_LSB +: 7];
+        if (slot_kill[c_tok[1:0]]) begin
+            killed_outputs++;
+            return;
+        end
+        errors += md_c_check(mbx, mby, c_tok[`GV_TOK_FRM_LAST], c_hdr, c_par, c_lvl, c_rec, est);
+        if (c_hdr[`GV_R_PCM]) pcm_count++;
+        else if (c_hdr[`GV_R_SKIP]) skip_count++;
+        else if (c_hdr[`GV_R_I16]) i16_count++;
+        else if (c_hdr[`GV_R_INTRA]) i4_count++;
+        else inter_count++;
+
+        // Bits report and done broadcast in MB order
+        if (expect_bits.size() == 0) begin
+            $error("no mb_bits report for MB (%0d,%0d)", mbx, mby);
+            errors++;
+        end else begin
+            bits_seen = expect_bits.pop_front();
+            if (bits_seen != (c_hdr[`GV_R_SKIP] ? 0 : est) + c_hdr[`GV_R_END_BITS_LSB +: 8]) begin
+                $error("mb_bits %0d for MB (%0d,%0d), record says %0d", bits_seen, mbx, mby, est);
+                errors++;
+            end
+        end
+        if (done_q.size() == 0) begin
+            $error("no done broadcast for MB (%0d,%0d)", mbx, mby);
+            errors++;
+        end else begin
+            info = done_q.pop_front();
+            want = '0;
+            want[`GV_MDI_INTER] = !c_hdr[`GV_R_INTRA] && !c_hdr[`GV_R_PCM];
+            if (want[`GV_MDI_INTER]) begin
+                for (int k = 0; k < 4; k++) begin
+                    want[20*k +: 10] = md_c_bottom_mv(mbx, mby, k, 0);
+                    want[20*k + 10 +: 10] = md_c_bottom_mv(mbx, mby, k, 1);
+                end
+            end
+            if (info !== want) begin
+                $error("done broadcast of MB (%0d,%0d) differs", mbx, mby);
+                errors++;
+            end
+        end
+
+        // Releases in either order
+        fork
+            begin
+                repeat ($urandom % 8) @(posedge clk);
+                bsw_release <= 1'b1;
+                @(posedge clk);
+                bsw_release <= 1'b0;
+            end
+            begin
+                repeat ($urandom % 8) @(posedge clk);
+                dbf_release <= 1'b1;
+                @(posedge clk);
+                dbf_release <= 1'b0;
+            end
+        join
+        checked++;
+        total_mbs++;
+    endtask
+
+    // FRAME DRIVER
+    task automatic set_desc(int slot, int w, int h, int pf, int qp, int cqp, int idr, int smax = 0, int epres = 0);
+        bit [`GV_D_W-1:0] d;
+        d = '0;
+        d[`GV_D_IDR] = idr;
+        d[`GV_D_PFRAME] = pf;
+        d[`GV_D_FRAME_NUM_LSB +: 16] = pf ? 5 : 0;
+        d[`GV_D_IDR_ID_LSB +: 16] = 3;
+        d[`GV_D_QP_LSB +: 6] = qp;
+        d[`GV_D_WIDTH_LSB +: 11] = 16 * w;
+        d[`GV_D_HEIGHT_LSB +: 11] = 16 * h;
+        d[`GV_D_WMB_LSB +: 7] = w;
+        d[`GV_D_HMB_LSB +: 7] = h;
+        d[`GV_D_NMB_LSB +: 14] = w * h;
+        d[`GV_D_DBF_IDC_LSB +: 2] = 0;
+        d[`GV_D_DBF_ALPHA_LSB +: 4] = 4'hE;
+        d[`GV_D_DBF_BETA_LSB +: 4] = 4'h1;
+        d[`GV_D_CQP_OFS_LSB +: 5] = cqp;
+        d[`GV_D_SLICE_MAX_LSB +: 16] = smax;
+        d[`GV_D_EP_RES_LSB +: 8] = epres;
+        desc_flat[slot*`GV_D_W +: `GV_D_W] = d;
+    endtask
+
+    task automatic run_frame(int seed, int slot, int w, int h, int pf, int qp, int cqp, int idr, int noise,
+                             int kill_at, int smax = 0, int epres = 0);
+        int n;
+        int qp_mb;
+        int eskip_mode;
+        if (pf && INTER_ENABLE == 0) begin
+            return;
+        end
+        frame_wmb = w;
+        frame_hmb = h;
+        frame_slot = slot;
+        checked = 0;
+        set_desc(slot, w, h, pf, qp, cqp, idr, smax, epres);
+        md_c_frame(seed, w, h, pf, qp, $signed(cqp[4:0]), idr, 3, pf ? 5 : 0, 0, -2, 1, noise, smax, epres);
+        fork
+            begin
+                for (n = 0; n < w * h; n++) begin
+                    // Each MB waits for the previous check, so the model knows the exact skip vector
+                    while (checked < n && !slot_kill[slot]) @(posedge clk);
+                    feed_mbx = n % w;
+                    feed_mby = n / w;
+                    eskip_mode = $urandom % 4;
+                    in_res = '0;
+                    if (pf) begin
+                        md_c_gen_fme(feed_mbx, feed_mby, eskip_mode == 3 ? 0 : eskip_mode);
+                        for (int c = 0; c < 4; c++) begin
+                            for (int b = 0; b < 16; b++) begin
+                                in_res[c*`GV_FC_W + 20*b +: 10]      = md_c_fc_mv(c, b, 0);
+                                in_res[c*`GV_FC_W + 20*b + 10 +: 10] = md_c_fc_mv(c, b, 1);
+                            end
+                            in_res[c*`GV_FC_W + `GV_FC_COST_LSB +: 18] = md_c_fc_cost(c);
+                            if (c == 3) begin
+                                in_res[c*`GV_FC_W + `GV_FC_SUB_LSB +: 8] = md_c_fc_sub();
+                            end
+                        end
+                        in_res[`GV_FR_ESKIP] = md_c_eskip();
+                        in_res[`GV_FR_SKIPMV_LSB +: 10]      = md_c_skipmv(0);
+                        in_res[`GV_FR_SKIPMV_LSB + 10 +: 10] = md_c_skipmv(1);
+                    end
+                    qp_mb = qp;
+                    if (qp > 2 && qp < 49) begin
+                        qp_mb = qp + ($urandom % 5) - 2;
+                    end
+                    rc_mb_qp[slot*6 +: 6] = qp_mb;
+                    in_tok = '0;
+                    in_tok[`GV_TOK_SLOT_LSB +: 2] = slot;
+                    in_tok[`GV_TOK_MBX_LSB +: 7] = feed_mbx;
+                    in_tok[`GV_TOK_MBY_LSB +: 7] = feed_mby;
+                    in_tok[`GV_TOK_MBN_LSB +: 14] = n;
+                    in_tok[`GV_TOK_ROW_FIRST] = (feed_mbx == 0);
+                    in_tok[`GV_TOK_ROW_LAST] = (feed_mbx == w - 1);
+                    in_tok[`GV_TOK_FRM_FIRST] = (n == 0);
+                    in_tok[`GV_TOK_FRM_LAST] = (n == w * h - 1);
+                    in_src_slot = n % 8;
+                    in_buf = n % 2;
+                    repeat ($urandom % 3) @(posedge clk);
+                    in_valid <= 1'b1;
+                    @(posedge clk);
+                    while (!in_ready) @(posedge clk);
+                    in_valid <= 1'b0;
+                    if (n == kill_at) begin
+                        // Abort in the middle of this MB
+                        repeat (40 + $urandom % 100) @(posedge clk);
+                        slot_kill[slot] <= 1'b1;
+                    end
+                end
+            end
+            begin
+                while (checked < w * h && !(slot_kill[slot] && checked >= kill_at)) begin
+                    consume_one();
+                end
+            end
+        join
+        if (slot_kill[slot]) begin
+            // The slot stays killed until every unit has let go of it
+            repeat (50) @(posedge clk);
+            if (busy[slot]) begin
+                $error("busy[%0d] still high after the kill", slot);
+                errors++;
+            end
+            if (bsw_valid || dbf_valid) begin
+                $error("outputs of a killed slot still offered");
+                errors++;
+            end
+            slot_kill[slot] <= 1'b0;
+            @(posedge clk);
+            expect_bits.delete();
+            done_q.delete();
+        end
+        last_progress = cycle;
+        $display("frame done: slot %0d %0dx%0d MBs %s QP %0d, %0d MBs checked, %0d slices, %0d oversize", slot, w, h,
+                 pf ? "P" : "I", qp, checked, md_c_slices(), md_c_oversize_slices());
+        if (smax != 0 && noise != 0 && !slot_kill[slot] && md_c_slices() < 2) begin
+            $error("slice limit %0d gave a single slice", smax);
+            errors++;
+        end
+    endtask
+
+    // Reset in the middle of a macroblock, then an access in the first cycle after it
+    task automatic reset_in_mb();
+        set_desc(0, 3, 2, 0, 24, 0, 1);
+        md_c_frame(11, 3, 2, 0, 24, 0, 1, 3, 0, 0, -2, 1, 8, 0, 0);
+        feed_mbx = 0;
+        feed_mby = 0;
+        rc_mb_qp[5:0] = 24;
+        in_tok = '0;
+        in_tok[`GV_TOK_FRM_FIRST] = 1'b1;
+        in_valid <= 1'b1;
+        @(posedge clk);
+        while (!in_ready) @(posedge clk);
+        in_valid <= 1'b0;
+        repeat (60) @(posedge clk);
+        if (busy[0] !== 1'b1) begin
+            $error("busy[0] low while a macroblock is in progress");
+            errors++;
+        end
+        rst_n <= 1'b0;
+        repeat (3) @(posedge clk);
+        if (bsw_valid || dbf_valid || done_valid || src_release || busy != 4'd0) begin
+            $error("outputs active during reset");
+            errors++;
+        end
+        rst_n <= 1'b1;
+        #0;
+        @(posedge clk);
+        if (!in_ready) begin
+            $error("no token accepted in the first cycle after reset");
+            errors++;
+        end
+        expect_bits.delete();
+        done_q.delete();
+        last_progress = cycle;
+    endtask
+
+    initial begin
+        desc_flat = '0;
+        slot_kill = '0;
+        in_valid = 1'b0;
+        in_tok = '0;
+        in_res = '0;
+        in_buf = 1'b0;
+        in_src_slot = '0;
+        rc_mb_qp = '0;
+        bsw_ready = 1'b0;
+        dbf_ready = 1'b0;
+        lvl_rd_en = 1'b0;
+        lvl_rd_buf = 1'b0;
+        lvl_rd_blk = '0;
+        rec_rd_en = 1'b0;
+        rec_rd_buf = 1'b0;
+        rec_rd_chroma = 1'b0;
+        rec_rd_row = '0;
+        bsw_release = 1'b0;
+        dbf_release = 1'b0;
+        repeat (5) @(posedge clk);
+        rst_n <= 1'b1;
+        repeat (3) @(posedge clk);
+
+        run_frame(1, 0, 4, 3, 0, 28, 0, 1, 8, -1);
+        reset_in_mb();
+        run_frame(12, 0, 3, 2, 0, 24, 0, 1, 8, -1);
+        run_frame(1, 1, 4, 3, 1, 30, 0, 0, 8, -1);
+        run_frame(2, 2, 3, 2, 0, 0, 2, 1, 255, -1);
+        run_frame(3, 3, 3, 3, 1, 51, 5'h1E, 0, 4, -1);
+        run_frame(9, 0, 6, 2, 1, 40, 0, 0, 0, -1);
+        run_frame(4, 0, 5, 2, 0, 51, 0, 0, 16, -1);
+        run_frame(5, 1, 4, 2, 1, 12, 0, 0, 20, -1);
+        run_frame(6, 2, 4, 3, 1, 26, 0, 0, 8, 5);
+        run_frame(7, 3, 3, 2, 0, 20, 0, 1, 8, -1);
+        run_frame(19, 2, 4, 2, 0, 26, 0, 1, 8, 3);
+        run_frame(20, 3, 3, 2, 0, 0, 0, 1, 254, -1);
+        run_frame(21, 0, 3, 2, 1, 0, 0, 0, 253, -1);
+        run_frame(13, 0, 5, 3, 0, 30, 0, 1, 8, -1, 200, 4);
+        run_frame(14, 1, 5, 3, 1, 34, 0, 0, 8, -1, 60, 2);
+        run_frame(15, 2, 4, 2, 0, 8, 0, 1, 40, -1, 40, 0);
+        run_frame(16, 3, 6, 2, 1, 44, 0, 0, 8, -1, 30, 1);
+        run_frame(17, 0, 8, 2, 1, 30, 0, 0, 0, -1, 7, 0);
+        run_frame(18, 1, 8, 2, 1, 30, 0, 0, 0, -1, 9, 2);
+
+        $display("md mode counts: skip %0d inter %0d i16 %0d i4 %0d pcm %0d", skip_count, inter_count, i16_count,
+                 i4_count, pcm_count);
+        $display("md cycles per MB: max %0d, mean %0d over %0d MBs (budget 640)", md_cycles_max,
+                 md_cycles_sum / (timed_mbs > 0 ? timed_mbs : 1), timed_mbs);
+        if (INTER_ENABLE == 0 && (skip_count + inter_count) != 0) begin
+            $error("inter macroblocks in a build without the inter path");
+            errors++;
+        end
+        if (killed_outputs > 2) begin
+            $error("%0d outputs of the killed slot were offered", killed_outputs);
+            errors++;
+        end
+        if (total_mbs < 60) begin
+            $error("only %0d MBs were checked", total_mbs);
+            errors++;
+        end
+        if (errors == 0) begin
+            $display("PASS tb_md");
+        end else begin
+            $error("tb_md: %0d errors", errors);
+        end
+        $finish;
+    end
+
+endmodule

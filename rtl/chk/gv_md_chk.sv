@@ -1,0 +1,96 @@
+// Handshake, release and budget checks bound into gv_md
+`include "gv_defs.vh"
+
+module gv_md_chk #(
+    parameter INTER_ENABLE = 1
+) (
+    input wire                         clk,
+    input wire                         rst_n,
+    input wire [`GV_NUM_SLOTS-1:0]     slot_kill,
+    input wire [`GV_NUM_SLOTS-1:0]     busy,
+    input wire                         in_valid,
+    input wire                         in_ready,
+    input wire                         bsw_valid,
+    input wire                         bsw_ready,
+    input wire [`GV_TOK_W-1:0]         bsw_tok,
+    input wire                         bsw_buf,
+    input wire [`GV_R_W-1:0]           bsw_hdr,
+    input wire                         dbf_valid,
+    input wire                         dbf_ready,
+    input wire [`GV_TOK_W-1:0]         dbf_tok,
+    input wire                         dbf_buf,
+    input wire [`GV_F_W-1:0]           dbf_par,
+    input wire                         done_valid,
+    input wire [`GV_TOK_W-1:0]         done_tok,
+    input wire                         src_release,
+    input wire                         win_done,
+    input wire                         mb_bits_valid,
+    input wire                         win_rd_valid,
+    input wire [4:0]                   state_reg
+);
+
+    localparam [4:0] S_IDLE  = 5'd0;
+    localparam [4:0] S_FINAL = 5'd19;
+    localparam MB_BUDGET = 640;
+
+    default clocking cb @(posedge clk); endclocking
+    default disable iff (!rst_n);
+
+    wire bsw_killed = slot_kill[bsw_tok[`GV_TOK_SLOT_LSB +: `GV_SLOT_W]];
+    wire dbf_killed = slot_kill[dbf_tok[`GV_TOK_SLOT_LSB +: `GV_SLOT_W]];
+    wire done_killed = slot_kill[done_tok[`GV_TOK_SLOT_LSB +: `GV_SLOT_W]];
+
+    // OUTPUT HANDSHAKES
+    a_bsw_stable: assert property (bsw_valid && !bsw_ready && !bsw_killed
+                                   |=> bsw_valid && $stable(bsw_tok) && $stable(bsw_buf) && $stable(bsw_hdr)
+                                       || slot_kill != 0);
+    a_dbf_stable: assert property (dbf_valid && !dbf_ready && !dbf_killed
+                                   |=> dbf_valid && $stable(dbf_tok) && $stable(dbf_buf) && $stable(dbf_par)
+                                       || slot_kill != 0);
+
+    // A record is either a skip or coded, never both
+    a_skip_coded: assert property (bsw_valid |-> !(bsw_hdr[`GV_R_SKIP] && (bsw_hdr[`GV_R_INTRA] || bsw_hdr[`GV_R_PCM])));
+    a_skip_bits:  assert property (bsw_valid && bsw_hdr[`GV_R_SKIP] |-> bsw_hdr[`GV_R_EST_BITS_LSB +: 13] == 13'd0);
+
+    // RELEASES AND DONE
+    a_done_pulses: assert property (done_valid |-> src_release && mb_bits_valid);
+    a_done_alone:  assert property (src_release || mb_bits_valid |-> done_valid);
+    a_done_window: assert property (done_valid |-> win_done == (INTER_ENABLE != 0));
+    a_done_kill:   assert property (done_valid |-> !done_killed);
+    a_in_idle:     assert property (in_ready |-> state_reg == S_IDLE);
+    a_busy:        assert property (state_reg != S_IDLE |-> busy != 0);
+    a_no_window:   assert property (INTER_ENABLE == 0 |-> !win_rd_valid);
+
+    // Decision budget from acceptance to the final record, output waits excluded
+    a_budget: assert property (in_valid && in_ready && slot_kill == 0
+                               |-> ##[1:MB_BUDGET] (state_reg == S_FINAL || state_reg == S_IDLE));
+
+endmodule
+
+bind gv_md gv_md_chk #(
+    .INTER_ENABLE (INTER_ENABLE)
+) u_gv_md_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .slot_kill     (slot_kill),
+    .busy          (busy),
+    .in_valid      (in_valid),
+    .in_ready      (in_ready),
+    .bsw_valid     (bsw_valid),
+    .bsw_ready     (bsw_ready),
+    .bsw_tok       (bsw_tok),
+    .bsw_buf       (bsw_buf),
+    .bsw_hdr       (bsw_hdr),
+    .dbf_valid     (dbf_valid),
+    .dbf_ready     (dbf_ready),
+    .dbf_tok       (dbf_tok),
+    .dbf_buf       (dbf_buf),
+    .dbf_par       (dbf_par),
+    .done_valid    (done_valid),
+    .done_tok      (done_tok),
+    .src_release   (src_release),
+    .win_done      (win_done),
+    .mb_bits_valid (mb_bits_valid),
+    .win_rd_valid  (win_rd_valid),
+    .state_reg     (state_reg)
+);
