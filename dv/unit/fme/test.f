@@ -1,0 +1,17 @@
++incdir+rtl/include
+dv/unit/fme/tb_fme.sv
+dv/unit/fme/fme_model.c
+rtl/common/gv_ram_1r1w.v
+rtl/ime/gv_me_lambda.v
+rtl/fme/gv_interp_luma.v
+rtl/fme/gv_interp_chroma.v
+rtl/fme/gv_fme_satd.v
+rtl/fme/gv_fme_buf.v
+rtl/fme/gv_fme_pick.v
+rtl/fme/gv_fme_geometry.v
+rtl/fme/gv_fme_jobs.v
+rtl/fme/gv_fme_setup.v
+rtl/fme/gv_fme_result.v
+rtl/fme/gv_fme_lanes.v
+rtl/fme/gv_fme.v
+rtl/chk/gv_fme_chk.sv
