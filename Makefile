@@ -58,7 +58,7 @@ $(BUILD)/lint/%.verilator: FORCE
 $(BUILD)/lint/%.slang: FORCE
 	@mkdir -p $(dir $@)
 	slang -Irtl/include -f $(FLIST_$*) --top gv_venc_top $(PARAMS_$*) --error-limit=50 > $@.log 2>&1 || (cat $@.log; exit 1)
-	@if grep -q "warning" $@.log; then cat $@.log; exit 1; fi
+	@if grep -q ": warning:" $@.log; then cat $@.log; exit 1; fi
 	@touch $@
 
 # SYNTHESIS LINT OF EACH BUILD

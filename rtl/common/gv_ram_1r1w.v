@@ -14,7 +14,10 @@ module gv_ram_1r1w #(
 );
 
     // BEHAVIOURAL ARRAY
-    reg [WIDTH-1:0] mem [0:DEPTH-1];
+    // Rounded up to a power of two, so that no address can read past its end
+    localparam ARRAY_DEPTH = 1 << ADDR_W;
+
+    reg [WIDTH-1:0] mem [0:ARRAY_DEPTH-1];
 
     always @(posedge clk) begin
         if (wr_en) begin

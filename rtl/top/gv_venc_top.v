@@ -137,13 +137,6 @@ module gv_venc_top #(
     wire [`GV_TOK_W-1:0]       ime_in_tok;
     wire [`GV_SRC_SLOT_W-1:0]  ime_in_src_slot;
 
-    // IME TO FME
-    wire                       fme_in_valid;
-    wire                       fme_in_ready;
-    wire [`GV_TOK_W-1:0]       fme_in_tok;
-    wire [`GV_SRC_SLOT_W-1:0]  fme_in_src_slot;
-    wire [`GV_IR_W-1:0]        fme_in_res;
-
     // FME TO MD
     wire                       md_in_valid;
     wire                       md_in_ready;
@@ -431,6 +424,13 @@ module gv_venc_top #(
     // MOTION SEARCH
     generate
         if (INTER_ENABLE != 0) begin : g_inter
+            // IME TO FME
+            wire                      fme_in_valid;
+            wire                      fme_in_ready;
+            wire [`GV_TOK_W-1:0]      fme_in_tok;
+            wire [`GV_SRC_SLOT_W-1:0] fme_in_src_slot;
+            wire [`GV_IR_W-1:0]       fme_in_res;
+
             gv_ime u_ime (
                 .clk           (clk),
                 .rst_n         (rst_n),
@@ -523,11 +523,13 @@ module gv_venc_top #(
             assign fme_win_rd_dy     = 7'd0;
             assign fme_win_rd_dx     = 8'd0;
             assign fme_win_done      = 1'b0;
-            assign fme_in_valid      = 1'b0;
-            assign fme_in_ready      = 1'b0;
-            assign fme_in_tok        = {`GV_TOK_W{1'b0}};
-            assign fme_in_src_slot   = {`GV_SRC_SLOT_W{1'b0}};
-            assign fme_in_res        = {`GV_IR_W{1'b0}};
+
+            // Outputs meant for the motion units have no reader in this build
+            /* verilator lint_off UNUSEDSIGNAL */
+            wire unused_inter = &{1'b0, pred_rd_en, pred_rd_buf, pred_rd_cand, pred_rd_chroma, pred_rd_row,
+                                  pred_release, ime_src_rd_data, fme_src_rd_data, ime_win_rd_data,
+                                  fme_win_rd_data, md_done_info};
+            /* verilator lint_on UNUSEDSIGNAL */
         end
     endgenerate
 
