@@ -1,0 +1,66 @@
+// Write-client and completion checks bound into gv_dbf
+`include "gv_defs.vh"
+
+module gv_dbf_chk (
+    input wire                     clk,
+    input wire                     rst_n,
+    input wire                     m_awvalid,
+    input wire                     m_awready,
+    input wire [`GV_ADDR_W-1:0]    m_awaddr,
+    input wire [7:0]               m_awlen,
+    input wire                     m_wvalid,
+    input wire                     m_wready,
+    input wire [127:0]             m_wdata,
+    input wire [15:0]              m_wstrb,
+    input wire                     m_wlast,
+    input wire                     m_bvalid,
+    input wire                     m_bready,
+    input wire                     done_valid,
+    input wire [3:0]               done_status,
+    input wire                     in_ready,
+    input wire                     in_release
+);
+
+    default clocking cb @(posedge clk); endclocking
+    default disable iff (!rst_n);
+
+    reg [5:0] writes_reg;     // bursts accepted on AW whose last W beat has not gone
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            writes_reg <= 6'd0;
+        end else begin
+            writes_reg <= writes_reg + {5'd0, m_awvalid && m_awready} - {5'd0, m_wvalid && m_wready && m_wlast};
+        end
+    end
+
+    a_aw_stable:  assert property (m_awvalid && !m_awready |=> m_awvalid && $stable(m_awaddr) && $stable(m_awlen));
+    a_aw_format:  assert property (m_awvalid |-> m_awlen == 8'd3 && m_awaddr[5:0] == 6'd0);
+    a_w_stable:   assert property (m_wvalid && !m_wready |=> m_wvalid && $stable(m_wdata) && $stable(m_wstrb)
+                                   && $stable(m_wlast));
+    a_w_after_aw: assert property (m_wvalid |-> writes_reg != 6'd0);
+    a_b_ready:    assert property (m_bvalid |-> m_bready);
+    a_status:     assert property (done_valid |-> done_status == `GV_ST_DONE || done_status == `GV_ST_BUS_ERROR);
+    a_release:    assert property (in_release |-> !in_ready);
+
+endmodule
+
+bind gv_dbf gv_dbf_chk u_gv_dbf_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .m_awvalid   (m_awvalid),
+    .m_awready   (m_awready),
+    .m_awaddr    (m_awaddr),
+    .m_awlen     (m_awlen),
+    .m_wvalid    (m_wvalid),
+    .m_wready    (m_wready),
+    .m_wdata     (m_wdata),
+    .m_wstrb     (m_wstrb),
+    .m_wlast     (m_wlast),
+    .m_bvalid    (m_bvalid),
+    .m_bready    (m_bready),
+    .done_valid  (done_valid),
+    .done_status (done_status),
+    .in_ready    (in_ready),
+    .in_release  (in_release)
+);
