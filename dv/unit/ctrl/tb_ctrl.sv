@@ -1,0 +1,1033 @@
+// Unit test of gv_ctrl against the register and job behaviour of the interface note
+`include "gv_defs.vh"
+
+module tb_ctrl;
+
+`ifdef GV_TB_SINGLE
+    localparam NS     = 1;
+    localparam INTER  = 0;
+`else
+    localparam NS     = 16;
+    localparam INTER  = 1;
+`endif
+    localparam SA     = (NS > 3) ? 3 : 0;
+    localparam SB     = (NS > 2) ? 2 : 0;
+    localparam [31:0] IRQ_BITS = ((64'd1 << NS) - 1) | (((64'd1 << NS) - 1) << 16);
+    localparam NSL    = `GV_NUM_SLOTS;
+    localparam WATCHDOG = 400000;
+
+    // REGISTER OFFSETS
+    localparam [15:0] G_ID = 16'h000, G_CAPS = 16'h004, G_IRQ_STATUS = 16'h010, G_IRQ_ENABLE = 16'h014;
+    localparam [7:0]  S_ENABLE = 8'h00, S_CMD = 8'h04, S_STATUS = 8'h08, S_PROGRESS = 8'h0C,
+                      S_CFG_STATUS = 8'h10, S_CFG_SIZE = 8'h20, S_CFG_SEQ = 8'h24, S_CFG_DBF = 8'h28,
+                      S_CFG_RC = 8'h2C, S_CFG_RC_LIMIT = 8'h30, S_CFG_TARGET = 8'h34,
+                      S_CFG_BUCKET = 8'h38, S_CFG_FULLNESS = 8'h3C, S_CFG_SLICE = 8'h40,
+                      S_CFG_SKIP = 8'h44, S_CFG_IDR_PERIOD = 8'h48, S_CFG_RING_LO = 8'h4C,
+                      S_CFG_RING_HI = 8'h50, S_CFG_RING_SIZE = 8'h54, S_JOB_SRC_Y_LO = 8'h60,
+                      S_JOB_SRC_Y_HI = 8'h64, S_JOB_SRC_UV_LO = 8'h68, S_JOB_SRC_UV_HI = 8'h6C,
+                      S_JOB_SRC_STRIDE = 8'h70, S_JOB_REC_Y_LO = 8'h74, S_JOB_REC_Y_HI = 8'h78,
+                      S_JOB_REC_UV_LO = 8'h7C, S_JOB_REC_UV_HI = 8'h80, S_JOB_TAG = 8'h84,
+                      S_JOB_PUSH = 8'h88, S_CPL_HEAD = 8'h90, S_CPL_BYTES = 8'h94,
+                      S_CPL_OFFSET = 8'h98, S_CPL_INFO = 8'h9C, S_CPL_REF_TAG = 8'hA0,
+                      S_CPL_POP = 8'hA4, S_RING_RD = 8'hB0, S_RING_WR = 8'hB4, S_CNT_DONE = 8'hC0,
+                      S_CNT_OVERFLOW = 8'hC4, S_CNT_ERROR = 8'hC8, S_CNT_BYTES = 8'hCC, S_REF = 8'hD0;
+
+    localparam [1:0] OKAY = 2'b00, SLVERR = 2'b10;
+
+    // CLOCK AND RESET
+    reg clk = 1'b0;
+    reg rst_n = 1'b0;
+    always #1 clk = !clk;
+
+    // DUT PORTS
+    reg                          s_axil_awvalid = 0;
+    wire                         s_axil_awready;
+    reg  [15:0]                  s_axil_awaddr = 0;
+    reg                          s_axil_wvalid = 0;
+    wire                         s_axil_wready;
+    reg  [31:0]                  s_axil_wdata = 0;
+    reg  [3:0]                   s_axil_wstrb = 0;
+    wire                         s_axil_bvalid;
+    reg                          s_axil_bready = 0;
+    wire [1:0]                   s_axil_bresp;
+    reg                          s_axil_arvalid = 0;
+    wire                         s_axil_arready;
+    reg  [15:0]                  s_axil_araddr = 0;
+    wire                         s_axil_rvalid;
+    reg                          s_axil_rready = 0;
+    wire [31:0]                  s_axil_rdata;
+    wire [1:0]                   s_axil_rresp;
+    wire                         irq;
+    wire [NSL*`GV_D_W-1:0]       desc_flat;
+    wire [NSL-1:0]               slot_kill;
+    reg  [NSL-1:0]               slot_busy;
+    wire                         tok_valid;
+    reg                          tok_ready = 0;
+    wire [`GV_TOK_W-1:0]         tok_data;
+    reg                          md_done_valid = 0;
+    reg  [`GV_TOK_W-1:0]         md_done_tok = 0;
+    wire                         rc_req_valid;
+    wire [3:0]                   rc_req_stream;
+    wire                         rc_req_intra;
+    wire [127:0]                 rc_req_cfg;
+    reg                          rc_rsp_valid = 0;
+    reg  [5:0]                   rc_rsp_qp = 0;
+    reg  [23:0]                  rc_rsp_target = 0;
+    wire                         rc_upd_valid;
+    wire [3:0]                   rc_upd_stream;
+    wire [31:0]                  rc_upd_bits;
+    wire                         rc_upd_intra;
+    wire                         rc_clr_valid;
+    wire [3:0]                   rc_clr_stream;
+    wire                         rc_frame_start;
+    wire [1:0]                   rc_frame_slot;
+    reg                          fetch_err_valid = 0;
+    reg  [1:0]                   fetch_err_slot = 0;
+    reg                          bsw_done_valid = 0;
+    reg  [1:0]                   bsw_done_slot = 0;
+    reg  [31:0]                  bsw_done_bits = 0;
+    reg  [7:0]                   bsw_done_oversize = 0;
+    reg  [19:0]                  bsw_done_qp_sum = 0;
+    reg                          odma_done_valid = 0;
+    reg  [1:0]                   odma_done_slot = 0;
+    reg  [3:0]                   odma_done_status = 0;
+    reg  [31:0]                  odma_done_bytes = 0;
+    reg  [31:0]                  odma_done_offset = 0;
+    reg                          dbf_done_valid = 0;
+    reg  [1:0]                   dbf_done_slot = 0;
+    reg  [3:0]                   dbf_done_status = 0;
+    wire [NS*40-1:0]             ring_base_flat;
+    wire [NS*32-1:0]             ring_size_flat;
+    wire [NS*32-1:0]             ring_rd_ptr_flat;
+    reg  [NS*32-1:0]             ring_wr_ptr_flat = 0;
+    wire [NS-1:0]                ring_clear;
+
+    gv_ctrl #(
+        .NUM_STREAMS  (NS),
+        .INTER_ENABLE (INTER)
+    ) dut (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .s_axil_awvalid    (s_axil_awvalid),
+        .s_axil_awready    (s_axil_awready),
+        .s_axil_awaddr     (s_axil_awaddr),
+        .s_axil_awprot     (3'd0),
+        .s_axil_wvalid     (s_axil_wvalid),
+        .s_axil_wready     (s_axil_wready),
+        .s_axil_wdata      (s_axil_wdata),
+        .s_axil_wstrb      (s_axil_wstrb),
+        .s_axil_bvalid     (s_axil_bvalid),
+        .s_axil_bready     (s_axil_bready),
+        .s_axil_bresp      (s_axil_bresp),
+        .s_axil_arvalid    (s_axil_arvalid),
+        .s_axil_arready    (s_axil_arready),
+        .s_axil_araddr     (s_axil_araddr),
+        .s_axil_arprot     (3'd0),
+        .s_axil_rvalid     (s_axil_rvalid),
+        .s_axil_rready     (s_axil_rready),
+        .s_axil_rdata      (s_axil_rdata),
+        .s_axil_rresp      (s_axil_rresp),
+        .irq               (irq),
+        .desc_flat         (desc_flat),
+        .slot_kill         (slot_kill),
+        .slot_busy         (slot_busy),
+        .tok_valid         (tok_valid),
+        .tok_ready         (tok_ready),
+        .tok_data          (tok_data),
+        .md_done_valid     (md_done_valid),
+        .md_done_tok       (md_done_tok),
+        .rc_req_valid      (rc_req_valid),
+        .rc_req_stream     (rc_req_stream),
+        .rc_req_intra      (rc_req_intra),
+        .rc_req_cfg        (rc_req_cfg),
+        .rc_rsp_valid      (rc_rsp_valid),
+        .rc_rsp_qp         (rc_rsp_qp),
+        .rc_rsp_target     (rc_rsp_target),
+        .rc_upd_valid      (rc_upd_valid),
+        .rc_upd_stream     (rc_upd_stream),
+        .rc_upd_bits       (rc_upd_bits),
+        .rc_upd_intra      (rc_upd_intra),
+        .rc_clr_valid      (rc_clr_valid),
+        .rc_clr_stream     (rc_clr_stream),
+        .rc_frame_start    (rc_frame_start),
+        .rc_frame_slot     (rc_frame_slot),
+        .fetch_err_valid   (fetch_err_valid),
+        .fetch_err_slot    (fetch_err_slot),
+        .bsw_done_valid    (bsw_done_valid),
+        .bsw_done_slot     (bsw_done_slot),
+        .bsw_done_bits     (bsw_done_bits),
+        .bsw_done_oversize (bsw_done_oversize),
+        .bsw_done_qp_sum   (bsw_done_qp_sum),
+        .odma_done_valid   (odma_done_valid),
+        .odma_done_slot    (odma_done_slot),
+        .odma_done_status  (odma_done_status),
+        .odma_done_bytes   (odma_done_bytes),
+        .odma_done_offset  (odma_done_offset),
+        .dbf_done_valid    (dbf_done_valid),
+        .dbf_done_slot     (dbf_done_slot),
+        .dbf_done_status   (dbf_done_status),
+        .ring_base_flat    (ring_base_flat),
+        .ring_size_flat    (ring_size_flat),
+        .ring_rd_ptr_flat  (ring_rd_ptr_flat),
+        .ring_wr_ptr_flat  (ring_wr_ptr_flat),
+        .ring_clear        (ring_clear)
+    );
+
+    // ERROR COUNT AND WATCHDOG
+    int errors = 0;
+    int cycle  = 0;
+
+    always @(posedge clk) begin
+        cycle <= cycle + 1;
+        if (cycle > WATCHDOG) begin
+            $fatal(1, "watchdog: test hung at cycle %0d", cycle);
+        end
+    end
+
+    task automatic check(input bit cond, input string what);
+        if (!cond) begin
+            errors++;
+            $error("%s", what);
+        end
+    endtask
+
+    task automatic check_eq(input logic [63:0] got, input logic [63:0] exp, input string what);
+        if (got !== exp) begin
+            errors++;
+            $error("%s: got 0x%0h, expected 0x%0h", what, got, exp);
+        end
+    endtask
+
+    function automatic [15:0] sreg(input int s, input [7:0] off);
+        sreg = 16'h1000 + 16'(s) * 16'h100 + {8'd0, off};
+    endfunction
+
+    // AXI4-LITE MASTER WITH RANDOM GAPS
+    int bp_pct = 30;
+
+    task automatic idle_random();
+        while ($urandom_range(99) < bp_pct) @(posedge clk);
+    endtask
+
+    task automatic axil_write(input [15:0] addr, input [31:0] data, input [3:0] strb, output [1:0] resp);
+        fork
+            begin
+                idle_random();
+                s_axil_awvalid <= 1; s_axil_awaddr <= addr;
+                do @(posedge clk); while (!s_axil_awready);
+                s_axil_awvalid <= 0;
+            end
+            begin
+                idle_random();
+                s_axil_wvalid <= 1; s_axil_wdata <= data; s_axil_wstrb <= strb;
+                do @(posedge clk); while (!s_axil_wready);
+                s_axil_wvalid <= 0;
+            end
+        join
+        idle_random();
+        s_axil_bready <= 1;
+        do @(posedge clk); while (!s_axil_bvalid);
+        resp = s_axil_bresp;
+        s_axil_bready <= 0;
+    endtask
+
+    task automatic axil_read(input [15:0] addr, output [31:0] data, output [1:0] resp);
+        idle_random();
+        s_axil_arvalid <= 1; s_axil_araddr <= addr;
+        do @(posedge clk); while (!s_axil_arready);
+        s_axil_arvalid <= 0;
+        idle_random();
+        s_axil_rready <= 1;
+        do @(posedge clk); while (!s_axil_rvalid);
+        data = s_axil_rdata;
+        resp = s_axil_rresp;
+        s_axil_rready <= 0;
+    endtask
+
+    task automatic wr(input [15:0] addr, input [31:0] data, input [1:0] exp_resp = OKAY);
+        logic [1:0] resp;
+        axil_write(addr, data, 4'hF, resp);
+        check_eq(resp, exp_resp, $sformatf("write 0x%04h resp", addr));
+    endtask
+
+    task automatic rd(input [15:0] addr, output [31:0] data, input [1:0] exp_resp = OKAY);
+        logic [1:0] resp;
+        axil_read(addr, data, resp);
+        check_eq(resp, exp_resp, $sformatf("read 0x%04h resp", addr));
+    endtask
+
+    task automatic rd_check(input [15:0] addr, input [31:0] exp, input [31:0] mask = 32'hFFFF_FFFF);
+        logic [31:0] data;
+        rd(addr, data);
+        check_eq(data & mask, exp & mask, $sformatf("read 0x%04h", addr));
+    endtask
+
+    // RATE-CONTROL RESPONDER
+    // The QP returned is the request's QP field plus 1 for I frames, so the descriptor shows it came from here
+    always @(posedge clk) begin
+        if (rst_n && rc_req_valid) begin
+            fork
+                begin
+                    automatic logic [127:0] cfg = rc_req_cfg;
+                    automatic logic         intra = rc_req_intra;
+                    repeat ($urandom_range(1, 6)) @(posedge clk);
+                    rc_rsp_valid  <= 1;
+                    rc_rsp_qp     <= cfg[5:0] + (intra ? 6'd1 : 6'd0);
+                    rc_rsp_target <= cfg[55:32];
+                    @(posedge clk);
+                    rc_rsp_valid <= 0;
+                end
+            join_none
+        end
+    end
+
+    // PIPELINE MODEL
+    bit verbose = 0;
+    int tok_ready_pct = 70;
+    bit auto_complete = 1;
+    logic [3:0] plan_status [NSL];        // odma status to report per slot
+    bit         busy_force [NSL];
+    bit         frame_busy [NSL];
+    int         tok_next_n [NSL];
+    int         cur_tok_slot = -1;
+    int         dispatch_count [NS];
+    logic [`GV_D_W-1:0] desc_by_tag [int];
+    int         tokens_seen [NSL];
+    int         done_bytes [NSL];
+
+    always @(posedge clk) begin
+        tok_ready <= ($urandom_range(99) < tok_ready_pct);
+    end
+
+    always @(*) begin
+        for (int k = 0; k < NSL; k++) slot_busy[k] = busy_force[k] | frame_busy[k];
+    end
+
+    function automatic [`GV_D_W-1:0] desc_of(input int slot);
+        desc_of = desc_flat[slot*`GV_D_W +: `GV_D_W];
+    endfunction
+
+    always @(posedge clk) begin
+        if (rst_n && rc_frame_start) begin
+            automatic int slot = rc_frame_slot;
+            automatic logic [`GV_D_W-1:0] d = desc_of(slot);
+            automatic int s = d[`GV_D_STREAM_LSB +: 4];
+            dispatch_count[s]++;
+            if (verbose) $display("%0t dispatch s%0d slot %0d gen %0d w %0d idr %0d", $time, s, slot,
+                                  d[`GV_D_GEN_LSB +: 8], d[`GV_D_WIDTH_LSB +: 11], d[`GV_D_IDR]);
+            desc_by_tag[int'((d[`GV_D_SRC_Y_LSB +: 40] - 40'h01_0000_0000) >> 20)] = d;
+            tokens_seen[slot] = 0;
+            frame_busy[slot] = 1;
+        end
+    end
+
+    // Tokens: raster order, flags, one frame after another
+    always @(posedge clk) begin
+        if (rst_n && tok_valid && tok_ready) begin
+            automatic int slot = tok_data[`GV_TOK_SLOT_LSB +: 2];
+            automatic logic [`GV_D_W-1:0] d = desc_of(slot);
+            automatic int wmb = d[`GV_D_WMB_LSB +: 7];
+            automatic int nmb = d[`GV_D_NMB_LSB +: 14];
+            automatic int n = tok_next_n[slot];
+            automatic int x = n % wmb;
+            automatic int y = n / wmb;
+            if (verbose) $display("%0t token slot %0d n %0d of %0d", $time, slot, n, nmb);
+            if (slot_kill[slot]) begin
+                // a killed frame may stop at any token
+            end else begin
+                if (cur_tok_slot != -1 && cur_tok_slot != slot) begin
+                    check(0, $sformatf("token of slot %0d while slot %0d unfinished", slot, cur_tok_slot));
+                end
+                check_eq(tok_data[`GV_TOK_MBX_LSB +: 7], x, "token mb_x");
+                check_eq(tok_data[`GV_TOK_MBY_LSB +: 7], y, "token mb_y");
+                check_eq(tok_data[`GV_TOK_MBN_LSB +: 14], n, "token mb index");
+                check_eq(tok_data[`GV_TOK_ROW_FIRST], x == 0, "token row first");
+                check_eq(tok_data[`GV_TOK_ROW_LAST], x == wmb - 1, "token row last");
+                check_eq(tok_data[`GV_TOK_FRM_FIRST], n == 0, "token frame first");
+                check_eq(tok_data[`GV_TOK_FRM_LAST], n == nmb - 1, "token frame last");
+                tok_next_n[slot] = (n == nmb - 1) ? 0 : n + 1;
+                tokens_seen[slot]++;
+                cur_tok_slot = (n == nmb - 1) ? -1 : slot;
+                if (n == nmb - 1 && auto_complete) begin
+                    finish_frame(slot, d);
+                end
+            end
+        end
+        if (rst_n && cur_tok_slot != -1 && slot_kill[cur_tok_slot]) begin
+            cur_tok_slot = -1;
+        end
+        for (int k = 0; k < NSL; k++) begin
+            if (slot_kill[k]) tok_next_n[k] = 0;
+        end
+    end
+
+    // One done pulse of each unit, in random order and at random times
+    int               due [3][NSL];
+    logic [`GV_D_W-1:0] due_desc [NSL];
+
+    initial begin
+        for (int u = 0; u < 3; u++) for (int k = 0; k < NSL; k++) due[u][k] = -1;
+    end
+
+    task automatic finish_frame(input int slot, input logic [`GV_D_W-1:0] d);
+        due_desc[slot] = d;
+        done_bytes[slot] = $urandom_range(100, 5000);
+        for (int u = 0; u < 3; u++) due[u][slot] = cycle + $urandom_range(2, 40);
+        if (verbose) $display("%0t finishing slot %0d", $time, slot);
+    endtask
+
+    always @(posedge clk) begin
+        bsw_done_valid  <= 0;
+        odma_done_valid <= 0;
+        dbf_done_valid  <= 0;
+        for (int k = 0; k < NSL; k++) begin
+            if (slot_kill[k]) begin
+                for (int u = 0; u < 3; u++) due[u][k] = -1;
+            end
+        end
+        for (int u = 0; u < 3; u++) begin
+            automatic bit fired = 0;
+            for (int k = 0; k < NSL; k++) begin
+                if (!fired && due[u][k] >= 0 && due[u][k] <= cycle && !slot_kill[k]) begin
+                    automatic int nmb = due_desc[k][`GV_D_NMB_LSB +: 14];
+                    automatic int qp = due_desc[k][`GV_D_QP_LSB +: 6];
+                    fired = 1;
+                    due[u][k] = -1;
+                    if (u == 0) begin
+                        bsw_done_valid <= 1; bsw_done_slot <= k; bsw_done_bits <= done_bytes[k] * 8;
+                        bsw_done_oversize <= 8'(k + 1); bsw_done_qp_sum <= 20'(qp * nmb + nmb - 1);
+                    end else if (u == 1) begin
+                        odma_done_valid <= 1; odma_done_slot <= k; odma_done_status <= plan_status[k];
+                        odma_done_bytes <= (plan_status[k] == `GV_ST_DONE) ? done_bytes[k] : 0;
+                        odma_done_offset <= 32'h40 * k;
+                    end else begin
+                        dbf_done_valid <= 1; dbf_done_slot <= k; dbf_done_status <= `GV_ST_DONE;
+                    end
+                    if (due[0][k] < 0 && due[1][k] < 0 && due[2][k] < 0) begin
+                        plan_status[k] = `GV_ST_DONE;
+                        frame_busy[k] = 0;
+                    end
+                end
+            end
+        end
+    end
+
+    // STREAM CONFIGURATION HELPERS
+    task automatic configure(input int s, input int width, input int height, input int qp,
+                             input logic [39:0] ring_base = 40'h10_0000_0000, input int ring_size = 32'h8000,
+                             input int exp_result = 0);
+        logic [31:0] data;
+        wr(sreg(s, S_CFG_SIZE), {5'd0, 11'(height), 5'd0, 11'(width)});
+        wr(sreg(s, S_CFG_SEQ), 32'd30);
+        wr(sreg(s, S_CFG_DBF), 32'd0);
+        wr(sreg(s, S_CFG_RC), {8'd51, 8'd0, 2'd0, 6'(qp), 8'd0});
+        wr(sreg(s, S_CFG_RC_LIMIT), 32'd0);
+        wr(sreg(s, S_CFG_TARGET), 32'd10000);
+        wr(sreg(s, S_CFG_BUCKET), 32'd50000);
+        wr(sreg(s, S_CFG_FULLNESS), 32'd25000);
+        wr(sreg(s, S_CFG_RING_LO), ring_base[31:0] + 32'(s) * 32'h10000);
+        wr(sreg(s, S_CFG_RING_HI), {24'd0, ring_base[39:32]});
+        wr(sreg(s, S_CFG_RING_SIZE), ring_size);
+        wr(sreg(s, S_CMD), 32'h1);
+        rd(sreg(s, S_CFG_STATUS), data);
+        check_eq(data[19:16], exp_result, $sformatf("stream %0d commit result", s));
+    endtask
+
+    int tag_next = 16'h100;
+
+    function automatic logic [39:0] src_y_of(input int tag);
+        src_y_of = 40'h01_0000_0000 + 40'(tag) * 40'h10_0000;
+    endfunction
+
+    function automatic logic [39:0] rec_y_of(input int tag);
+        rec_y_of = 40'h02_0000_0000 + 40'(tag) * 40'h10_0000;
+    endfunction
+
+    task automatic push(input int s, input int tag, input [1:0] exp_resp = OKAY);
+        logic [39:0] sy = src_y_of(tag);
+        logic [39:0] ry = rec_y_of(tag);
+        wr(sreg(s, S_JOB_SRC_Y_LO), sy[31:0]);
+        wr(sreg(s, S_JOB_SRC_Y_HI), {24'd0, sy[39:32]});
+        wr(sreg(s, S_JOB_SRC_UV_LO), sy[31:0] + 32'h8_0000);
+        wr(sreg(s, S_JOB_SRC_UV_HI), {24'd0, sy[39:32]});
+        wr(sreg(s, S_JOB_SRC_STRIDE), 32'd128);
+        wr(sreg(s, S_JOB_REC_Y_LO), ry[31:0]);
+        wr(sreg(s, S_JOB_REC_Y_HI), {24'd0, ry[39:32]});
+        wr(sreg(s, S_JOB_REC_UV_LO), ry[31:0] + 32'h8_0000);
+        wr(sreg(s, S_JOB_REC_UV_HI), {24'd0, ry[39:32]});
+        wr(sreg(s, S_JOB_TAG), tag);
+        wr(sreg(s, S_JOB_PUSH), 32'd0, exp_resp);
+    endtask
+
+    task automatic wait_record(input int s, output logic [31:0] head);
+        int guard = 0;
+        do begin
+            rd(sreg(s, S_CPL_HEAD), head);
+            guard++;
+            if (guard > 2000) $fatal(1, "no record on stream %0d", s);
+        end while (!head[22]);
+    endtask
+
+    // Pop one record and compare its fields; -1 skips a field
+    task automatic expect_record(input int s, input int tag, input int status, input int gen,
+                                 input int idr = -1, input int pframe = -1, input int ref_rel = -1,
+                                 input int ref_tag = -1, input int own_rel = -1, input int avg_qp = -1);
+        logic [31:0] head, info, data;
+        wait_record(s, head);
+        check_eq(head[15:0], tag, $sformatf("s%0d record tag", s));
+        check_eq(head[19:16], status, $sformatf("s%0d record %0h status", s, tag));
+        check_eq(head[31:24], gen, $sformatf("s%0d record %0h generation", s, tag));
+        if (idr >= 0) check_eq(head[21], idr, $sformatf("s%0d record %0h IDR", s, tag));
+        if (pframe >= 0) check_eq(head[20], pframe, $sformatf("s%0d record %0h P", s, tag));
+        rd(sreg(s, S_CPL_INFO), info);
+        if (ref_rel >= 0) check_eq(info[17], ref_rel, $sformatf("s%0d record %0h ref released", s, tag));
+        if (own_rel >= 0) check_eq(info[16], own_rel, $sformatf("s%0d record %0h own released", s, tag));
+        if (avg_qp >= 0) check_eq(info[5:0], avg_qp, $sformatf("s%0d record %0h average QP", s, tag));
+        if (ref_tag >= 0) begin
+            rd(sreg(s, S_CPL_REF_TAG), data);
+            check_eq(data[15:0], ref_tag, $sformatf("s%0d record %0h ref tag", s, tag));
+        end
+        if (status != `GV_ST_DONE) begin
+            rd(sreg(s, S_CPL_BYTES), data);
+            check_eq(data, 0, "bytes of a frame not DONE");
+            check_eq(info[5:0], 0, "average QP of a frame not DONE");
+        end
+        wr(sreg(s, S_CPL_POP), 32'd0);
+    endtask
+
+    task automatic wait_cycles(input int n);
+        repeat (n) @(posedge clk);
+    endtask
+
+    // TESTS
+    logic [31:0] data;
+    logic [1:0]  resp;
+    int          gen [NS];
+
+    // Reset values of one stream page
+    task automatic check_reset_page(input int s);
+        rd_check(sreg(s, S_ENABLE), 0);
+        rd_check(sreg(s, S_CMD), 0);
+        rd_check(sreg(s, S_STATUS), 32'h8);
+        rd_check(sreg(s, S_PROGRESS), 0);
+        rd_check(sreg(s, S_CFG_STATUS), 32'h0020_0000);
+        for (int off = 'h20; off <= 'h54; off += 4) rd_check(sreg(s, off), 0);
+        for (int off = 'h60; off <= 'h88; off += 4) rd_check(sreg(s, off), 0);
+        for (int off = 'h90; off <= 'hA4; off += 4) rd_check(sreg(s, off), 0);
+        rd_check(sreg(s, S_RING_RD), 0);
+        rd_check(sreg(s, S_RING_WR), 0);
+        for (int off = 'hC0; off <= 'hD0; off += 4) rd_check(sreg(s, off), 0);
+    endtask
+
+    // Writable fields of every storage register
+    task automatic check_readback(input int s);
+        logic [7:0]  offs [15] = '{S_CFG_SIZE, S_CFG_SEQ, S_CFG_DBF, S_CFG_RC, S_CFG_RC_LIMIT, S_CFG_TARGET,
+                                   S_CFG_BUCKET, S_CFG_FULLNESS, S_CFG_SLICE, S_CFG_SKIP, S_CFG_IDR_PERIOD,
+                                   S_CFG_RING_LO, S_CFG_RING_HI, S_CFG_RING_SIZE, S_JOB_SRC_Y_LO};
+        logic [31:0] masks [15] = '{32'h07FF_07FF, 32'h0000_1FFF, 32'h0000_0FF3, 32'h3F3F_3F03, 32'h0000_073F,
+                                   32'h00FF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'h00FF_FFFF, 32'h0000_FFFF,
+                                   32'h0000_FFFF, 32'hFFFF_FFFF, 32'h0000_00FF, 32'hFFFF_FFFF, 32'hFFFF_FFFF};
+        logic [7:0]  job_offs [10] = '{S_JOB_SRC_Y_LO, S_JOB_SRC_Y_HI, S_JOB_SRC_UV_LO, S_JOB_SRC_UV_HI,
+                                      S_JOB_SRC_STRIDE, S_JOB_REC_Y_LO, S_JOB_REC_Y_HI, S_JOB_REC_UV_LO,
+                                      S_JOB_REC_UV_HI, S_JOB_TAG};
+        logic [31:0] job_masks [10] = '{32'hFFFF_FFFF, 32'hFF, 32'hFFFF_FFFF, 32'hFF, 32'hFFFF,
+                                       32'hFFFF_FFFF, 32'hFF, 32'hFFFF_FFFF, 32'hFF, 32'hFFFF};
+        logic [31:0] v, old;
+        for (int i = 0; i < 15; i++) begin
+            v = $urandom();
+            wr(sreg(s, offs[i]), v);
+            rd_check(sreg(s, offs[i]), v & masks[i]);
+            // a write with two byte lanes keeps the other two
+            old = v & masks[i];
+            v = $urandom();
+            axil_write(sreg(s, offs[i]), v, 4'b0101, resp);
+            check_eq(resp, OKAY, "strobed write");
+            rd_check(sreg(s, offs[i]), ((old & 32'hFF00_FF00) | (v & 32'h00FF_00FF)) & masks[i]);
+            wr(sreg(s, offs[i]), 0);
+        end
+        for (int i = 0; i < 10; i++) begin
+            v = $urandom();
+            wr(sreg(s, job_offs[i]), v);
+            rd_check(sreg(s, job_offs[i]), v & job_masks[i]);
+            wr(sreg(s, job_offs[i]), 0);
+        end
+        wr(G_IRQ_ENABLE, 32'hFFFF_FFFF);
+        rd_check(G_IRQ_ENABLE, IRQ_BITS);
+        wr(G_IRQ_ENABLE, 32'h0);
+        rd_check(G_IRQ_ENABLE, 32'h0);
+    endtask
+
+    initial begin
+        verbose = $test$plusargs("verbose");
+        for (int k = 0; k < NSL; k++) begin
+            plan_status[k] = `GV_ST_DONE;
+            busy_force[k] = 0;
+            frame_busy[k] = 0;
+        end
+        for (int s = 0; s < NS; s++) begin
+            dispatch_count[s] = 0;
+            gen[s] = 0;
+        end
+
+        // ---- access in the first cycle after reset
+        if (verbose) $display("%0t section: access in the first cycle after reset", $time);
+        s_axil_arvalid <= 1;
+        s_axil_araddr  <= G_ID;
+        s_axil_awvalid <= 1;
+        s_axil_awaddr  <= G_IRQ_ENABLE;
+        s_axil_wvalid  <= 1;
+        s_axil_wdata   <= 32'h0000_0003;
+        s_axil_wstrb   <= 4'hF;
+        repeat (5) begin
+            @(negedge clk);
+            check(!s_axil_arready && !s_axil_awready && !s_axil_wready, "ready during reset");
+        end
+        @(posedge clk);
+        rst_n <= 1;
+        @(negedge clk);
+        check(s_axil_arready && s_axil_awready && s_axil_wready, "ready in the first cycle after reset");
+        @(posedge clk);
+        s_axil_arvalid <= 0;
+        s_axil_awvalid <= 0;
+        s_axil_wvalid  <= 0;
+        s_axil_rready  <= 1;
+        s_axil_bready  <= 1;
+        fork
+            begin
+                do @(posedge clk); while (!s_axil_rvalid);
+                check_eq(s_axil_rdata, 32'h4756_0100, "ID in the first cycle after reset");
+                check_eq(s_axil_rresp, OKAY, "ID response");
+                s_axil_rready <= 0;
+            end
+            begin
+                do @(posedge clk); while (!s_axil_bvalid);
+                check_eq(s_axil_bresp, OKAY, "write in the first cycle after reset");
+                s_axil_bready <= 0;
+            end
+        join
+        rd_check(G_IRQ_ENABLE, 32'h3 & IRQ_BITS);
+        wr(G_IRQ_ENABLE, 0);
+
+        // ---- reset values
+        if (verbose) $display("%0t section: reset values", $time);
+        rd_check(G_ID, 32'h4756_0100);
+        rd_check(G_CAPS, {5'd0, 3'd4, 5'd0, 3'd4, 7'd0, 1'(INTER), 3'd0, 5'(NS)});
+        rd_check(G_IRQ_STATUS, 0);
+        check_reset_page(0);
+        check_reset_page(NS - 1);
+        check(!irq, "irq after reset");
+
+        // ---- read back every writable field
+        if (verbose) $display("%0t section: read back every writable field", $time);
+        check_readback(SA);
+
+        // ---- SLVERR on unmapped addresses and read-only registers
+        if (verbose) $display("%0t section: SLVERR on unmapped addresses and read-only registers", $time);
+        rd(16'h0008, data, SLVERR);
+        rd(16'h0100, data, SLVERR);
+        rd(16'h0FFC, data, SLVERR);
+        rd(16'h2000, data, SLVERR);
+        rd(16'hF000, data, SLVERR);
+        rd(sreg(SB, 8'h14), data, SLVERR);
+        rd(sreg(SB, 8'h58), data, SLVERR);
+        rd(sreg(SB, 8'hFC), data, SLVERR);
+        check_eq(data, 0, "SLVERR read data");
+        wr(16'h0008, 1, SLVERR);
+        wr(16'h2000, 1, SLVERR);
+        wr(G_ID, 1, SLVERR);
+        wr(G_CAPS, 1, SLVERR);
+        wr(sreg(SB, S_STATUS), 1, SLVERR);
+        wr(sreg(SB, S_CPL_HEAD), 1, SLVERR);
+        wr(sreg(SB, S_CNT_DONE), 1, SLVERR);
+        wr(sreg(SB, 8'hE0), 1, SLVERR);
+        rd(sreg(NS, S_ENABLE), data, SLVERR);
+        wr(sreg(NS, S_ENABLE), 1, SLVERR);
+        rd_check(sreg(SB, S_JOB_PUSH), 0);
+        rd_check(sreg(SB, S_CPL_POP), 0);
+
+        // ---- push on a disabled stream, pop with no record
+        if (verbose) $display("%0t section: push on a disabled stream, pop with no record", $time);
+        push(0, 16'h1, SLVERR);
+        wr(sreg(0, S_CPL_POP), 0, SLVERR);
+        rd_check(sreg(0, S_STATUS), 32'h8);
+
+        // ---- one stream: IDR then P, records, pop
+        if (verbose) $display("%0t section: one stream: IDR then P, records, pop", $time);
+        configure(0, 48, 32, 20);
+        gen[0] = 1;
+        rd_check(sreg(0, S_CFG_STATUS), 32'h0010_0001);
+        wr(sreg(0, S_CFG_SIZE), 32'h0020_0040, SLVERR);        // shadow locked
+        wr(sreg(0, S_CMD), 32'h1, SLVERR);                     // second commit
+        wr(sreg(0, S_ENABLE), 1);
+        push(0, 16'h10);
+        expect_record(0, 16'h10, `GV_ST_DONE, 1, 1, 0, 0, -1, 0, 21);
+        begin
+            automatic logic [`GV_D_W-1:0] d = desc_by_tag[16'h10];
+            check_eq(dispatch_count[0], 1, "one dispatch");
+            check_eq(d[`GV_D_STREAM_LSB +: 4], 0, "desc stream");
+            check_eq(d[`GV_D_IDR], 1, "desc IDR");
+            check_eq(d[`GV_D_PFRAME], 0, "desc P");
+            check_eq(d[`GV_D_FRAME_NUM_LSB +: 16], 0, "desc frame_num");
+            check_eq(d[`GV_D_QP_LSB +: 6], 21, "desc QP from rate control");
+            check_eq(d[`GV_D_WIDTH_LSB +: 11], 48, "desc width");
+            check_eq(d[`GV_D_HEIGHT_LSB +: 11], 32, "desc height");
+            check_eq(d[`GV_D_WMB_LSB +: 7], 3, "desc WMB");
+            check_eq(d[`GV_D_HMB_LSB +: 7], 2, "desc HMB");
+            check_eq(d[`GV_D_NMB_LSB +: 14], 6, "desc NMB");
+            check_eq(d[`GV_D_SRC_Y_LSB +: 40], src_y_of(16'h10), "desc source");
+            check_eq(d[`GV_D_SRC_STR_LSB +: 16], 128, "desc source stride");
+            check_eq(d[`GV_D_REC_Y_LSB +: 40], rec_y_of(16'h10), "desc reconstruction");
+            check_eq(d[`GV_D_REC_STR_LSB +: 16], 64, "desc reconstruction stride");
+            check_eq(d[`GV_D_LEVEL_LSB +: 8], 30, "desc level");
+            check_eq(d[`GV_D_TARGET_LSB +: 24], 10000, "desc target");
+            check_eq(d[`GV_D_GEN_LSB +: 8], 1, "desc generation");
+        end
+        rd_check(sreg(0, S_CFG_STATUS), 32'h0000_0101);
+        rd_check(sreg(0, S_REF), {15'd0, 1'b1, 16'h10});
+        rd_check(sreg(0, S_CNT_DONE), 1);
+        push(0, 16'h11);
+        expect_record(0, 16'h11, `GV_ST_DONE, 1, 0, INTER, 1, 16'h10, 0, INTER ? 20 : 21);
+        begin
+            automatic logic [`GV_D_W-1:0] d = desc_by_tag[16'h11];
+            check_eq(d[`GV_D_PFRAME], INTER, "second frame P unless intra only");
+            check_eq(d[`GV_D_IDR], 0, "second frame not IDR");
+            check_eq(d[`GV_D_FRAME_NUM_LSB +: 16], 1, "second frame_num");
+            check_eq(d[`GV_D_IDR_ID_LSB +: 16], 1, "idr_pic_id after one IDR");
+            check_eq(d[`GV_D_QP_LSB +: 6], INTER ? 20 : 21, "second frame QP");
+            check_eq(d[`GV_D_REF_Y_LSB +: 40], rec_y_of(16'h10), "reference is the last DONE reconstruction");
+        end
+        rd_check(sreg(0, S_CNT_DONE), 2);
+
+        // ---- force IDR and the interrupt
+        if (verbose) $display("%0t section: force IDR and the interrupt", $time);
+        wr(G_IRQ_ENABLE, 32'h1);
+        wr(sreg(0, S_CMD), 32'h2);
+        rd_check(sreg(0, S_CMD), 32'h2);
+        push(0, 16'h12);
+        expect_record(0, 16'h12, `GV_ST_DONE, 1, 1, 0);
+        rd_check(G_IRQ_STATUS, 32'h1, 32'h1);
+        check(irq, "irq with an enabled completion event");
+        wr(G_IRQ_STATUS, 32'h1);
+        wait_cycles(2);
+        rd_check(G_IRQ_STATUS, 32'h0, 32'h1);
+        check(!irq, "irq after clearing");
+        wr(G_IRQ_ENABLE, 32'h0);
+
+        // ---- overflow keeps the state: the next frame is P with the same frame_num
+        if (verbose) $display("%0t section: overflow keeps the state: the next frame is P with the same frame_num", $time);
+        push(0, 16'h13);
+        wait_cycles(1);
+        plan_status[0] = `GV_ST_OVERFLOW; plan_status[1] = `GV_ST_OVERFLOW;
+        plan_status[2] = `GV_ST_OVERFLOW; plan_status[3] = `GV_ST_OVERFLOW;
+        expect_record(0, 16'h13, `GV_ST_OVERFLOW, 1, 0, INTER, 0, -1, 1);
+        for (int k = 0; k < NSL; k++) plan_status[k] = `GV_ST_DONE;
+        push(0, 16'h14);
+        expect_record(0, 16'h14, `GV_ST_DONE, 1, 0, INTER, 1, 16'h12, 0);
+        check_eq(desc_by_tag[16'h14][`GV_D_FRAME_NUM_LSB +: 16], 1, "frame_num after an overflow");
+        rd_check(sreg(0, S_CNT_OVERFLOW), 1);
+
+        // ---- full queue: hold the pipeline so jobs stay queued
+        if (verbose) $display("%0t section: full queue: hold the pipeline so jobs stay queued", $time);
+        tok_ready_pct = 0;
+        push(0, 16'h20);
+        push(0, 16'h21);
+        push(0, 16'h22);
+        push(0, 16'h23);
+        push(0, 16'h24, SLVERR);
+        rd_check(sreg(0, S_STATUS), 32'h0000_0345, 32'h0000_777F);
+
+        // ---- resize commit with three jobs queued keeps the old size for them
+        if (verbose) $display("%0t section: resize commit with three jobs queued keeps the old size for them", $time);
+        configure(0, 64, 48, 22, 40'h10_0000_0000, 32'h8000, 0);
+        gen[0] = 2;
+        tok_ready_pct = 70;
+        expect_record(0, 16'h20, `GV_ST_DONE, 1);
+        push(0, 16'h25);
+        expect_record(0, 16'h21, `GV_ST_DONE, 1);
+        expect_record(0, 16'h22, `GV_ST_DONE, 1);
+        expect_record(0, 16'h23, `GV_ST_DONE, 1);
+        expect_record(0, 16'h25, `GV_ST_DONE, 2, 1, 0);
+        for (int t = 16'h20; t <= 16'h23; t++) begin
+            check_eq(desc_by_tag[t][`GV_D_WIDTH_LSB +: 11], 48, "queued job keeps old width");
+            check_eq(desc_by_tag[t][`GV_D_HEIGHT_LSB +: 11], 32, "queued job keeps old height");
+            check_eq(desc_by_tag[t][`GV_D_NMB_LSB +: 14], 6, "queued job keeps old MB count");
+            check_eq(desc_by_tag[t][`GV_D_GEN_LSB +: 8], 1, "queued job keeps old generation");
+            check_eq(desc_by_tag[t][`GV_D_IDR], 0, "queued job stays P");
+        end
+        check_eq(desc_by_tag[16'h25][`GV_D_WIDTH_LSB +: 11], 64, "new job takes new width");
+        check_eq(desc_by_tag[16'h25][`GV_D_HEIGHT_LSB +: 11], 48, "new job takes new height");
+        check_eq(desc_by_tag[16'h25][`GV_D_NMB_LSB +: 14], 12, "new MB count");
+        check_eq(desc_by_tag[16'h25][`GV_D_GEN_LSB +: 8], 2, "new generation");
+        check_eq(desc_by_tag[16'h25][`GV_D_QP_LSB +: 6], 23, "new QP on the IDR");
+        rd_check(sreg(0, S_CFG_STATUS), 32'h0000_0202);
+
+        // ---- rejected commit: CONFIG_ERROR jobs, then a corrected commit
+        if (verbose) $display("%0t section: rejected commit: CONFIG_ERROR jobs, then a corrected commit", $time);
+        wr(G_IRQ_ENABLE, 32'h0001_0000);
+        wr(sreg(0, S_CFG_SIZE), {5'd0, 11'd32, 5'd0, 11'd17});
+        wr(sreg(0, S_CMD), 32'h1);
+        rd_check(sreg(0, S_CFG_STATUS), 32'h0021_0203);
+        check(irq, "irq on a rejected commit");
+        wr(G_IRQ_STATUS, 32'hFFFF_FFFF);
+        wr(G_IRQ_ENABLE, 32'h0);
+        begin
+            automatic int count_before = dispatch_count[0];
+            push(0, 16'h30);
+            push(0, 16'h31);
+            expect_record(0, 16'h30, `GV_ST_CONFIG_ERROR, 3, 0, 0, 0, -1, 1);
+            expect_record(0, 16'h31, `GV_ST_CONFIG_ERROR, 3, 0, 0, 0, -1, 1);
+            check_eq(dispatch_count[0], count_before, "CONFIG_ERROR jobs are never dispatched");
+        end
+        wr(sreg(0, S_CFG_SIZE), {5'd0, 11'd32, 5'd0, 11'd32});
+        wr(sreg(0, S_CMD), 32'h1);
+        rd_check(sreg(0, S_CFG_STATUS), 32'h0010_0204);
+        push(0, 16'h32);
+        expect_record(0, 16'h32, `GV_ST_DONE, 4, 1, 0);
+        check_eq(desc_by_tag[16'h32][`GV_D_WIDTH_LSB +: 11], 32, "corrected width");
+
+        // ---- other rejections
+        if (verbose) $display("%0t section: other rejections", $time);
+        wr(sreg(0, S_CFG_SEQ), 32'd33);
+        wr(sreg(0, S_CMD), 32'h1);
+        rd_check(sreg(0, S_CFG_STATUS), 32'h0002_0000, 32'h000F_0000);
+        wr(sreg(0, S_CFG_SEQ), 32'd30);
+        wr(sreg(0, S_CFG_RING_SIZE), 32'h4000);
+        wr(sreg(0, S_CMD), 32'h1);
+        rd_check(sreg(0, S_CFG_STATUS), 32'h0009_0000, 32'h000F_0000);
+        wr(sreg(0, S_CFG_RING_SIZE), 32'h8000);
+        wr(sreg(0, S_CMD), 32'h1);
+        rd_check(sreg(0, S_CFG_STATUS), 32'h0010_0000, 32'h001F_0000);
+        gen[0] = 7;
+        push(0, 16'h33);
+        expect_record(0, 16'h33, `GV_ST_DONE, 7);
+
+        // ---- ring read pointer bounds
+        if (verbose) $display("%0t section: ring read pointer bounds", $time);
+        wr(sreg(0, S_RING_RD), 32'h7FFF);
+        rd_check(sreg(0, S_RING_RD), 32'h7FFF);
+        wr(sreg(0, S_RING_RD), 32'h8000, SLVERR);
+        rd_check(sreg(0, S_RING_RD), 32'h7FFF);
+        check_eq(ring_rd_ptr_flat[31:0], 32'h7FFF, "ring read pointer port");
+        check_eq(ring_base_flat[39:0], 40'h10_0000_0000, "ring base port");
+        check_eq(ring_size_flat[31:0], 32'h8000, "ring size port");
+
+        // ---- abort with busy held, then released
+        if (verbose) $display("%0t section: abort with busy held, then released", $time);
+        auto_complete = 0;
+        push(0, 16'h40);
+        push(0, 16'h41);
+        push(0, 16'h42);
+        wait (dut.slot_used_reg != 0);
+        wait_cycles(10);
+        begin
+            automatic int slot = -1;
+            int held_cycles;
+            for (int k = 0; k < NSL; k++) if (dut.slot_used_reg[k]) slot = k;
+            check(slot >= 0, "a frame in flight before the abort");
+            busy_force[slot] = 1;
+            wr(sreg(0, S_CMD), 32'h4);
+            rd_check(sreg(0, S_STATUS), 32'h3, 32'h3);
+            check(slot_kill[slot], "kill raised by the abort");
+            held_cycles = cycle;
+            wait_cycles(200);
+            rd_check(sreg(0, S_CPL_HEAD), 0, 32'h0040_0000);
+            push(0, 16'h49, SLVERR);                      // push against an abort
+            wr(sreg(0, S_ENABLE), 1, SLVERR);             // enable during an abort
+            wr(sreg(0, S_CMD), 32'h4);                    // abort during an abort
+            rd_check(sreg(0, S_CMD), 32'h4);
+            check(slot_kill[slot], "kill held during the abort");
+            busy_force[slot] = 0;
+            frame_busy[slot] = 0;
+            expect_record(0, 16'h40, `GV_ST_ABORTED, 7, -1, -1, 1, 16'h33, 1);
+            check(cycle - held_cycles > 200, "abort waited for busy");
+            check(!slot_kill[slot], "kill dropped after completion");
+        end
+        expect_record(0, 16'h41, `GV_ST_CANCELLED, 7, 0, 0, 0, -1, 1);
+        expect_record(0, 16'h42, `GV_ST_CANCELLED, 7, 0, 0, 0, -1, 1);
+        rd_check(sreg(0, S_STATUS), {12'd0, 4'd3, 16'h0008});
+        rd_check(sreg(0, S_ENABLE), 0);
+        rd_check(sreg(0, S_REF), 0);
+        push(0, 16'h43, SLVERR);
+        auto_complete = 1;
+        wr(sreg(0, S_ENABLE), 1);
+        push(0, 16'h44);
+        expect_record(0, 16'h44, `GV_ST_DONE, 7, 1, 0, 0);
+
+        // ---- bus error from the fetch unit stops the stream
+        if (verbose) $display("%0t section: bus error from the fetch unit stops the stream", $time);
+        wr(G_IRQ_ENABLE, 32'h0001_0000);
+        auto_complete = 0;
+        push(0, 16'h50);
+        push(0, 16'h51);
+        wait (dut.slot_used_reg != 0);
+        wait_cycles(3);
+        begin
+            automatic int slot = -1;
+            for (int k = 0; k < NSL; k++) if (dut.slot_used_reg[k]) slot = k;
+            @(posedge clk);
+            fetch_err_valid <= 1; fetch_err_slot <= slot;
+            @(posedge clk);
+            fetch_err_valid <= 0;
+            frame_busy[slot] = 0;
+        end
+        expect_record(0, 16'h50, `GV_ST_BUS_ERROR, 7, -1, -1, 1, 16'h44, 1);
+        expect_record(0, 16'h51, `GV_ST_CANCELLED, 7);
+        rd_check(sreg(0, S_STATUS), {12'd0, 4'd2, 16'h0008});
+        check(irq, "irq on a bus error");
+        wr(G_IRQ_STATUS, 32'hFFFF_FFFF);
+        wr(G_IRQ_ENABLE, 32'h0);
+        auto_complete = 1;
+
+        // ---- stream reset clears counters, ring pointers and rate-control state
+        if (verbose) $display("%0t section: stream reset clears counters, ring pointers and rate-control state", $time);
+        rd_check(sreg(0, S_CNT_ERROR), 2);
+        fork
+            begin
+                wr(sreg(0, S_CMD), 32'h8);
+            end
+            begin
+                automatic bit seen_ring = 0;
+                automatic bit seen_clr = 0;
+                repeat (60) begin
+                    @(posedge clk);
+                    if (ring_clear[0]) seen_ring = 1;
+                    if (rc_clr_valid && rc_clr_stream == 0) seen_clr = 1;
+                end
+                check(seen_ring, "ring_clear on stream reset");
+                check(seen_clr, "rc_clr on stream reset");
+            end
+        join
+        wait_cycles(5);
+        rd_check(sreg(0, S_CNT_DONE), 0);
+        rd_check(sreg(0, S_CNT_ERROR), 0);
+        rd_check(sreg(0, S_CNT_OVERFLOW), 0);
+        rd_check(sreg(0, S_RING_RD), 0);
+        rd_check(sreg(0, S_CFG_STATUS), 32'h0000_0707);
+
+        // ---- several streams at once, a scoreboard of tags and generations
+        if (verbose) $display("%0t section: several streams at once, a scoreboard of tags and generations", $time);
+        begin
+            automatic int streams [$] = (NS > 9) ? '{0, 5, 6, 9} : '{0};
+            automatic int exp_tag [NS][$];
+            foreach (streams[i]) begin
+                if (streams[i] != 0) configure(streams[i], 16 + 16 * i, 48 - 16 * (i % 2), 29 + i);
+                wr(sreg(streams[i], S_ENABLE), 1);
+            end
+            for (int round = 0; round < 6; round++) begin
+                foreach (streams[i]) begin
+                    automatic int s = streams[i];
+                    automatic int t = 16'h1000 + s * 16'h100 + round;
+                    push(s, t);
+                    exp_tag[s].push_back(t);
+                end
+                if (round % 2 == 1) begin
+                    foreach (streams[i]) begin
+                        automatic int s = streams[i];
+                        while (exp_tag[s].size() > 0) begin
+                            automatic int t = exp_tag[s].pop_front();
+                            expect_record(s, t, `GV_ST_DONE, (s == 0) ? 7 : 1);
+                            check_eq(desc_by_tag[t][`GV_D_STREAM_LSB +: 4], s, "descriptor stream");
+                            check_eq(desc_by_tag[t][`GV_D_PFRAME], (t & 16'hFF) != 0 && INTER, "frame type in the sequence");
+                            check_eq(desc_by_tag[t][`GV_D_FRAME_NUM_LSB +: 16], (t & 16'hFF), "frame_num in the sequence");
+                        end
+                    end
+                end
+            end
+        end
+
+        // ---- IDR period and a force IDR written while a frame is in flight
+        if (verbose) $display("%0t section: IDR period and a force IDR written while a frame is in flight", $time);
+        begin
+            automatic int pattern [7] = '{1, 0, 0, 1, 0, 0, 1};
+            wr(sreg(0, S_CFG_IDR_PERIOD), 3);
+            wr(sreg(0, S_CMD), 32'h1);
+            rd_check(sreg(0, S_CFG_STATUS), 32'h0010_0000, 32'h001F_0000);
+            for (int i = 0; i < 7; i++) begin
+                push(0, 16'h60 + i);
+                expect_record(0, 16'h60 + i, `GV_ST_DONE, 8, pattern[i], INTER && !pattern[i]);
+            end
+            wr(sreg(0, S_CFG_IDR_PERIOD), 0);
+            wr(sreg(0, S_CMD), 32'h1);
+            tok_ready_pct = 0;
+            push(0, 16'h70);
+            wait (desc_by_tag.exists(16'h70));
+            wr(sreg(0, S_CMD), 32'h2);
+            push(0, 16'h71);
+            tok_ready_pct = 70;
+            expect_record(0, 16'h70, `GV_ST_DONE, 9, 0);
+            expect_record(0, 16'h71, `GV_ST_DONE, 9, 1);
+            rd_check(sreg(0, S_CMD), 32'h0);
+        end
+
+        // ---- a new ring on a stopped stream clears both pointers when applied
+        if (verbose) $display("%0t section: a new ring on a stopped stream clears both pointers when applied", $time);
+        wr(sreg(0, S_RING_RD), 32'h100);
+        wr(sreg(0, S_ENABLE), 0);
+        wr(sreg(0, S_CFG_RING_LO), 32'h0040_0000);
+        wr(sreg(0, S_CFG_RING_SIZE), 32'h1_0000);
+        wr(sreg(0, S_CMD), 32'h1);
+        rd_check(sreg(0, S_CFG_STATUS), 32'h0010_0000, 32'h001F_0000);
+        check_eq(ring_base_flat[39:0], 40'h10_0000_0000, "old ring until applied");
+        wr(sreg(0, S_ENABLE), 1);
+        fork
+            push(0, 16'h80);
+            begin
+                automatic bit seen = 0;
+                repeat (400) begin
+                    @(posedge clk);
+                    if (ring_clear[0]) seen = 1;
+                end
+                check(seen, "ring_clear when a new ring is applied");
+            end
+        join
+        expect_record(0, 16'h80, `GV_ST_DONE, 10);
+        rd_check(sreg(0, S_RING_RD), 0);
+        check_eq(ring_base_flat[39:0], 40'h10_0040_0000, "new ring base");
+        check_eq(ring_size_flat[31:0], 32'h1_0000, "new ring size");
+
+        // ---- reset in the middle of register traffic
+        if (verbose) $display("%0t section: reset in the middle of register traffic", $time);
+        wr(sreg(SA, S_JOB_TAG), 32'h1234);
+        fork
+            begin
+                s_axil_awvalid <= 1; s_axil_awaddr <= sreg(SA, S_JOB_TAG);
+                s_axil_arvalid <= 1; s_axil_araddr <= sreg(SA, S_JOB_TAG);
+                @(posedge clk);
+                s_axil_awvalid <= 0;
+                s_axil_arvalid <= 0;
+            end
+        join
+        rst_n <= 0;
+        repeat (4) begin
+            @(negedge clk);
+            check(!s_axil_awready && !s_axil_wready && !s_axil_arready, "ready low in reset");
+            check(!s_axil_bvalid && !s_axil_rvalid, "no response in reset");
+        end
+        s_axil_arvalid <= 1;
+        s_axil_araddr  <= sreg(0, S_CFG_STATUS);
+        @(posedge clk);
+        rst_n <= 1;
+        @(negedge clk);
+        check(s_axil_arready, "read accepted in the first cycle after a reset in traffic");
+        check(!s_axil_bvalid, "no response for a write split by reset");
+        @(posedge clk);
+        s_axil_arvalid <= 0;
+        s_axil_rready  <= 1;
+        do @(posedge clk); while (!s_axil_rvalid);
+        check_eq(s_axil_rdata, 32'h0020_0000, "CFG_STATUS read in the first cycle after reset");
+        s_axil_rready <= 0;
+        wait_cycles(20);
+        check(!s_axil_bvalid && !s_axil_rvalid, "no response owed after reset");
+        rd_check(sreg(SA, S_JOB_TAG), 0);
+        check_reset_page(0);
+        rd_check(G_IRQ_STATUS, 0);
+
+        if (errors == 0) begin
+            $display("PASS tb_ctrl");
+        end else begin
+            $display("FAIL tb_ctrl: %0d errors", errors);
+        end
+        $finish;
+    end
+
+endmodule

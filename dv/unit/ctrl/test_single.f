@@ -1,0 +1,9 @@
++incdir+rtl/include
++define+GV_TB_SINGLE
+dv/unit/ctrl/tb_ctrl.sv
+rtl/ctrl/gv_ctrl_axil.v
+rtl/ctrl/gv_ctrl_seq.v
+rtl/ctrl/gv_ctrl_stream.v
+rtl/ctrl/gv_ctrl.v
+rtl/chk/gv_ctrl_chk.sv
+rtl/chk/gv_ctrl_stream_chk.sv

@@ -1,0 +1,4 @@
++incdir+rtl/include
+dv/unit/rc/tb_rc.sv
+rtl/rc/gv_rc.v
+rtl/chk/gv_rc_chk.sv

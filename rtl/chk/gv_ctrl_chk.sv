@@ -1,0 +1,118 @@
+// Register port, descriptor, dispatch and rate-control request checks bound into gv_ctrl
+`include "gv_defs.vh"
+
+module gv_ctrl_chk #(
+    parameter NUM_STREAMS = 16
+) (
+    input wire                             clk,
+    input wire                             rst_n,
+    input wire                             s_axil_awready,
+    input wire                             s_axil_wready,
+    input wire                             s_axil_arready,
+    input wire                             s_axil_bvalid,
+    input wire                             s_axil_bready,
+    input wire [1:0]                       s_axil_bresp,
+    input wire                             s_axil_rvalid,
+    input wire                             s_axil_rready,
+    input wire [31:0]                      s_axil_rdata,
+    input wire [1:0]                       s_axil_rresp,
+    input wire                             irq,
+    input wire [`GV_NUM_SLOTS*`GV_D_W-1:0] desc_flat,
+    input wire [`GV_NUM_SLOTS-1:0]         slot_used_reg,
+    input wire [`GV_NUM_SLOTS-1:0]         slot_kill,
+    input wire                             tok_valid,
+    input wire                             tok_ready,
+    input wire [`GV_TOK_W-1:0]             tok_data,
+    input wire                             rc_req_valid,
+    input wire                             rc_rsp_valid,
+    input wire [NUM_STREAMS-1:0]           st_disp_take,
+    input wire [NUM_STREAMS-1:0]           st_disp_reject,
+    input wire [NUM_STREAMS-1:0]           st_cpl_en,
+    input wire [NUM_STREAMS-1:0]           st_in_flight,
+    input wire [NUM_STREAMS-1:0]           elig_reg
+);
+
+    default clocking cb @(posedge clk); endclocking
+    default disable iff (!rst_n);
+
+    // NO TRANSFER DURING RESET
+    a_reset_quiet: assert property (@(posedge clk) disable iff (1'b0)
+        !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready &&
+                   !s_axil_bvalid && !s_axil_rvalid && !irq);
+
+    // AXI4-LITE RESPONSE HOLD
+    a_b_hold: assert property (s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp));
+    a_r_hold: assert property (s_axil_rvalid && !s_axil_rready |=>
+                               s_axil_rvalid && $stable(s_axil_rdata) && $stable(s_axil_rresp));
+    a_b_resp: assert property (s_axil_bvalid |-> (s_axil_bresp == 2'b00) || (s_axil_bresp == 2'b10));
+    a_r_resp: assert property (s_axil_rvalid |-> (s_axil_rresp == 2'b00) || (s_axil_rresp == 2'b10));
+
+    // TOKEN HANDSHAKE
+    a_tok_hold: assert property (tok_valid && !tok_ready |=> tok_valid && $stable(tok_data));
+    a_tok_slot: assert property (tok_valid |-> slot_used_reg[tok_data[`GV_TOK_SLOT_LSB +: `GV_SLOT_W]]);
+
+    // DESCRIPTORS FROZEN IN FLIGHT
+    genvar g;
+    generate
+        for (g = 0; g < `GV_NUM_SLOTS; g = g + 1) begin : g_slot
+            a_desc_frozen: assert property (slot_used_reg[g] && $past(slot_used_reg[g]) |->
+                                            $stable(desc_flat[g*`GV_D_W +: `GV_D_W]));
+            a_kill_used: assert property (slot_kill[g] |-> slot_used_reg[g]);
+        end
+    endgenerate
+
+    // DISPATCH AND COMPLETION PER STREAM
+    a_one_take:   assert property ($onehot0(st_disp_take | st_disp_reject));
+    a_one_cpl:    assert property ($onehot0(st_cpl_en));
+    a_take_idle:  assert property (((st_disp_take | st_disp_reject) & st_in_flight) == '0);
+    a_take_elig:  assert property (((st_disp_take | st_disp_reject) & ~elig_reg) == '0);
+    a_cpl_flight: assert property ((st_cpl_en & ~st_in_flight) == '0);
+
+    // ONE RATE-CONTROL REQUEST AT A TIME
+    reg rc_open_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            rc_open_reg <= 1'b0;
+        end else if (rc_req_valid) begin
+            rc_open_reg <= 1'b1;
+        end else if (rc_rsp_valid) begin
+            rc_open_reg <= 1'b0;
+        end
+    end
+
+    a_rc_single: assert property (rc_req_valid |-> !rc_open_reg);
+    a_rc_answer: assert property (rc_rsp_valid |-> rc_open_reg);
+
+endmodule
+
+bind gv_ctrl gv_ctrl_chk #(
+    .NUM_STREAMS (NUM_STREAMS)
+) u_gv_ctrl_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .s_axil_awready (s_axil_awready),
+    .s_axil_wready  (s_axil_wready),
+    .s_axil_arready (s_axil_arready),
+    .s_axil_bvalid  (s_axil_bvalid),
+    .s_axil_bready  (s_axil_bready),
+    .s_axil_bresp   (s_axil_bresp),
+    .s_axil_rvalid  (s_axil_rvalid),
+    .s_axil_rready  (s_axil_rready),
+    .s_axil_rdata   (s_axil_rdata),
+    .s_axil_rresp   (s_axil_rresp),
+    .irq            (irq),
+    .desc_flat      (desc_flat),
+    .slot_used_reg  (slot_used_reg),
+    .slot_kill      (slot_kill),
+    .tok_valid      (tok_valid),
+    .tok_ready      (tok_ready),
+    .tok_data       (tok_data),
+    .rc_req_valid   (rc_req_valid),
+    .rc_rsp_valid   (rc_rsp_valid),
+    .st_disp_take   (st_disp_take),
+    .st_disp_reject (st_disp_reject),
+    .st_cpl_en      (st_cpl_en),
+    .st_in_flight   (st_in_flight),
+    .elig_reg       (elig_reg)
+);

@@ -1,0 +1,748 @@
+// Control and context unit: registers, stream contexts, dispatch and completion
+`include "gv_defs.vh"
+
+module gv_ctrl #(
+    parameter NUM_STREAMS  = 16,
+    parameter INTER_ENABLE = 1
+) (
+    input  wire                                clk,
+    input  wire                                rst_n,
+
+    // AXI4-LITE SLAVE
+    input  wire                                s_axil_awvalid,
+    output wire                                s_axil_awready,
+    input  wire [`GV_AXIL_ADDR_W-1:0]          s_axil_awaddr,
+    input  wire [2:0]                          s_axil_awprot,
+    input  wire                                s_axil_wvalid,
+    output wire                                s_axil_wready,
+    input  wire [31:0]                         s_axil_wdata,
+    input  wire [3:0]                          s_axil_wstrb,
+    output wire                                s_axil_bvalid,
+    input  wire                                s_axil_bready,
+    output wire [1:0]                          s_axil_bresp,
+    input  wire                                s_axil_arvalid,
+    output wire                                s_axil_arready,
+    input  wire [`GV_AXIL_ADDR_W-1:0]          s_axil_araddr,
+    input  wire [2:0]                          s_axil_arprot,
+    output wire                                s_axil_rvalid,
+    input  wire                                s_axil_rready,
+    output wire [31:0]                         s_axil_rdata,
+    output wire [1:0]                          s_axil_rresp,
+    output wire                                irq,
+
+    // FRAME SLOTS
+    output wire [`GV_NUM_SLOTS*`GV_D_W-1:0]    desc_flat,
+    output wire [`GV_NUM_SLOTS-1:0]            slot_kill,
+    input  wire [`GV_NUM_SLOTS-1:0]            slot_busy,
+
+    // MB TOKENS
+    output wire                                tok_valid,
+    input  wire                                tok_ready,
+    output wire [`GV_TOK_W-1:0]                tok_data,
+    input  wire                                md_done_valid,
+    input  wire [`GV_TOK_W-1:0]                md_done_tok,
+
+    // RATE CONTROL
+    output reg                                 rc_req_valid,
+    output reg  [`GV_STREAM_W-1:0]             rc_req_stream,
+    output reg                                 rc_req_intra,
+    output reg  [127:0]                        rc_req_cfg,
+    input  wire                                rc_rsp_valid,
+    input  wire [`GV_QP_W-1:0]                 rc_rsp_qp,
+    input  wire [23:0]                         rc_rsp_target,
+    output reg                                 rc_upd_valid,
+    output reg  [`GV_STREAM_W-1:0]             rc_upd_stream,
+    output reg  [31:0]                         rc_upd_bits,
+    output reg                                 rc_upd_intra,
+    output wire                                rc_clr_valid,
+    output wire [`GV_STREAM_W-1:0]             rc_clr_stream,
+    output reg                                 rc_frame_start,
+    output reg  [`GV_SLOT_W-1:0]               rc_frame_slot,
+
+    // COMPLETION REPORTS
+    input  wire                                fetch_err_valid,
+    input  wire [`GV_SLOT_W-1:0]               fetch_err_slot,
+    input  wire                                bsw_done_valid,
+    input  wire [`GV_SLOT_W-1:0]               bsw_done_slot,
+    input  wire [31:0]                         bsw_done_bits,
+    input  wire [7:0]                          bsw_done_oversize,
+    input  wire [19:0]                         bsw_done_qp_sum,
+    input  wire                                odma_done_valid,
+    input  wire [`GV_SLOT_W-1:0]               odma_done_slot,
+    input  wire [3:0]                          odma_done_status,
+    input  wire [31:0]                         odma_done_bytes,
+    input  wire [31:0]                         odma_done_offset,
+    input  wire                                dbf_done_valid,
+    input  wire [`GV_SLOT_W-1:0]               dbf_done_slot,
+    input  wire [3:0]                          dbf_done_status,
+
+    // RINGS
+    output wire [NUM_STREAMS*`GV_ADDR_W-1:0]   ring_base_flat,
+    output wire [NUM_STREAMS*32-1:0]           ring_size_flat,
+    output wire [NUM_STREAMS*32-1:0]           ring_rd_ptr_flat,
+    input  wire [NUM_STREAMS*32-1:0]           ring_wr_ptr_flat,
+    output wire [NUM_STREAMS-1:0]              ring_clear
+);
+
+    localparam NS   = NUM_STREAMS;
+    localparam NSL  = `GV_NUM_SLOTS;
+    localparam SW   = `GV_STREAM_W;
+    localparam SIW  = (NS > 1) ? $clog2(NS) : 1;
+
+    // GLOBAL REGISTERS
+    localparam [7:0]  G_ID         = 8'h00;
+    localparam [7:0]  G_CAPS       = 8'h04;
+    localparam [7:0]  G_IRQ_STATUS = 8'h10;
+    localparam [7:0]  G_IRQ_ENABLE = 8'h14;
+    localparam [31:0] ID_VALUE     = 32'h4756_0100;
+    localparam [4:0]  NS5          = NS;
+    localparam [31:0] CAPS_VALUE   = {5'd0, 3'd4, 5'd0, 3'd4, 7'd0, (INTER_ENABLE != 0), 3'd0, NS5};
+
+    // ENGINE STATES
+    localparam [3:0] E_IDLE    = 4'd0;
+    localparam [3:0] E_WR_WAIT = 4'd1;
+    localparam [3:0] E_WR_EXEC = 4'd2;
+    localparam [3:0] E_CPL_DIV = 4'd3;
+    localparam [3:0] E_CPL_DO  = 4'd4;
+    localparam [3:0] E_D_SEL   = 4'd5;
+    localparam [3:0] E_D_REQ   = 4'd6;
+    localparam [3:0] E_D_WAIT  = 4'd7;
+    localparam [3:0] E_D_WRITE = 4'd8;
+    localparam [3:0] E_D_REJ   = 4'd9;
+
+    // Shadow checks are four flop stages behind the last write, so a write waits this long
+    localparam [2:0] WR_SETTLE = 3'd5;
+
+    integer k;
+    genvar  g;
+
+    // AXI4-LITE FRONT END
+    wire                       wr_req;
+    wire [`GV_AXIL_ADDR_W-1:0] wr_addr;
+    wire [31:0]                wr_data;
+    wire [3:0]                 wr_strb;
+    reg                        wr_ack;
+    reg                        wr_ack_err;
+    wire                       rd_req;
+    wire [`GV_AXIL_ADDR_W-1:0] rd_addr;
+    reg                        rd_ack;
+    reg  [31:0]                rd_ack_data;
+    reg                        rd_ack_err;
+
+    gv_ctrl_axil u_axil (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .s_axil_awvalid (s_axil_awvalid),
+        .s_axil_awready (s_axil_awready),
+        .s_axil_awaddr  (s_axil_awaddr),
+        .s_axil_wvalid  (s_axil_wvalid),
+        .s_axil_wready  (s_axil_wready),
+        .s_axil_wdata   (s_axil_wdata),
+        .s_axil_wstrb   (s_axil_wstrb),
+        .s_axil_bvalid  (s_axil_bvalid),
+        .s_axil_bready  (s_axil_bready),
+        .s_axil_bresp   (s_axil_bresp),
+        .s_axil_arvalid (s_axil_arvalid),
+        .s_axil_arready (s_axil_arready),
+        .s_axil_araddr  (s_axil_araddr),
+        .s_axil_rvalid  (s_axil_rvalid),
+        .s_axil_rready  (s_axil_rready),
+        .s_axil_rdata   (s_axil_rdata),
+        .s_axil_rresp   (s_axil_rresp),
+        .wr_req         (wr_req),
+        .wr_addr        (wr_addr),
+        .wr_data        (wr_data),
+        .wr_strb        (wr_strb),
+        .wr_ack         (wr_ack),
+        .wr_ack_err     (wr_ack_err),
+        .rd_req         (rd_req),
+        .rd_addr        (rd_addr),
+        .rd_ack         (rd_ack),
+        .rd_ack_data    (rd_ack_data),
+        .rd_ack_err     (rd_ack_err)
+    );
+
+    // ADDRESS DECODE
+    wire          wr_global = (wr_addr[15:8] == 8'h00);
+    wire          wr_spage  = (wr_addr[15:12] == 4'h1) && ({1'b0, wr_addr[11:8]} < NS5);
+    wire [7:0]    wr_offset = {wr_addr[7:2], 2'b00};
+    wire          rd_global = (rd_addr[15:8] == 8'h00);
+    wire          rd_spage  = (rd_addr[15:12] == 4'h1) && ({1'b0, rd_addr[11:8]} < NS5);
+    wire [SIW-1:0] wr_sidx  = wr_addr[8 +: SIW];
+    wire [SIW-1:0] rd_sidx  = rd_addr[8 +: SIW];
+    wire [7:0]    rd_offset = {rd_addr[7:2], 2'b00};
+
+    // STREAM CONTEXTS
+    reg  [3:0]             eng_state_reg;
+    reg  [NS-1:0]          st_wr_en;
+    reg  [NS-1:0]          st_disp_take;
+    reg  [NS-1:0]          st_disp_reject;
+    reg  [NS-1:0]          st_cpl_en;
+    reg  [3:0]             cpl_status;
+    reg  [31:0]            cpl_bytes;
+    reg  [31:0]            cpl_offset;
+    reg  [7:0]             cpl_oversize;
+    reg  [`GV_SLOT_W-1:0]  disp_slot_reg;
+
+    wire [NS-1:0]          st_wr_err;
+    wire [NS*32-1:0]       st_rd_data;
+    wire [NS-1:0]          st_rd_err;
+    wire [NS-1:0]          st_elig;
+    wire [NS-1:0]          st_job_bad;
+    wire [NS*`GV_D_W-1:0]  st_desc_next;
+    wire [NS*128-1:0]      st_rc_cfg;
+    wire [NS-1:0]          st_in_flight;
+    wire [NS*`GV_SLOT_W-1:0] st_flight_slot;
+    wire [NS-1:0]          st_stopping;
+    wire [NS-1:0]          st_evt_cpl;
+    wire [NS-1:0]          st_evt_err;
+    wire [NS-1:0]          st_rc_clr;
+    reg  [NS*`GV_MBN_W-1:0] st_progress;
+    reg  [5:0]             avg_qp_reg;
+
+    generate
+        for (g = 0; g < NS; g = g + 1) begin : g_stream
+            gv_ctrl_stream #(
+                .STREAM_ID    (g),
+                .INTER_ENABLE (INTER_ENABLE)
+            ) u_stream (
+                .clk          (clk),
+                .rst_n        (rst_n),
+                .wr_en        (st_wr_en[g]),
+                .wr_offset    (wr_offset),
+                .wr_data      (wr_data),
+                .wr_strb      (wr_strb),
+                .wr_err       (st_wr_err[g]),
+                .rd_offset    (rd_offset),
+                .rd_data      (st_rd_data[g*32 +: 32]),
+                .rd_err       (st_rd_err[g]),
+                .elig         (st_elig[g]),
+                .job_bad      (st_job_bad[g]),
+                .desc_next    (st_desc_next[g*`GV_D_W +: `GV_D_W]),
+                .rc_cfg       (st_rc_cfg[g*128 +: 128]),
+                .disp_take    (st_disp_take[g]),
+                .disp_slot    (disp_slot_reg),
+                .disp_reject  (st_disp_reject[g]),
+                .cpl_en       (st_cpl_en[g]),
+                .cpl_status   (cpl_status),
+                .cpl_bytes    (cpl_bytes),
+                .cpl_offset   (cpl_offset),
+                .cpl_avg_qp   (avg_qp_reg),
+                .cpl_oversize (cpl_oversize),
+                .in_flight    (st_in_flight[g]),
+                .flight_slot  (st_flight_slot[g*`GV_SLOT_W +: `GV_SLOT_W]),
+                .stopping     (st_stopping[g]),
+                .progress     (st_progress[g*`GV_MBN_W +: `GV_MBN_W]),
+                .evt_cpl      (st_evt_cpl[g]),
+                .evt_err      (st_evt_err[g]),
+                .rc_clr       (st_rc_clr[g]),
+                .ring_base    (ring_base_flat[g*`GV_ADDR_W +: `GV_ADDR_W]),
+                .ring_size    (ring_size_flat[g*32 +: 32]),
+                .ring_rd_ptr  (ring_rd_ptr_flat[g*32 +: 32]),
+                .ring_wr_ptr  (ring_wr_ptr_flat[g*32 +: 32]),
+                .ring_clear   (ring_clear[g])
+            );
+        end
+    endgenerate
+
+    // FRAME SLOT STATE
+    reg  [NSL-1:0]          slot_used_reg;
+    reg  [SW-1:0]           slot_stream_reg [0:NSL-1];
+    reg  [NSL-1:0]          slot_kill_reg;
+    reg  [NSL-1:0]          slot_err_reg;
+    reg  [NSL-1:0]          got_bsw_reg;
+    reg  [NSL-1:0]          got_odma_reg;
+    reg  [NSL-1:0]          got_dbf_reg;
+    reg  [31:0]             bsw_bits_reg  [0:NSL-1];
+    reg  [7:0]              oversize_reg  [0:NSL-1];
+    reg  [19:0]             qp_sum_reg    [0:NSL-1];
+    reg  [3:0]              odma_stat_reg [0:NSL-1];
+    reg  [31:0]             bytes_reg     [0:NSL-1];
+    reg  [31:0]             offset_reg    [0:NSL-1];
+    reg  [1:0]              drain_reg     [0:NSL-1];
+    reg  [`GV_MBN_W-1:0]    mbs_reg       [0:NSL-1];
+    reg  [`GV_D_W-1:0]      desc_reg      [0:NSL-1];
+    wire [NSL-1:0]          seq_busy;
+    wire [SIW-1:0]          slot_sidx     [0:NSL-1];
+
+    generate
+        for (g = 0; g < NSL; g = g + 1) begin : g_desc
+            assign desc_flat[g*`GV_D_W +: `GV_D_W] = desc_reg[g];
+            assign slot_sidx[g] = slot_stream_reg[g][SIW-1:0];
+        end
+    endgenerate
+
+    assign slot_kill = slot_kill_reg & slot_used_reg;
+
+    // completion readiness
+    reg [NSL-1:0] slot_ready;
+
+    always @(*) begin
+        for (k = 0; k < NSL; k = k + 1) begin
+            slot_ready[k] = slot_used_reg[k] &&
+                            (slot_kill_reg[k] ? (drain_reg[k] == 2'd2) :
+                                                (got_bsw_reg[k] && got_odma_reg[k] && got_dbf_reg[k]));
+        end
+    end
+
+    // progress of each stream
+    always @(*) begin
+        st_progress = {(NS*`GV_MBN_W){1'b0}};
+        for (k = 0; k < NS; k = k + 1) begin
+            if (st_in_flight[k]) begin
+                st_progress[k*`GV_MBN_W +: `GV_MBN_W] = mbs_reg[st_flight_slot[k*`GV_SLOT_W +: `GV_SLOT_W]];
+            end
+        end
+    end
+
+    // SCHEDULER
+    reg  [NS-1:0] elig_reg;
+    reg  [SW-1:0] rr_last_reg;
+    reg  [SW-1:0] pick_stream;
+    reg           pick_found;
+    reg  [`GV_SLOT_W-1:0] free_slot;
+    reg           free_found;
+    reg  [`GV_SLOT_W-1:0] cpl_pick;
+    reg           cpl_found;
+
+    always @(*) begin
+        pick_stream = {SW{1'b0}};
+        pick_found  = 1'b0;
+        for (k = NS - 1; k >= 0; k = k - 1) begin
+            if (elig_reg[k] && (k > rr_last_reg)) begin
+                pick_stream = k[SW-1:0];
+                pick_found  = 1'b1;
+            end
+        end
+        if (!pick_found) begin
+            for (k = NS - 1; k >= 0; k = k - 1) begin
+                if (elig_reg[k]) begin
+                    pick_stream = k[SW-1:0];
+                    pick_found  = 1'b1;
+                end
+            end
+        end
+
+        free_slot  = {`GV_SLOT_W{1'b0}};
+        free_found = 1'b0;
+        cpl_pick   = {`GV_SLOT_W{1'b0}};
+        cpl_found  = 1'b0;
+        for (k = NSL - 1; k >= 0; k = k - 1) begin
+            if (!slot_used_reg[k]) begin
+                free_slot  = k[`GV_SLOT_W-1:0];
+                free_found = 1'b1;
+            end
+            if (slot_ready[k]) begin
+                cpl_pick  = k[`GV_SLOT_W-1:0];
+                cpl_found = 1'b1;
+            end
+        end
+    end
+
+    // ENGINE
+    reg  [2:0]            wait_reg;
+    reg  [SW-1:0]         sel_stream_reg;
+    reg  [`GV_D_W-1:0]    sel_desc_reg;
+    reg  [`GV_SLOT_W-1:0] cpl_slot_reg;
+    reg  [19:0]           div_rem_reg;
+    reg  [2:0]            div_step_reg;
+    reg  [31:0]           irq_status_reg;
+    reg  [31:0]           irq_enable_reg;
+    reg                   seq_start;
+
+    wire [SW-1:0]         cpl_stream = slot_stream_reg[cpl_slot_reg];
+    wire [SIW-1:0]        cpl_sidx   = cpl_stream[SIW-1:0];
+    wire [SIW-1:0]        sel_sidx   = sel_stream_reg[SIW-1:0];
+    wire [`GV_MBN_W-1:0]  cpl_nmb    = desc_reg[cpl_slot_reg][`GV_D_NMB_LSB +: `GV_MBN_W];
+    wire [19:0]           div_sub    = {6'd0, cpl_nmb} << div_step_reg;
+    wire                  div_fit    = (div_rem_reg >= div_sub);
+    wire [`GV_D_W-1:0]    pick_desc  = st_desc_next[sel_sidx*`GV_D_W +: `GV_D_W];
+
+    // Status of the slot being completed, bus error first
+    always @(*) begin
+        if (slot_kill_reg[cpl_slot_reg]) begin
+            cpl_status = slot_err_reg[cpl_slot_reg] ? `GV_ST_BUS_ERROR : `GV_ST_ABORTED;
+        end else if (odma_stat_reg[cpl_slot_reg] == `GV_ST_OVERFLOW) begin
+            cpl_status = `GV_ST_OVERFLOW;
+        end else begin
+            cpl_status = `GV_ST_DONE;
+        end
+        cpl_bytes    = bytes_reg[cpl_slot_reg];
+        cpl_offset   = offset_reg[cpl_slot_reg];
+        cpl_oversize = oversize_reg[cpl_slot_reg];
+    end
+
+    // Global register write outcome
+    reg        g_wr_err;
+    reg [31:0] g_rd_data;
+    reg        g_rd_err;
+    wire [31:0] strb_mask = {{8{wr_strb[3]}}, {8{wr_strb[2]}}, {8{wr_strb[1]}}, {8{wr_strb[0]}}};
+    wire [31:0] stream_bits;
+
+    generate
+        if (NS < 16) begin : g_bits_narrow
+            assign stream_bits = {{(16-NS){1'b0}}, {NS{1'b1}}, {(16-NS){1'b0}}, {NS{1'b1}}};
+        end else begin : g_bits_full
+            assign stream_bits = 32'hFFFF_FFFF;
+        end
+    endgenerate
+
+    always @(*) begin
+        g_wr_err = 1'b1;
+        if (wr_global) begin
+            case (wr_offset)
+                G_IRQ_STATUS, G_IRQ_ENABLE: g_wr_err = 1'b0;
+                default:                    g_wr_err = 1'b1;
+            endcase
+        end
+        g_rd_err  = 1'b0;
+        g_rd_data = 32'd0;
+        case (rd_offset)
+            G_ID:         g_rd_data = ID_VALUE;
+            G_CAPS:       g_rd_data = CAPS_VALUE;
+            G_IRQ_STATUS: g_rd_data = irq_status_reg;
+            G_IRQ_ENABLE: g_rd_data = irq_enable_reg;
+            default:      g_rd_err  = 1'b1;
+        endcase
+    end
+
+    // Stream strobes from the engine state
+    always @(*) begin
+        st_wr_en       = {NS{1'b0}};
+        st_disp_take   = {NS{1'b0}};
+        st_disp_reject = {NS{1'b0}};
+        st_cpl_en      = {NS{1'b0}};
+        if ((eng_state_reg == E_WR_EXEC) && wr_spage) begin
+            st_wr_en[wr_sidx] = 1'b1;
+        end
+        if (eng_state_reg == E_D_WRITE) begin
+            st_disp_take[sel_sidx] = 1'b1;
+        end
+        if (eng_state_reg == E_D_REJ) begin
+            st_disp_reject[sel_sidx] = 1'b1;
+        end
+        if (eng_state_reg == E_CPL_DO) begin
+            st_cpl_en[cpl_sidx] = 1'b1;
+        end
+    end
+
+    wire [15:0] st_evt_cpl_w;
+    wire [15:0] st_evt_err_w;
+    wire [31:0] irq_set = {st_evt_err_w, st_evt_cpl_w};
+
+    generate
+        if (NS < 16) begin : g_evt_narrow
+            assign st_evt_cpl_w = {{(16-NS){1'b0}}, st_evt_cpl};
+            assign st_evt_err_w = {{(16-NS){1'b0}}, st_evt_err};
+        end else begin : g_evt_full
+            assign st_evt_cpl_w = st_evt_cpl;
+            assign st_evt_err_w = st_evt_err;
+        end
+    endgenerate
+
+    reg irq_reg;
+    assign irq = rst_n && irq_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            eng_state_reg  <= E_IDLE;
+            wait_reg       <= 3'd0;
+            sel_stream_reg <= {SW{1'b0}};
+            cpl_slot_reg   <= {`GV_SLOT_W{1'b0}};
+            disp_slot_reg  <= {`GV_SLOT_W{1'b0}};
+            rr_last_reg    <= {SW{1'b0}};
+            elig_reg       <= {NS{1'b0}};
+            wr_ack         <= 1'b0;
+            wr_ack_err     <= 1'b0;
+            rc_req_valid   <= 1'b0;
+            rc_req_stream  <= {SW{1'b0}};
+            rc_req_intra   <= 1'b0;
+            rc_req_cfg     <= 128'd0;
+            rc_upd_valid   <= 1'b0;
+            rc_upd_stream  <= {SW{1'b0}};
+            rc_upd_bits    <= 32'd0;
+            rc_upd_intra   <= 1'b0;
+            rc_frame_start <= 1'b0;
+            rc_frame_slot  <= {`GV_SLOT_W{1'b0}};
+            seq_start      <= 1'b0;
+            div_rem_reg    <= 20'd0;
+            div_step_reg   <= 3'd0;
+            avg_qp_reg     <= 6'd0;
+            irq_status_reg <= 32'd0;
+            irq_enable_reg <= 32'd0;
+            irq_reg        <= 1'b0;
+            sel_desc_reg   <= {`GV_D_W{1'b0}};
+        end else begin
+            wr_ack         <= 1'b0;
+            rc_req_valid   <= 1'b0;
+            rc_upd_valid   <= 1'b0;
+            rc_frame_start <= seq_start;
+            rc_frame_slot  <= disp_slot_reg;
+            seq_start      <= 1'b0;
+            elig_reg       <= st_elig;
+
+            case (eng_state_reg)
+                E_IDLE: begin
+                    if (cpl_found) begin
+                        cpl_slot_reg  <= cpl_pick;
+                        div_rem_reg   <= qp_sum_reg[cpl_pick];
+                        div_step_reg  <= 3'd5;
+                        avg_qp_reg    <= 6'd0;
+                        eng_state_reg <= E_CPL_DIV;
+                    end else if (wr_req && !wr_ack) begin
+                        wait_reg      <= WR_SETTLE;
+                        eng_state_reg <= E_WR_WAIT;
+                    end else if (pick_found && free_found) begin
+                        sel_stream_reg <= pick_stream;
+                        rr_last_reg    <= pick_stream;
+                        disp_slot_reg  <= free_slot;
+                        eng_state_reg  <= E_D_SEL;
+                    end
+                end
+
+                E_WR_WAIT: begin
+                    wait_reg <= wait_reg - 3'd1;
+                    if (wait_reg == 3'd1) begin
+                        eng_state_reg <= E_WR_EXEC;
+                    end
+                end
+
+                E_WR_EXEC: begin
+                    wr_ack        <= 1'b1;
+                    wr_ack_err    <= wr_spage ? st_wr_err[wr_sidx] : g_wr_err;
+                    eng_state_reg <= E_IDLE;
+                end
+
+                E_CPL_DIV: begin
+                    // restoring division of the QP sum by the MB count, one quotient bit a cycle
+                    if (div_fit) begin
+                        div_rem_reg <= div_rem_reg - div_sub;
+                    end
+                    avg_qp_reg[div_step_reg] <= div_fit;
+                    div_step_reg <= div_step_reg - 3'd1;
+                    if (div_step_reg == 3'd0) begin
+                        eng_state_reg <= E_CPL_DO;
+                    end
+                end
+
+                E_CPL_DO: begin
+                    if (cpl_status == `GV_ST_DONE) begin
+                        rc_upd_valid  <= 1'b1;
+                        rc_upd_stream <= cpl_stream;
+                        rc_upd_bits   <= bsw_bits_reg[cpl_slot_reg];
+                        rc_upd_intra  <= !desc_reg[cpl_slot_reg][`GV_D_PFRAME];
+                    end
+                    eng_state_reg <= E_IDLE;
+                end
+
+                E_D_SEL: begin
+                    sel_desc_reg <= pick_desc;
+                    if (!elig_reg[sel_sidx] || slot_used_reg[disp_slot_reg]) begin
+                        eng_state_reg <= E_IDLE;
+                    end else if (st_job_bad[sel_sidx]) begin
+                        eng_state_reg <= E_D_REJ;
+                    end else begin
+                        eng_state_reg <= E_D_REQ;
+                    end
+                end
+
+                E_D_REQ: begin
+                    rc_req_valid  <= 1'b1;
+                    rc_req_stream <= sel_stream_reg;
+                    rc_req_intra  <= !sel_desc_reg[`GV_D_PFRAME];
+                    rc_req_cfg    <= st_rc_cfg[sel_sidx*128 +: 128];
+                    eng_state_reg <= E_D_WAIT;
+                end
+
+                E_D_WAIT: begin
+                    if (rc_rsp_valid) begin
+                        sel_desc_reg[`GV_D_QP_LSB +: `GV_QP_W] <= rc_rsp_qp;
+                        sel_desc_reg[`GV_D_TARGET_LSB +: 24]   <= rc_rsp_target;
+                        eng_state_reg <= E_D_WRITE;
+                    end
+                end
+
+                E_D_WRITE: begin
+                    seq_start     <= 1'b1;
+                    eng_state_reg <= E_IDLE;
+                end
+
+                E_D_REJ: begin
+                    eng_state_reg <= E_IDLE;
+                end
+
+                default: begin
+                    eng_state_reg <= E_IDLE;
+                end
+            endcase
+
+            // interrupt status and enable
+            if ((eng_state_reg == E_WR_EXEC) && wr_global && (wr_offset == G_IRQ_ENABLE)) begin
+                irq_enable_reg <= ((irq_enable_reg & ~strb_mask) | (wr_data & strb_mask)) & stream_bits;
+            end
+            if ((eng_state_reg == E_WR_EXEC) && wr_global && (wr_offset == G_IRQ_STATUS)) begin
+                irq_status_reg <= (irq_status_reg & ~(wr_data & strb_mask)) | irq_set;
+            end else begin
+                irq_status_reg <= irq_status_reg | irq_set;
+            end
+            irq_reg <= |(irq_status_reg & irq_enable_reg);
+        end
+    end
+
+    // READ PIPELINE
+    reg          rd_phase_reg;
+    reg  [NS*32-1:0] rd_cap_reg;
+    reg  [NS-1:0]    rd_cap_err_reg;
+    reg  [31:0]      g_rd_cap_reg;
+    reg              g_rd_cap_err_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            rd_phase_reg <= 1'b0;
+            rd_ack       <= 1'b0;
+        end else begin
+            rd_ack <= 1'b0;
+            if (rd_req && !rd_ack && !rd_phase_reg) begin
+                rd_phase_reg     <= 1'b1;
+                rd_cap_reg       <= st_rd_data;
+                rd_cap_err_reg   <= st_rd_err;
+                g_rd_cap_reg     <= g_rd_data;
+                g_rd_cap_err_reg <= g_rd_err;
+            end else if (rd_phase_reg) begin
+                rd_phase_reg <= 1'b0;
+                rd_ack       <= 1'b1;
+                if (rd_global) begin
+                    rd_ack_data <= g_rd_cap_reg;
+                    rd_ack_err  <= g_rd_cap_err_reg;
+                end else if (rd_spage) begin
+                    rd_ack_data <= rd_cap_reg[rd_sidx*32 +: 32];
+                    rd_ack_err  <= rd_cap_err_reg[rd_sidx];
+                end else begin
+                    rd_ack_data <= 32'd0;
+                    rd_ack_err  <= 1'b1;
+                end
+            end
+        end
+    end
+
+    // SLOT TRACKING
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            slot_used_reg <= {NSL{1'b0}};
+            slot_kill_reg <= {NSL{1'b0}};
+            slot_err_reg  <= {NSL{1'b0}};
+            got_bsw_reg   <= {NSL{1'b0}};
+            got_odma_reg  <= {NSL{1'b0}};
+            got_dbf_reg   <= {NSL{1'b0}};
+            for (k = 0; k < NSL; k = k + 1) begin
+                slot_stream_reg[k] <= {SW{1'b0}};
+                drain_reg[k]       <= 2'd0;
+                mbs_reg[k]         <= {`GV_MBN_W{1'b0}};
+                desc_reg[k]        <= {`GV_D_W{1'b0}};
+                odma_stat_reg[k]   <= 4'd0;
+            end
+        end else begin
+            for (k = 0; k < NSL; k = k + 1) begin
+                // reports of live slots
+                if (bsw_done_valid && (bsw_done_slot == k[`GV_SLOT_W-1:0]) && slot_used_reg[k] && !slot_kill_reg[k]) begin
+                    got_bsw_reg[k]  <= 1'b1;
+                    bsw_bits_reg[k] <= bsw_done_bits;
+                    oversize_reg[k] <= bsw_done_oversize;
+                    qp_sum_reg[k]   <= bsw_done_qp_sum;
+                end
+                if (odma_done_valid && (odma_done_slot == k[`GV_SLOT_W-1:0]) && slot_used_reg[k] && !slot_kill_reg[k]) begin
+                    got_odma_reg[k]  <= 1'b1;
+                    odma_stat_reg[k] <= odma_done_status;
+                    bytes_reg[k]     <= odma_done_bytes;
+                    offset_reg[k]    <= odma_done_offset;
+                end
+                if (dbf_done_valid && (dbf_done_slot == k[`GV_SLOT_W-1:0]) && slot_used_reg[k] && !slot_kill_reg[k]) begin
+                    got_dbf_reg[k] <= 1'b1;
+                end
+
+                // kill on bus error or stream stop
+                if (slot_used_reg[k] &&
+                    ((fetch_err_valid && (fetch_err_slot == k[`GV_SLOT_W-1:0])) ||
+                     (odma_done_valid && (odma_done_slot == k[`GV_SLOT_W-1:0]) && (odma_done_status == `GV_ST_BUS_ERROR)) ||
+                     (dbf_done_valid && (dbf_done_slot == k[`GV_SLOT_W-1:0]) && (dbf_done_status == `GV_ST_BUS_ERROR)))) begin
+                    slot_kill_reg[k] <= 1'b1;
+                    slot_err_reg[k]  <= 1'b1;
+                end
+                if (slot_used_reg[k] && st_stopping[slot_sidx[k]]) begin
+                    slot_kill_reg[k] <= 1'b1;
+                end
+
+                // drain count of killed slots
+                if (!slot_kill_reg[k] || slot_busy[k] || seq_busy[k]) begin
+                    drain_reg[k] <= 2'd0;
+                end else if (drain_reg[k] != 2'd2) begin
+                    drain_reg[k] <= drain_reg[k] + 2'd1;
+                end
+
+                // MD progress
+                if (md_done_valid && (md_done_tok[`GV_TOK_SLOT_LSB +: `GV_SLOT_W] == k[`GV_SLOT_W-1:0])) begin
+                    mbs_reg[k] <= mbs_reg[k] + 1'b1;
+                end
+            end
+
+            // dispatch into a free slot
+            if (eng_state_reg == E_D_WRITE) begin
+                slot_used_reg[disp_slot_reg]   <= 1'b1;
+                slot_kill_reg[disp_slot_reg]   <= 1'b0;
+                slot_err_reg[disp_slot_reg]    <= 1'b0;
+                got_bsw_reg[disp_slot_reg]     <= 1'b0;
+                got_odma_reg[disp_slot_reg]    <= 1'b0;
+                got_dbf_reg[disp_slot_reg]     <= 1'b0;
+                slot_stream_reg[disp_slot_reg] <= sel_stream_reg;
+                drain_reg[disp_slot_reg]       <= 2'd0;
+                mbs_reg[disp_slot_reg]         <= {`GV_MBN_W{1'b0}};
+                desc_reg[disp_slot_reg]        <= sel_desc_reg;
+            end
+
+            // completion frees the slot
+            if (eng_state_reg == E_CPL_DO) begin
+                slot_used_reg[cpl_slot_reg] <= 1'b0;
+                slot_kill_reg[cpl_slot_reg] <= 1'b0;
+                slot_err_reg[cpl_slot_reg]  <= 1'b0;
+                got_bsw_reg[cpl_slot_reg]   <= 1'b0;
+                got_odma_reg[cpl_slot_reg]  <= 1'b0;
+                got_dbf_reg[cpl_slot_reg]   <= 1'b0;
+            end
+        end
+    end
+
+    // TOKEN SEQUENCER
+    gv_ctrl_seq u_seq (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .start      (seq_start),
+        .start_slot (disp_slot_reg),
+        .desc_flat  (desc_flat),
+        .slot_kill  (slot_kill),
+        .busy       (seq_busy),
+        .tok_valid  (tok_valid),
+        .tok_ready  (tok_ready),
+        .tok_data   (tok_data)
+    );
+
+    // RATE-CONTROL CLEAR
+    reg [SW-1:0] clr_stream;
+
+    always @(*) begin
+        clr_stream = {SW{1'b0}};
+        for (k = NS - 1; k >= 0; k = k - 1) begin
+            if (st_rc_clr[k]) begin
+                clr_stream = k[SW-1:0];
+            end
+        end
+    end
+
+    assign rc_clr_valid  = |st_rc_clr;
+    assign rc_clr_stream = clr_stream;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // AxPROT and the byte address bits carry no meaning for the register file, and only the slot of the MD done token is used
+    wire unused_ok = &{1'b0, s_axil_awprot, s_axil_arprot, wr_addr[1:0], rd_addr[1:0], md_done_tok[`GV_TOK_W-1:`GV_SLOT_W]};
+    /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

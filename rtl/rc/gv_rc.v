@@ -1,0 +1,292 @@
+// Frame-level rate control with a leaky-bucket model per stream
+`include "gv_defs.vh"
+
+module gv_rc #(
+    parameter NUM_STREAMS = 16
+) (
+    input  wire                                clk,
+    input  wire                                rst_n,
+    input  wire [`GV_NUM_SLOTS*`GV_D_W-1:0]    desc_flat,
+
+    // FRAME QP REQUEST
+    input  wire                                req_valid,
+    input  wire [`GV_STREAM_W-1:0]             req_stream,
+    input  wire                                req_intra,
+    input  wire [127:0]                        req_cfg,
+    output reg                                 rsp_valid,
+    output reg  [`GV_QP_W-1:0]                 rsp_qp,
+    output reg  [23:0]                         rsp_target,
+
+    // BUCKET UPDATE AND CLEAR
+    input  wire                                upd_valid,
+    input  wire [`GV_STREAM_W-1:0]             upd_stream,
+    input  wire [31:0]                         upd_bits,
+    input  wire                                upd_intra,
+    input  wire                                clr_valid,
+    input  wire [`GV_STREAM_W-1:0]             clr_stream,
+
+    // MACROBLOCK QP
+    input  wire                                frame_start,
+    input  wire [`GV_SLOT_W-1:0]               frame_slot,
+    input  wire                                mb_bits_valid,
+    input  wire [`GV_SLOT_W-1:0]               mb_bits_slot,
+    input  wire [12:0]                         mb_bits,
+    output wire [`GV_NUM_SLOTS*`GV_QP_W-1:0]   mb_qp
+);
+
+    localparam NS = NUM_STREAMS;
+    localparam SIW = (NS > 1) ? $clog2(NS) : 1;
+
+    // REQUEST BUS FIELDS
+    localparam Q_QP     = 0;     // 6
+    localparam Q_QP_MIN = 6;     // 6
+    localparam Q_QP_MAX = 12;    // 6
+    localparam Q_IOFS   = 18;    // 6, signed
+    localparam Q_CBR    = 24;
+    localparam Q_TARGET = 32;    // 24
+    localparam Q_BUCKET = 56;    // 32
+    localparam Q_FULL   = 88;    // 32
+
+    // STATES
+    localparam [2:0] S_IDLE = 3'd0;
+    localparam [2:0] S_REQ  = 3'd1;
+    localparam [2:0] S_UPD1 = 3'd2;
+    localparam [2:0] S_UPD2 = 3'd3;
+    localparam [2:0] S_UPD3 = 3'd4;
+
+    localparam [5:0] QP_TOP = 6'd51;
+
+    integer k;
+
+    // PER-STREAM STATE
+    reg  [NS-1:0]   init_reg;
+    reg  [31:0]     full_reg   [0:NS-1];
+    reg  [5:0]      base_reg   [0:NS-1];
+    reg  [NS-1:0]   cbr_reg;
+    reg  [23:0]     target_reg [0:NS-1];
+    reg  [31:0]     bucket_reg [0:NS-1];
+    reg  [5:0]      qp_min_reg [0:NS-1];
+    reg  [5:0]      qp_max_reg [0:NS-1];
+
+    // PENDING OPERATIONS
+    reg             req_pend_reg;
+    reg  [SIW-1:0]  req_stream_reg;
+    reg             req_intra_reg;
+    reg  [127:0]    req_cfg_reg;
+    reg             upd_pend_reg;
+    reg  [SIW-1:0]  upd_stream_reg;
+    reg  [31:0]     upd_bits_reg;
+    reg             upd_intra_reg;
+
+    wire [SIW-1:0]  req_idx;
+    wire [SIW-1:0]  upd_idx;
+    wire [SIW-1:0]  clr_idx = clr_stream[SIW-1:0];
+    reg  [SIW-1:0]  work_stream_reg;
+    reg  [31:0]     work_bits_reg;
+    reg             work_intra_reg;
+    reg  [2:0]      state_reg;
+    reg  [31:0]     new_full_reg;
+    reg  [2:0]      zone_reg;
+
+    function [7:0] clip3;
+        input [7:0] low;
+        input [7:0] high;
+        input [7:0] value;      // signed
+        begin
+            if ($signed(value) < $signed(low)) begin
+                clip3 = low;
+            end else if ($signed(value) > $signed(high)) begin
+                clip3 = high;
+            end else begin
+                clip3 = value;
+            end
+        end
+    endfunction
+
+    function [5:0] clip_qp;
+        input [5:0] low;
+        input [5:0] high;
+        input [7:0] value;      // signed
+        begin
+            if ($signed(value) < $signed({2'd0, low})) begin
+                clip_qp = low;
+            end else if ($signed(value) > $signed({2'd0, high})) begin
+                clip_qp = high;
+            end else begin
+                clip_qp = value[5:0];
+            end
+        end
+    endfunction
+
+    assign req_idx = req_stream_reg;
+    assign upd_idx = work_stream_reg;
+
+    // FRAME QP
+    wire [5:0]  cfg_qp     = req_cfg_reg[Q_QP +: 6];
+    wire [5:0]  cfg_qp_min = req_cfg_reg[Q_QP_MIN +: 6];
+    wire [5:0]  cfg_qp_max = req_cfg_reg[Q_QP_MAX +: 6];
+    wire [5:0]  cfg_iofs   = req_cfg_reg[Q_IOFS +: 6];
+    wire        cfg_cbr    = req_cfg_reg[Q_CBR];
+    wire        req_init   = init_reg[req_idx];
+    wire [5:0]  req_base   = req_init ? base_reg[req_idx] : cfg_qp;
+    wire [7:0]  req_ofs    = req_intra_reg ? {{2{cfg_iofs[5]}}, cfg_iofs} : 8'd0;
+    wire [5:0]  const_qp   = clip_qp(6'd0, QP_TOP, {2'd0, cfg_qp} + req_ofs);
+    wire [5:0]  cbr_qp     = clip_qp(cfg_qp_min, cfg_qp_max, {2'd0, req_base} + req_ofs);
+
+    // BUCKET ARITHMETIC
+    wire [31:0] up_full   = full_reg[upd_idx];
+    wire [23:0] up_target = target_reg[upd_idx];
+    wire [31:0] up_bucket = bucket_reg[upd_idx];
+    wire [34:0] up_sum    = {3'd0, up_full} + {3'd0, work_bits_reg} - {11'd0, up_target};
+    wire        up_neg    = up_sum[34];
+    wire        up_over   = !up_neg && (up_sum[33:0] > {2'd0, up_bucket});
+
+    wire [34:0] f8 = {new_full_reg, 3'd0};
+    wire [34:0] b1 = {3'd0, up_bucket};
+    wire [34:0] b2 = {2'd0, up_bucket, 1'b0};
+    wire [34:0] b4 = {1'd0, up_bucket, 2'd0};
+    wire [34:0] b8 = {up_bucket, 3'd0};
+    wire [2:0]  zone = {2'd0, f8 >= b1} + {2'd0, f8 >= b2} + {2'd0, f8 >= (b2 + b1)} + {2'd0, f8 >= b4} +
+                       {2'd0, f8 >= (b4 + b1)} + {2'd0, f8 >= (b4 + b2)} + {2'd0, f8 >= (b8 - b1)};
+
+    reg  [7:0] delta;
+
+    always @(*) begin
+        case (zone_reg)
+            3'd0:    delta = -8'sd3;
+            3'd1:    delta = -8'sd2;
+            3'd2:    delta = -8'sd1;
+            3'd3:    delta = 8'sd0;
+            3'd4:    delta = 8'sd0;
+            3'd5:    delta = 8'sd1;
+            3'd6:    delta = 8'sd2;
+            default: delta = 8'sd3;
+        endcase
+        if (work_intra_reg) begin
+            delta = clip3(-8'sd1, 8'sd1, delta);
+        end
+    end
+
+    wire [5:0] new_base = clip_qp(qp_min_reg[upd_idx], qp_max_reg[upd_idx],
+                                {2'd0, base_reg[upd_idx]} + delta);
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            init_reg     <= {NS{1'b0}};
+            cbr_reg      <= {NS{1'b0}};
+            req_pend_reg <= 1'b0;
+            upd_pend_reg <= 1'b0;
+            state_reg    <= S_IDLE;
+            rsp_valid    <= 1'b0;
+            rsp_qp       <= {`GV_QP_W{1'b0}};
+            rsp_target   <= 24'd0;
+        end else begin
+            rsp_valid <= 1'b0;
+
+            // capture requests
+            if (req_valid) begin
+                req_pend_reg   <= 1'b1;
+                req_stream_reg <= req_stream[SIW-1:0];
+                req_intra_reg  <= req_intra;
+                req_cfg_reg    <= req_cfg;
+            end
+            if (upd_valid) begin
+                upd_pend_reg   <= 1'b1;
+                upd_stream_reg <= upd_stream[SIW-1:0];
+                upd_bits_reg   <= upd_bits;
+                upd_intra_reg  <= upd_intra;
+            end
+
+            case (state_reg)
+                S_IDLE: begin
+                    if (upd_pend_reg) begin
+                        work_stream_reg <= upd_stream_reg;
+                        work_bits_reg   <= upd_bits_reg;
+                        work_intra_reg  <= upd_intra_reg;
+                        upd_pend_reg    <= upd_valid;
+                        state_reg       <= S_UPD1;
+                    end else if (req_pend_reg) begin
+                        state_reg <= S_REQ;
+                    end
+                end
+
+                S_REQ: begin
+                    rsp_valid  <= 1'b1;
+                    rsp_qp     <= cfg_cbr ? cbr_qp : const_qp;
+                    rsp_target <= req_cfg_reg[Q_TARGET +: 24];
+                    init_reg[req_idx]   <= 1'b1;
+                    base_reg[req_idx]   <= req_base;
+                    if (!req_init) begin
+                        full_reg[req_idx] <= req_cfg_reg[Q_FULL +: 32];
+                    end
+                    cbr_reg[req_idx]    <= cfg_cbr;
+                    target_reg[req_idx] <= req_cfg_reg[Q_TARGET +: 24];
+                    bucket_reg[req_idx] <= req_cfg_reg[Q_BUCKET +: 32];
+                    qp_min_reg[req_idx] <= cfg_qp_min;
+                    qp_max_reg[req_idx] <= cfg_qp_max;
+                    req_pend_reg <= req_valid;
+                    state_reg    <= S_IDLE;
+                end
+
+                S_UPD1: begin
+                    if (up_neg) begin
+                        new_full_reg <= 32'd0;
+                    end else if (up_over) begin
+                        new_full_reg <= up_bucket;
+                    end else begin
+                        new_full_reg <= up_sum[31:0];
+                    end
+                    state_reg <= S_UPD2;
+                end
+
+                S_UPD2: begin
+                    zone_reg  <= zone;
+                    state_reg <= S_UPD3;
+                end
+
+                S_UPD3: begin
+                    if (cbr_reg[upd_idx] && init_reg[upd_idx]) begin
+                        full_reg[upd_idx] <= new_full_reg;
+                        base_reg[upd_idx] <= new_base;
+                    end
+                    state_reg <= S_IDLE;
+                end
+
+                default: begin
+                    state_reg <= S_IDLE;
+                end
+            endcase
+
+            // clear
+            if (clr_valid) begin
+                init_reg[clr_idx] <= 1'b0;
+            end
+        end
+    end
+
+    // MACROBLOCK QP PER SLOT
+    reg [`GV_QP_W-1:0] mb_qp_reg [0:`GV_NUM_SLOTS-1];
+    genvar g;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            for (k = 0; k < `GV_NUM_SLOTS; k = k + 1) begin
+                mb_qp_reg[k] <= {`GV_QP_W{1'b0}};
+            end
+        end else if (frame_start) begin
+            mb_qp_reg[frame_slot] <= desc_flat[frame_slot*`GV_D_W + `GV_D_QP_LSB +: `GV_QP_W];
+        end
+    end
+
+    generate
+        for (g = 0; g < `GV_NUM_SLOTS; g = g + 1) begin : g_mb_qp
+            assign mb_qp[g*`GV_QP_W +: `GV_QP_W] = mb_qp_reg[g];
+        end
+    endgenerate
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Macroblock bits feed no decision until MB-level control is built, and a single-stream build uses one stream bit
+    wire unused_ok = &{1'b0, req_stream, upd_stream, clr_stream, mb_bits_valid, mb_bits_slot, mb_bits, req_cfg_reg[127:120], req_cfg_reg[31:25]};
+    /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
