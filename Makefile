@@ -31,6 +31,16 @@ DUT_fme    := gv_fme
 DUT_interp := gv_interp_luma
 DUT_md     := gv_md
 
+# UNIT TEST VARIANTS: the same testbench on the intra-only build
+UNIT_VARIANTS    := fetch_intra md_intra ctrl_single
+VDIR_fetch_intra := fetch
+VARGS_fetch_intra := -G INTER=0
+VDIR_md_intra    := md
+VARGS_md_intra   := -G INTER_ENABLE=0
+VDIR_ctrl_single := ctrl
+VARGS_ctrl_single := +define+GV_TB_SINGLE
+unit_dir = $(or $(VDIR_$(1)),$(1))
+
 # TOP-LEVEL TESTS
 TOP_TESTS  ?=
 
@@ -72,14 +82,16 @@ $(BUILD)/elab/%.ok: FORCE
 # TESTS
 test: unit top
 
-unit: $(foreach u,$(UNIT_TESTS),$(BUILD)/unit/$(u).ok)
-	@echo "$(words $(UNIT_TESTS)) unit tests passed"
+UNIT_RUNS := $(UNIT_TESTS) $(filter $(addsuffix _%,$(UNIT_TESTS)),$(UNIT_VARIANTS))
+
+unit: $(foreach u,$(UNIT_RUNS),$(BUILD)/unit/$(u).ok)
+	@echo "$(words $(UNIT_RUNS)) unit tests passed"
 
 $(BUILD)/unit/%.ok: FORCE
 	@mkdir -p $(BUILD)/unit
 	@rm -f $@
-	@$(call sim_run,dv/unit/$*/test.f,tb_$*,$(SEED),$(DUT_$*),$(BUILD)/unit/$*.log,) ; rc=$$? ; \
-	if [ $$rc -eq 0 ] && grep -q "^PASS tb_$*" $(BUILD)/unit/$*.log ; then echo "PASS unit $*" ; touch $@ ; \
+	@$(call sim_run,dv/unit/$(call unit_dir,$*)/test.f,tb_$(call unit_dir,$*),$(SEED),$(DUT_$(call unit_dir,$*)),$(BUILD)/unit/$*.log,$(VARGS_$*)) ; rc=$$? ; \
+	if [ $$rc -eq 0 ] && grep -q "^PASS tb_$(call unit_dir,$*)" $(BUILD)/unit/$*.log ; then echo "PASS unit $*" ; touch $@ ; \
 	else echo "FAIL unit $* (exit $$rc, log $(BUILD)/unit/$*.log)" ; tail -20 $(BUILD)/unit/$*.log ; exit 1 ; fi
 
 top: model
