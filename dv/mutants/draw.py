@@ -23,7 +23,7 @@ OPERATORS = [
     (r"if \(", "if (!"),
 ]
 
-SKIP = re.compile(r"^\s*(//|`|module|endmodule|input|output|parameter|localparam|wire|reg|integer|genvar|end|begin|case|default|assign\s+\w+\s*=\s*\w+;)")
+SKIP = re.compile(r"^\s*(//|`|for \(|module|endmodule|input|output|parameter|localparam|wire|reg|integer|genvar|end|begin|case|default|assign\s+\w+\s*=\s*\w+;)")
 
 
 def candidates(path):
