@@ -56,16 +56,108 @@ Picture and source
 * A source sample at column ``x >= W`` takes the value at column ``W-1`` of
   the same row, and a sample at row ``y >= H`` takes row ``H-1``. Chroma
   uses ``W/2`` and ``H/2`` the same way. The fetch unit never reads a source
-  address outside the W x H planes.
+  row at or below H (H/2 for chroma), nor a byte at or right of W rounded up
+  to a multiple of 16.
 * A reference sample at ``(x, y)`` outside the MB-aligned picture takes the
   value at ``(clip(x, 0, 16*WMB-1), clip(y, 0, 16*HMB-1))``, as in ITU-T
   H.264 clause 8.4.2.2. The reference is the decoded picture including its
   padded rows and columns.
 
+Fetch
+-----
+
+The fetch unit reads the source and the reference in groups of four MB
+columns of one MB row (columns ``4G`` to ``4G+3``, fewer at the right
+edge), because one 64-byte burst at byte ``64G`` of a picture row carries
+exactly those four columns. It takes MB tokens in order, keeps up to eight
+of them, and hands a token to IME once its source slot and, in P frames,
+every window group it needs are complete.
+
+Source prefetch
+~~~~~~~~~~~~~~~
+
+* The first token of a group takes ``n = min(4, WMB - 4G)`` source slots
+  in ring order and waits until all ``n`` are free. MB ``4G + k`` gets
+  slot ``base + k`` (modulo 8).
+* A group is read by 24 bursts in this order: luma rows
+  ``min(16y + r, H - 1)`` for ``r`` = 0..15, then chroma rows
+  ``min(8y + r, H/2 - 1)`` for ``r`` = 0..7. Each burst has
+  ``min(4, ceil((W - 64G)/16))`` beats, so no beat starts at or past
+  column ``W``, and beat ``k`` is row ``r`` of slot ``base + k``.
+* In the last MB column, a luma byte at column ``W`` or beyond takes the
+  byte at ``W - 1``, and a chroma byte takes the byte at ``W - 2`` or
+  ``W - 1`` of the same parity (the last Cb and Cr pair).
+* ``src_release`` frees the oldest slot still held. Slots of a killed
+  frame are freed by the fetch unit at once.
+
+Reference window
+~~~~~~~~~~~~~~~~
+
+* A window group holds strips ``4G`` to ``4G+3`` of MB row ``y``: 56 luma
+  rows, picture rows ``clip(16y - 20 + i, 0, 16*HMB - 1)``, and 28
+  interleaved chroma rows ``clip(8y - 10 + i, 0, 8*HMB - 1)``. It is read by
+  84 bursts of ``min(4, WMB - 4G)`` beats, luma rows first.
+* MB ``(x, y)`` needs strips ``max(0, x-3)`` to ``min(WMB-1, x+3)``, that
+  is groups ``floor(max(0, x-3)/4)`` to ``floor(min(WMB-1, x+3)/4)``.
+  Accepting a P-frame token asks for the next group of the row when the
+  token needs it. ``x = 0`` starts the row at ``G = 0``.
+* Groups are numbered in the order they are asked for. Group ``s`` is
+  written into entry ``s mod 4`` (banks ``4*(s mod 4)`` to
+  ``4*(s mod 4) + 3``, one bank per strip) and may start only when
+  ``s - s_old < 4``, where ``s_old`` is the first group needed by the oldest
+  macroblock that any reader still holds, or by the oldest waiting token.
+  A reader holds a macroblock from its hand-off to IME until that reader's
+  ``win_done``.
+* Columns are not stored outside the MB-aligned picture. A read clamps
+  each column as in section Picture and source: luma to 0 or
+  ``16*WMB - 1``, chroma to the first or last Cb and Cr pair. MD's read
+  waits while FME reads one of the three banks it needs.
+* I frames ask for no group. Their macroblocks still pass through the
+  readers and are released with ``win_done``.
+
+Read master
+~~~~~~~~~~~
+
+* One AR register is shared by the source and window engines, which
+  alternate when both have a burst ready. At most 16 reads are
+  outstanding. Responses are matched to a tag queue per RID, in order
+  within each ID.
+* A SLVERR or DECERR beat raises ``err_valid`` once for its frame slot.
+  The burst is not counted, so the macroblocks that need it are never
+  handed on. The report is armed again by the next frame's first token on
+  that slot.
+* For a killed slot no new burst is issued, a group request not yet
+  started is dropped, and data of its outstanding reads is discarded.
+  ``busy`` stays high while any read, token, request, source slot or held
+  window macroblock of the slot remains.
+
+Figures
+~~~~~~~
+
+A group costs 24 source and 84 window bursts, so a P frame whose width is a
+multiple of four MBs takes 27 read bursts per MB, and an I frame six. The
+fetch unit test measures them on a 20x4-MB P frame under the throughput
+memory profile (read latency 20 to 120 cycles, 10% ``arready``
+backpressure) with an IME model that takes 560 cycles per MB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Target
+     - Measured (``make unit``, test fetch)
+   * - Read bursts per MB
+     - 27
+     - 27.00
+   * - Cycles a token waits for IME (fetch lead), per MB
+     - one four-MB group ahead
+     - 546 on average
+   * - Cycles IME waits for a token, per MB
+     -
+     - 14.7 on average, nearly all at the frame's first MB
+
 Integer motion estimation
 -------------------------
-
-(gv_ime fills in the search pipeline; the decisions below are fixed.)
 
 * Every offset ``dx`` in -32..+32 and ``dy`` in -16..+16 around the
   co-located macroblock is evaluated for all 41 partitions.
@@ -107,10 +199,93 @@ vector inside the search range, and
 ``SAD16x16(skip_est) * 16 < T * QSTEP_Q4[QP]``. Mode decision honours the
 flag only where the exact P_Skip vector equals ``skip_est``.
 
+Search pipeline
+~~~~~~~~~~~~~~~
+
+gv_ime compares one current row with one window row per cycle, at all 65
+horizontal offsets at once (1,040 absolute differences). Rows go in the
+order ``dy = -16 .. +16``, and within each ``dy`` the current rows 0 to 15,
+so a macroblock takes 33 x 16 = 528 row cycles. The source rows are read
+during the first ``dy`` and kept for the rest of the search.
+
+* Row SADs of the four 4x4 columns are summed over four rows into 4x4 SADs.
+  A group of four rows ends every fourth cycle, and the partition SADs of
+  that group are formed from the group and from the groups above it.
+* Four min trees take one partition each per cycle, 65 offsets wide. Each
+  tree adds the motion cost of the offset and keeps the lowest cost, the
+  left (smaller ``dx``) entry winning a tie. The four cycles after a group
+  carry these partitions:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Cycle after the group
+       - Trees 0 to 3
+     * - 1
+       - the four 4x4 of the group
+     * - 2
+       - the two 8x4, then (odd groups) the two left 4x8
+     * - 3
+       - (odd groups) the two right 4x8 and the two 8x8
+     * - 4
+       - 16x8 after groups 1 and 3, the two 8x16 and 16x16 after group 3
+
+* The tree result replaces the partition's best only at a strictly lower
+  cost. Because ``dy`` rises through the search, this keeps the smaller
+  ``dy`` on a tie.
+* The motion cost needs no multiplier in the search. At the start of a
+  macroblock we form ``LAMBDA_MOTION_Q2[QP] * (2m + 1)`` for ``m = 0..11``,
+  look up the ``x`` term for each of the 65 offsets and the ``y`` term for
+  each of the 33 rows, and add the two before the ``>> 2``.
+
+Partition indices follow ``GV_PART_*``. Inside a group they run in
+``mbPartIdx`` then ``subMbPartIdx`` order: 16x8 top then bottom, 8x16 left
+then right, 8x8 in raster order, and for each 8x8 ``b`` the 8x4 at
+``9 + 2b`` (top, bottom), the 4x8 at ``17 + 2b`` (left, right) and the 4x4 at
+``25 + 4b`` in raster order.
+
+Sub-types are decided on the exact costs, and the 16-bit saturation applies
+to the result fields only. From level_idc 31 we search the sub-types from
+the last 8x8 to the first, keeping for every vector budget up to eight the
+cheapest choice of the blocks after the current one. A tie keeps the lower
+sub-type code, which gives the smallest base-4 number among equal totals.
+Below level 31 every sub-type counts as one vector, so the same search
+reduces to the independent choice.
+
+The estimated predictor takes A from our own last 16x16 vector, and B, C
+and D from a line buffer of the MD done broadcast. The buffer keeps two MB
+rows by the parity of ``mb_y``, so mode decision can write row ``r`` while
+row ``r-1`` is read. The hold compares MD's finished count of the slot with
+the rule of the architecture. The SAD of ``skip_est`` for early skip is
+taken from the 16x16 tree input when the search passes that offset.
+
+.. list-table:: IME result (``GV_IR_*``)
+   :header-rows: 1
+
+   * - Field
+     - Contents
+   * - ``GV_IR_PART_LSB + 36p``
+     - vector x (10 bits), vector y (10 bits) in quarter pel, cost (16 bits,
+       saturated) of partition ``p``
+   * - ``GV_IR_SUB_LSB``
+     - sub-type of 8x8 block ``b`` in bits ``2b+1:2b``
+   * - ``GV_IR_PRED_LSB``
+     - ``pred_est``, x in the low 10 bits
+   * - ``GV_IR_ESKIP``
+     - early-skip flag
+   * - ``GV_IR_SKIPMV_LSB``
+     - ``skip_est``, x in the low 10 bits
+
+An I-frame macroblock passes with a zero result and still pulses
+``win_done``. A killed macroblock is dropped at once with no output and no
+``win_done``.
+
+The unit test (``make unit``, tb_ime) measured at most 559 cycles from
+taking a macroblock, or from the release of its hold, to its result. The
+limit is 600.
+
 Quarter-pel refinement
 ----------------------
-
-(gv_fme fills in its schedule; the decisions below are fixed.)
 
 * Refined partitions: 16x16, the two 16x8, the two 8x16, and the
   partitions of each 8x8 under IME's sub-type. Each starts from its own
@@ -128,36 +303,316 @@ Quarter-pel refinement
   8.4.2.2.1, chroma samples clause 8.4.2.2.2 at the final vectors.
 * The cost of a candidate is the sum of its partitions' best costs.
 
+Refinement schedule
+~~~~~~~~~~~~~~~~~~~
+
+gv_fme works through a list of partitions: 16x16, 16x8 top and bottom,
+8x16 left and right, then the partitions of each 8x8 in block order under
+IME's sub-type. Every partition gets a half step and a quarter step, and
+the steps are issued in the order half 0, half 1, half 2, quarter 0,
+half 3, quarter 1 and so on. A quarter step is held back only while the
+half result of its partition is still in the pipeline.
+
+* A half step reads ``H + 6`` window rows of 32 bytes, covering every
+  integer position of its nine candidates, and keeps them. The quarter step
+  of the same partition replays its rows from that copy, because they lie
+  inside the rows of the half step. Nine gv_interp_luma lanes make the nine
+  predictions, one row per cycle each. Lanes whose integer row is one lower
+  take the current row, the others the row before it.
+* Nine SATD lanes transform the difference to the source 4x4 block by 4x4
+  block and add ``(sum |T|) >> 1``. After the motion cost the lowest lane
+  wins, and a tie goes to the lower lane (the centre first).
+* The rows of every quarter step are written to a scratch memory, and the
+  winner's rows are copied into the prediction buffer.
+* One gv_interp_chroma lane predicts Cb and Cr of each partition at its
+  final vector, in partition order. Its window reads use the cycles in
+  which no half step reads the window.
+
+A window read that would start right of column +32 starts at +32, and the
+samples are taken further into the 32 bytes. The same holds for chroma.
+
+.. list-table:: Prediction buffer
+   :header-rows: 1
+
+   * - Read (``pred_rd_*``)
+     - Contents, one cycle later
+   * - ``buf, cand, chroma = 0, row 0..15``
+     - 16 luma samples of the candidate, column 0 in the low byte
+   * - ``buf, cand, chroma = 1, row 0..7``
+     - 8 interleaved Cb and Cr pairs, Cb of pair 0 in the low byte
+
+Two buffers alternate. ``out_buf`` names the buffer of the macroblock, and
+``pred_release`` frees the older of the buffers handed out. We free a buffer
+ourselves when its slot is killed. An I-frame macroblock passes with a zero
+result, holds no buffer and gets no release.
+
+.. list-table:: FME result (``GV_FR_*``)
+   :header-rows: 1
+
+   * - Field
+     - Contents
+   * - ``GV_FR_CAND_LSB + 346c``
+     - candidate ``c`` (``GV_CAND_*``): the vector of every 4x4 block in
+       raster order (x, then y, 10 bits each), the cost (18 bits, saturated)
+       and, for the 8x8 candidate, the sub-types
+   * - ``GV_FR_PRED_LSB``, ``GV_FR_ESKIP``, ``GV_FR_SKIPMV_LSB``
+     - passed on from IME
+
+The interpolators are shared with the skip compensation of mode decision.
+Each takes one reference row a cycle and gives one predicted row exactly
+four cycles after the input row that completes its window. There is no
+stall input, and the fraction of an output row is the one given with that
+completing row.
+
+.. list-table:: Interpolator ports
+   :header-rows: 1
+
+   * - Port
+     - gv_interp_luma
+     - gv_interp_chroma
+   * - ``in_valid``, ``in_first``
+     - a row, and the first row of a block
+     - the same
+   * - ``in_frac_x``, ``in_frac_y``
+     - quarter fraction (2 bits each)
+     - eighth fraction (3 bits each)
+   * - ``in_row``
+     - 21 samples at integer columns -2..18 of the block
+     - 9 Cb and Cr pairs at chroma columns 0..8
+   * - ``out_valid``, ``out_row``
+     - 16 samples
+     - 8 Cb and Cr pairs
+   * - Rows per block of height H
+     - ``H + 5`` from row -2, output row ``k`` after input row ``k + 5``
+     - ``H + 1`` from row 0, output row ``k`` after input row ``k + 1``
+
+The unit test (``make unit``, tb_fme) measured 332 cycles per macroblock
+with every sub-type 8x8 and 536 with every sub-type 4x4, the longest
+schedule. The limit is 560.
+
 Transform and quantization
 --------------------------
 
-The transforms are the forward core transform and Hadamard transforms
-that invert ITU-T H.264 clause 8.5. Quantization of a coefficient ``c``
-at position ``i`` is
+Every residual 4x4 block goes through the forward core transform
+``C = Cf * X * transpose(Cf)`` with ``Cf`` rows ``1 1 1 1``, ``2 1 -1 -2``,
+``1 -1 -1 1`` and ``1 -2 2 -1``, which ITU-T H.264 clause 8.5.12 inverts. A
+coefficient ``c`` in row ``i`` and column ``j`` is quantized as
 
-``level = sign(c) * ((|c| * MF(QP%6, i) + f) >> qbits)``,
-``qbits = 15 + QP/6`` (QP/6 is the integer quotient from a constant table),
+``level = sign(c) * ((|c| * MF(QP%6, class) + f) >> qbits)``,
+``qbits = 15 + QP/6``,
 
-with the usual multiplication factors ``MF`` (13107, 5243, 8066 at the
-three position classes for ``QP%6 = 0``, and so on). The rounding offset is
-``f = (1 << qbits) / 3`` (integer quotient of constants) for intra
-macroblocks and ``(1 << qbits) / 6`` for inter macroblocks.
+where QP/6 and QP%6 come from a constant table. The position class is 0 when
+``i`` and ``j`` are both even, 1 when both are odd and 2 otherwise. The same
+classes select the dequantization factor ``v`` (normAdjust4x4 of clause
+8.5.9).
 
-* Intra 16x16 luma DC: the sixteen DC terms go through the 4x4 Hadamard,
-  are shifted ``>> 1``, and are quantized with ``MF(QP%6, 0)``,
-  ``qbits + 1`` and offset ``2f``.
-* Chroma DC: the four DC terms go through the 2x2 Hadamard and are
-  quantized with ``MF(QPc%6, 0)``, ``qbits_c + 1`` and offset ``2f``.
-* Dequantization and reconstruction are ITU-T H.264 clause 8.5 exactly.
+.. list-table:: Quantization factor MF and dequantization factor v
+   :header-rows: 1
 
-Levels that the Constrained Baseline syntax cannot carry (a level_prefix
-above 15) make the candidate invalid (section Mode decision).
+   * - QP%6
+     - MF class 0
+     - MF class 1
+     - MF class 2
+     - v class 0
+     - v class 1
+     - v class 2
+   * - 0
+     - 13107
+     - 5243
+     - 8066
+     - 10
+     - 16
+     - 13
+   * - 1
+     - 11916
+     - 4660
+     - 7490
+     - 11
+     - 18
+     - 14
+   * - 2
+     - 10082
+     - 4194
+     - 6554
+     - 13
+     - 20
+     - 16
+   * - 3
+     - 9362
+     - 3647
+     - 5825
+     - 14
+     - 23
+     - 18
+   * - 4
+     - 8192
+     - 3355
+     - 5243
+     - 16
+     - 25
+     - 20
+   * - 5
+     - 7282
+     - 2893
+     - 4559
+     - 18
+     - 29
+     - 23
+
+The rounding offset is ``f = (1 << qbits) / 3`` for intra macroblocks and
+``(1 << qbits) / 6`` for inter macroblocks, both integer quotients of
+constants. Chroma blocks use ``QPc``, which gv_tq derives itself from the
+macroblock QP and ``chroma_qp_index_offset`` through ``Clip3(0, 51, QP +
+offset)`` and Table 8-15. Levels leave gv_tq in the frame zig-zag scan of
+Table 8-13. In Intra 16x16 luma and chroma AC blocks, scan position 0 holds
+no level, because the DC term takes the DC path.
+
+Reconstruction is clause 8.5.12 with flat scaling lists
+(``LevelScale4x4 = 16 * v``). For every QP this equals
+``d = (level * v) << (QP/6)``. The residual sample is ``(h + 32) >> 6`` and
+the reconstructed sample is ``Clip1(pred + residual)``. Distortion is the
+sum of squared differences between source and reconstruction.
+
+DC paths
+~~~~~~~~
+
+The DC terms are collected from the forward transforms of their blocks and
+arranged by block position (block row ``by`` and column ``bx``, element
+``4*by + bx`` for luma, ``chroma4x4BlkIdx`` for chroma).
+
+* Intra 16x16 luma DC: ``T = H * D * H`` with the Hadamard matrix ``H`` of
+  the SATD, each term shifted ``>> 1``, then quantized with
+  ``MF(QP%6, class 0)``, ``qbits + 1`` and offset ``2f``. The levels in
+  zig-zag scan of the 4x4 DC matrix form Intra16x16DCLevel. The decoder's
+  ``dcY`` of clause 8.5.10 at a block position becomes ``d00`` of the block
+  at that position.
+* Chroma DC, per plane: ``T = [1 1; 1 -1] * D * [1 1; 1 -1]`` without a
+  shift, quantized with ``MF(QPc%6, class 0)``, ``qbits_c + 1`` and offset
+  ``2f_c``, where ``qbits_c = 15 + QPc/6`` and ``f_c`` follows from
+  ``qbits_c``. The levels are ``c0`` to ``c3`` in raster order, and
+  ``dcC`` of clause 8.5.11 becomes ``d00`` of each chroma block.
+
+The AC blocks of these macroblocks are reconstructed only after the DC path
+has returned ``dcY`` or ``dcC``, so mode decision passes each block through
+gv_tq a second time with its dequantized DC. The second pass gives the same
+levels as the first.
+
+Invalid residuals
+~~~~~~~~~~~~~~~~~
+
+Clauses 8.5.10 to 8.5.12 bound ``dcY``, ``dcC`` and the intermediate values
+``d``, ``e``, ``f``, ``g`` and ``h`` to -32768..32767 for 8-bit video. A
+candidate whose reconstruction leaves this range is invalid, like a
+candidate with a level that level_prefix 15 cannot carry. gv_tq flags the
+first case and gv_rate the second.
+
+Rate estimator
+--------------
+
+The rate of a candidate is its exact CAVLC length, counted with the
+five-part method of CAVLC bit-length estimation (section 2.1.2): coeff_token,
+the trailing ones' sign flags, the levels, total_zeros and run_before. Each
+part follows ITU-T H.264 clause 9.2, and the code lengths of Tables 9-5, 9-7,
+9-8, 9-9 (a) and 9-10 are typed into the RTL as constant tables.
+
+The context of a coeff_token is nC from clause 9.2.1:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Neighbours A (left) and B (above)
+     - nC
+   * - both available
+     - ``(nA + nB + 1) >> 1``
+   * - only A available
+     - ``nA``
+   * - only B available
+     - ``nB``
+   * - neither available
+     - 0
+   * - chroma DC
+     - -1
+
+A neighbour block outside the picture or in another slice is not
+available. ``constrained_intra_pred_flag`` is 0, so intra and inter
+neighbours count alike. ``nA`` and ``nB`` are the total_coeff of the
+neighbouring blocks as coded, with these cases:
+
+* a block of a P_Skip macroblock, or a block that the coded_block_pattern
+  leaves out, counts 0;
+* a block of an I_PCM macroblock counts 16;
+* an Intra 16x16 block counts its AC total_coeff, and the
+  Intra16x16DCLevel block takes the nC of block 0;
+* chroma AC blocks use the neighbouring blocks of the same plane.
+
+The coeff_token column is chosen by nC in the ranges 0..1, 2..3, 4..7 and 8
+or more (a 6-bit code), with its own table for nC = -1.
+
+Levels are coded in reverse scan order after the trailing ones. The first
+suffixLength is 1 when TotalCoeff exceeds 10 and TrailingOnes is below 3,
+and 0 otherwise. With ``levelCode = 2*|level| - 2`` for a positive level and
+``2*|level| - 1`` for a negative one, reduced by 2 for the first level when
+TrailingOnes is below 3, the length of a level is:
+
+* at suffixLength 0: ``levelCode + 1`` below 14, 19 below 30, and 28 when
+  ``levelCode - 30`` is below 4096;
+* at suffixLength 1 to 6: ``(levelCode >> suffixLength) + 1 + suffixLength``
+  while that prefix is below 15, and 28 when
+  ``levelCode - (15 << suffixLength)`` is below 4096.
+
+Any other level needs a level_prefix of 16 or more, which Constrained
+Baseline does not allow. gv_rate then marks the block uncodable, its bit
+count has no meaning, and the candidate is invalid. After each level,
+suffixLength becomes 1 if it was 0, and then grows by one, up to 6, when
+``|level| > 3 << (suffixLength - 1)``.
+
+total_zeros is coded when TotalCoeff is above 0 and below maxNumCoeff (16,
+15 for Intra 16x16 and chroma AC blocks, 4 for chroma DC). run_before is
+coded for every coefficient but the lowest while zerosLeft is above 0, from
+the table for ``min(zerosLeft, 7)``.
+
+The worked example of CAVLC bit-length estimation (section 2.1.2.6) is a
+directed test: the block {-2, -2, 1, 10, 0, 3, -1, 8, -4, 1, 5, -1, 4, 1, 0,
+0} in scan order with nA = 8 and nB = 6 has nC = 7, TotalCoeff 13 and
+TrailingOnes 1, and takes 9 + 1 + 51 + 3 + 9 = 73 bits.
+
+The syntax elements of a macroblock add these lengths:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Element
+     - Length
+   * - mb_skip_run
+     - ue(v), before every coded macroblock of a P slice
+   * - mb_type
+     - ue(v)
+   * - sub_mb_type
+     - ue(v), 1, 3, 3 or 5 bits for 8x8, 8x4, 4x8 and 4x4
+   * - prev_intra4x4_pred_mode_flag, rem_intra4x4_pred_mode
+     - 1 bit for the predicted mode, 4 bits otherwise
+   * - intra_chroma_pred_mode
+     - ue(v), 1, 3, 3 or 5 bits for DC, horizontal, vertical and plane
+   * - mvd_l0
+     - se(v) per component
+   * - coded_block_pattern
+     - me(v) through Table 9-4, intra column for Intra 4x4 and inter
+       column for inter macroblocks, absent for Intra 16x16
+   * - mb_qp_delta
+     - se(v), present for Intra 16x16 and whenever coded_block_pattern is
+       not 0
+
+Only the residual blocks that the macroblock codes are counted. Intra
+16x16 always codes its DC block and codes the 16 AC blocks when the luma
+part of coded_block_pattern is 15. Other macroblocks code the four 4x4
+blocks of an 8x8 block when its coded_block_pattern bit is set. Both chroma
+DC blocks are coded when the chroma part is 1 or 2, and the eight chroma AC
+blocks when it is 2. A skipped macroblock counts 0 bits.
 
 Mode decision
 -------------
 
-(gv_md fills in the schedule; shortlist sizes are design parameters with
-the values below.)
+Shortlist sizes are design parameters with the values below.
 
 * Candidates: P_Skip (P frames), the four FME candidates, Intra 16x16 and
   Intra 4x4, each intra candidate with its chroma mode.
@@ -184,15 +639,399 @@ the values below.)
   outside Intra 16x16) takes QP_pred as its QP, for deblocking and for the
   next macroblock's prediction.
 
+Rate and distortion of a candidate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* R of a coded candidate is ``ue_len(mb_skip_run)`` of the skips pending
+  before it (P slices only) plus its whole macroblock_layer(): mb_type,
+  sub_mb_type, the intra prediction modes, mvd pairs, coded_block_pattern,
+  mb_qp_delta when present, and every coded residual block with its real
+  nC. A block of an 8x8 whose coded_block_pattern bit is zero, Intra 16x16
+  AC blocks when the luma pattern is zero, and chroma blocks left out by the
+  chroma pattern add no bits.
+* R of P_Skip is zero. Its skip is charged to the next coded macroblock or
+  to the closing run of the slice.
+* The mvd of a partition is taken against the exact predictor of ITU-T
+  H.264 clause 8.4.1.3 from the final vectors of the neighbours, so only
+  the predictor differs from FME's estimate. The vector of a partition is
+  the FME vector of its top-left 4x4 block.
+* The luma pattern bit of an 8x8 is one when any of its blocks has a
+  nonzero level (no coefficient is dropped after quantization). The chroma
+  pattern is 2 when an AC level is nonzero, else 1 when a DC level is
+  nonzero, else 0.
+* SSD covers the 256 luma and 128 chroma samples of the reconstruction.
+  The candidate is coded at the rate-control QP of the macroblock, and
+  lambda is taken at that QP.
+* An I_PCM macroblock costs ``ue_len(mb_skip_run)`` (P slices),
+  ``ue_len(mb_type)``, pcm_alignment_zero_bits up to the next byte of the
+  RBSP and 3,072 sample bits. The alignment is counted from the first bit
+  of the slice header, so it depends on the exact slice header length
+  (section Slice fit) and on the bits of the slice so far.
+
+Schedule
+~~~~~~~~
+
+Candidates are compared in the order below, and a candidate replaces the
+best one only when its J is strictly lower. The order gives the tie rules
+above.
+
+#. P_Skip (P frames): the exact P_Skip vector of clause 8.4.1.1 from the
+   final neighbour vectors, luma and chroma prediction from the window.
+#. The two shortlisted FME candidates, the lower candidate index first.
+#. The four chroma modes are ranked by SATD (Cb plus Cr), and the two of
+   the shortlist are coded in mode order. The chroma result with the lower
+   ``16 * SSD + LAMBDA_MODE_Q4[QP] * bits`` is kept, where bits are
+   ``ue_len(intra_chroma_pred_mode)`` and the chroma residual bits.
+#. The four Intra 16x16 modes are ranked by luma SATD, and the two of the
+   shortlist are coded in mode order with the kept chroma.
+#. Intra 4x4, block by block in decoding order with the kept chroma. Each
+   block's three trial modes are coded in mode order against the
+   reconstruction of the blocks already chosen, and the winner's
+   reconstruction feeds the next block. A trial's bits are its mode bits
+   (1 for the predicted mode, else 4) and its block's CAVLC bits with the
+   real nC, counted whether or not its 8x8 ends up coded.
+#. When no candidate is valid, I_PCM.
+
+Early skip is honoured when the FME flag is set and the exact P_Skip
+vector equals FME's estimated skip vector. MD then codes P_Skip and the
+two FME candidates only, and the Intra 4x4 candidate is not started.
+
+Every block of every candidate goes through the same units: gv_tq
+transforms, quantizes and reconstructs one block a cycle,
+two gv_rate lanes count the residual bits, gv_rate_mb adds the syntax of
+the macroblock, and gv_intra ranks the intra modes and returns their
+predictions. Results come back in issue order with a tag, which names the
+block, the candidate kind and whether the levels, the reconstruction or
+both are wanted. Lane 0 takes every block in the cycle its levels leave
+gv_tq, with nC from the total_coeff of the neighbours already returned,
+and lane 1 takes the DC blocks.
+
+.. list-table:: Latencies in cycles
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - Levels and total_coeff after the block enters gv_tq
+     - 6
+   * - Residual bits of a block after its levels
+     - 6
+   * - Reconstruction and SSD after the block enters gv_tq
+     - 12
+   * - Dequantized DC after the DC operation
+     - 8
+   * - Macroblock bits and J after the request to gv_rate_mb
+     - 4
+   * - Intra 4x4 ranking and predictions after the neighbours
+     - 8
+
+Inter and intra candidates other than Intra 4x4 are coded one at a time:
+
+* An inter candidate sends its 16 luma blocks and then the first pass of
+  its 8 chroma blocks. Each chroma plane starts its DC operation when its
+  fourth AC block returns its levels, and the chroma blocks go through
+  gv_tq a second time with ``dcC`` for their reconstruction.
+* An Intra 16x16 candidate sends its 16 luma blocks for levels and DC
+  terms, starts the luma DC operation after the sixteenth, and sends the
+  blocks again with ``dcY`` for their reconstruction.
+* A chroma candidate codes its 8 chroma blocks in the same two passes.
+* J is formed once every result of the candidate is back.
+
+The Intra 16x16 and chroma search starts when the macroblock is loaded and
+runs beside P_Skip and the inter candidates. The prediction rows of a
+shortlisted mode are read back from gv_intra (16 luma or 8 chroma rows,
+two cycles of latency) before its candidate is coded.
+
+The Intra 4x4 candidate also starts when the macroblock is loaded and runs
+beside all others, because its chain of blocks is the longest path of the
+decision. Its block takes these steps:
+
+#. The neighbours come from the candidate's own reconstruction and the
+   line buffers, and gv_intra ranks the nine modes.
+#. The three trials enter gv_tq back to back. They take precedence over
+   the other candidates, whose next block waits one cycle for each trial.
+#. The rate and the reconstruction of a trial return together, 12 cycles
+   after it entered. Its J is formed in the next cycle and compared in the
+   one after.
+#. The winner's levels, samples, total_coeff and mode are stored, and the
+   next block's neighbours are taken from them.
+
+A block takes 24 to 26 cycles this way, so the candidate takes at most
+about 420 cycles from the load. Its J is formed once the earlier
+candidates are compared, with the kept chroma.
+
+Measured cost of this schedule (unit test ``tb_md`` under the make target
+``test``, 183 macroblocks of I and P frames from 3x2 to 8x2 macroblocks in
+the default build, and the 72 macroblocks of its I frames in the build
+without the inter path):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Budget
+     - Measured
+   * - First decision, token acceptance to the final record
+     - 640
+     - 594 largest and 467 mean (466 and 465 without the inter path)
+   * - One Intra 4x4 block, search to choice
+     - 36
+     - 26 largest
+
+Bound assertions hold both budgets in every run. A macroblock that is
+decided again for slice fit takes a second pass, which the budget does not
+cover (1,070 cycles largest with the output waits of the test).
+
 Slice fit
 ---------
 
-(gv_md fills this in.)
+With a nonzero slice_max_bytes, mode decision keeps the exact size of the
+open slice as if it were closed after the current macroblock. The size in
+bytes is
+
+``1 + ceil((H + B + C + 1) / 8)``
+
+where 1 is the NAL header byte, ``H`` the slice header bits, ``B`` the sum
+of ``GV_R_EST_BITS`` of the slice's macroblocks so far including the
+current one, ``C`` the closing run code ``ue_len(run)`` when skips are
+pending (zero otherwise), and the final 1 the rbsp_stop_one_bit before the
+alignment zeros. The limit is ``slice_max_bytes - EP_RES``, because
+emulation prevention bytes come on top of the RBSP.
+
+Slice header length
+~~~~~~~~~~~~~~~~~~~
+
+``H`` is exact and uses the field values of section Bitstream:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+   * - first_mb_in_slice
+     - ``ue_len(first macroblock address)``
+   * - slice_type (7 or 5)
+     - 7 on I slices, 5 on P slices
+   * - pic_parameter_set_id
+     - 1
+   * - frame_num
+     - 16
+   * - idr_pic_id (IDR only)
+     - ``ue_len(idr_pic_id)``
+   * - num_ref_idx_active_override_flag and ref_pic_list_modification_flag_l0 (P only)
+     - 2
+   * - dec_ref_pic_marking
+     - 2 on IDR slices, 1 otherwise
+   * - slice_qp_delta
+     - ``se_len(slice QP - 26)``
+   * - disable_deblocking_filter_idc
+     - ``ue_len(idc)``
+   * - slice_alpha_c0_offset_div2, slice_beta_offset_div2 (idc not 1)
+     - ``se_len`` of each
+
+Fit rule
+~~~~~~~~
+
+* When a macroblock, coded or skipped, takes the closed size over the
+  limit and it is not the first macroblock of its slice, a new slice
+  starts at that macroblock. The macroblock is decided again with the
+  availability of the new slice, which costs one more mode decision pass.
+  The previous slice closes with the skips pending before the macroblock.
+  Its record carries ``GV_R_SLICE_START``, the closing run in
+  ``GV_R_END_RUN`` and its code length in ``GV_R_END_BITS``.
+* The new slice's QP is QP_pred at that macroblock, and its pending skip
+  run starts at zero.
+* A macroblock that exceeds the limit as the first of its slice is coded
+  alone and flagged ``GV_R_OVERSIZE``.
+* The last macroblock of the frame carries ``GV_R_SLICE_END`` and the
+  closing run of the last slice.
+* When the last macroblock of the frame starts its own slice and is
+  skipped, its record carries the closing run of the previous slice in
+  ``GV_R_END_RUN`` and ``GV_R_END_BITS`` as usual. The writer closes the
+  one-macroblock slice with ``mb_skip_run`` = 1 (3 bits), and mode decision
+  counts these 3 bits in the closed size of that slice and in ``mb_bits``.
 
 Rate control
 ------------
 
-(gv_rc fills this in.)
+Rate control keeps one state per stream: the bucket fullness ``F`` (bits,
+unsigned), the base QP ``QB`` and an initialised flag. A stream reset clears
+the flag. The configuration comes from the frame's active configuration
+(CBR, QP, QP_MIN, QP_MAX, I_QP_OFFSET ``IO``, TARGET ``T``, BUCKET ``B``,
+FULLNESS). ``clip3(a, b, x)`` is ``min(max(x, a), b)``.
+
+Frame QP
+~~~~~~~~
+
+At dispatch the frame QP is computed as follows, with ``IO`` added only for
+I frames (IDR or not):
+
+* When the flag is clear, it is set and ``F = FULLNESS``, ``QB = QP``.
+* Constant QP: ``QPF = clip3(0, 51, QP + IO)``.
+* CBR: ``QPF = clip3(QP_MIN, QP_MAX, QB + IO)``.
+
+The frame target written into the descriptor is ``T`` in both modes. The
+request also records whether the frame is CBR, and ``T``, ``B``, QP_MIN and
+QP_MAX, for the update.
+
+Bucket update
+~~~~~~~~~~~~~
+
+When a CBR frame completes DONE with ``N`` bits (the bitstream writer's
+count of the frame's NAL units, headers and emulation prevention included),
+the state changes as follows. Nothing changes for a constant-QP frame or a
+frame that does not complete DONE.
+
+1. ``F = clip3(0, B, F + N - T)``, computed without overflow.
+2. ``z`` is the number of ``k`` in 1..7 for which ``8 * F >= k * B``
+   (the eighth of the bucket that ``F`` falls in).
+3. ``d = DELTA[z]`` with ``DELTA = -3 -2 -1 0 0 1 2 3``. After an I frame
+   ``d = clip3(-1, 1, d)``, because an I frame is expected to overshoot.
+4. ``QB = clip3(QP_MIN, QP_MAX, QB + d)``.
+
+A full bucket means the stream has spent more than its target, so the QP
+rises. Over a long run the fullness stays bounded, so the average frame
+size equals ``T``.
+
+Request bus
+~~~~~~~~~~~
+
+The control unit asks for the frame QP once per dispatched frame with a
+pulse on ``rc_req_valid`` and waits for the one-cycle ``rc_rsp_valid`` pulse
+(``rc_rsp_qp``, ``rc_rsp_target``). It sends ``rc_upd_*`` once per DONE
+frame and ``rc_clr_*`` at a stream reset. At most one request and one
+update wait at a time, and updates come at least eight cycles apart. The
+128-bit ``rc_req_cfg`` carries the frame's configuration:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 5:0
+     - QP
+   * - 11:6
+     - QP_MIN
+   * - 17:12
+     - QP_MAX
+   * - 23:18
+     - I_QP_OFFSET (signed)
+   * - 24
+     - CBR
+   * - 25
+     - MB_RC
+   * - 28:26
+     - DQP_MAX
+   * - 55:32
+     - TARGET
+   * - 87:56
+     - BUCKET
+   * - 119:88
+     - FULLNESS
+   * - 31:29, 127:120
+     - 0
+
+Macroblock QP
+~~~~~~~~~~~~~
+
+In this version every macroblock of a frame uses the frame QP. MB_RC and
+DQP_MAX are carried in the descriptor for the macroblock-level control that
+will move the QP within the frame, and the macroblock bits reported by mode
+decision are not yet used.
+
+Deblocking
+----------
+
+The deblocking filter follows ITU-T H.264 clause 8.7 with the decisions
+below. Edges are filtered per macroblock in decoding order: luma vertical
+edges left to right, luma horizontal edges top to bottom, then chroma the
+same way. Results equal a decoder's picture bit for bit.
+
+Edge strength
+~~~~~~~~~~~~~
+
+For a luma line across an edge between 4x4 blocks ``p`` and ``q`` (one
+reference frame, frame macroblocks only):
+
+.. list-table::
+   :header-rows: 1
+
+   * - bS
+     - Condition, first match
+   * - 0
+     - the edge is not filtered (see below)
+   * - 4
+     - MB edge and ``p`` or ``q`` is in an intra or I_PCM macroblock
+   * - 3
+     - internal edge of an intra or I_PCM macroblock
+   * - 2
+     - ``p`` or ``q`` has nonzero luma coefficients (``GV_F_NZ``)
+   * - 1
+     - the vectors differ by 4 or more quarter pels in x or y
+   * - 0
+     - otherwise
+
+A chroma line takes the bS of the luma line it covers: chroma edges 0 and 4
+use luma edges 0 and 8, and chroma line ``k`` uses luma line ``2k``.
+
+* The left MB edge is not filtered in column 0, the top MB edge not in row
+  0. With ``disable_deblocking_filter_idc`` 1 nothing is filtered. With idc
+  2 an MB edge is not filtered when the neighbour's slice index differs.
+* ``qPp`` and ``qPq`` are the QPs of the two macroblocks (``GV_F_QP``), 0
+  for I_PCM. Chroma uses ``QPc`` of each side from ``chroma_qp_index_offset``
+  and Table 8-15 before averaging.
+* ``indexA = clip(qPav + 2*slice_alpha_c0_offset_div2, 0, 51)`` and
+  ``indexB`` likewise with ``slice_beta_offset_div2``, with
+  ``qPav = (qPp + qPq + 1) >> 1``. Alpha, beta and tc0 come from Tables
+  8-16 and 8-17.
+
+Schedule and line buffer
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+* A working area in flops holds the previous and the current macroblock
+  with four luma and two chroma rows above them. Loading takes 24
+  reconstruction reads plus six line-buffer reads in parallel. The filter
+  then handles one line a cycle in two pipeline stages, 192 lines per
+  macroblock. Lines in flight never share a sample.
+* The line buffer keeps luma rows 12 to 15 and chroma rows 6 and 7 of
+  every macroblock of the row above (96 bytes per MB, 11,520 bytes for 120
+  MBs). A second buffer keeps the above row's intra flag, bottom nonzero
+  flags and vectors, QP, I_PCM flag and slice index.
+
+Writeback
+~~~~~~~~~
+
+A sample is written once it is final:
+
+* luma rows 0 to 12 and chroma rows 0 to 6 of MB ``x - 1`` after MB ``x``
+  of the same row, and of the row's last MB after that MB itself;
+* luma rows 13 to 15 and chroma row 7 of MB ``(x, y-1)`` after MB
+  ``(x, y)``;
+* every row of the last MB row after its own macroblock and right
+  neighbour.
+
+Final rows are gathered per group of four MB columns into one of two
+staging halves. A group becomes one burst of four beats per final picture
+row, at byte ``64G``: its luma rows, its chroma rows, then the rows of the
+MB row above. That is 20 bursts in the first MB row, 24 in the middle rows
+and 28 in the last (24 when the picture is one MB row high). Beats past the picture width carry
+no strobes, so no byte outside the MB-aligned picture is written. A
+macroblock waits before its output step while the half it writes is still
+being sent.
+
+``done_valid`` for a frame follows the last B response of its last burst,
+with ``GV_ST_BUS_ERROR`` if any B response of the frame was an error. A
+killed frame stops at once, sends no new burst, finishes the W beats of a
+burst already accepted, and reports nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Target
+     - Measured (``make unit``, test dbf)
+   * - Cycles between MB starts, AW and W ready 90%, B delay 0 to 40
+     - 400
+     - 320 at most
 
 Bitstream
 ---------
@@ -256,3 +1095,139 @@ adaptive_ref_pic_marking_mode_flag 0 otherwise; slice_qp_delta equal to
 the slice QP minus 26; disable_deblocking_filter_idc as configured, and the
 two offsets when it is not 1. The slice QP is the QP_pred of its first
 macroblock (the frame QP for the first slice).
+
+We derive the slice QP from the record of the slice's first macroblock as
+``GV_R_QP - GV_R_DQP``. MD keeps ``GV_R_DQP`` at 0 when the macroblock has
+no mb_qp_delta, so the value is the first macroblock's QP_pred either way.
+
+NAL units
+~~~~~~~~~
+
+Every NAL unit starts with the four bytes 00 00 00 01 and the header byte
+0x67 (SPS), 0x68 (PPS), 0x65 (IDR slice) or 0x61 (other slice). Emulation
+prevention applies to every byte after the header byte. A 0x03 is inserted
+before any byte of value 0 to 3 that follows two zero bytes of the payload,
+and the inserted byte restarts the zero count.
+
+Slices
+~~~~~~
+
+* A record with ``GV_R_SLICE_START`` that is not the frame's first
+  macroblock closes the previous slice before anything else: in a P slice
+  ``ue(GV_R_END_RUN)`` when the run is not zero, then
+  rbsp_slice_trailing_bits. The new slice header follows.
+* The frame's first record starts a slice whether or not its flag is set.
+  On an IDR frame the SPS and the PPS come first.
+* After the frame's last record (``GV_TOK_FRM_LAST``, which also carries
+  ``GV_R_SLICE_END``) the last slice closes the same way with that record's
+  ``GV_R_END_RUN``.
+* When the frame's last record also starts a slice, its ``GV_R_END_RUN``
+  and ``GV_R_END_BITS`` belong to the previous slice. The final one-macroblock
+  slice then closes with mb_skip_run 1 when that macroblock is skipped and
+  with no run otherwise, and that closing is not compared against the record.
+
+Macroblock layer
+~~~~~~~~~~~~~~~~
+
+The writer takes every value from the record and decides nothing itself,
+apart from the I_PCM mb_type. In syntax order it writes:
+
+* mb_skip_run (``GV_R_SKIP_RUN``) before every coded macroblock of a P
+  slice, a run of zero included. A skipped macroblock writes nothing.
+* mb_type as ``GV_R_MBTYPE``, except I_PCM, which is written as 25 in an I
+  slice and 30 in a P slice whatever the field holds.
+* For I_PCM, pcm_alignment_zero_bits and then the 384 samples. Level block
+  ``b`` entry ``i`` (low 8 bits) is sample ``16*b + i`` in syntax order:
+  256 luma in raster order, then 64 Cb and 64 Cr in raster order.
+* For P_8x8 (mb_type 3 in a P slice), the four sub_mb_type values of
+  ``GV_R_SUBTYPE``, the first 8x8 in the low bits.
+* For Intra 4x4, per block in decoding order, a single 1 when the code in
+  ``GV_R_I4MODE`` is 8, otherwise a 0 and the three low bits of the code as
+  rem_intra4x4_pred_mode.
+* intra_chroma_pred_mode (``GV_R_CMODE``) for Intra 4x4 and Intra 16x16.
+* ``GV_R_NMVD`` mvd pairs, x then y, in record order. No ref_idx is written.
+* coded_block_pattern except for Intra 16x16, mapped through ITU-T H.264
+  Table 9-4 with the Intra_4x4 column for Intra 4x4 and the Inter column for
+  P macroblocks.
+* mb_qp_delta when coded_block_pattern is not zero or the macroblock is
+  Intra 16x16.
+* The residual blocks below, in this order, each as in ITU-T H.264 clause
+  9.2 with nC from ``GV_R_NC``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block index
+     - Written when
+     - maxNumCoeff
+     - Level buffer entries
+   * - 16 (Intra 16x16 DC)
+     - Intra 16x16
+     - 16
+     - scan positions 0..15 at 0..15
+   * - 0..15 (luma, decoding order)
+     - bit ``b/4`` of coded_block_pattern
+     - 15 for Intra 16x16, else 16
+     - scan 1..15 at 0..14 for Intra 16x16, else 0..15 at 0..15
+   * - 17, 18 (Cb and Cr DC)
+     - chroma pattern 1 or 2
+     - 4 (nC -1)
+     - 0..3
+   * - 19..22, 23..26 (Cb and Cr AC)
+     - chroma pattern 2
+     - 15
+     - scan 1..15 at 0..14
+
+TotalCoeff and TrailingOnes come from the levels themselves. The bound
+checker asserts that the nonzero count equals ``GV_R_TC`` of the block and
+that no level needs a level_prefix above 15.
+
+Bit counts
+~~~~~~~~~~
+
+The writer counts the bits of each macroblock (its mb_skip_run, then
+macroblock_layer with the PCM alignment bits) and the bits of each closing
+run. A skipped macroblock counts 0, and a closing run that is not written
+counts 0. The bound checker asserts that these equal ``GV_R_EST_BITS`` and
+``GV_R_END_BITS``.
+
+Output and completion
+~~~~~~~~~~~~~~~~~~~~~
+
+Bytes leave in beats of 16, first byte in bits 7:0. Only the beat with
+``bs_last`` may be shorter, and it may be empty. The frame report holds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - done_bits
+     - 8 times the frame's bytes, start codes, header bytes and emulation
+       prevention bytes included (the output DMA's byte count of a DONE
+       frame, times 8)
+   * - done_qp_sum
+     - sum of ``GV_R_QP`` over every record of the frame, skipped ones
+       included
+   * - done_oversize
+     - number of NAL units longer than slice_max_bytes (header byte and
+       payload with emulation prevention bytes, start code excluded),
+       saturating at 255, and 0 when slice_max_bytes is 0
+
+A killed slot gets no report. Its records are dropped at once without a
+release, and its bytes still in the writer are discarded. A beat already
+offered to the output DMA stays offered, and the output DMA drops it.
+
+Throughput
+~~~~~~~~~~
+
+The sequencer issues one syntax element a cycle. A residual block takes
+its TotalCoeff plus three cycles (read, load and the total_zeros and
+run_before element), so coefficients flow at one a cycle. The packer
+drains one byte a cycle, which bounds a macroblock to about its byte count
+in cycles. The 3,200-bit limit on macroblock_layer is 400 bytes, or 600
+cycles even with an emulation prevention byte after every second payload
+byte, inside the 640-cycle stage budget. The bitstream writer's unit test
+(``make unit``, tb_bsw) ran 58 frames of 99 macroblocks in 942,466 cycles,
+about 164 cycles per macroblock, with the output ready 70% of the time.
+This is random content, not the 1080p throughput run.

@@ -770,8 +770,10 @@ AXI master
   AWID 3 for the output DMA. A write burst is granted whole, so data beats
   of two bursts never interleave, and W follows AW order.
 * Every burst is INCR with AxSIZE 4 (16 bytes a beat). Source and reference
-  reads are 64-byte bursts (ARLEN 3) on 64-byte aligned addresses. No burst
-  crosses a 4 KB boundary.
+  reads start on a 64-byte boundary and stay inside that 64-byte block, so no
+  burst crosses a 4 KB boundary. They are four beats long (ARLEN 3) except at
+  the right edge of a source row, where a burst ends with the last beat that
+  starts left of WIDTH (ARLEN 0 to 3).
 * At most 16 reads are outstanding at any time.
 * The reconstruction is written with full strobes. The output DMA writes
   with WSTRB set only on the bytes of the frame.
@@ -789,7 +791,9 @@ multiple of 64 bytes.
   WIDTH/2 interleaved Cb and Cr pairs (Cb in the lower byte) at JOB_SRC_UV
   with the same stride. The stride must be at least WIDTH rounded up to 64.
 * The encoder never reads a source row at or below HEIGHT (HEIGHT/2 for
-  chroma) or a source byte at or right of WIDTH. It repeats the last real
+  chroma) or a source byte at or right of WIDTH rounded up to a multiple of
+  16. Bytes from WIDTH up to that bound lie inside the stride, are read as
+  part of the last beat and are never used. The encoder repeats the last real
   row and column instead, as the encoder algorithms note describes in
   section Picture and source. The host does not have to pad its frames.
 * Reconstruction and reference: the MB-aligned picture, 16 * WMB by
