@@ -59,7 +59,13 @@ module gv_md_chk #(
     a_done_kill:   assert property (done_valid |-> !done_killed);
     a_in_idle:     assert property (in_ready |-> state_reg == S_IDLE);
     a_busy:        assert property (state_reg != S_IDLE |-> busy != 0);
-    a_no_window:   assert property (INTER_ENABLE == 0 |-> !win_rd_valid);
+
+    // Without the inter path the window port stays quiet
+    generate
+        if (INTER_ENABLE == 0) begin : g_no_inter
+            a_no_window: assert property (!win_rd_valid);
+        end
+    endgenerate
 
     // Decision budget from acceptance to the final record, output waits excluded
     a_budget: assert property (in_valid && in_ready && slot_kill == 0

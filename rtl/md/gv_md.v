@@ -99,9 +99,9 @@ module gv_md #(
     localparam [4:0] S_CEVAL    = 5'd13;
     localparam [4:0] S_LSATD    = 5'd14;
     localparam [4:0] S_LSET     = 5'd15;
-    localparam [4:0] S_I4SRCH   = 5'd16;
-    localparam [4:0] S_I4TRY    = 5'd17;
-    localparam [4:0] S_I4PUT    = 5'd18;
+    localparam [4:0] S_I4WAIT   = 5'd16;
+    localparam [4:0] S_DRAIN    = 5'd17;
+    localparam [4:0] S_MBRATE   = 5'd18;
     localparam [4:0] S_FINAL    = 5'd19;
     localparam [4:0] S_WAIT_OUT = 5'd20;
     localparam [4:0] S_COPY     = 5'd21;
@@ -117,105 +117,6 @@ module gv_md #(
 
     localparam [39:0] J_NONE = 40'hFF_FFFF_FFFF;
 
-    // BIT-LENGTH HELPERS
-    function [5:0] ue_len;
-        input [15:0] v;
-        reg [16:0] w;
-        integer k;
-        begin
-            w = {1'b0, v} + 17'd1;
-            ue_len = 6'd1;
-            for (k = 1; k < 17; k = k + 1) begin
-                if (w >= (17'd1 << k)) begin
-                    ue_len = {k[4:0], 1'b1};
-                end
-            end
-        end
-    endfunction
-
-    function [5:0] se_len;
-        input signed [15:0] v;
-        begin
-            if (v > 0) begin
-                se_len = ue_len(2 * v - 1);
-            end else begin
-                se_len = ue_len(-2 * v);
-            end
-        end
-    endfunction
-
-    // BLOCK GEOMETRY
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Each coordinate takes alternate bits of the block index
-    function [1:0] blk_x;
-        input [3:0] b;
-        begin
-            blk_x = {b[2], b[0]};
-        end
-    endfunction
-
-    function [1:0] blk_y;
-        input [3:0] b;
-        begin
-            blk_y = {b[3], b[1]};
-        end
-    endfunction
-
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    function [3:0] blk_of;
-        input [1:0] x;
-        input [1:0] y;
-        begin
-            blk_of = {y[1], x[1], y[0], x[0]};
-        end
-    endfunction
-
-    function [5:0] nc_of;
-        input       a_avail;
-        input [4:0] a_tc;
-        input       b_avail;
-        input [4:0] b_tc;
-        begin
-            if (a_avail && b_avail) begin
-                nc_of = ({1'b0, a_tc} + {1'b0, b_tc} + 6'd1) >> 1;
-            end else if (a_avail) begin
-                nc_of = {1'b0, a_tc};
-            end else if (b_avail) begin
-                nc_of = {1'b0, b_tc};
-            end else begin
-                nc_of = 6'd0;
-            end
-        end
-    endfunction
-
-    // 4x4 block of a 16-wide luma array
-    function [127:0] luma_blk;
-        input [2047:0] plane;
-        input [1:0]    bx;
-        input [1:0]    by;
-        integer r;
-        begin
-            for (r = 0; r < 4; r = r + 1) begin
-                luma_blk[32*r +: 32] = plane[8*(16*(4*by + r) + 4*bx) +: 32];
-            end
-        end
-    endfunction
-
-    // 4x4 block of an 8-wide chroma plane pair, Cb at 0..511 and Cr at 512..1023
-    function [127:0] chroma_blk;
-        input [1023:0] plane;
-        input          cr;
-        input          bx;
-        input          by;
-        integer r;
-        begin
-            for (r = 0; r < 4; r = r + 1) begin
-                chroma_blk[32*r +: 32] = plane[512*cr + 8*(8*(4*by + r) + 4*bx) +: 32];
-            end
-        end
-    endfunction
-
     // TOKEN AND FRAME STATE
     reg [4:0]                state_reg;
     reg [2:0]                phase_reg;
@@ -229,12 +130,10 @@ module gv_md #(
     reg [`GV_D_W-1:0]        desc_reg;           // most descriptor fields belong to other units
     /* verilator lint_on UNUSEDSIGNAL */
     reg [5:0]                qp_reg;             // rate control QP of this MB
-    reg [5:0]                qp_pred_reg;
-    reg [13:0]               skip_run_reg;
-    reg [13:0]               slice_first_reg;
-    reg [13:0]               slice_idx_reg;
-    reg [23:0]               slice_bits_reg;     // RBSP bits of the open slice
-    reg [13:0]               end_run_reg;        // closing run of the previous slice
+    wire [5:0]               qp_pred;            // slice state, kept by the slice fit
+    wire [13:0]              skip_run;
+    wire [13:0]              slice_first;
+    wire [13:0]              slice_idx;
 
     wire [`GV_SLOT_W-1:0] slot   = tok_reg[`GV_TOK_SLOT_LSB +: `GV_SLOT_W];
     wire [6:0]            mb_x   = tok_reg[`GV_TOK_MBX_LSB +: 7];
@@ -247,97 +146,111 @@ module gv_md #(
     // QP CONSTANTS
     wire [16:0] lambda_mode;
     wire [8:0]  lambda_motion;
-    wire [3:0]  qp_div;
-    wire [2:0]  qp_mod;
-    wire [3:0]  qpc_div;
-    wire [2:0]  qpc_mod;
 
     gv_md_qp u_qp (
         .qp            (qp_reg),
-        .chroma_offset (desc_reg[`GV_D_CQP_OFS_LSB +: 5]),
         .lambda_mode   (lambda_mode),
-        .lambda_motion (lambda_motion),
-        .qp_div        (qp_div),
-        .qp_mod        (qp_mod),
-        .qpc_div       (qpc_div),
-        .qpc_mod       (qpc_mod)
+        .lambda_motion (lambda_motion)
     );
 
     // MACROBLOCK DATA
-    reg [2047:0] src_y;
-    reg [1023:0] src_c;
-    reg [2047:0] pred_y;
-    reg [1023:0] pred_c;
-    reg [2047:0] rec_y [0:1];
-    reg [1023:0] rec_c [0:3];
+    wire [2047:0] pred_y;
+    wire [1023:0] pred_c;
 
-    // NEIGHBOUR CONTEXT
-    reg         avail_a;
-    reg         avail_b;
-    reg         avail_c;
-    reg         avail_d;
-    reg [127:0] top_y;
-    reg [63:0]  top_cb;
-    reg [63:0]  top_cr;
-    reg [31:0]  ar_y;
-    reg [7:0]   al_y;
-    reg [7:0]   al_cb;
-    reg [7:0]   al_cr;
-    reg [127:0] left_y;
-    reg [63:0]  left_cb;
-    reg [63:0]  left_cr;
-    reg [79:0]  top_mv;
-    reg         top_inter;
-    reg [19:0]  ar_mv;
-    reg         ar_inter;
-    reg [19:0]  al_mv;
-    reg         al_inter;
-    reg [79:0]  left_mv;
-    reg         left_inter;
-    reg [19:0]  top_tc;
-    reg [19:0]  top_ctc;
-    reg [19:0]  left_tc;
-    reg [19:0]  left_ctc;
-    reg [15:0]  top_modes;
-    reg [15:0]  left_modes;
-    reg [23:0]  above_corner;        // bottom-right samples of the MB above, Cr Cb Y
-    reg [20:0]  above_corner_mv;     // inter flag and bottom-right vector of the MB above
+    // SOURCE AND NEIGHBOUR CONTEXT
+    wire [2047:0] src_y;
+    wire [1023:0] src_c;
+    wire          avail_a;
+    wire          avail_b;
+    wire          avail_c;
+    wire          avail_d;
+    wire [127:0]  top_y;
+    wire [63:0]   top_cb;
+    wire [63:0]   top_cr;
+    wire [31:0]   ar_y;
+    wire [7:0]    al_y;
+    wire [7:0]    al_cb;
+    wire [7:0]    al_cr;
+    wire [127:0]  left_y;
+    wire [63:0]   left_cb;
+    wire [63:0]   left_cr;
+    wire [79:0]   top_mv;
+    wire          top_inter;
+    wire [19:0]   ar_mv;
+    wire          ar_inter;
+    wire [19:0]   al_mv;
+    wire          al_inter;
+    wire [79:0]   left_mv;
+    wire          left_inter;
+    wire [19:0]   top_tc;
+    wire [19:0]   top_ctc;
+    wire [19:0]   left_tc;
+    wire [19:0]   left_ctc;
+    wire [15:0]   top_modes;
+    wire [15:0]   left_modes;
+    wire [255:0]  lb_pix_wr;
+    wire [136:0]  lb_info_wr;
+    wire          fin_intra;
+    wire [127:0]  fin_left_y;
+    wire [63:0]   fin_left_cb;
+    wire [63:0]   fin_left_cr;
+    wire [79:0]   fin_mv_right;
+    wire [19:0]   fin_tc_right;
+    wire [19:0]   fin_ctc_right;
+    wire [15:0]   fin_modes_right;
 
-    // LINE BUFFERS
-    localparam PIX_W  = 256;
-    localparam INFO_W = 137;
-    wire             lb_rd_en   = (state_reg == S_LOAD) && (cnt_reg < 6'd2);
-    wire [6:0]       lb_rd_addr = mb_x + {6'd0, cnt_reg[0]};
-    wire [PIX_W-1:0] lb_pix_rd;
-    wire [INFO_W-1:0] lb_info_rd;
-    reg              lb_wr_en;
-    wire [PIX_W-1:0]  lb_pix_wr;
-    wire [INFO_W-1:0] lb_info_wr;
-
-    gv_ram_1r1w #(
-        .WIDTH (PIX_W),
-        .DEPTH (128)
-    ) u_line_pix (
-        .clk     (clk),
-        .wr_en   (lb_wr_en),
-        .wr_addr (mb_x),
-        .wr_data (lb_pix_wr),
-        .rd_en   (lb_rd_en),
-        .rd_addr (lb_rd_addr),
-        .rd_data (lb_pix_rd)
-    );
-
-    gv_ram_1r1w #(
-        .WIDTH (INFO_W),
-        .DEPTH (128)
-    ) u_line_info (
-        .clk     (clk),
-        .wr_en   (lb_wr_en),
-        .wr_addr (mb_x),
-        .wr_data (lb_info_wr),
-        .rd_en   (lb_rd_en),
-        .rd_addr (lb_rd_addr),
-        .rd_data (lb_info_rd)
+    gv_md_ctx u_ctx (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .load            (state_reg == S_LOAD),
+        .cnt             (cnt_reg),
+        .mb_x            (mb_x),
+        .mb_y            (mb_y),
+        .mbn             (mbn),
+        .wmb             (wmb),
+        .slice_first     (slice_first),
+        .src_rd_data     (src_rd_data),
+        .commit          (state_reg == S_DONE),
+        .fin_intra       (fin_intra),
+        .lb_pix_wr       (lb_pix_wr),
+        .lb_info_wr      (lb_info_wr),
+        .fin_left_y      (fin_left_y),
+        .fin_left_cb     (fin_left_cb),
+        .fin_left_cr     (fin_left_cr),
+        .fin_mv_right    (fin_mv_right),
+        .fin_tc_right    (fin_tc_right),
+        .fin_ctc_right   (fin_ctc_right),
+        .fin_modes_right (fin_modes_right),
+        .src_y           (src_y),
+        .src_c           (src_c),
+        .avail_a         (avail_a),
+        .avail_b         (avail_b),
+        .avail_c         (avail_c),
+        .avail_d         (avail_d),
+        .top_y           (top_y),
+        .top_cb          (top_cb),
+        .top_cr          (top_cr),
+        .ar_y            (ar_y),
+        .al_y            (al_y),
+        .al_cb           (al_cb),
+        .al_cr           (al_cr),
+        .left_y          (left_y),
+        .left_cb         (left_cb),
+        .left_cr         (left_cr),
+        .top_mv          (top_mv),
+        .top_inter       (top_inter),
+        .ar_mv           (ar_mv),
+        .ar_inter        (ar_inter),
+        .al_mv           (al_mv),
+        .al_inter        (al_inter),
+        .left_mv         (left_mv),
+        .left_inter      (left_inter),
+        .top_tc          (top_tc),
+        .top_ctc         (top_ctc),
+        .left_tc         (left_tc),
+        .left_ctc        (left_ctc),
+        .top_modes       (top_modes),
+        .left_modes      (left_modes)
     );
 
     // CANDIDATE STATE
@@ -345,28 +258,12 @@ module gv_md #(
     reg [1:0]   lbest_reg;
     reg [1:0]   cwork_reg;           // intra chroma region
     reg [1:0]   cbest_reg;
-    reg [4:0]   cand_tc [0:26];
-    reg [5:0]   cand_nc [0:26];
-    reg [9:0]   l8_bits [0:3];
-    reg [3:0]   l8_nz;
-    reg [9:0]   ldc_bits;
-    reg [9:0]   cdc_bits;
-    reg [10:0]  cac_bits;
-    reg         cdc_nz;
-    reg         cac_nz;
-    reg         cand_bad;
-    reg         chroma_bad;
-    reg [24:0]  luma_ssd;
-    reg [23:0]  chroma_ssd;
-    reg [63:0]  cand_i4;
-    reg [63:0]  cand_i4_mode;        // actual modes, 4 bits per block in decoding order
-    reg [6:0]   i4_mode_bits;
     reg [1:0]   cand_mode;           // Intra 16x16 or chroma mode under test
     reg [1:0]   cand_idx;            // FME candidate under test
     reg [351:0] cand_mvd;
     reg [4:0]   cand_nmvd;
-    reg [511:0] dcy_deq;
-    reg [255:0] dcc_deq;
+    reg         pass_reg;            // second pass of DC-coded blocks
+    reg         best_from_i4;
 
     // Best macroblock candidate
     reg [39:0]  best_j;
@@ -390,39 +287,16 @@ module gv_md #(
     // Best intra chroma
     reg [39:0]  cbest_j;
     reg [1:0]   cbest_mode;
-    reg [4:0]   cbest_tc [0:9];
-    reg [5:0]   cbest_nc [0:9];
-    reg [1:0]   cbest_cbp;
-    reg [9:0]   cbest_dc_bits;
-    reg [10:0]  cbest_ac_bits;
-    reg [23:0]  cbest_ssd;
-    reg         cbest_bad;
 
     // Shortlists
     reg [1:0]   inter_first;
     reg [1:0]   inter_second;
     reg [3:0]   cmode_mask;
     reg [3:0]   lmode_mask;
-    reg [18:0]  csatd [0:3];
-    reg [18:0]  lsatd [0:3];
     reg         skip_honoured;
     reg [19:0]  skip_mv;
 
-    // I4 block search
-    reg [8:0]   i4_trials;
-    reg [3:0]   i4_pm;
-    reg [39:0]  i4_best_j;
-    reg [3:0]   i4_best_mode;
-    reg [255:0] i4_best_levels;
-    reg [127:0] i4_best_rec;
-    reg [4:0]   i4_best_tc;
-    reg [9:0]   i4_best_bits;
-    reg [19:0]  i4_best_ssd;
-    reg         i4_best_bad;
-
-    integer i;
     integer k;
-    integer r;
 
     // FME CANDIDATES
     wire [`GV_FC_W-1:0] fc [0:3];
@@ -477,100 +351,172 @@ module gv_md #(
     assign pred_rd_chroma = cnt_reg[4];
     assign pred_rd_row    = cnt_reg[3:0];
 
-    // INTRA PREDICTION
-    wire [1:0]   cpred_mode = (state_reg == S_CSATD) ? cnt_reg[1:0] : cand_mode;
-    wire [1:0]   cpred_luma_mode = (cpred_mode == 2'd0) ? 2'd2 : (cpred_mode == 2'd1) ? 2'd1 :
-                                   (cpred_mode == 2'd2) ? 2'd0 : 2'd3;
-    wire [511:0] cpred_cb;
-    wire [511:0] cpred_cr;
-    wire         cpred_avail;
-    wire         cpred_avail_cr;
-    wire         cpred_ok = cpred_avail && cpred_avail_cr;
-    wire [1:0]   lpred_mode = (state_reg == S_LSATD) ? cnt_reg[1:0] : cand_mode;
-    wire [2047:0] lpred;
-    wire         lpred_avail;
+    // INTRA 4X4 CANDIDATE
+    wire          i4_start;
+    wire          eskip_now;
+    wire          i16_idle;
+    wire          i4_cancel = (state_reg == S_ABORT);
+    wire          i4_done_mb;
+    wire          i4_srch_valid;
+    wire [103:0]  i4_nbr;
+    wire          i4_left_ok;
+    wire          i4_top_ok;
+    wire          i4_corner_ok;
+    wire          i4_tr_ok;
+    wire [127:0]  i4_src;
+    wire [3:0]    i4_pred_mode;
+    wire          i4_srch_done;
+    wire [35:0]   i4_order;
+    wire [3:0]    i4_num_avail;
+    wire [1151:0] i4_preds;
+    wire          i4_tq_valid;
+    wire [5:0]    i4_tq_tag;
+    wire [127:0]  i4_tq_src;
+    wire [127:0]  i4_tq_pred;
+    wire [5:0]    i4_nc;
+    wire          i4_lvl_valid;
+    wire          i4_res_valid;
+    wire [159:0]  i4_blk_bits;
+    wire [3:0]    i4_l8_nz;
+    wire [24:0]   i4_ssd;
+    wire          i4_bad;
+    wire [63:0]   i4_codes;
+    wire [63:0]   i4_modes;
+    wire [79:0]   i4_tc_flat;
+    wire [95:0]   i4_nc_flat;
+    wire [2047:0] i4_rec;
+    wire [255:0]  i4_lvl_rd_data;
 
-    gv_md_ipred #(
-        .CHROMA (1)
-    ) u_ipred_cb (
-        .mode         (cpred_luma_mode),
-        .top          (top_cb),
-        .left         (left_cb),
-        .corner       (al_cb),
-        .top_avail    (avail_b),
-        .left_avail   (avail_a),
-        .corner_avail (avail_d),
-        .pred         (cpred_cb),
-        .avail        (cpred_avail)
+    wire [1:0]    i4_lvl_slot;
+    wire [255:0]  i4_lvl_levels;
+    wire [4:0]    i4_lvl_tc;
+    wire [5:0]    i4_res_tag;
+    wire [127:0]  i4_res_pixels;
+    wire [19:0]   i4_res_ssd;
+    wire          i4_res_range_err;
+    wire [9:0]    i4_res_bits;
+    wire          i4_res_uncodable;
+
+    // The 4x4 candidate runs beside the others from the start of the decision
+    assign eskip_now = pframe && res_reg[`GV_FR_ESKIP] && (skip_vector == res_reg[`GV_FR_SKIPMV_LSB +: 20]);
+    assign i4_start  = (state_reg == S_PREP) && i16_idle && !eskip_now;
+
+    gv_md_i4 u_i4 (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .start           (i4_start),
+        .cancel          (i4_cancel),
+        .done            (i4_done_mb),
+        .src             (src_y),
+        .top_y           (top_y),
+        .ar_y            (ar_y),
+        .left_y          (left_y),
+        .al_y            (al_y),
+        .avail_a         (avail_a),
+        .avail_b         (avail_b),
+        .avail_c         (avail_c),
+        .avail_d         (avail_d),
+        .left_modes      (left_modes),
+        .top_modes       (top_modes),
+        .left_tc         (left_tc),
+        .top_tc          (top_tc),
+        .lambda_mode     (lambda_mode),
+        .srch_valid      (i4_srch_valid),
+        .srch_nbr        (i4_nbr),
+        .srch_left       (i4_left_ok),
+        .srch_top        (i4_top_ok),
+        .srch_corner     (i4_corner_ok),
+        .srch_topright   (i4_tr_ok),
+        .srch_src        (i4_src),
+        .srch_pred_mode  (i4_pred_mode),
+        .srch_done       (i4_srch_done),
+        .srch_order      (i4_order),
+        .srch_num_avail  (i4_num_avail),
+        .srch_pred       (i4_preds),
+        .tq_valid        (i4_tq_valid),
+        .tq_tag          (i4_tq_tag),
+        .tq_src          (i4_tq_src),
+        .tq_pred         (i4_tq_pred),
+        .blk_nc          (i4_nc),
+        .lvl_valid       (i4_lvl_valid),
+        .lvl_slot        (i4_lvl_slot),
+        .lvl_levels      (i4_lvl_levels),
+        .lvl_total_coeff (i4_lvl_tc),
+        .res_valid       (i4_res_valid),
+        .res_tag         (i4_res_tag),
+        .res_pixels      (i4_res_pixels),
+        .res_ssd         (i4_res_ssd),
+        .res_range_err   (i4_res_range_err),
+        .res_bits        (i4_res_bits),
+        .res_uncodable   (i4_res_uncodable),
+        .blk_bits        (i4_blk_bits),
+        .l8_nz           (i4_l8_nz),
+        .ssd             (i4_ssd),
+        .bad             (i4_bad),
+        .i4_codes        (i4_codes),
+        .i4_modes        (i4_modes),
+        .tc_flat         (i4_tc_flat),
+        .nc_flat         (i4_nc_flat),
+        .rec             (i4_rec),
+        .lvl_rd_en       (state_reg == S_COPY),
+        .lvl_rd_blk      (cnt_reg[3:0]),
+        .lvl_rd_data     (i4_lvl_rd_data)
     );
 
-    gv_md_ipred #(
-        .CHROMA (1)
-    ) u_ipred_cr (
-        .mode         (cpred_luma_mode),
-        .top          (top_cr),
-        .left         (left_cr),
-        .corner       (al_cr),
-        .top_avail    (avail_b),
-        .left_avail   (avail_a),
-        .corner_avail (avail_d),
-        .pred         (cpred_cr),
-        .avail        (cpred_avail_cr)
+    // INTRA SEARCH
+    // The 16x16 and chroma search runs beside the other candidates
+    wire          isrch_ready;
+    wire [3:0]    i16_pick;
+    wire [3:0]    c_pick;
+    wire          ird_en;
+    wire [3:0]    ird_row = cnt_reg[3:0] - 4'd2;
+    wire [127:0]  ird_data;
+    wire [3:0]    ird_row_in = cnt_reg[3:0] - 4'd4;   // row of the read issued two cycles ago
+
+    assign ird_en = ((state_reg == S_CSET) && (cnt_reg >= 6'd2) && (cnt_reg < 6'd10)) ||
+                    ((state_reg == S_LSET) && (cnt_reg >= 6'd2) && (cnt_reg < 6'd18));
+
+    gv_md_isrch u_isrch (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .start        ((state_reg == S_PREP) && i16_idle),
+        .idle         (i16_idle),
+        .ready        (isrch_ready),
+        .i16_pick     (i16_pick),
+        .c_pick       (c_pick),
+        .src_y        (src_y),
+        .src_c        (src_c),
+        .avail_a      (avail_a),
+        .avail_b      (avail_b),
+        .avail_d      (avail_d),
+        .top_y        (top_y),
+        .left_y       (left_y),
+        .al_y         (al_y),
+        .top_cb       (top_cb),
+        .top_cr       (top_cr),
+        .left_cb      (left_cb),
+        .left_cr      (left_cr),
+        .al_cb        (al_cb),
+        .al_cr        (al_cr),
+        .rd_en        (ird_en),
+        .rd_chroma    (state_reg == S_CSET),
+        .rd_mode      (cand_mode),
+        .rd_row       (ird_row),
+        .rd_data      (ird_data),
+        .i4_valid     (i4_srch_valid),
+        .i4_nbr       (i4_nbr),
+        .i4_left      (i4_left_ok),
+        .i4_top       (i4_top_ok),
+        .i4_corner    (i4_corner_ok),
+        .i4_topright  (i4_tr_ok),
+        .i4_src       (i4_src),
+        .i4_pred_mode (i4_pred_mode),
+        .i4_lambda    (lambda_motion),
+        .i4_done      (i4_srch_done),
+        .i4_order     (i4_order),
+        .i4_num_avail (i4_num_avail),
+        .i4_pred      (i4_preds)
     );
-
-    gv_md_ipred #(
-        .CHROMA (0)
-    ) u_ipred_luma (
-        .mode         (lpred_mode),
-        .top          (top_y),
-        .left         (left_y),
-        .corner       (al_y),
-        .top_avail    (avail_b),
-        .left_avail   (avail_a),
-        .corner_avail (avail_d),
-        .pred         (lpred),
-        .avail        (lpred_avail)
-    );
-
-    // SATD OF WHOLE-MB PREDICTIONS
-    wire [15:0] satd_l [0:15];
-    wire [15:0] satd_c [0:7];
-    reg  [18:0] satd_l_sum;
-    reg  [18:0] satd_c_sum;
-    wire [1023:0] cpred_both = {cpred_cr, cpred_cb};
-    genvar gs;
-    generate
-        for (gs = 0; gs < 16; gs = gs + 1) begin : g_satd_l
-            localparam integer BX = gs % 4;
-            localparam integer BY = gs / 4;
-            gv_md_satd u_satd (
-                .src  (luma_blk(src_y, BX[1:0], BY[1:0])),
-                .pred (luma_blk(lpred, BX[1:0], BY[1:0])),
-                .satd (satd_l[gs])
-            );
-        end
-        for (gs = 0; gs < 8; gs = gs + 1) begin : g_satd_c
-            localparam integer CR = gs / 4;
-            localparam integer CX = gs % 2;
-            localparam integer CY = (gs / 2) % 2;
-            gv_md_satd u_satd (
-                .src  (chroma_blk(src_c, CR[0], CX[0], CY[0])),
-                .pred (chroma_blk(cpred_both, CR[0], CX[0], CY[0])),
-                .satd (satd_c[gs])
-            );
-        end
-    endgenerate
-
-    always @* begin
-        satd_l_sum = 19'd0;
-        for (i = 0; i < 16; i = i + 1) begin
-            satd_l_sum = satd_l_sum + {3'd0, satd_l[i]};
-        end
-        satd_c_sum = 19'd0;
-        for (i = 0; i < 8; i = i + 1) begin
-            satd_c_sum = satd_c_sum + {3'd0, satd_c[i]};
-        end
-    end
 
     // Two lowest costs of four, ties to the lower index
     function [3:0] two_best;
@@ -603,350 +549,278 @@ module gv_md #(
         end
     endfunction
 
-    // I4 SEARCH
-    wire [3:0]   i4_blk = cnt_reg[3:0];
-    wire [3:0]   i4_pred_mode;
-    wire [8:0]   i4_pick;
-    wire [127:0] i4_try_pred;
-    wire [3:0]   i4_try_mode;
+    // PREDICTION
+    wire          smc_idle;
+    wire          smc_done;
+    wire [24:0]   skip_ssd_l;
+    wire [23:0]   skip_ssd_c;
 
-    gv_md_i4 u_i4 (
-        .blk           (i4_blk),
-        .rec           (rec_y[lwork_reg[0]]),
-        .src           (src_y),
-        .top_y         (top_y),
-        .ar_y          (ar_y),
-        .left_y        (left_y),
-        .al_y          (al_y),
-        .avail_a       (avail_a),
-        .avail_b       (avail_b),
-        .avail_c       (avail_c),
-        .avail_d       (avail_d),
-        .cand_modes    (cand_i4_mode),
-        .left_modes    (left_modes),
-        .top_modes     (top_modes),
-        .lambda_motion (lambda_motion),
-        .try_mode      (i4_try_mode),
-        .pred_mode     (i4_pred_mode),
-        .pick          (i4_pick),
-        .try_pred      (i4_try_pred)
+    gv_md_pred #(
+        .INTER_ENABLE (INTER_ENABLE)
+    ) u_pred (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .skip_start      ((state_reg == S_PREP) && pframe),
+        .skip_abort      (state_reg == S_ABORT),
+        .skip_phase      (state_reg == S_SKIP),
+        .skip_vector     (skip_vector),
+        .skip_idle       (smc_idle),
+        .skip_done       (smc_done),
+        .skip_ssd_l      (skip_ssd_l),
+        .skip_ssd_c      (skip_ssd_c),
+        .win_rd_valid    (win_rd_valid),
+        .win_rd_ready    (win_rd_ready),
+        .win_rd_chroma   (win_rd_chroma),
+        .win_rd_dy       (win_rd_dy),
+        .win_rd_dx       (win_rd_dx),
+        .win_rd_rvalid   (win_rd_rvalid),
+        .win_rd_data     (win_rd_data),
+        .fme_en          ((state_reg == S_PRED_RD) && (cnt_reg != 6'd0) && (cnt_reg <= 6'd24)),
+        .fme_row         (cnt_reg[4:0] - 5'd1),
+        .fme_data        (pred_rd_data),
+        .intra_luma_en   ((state_reg == S_LSET) && (cnt_reg >= 6'd4) && (cnt_reg < 6'd20)),
+        .intra_chroma_en ((state_reg == S_CSET) && (cnt_reg >= 6'd4) && (cnt_reg < 6'd12)),
+        .intra_row       (ird_row_in),
+        .intra_data      (ird_data),
+        .src_y           (src_y),
+        .src_c           (src_c),
+        .pred_y          (pred_y),
+        .pred_c          (pred_c)
     );
 
-    assign i4_try_mode = i4_trials[0] ? 4'd0 : i4_trials[1] ? 4'd1 : i4_trials[2] ? 4'd2 :
-                             i4_trials[3] ? 4'd3 : i4_trials[4] ? 4'd4 : i4_trials[5] ? 4'd5 :
-                             i4_trials[6] ? 4'd6 : i4_trials[7] ? 4'd7 : 4'd8;
-
-    // BLOCK CODER
-    reg  [127:0] x_src;
-    reg  [127:0] x_pred;
-    reg          x_chroma;
-    reg          x_ac_only;
-    reg  [31:0]  x_dc;
-    reg  [5:0]   x_nc;
-    wire [255:0] x_levels;
-    wire [127:0] x_recon;
-    wire [19:0]  x_ssd;
-    wire [4:0]   x_tc;
-    wire         x_range_bad;
-    wire [9:0]   x_bits;
-    wire         x_bad;
-    wire         cand_intra = (phase_reg != PH_INTER);
-
-    wire         cblk_cr = cnt_reg[2];
-    wire         cblk_x  = cnt_reg[0];
-    wire         cblk_y  = cnt_reg[1];
-    wire [1:0]   cbank   = (phase_reg == PH_CHROMA) ? cwork_reg : lwork_reg;
-    wire [3:0]   lblk    = cnt_reg[3:0];
-
-    always @* begin
-        x_chroma = 1'b0;
-        x_ac_only = 1'b0;
-        x_dc = 32'd0;
-        x_src = luma_blk(src_y, blk_x(lblk), blk_y(lblk));
-        x_pred = luma_blk(pred_y, blk_x(lblk), blk_y(lblk));
-        x_nc = nc_of((blk_x(lblk) != 2'd0) || avail_a,
-                     (blk_x(lblk) != 2'd0) ? cand_tc[{1'b0, blk_of(blk_x(lblk) - 2'd1, blk_y(lblk))}] : left_tc[5*blk_y(lblk) +: 5],
-                     (blk_y(lblk) != 2'd0) || avail_b,
-                     (blk_y(lblk) != 2'd0) ? cand_tc[{1'b0, blk_of(blk_x(lblk), blk_y(lblk) - 2'd1)}] : top_tc[5*blk_x(lblk) +: 5]);
-        if (state_reg == S_LBLK && phase_reg == PH_I16) begin
-            x_ac_only = 1'b1;
-            x_dc = dcy_deq[32*{blk_y(lblk), blk_x(lblk)} +: 32];
-        end
-        if (state_reg == S_I4TRY) begin
-            x_pred = i4_try_pred;
-        end
-        if (state_reg == S_CBLK) begin
-            x_chroma = 1'b1;
-            x_ac_only = 1'b1;
-            x_src = chroma_blk(src_c, cblk_cr, cblk_x, cblk_y);
-            x_pred = chroma_blk(pred_c, cblk_cr, cblk_x, cblk_y);
-            x_dc = dcc_deq[32*(4*cblk_cr + 2*cblk_y + cblk_x) +: 32];
-            x_nc = nc_of(cblk_x || avail_a,
-                         cblk_x ? cand_tc[19 + 4*cblk_cr + 2*cblk_y] : left_ctc[5*(2*cblk_cr + cblk_y) +: 5],
-                         cblk_y || avail_b,
-                         cblk_y ? cand_tc[19 + 4*cblk_cr + cblk_x] : top_ctc[5*(2*cblk_cr + cblk_x) +: 5]);
-        end
-    end
-
-    gv_md_xform u_xform (
-        .src         (x_src),
-        .pred        (x_pred),
-        .qp_div      (x_chroma ? qpc_div : qp_div),
-        .qp_mod      (x_chroma ? qpc_mod : qp_mod),
-        .intra       (cand_intra),
-        .ac_only     (x_ac_only),
-        .dc_deq      (x_dc),
-        .levels      (x_levels),
-        .recon       (x_recon),
-        .ssd         (x_ssd),
-        .total_coeff (x_tc),
-        .range_bad   (x_range_bad)
-    );
-
-    gv_md_cavlc u_cavlc (
-        .levels      (x_levels),
-        .max_coeff   (x_ac_only ? 5'd15 : 5'd16),
-        .nc          (x_nc),
-        .bits        (x_bits),
-        .invalid     (x_bad)
-    );
-
-    // DC TRANSFORMS
-    reg  [207:0] dc_raw_in;
-    wire [255:0] dc_levels;
-    wire [511:0] dc_deq_out;
-    wire [4:0]   dc_tc;
-    wire         dc_range_bad;
-    wire         dc_chroma = (state_reg == S_CDC);
-    wire [5:0]   dc_nc = dc_chroma ? 6'h3F : nc_of(avail_a, left_tc[4:0], avail_b, top_tc[4:0]);
-    wire [9:0]   dc_bits;
-    wire         dc_bad;
-    reg  [127:0] dc_blk_src;
-    reg  [127:0] dc_blk_pred;
-    reg  [12:0]  dc_sum;
-
-    always @* begin
-        dc_raw_in = 208'd0;
-        for (k = 0; k < 16; k = k + 1) begin
-            if (dc_chroma) begin
-                dc_blk_src = chroma_blk(src_c, cnt_reg[0], k[0], k[1]);
-                dc_blk_pred = chroma_blk(pred_c, cnt_reg[0], k[0], k[1]);
-            end else begin
-                dc_blk_src = luma_blk(src_y, k[1:0], k[3:2]);
-                dc_blk_pred = luma_blk(pred_y, k[1:0], k[3:2]);
-            end
-            dc_sum = 13'd0;
-            for (i = 0; i < 16; i = i + 1) begin
-                dc_sum = dc_sum + {5'd0, dc_blk_src[8*i +: 8]} - {5'd0, dc_blk_pred[8*i +: 8]};
-            end
-            if (!dc_chroma || k < 4) begin
-                dc_raw_in[13*k +: 13] = dc_sum;
-            end
-        end
-    end
-
-    gv_md_dc u_dc (
-        .chroma      (dc_chroma),
-        .dc_raw      (dc_raw_in),
-        .qp_div      (dc_chroma ? qpc_div : qp_div),
-        .qp_mod      (dc_chroma ? qpc_mod : qp_mod),
-        .intra       (cand_intra),
-        .levels      (dc_levels),
-        .dc_deq      (dc_deq_out),
-        .total_coeff (dc_tc),
-        .range_bad   (dc_range_bad)
-    );
-
-    gv_md_cavlc u_cavlc_dc (
-        .levels      (dc_levels),
-        .max_coeff   (dc_chroma ? 5'd4 : 5'd16),
-        .nc          (dc_nc),
-        .bits        (dc_bits),
-        .invalid     (dc_bad)
-    );
-
-    // WORK LEVEL RAM
-    reg          wl_wr_en;
-    reg  [6:0]   wl_wr_addr;
-    reg  [255:0] wl_wr_data;
+    // CANDIDATE CODING
+    wire         chroma_keep;
+    wire         l_want = (state_reg == S_LBLK) && (cnt_reg < 6'd16);
+    wire         c_want = (state_reg == S_CBLK) && (cnt_reg < 6'd8);
+    wire [1:0]   cbank  = (phase_reg == PH_CHROMA) ? cwork_reg : lwork_reg;
+    wire         main_issue;
+    wire         code_idle;
+    wire         dcy_ready;
+    wire         dcc_ready;
+    wire [134:0] cand_tc_flat;
+    wire [161:0] cand_nc_flat;
+    wire [269:0] blk_bits_flat;
+    wire [3:0]   l8_nz;
+    wire         cdc_nz;
+    wire         cac_nz;
+    wire [9:0]   cdc_bits;
+    wire [10:0]  cac_bits;
+    wire [24:0]  luma_ssd;
+    wire [23:0]  chroma_ssd;
+    wire         cand_bad;
+    wire         chroma_bad;
+    wire [1:0]   cbest_cbp;
+    wire [49:0]  cbest_tc_flat;
+    wire [59:0]  cbest_nc_flat;
+    wire [2047:0] rec_y_best;
+    wire [1023:0] rec_c_best;
     wire         wl_rd_en = (state_reg == S_COPY);
     wire [6:0]   wl_rd_addr = {((cnt_reg < 6'd17) || !best_intra) ? lbest_reg : cbest_reg, cnt_reg[4:0]};
     wire [255:0] wl_rd_data;
 
-    always @* begin
-        wl_wr_en = 1'b0;
-        wl_wr_addr = {lwork_reg, 5'd0};
-        wl_wr_data = x_levels;
-        case (state_reg)
-            S_LDC: begin
-                wl_wr_en = 1'b1;
-                wl_wr_addr = {lwork_reg, 5'd16};
-                wl_wr_data = dc_levels;
-            end
-            S_LBLK: begin
-                wl_wr_en = 1'b1;
-                wl_wr_addr = {lwork_reg, 1'b0, lblk};
-            end
-            S_CDC: begin
-                wl_wr_en = 1'b1;
-                wl_wr_addr = {cbank, 5'd17 + {4'd0, cnt_reg[0]}};
-                wl_wr_data = dc_levels;
-            end
-            S_CBLK: begin
-                wl_wr_en = 1'b1;
-                wl_wr_addr = {cbank, 5'd19 + {2'd0, cnt_reg[2:0]}};
-            end
-            S_I4PUT: begin
-                wl_wr_en = 1'b1;
-                wl_wr_addr = {lwork_reg, 1'b0, lblk};
-                wl_wr_data = i4_best_levels;
-            end
-            default: begin
-                wl_wr_en = 1'b0;
-            end
-        endcase
-    end
-
-    gv_ram_1r1w #(
-        .WIDTH (256),
-        .DEPTH (128)
-    ) u_work_lvl (
-        .clk     (clk),
-        .wr_en   (wl_wr_en),
-        .wr_addr (wl_wr_addr),
-        .wr_data (wl_wr_data),
-        .rd_en   (wl_rd_en),
-        .rd_addr (wl_rd_addr),
-        .rd_data (wl_rd_data)
+    gv_md_code u_code (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .phase            (phase_reg),
+        .luma_want        (l_want),
+        .chroma_want      (c_want),
+        .second_pass      (pass_reg),
+        .blk              (cnt_reg[3:0]),
+        .lwork            (lwork_reg),
+        .cbank            (cbank),
+        .clear_luma       (state_reg == S_PRED_RD || state_reg == S_LSET || state_reg == S_I4WAIT),
+        .clear_chroma     (state_reg == S_PRED_RD || state_reg == S_CSET),
+        .load_chroma      (state_reg == S_LSET || state_reg == S_I4WAIT),
+        .keep_chroma      (chroma_keep),
+        .skip_copy        (state_reg == S_SKIP && smc_done),
+        .dc_clear_luma    (state_reg == S_LSET),
+        .dc_clear_chroma  (state_reg == S_MVD || state_reg == S_CSET),
+        .main_issue       (main_issue),
+        .idle             (code_idle),
+        .dcy_ready        (dcy_ready),
+        .dcc_ready        (dcc_ready),
+        .qp               (qp_reg),
+        .chroma_qp_offset (desc_reg[`GV_D_CQP_OFS_LSB +: 5]),
+        .src_y            (src_y),
+        .src_c            (src_c),
+        .pred_y           (pred_y),
+        .pred_c           (pred_c),
+        .avail_a          (avail_a),
+        .avail_b          (avail_b),
+        .left_tc          (left_tc),
+        .top_tc           (top_tc),
+        .left_ctc         (left_ctc),
+        .top_ctc          (top_ctc),
+        .i4_valid         (i4_tq_valid),
+        .i4_tag           (i4_tq_tag),
+        .i4_src           (i4_tq_src),
+        .i4_pred          (i4_tq_pred),
+        .i4_nc            (i4_nc),
+        .i4_lvl_valid     (i4_lvl_valid),
+        .i4_lvl_slot      (i4_lvl_slot),
+        .i4_lvl_levels    (i4_lvl_levels),
+        .i4_lvl_tc        (i4_lvl_tc),
+        .i4_res_valid     (i4_res_valid),
+        .i4_res_tag       (i4_res_tag),
+        .i4_res_pixels    (i4_res_pixels),
+        .i4_res_ssd       (i4_res_ssd),
+        .i4_res_range_err (i4_res_range_err),
+        .i4_res_bits      (i4_res_bits),
+        .i4_res_uncodable (i4_res_uncodable),
+        .cand_tc_flat     (cand_tc_flat),
+        .cand_nc_flat     (cand_nc_flat),
+        .blk_bits_flat    (blk_bits_flat),
+        .l8_nz            (l8_nz),
+        .cdc_nz           (cdc_nz),
+        .cac_nz           (cac_nz),
+        .cdc_bits         (cdc_bits),
+        .cac_bits         (cac_bits),
+        .luma_ssd         (luma_ssd),
+        .chroma_ssd       (chroma_ssd),
+        .cand_bad         (cand_bad),
+        .chroma_bad       (chroma_bad),
+        .cbest_cbp        (cbest_cbp),
+        .cbest_tc_flat    (cbest_tc_flat),
+        .cbest_nc_flat    (cbest_nc_flat),
+        .rec_y_sel        (lbest_reg[0]),
+        .rec_c_sel        (best_intra ? cbest_reg : lbest_reg),
+        .rec_y_out        (rec_y_best),
+        .rec_c_out        (rec_c_best),
+        .lvl_rd_en        (wl_rd_en),
+        .lvl_rd_addr      (wl_rd_addr),
+        .lvl_rd_data      (wl_rd_data)
     );
 
     // CANDIDATE BITS AND COST
     wire [5:0]  ev_cbp;
     wire [4:0]  ev_mbtype;
     wire        ev_dqp;
-    /* verilator lint_off UNUSEDSIGNAL */
-    wire [15:0] ev_bits;                     // a valid candidate fits 13 bits
-    wire signed [7:0] dqp_value;             // mb_qp_delta fits 7 bits
-    /* verilator lint_on UNUSEDSIGNAL */
+    wire signed [6:0] dqp_value;
+    wire [12:0] ev_bits;
     wire [39:0] ev_j;
     wire        ev_valid;
+    wire        ev_done;
+    reg         ev_sent_reg;
+    wire        ev_start = (state_reg == S_MBRATE) && !ev_sent_reg;
+    wire        ev_i4 = (phase_reg == PH_I4);
+    wire [269:0] ev_blk_bits;
 
-    gv_md_bits u_bits (
-        .phase        (phase_reg),
-        .pframe       (pframe),
-        .cand_idx     (cand_idx),
-        .cur_sub      (cur_sub),
-        .cand_mvd     (cand_mvd),
-        .cand_nmvd    (cand_nmvd),
-        .cand_mode    (cand_mode),
-        .chroma_mode  (cbest_mode),
-        .i4_mode_bits (i4_mode_bits),
-        .l8_nz        (l8_nz),
-        .l8_bits      ({l8_bits[3], l8_bits[2], l8_bits[1], l8_bits[0]}),
-        .ldc_bits     (ldc_bits),
-        .cdc_bits     (cdc_bits),
-        .cac_bits     (cac_bits),
-        .cdc_nz       (cdc_nz),
-        .cac_nz       (cac_nz),
-        .cand_bad     (cand_bad),
-        .chroma_bad   (chroma_bad),
-        .luma_ssd     (luma_ssd),
-        .chroma_ssd   (chroma_ssd),
-        .qp           (qp_reg),
-        .qp_pred      (qp_pred_reg),
-        .skip_run     (skip_run_reg),
-        .lambda_mode  (lambda_mode),
-        .ev_cbp       (ev_cbp),
-        .ev_mbtype    (ev_mbtype),
-        .ev_dqp       (ev_dqp),
-        .ev_bits      (ev_bits),
-        .ev_j         (ev_j),
-        .ev_valid     (ev_valid),
-        .dqp_value    (dqp_value)
+    genvar gv;
+    generate
+        for (gv = 0; gv < 27; gv = gv + 1) begin : g_ev_bits
+            if (gv < 16) begin : g_luma
+                assign ev_blk_bits[10*gv +: 10] = ev_i4 ? i4_blk_bits[10*gv +: 10] : blk_bits_flat[10*gv +: 10];
+            end else begin : g_other
+                assign ev_blk_bits[10*gv +: 10] = blk_bits_flat[10*gv +: 10];
+            end
+        end
+    endgenerate
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            ev_sent_reg <= 1'b0;
+        end else begin
+            ev_sent_reg <= (state_reg == S_MBRATE) && !ev_done;
+        end
+    end
+
+    gv_md_eval u_eval (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .start       (ev_start),
+        .done        (ev_done),
+        .phase       (phase_reg),
+        .pframe      (pframe),
+        .cand_idx    (cand_idx),
+        .cur_sub     (cur_sub),
+        .cand_mvd    (cand_mvd),
+        .cand_nmvd   (cand_nmvd),
+        .cand_mode   (cand_mode),
+        .chroma_mode (cbest_mode),
+        .i4_codes    (ev_i4 ? i4_codes : 64'd0),
+        .l8_nz       (ev_i4 ? i4_l8_nz : l8_nz),
+        .cdc_nz      (cdc_nz),
+        .cac_nz      (cac_nz),
+        .blk_bits    (ev_blk_bits),
+        .cand_bad    (ev_i4 ? i4_bad : cand_bad),
+        .chroma_bad  (chroma_bad),
+        .luma_ssd    (ev_i4 ? i4_ssd : luma_ssd),
+        .chroma_ssd  (chroma_ssd),
+        .qp          (qp_reg),
+        .qp_pred     (qp_pred),
+        .skip_run    (skip_run),
+        .lambda_mode (lambda_mode),
+        .ev_cbp      (ev_cbp),
+        .ev_mbtype   (ev_mbtype),
+        .ev_dqp      (ev_dqp),
+        .dqp_value   (dqp_value),
+        .ev_bits     (ev_bits),
+        .ev_j        (ev_j),
+        .ev_valid    (ev_valid)
     );
 
     // Chroma choice cost
     wire [1:0]  cc_cbpc = cac_nz ? 2'd2 : cdc_nz ? 2'd1 : 2'd0;
-    wire [15:0] cc_bits = {10'd0, ue_len({14'd0, cand_mode})} + ((cc_cbpc != 2'd0) ? {6'd0, cdc_bits} : 16'd0) +
+    wire [15:0] cc_mode_len = (cand_mode == 2'd0) ? 16'd1 : (cand_mode == 2'd3) ? 16'd5 : 16'd3;
+    wire [15:0] cc_bits = cc_mode_len + ((cc_cbpc != 2'd0) ? {6'd0, cdc_bits} : 16'd0) +
                           ((cc_cbpc == 2'd2) ? {5'd0, cac_bits} : 16'd0);
     wire [39:0] cc_j = {12'd0, chroma_ssd, 4'd0} + ({23'd0, lambda_mode} * {24'd0, cc_bits});
+    assign      chroma_keep = (state_reg == S_CEVAL) && (cc_j < cbest_j);
 
-    // I4 trial cost
-    wire [9:0]  i4_try_bits = x_bits + ((i4_try_mode == i4_pm) ? 10'd1 : 10'd4);
-    wire [39:0] i4_try_j = {16'd0, x_ssd, 4'd0} + ({23'd0, lambda_mode} * {30'd0, i4_try_bits});
+    // ACCEPTANCE
+    wire accept = (state_reg == S_IDLE) && smc_idle && in_valid;
+    assign in_ready = (state_reg == S_IDLE) && smc_idle;
 
-    // SKIP COMPENSATION
-    wire        smc_idle;
-    wire        smc_done;
-    wire        smc_luma_valid;
-    wire [3:0]  smc_luma_row;
-    wire [127:0] smc_luma_data;
-    wire        smc_chroma_valid;
-    wire [2:0]  smc_chroma_row;
-    wire [127:0] smc_chroma_data;
-    wire        smc_start = (state_reg == S_PREP) && pframe;
-    wire        smc_abort = (state_reg == S_ABORT);
+    // SLICE FIT
+    wire        final_pcm;
+    wire        fin_skip;
+    wire        fin_dqp;
+    wire [5:0]  fin_qp;
+    wire [12:0] fin_bits;
+    wire [4:0]  pcm_mbtype;
+    wire [13:0] end_run;
+    wire [5:0]  end_bits;
+    wire [5:0]  own_bits;
+    wire        slice_over;
+    wire        refit;
+    wire        frame_last = tok_reg[`GV_TOK_FRM_LAST];
+    wire        frame_start = accept && !slot_kill[in_tok[`GV_TOK_SLOT_LSB +: `GV_SLOT_W]] && in_tok[`GV_TOK_FRM_FIRST];
 
-    generate
-        if (INTER_ENABLE != 0) begin : g_skipmc
-            gv_md_skipmc u_skipmc (
-                .clk           (clk),
-                .rst_n         (rst_n),
-                .start         (smc_start),
-                .abort         (smc_abort),
-                .mv            (skip_vector),
-                .idle          (smc_idle),
-                .done          (smc_done),
-                .win_rd_valid  (win_rd_valid),
-                .win_rd_ready  (win_rd_ready),
-                .win_rd_chroma (win_rd_chroma),
-                .win_rd_dy     (win_rd_dy),
-                .win_rd_dx     (win_rd_dx),
-                .win_rd_rvalid (win_rd_rvalid),
-                .win_rd_data   (win_rd_data),
-                .luma_valid    (smc_luma_valid),
-                .luma_row      (smc_luma_row),
-                .luma_data     (smc_luma_data),
-                .chroma_valid  (smc_chroma_valid),
-                .chroma_row    (smc_chroma_row),
-                .chroma_data   (smc_chroma_data)
-            );
-        end else begin : g_no_skipmc
-            /* verilator lint_off UNUSEDSIGNAL */
-            // Without the inter path the window port is tied off
-            wire unused_window = &{1'b0, win_rd_ready, win_rd_rvalid, win_rd_data, skip_vector, smc_start, smc_abort};
-            /* verilator lint_on UNUSEDSIGNAL */
-            assign smc_idle         = 1'b1;
-            assign smc_done         = 1'b0;
-            assign win_rd_valid     = 1'b0;
-            assign win_rd_chroma    = 1'b0;
-            assign win_rd_dy        = 7'd0;
-            assign win_rd_dx        = 8'd0;
-            assign smc_luma_valid   = 1'b0;
-            assign smc_luma_row     = 4'd0;
-            assign smc_luma_data    = 128'd0;
-            assign smc_chroma_valid = 1'b0;
-            assign smc_chroma_row   = 3'd0;
-            assign smc_chroma_data  = 128'd0;
-        end
-    endgenerate
+    assign fin_intra = final_pcm || best_intra;
 
-    // Distortion of skip rows as they arrive
-    reg [19:0] row_ssd_l;
-    reg [19:0] row_ssd_c;
-    reg signed [9:0] row_diff;
-
-    always @* begin
-        row_ssd_l = 20'd0;
-        row_ssd_c = 20'd0;
-        for (k = 0; k < 16; k = k + 1) begin
-            row_diff = $signed({2'd0, src_y[8*(16*smc_luma_row + k) +: 8]}) - $signed({2'd0, smc_luma_data[8*k +: 8]});
-            row_ssd_l = row_ssd_l + row_diff * row_diff;
-            row_diff = $signed({2'd0, src_c[512*k[0] + 8*(8*smc_chroma_row + k/2) +: 8]}) -
-                       $signed({2'd0, smc_chroma_data[8*k +: 8]});
-            row_ssd_c = row_ssd_c + row_diff * row_diff;
-        end
-    end
+    gv_md_fit u_fit (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .frame_start (frame_start),
+        .frame_qp    (desc_flat[in_tok[`GV_TOK_SLOT_LSB +: `GV_SLOT_W]*`GV_D_W + `GV_D_QP_LSB +: 6]),
+        .header_load (state_reg == S_LOAD && cnt_reg == 6'd24 && tok_reg[`GV_TOK_FRM_FIRST]),
+        .refit_take  (state_reg == S_FINAL && refit),
+        .commit      (state_reg == S_DONE),
+        .desc        (desc_reg),
+        .pframe      (pframe),
+        .mbn         (mbn),
+        .frame_last  (frame_last),
+        .qp          (qp_reg),
+        .best_valid  (best_valid),
+        .best_skip   (best_skip),
+        .best_dqp    (best_dqp),
+        .best_bits   (best_bits),
+        .qp_pred     (qp_pred),
+        .skip_run    (skip_run),
+        .slice_first (slice_first),
+        .slice_idx   (slice_idx),
+        .fin_pcm     (final_pcm),
+        .fin_skip    (fin_skip),
+        .fin_dqp     (fin_dqp),
+        .fin_qp      (fin_qp),
+        .fin_bits    (fin_bits),
+        .pcm_mbtype  (pcm_mbtype),
+        .end_run     (end_run),
+        .end_bits    (end_bits),
+        .own_bits    (own_bits),
+        .slice_over  (slice_over),
+        .refit       (refit)
+    );
 
     // OUTPUT BUFFERS
     wire         out_free_valid;
@@ -1001,16 +875,15 @@ module gv_md #(
     );
 
     // Final reconstruction and record sources
-    wire         final_pcm = !best_valid;
-    wire [2047:0] final_y = final_pcm ? src_y : rec_y[lbest_reg[0]];
-    wire [1023:0] final_c = final_pcm ? src_c : rec_c[best_intra ? cbest_reg : lbest_reg];
+    wire [2047:0] final_y = final_pcm ? src_y : best_from_i4 ? i4_rec : rec_y_best;
+    wire [1023:0] final_c = final_pcm ? src_c : rec_c_best;
     reg  [4:0]   copy_blk_d;
     reg          copy_lvl_d;
 
     always @* begin
         out_lvl_en = 1'b0;
         out_lvl_blk = copy_blk_d;
-        out_lvl_data = wl_rd_data;
+        out_lvl_data = (best_from_i4 && copy_blk_d < 5'd16) ? i4_lvl_rd_data : wl_rd_data;
         out_rec_en = 1'b0;
         out_rec_row = cnt_reg[4:0];
         out_rec_data = 128'd0;
@@ -1041,65 +914,6 @@ module gv_md #(
     end
 
     // MAIN SEQUENCE
-    wire accept = (state_reg == S_IDLE) && smc_idle && in_valid;
-    assign in_ready = (state_reg == S_IDLE) && smc_idle;
-
-    reg [3:0] l_ok;
-    reg [3:0] c_ok;
-
-    // Slice header length
-    reg [15:0] hdr_len;
-    wire [5:0] hdr_qp = qp_pred_reg;                // slice QP is QP_pred of the first MB
-    wire [1:0] dbf_idc = desc_reg[`GV_D_DBF_IDC_LSB +: 2];
-
-    always @* begin
-        hdr_len = {10'd0, ue_len({2'd0, mbn})} + {10'd0, ue_len(pframe ? 16'd5 : 16'd7)} + 16'd1 + 16'd16;
-        if (desc_reg[`GV_D_IDR]) begin
-            hdr_len = hdr_len + {10'd0, ue_len(desc_reg[`GV_D_IDR_ID_LSB +: 16])} + 16'd2;
-        end else begin
-            hdr_len = hdr_len + 16'd1;
-        end
-        if (pframe) begin
-            hdr_len = hdr_len + 16'd2;
-        end
-        hdr_len = hdr_len + {10'd0, se_len({10'd0, hdr_qp} - 16'd26)} + {10'd0, ue_len({14'd0, dbf_idc})};
-        if (dbf_idc != 2'd1) begin
-            hdr_len = hdr_len + {10'd0, se_len({{12{desc_reg[`GV_D_DBF_ALPHA_LSB+3]}}, desc_reg[`GV_D_DBF_ALPHA_LSB +: 4]})} +
-                      {10'd0, se_len({{12{desc_reg[`GV_D_DBF_BETA_LSB+3]}}, desc_reg[`GV_D_DBF_BETA_LSB +: 4]})};
-        end
-    end
-
-    // PCM bits at the current position
-    wire [4:0]  pcm_mbtype = pframe ? 5'd30 : 5'd25;
-    wire [5:0]  pcm_run_len = pframe ? ue_len({2'd0, skip_run_reg}) : 6'd0;
-    wire [5:0]  pcm_type_len = ue_len({11'd0, pcm_mbtype});
-    wire [2:0]  pcm_pos = slice_bits_reg[2:0] + pcm_run_len[2:0] + pcm_type_len[2:0];
-    wire [2:0]  pcm_align = 3'd0 - pcm_pos;
-    wire [12:0] pcm_bits = {7'd0, pcm_run_len} + {7'd0, pcm_type_len} + {10'd0, pcm_align} + 13'd3072;
-
-    // Final record values
-    wire        fin_skip   = best_valid && best_skip;
-    wire        fin_intra  = final_pcm || best_intra;
-    wire        fin_dqp    = !final_pcm && best_dqp;
-    wire [5:0]  fin_qp     = fin_dqp ? qp_reg : qp_pred_reg;
-    wire [12:0] fin_bits   = final_pcm ? pcm_bits : best_bits;
-    wire [13:0] run_after  = fin_skip ? skip_run_reg + 14'd1 : 14'd0;
-    wire        frame_last = tok_reg[`GV_TOK_FRM_LAST];
-    wire        new_slice  = (mbn == slice_first_reg) && (mbn != 14'd0);
-    // A skipped last MB that also opens a slice has two closing runs, and the record keeps its own
-    wire [13:0] end_run    = (frame_last && pframe && run_after != 14'd0) ? run_after :
-                             new_slice ? end_run_reg : 14'd0;
-    wire [5:0]  end_bits   = (end_run != 14'd0) ? ue_len({2'd0, end_run}) : 6'd0;
-
-    // SLICE FIT
-    wire [15:0] slice_max   = desc_reg[`GV_D_SLICE_MAX_LSB +: 16];
-    wire [15:0] slice_limit = slice_max - {8'd0, desc_reg[`GV_D_EP_RES_LSB +: 8]};
-    wire [5:0]  close_len   = (run_after != 14'd0) ? ue_len({2'd0, run_after}) : 6'd0;
-    wire [23:0] close_bits  = slice_bits_reg + {11'd0, fin_skip ? 13'd0 : fin_bits} + {18'd0, close_len} + 24'd1;
-    wire [23:0] close_bytes = 24'd1 + ((close_bits + 24'd7) >> 3);
-    wire        slice_over  = (slice_max != 16'd0) && (close_bytes > {8'd0, slice_limit});
-    wire        refit       = slice_over && (mbn != slice_first_reg);
-
     always @(posedge clk) begin
         if (!rst_n) begin
             state_reg       <= S_IDLE;
@@ -1110,18 +924,10 @@ module gv_md #(
             lbest_reg       <= 2'd1;
             cwork_reg       <= 2'd2;
             cbest_reg       <= 2'd3;
-            qp_pred_reg     <= 6'd0;
-            skip_run_reg    <= 14'd0;
-            slice_first_reg <= 14'd0;
-            slice_idx_reg   <= 14'd0;
-            slice_bits_reg  <= 24'd0;
-            end_run_reg     <= 14'd0;
-            lb_wr_en        <= 1'b0;
             out_commit      <= 1'b0;
             copy_lvl_d      <= 1'b0;
             best_valid      <= 1'b0;
         end else begin
-            lb_wr_en   <= 1'b0;
             out_commit <= 1'b0;
             copy_lvl_d <= 1'b0;
 
@@ -1133,12 +939,6 @@ module gv_md #(
                         if (accept && !slot_kill[in_tok[`GV_TOK_SLOT_LSB +: `GV_SLOT_W]]) begin
                             state_reg <= S_LOAD;
                             cnt_reg   <= 6'd0;
-                            if (in_tok[`GV_TOK_FRM_FIRST]) begin
-                                qp_pred_reg     <= desc_flat[in_tok[`GV_TOK_SLOT_LSB +: `GV_SLOT_W]*`GV_D_W + `GV_D_QP_LSB +: 6];
-                                skip_run_reg    <= 14'd0;
-                                slice_first_reg <= 14'd0;
-                                slice_idx_reg   <= 14'd0;
-                            end
                         end
                     end
 
@@ -1146,20 +946,16 @@ module gv_md #(
                         cnt_reg <= cnt_reg + 6'd1;
                         if (cnt_reg == 6'd24) begin
                             state_reg <= S_PREP;
-                            if (tok_reg[`GV_TOK_FRM_FIRST]) begin
-                                slice_bits_reg <= {8'd0, hdr_len};
-                            end
                         end
                     end
 
-                    S_PREP: begin
+                    S_PREP: if (i16_idle) begin
                         cnt_reg  <= 6'd0;
                         best_valid <= 1'b0;
                         best_j   <= J_NONE;
                         cbest_j  <= J_NONE;
                         skip_mv  <= skip_vector;
-                        skip_honoured <= pframe && res_reg[`GV_FR_ESKIP] &&
-                                         (skip_vector == res_reg[`GV_FR_SKIPMV_LSB +: 20]);
+                        skip_honoured <= eskip_now;
                         if (pframe) begin
                             phase_reg <= PH_SKIP;
                             state_reg <= S_SKIP;
@@ -1181,7 +977,8 @@ module gv_md #(
                             best_dqp    <= 1'b0;
                             best_nmvd   <= 5'd0;
                             best_bits   <= 13'd0;
-                            best_j      <= {11'd0, luma_ssd + {1'b0, chroma_ssd}, 4'd0};
+                            best_from_i4 <= 1'b0;
+                            best_j      <= {11'd0, skip_ssd_l + {1'b0, skip_ssd_c}, 4'd0};
                             best_mv     <= {16{skip_mv}};
                             for (k = 0; k < 27; k = k + 1) begin
                                 best_tc[k] <= 5'd0;
@@ -1213,40 +1010,56 @@ module gv_md #(
                         if (cnt_reg + 6'd1 >= {1'b0, part_total}) begin
                             cand_nmvd <= part_total;
                             cnt_reg   <= 6'd0;
+                            pass_reg  <= 1'b0;
                             state_reg <= S_LBLK;
                         end
                     end
 
                     S_LDC: begin
-                        state_reg <= S_LBLK;
-                        cnt_reg   <= 6'd0;
+                        if (dcy_ready) begin
+                            cnt_reg   <= 6'd0;
+                            pass_reg  <= 1'b1;
+                            state_reg <= S_LBLK;
+                        end
                     end
 
                     S_LBLK: begin
-                        cnt_reg <= cnt_reg + 6'd1;
-                        if (cnt_reg == 6'd15) begin
-                            cnt_reg <= 6'd0;
-                            if (phase_reg == PH_INTER) begin
-                                state_reg <= S_CDC;
-                            end else begin
-                                state_reg <= S_EVAL;
+                        if (main_issue) begin
+                            cnt_reg <= cnt_reg + 6'd1;
+                            if (cnt_reg == 6'd15) begin
+                                cnt_reg <= 6'd0;
+                                if (phase_reg == PH_INTER) begin
+                                    state_reg <= S_CBLK;
+                                end else if (!pass_reg) begin
+                                    state_reg <= S_LDC;
+                                end else begin
+                                    state_reg <= S_DRAIN;
+                                end
                             end
                         end
                     end
 
                     S_CDC: begin
-                        cnt_reg <= cnt_reg + 6'd1;
-                        if (cnt_reg == 6'd1) begin
+                        if (dcc_ready) begin
                             cnt_reg   <= 6'd0;
+                            pass_reg  <= 1'b1;
                             state_reg <= S_CBLK;
                         end
                     end
 
                     S_CBLK: begin
-                        cnt_reg <= cnt_reg + 6'd1;
-                        if (cnt_reg == 6'd7) begin
-                            cnt_reg   <= 6'd0;
-                            state_reg <= (phase_reg == PH_CHROMA) ? S_CEVAL : S_EVAL;
+                        if (main_issue) begin
+                            cnt_reg <= cnt_reg + 6'd1;
+                            if (cnt_reg == 6'd7) begin
+                                cnt_reg   <= 6'd0;
+                                state_reg <= pass_reg ? S_DRAIN : S_CDC;
+                            end
+                        end
+                    end
+
+                    S_DRAIN: begin
+                        if (code_idle) begin
+                            state_reg <= (phase_reg == PH_CHROMA) ? S_CEVAL : S_MBRATE;
                         end
                     end
 
@@ -1260,20 +1073,29 @@ module gv_md #(
                             best_i16     <= (phase_reg == PH_I16);
                             best_mbtype  <= ev_mbtype;
                             best_sub     <= (phase_reg == PH_INTER && cand_idx == `GV_CAND_8X8) ? cur_sub : 8'd0;
-                            best_i4      <= cand_i4;
-                            best_i4_mode <= cand_i4_mode;
+                            best_i4      <= ev_i4 ? i4_codes : 64'd0;
+                            best_i4_mode <= ev_i4 ? i4_modes : 64'd0;
+                            best_from_i4 <= ev_i4;
                             best_cbp     <= ev_cbp;
                             best_dqp     <= ev_dqp;
                             best_nmvd    <= (phase_reg == PH_INTER) ? cand_nmvd : 5'd0;
                             best_mvd     <= cand_mvd;
                             best_mv      <= (phase_reg == PH_INTER) ? cur_mv : 320'd0;
-                            best_bits    <= ev_bits[12:0];
+                            best_bits    <= ev_bits;
                             for (k = 0; k < 27; k = k + 1) begin
-                                best_tc[k] <= cand_tc[k];
-                                best_nc[k] <= cand_nc[k];
+                                if (ev_i4 && k < 16) begin
+                                    best_tc[k] <= i4_tc_flat[5*k +: 5];
+                                    best_nc[k] <= i4_nc_flat[6*k +: 6];
+                                end else begin
+                                    best_tc[k] <= cand_tc_flat[5*k +: 5];
+                                    best_nc[k] <= cand_nc_flat[6*k +: 6];
+                                end
                             end
-                            lwork_reg <= lbest_reg;
-                            lbest_reg <= lwork_reg;
+                            // The 4x4 candidate keeps its levels and samples in its own unit
+                            if (!ev_i4) begin
+                                lwork_reg <= lbest_reg;
+                                lbest_reg <= lwork_reg;
+                            end
                         end
 
                         // Next candidate
@@ -1296,36 +1118,33 @@ module gv_md #(
                             state_reg <= S_LSET;
                         end else if (phase_reg == PH_I16) begin
                             phase_reg <= PH_I4;
-                            state_reg <= S_I4SRCH;
+                            state_reg <= S_I4WAIT;
                         end else begin
                             state_reg <= S_FINAL;
                         end
                     end
 
                     S_CSATD: begin
-                        cnt_reg <= cnt_reg + 6'd1;
-                        csatd[cnt_reg[1:0]] <= satd_c_sum;
-                        c_ok[cnt_reg[1:0]] <= cpred_ok;
-                        if (cnt_reg == 6'd3) begin
-                            state_reg <= S_CSET;
-                            sub_reg   <= 1'b0;
-                            cnt_reg   <= 6'd0;
-                            cmode_mask <= 4'd0;
+                        if (isrch_ready) begin
+                            cmode_mask <= c_pick;
+                            state_reg  <= S_CSET;
+                            sub_reg    <= 1'b0;
+                            cnt_reg    <= 6'd1;
                         end
                     end
 
                     S_CSET: begin
-                        // The first pass through here only builds the shortlist
-                        if (cnt_reg == 6'd0 && !sub_reg) begin
-                            cmode_mask <= two_best(c_ok, {csatd[3], csatd[2], csatd[1], csatd[0]});
-                            cnt_reg <= 6'd1;
-                        end else if (cnt_reg == 6'd1) begin
+                        if (cnt_reg == 6'd1) begin
                             cand_mode <= lowest_set(cmode_mask[2:0]);
                             cmode_mask[lowest_set(cmode_mask[2:0])] <= 1'b0;
                             cnt_reg <= 6'd2;
                         end else begin
-                            cnt_reg   <= 6'd0;
-                            state_reg <= S_CDC;
+                            cnt_reg <= cnt_reg + 6'd1;
+                            if (cnt_reg == 6'd11) begin
+                                cnt_reg   <= 6'd0;
+                                pass_reg  <= 1'b0;
+                                state_reg <= S_CBLK;
+                            end
                         end
                     end
 
@@ -1333,15 +1152,6 @@ module gv_md #(
                         if (cc_j < cbest_j) begin
                             cbest_j       <= cc_j;
                             cbest_mode    <= cand_mode;
-                            cbest_cbp     <= cc_cbpc;
-                            cbest_dc_bits <= cdc_bits;
-                            cbest_ac_bits <= cac_bits;
-                            cbest_ssd     <= chroma_ssd;
-                            cbest_bad     <= chroma_bad;
-                            for (k = 0; k < 10; k = k + 1) begin
-                                cbest_tc[k] <= cand_tc[17 + k];
-                                cbest_nc[k] <= cand_nc[17 + k];
-                            end
                             cwork_reg <= cbest_reg;
                             cbest_reg <= cwork_reg;
                         end
@@ -1358,71 +1168,41 @@ module gv_md #(
                     end
 
                     S_LSATD: begin
-                        cnt_reg <= cnt_reg + 6'd1;
-                        lsatd[cnt_reg[1:0]] <= satd_l_sum;
-                        l_ok[cnt_reg[1:0]] <= lpred_avail;
-                        if (cnt_reg == 6'd3) begin
-                            cnt_reg   <= 6'd0;
-                            state_reg <= S_LSET;
-                        end
+                        lmode_mask <= i16_pick;
+                        cnt_reg    <= 6'd1;
+                        state_reg  <= S_LSET;
                     end
 
                     S_LSET: begin
-                        if (cnt_reg == 6'd0) begin
-                            lmode_mask <= two_best(l_ok, {lsatd[3], lsatd[2], lsatd[1], lsatd[0]});
-                            cnt_reg <= 6'd1;
-                        end else if (cnt_reg == 6'd1) begin
+                        if (cnt_reg == 6'd1) begin
                             cand_mode <= lowest_set(lmode_mask[2:0]);
                             lmode_mask[lowest_set(lmode_mask[2:0])] <= 1'b0;
                             cnt_reg <= 6'd2;
                         end else begin
-                            cnt_reg   <= 6'd0;
-                            state_reg <= S_LDC;
+                            cnt_reg <= cnt_reg + 6'd1;
+                            if (cnt_reg == 6'd19) begin
+                                cnt_reg   <= 6'd0;
+                                pass_reg  <= 1'b0;
+                                state_reg <= S_LBLK;
+                            end
                         end
                     end
 
-                    S_I4SRCH: begin
-                        i4_trials <= i4_pick;
-                        i4_pm     <= i4_pred_mode;
-                        i4_best_j <= J_NONE;
-                        state_reg <= S_I4TRY;
-                    end
-
-                    S_I4TRY: begin
-                        i4_trials[i4_try_mode] <= 1'b0;
-                        if (i4_try_j < i4_best_j) begin
-                            i4_best_j      <= i4_try_j;
-                            i4_best_mode   <= i4_try_mode;
-                            i4_best_levels <= x_levels;
-                            i4_best_rec    <= x_recon;
-                            i4_best_tc     <= x_tc;
-                            i4_best_bits   <= x_bits;
-                            i4_best_ssd    <= x_ssd;
-                            i4_best_bad    <= x_bad || x_range_bad;
-                        end
-                        if ((i4_trials & ~(9'd1 << i4_try_mode)) == 9'd0) begin
-                            state_reg <= S_I4PUT;
+                    S_I4WAIT: begin
+                        if (i4_done_mb) begin
+                            state_reg <= S_MBRATE;
                         end
                     end
 
-                    S_I4PUT: begin
-                        cnt_reg <= cnt_reg + 6'd1;
-                        if (cnt_reg == 6'd15) begin
-                            cnt_reg   <= 6'd0;
+                    S_MBRATE: begin
+                        if (ev_done) begin
                             state_reg <= S_EVAL;
-                        end else begin
-                            state_reg <= S_I4SRCH;
                         end
                     end
 
                     S_FINAL: begin
                         if (refit) begin
                             // Close the slice before this MB and decide it again as the first of a new one
-                            end_run_reg     <= skip_run_reg;
-                            skip_run_reg    <= 14'd0;
-                            slice_first_reg <= mbn;
-                            slice_idx_reg   <= slice_idx_reg + 14'd1;
-                            slice_bits_reg  <= {8'd0, hdr_len};
                             cnt_reg         <= 6'd0;
                             state_reg       <= S_LOAD;
                         end else begin
@@ -1448,10 +1228,6 @@ module gv_md #(
 
                     S_DONE: begin
                         out_commit     <= 1'b1;
-                        lb_wr_en       <= 1'b1;
-                        qp_pred_reg    <= fin_qp;
-                        skip_run_reg   <= run_after;
-                        slice_bits_reg <= slice_bits_reg + {11'd0, fin_bits};
                         state_reg      <= S_IDLE;
                     end
 
@@ -1474,8 +1250,6 @@ module gv_md #(
     wire [2:0] inter_rest = inter_mask[2:0] & ~(3'd1 << lowest_set(inter_mask[2:0]));
 
     // TOKEN CAPTURE AND DATA PATH REGISTERS
-    wire [3:0] load_row  = cnt_reg[3:0] - 4'd1;     // row of the read issued last cycle
-    wire [2:0] load_crow = cnt_reg[2:0] - 3'd1;
     always @(posedge clk) begin
         if (accept) begin
             tok_reg      <= in_tok;
@@ -1486,244 +1260,25 @@ module gv_md #(
             qp_reg       <= rc_mb_qp[in_tok[`GV_TOK_SLOT_LSB +: `GV_SLOT_W]*`GV_QP_W +: `GV_QP_W];
         end
 
-        // Source rows
-        if (state_reg == S_LOAD && cnt_reg != 6'd0 && cnt_reg <= 6'd24) begin
-            if (cnt_reg <= 6'd16) begin
-                src_y[128*load_row +: 128] <= src_rd_data;
-            end else begin
-                for (k = 0; k < 8; k = k + 1) begin
-                    src_c[8*(8*load_crow + k) +: 8]       <= src_rd_data[16*k +: 8];
-                    src_c[512 + 8*(8*load_crow + k) +: 8] <= src_rd_data[16*k + 8 +: 8];
-                end
-            end
-        end
-
-        // Context of the MB above and above right
-        if (state_reg == S_LOAD && cnt_reg == 6'd1) begin
-            top_y     <= lb_pix_rd[127:0];
-            top_cb    <= lb_pix_rd[191:128];
-            top_cr    <= lb_pix_rd[255:192];
-            top_mv    <= lb_info_rd[79:0];
-            top_inter <= lb_info_rd[80];
-            top_tc    <= lb_info_rd[100:81];
-            top_ctc   <= lb_info_rd[120:101];
-            top_modes <= lb_info_rd[136:121];
-        end
-        if (state_reg == S_LOAD && cnt_reg == 6'd2) begin
-            ar_y     <= lb_pix_rd[31:0];
-            ar_mv    <= lb_info_rd[19:0];
-            ar_inter <= lb_info_rd[80];
-        end
-        if (state_reg == S_LOAD && cnt_reg == 6'd3) begin
-            al_y     <= above_corner[7:0];
-            al_cb    <= above_corner[15:8];
-            al_cr    <= above_corner[23:16];
-            al_mv    <= above_corner_mv[19:0];
-            al_inter <= above_corner_mv[20];
-            avail_a  <= (mb_x != 7'd0) && (mbn - 14'd1 >= slice_first_reg);
-            avail_b  <= (mb_y != 7'd0) && (mbn - {7'd0, wmb} >= slice_first_reg);
-            avail_c  <= (mb_y != 7'd0) && (mb_x + 7'd1 < wmb) && (mbn - {7'd0, wmb} + 14'd1 >= slice_first_reg);
-            avail_d  <= (mb_y != 7'd0) && (mb_x != 7'd0) && (mbn - {7'd0, wmb} - 14'd1 >= slice_first_reg);
-        end
-
         // Shortlist of FME candidates
         if (state_reg == S_PREP) begin
             inter_first  <= lowest_set(inter_mask[2:0]);
             inter_second <= lowest_set(inter_rest[2:0]);
-        end
-
-        // Intra predictions under test
-        if (state_reg == S_CSET && cnt_reg == 6'd2) begin
-            pred_c <= {cpred_cr, cpred_cb};
-        end
-        if (state_reg == S_LSET && cnt_reg == 6'd2) begin
-            pred_y <= lpred;
-        end
-
-        // Skip prediction rows
-        if (state_reg == S_PREP) begin
-            luma_ssd   <= 25'd0;
-            chroma_ssd <= 24'd0;
-        end
-        if (state_reg == S_SKIP && smc_luma_valid) begin
-            pred_y[128*smc_luma_row +: 128] <= smc_luma_data;
-            luma_ssd <= luma_ssd + {5'd0, row_ssd_l};
-        end
-        if (state_reg == S_SKIP && smc_chroma_valid) begin
-            for (k = 0; k < 8; k = k + 1) begin
-                pred_c[8*(8*smc_chroma_row + k) +: 8]       <= smc_chroma_data[16*k +: 8];
-                pred_c[512 + 8*(8*smc_chroma_row + k) +: 8] <= smc_chroma_data[16*k + 8 +: 8];
-            end
-            chroma_ssd <= chroma_ssd + {4'd0, row_ssd_c};
-        end
-
-        // The skip reconstruction is its prediction
-        if (state_reg == S_SKIP && smc_done) begin
-            rec_y[lwork_reg[0]] <= pred_y;
-            rec_c[lwork_reg]    <= pred_c;
-        end
-
-        // FME prediction rows
-        if (state_reg == S_PRED_RD && cnt_reg != 6'd0) begin
-            if (cnt_reg <= 6'd16) begin
-                pred_y[128*load_row +: 128] <= pred_rd_data;
-            end else begin
-                for (k = 0; k < 8; k = k + 1) begin
-                    pred_c[8*(8*load_crow + k) +: 8]       <= pred_rd_data[16*k +: 8];
-                    pred_c[512 + 8*(8*load_crow + k) +: 8] <= pred_rd_data[16*k + 8 +: 8];
-                end
-            end
-        end
-
-        // Candidate accumulators start clean
-        if (state_reg == S_PRED_RD || state_reg == S_LSET || (state_reg == S_I4SRCH && cnt_reg == 6'd0 && phase_reg == PH_I4 &&
-                                                              i4_blk == 4'd0)) begin
-            for (k = 0; k < 4; k = k + 1) begin
-                l8_bits[k] <= 10'd0;
-            end
-            l8_nz        <= 4'd0;
-            ldc_bits     <= 10'd0;
-            luma_ssd     <= 25'd0;
-            cand_bad     <= 1'b0;
-            cand_i4      <= 64'd0;
-            cand_i4_mode <= 64'd0;
-            i4_mode_bits <= 7'd0;
-            cand_tc[16]  <= 5'd0;
-            cand_nc[16]  <= 6'd0;
-        end
-        if (state_reg == S_PRED_RD || state_reg == S_CSET) begin
-            cdc_bits   <= 10'd0;
-            cac_bits   <= 11'd0;
-            cdc_nz     <= 1'b0;
-            cac_nz     <= 1'b0;
-            chroma_ssd <= 24'd0;
-            chroma_bad <= 1'b0;
-        end
-
-        // Intra candidates take the chosen chroma
-        if (state_reg == S_LSET || (state_reg == S_I4SRCH && i4_blk == 4'd0)) begin
-            cdc_bits   <= cbest_dc_bits;
-            cac_bits   <= cbest_ac_bits;
-            cdc_nz     <= (cbest_cbp != 2'd0);
-            cac_nz     <= (cbest_cbp == 2'd2);
-            chroma_ssd <= cbest_ssd;
-            chroma_bad <= cbest_bad;
-            for (k = 0; k < 10; k = k + 1) begin
-                cand_tc[17 + k] <= cbest_tc[k];
-                cand_nc[17 + k] <= cbest_nc[k];
-            end
-        end
-
-        // Luma DC
-        if (state_reg == S_LDC) begin
-            dcy_deq     <= dc_deq_out;
-            ldc_bits    <= dc_bits;
-            cand_tc[16] <= dc_tc;
-            cand_nc[16] <= dc_nc;
-            if (dc_bad || dc_range_bad) begin
-                cand_bad <= 1'b1;
-            end
-        end
-
-        // Luma blocks
-        if (state_reg == S_LBLK) begin
-            cand_tc[{1'b0, lblk}] <= x_tc;
-            cand_nc[{1'b0, lblk}] <= x_nc;
-            l8_bits[lblk[3:2]] <= l8_bits[lblk[3:2]] + x_bits;
-            if (x_tc != 5'd0) begin
-                l8_nz[lblk[3:2]] <= 1'b1;
-            end
-            if (x_bad || x_range_bad) begin
-                cand_bad <= 1'b1;
-            end
-            luma_ssd <= luma_ssd + {5'd0, x_ssd};
-            for (r = 0; r < 4; r = r + 1) begin
-                rec_y[lwork_reg[0]][8*(16*(4*blk_y(lblk) + r) + 4*blk_x(lblk)) +: 32] <= x_recon[32*r +: 32];
-            end
-        end
-
-        // Chroma DC
-        if (state_reg == S_CDC) begin
-            dcc_deq[128*cnt_reg[0] +: 128] <= dc_deq_out[127:0];
-            cand_tc[5'd17 + {4'd0, cnt_reg[0]}] <= dc_tc;
-            cand_nc[5'd17 + {4'd0, cnt_reg[0]}] <= 6'h3F;
-            cdc_bits <= cdc_bits + dc_bits;
-            if (dc_tc != 5'd0) begin
-                cdc_nz <= 1'b1;
-            end
-            if (dc_bad || dc_range_bad) begin
-                chroma_bad <= 1'b1;
-            end
-        end
-
-        // Chroma AC
-        if (state_reg == S_CBLK) begin
-            cand_tc[5'd19 + {2'd0, cnt_reg[2:0]}] <= x_tc;
-            cand_nc[5'd19 + {2'd0, cnt_reg[2:0]}] <= x_nc;
-            cac_bits <= cac_bits + {1'b0, x_bits};
-            if (x_tc != 5'd0) begin
-                cac_nz <= 1'b1;
-            end
-            if (x_bad || x_range_bad) begin
-                chroma_bad <= 1'b1;
-            end
-            chroma_ssd <= chroma_ssd + {4'd0, x_ssd};
-            for (r = 0; r < 4; r = r + 1) begin
-                rec_c[cbank][512*cblk_cr + 8*(8*(4*cblk_y + r) + 4*cblk_x) +: 32] <= x_recon[32*r +: 32];
-            end
-        end
-
-        // I4 block commit
-        if (state_reg == S_I4PUT) begin
-            cand_tc[{1'b0, lblk}] <= i4_best_tc;
-            cand_nc[{1'b0, lblk}] <= x_nc;
-            l8_bits[lblk[3:2]] <= l8_bits[lblk[3:2]] + i4_best_bits;
-            if (i4_best_tc != 5'd0) begin
-                l8_nz[lblk[3:2]] <= 1'b1;
-            end
-            if (i4_best_bad) begin
-                cand_bad <= 1'b1;
-            end
-            luma_ssd <= luma_ssd + {5'd0, i4_best_ssd};
-            cand_i4_mode[4*lblk +: 4] <= i4_best_mode;
-            if (i4_best_mode == i4_pm) begin
-                cand_i4[4*lblk +: 4] <= 4'd8;
-                i4_mode_bits <= i4_mode_bits + 7'd1;
-            end else begin
-                cand_i4[4*lblk +: 4] <= (i4_best_mode < i4_pm) ? i4_best_mode : i4_best_mode - 4'd1;
-                i4_mode_bits <= i4_mode_bits + 7'd4;
-            end
-            for (r = 0; r < 4; r = r + 1) begin
-                rec_y[lwork_reg[0]][8*(16*(4*blk_y(lblk) + r) + 4*blk_x(lblk)) +: 32] <= i4_best_rec[32*r +: 32];
-            end
         end
     end
 
     // RECORD, DEBLOCKING PARAMETERS AND CONTEXT OF THE FINAL CHOICE
     wire [134:0]       best_tc_flat;
     wire [161:0]       best_nc_flat;
-    wire [49:0]        cbest_tc_flat;
-    wire [59:0]        cbest_nc_flat;
     wire [`GV_R_W-1:0] rec_hdr;
     wire [`GV_F_W-1:0] rec_par;
     wire [79:0]        fin_mv_bottom;
-    wire [127:0]       fin_left_y;
-    wire [63:0]        fin_left_cb;
-    wire [63:0]        fin_left_cr;
-    wire [79:0]        fin_mv_right;
-    wire [19:0]        fin_tc_right;
-    wire [19:0]        fin_ctc_right;
-    wire [15:0]        fin_modes_right;
 
     genvar gb;
     generate
         for (gb = 0; gb < 27; gb = gb + 1) begin : g_best_flat
             assign best_tc_flat[5*gb +: 5] = best_tc[gb];
             assign best_nc_flat[6*gb +: 6] = best_nc[gb];
-        end
-        for (gb = 0; gb < 10; gb = gb + 1) begin : g_cbest_flat
-            assign cbest_tc_flat[5*gb +: 5] = cbest_tc[gb];
-            assign cbest_nc_flat[6*gb +: 6] = cbest_nc[gb];
         end
     endgenerate
 
@@ -1751,14 +1306,14 @@ module gv_md #(
         .cbest_cbp    (cbest_cbp),
         .cbest_tc     (cbest_tc_flat),
         .cbest_nc     (cbest_nc_flat),
-        .dqp          (dqp_value[6:0]),
-        .slice_start  (mbn == slice_first_reg),
+        .dqp          (dqp_value),
+        .slice_start  (mbn == slice_first),
         .slice_end    (frame_last),
-        .skip_run     (skip_run_reg),
+        .skip_run     (skip_run),
         .end_run      (end_run),
         .end_bits     (end_bits),
         .oversize     (slice_over),
-        .slice_idx    (slice_idx_reg),
+        .slice_idx    (slice_idx),
         .final_y      (final_y),
         .final_c      (final_c),
         .hdr          (rec_hdr),
@@ -1780,18 +1335,6 @@ module gv_md #(
             hdr_reg <= rec_hdr;
             par_reg <= rec_par;
         end
-        if (state_reg == S_DONE) begin
-            left_y          <= fin_left_y;
-            left_cb         <= fin_left_cb;
-            left_cr         <= fin_left_cr;
-            left_mv         <= fin_mv_right;
-            left_inter      <= !fin_intra;
-            left_tc         <= fin_tc_right;
-            left_ctc        <= fin_ctc_right;
-            left_modes      <= fin_modes_right;
-            above_corner    <= {top_cr[63:56], top_cb[63:56], top_y[127:120]};
-            above_corner_mv <= {top_inter, top_mv[79:60]};
-        end
     end
 
     // RELEASES, DONE AND BITS
@@ -1804,7 +1347,7 @@ module gv_md #(
     assign done_info     = {!fin_intra, fin_mv_bottom};
     assign mb_bits_valid = finish;
     assign mb_bits_slot  = slot;
-    assign mb_bits       = (fin_skip ? 13'd0 : fin_bits) + {7'd0, end_bits};
+    assign mb_bits       = (fin_skip ? 13'd0 : fin_bits) + {7'd0, end_bits} + {7'd0, own_bits};
 
     reg [`GV_NUM_SLOTS-1:0] own_busy;
     always @* begin

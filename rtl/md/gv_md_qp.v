@@ -1,13 +1,8 @@
-// Per-QP constants of mode decision
+// Lambdas of mode decision by QP
 module gv_md_qp (
-    input  wire [5:0]        qp,
-    input  wire signed [4:0] chroma_offset,
-    output reg  [16:0]       lambda_mode,     // LAMBDA_MODE_Q4
-    output reg  [8:0]        lambda_motion,   // LAMBDA_MOTION_Q2
-    output wire [3:0]        qp_div,
-    output wire [2:0]        qp_mod,
-    output wire [3:0]        qpc_div,
-    output wire [2:0]        qpc_mod
+    input  wire [5:0]  qp,
+    output reg  [16:0] lambda_mode,     // LAMBDA_MODE_Q4
+    output reg  [8:0]  lambda_motion    // LAMBDA_MOTION_Q2
 );
 
     // LAMBDA TABLES
@@ -126,80 +121,5 @@ module gv_md_qp (
             default: lambda_motion = 9'd334;
         endcase
     end
-
-    // CHROMA QP
-    reg [5:0] qpc;
-    wire signed [7:0] qpi_raw = $signed({2'd0, qp}) + {{3{chroma_offset[4]}}, chroma_offset};
-    wire [5:0] qpi = (qpi_raw < 0) ? 6'd0 : (qpi_raw > 8'sd51) ? 6'd51 : qpi_raw[5:0];
-
-    always @* begin
-        case (qpi)
-            6'd0: qpc = 6'd0;
-            6'd1: qpc = 6'd1;
-            6'd2: qpc = 6'd2;
-            6'd3: qpc = 6'd3;
-            6'd4: qpc = 6'd4;
-            6'd5: qpc = 6'd5;
-            6'd6: qpc = 6'd6;
-            6'd7: qpc = 6'd7;
-            6'd8: qpc = 6'd8;
-            6'd9: qpc = 6'd9;
-            6'd10: qpc = 6'd10;
-            6'd11: qpc = 6'd11;
-            6'd12: qpc = 6'd12;
-            6'd13: qpc = 6'd13;
-            6'd14: qpc = 6'd14;
-            6'd15: qpc = 6'd15;
-            6'd16: qpc = 6'd16;
-            6'd17: qpc = 6'd17;
-            6'd18: qpc = 6'd18;
-            6'd19: qpc = 6'd19;
-            6'd20: qpc = 6'd20;
-            6'd21: qpc = 6'd21;
-            6'd22: qpc = 6'd22;
-            6'd23: qpc = 6'd23;
-            6'd24: qpc = 6'd24;
-            6'd25: qpc = 6'd25;
-            6'd26: qpc = 6'd26;
-            6'd27: qpc = 6'd27;
-            6'd28: qpc = 6'd28;
-            6'd29: qpc = 6'd29;
-            6'd30: qpc = 6'd29;
-            6'd31: qpc = 6'd30;
-            6'd32: qpc = 6'd31;
-            6'd33: qpc = 6'd32;
-            6'd34: qpc = 6'd32;
-            6'd35: qpc = 6'd33;
-            6'd36: qpc = 6'd34;
-            6'd37: qpc = 6'd34;
-            6'd38: qpc = 6'd35;
-            6'd39: qpc = 6'd35;
-            6'd40: qpc = 6'd36;
-            6'd41: qpc = 6'd36;
-            6'd42: qpc = 6'd37;
-            6'd43: qpc = 6'd37;
-            6'd44: qpc = 6'd37;
-            6'd45: qpc = 6'd38;
-            6'd46: qpc = 6'd38;
-            6'd47: qpc = 6'd38;
-            6'd48: qpc = 6'd39;
-            6'd49: qpc = 6'd39;
-            6'd50: qpc = 6'd39;
-            6'd51: qpc = 6'd39;
-            default: qpc = 6'd39;
-        endcase
-    end
-
-    // Quotient by six as (qp * 43) >> 8, exact for 0..51
-    /* verilator lint_off UNUSEDSIGNAL */
-    wire [11:0] div_full  = {6'd0, qp} * 12'd43;     // the low bits are the dropped fraction
-    wire [11:0] divc_full = {6'd0, qpc} * 12'd43;
-    /* verilator lint_on UNUSEDSIGNAL */
-    wire [2:0]  qp_times6  = {qp_div[0], 2'd0} + {qp_div[1:0], 1'b0};
-    wire [2:0]  qpc_times6 = {qpc_div[0], 2'd0} + {qpc_div[1:0], 1'b0};
-    assign qp_div  = div_full[11:8];
-    assign qpc_div = divc_full[11:8];
-    assign qp_mod  = qp[2:0] - qp_times6;
-    assign qpc_mod = qpc[2:0] - qpc_times6;
 
 endmodule

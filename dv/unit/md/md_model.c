@@ -1294,7 +1294,8 @@ int md_c_check(int cmbx, int cmby, int last, const svBitVecVal *hdr, const svBit
     last_oversize = oversize;
     if (last) {
         int er = pframe ? skip_run : 0;
-        if (er != 0 || !s_start0 || n == 0) {
+        /* A last MB alone in its slice carries the previous slice's run, checked above */
+        if (!s_start0 || n == 0) {
             CHECK(end_run == er, "closing skip run %d, expected %d", end_run, er);
             CHECK(end_bits == (er ? ue_len(er) : 0), "closing run bits %d", end_bits);
         }

@@ -170,11 +170,20 @@ module tb_md #(
     longint  md_cycles_sum = 0;
     int      md_cycles_max = 0;
     int      accept_cycle;
+    bit      decide_open = 0;      // the first decision of the accepted MB is pending
+    longint  decide_sum = 0;
+    int      decide_max = 0;
+    int      decide_count = 0;
+    int      block_start = 0;      // intra 4x4 block, search to choice
+    int      block_max = 0;
+    int      block_min = 0;
+    bit [2:0] i4_state_last = '0;
     int      timed_mbs = 0;
     int      expect_bits [$];
     bit [`GV_MDI_W-1:0] done_q [$];
     int      killed_outputs = 0;
     int      pcm_count = 0;
+    int      lone_skip_count = 0;
     int      skip_count = 0;
     int      i16_count = 0;
     int      i4_count = 0;
@@ -251,6 +260,31 @@ module tb_md #(
         end
         if (in_valid && in_ready) begin
             accept_cycle <= cycle;
+            decide_open  <= 1'b1;
+        end
+
+        // Intra 4x4 blocks, from the search state (1) to the choice (4) of the candidate unit
+        i4_state_last <= dut.u_i4.state_reg;
+        if (dut.u_i4.state_reg == 3'd1 && i4_state_last != 3'd1) begin
+            block_start <= cycle;
+        end
+        if (dut.u_i4.state_reg == 3'd4 && i4_state_last != 3'd4) begin
+            if (cycle - block_start > block_max) begin
+                block_max = cycle - block_start;
+            end
+            if (block_min == 0 || cycle - block_start < block_min) begin
+                block_min = cycle - block_start;
+            end
+        end
+
+        // First decision, before any second pass for slice fit; S_FINAL is state 19 of the DUT
+        if (decide_open && dut.state_reg == 5'd19) begin
+            decide_open <= 1'b0;
+            decide_sum += cycle - accept_cycle;
+            decide_count++;
+            if (cycle - accept_cycle > decide_max) begin
+                decide_max = cycle - accept_cycle;
+            end
         end
         if ((src_release || pred_release) && slot_kill[frame_slot]) begin
             $error("release for a killed slot");
@@ -270,6 +304,7 @@ module tb_md #(
         int mbx;
         int mby;
         int bits_seen;
+        bit own_close;
         bit [`GV_MDI_W-1:0] info;
         bit [`GV_MDI_W-1:0] want;
         // Writer side
@@ -342,7 +377,11 @@ module tb_md #(
             errors++;
         end else begin
             bits_seen = expect_bits.pop_front();
-            if (bits_seen != (c_hdr[`GV_R_SKIP] ? 0 : est) + c_hdr[`GV_R_END_BITS_LSB +: 8]) begin
+            // A skipped last MB that opens its own slice also pays that slice's closing run of 1
+            own_close = c_tok[`GV_TOK_FRM_LAST] && c_hdr[`GV_R_SKIP] && c_hdr[`GV_R_SLICE_START] &&
+                        (mbx != 0 || mby != 0);
+            if (own_close) lone_skip_count++;
+            if (bits_seen != (c_hdr[`GV_R_SKIP] ? 0 : est) + c_hdr[`GV_R_END_BITS_LSB +: 8] + (own_close ? 3 : 0)) begin
                 $error("mb_bits %0d for MB (%0d,%0d), record says %0d", bits_seen, mbx, mby, est);
                 errors++;
             end
@@ -589,6 +628,10 @@ module tb_md #(
 
         $display("md mode counts: skip %0d inter %0d i16 %0d i4 %0d pcm %0d", skip_count, inter_count, i16_count,
                  i4_count, pcm_count);
+        $display("md skipped last MBs alone in their slice: %0d", lone_skip_count);
+        $display("md first decision: max %0d, mean %0d cycles over %0d MBs (budget 640)", decide_max,
+                 decide_sum / (decide_count > 0 ? decide_count : 1), decide_count);
+        $display("md intra 4x4 block: min %0d, max %0d cycles (budget 36)", block_min, block_max);
         $display("md cycles per MB: max %0d, mean %0d over %0d MBs (budget 640)", md_cycles_max,
                  md_cycles_sum / (timed_mbs > 0 ? timed_mbs : 1), timed_mbs);
         if (INTER_ENABLE == 0 && (skip_count + inter_count) != 0) begin
