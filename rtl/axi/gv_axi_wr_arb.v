@@ -98,7 +98,7 @@ module gv_axi_wr_arb (
     wire addr_phase = (state_reg == ST_ADDR);
     wire data_phase = (state_reg == ST_DATA);
 
-    assign m_axi_awvalid = addr_phase;
+    assign m_axi_awvalid = rst_n && addr_phase;
     assign m_axi_awid    = grant_reg ? `GV_AWID_ODMA : `GV_AWID_DBF;
     assign m_axi_awaddr  = grant_reg ? c1_awaddr : c0_awaddr;
     assign m_axi_awlen   = grant_reg ? c1_awlen : c0_awlen;
@@ -108,7 +108,7 @@ module gv_axi_wr_arb (
     assign c1_awready    = addr_phase && grant_reg && m_axi_awready;
 
     // DATA CHANNEL
-    assign m_axi_wvalid = data_phase && (grant_reg ? c1_wvalid : c0_wvalid);
+    assign m_axi_wvalid = rst_n && data_phase && (grant_reg ? c1_wvalid : c0_wvalid);
     assign m_axi_wdata  = grant_reg ? c1_wdata : c0_wdata;
     assign m_axi_wstrb  = grant_reg ? c1_wstrb : c0_wstrb;
     assign m_axi_wlast  = grant_reg ? c1_wlast : c0_wlast;
@@ -125,6 +125,6 @@ module gv_axi_wr_arb (
     assign c1_bvalid    = m_axi_bvalid && to_c1;
     assign c0_bresp     = m_axi_bresp;
     assign c1_bresp     = m_axi_bresp;
-    assign m_axi_bready = to_c0 ? c0_bready : (to_c1 ? c1_bready : 1'b1);
+    assign m_axi_bready = rst_n && (to_c0 ? c0_bready : (to_c1 ? c1_bready : 1'b1));
 
 endmodule

@@ -310,7 +310,7 @@ module gv_fetch_rd #(
     assign src_b_take = (ar_load && !pick_win) || (src_b_valid_reg && slot_kill[src_b_tag_reg[SRC_TAG_W-1 -: 2]]);
     assign win_b_take = (ar_load && pick_win) || (win_b_valid_reg && slot_kill[win_b_tag_reg[WIN_TAG_W-1 -: 2]]);
 
-    assign m_axi_arvalid = ar_valid_reg;
+    assign m_axi_arvalid = rst_n && ar_valid_reg;
     assign m_axi_arid    = ar_id_reg ? `GV_ARID_REF : `GV_ARID_SRC;
     assign m_axi_araddr  = ar_addr_reg;
     assign m_axi_arlen   = {6'd0, ar_len_reg};
@@ -386,7 +386,7 @@ module gv_fetch_rd #(
         /* verilator lint_on PINCONNECTEMPTY */
     );
 
-    assign m_axi_rready = 1'b1;
+    assign m_axi_rready = rst_n;
 
     // SOURCE RESPONSES
     wire [`GV_SLOT_W-1:0]     rs_slot  = src_tag[SRC_TAG_W-1 -: 2];
