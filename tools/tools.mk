@@ -12,3 +12,6 @@ elab_run = gatesyn lint --top $(2) --rules chip --no-latches --check-all $(3) -f
 
 # SYNTHESIS
 SYNTH_VERSION := $(shell gatesyn --version 2>/dev/null | head -1)
+
+# TOP-LEVEL SIMULATION TEMPLATE (fields filled in by the test runner)
+SIM_TOP := poppy sim -f {filelist} --top {top} --seed {seed} --two-state=random:{seed} --two-state-module gv_venc_top {plusargs}
