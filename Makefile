@@ -44,13 +44,13 @@ unit_dir = $(or $(VDIR_$(1)),$(1))
 # TOP-LEVEL TESTS
 TOP_TESTS  ?=
 
-.PHONY: all ci lint elab test unit top model mutants clean
+.PHONY: all ci lint elab test unit top known model mutants clean
 all: lint test elab
 
 # CONTINUOUS INTEGRATION: every check runs, then one summary line
 ci:
 	@rm -rf $(BUILD)/ci ; mkdir -p $(BUILD)/ci
-	@for t in lint elab unit top mutants ; do \
+	@for t in lint elab unit top known mutants ; do \
 	  if $(MAKE) --no-print-directory $$t > $(BUILD)/ci/$$t.log 2>&1 ; then echo "PASS $$t" ; echo $$t >> $(BUILD)/ci/passed ; \
 	  else echo "FAIL $$t" ; tail -40 $(BUILD)/ci/$$t.log ; echo $$t >> $(BUILD)/ci/failed ; fi ; \
 	done
@@ -95,16 +95,18 @@ $(BUILD)/unit/%.ok: FORCE
 	else echo "FAIL unit $* (exit $$rc, log $(BUILD)/unit/$*.log)" ; tail -20 $(BUILD)/unit/$*.log ; exit 1 ; fi
 
 top: model
-	@for t in $(TOP_TESTS) ; do \
-	  SIM_RUN="$(SIM_RUN_CMD)" python3 dv/scripts/run_top.py --test $$t --seed $(SEED) --build $(BUILD)/top || exit 1 ; \
-	done
+	SIM_RUN='$(SIM_TOP)' python3 dv/scripts/run_top.py --suite regression --jobs $(JOBS) --build-dir $(BUILD)/top
+
+# Known-issue tests: run and reported, failing only when one cannot build or start
+known: model
+	SIM_RUN='$(SIM_TOP)' python3 dv/scripts/run_top.py --suite known --jobs $(JOBS) --build-dir $(BUILD)/known
 
 # REFERENCE MODEL
 model:
 	@true
 
 # MUTANTS of the units whose own tests pass
-MUTANT_UNITS ?=
+MUTANT_UNITS ?= ctrl rc odma wrarb fetch dbf bsw tq rate intra ime fme interp
 mutants:
 	SIM_RUN="$(SIM_RUN_CMD)" python3 dv/mutants/run.py --build $(BUILD)/mutants --units "$(MUTANT_UNITS)"
 
