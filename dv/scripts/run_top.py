@@ -1,0 +1,274 @@
+#!/usr/bin/env python3
+
+import argparse
+import concurrent.futures
+import io
+import json
+import os
+import pathlib
+import shlex
+import subprocess
+import sys
+import threading
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TESTS = ROOT / "dv" / "tests" / "top_tests.json"
+CASES = ROOT / "dv" / "tests" / "cases"
+TB_LIST = ROOT / "dv" / "tb" / "tb_top.f"
+TB_MODEL_LIST = ROOT / "dv" / "tb" / "tb_top_model.f"
+SELFTEST_LIST = ROOT / "dv" / "tb" / "selftest.f"
+SELFTEST_CLIP = "testsrc_100x60"
+NOT_RUN = 2
+
+
+# Output of a test run in a suite is collected per thread and printed whole.
+OUTPUT = threading.local()
+
+
+def say(*parts, end="\n"):
+    text = " ".join(str(part) for part in parts) + end
+    buffer = getattr(OUTPUT, "buffer", None)
+    if buffer is None:
+        sys.stdout.write(text)
+    else:
+        buffer.write(text)
+
+
+def load_tests():
+    return {test["name"]: test for test in json.loads(TESTS.read_text())["tests"]}
+
+
+def make_clips(test, clip_dir):
+    clips = []
+    clip_dir.mkdir(parents=True, exist_ok=True)
+    for name in test["clips"]:
+        recipe_path = CASES / f"{name}.json"
+        recipe = json.loads(recipe_path.read_text())
+        out = clip_dir / f"{name}.nv12"
+        stamp = clip_dir / f"{name}.recipe"
+        if not out.exists() or not stamp.exists() or stamp.read_text() != recipe_path.read_text():
+            subprocess.run([sys.executable, str(ROOT / "dv" / "scripts" / "make_clip.py"),
+                            str(recipe_path), str(out)], check=True)
+            stamp.write_text(recipe_path.read_text())
+        clips.append((out, recipe["width"], recipe["height"], recipe["frames"]))
+    return clips
+
+
+def simulate(command, log_path, top, test, timeout):
+    start = time.time()
+    with open(log_path, "w") as log:
+        try:
+            result = subprocess.run(shlex.split(command), cwd=ROOT, stdout=log,
+                                    stderr=subprocess.STDOUT, timeout=timeout)
+            code = result.returncode
+        except subprocess.TimeoutExpired:
+            say(f"FAIL: simulation ran past {timeout} s, log in {log_path}")
+            return NOT_RUN, time.time() - start
+    elapsed = time.time() - start
+    text = log_path.read_text(errors="replace")
+    if code == 0 and f"PASS {top} {test}".strip() in text.splitlines():
+        return 0, elapsed
+    tail = "\n".join(line for line in text.splitlines()
+                     if "ERROR" in line or "FATAL" in line or "FAIL" in line or "error" in line)
+    say(tail[-3000:])
+    say(f"FAIL: simulation exit {code} after {elapsed:.0f} s, log in {log_path}")
+    # a testbench that never printed its start line did not build or start
+    started = any(line.startswith(f"{top}: ") for line in text.splitlines())
+    return (1 if started else NOT_RUN), elapsed
+
+
+def sim_template(args):
+    template = args.sim_cmd or os.environ.get("SIM_RUN")
+    if not template or "{filelist}" not in template or "{plusargs}" not in template:
+        say("FAIL: the simulator command (--sim-cmd or SIM_RUN) must be a template with "
+              "{filelist}, {top}, {seed} and {plusargs}")
+        return None
+    return template
+
+
+def run_selftest(args):
+    template = sim_template(args)
+    if template is None:
+        return NOT_RUN
+    build = ROOT / args.build_dir / f"selftest_s{args.seed}"
+    outdir = build / "out"
+    outdir.mkdir(parents=True, exist_ok=True)
+    for old in outdir.iterdir():
+        old.unlink()
+    (path, width, height, frames), = make_clips({"clips": [SELFTEST_CLIP]},
+                                                 ROOT / args.build_dir / "clips")
+    fixture = build / "fixture"
+    made = subprocess.run([sys.executable, str(ROOT / "dv" / "scripts" / "make_board_fixture.py"),
+                           str(path), str(width), str(height), str(frames), str(fixture)],
+                          capture_output=True, text=True)
+    if made.returncode != 0:
+        say(made.stdout + made.stderr, end="")
+        say("FAIL: the self-test fixture could not be made")
+        return NOT_RUN
+    plusargs = [f"+seed={args.seed}", f"+fixture={fixture.relative_to(ROOT)}",
+                f"+outdir={outdir.relative_to(ROOT)}"]
+    command = template.format(filelist=SELFTEST_LIST.relative_to(ROOT), top="tb_selftest",
+                              seed=args.seed, plusargs=" ".join(plusargs))
+    say(f"run_top: self-test seed {args.seed}")
+    status, elapsed = simulate(command, build / "sim.log", "tb_selftest", "", args.timeout)
+    if status != 0:
+        return status
+    check = [sys.executable, str(ROOT / "dv" / "scripts" / "check_streams.py"), str(outdir),
+             "--clip", f"0={path}:{width}:{height}:{frames}", "--psnr-floor", "30"]
+    result = subprocess.run(check, cwd=ROOT, capture_output=True, text=True)
+    say(result.stdout + result.stderr, end="")
+    if result.returncode != 0:
+        say("FAIL: stream check of the self-test")
+        return 1
+    say(f"PASS selftest ({elapsed:.0f} s of simulation)")
+    return 0
+
+
+def run(args):
+    tests = load_tests()
+    if args.test not in tests:
+        say(f"FAIL: unknown test {args.test}")
+        return NOT_RUN
+    test = tests[args.test]
+    template = sim_template(args)
+    if template is None:
+        return NOT_RUN
+    rtl_list = ROOT / args.rtl_list
+    if not rtl_list.exists():
+        say(f"FAIL: RTL file list {args.rtl_list} missing")
+        return NOT_RUN
+
+    build = ROOT / args.build_dir / f"{args.test}_s{args.seed}"
+    outdir = build / "out"
+    outdir.mkdir(parents=True, exist_ok=True)
+    for old in outdir.iterdir():
+        old.unlink()
+    clips = make_clips(test, ROOT / args.build_dir / "clips")
+
+    filelist = build / "run.f"
+    tb_list = TB_MODEL_LIST if (args.model or test.get("model")) else TB_LIST
+    # every bound checker goes in, so that the run has the design's assertions on
+    checkers = sorted((ROOT / "rtl" / "chk").glob("gv_*_chk.sv"))
+    filelist.write_text(f"-f {rtl_list.relative_to(ROOT)}\n"
+                        + "".join(f"{path.relative_to(ROOT)}\n" for path in checkers)
+                        + f"-f {tb_list.relative_to(ROOT)}\n")
+    plusargs = [f"+test={args.test}", f"+seed={args.seed}",
+                f"+outdir={outdir.relative_to(ROOT)}",
+                f"+max_cycles={test.get('max_cycles', 6000000)}"]
+    if "profile" in test:
+        plusargs.append(f"+profile={test['profile']}")
+    for stream, (path, width, height, frames) in enumerate(clips):
+        plusargs += [f"+clip{stream}={path.relative_to(ROOT)}", f"+clip{stream}_w={width}",
+                     f"+clip{stream}_h={height}", f"+clip{stream}_frames={frames}"]
+    command = template.format(filelist=filelist.relative_to(ROOT), top="tb_top",
+                                  seed=args.seed, plusargs=" ".join(plusargs))
+
+    say(f"run_top: {args.test} seed {args.seed}")
+    status, elapsed = simulate(command, build / "sim.log", "tb_top", args.test, args.timeout)
+    if status != 0:
+        return status
+
+    check = [sys.executable, str(ROOT / "dv" / "scripts" / "check_streams.py"), str(outdir)]
+    for stream, (path, width, height, frames) in enumerate(clips):
+        check += ["--clip", f"{stream}={path}:{width}:{height}:{frames}"]
+    if "psnr_floor" in test:
+        check += ["--psnr-floor", str(test["psnr_floor"])]
+    result = subprocess.run(check, cwd=ROOT, capture_output=True, text=True)
+    say(result.stdout + result.stderr, end="")
+    if result.returncode != 0:
+        say(f"FAIL: stream check of {args.test}")
+        return 1
+    say(f"PASS {args.test} ({elapsed:.0f} s of simulation)")
+    return 0
+
+
+def run_quiet(function, args):
+    OUTPUT.buffer = io.StringIO()
+    try:
+        code = function(args)
+    finally:
+        text = OUTPUT.buffer.getvalue()
+        OUTPUT.buffer = None
+    return code, text
+
+
+# The regression suite fails on any failure. The known-issues suite reports
+# each test and fails only when a test cannot be run (no build, no start, a
+# time-out or a missing file list), and it names
+# any test that now passes so that it can move to the regression suite.
+def run_suite(args):
+    tests = load_tests()
+    names = [name for name, test in tests.items()
+             if ("known_issue" in test) == (args.suite == "known")]
+    make_clips({"clips": [SELFTEST_CLIP]}, ROOT / args.build_dir / "clips")
+    for name in names:
+        make_clips(tests[name], ROOT / args.build_dir / "clips")
+    jobs = []
+    if args.suite == "regression":
+        jobs.append(("selftest", argparse.Namespace(**{**vars(args), "test": None}), run_selftest))
+    for name in names:
+        jobs.append((name, argparse.Namespace(**{**vars(args), "test": name}), run))
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(run_quiet, function, job_args): name
+                   for name, job_args, function in jobs}
+        for future in concurrent.futures.as_completed(futures):
+            name = futures[future]
+            code, text = future.result()
+            results[name] = code
+            print(text, end="")
+            print(f"{'PASS' if code == 0 else 'FAIL'}: {name}", flush=True)
+    passed = sum(1 for code in results.values() if code == 0)
+    failed = len(results) - passed
+    if args.suite == "known":
+        for name, code in sorted(results.items()):
+            reason = tests[name]["known_issue"]
+            state = "now passes, move it to the regression suite" if code == 0 else reason
+            print(f"known issue {name}: {state}")
+        not_run = sorted(name for name, code in results.items() if code == NOT_RUN)
+        for name in not_run:
+            print(f"FAIL: {name} could not be run")
+        print(f"known issues: {passed} passed, {failed} failed")
+        return 1 if not_run else 0
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed or not results else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(
+        description="Builds and runs one top-level test, then checks every stream it wrote.")
+    parser.add_argument("--test", help="test name from dv/tests/top_tests.json")
+    parser.add_argument("--selftest", action="store_true",
+                        help="run the testbench self-test instead of a test")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--sim-cmd", help="simulator command template, else $SIM_RUN; fields "
+                        "{filelist}, {top}, {seed} and {plusargs}")
+    parser.add_argument("--rtl-list", default="rtl/gv_venc.f")
+    parser.add_argument("--model", action="store_true",
+                        help="compare every DONE frame with the reference model")
+    parser.add_argument("--build-dir", default="build/top")
+    parser.add_argument("--timeout", type=int, default=3600, help="seconds")
+    parser.add_argument("--suite", choices=["regression", "known"],
+                        help="run a whole group of tests (the regression group with the self-test)")
+    parser.add_argument("--jobs", type=int, default=1, help="tests run side by side")
+    parser.add_argument("--list", choices=["all", "regression", "known"],
+                        help="print test names and exit")
+    args = parser.parse_args()
+    if args.list:
+        for name, test in load_tests().items():
+            known = "known_issue" in test
+            if args.list == "all" or (args.list == "known") == known:
+                print(name)
+        return 0
+    if args.suite:
+        return run_suite(args)
+    if args.selftest:
+        return run_selftest(args)
+    if not args.test:
+        parser.error("--test or --selftest is required")
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,191 @@
+localparam bit [1:0] RESP_OKAY   = 2'b00;
+localparam bit [1:0] RESP_SLVERR = 2'b10;
+localparam bit [1:0] RESP_DECERR = 2'b11;
+
+class gv_axil_master;
+    virtual gv_axil_if vif;
+    std::semaphore     bus;
+
+    int address_skew_max = 2;
+    int response_delay_max = 4;
+    int timeout = 4000;
+    int errors;
+    int writes;
+    int reads;
+
+    covergroup cg_access with function sample(bit is_write, bit [1:0] resp, bit [15:0] addr);
+        cp_dir: coverpoint is_write;
+        cp_resp: coverpoint resp {
+            bins okay   = {RESP_OKAY};
+            bins slverr = {RESP_SLVERR};
+        }
+        cp_page: coverpoint addr[15:12] {
+            bins global_page = {0};
+            bins stream_page = {1};
+            bins other  = default;
+        }
+        x_dir_resp: cross cp_dir, cp_resp;
+    endgroup
+
+    function new(virtual gv_axil_if vif);
+        this.vif = vif;
+        bus = new(1);
+        cg_access = new();
+    endfunction
+
+    function void fault(string text);
+        errors++;
+        $error("axil: %s", text);
+    endfunction
+
+    task idle();
+        vif.awvalid <= 0;
+        vif.wvalid <= 0;
+        vif.bready <= 0;
+        vif.arvalid <= 0;
+        vif.rready <= 0;
+        vif.awprot <= 3'd0;
+        vif.arprot <= 3'd0;
+    endtask
+
+    // The first valid is driven in the current cycle, so a caller that starts
+    // right at a clock edge presents the access in the cycle that follows it.
+    task write(bit [15:0] addr, bit [31:0] data, output bit [1:0] resp, input bit [3:0] strb = 4'hf,
+               input int skew = -1);
+        bus.get();
+        write_held(addr, data, resp, strb, skew);
+        bus.put();
+    endtask
+
+    task read(bit [15:0] addr, output bit [31:0] data, output bit [1:0] resp, input int skew = -1);
+        bus.get();
+        read_held(addr, data, resp, skew);
+        bus.put();
+    endtask
+
+    // The _held forms are for a caller that already holds the bus.
+    task write_held(bit [15:0] addr, bit [31:0] data, output bit [1:0] resp,
+                    input bit [3:0] strb = 4'hf, input int skew = -1);
+        int aw_delay = (skew >= 0) ? skew : gv_rng::range(0, address_skew_max);
+        int w_delay = (skew >= 0) ? 0 : gv_rng::range(0, address_skew_max);
+        int b_delay = (skew >= 0) ? 0 : gv_rng::range(0, response_delay_max);
+        bit aw_done = 0;
+        bit w_done = 0;
+        bit b_done = 0;
+        int waited = 0;
+        int b_seen = 0;
+
+        vif.awaddr <= addr;
+        vif.wdata <= data;
+        vif.wstrb <= strb;
+        vif.awvalid <= (aw_delay == 0);
+        vif.wvalid <= (w_delay == 0);
+        vif.bready <= (b_delay == 0);
+        while (!b_done) begin
+            @(posedge vif.clk);
+            waited++;
+            if (vif.awvalid && vif.awready) aw_done = 1;
+            if (vif.wvalid && vif.wready) w_done = 1;
+            if (vif.bvalid && vif.bready) begin
+                if (!aw_done || !w_done) fault($sformatf("write %h answered before it was accepted",
+                                                         addr));
+                resp = vif.bresp;
+                b_done = 1;
+            end
+            if (vif.bvalid) b_seen++;
+            vif.awvalid <= !aw_done && waited >= aw_delay;
+            vif.wvalid <= !w_done && waited >= w_delay;
+            vif.bready <= !b_done && (b_delay == 0 || b_seen >= b_delay);
+            if (waited > timeout) begin
+                fault($sformatf("write %h got no response in %0d cycles", addr, timeout));
+                resp = RESP_DECERR;
+                break;
+            end
+        end
+        writes++;
+        cg_access.sample(1, resp, addr);
+    endtask
+
+    task read_held(bit [15:0] addr, output bit [31:0] data, output bit [1:0] resp,
+                   input int skew = -1);
+        int ar_delay = (skew >= 0) ? skew : gv_rng::range(0, address_skew_max);
+        int r_delay = (skew >= 0) ? 0 : gv_rng::range(0, response_delay_max);
+        bit ar_done = 0;
+        bit r_done = 0;
+        int waited = 0;
+        int r_seen = 0;
+
+        vif.araddr <= addr;
+        vif.arvalid <= (ar_delay == 0);
+        vif.rready <= (r_delay == 0);
+        while (!r_done) begin
+            @(posedge vif.clk);
+            waited++;
+            if (vif.arvalid && vif.arready) ar_done = 1;
+            if (vif.rvalid && vif.rready) begin
+                if (!ar_done) fault($sformatf("read %h answered before it was accepted", addr));
+                data = vif.rdata;
+                resp = vif.rresp;
+                r_done = 1;
+            end
+            if (vif.rvalid) r_seen++;
+            vif.arvalid <= !ar_done && waited >= ar_delay;
+            vif.rready <= !r_done && (r_delay == 0 || r_seen >= r_delay);
+            if (waited > timeout) begin
+                fault($sformatf("read %h got no response in %0d cycles", addr, timeout));
+                resp = RESP_DECERR;
+                data = 0;
+                break;
+            end
+        end
+        reads++;
+        cg_access.sample(0, resp, addr);
+    endtask
+
+    // RESPONSE CHANNEL RULES
+    task monitor();
+        bit       b_held = 0;
+        bit [1:0] b_resp;
+        bit       r_held = 0;
+        bit [33:0] r_payload;
+        int       aw_count = 0;
+        int       w_count = 0;
+        int       b_count = 0;
+        int       ar_count = 0;
+        int       r_count = 0;
+        bit       in_reset = 0;
+        forever begin
+            @(posedge vif.clk);
+            if (!vif.rst_n) begin
+                if (in_reset && (vif.awready || vif.wready || vif.arready))
+                    fault("AXI-Lite ready asserted during reset");
+                if (in_reset && (vif.bvalid || vif.rvalid)) fault("AXI-Lite response during reset");
+                in_reset = 1;
+                b_held = 0;
+                r_held = 0;
+                aw_count = 0;
+                w_count = 0;
+                b_count = 0;
+                ar_count = 0;
+                r_count = 0;
+                continue;
+            end
+            in_reset = 0;
+            if (vif.bvalid && (aw_count <= b_count || w_count <= b_count))
+                fault("BVALID with no write accepted");
+            if (vif.rvalid && ar_count <= r_count) fault("RVALID with no read accepted");
+            aw_count += int'(vif.awvalid && vif.awready);
+            w_count += int'(vif.wvalid && vif.wready);
+            b_count += int'(vif.bvalid && vif.bready);
+            ar_count += int'(vif.arvalid && vif.arready);
+            r_count += int'(vif.rvalid && vif.rready);
+            if (b_held && (!vif.bvalid || vif.bresp != b_resp)) fault("B changed before BREADY");
+            if (r_held && (!vif.rvalid || {vif.rresp, vif.rdata} != r_payload))
+                fault("R changed before RREADY");
+            b_held = vif.bvalid && !vif.bready;
+            b_resp = vif.bresp;
+            r_held = vif.rvalid && !vif.rready;
+            r_payload = {vif.rresp, vif.rdata};
+        end
+    endtask
+endclass

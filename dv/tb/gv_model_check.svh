@@ -1,0 +1,141 @@
+// Frame-level comparison with the reference model. The model encodes each
+// DONE frame from the same source with the frame type the encoder chose, so
+// its own frame type decision is not compared here.
+class gv_model_check;
+    gv_axi_mem mem;
+    chandle    handle[int];
+    int        errors;
+    int        frames;
+    int        mismatched_frames;
+    int        max_layer_bits;
+    int        max_mvs_pair;
+    int        show = 5;
+
+    function new(gv_axi_mem mem);
+        this.mem = mem;
+    endfunction
+
+    function void fault(string text);
+        errors++;
+        $error("model: %s", text);
+    endfunction
+
+    function chandle stream_handle(int stream);
+        if (!handle.exists(stream)) handle[stream] = gvm_dpi_new();
+        return handle[stream];
+    endfunction
+
+    function void reset(int stream);
+        if (handle.exists(stream)) gvm_dpi_set(handle[stream], "reset", 1);
+    endfunction
+
+    function void stop(int stream);
+        if (handle.exists(stream)) gvm_dpi_set(handle[stream], "abort", 1);
+    endfunction
+
+    function void configure(chandle h, gv_stream_cfg cfg);
+        gvm_dpi_set(h, "width", cfg.width);
+        gvm_dpi_set(h, "height", cfg.height);
+        gvm_dpi_set(h, "level_idc", cfg.level_idc);
+        gvm_dpi_set(h, "qp", cfg.qp);
+        gvm_dpi_set(h, "chroma_qp_offset", cfg.cqp_offset);
+        gvm_dpi_set(h, "dbf_idc", cfg.dbf_idc);
+        gvm_dpi_set(h, "dbf_alpha", cfg.dbf_alpha);
+        gvm_dpi_set(h, "dbf_beta", cfg.dbf_beta);
+        gvm_dpi_set(h, "slice_max_bytes", cfg.slice_max_bytes);
+        gvm_dpi_set(h, "ep_reserve", cfg.ep_reserve);
+        gvm_dpi_set(h, "skip_threshold", cfg.skip_threshold);
+        gvm_dpi_set(h, "idr_period", cfg.idr_period);
+        gvm_dpi_set(h, "cbr", cfg.cbr);
+        gvm_dpi_set(h, "i_qp_offset", cfg.i_qp_offset);
+        gvm_dpi_set(h, "target_bits", cfg.target_bits);
+        gvm_dpi_set(h, "bucket_bits", cfg.bucket_bits);
+        gvm_dpi_set(h, "fullness_bits", cfg.fullness_bits);
+        gvm_dpi_set(h, "qp_min", cfg.qp_min);
+        gvm_dpi_set(h, "qp_max", cfg.qp_max);
+        gvm_dpi_set(h, "dqp_max", cfg.dqp_max);
+        gvm_dpi_set(h, "mb_rc", cfg.mb_rc);
+    endfunction
+
+    function void check_frame(gv_job job, gv_record record, byte unsigned bytes[$]);
+        chandle h = stream_handle(job.stream);
+        int     count;
+        int     diffs = 0;
+        int     wmb = (job.width + 15) / 16;
+        int     hmb = (job.height + 15) / 16;
+        int     previous_mvs = 0;
+        string  where = $sformatf("stream %0d tag %0d", job.stream, job.tag);
+
+        frames++;
+        configure(h, job.cfg);
+        for (int y = 0; y < job.height; y++)
+            for (int x = 0; x < job.width; x++)
+                gvm_dpi_put_sample(h, 0, x, y, mem.peek(job.src_y + 40'(y * job.src_stride + x)));
+        for (int y = 0; y < job.height / 2; y++)
+            for (int x = 0; x < job.width / 2; x++) begin
+                bit [39:0] a = job.src_uv + 40'(y * job.src_stride + 2 * x);
+                gvm_dpi_put_sample(h, 1, x, y, mem.peek(a));
+                gvm_dpi_put_sample(h, 2, x, y, mem.peek(a + 1));
+            end
+        if (gvm_dpi_encode(h, record.idr ? GVM_FRAME_IDR : GVM_FRAME_P) != 0) begin
+            fault($sformatf("%s: the model refused the frame", where));
+            return;
+        end
+
+        // bitstream
+        count = gvm_dpi_num_bytes(h);
+        if (count != bytes.size()) begin
+            fault($sformatf("%s: %0d bytes, the model wrote %0d", where, bytes.size(), count));
+            diffs++;
+        end
+        for (int i = 0; i < count && i < bytes.size(); i++)
+            if (gvm_dpi_byte(h, i) != bytes[i]) begin
+                fault($sformatf("%s: byte %0d is %02h, the model wrote %02h", where, i, bytes[i],
+                                8'(gvm_dpi_byte(h, i))));
+                diffs++;
+                break;
+            end
+
+        // reconstruction, MB-aligned
+        for (int y = 0; y < 16 * hmb && diffs < show; y++)
+            for (int x = 0; x < 16 * wmb; x++) begin
+                int value = mem.peek(job.rec_y + 40'(y * job.rec_stride + x));
+                int expected = gvm_dpi_recon_sample(h, 0, x, y);
+                if (value != expected) begin
+                    fault($sformatf("%s: luma (%0d, %0d) is %0d, the model has %0d", where, x, y,
+                                    value, expected));
+                    diffs++;
+                    break;
+                end
+            end
+        for (int y = 0; y < 8 * hmb && diffs < show; y++)
+            for (int x = 0; x < 16 * wmb; x++) begin
+                int value = mem.peek(job.rec_uv + 40'(y * job.rec_stride + x));
+                int expected = gvm_dpi_recon_sample(h, 1 + x % 2, x / 2, y);
+                if (value != expected) begin
+                    fault($sformatf("%s: chroma byte (%0d, %0d) is %0d, the model has %0d", where, x,
+                                    y, value, expected));
+                    diffs++;
+                    break;
+                end
+            end
+        if (diffs > 0) mismatched_frames++;
+
+        // Per-MB limits, read from the model, which stands for the encoder
+        // only where the bytes above matched.
+        for (int mb = 0; mb < wmb * hmb; mb++) begin
+            int kind = gvm_dpi_mb_field(h, mb, "kind", 0);
+            int bits = gvm_dpi_mb_field(h, mb, "est_bits", 0);
+            int mvs;
+            if (record.p_frame && kind != 0) bits -= gvm_ue_len(gvm_dpi_mb_field(h, mb, "skip_run", 0));
+            if (bits > max_layer_bits) max_layer_bits = bits;
+            if (bits > 3200) fault($sformatf("%s: MB %0d carries %0d bits", where, mb, bits));
+            mvs = (kind == 0) ? 1 : (kind <= 4 ? gvm_dpi_mb_field(h, mb, "n_mvd", 0) : 0);
+            if (mb > 0 && mvs + previous_mvs > max_mvs_pair) max_mvs_pair = mvs + previous_mvs;
+            if (job.cfg.level_idc >= 31 && mb > 0 && mvs + previous_mvs > 16)
+                fault($sformatf("%s: MBs %0d and %0d carry %0d motion vectors", where, mb - 1, mb,
+                                mvs + previous_mvs));
+            previous_mvs = mvs;
+        end
+    endfunction
+endclass

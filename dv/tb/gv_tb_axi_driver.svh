@@ -1,0 +1,142 @@
+class gv_tb_axi_driver;
+    virtual gv_axi_if vif;
+    int errors;
+
+    // expected contents, keyed by address
+    bit [7:0] shadow[bit [39:0]];
+
+    typedef struct {
+        bit [3:0]  id;
+        bit [39:0] addr;
+        int        len;
+        bit [1:0]  expect_resp;
+        int        beat;
+    } read_t;
+
+    read_t issued[$];
+    int    max_outstanding;
+
+    function new(virtual gv_axi_if vif);
+        this.vif = vif;
+    endfunction
+
+    function void fault(string text);
+        errors++;
+        $error("axi driver: %s", text);
+    endfunction
+
+    task idle();
+        vif.arvalid <= 0;
+        vif.awvalid <= 0;
+        vif.wvalid <= 0;
+        vif.rready <= 0;
+        vif.bready <= 0;
+        vif.arsize <= 3'd4;
+        vif.awsize <= 3'd4;
+        vif.arburst <= 2'b01;
+        vif.awburst <= 2'b01;
+    endtask
+
+    task write_burst(bit [3:0] id, bit [39:0] addr, int len, bit [15:0] first_strb, output bit [1:0] resp,
+                     input bit [2:0] size = 3'd4, input bit bad_last = 0);
+        vif.awid <= id;
+        vif.awaddr <= addr;
+        vif.awlen <= 8'(len);
+        vif.awsize <= size;
+        vif.awvalid <= 1;
+        do @(posedge vif.clk); while (!vif.awready);
+        vif.awvalid <= 0;
+        vif.awsize <= 3'd4;
+        for (int beat = 0; beat <= len; beat++) begin
+            bit [127:0] data;
+            bit [15:0]  strb = (beat == 0) ? first_strb : 16'hffff;
+            for (int i = 0; i < 16; i++) begin
+                data[i*8+:8] = 8'(gv_rng::range(0, 255));
+                if (strb[i]) shadow[{addr[39:4], 4'h0} + 40'(beat * 16 + i)] = data[i*8+:8];
+            end
+            vif.wdata <= data;
+            vif.wstrb <= strb;
+            vif.wlast <= bad_last ? 1'b0 : (beat == len);
+            vif.wvalid <= 1;
+            do @(posedge vif.clk); while (!vif.wready);
+        end
+        vif.wvalid <= 0;
+        vif.bready <= 1;
+        do @(posedge vif.clk); while (!vif.bvalid);
+        resp = vif.bresp;
+        if (vif.bid != id) fault($sformatf("BID %0d for AWID %0d", vif.bid, id));
+        vif.bready <= 0;
+    endtask
+
+    // Issues every read back to back, up to the outstanding limit given, and
+    // collects data in parallel with random RREADY.
+    task read_bursts(read_t list[$], int limit);
+        int done = 0;
+        int outstanding = 0;
+        int index = 0;
+        issued.delete();
+        fork
+            begin
+                while (index < list.size()) begin
+                    if (outstanding < limit) begin
+                        vif.arid <= list[index].id;
+                        vif.araddr <= list[index].addr;
+                        vif.arlen <= 8'(list[index].len);
+                        vif.arvalid <= 1;
+                        do @(posedge vif.clk); while (!vif.arready);
+                        issued.push_back(list[index]);
+                        outstanding++;
+                        if (outstanding > max_outstanding) max_outstanding = outstanding;
+                        index++;
+                        vif.arvalid <= 0;
+                    end else begin
+                        @(posedge vif.clk);
+                    end
+                end
+            end
+            begin
+                while (done < list.size()) begin
+                    vif.rready <= gv_rng::percent(80);
+                    @(posedge vif.clk);
+                    if (vif.rvalid && vif.rready) begin
+                        int slot = -1;
+                        foreach (issued[i])
+                            if (issued[i].id == vif.rid) begin
+                                slot = i;
+                                break;
+                            end
+                        if (slot < 0) begin
+                            fault($sformatf("read data for RID %0d with no read outstanding", vif.rid));
+                        end else begin
+                            read_t r = issued[slot];
+                            int beat = r.beat;
+                            bit [39:0] base = {r.addr[39:4], 4'h0} + 40'(beat * 16);
+                            if (vif.rresp != r.expect_resp)
+                                fault($sformatf("RID %0d addr %h: RRESP %0d, expected %0d", r.id,
+                                                r.addr, vif.rresp, r.expect_resp));
+                            if (r.expect_resp == 2'b00)
+                                for (int i = 0; i < 16; i++)
+                                    if (shadow.exists(base + 40'(i)) &&
+                                        shadow[base + 40'(i)] != vif.rdata[i*8+:8]) begin
+                                        fault($sformatf("RID %0d at %h: read %h, wrote %h", r.id,
+                                                        base + 40'(i), vif.rdata[i*8+:8],
+                                                        shadow[base + 40'(i)]));
+                                        break;
+                                    end
+                            if (vif.rlast != (beat == r.len))
+                                fault($sformatf("RID %0d beat %0d: RLAST %0d", r.id, beat, vif.rlast));
+                            if (beat == r.len) begin
+                                issued.delete(slot);
+                                outstanding--;
+                                done++;
+                            end else begin
+                                issued[slot].beat = beat + 1;
+                            end
+                        end
+                    end
+                end
+                vif.rready <= 0;
+            end
+        join
+    endtask
+endclass

@@ -1,0 +1,382 @@
+`timescale 1ns / 1ps
+
+module tb_selftest;
+    import gv_tb_pkg::*;
+    import gv_tb_selftest_pkg::*;
+
+    logic clk = 0;
+    logic rst_n = 0;
+
+    always #1.302 clk = !clk;
+
+    gv_axil_if axil (
+        .clk   (clk),
+        .rst_n (rst_n)
+    );
+    gv_axi_if axi (
+        .clk   (clk),
+        .rst_n (rst_n)
+    );
+
+    gv_tb_axil_regs u_regs (.bus(axil));
+
+    gv_axil_master   master;
+    gv_axi_mem       mem;
+    gv_tb_axi_driver driver;
+    int              failures;
+    int              max_cycles = 400000;
+
+    function automatic void check(bit condition, string text);
+        if (!condition) begin
+            failures++;
+            $error("selftest: %s", text);
+        end
+    endfunction
+
+    // WATCHDOG
+    initial begin
+        void'($value$plusargs("max_cycles=%d", max_cycles));
+        repeat (max_cycles) @(posedge clk);
+        $fatal(1, "watchdog: no end after %0d cycles", max_cycles);
+    end
+
+    // REGISTER SLAVE CHECKS
+    bit [31:0] expected [16];
+
+    task automatic check_registers();
+        bit [31:0] data;
+        bit [1:0]  resp;
+        for (int n = 0; n < 300; n++) begin
+            int index = gv_rng::range(0, 15);
+            bit [15:0] addr = 16'h0100 + 16'(index * 4);
+            if (gv_rng::percent(50)) begin
+                bit [31:0] value = gv_rng::next();
+                bit [3:0]  strb = 4'(gv_rng::range(1, 15));
+                master.write(addr, value, resp, strb);
+                check(resp == RESP_OKAY, $sformatf("write %h answered %0d", addr, resp));
+                for (int b = 0; b < 4; b++)
+                    if (strb[b]) expected[index][b*8+:8] = value[b*8+:8];
+            end else begin
+                master.read(addr, data, resp);
+                check(resp == RESP_OKAY && data == expected[index],
+                      $sformatf("read %h = %h resp %0d, expected %h", addr, data, resp,
+                                expected[index]));
+            end
+            if (gv_rng::percent(10)) begin
+                master.write(16'h2000 + 16'(gv_rng::range(0, 255) * 4), 32'hdead_beef, resp);
+                check(resp == RESP_SLVERR, "unmapped write not answered SLVERR");
+                master.read(16'h0000, data, resp);
+                check(resp == RESP_SLVERR && data == 0, "unmapped read not answered SLVERR");
+            end
+        end
+    endtask
+
+    // A write presented in the first cycle after reset must go through.
+    task automatic check_reset_access();
+        bit [31:0] data;
+        bit [1:0]  resp;
+        master.bus.get();
+        @(posedge clk);
+        rst_n <= 0;
+        repeat (5) @(posedge clk);
+        rst_n <= 1;
+        master.bus.put();
+        master.write(16'h0104, 32'h5555_aaaa, resp, 4'hf, 0);
+        check(resp == RESP_OKAY, "write in the first cycle after reset failed");
+        for (int i = 0; i < 16; i++) expected[i] = 32'h1000_0000 + i;
+        expected[1] = 32'h5555_aaaa;
+        for (int i = 0; i < 16; i++) begin
+            master.read(16'h0100 + 16'(i * 4), data, resp);
+            check(resp == RESP_OKAY && data == expected[i],
+                  $sformatf("after reset %h = %h, expected %h", 16'h0100 + 16'(i * 4), data,
+                            expected[i]));
+        end
+    endtask
+
+    // MEMORY MODEL CHECKS
+    task automatic check_memory();
+        gv_region rw = mem.add_region("rw", REGION_RECON, 40'h10_0000_0000, 65536, 0);
+        gv_tb_axi_driver::read_t reads[$];
+        bit [1:0] resp;
+        for (int n = 0; n < 256; n++) begin
+            driver.write_burst(2, rw.base + 40'(n * 256), 15, 16'hffff, resp);
+            check(resp == RESP_OKAY, "write burst not OKAY");
+        end
+        for (int n = 0; n < 64; n++) begin
+            int len = gv_rng::range(0, 15);
+            bit [39:0] addr = rw.base + 40'(gv_rng::range(0, 15) * 4096 + gv_rng::range(0, 15 - len) * 256);
+            addr = addr + 40'(gv_rng::range(0, 15 - len) * 16);
+            driver.write_burst(4'(gv_rng::range(2, 3)), addr, len, 16'(gv_rng::range(1, 65535)), resp);
+            check(resp == RESP_OKAY, "write burst not OKAY");
+        end
+        for (int n = 0; n < 200; n++) begin
+            gv_tb_axi_driver::read_t r;
+            r.id = 4'(gv_rng::range(0, 1));
+            r.len = gv_rng::percent(70) ? 3 : gv_rng::range(0, 15);
+            r.addr = rw.base + 40'(gv_rng::range(0, 15) * 4096 + gv_rng::range(0, 255 - r.len) * 16);
+            r.expect_resp = RESP_OKAY;
+            reads.push_back(r);
+        end
+        driver.read_bursts(reads, 16);
+        check(mem.max_outstanding_reads == 16, $sformatf("peak outstanding reads %0d",
+                                                           mem.max_outstanding_reads));
+        check(mem.interleave_switches > 0, "read data of different IDs never interleaved");
+
+        // error injection
+        mem.add_error(rw.base + 40'h8000, 4096, RESP_SLVERR, 1, 0, -1);
+        mem.add_error(rw.base + 40'h9000, 4096, RESP_DECERR, 0, 1, 1);
+        reads.delete();
+        begin
+            gv_tb_axi_driver::read_t r;
+            r.id = 0;
+            r.len = 3;
+            r.addr = rw.base + 40'h8040;
+            r.expect_resp = RESP_SLVERR;
+            reads.push_back(r);
+        end
+        driver.read_bursts(reads, 16);
+        driver.write_burst(3, rw.base + 40'h9000, 3, 16'hffff, resp);
+        check(resp == RESP_DECERR, $sformatf("injected write error answered %0d", resp));
+        driver.write_burst(3, rw.base + 40'h9000, 3, 16'hffff, resp);
+        check(resp == RESP_OKAY, "write error injected beyond its count");
+    endtask
+
+    // Each rule check must fire on a planted violation.
+    task automatic expect_fault(string name, string keyword);
+        bit found = 0;
+        foreach (mem.quiet_faults[i])
+            if (contains(mem.quiet_faults[i], keyword)) found = 1;
+        check(found, $sformatf("check '%s' did not fire", name));
+        if (found) $display("selftest: check '%s' fired", name);
+        mem.quiet_faults.delete();
+    endtask
+
+    function automatic bit contains(string text, string keyword);
+        for (int i = 0; i + keyword.len() <= text.len(); i++)
+            if (text.substr(i, i + keyword.len() - 1) == keyword) return 1;
+        return 0;
+    endfunction
+
+    task automatic check_faults();
+        gv_region source = mem.add_region("source", REGION_SOURCE, 40'h20_0000_0000, 8192, 0);
+        gv_region ring = mem.add_region("ring", REGION_RING, 40'h30_0000_0000, 4096, 0);
+        gv_tb_axi_driver::read_t reads[$];
+        gv_tb_axi_driver::read_t r;
+        bit [1:0] resp;
+
+        mem.add_plane(source, 100, 40, 128);
+        mem.quiet_faults.delete();
+        for (int a = 0; a < 8192; a++) mem.poke(source.base + 40'(a), 8'(a));
+        mem.quiet = 1;
+        r.id = 0;
+        r.expect_resp = RESP_OKAY;
+
+        r.addr = source.base + 40'h0fc0;
+        r.len = 7;
+        reads = '{r};
+        driver.read_bursts(reads, 16);
+        expect_fault("4 KB boundary", "4 KB boundary");
+
+        r.addr = 40'h50_0000_0000;
+        r.len = 3;
+        reads = '{r};
+        driver.read_bursts(reads, 16);
+        expect_fault("outside every buffer", "outside every buffer");
+
+        mem.reads_64_only = 1;
+        r.addr = source.base + 40'h0100;
+        r.len = 2;
+        reads = '{r};
+        driver.read_bursts(reads, 16);
+        expect_fault("64-byte read bursts", "64-byte bursts");
+        mem.reads_64_only = 0;
+
+        r.addr = source.base + 40'(128 * 2 + 64);
+        r.len = 3;
+        reads = '{r};
+        driver.read_bursts(reads, 16);
+        expect_fault("source column at or right of WIDTH", "byte 100 outside");
+
+        r.addr = source.base + 40'(128 * 40);
+        r.len = 0;
+        reads = '{r};
+        driver.read_bursts(reads, 16);
+        expect_fault("source row at or below HEIGHT", "row 40 byte 0 outside");
+
+        driver.write_burst(2, source.base, 0, 16'hffff, resp);
+        for (int a = 0; a < 16; a++) driver.shadow.delete(source.base + 40'(a));
+        expect_fault("write into a source plane", "read-only");
+
+        driver.write_burst(3, ring.base, 1, 16'hffff, resp, 3'd4, 1);
+        expect_fault("WLAST", "WLAST");
+
+        driver.write_burst(2, ring.base, 0, 16'hffff, resp, 3'd3);
+        expect_fault("burst size", "size 3");
+
+        ring.ring_guard = 1;
+        ring.ring_rd = 100;
+        ring.ring_wr = 300;
+        driver.write_burst(3, ring.base + 40'd256, 0, 16'hffff, resp);
+        expect_fault("write into unread ring data", "unread ring data");
+        ring.ring_rd = 3000;
+        ring.ring_wr = 64;
+        driver.write_burst(3, ring.base + 40'd32, 0, 16'hffff, resp);
+        expect_fault("write into unread ring data across the wrap", "offset 32");
+
+        r.addr = ring.base;
+        r.len = 0;
+        reads = '{r};
+        driver.read_bursts(reads, 16);
+        expect_fault("read of a write-only ring", "write-only");
+
+        source.active = 0;
+        r.addr = source.base;
+        reads = '{r};
+        driver.read_bursts(reads, 16);
+        expect_fault("read of a released buffer", "released buffer");
+
+        begin
+            gv_region blank = mem.add_region("blank", REGION_RECON, 40'h40_0000_0000, 4096, 0);
+            r.addr = blank.base;
+            reads = '{r};
+            driver.read_bursts(reads, 16);
+        end
+        expect_fault("read of never written memory", "never written");
+
+        mem.profile.read_latency_min = 300;
+        mem.profile.read_latency_max = 300;
+        reads.delete();
+        for (int n = 0; n < 17; n++) begin
+            r.addr = mem.regions[0].base + 40'(n * 64);
+            r.len = 0;
+            r.expect_resp = RESP_OKAY;
+            reads.push_back(r);
+        end
+        driver.read_bursts(reads, 17);
+        expect_fault("more than 16 reads outstanding", "17 reads outstanding");
+
+        mem.quiet = 0;
+        mem.errors = 0;
+    endtask
+
+    // SCOREBOARD PATH
+    // Plays a finished stream through the scoreboard as if the encoder had
+    // written it: the bytes sit in a ring so that the first frame wraps,
+    // and the decoded frames sit in reconstruction buffers. The stream check
+    // then decodes the output and compares it with the reconstruction.
+    task automatic check_scoreboard(string fixture, string outdir);
+        gv_scoreboard   board = new(mem, outdir);
+        gv_stream_state state;
+        int             sizes[$];
+        int             total = 0;
+        int             fd;
+        int             value;
+        int             ring_size;
+        int             offset;
+        int             width = 100;
+        int             height = 60;
+        int             rec_stride = 128;
+        bit [39:0]      ring_base = 40'h60_0000_0000;
+
+        fd = $fopen({fixture, "/sizes.txt"}, "r");
+        if (fd == 0) $fatal(1, "no fixture in %s", fixture);
+        while ($fscanf(fd, "%d", value) == 1) begin
+            sizes.push_back(value);
+            total += value;
+        end
+        $fclose(fd);
+        check(sizes.size() == 3, $sformatf("%0d frame sizes in the fixture", sizes.size()));
+
+        board.open();
+        state = board.state(0);
+        ring_size = ((total + 63) / 64) * 64 + 256;
+        state.ring = mem.add_region("ring", REGION_RING, ring_base, ring_size, 0);
+        state.ring.ring_guard = 1;
+        offset = ring_size - 100;
+        state.ring_wr = offset;
+        fd = $fopen({fixture, "/ring.bin"}, "rb");
+        for (int i = 0; i < total; i++) mem.poke(ring_base + 40'((offset + i) % ring_size), 8'($fgetc(fd)));
+        $fclose(fd);
+
+        fd = $fopen({fixture, "/recon.nv12"}, "rb");
+        foreach (sizes[n]) begin
+            gv_job    job = new();
+            gv_record record = new();
+            job.stream = 0;
+            job.tag = n;
+            job.frame = n;
+            job.width = width;
+            job.height = height;
+            job.rec_stride = rec_stride;
+            job.rec_y = 40'h61_0000_0000 + 40'(n * 65536);
+            job.rec_uv = job.rec_y + 40'h8000;
+            job.regions.push_back(mem.add_region("rec_y", REGION_RECON, job.rec_y, rec_stride * 64, 0));
+            job.regions.push_back(mem.add_region("rec_uv", REGION_RECON, job.rec_uv, rec_stride * 32, 0));
+            for (int y = 0; y < 64; y++)
+                for (int x = 0; x < 112; x++) mem.poke(job.rec_y + 40'(y * rec_stride + x), 8'($fgetc(fd)));
+            for (int y = 0; y < 32; y++)
+                for (int x = 0; x < 112; x++) mem.poke(job.rec_uv + 40'(y * rec_stride + x), 8'($fgetc(fd)));
+            job.expect_idr = (n == 0);
+            board.pushed(job);
+
+            record.tag = n;
+            record.status = 0;
+            record.idr = (n == 0);
+            record.p_frame = (n != 0);
+            record.bytes = sizes[n];
+            record.offset = offset;
+            record.ref_released = (n != 0);
+            record.ref_tag = n - 1;
+            board.completed(0, record);
+            offset = (offset + sizes[n]) % ring_size;
+        end
+        $fclose(fd);
+        check(state.ring_wr == offset, "scoreboard ring position");
+        check(state.reference != null && state.reference.tag == 2, "scoreboard reference");
+        board.final_check();
+        check(board.errors == 0, $sformatf("%0d scoreboard faults", board.errors));
+    endtask
+
+    initial begin : main
+        int seed;
+        seed = 1;
+        void'($value$plusargs("seed=%d", seed));
+        gv_rng::seed(seed);
+        $display("tb_selftest: seed %0d", seed);
+        master = new(axil);
+        mem = new(axi, gv_mem_profile::make("throughput"));
+        driver = new(axi);
+        mem.reads_64_only = 0;
+        master.idle();
+        driver.idle();
+        fork
+            mem.run();
+            master.monitor();
+        join_none
+        repeat (10) @(posedge clk);
+        rst_n <= 1;
+        @(posedge clk);
+
+        for (int i = 0; i < 16; i++) expected[i] = 32'h1000_0000 + i;
+        check_registers();
+        check_reset_access();
+        check_registers();
+        check_memory();
+        check_faults();
+        begin
+            string fixture;
+            string outdir;
+            if (!$value$plusargs("fixture=%s", fixture) || !$value$plusargs("outdir=%s", outdir))
+                $fatal(1, "the self-test needs +fixture and +outdir");
+            check_scoreboard(fixture, outdir);
+        end
+
+        repeat (20) @(posedge clk);
+        check(master.errors == 0, $sformatf("%0d register bus faults", master.errors));
+        check(mem.errors == 0, $sformatf("%0d memory faults", mem.errors));
+        check(driver.errors == 0, $sformatf("%0d driver faults", driver.errors));
+        if (failures == 0) $display("PASS tb_selftest");
+        else $display("FAIL tb_selftest: %0d failures", failures);
+        $finish;
+    end
+endmodule

@@ -1,0 +1,580 @@
+// HELPERS
+function automatic gv_stream_cfg clip_cfg(int stream, int qp = 28, int width = 0, int height = 0);
+    gv_stream_cfg cfg = new();
+    cfg.width = (width > 0) ? width : host.clip_width[stream];
+    cfg.height = (height > 0) ? height : host.clip_height[stream];
+    cfg.qp = qp;
+    cfg.qp_min = 0;
+    cfg.qp_max = 51;
+    cfg.level_idc = 30;
+    cfg.ring_size = 256 * 1024;
+    return cfg;
+endfunction
+
+task automatic start_services(bit use_irq = 1);
+    if (use_irq) begin
+        host.enable_irq(32'hffff_ffff);
+        fork
+            host.irq_service();
+        join_none
+    end else begin
+        fork
+            host.poll_service();
+        join_none
+    end
+endtask
+
+task automatic start_stream(int stream, gv_stream_cfg cfg);
+    int result;
+    host.commit(stream, cfg, result, 0);
+    host.enable(stream);
+    fork
+        host.drain(stream);
+    join_none
+endtask
+
+// Pushes once the stream holds fewer than four jobs.
+task automatic push_frame(int stream, int frame, int expect_idr = -1, int expect_status = -1);
+    gv_job job;
+    while (board.state(stream).pending.size() >= 4) @(posedge clk);
+    host.push(stream, frame, job);
+    job.expect_idr = expect_idr;
+    job.expect_status = expect_status;
+endtask
+
+task automatic wait_streams();
+    foreach (board.streams[s]) host.wait_idle(s);
+endtask
+
+// Registers that must agree with the scoreboard once a stream is quiet.
+task automatic check_stream_registers(int stream);
+    gv_stream_state s = board.state(stream);
+    int unsigned value;
+    host.sread(stream, "GV_S_RING_WR_PTR", value);
+    check(value == s.ring_wr, $sformatf("stream %0d RING_WR_PTR %0d, expected %0d", stream, value,
+                                        s.ring_wr));
+    host.sread(stream, "GV_S_CNT_DONE", value);
+    check(value == s.done_since_reset, $sformatf("stream %0d CNT_DONE %0d, expected %0d", stream,
+                                                 value, s.done_since_reset));
+    host.sread(stream, "GV_S_CNT_BYTES", value);
+    check(value == 32'(s.bytes_since_reset), $sformatf("stream %0d CNT_BYTES %0d, expected %0d",
+                                                       stream, value, s.bytes_since_reset));
+    host.sread(stream, "GV_S_STATUS", value);
+    check(gv_regs_jobs_held(value) == 0 && gv_regs_records(value) == 0,
+          $sformatf("stream %0d STATUS %h with every record popped", stream, value));
+    host.sread(stream, "GV_S_REF", value);
+    if (s.reference != null)
+        check((value & reg_const("GV_REF_VALID")) != 0 && gv_regs_ref_tag(value) == s.reference.tag,
+              $sformatf("stream %0d REF %h, expected tag %0d", stream, value, s.reference.tag));
+endtask
+
+task automatic finish_streams();
+    wait_streams();
+    foreach (board.streams[s]) check_stream_registers(s);
+endtask
+
+// END-TO-END TESTS
+task automatic test_e2e_qcif();
+    start_services();
+    start_stream(0, clip_cfg(0));
+    for (int f = 0; f < 9; f++) push_frame(0, f, f == 0);
+    finish_streams();
+    check(board.state(0).done_frames == 9, "nine frames expected DONE");
+endtask
+
+// Two cropped sizes side by side. The memory model faults every source
+// byte read at or right of WIDTH, or at or below HEIGHT.
+task automatic test_e2e_crop();
+    start_services();
+    start_stream(0, clip_cfg(0));
+    start_stream(1, clip_cfg(1));
+    for (int f = 0; f < 3; f++) begin
+        push_frame(0, f, f == 0);
+        push_frame(1, f, f == 0);
+    end
+    finish_streams();
+endtask
+
+// P frames one and two macroblocks wide, with a third stream queued behind.
+task automatic test_e2e_narrow();
+    start_services();
+    start_stream(0, clip_cfg(0, 28, 16, 48));
+    start_stream(1, clip_cfg(1, 28, 32, 32));
+    start_stream(2, clip_cfg(2, 28, 64, 48));
+    for (int f = 0; f < 4; f++) push_frame(0, f, f == 0);
+    for (int f = 0; f < 4; f++) push_frame(1, f, f == 0);
+    for (int f = 0; f < 2; f++) push_frame(2, f, f == 0);
+    finish_streams();
+endtask
+
+task automatic test_e2e_axi_harsh();
+    start_services();
+    start_stream(0, clip_cfg(0));
+    for (int f = 0; f < 3; f++) push_frame(0, f, f == 0);
+    finish_streams();
+endtask
+
+// Reset while frames are in flight, then a push and a read, each in the
+// first cycle after a reset ends.
+task automatic test_e2e_reset();
+    gv_stream_cfg cfg = clip_cfg(0);
+    int unsigned value;
+    int unsigned push_addr;
+    bit [31:0] data;
+    bit [1:0] resp;
+
+    start_services();
+    start_stream(0, cfg);
+    for (int f = 0; f < 4; f++) push_frame(0, f, f == 0);
+    while (board.state(0).done_frames < 1) @(posedge clk);
+    do begin
+        repeat (100) @(posedge clk);
+        host.sread(0, "GV_S_PROGRESS", value);
+    end while ((value & 32'h3fff) < 10);
+
+    push_addr = host.sreg(0, "GV_S_JOB_PUSH");
+    host.epoch++;
+    apply_reset(8);
+    master.bus.get();
+    master.write_held(push_addr[15:0], 1, resp, 4'hf, 0);
+    master.bus.put();
+    check(resp == RESP_SLVERR, $sformatf("push in the first cycle after reset answered %0d", resp));
+    host.read_reg(reg_const("GV_REG_ID"), value, RESP_OKAY, "ID");
+    check(value == reg_const("GV_ID_VALUE"), $sformatf("ID %h after reset", value));
+    host.sread(0, "GV_S_CFG_STATUS", value);
+    check(value == 32'h0020_0000, $sformatf("CFG_STATUS %h after reset", value));
+    host.sread(0, "GV_S_STATUS", value);
+    check(value == reg_const("GV_STATUS_IDR_PENDING"), $sformatf("STATUS %h after reset", value));
+    host.sread(0, "GV_S_ENABLE", value);
+    check(value == 0, $sformatf("ENABLE %h after reset", value));
+    host.sread(0, "GV_S_RING_WR_PTR", value);
+    check(value == 0, $sformatf("RING_WR_PTR %h after reset", value));
+    host.read_reg(reg_const("GV_REG_IRQ_ENABLE"), value, RESP_OKAY, "IRQ_ENABLE");
+    check(value == 0, $sformatf("IRQ_ENABLE %h after reset", value));
+
+    host.epoch++;
+    apply_reset(3);
+    master.bus.get();
+    master.read_held(reg_const("GV_REG_ID"), data, resp, 0);
+    master.bus.put();
+    check(resp == RESP_OKAY && data == reg_const("GV_ID_VALUE"),
+          $sformatf("ID read in the first cycle after reset: %h resp %0d", data, resp));
+
+    host.enable_irq(32'hffff_ffff);
+    start_stream(0, cfg);
+    for (int f = 4; f < 7; f++) push_frame(0, f, f == 4);
+    finish_streams();
+endtask
+
+// A read error ends the frame as BUS_ERROR and cancels the queued job. A
+// write error on a reconstruction does the same. Each stop is followed by
+// an IDR that decodes.
+task automatic test_e2e_bus_error();
+    gv_stream_cfg cfg = clip_cfg(0, 28, 64, 48);
+    int unsigned value;
+    gv_job job;
+
+    start_services();
+    start_stream(0, cfg);
+    push_frame(0, 0, 1);
+    host.wait_idle(0);
+
+    host.error_next_source = RESP_SLVERR;
+    push_frame(0, 1, -1, 2);
+    push_frame(0, 2, -1, 4);
+    host.wait_idle(0);
+    host.sread(0, "GV_S_STATUS", value);
+    check(gv_regs_state(value) == 0 && gv_regs_stop_cause(value) == 2,
+          $sformatf("STATUS %h after a read error", value));
+    host.sread(0, "GV_S_REF", value);
+    check((value & reg_const("GV_REF_VALID")) == 0, "reference kept after a bus error stop");
+    check(host.error_events.exists(0), "no error interrupt for the bus error");
+
+    host.enable(0);
+    push_frame(0, 3, 1);
+    push_frame(0, 4, 0);
+    host.wait_idle(0);
+
+    host.error_next_recon = RESP_DECERR;
+    push_frame(0, 5, -1, 2);
+    host.wait_idle(0);
+    host.sread(0, "GV_S_STATUS", value);
+    check(gv_regs_stop_cause(value) == 2, $sformatf("STATUS %h after a write error", value));
+
+    host.enable(0);
+    push_frame(0, 6, 1);
+    finish_streams();
+endtask
+
+// Abort of a stream with a frame in flight while a second stream runs. The
+// drain from the abort write to the stream's last record is measured
+// against 4,000 cycles, and the other stream must lose no frame.
+task automatic test_e2e_abort();
+    gv_stream_cfg cfg = clip_cfg(0);
+    gv_stream_state s;
+    int unsigned value;
+    longint abort_cycle;
+    longint drained;
+    int records_before;
+
+    start_services();
+    start_stream(0, cfg);
+    start_stream(1, clip_cfg(1));
+    s = board.state(0);
+    push_frame(0, 0, 1);
+    for (int f = 0; f < 4; f++) push_frame(1, f, f == 0);
+    host.wait_idle(0);
+    for (int f = 1; f < 4; f++) begin
+        gv_job job;
+        while (s.pending.size() >= 4) @(posedge clk);
+        host.push(0, f, job);
+        job.allow[0] = 1;
+        job.allow[3] = 1;
+        job.allow[4] = 1;
+    end
+
+    // abort once the first of these frames is well under way
+    do begin
+        repeat (50) @(posedge clk);
+        host.sread(0, "GV_S_PROGRESS", value);
+    end while ((value & 32'h3fff) < 20 && s.pending.size() == 3);
+    records_before = s.records;
+    host.swrite(0, "GV_S_CMD", reg_const("GV_CMD_ABORT"));
+    abort_cycle = cycle;
+    while (s.pending.size() != 0) @(posedge clk);
+    drained = cycle - abort_cycle;
+    $display("e2e_abort: %0d records drained %0d cycles after the abort write",
+             s.records - records_before, drained);
+    check(drained <= 4000, $sformatf("abort drain took %0d cycles, limit 4,000", drained));
+    check(s.status_count.exists(3) && s.status_count[3] == 1,
+          "the frame in flight did not complete ABORTED exactly once");
+    host.sread(0, "GV_S_STATUS", value);
+    check(gv_regs_state(value) == 0 && gv_regs_stop_cause(value) == 3,
+          $sformatf("STATUS %h after the abort", value));
+    host.sread(0, "GV_S_REF", value);
+    check((value & reg_const("GV_REF_VALID")) == 0, "reference kept after the abort");
+
+    host.enable(0);
+    push_frame(0, 4, 1);
+    finish_streams();
+    check(board.state(1).done_frames == 4, "the other stream lost a frame");
+endtask
+
+// Slice limits in mid-row, with long skip runs on the QCIF stream and low-QP
+// noise on the second. The stream check measures every NAL unit against the
+// limit and the OVERSIZE count of its record.
+task automatic test_e2e_slices();
+    gv_stream_cfg cfg = clip_cfg(0);
+    gv_stream_cfg noise = clip_cfg(1, 12);
+    cfg.slice_max_bytes = 250;
+    cfg.ep_reserve = 8;
+    noise.slice_max_bytes = 200;
+    noise.ep_reserve = 16;
+    start_services();
+    start_stream(0, cfg);
+    start_stream(1, noise);
+    for (int f = 0; f < 4; f++) push_frame(0, f, f == 0);
+    for (int f = 0; f < 2; f++) push_frame(1, f, f == 0);
+    finish_streams();
+endtask
+
+// Random commits of fields that need no IDR (early-skip threshold and
+// deblocking offsets) between pushes, while earlier frames are in flight.
+// Each frame is compared with the model under the configuration its job
+// was pushed with.
+task automatic test_e2e_reconfig();
+    gv_stream_cfg cfg = clip_cfg(0, 30, 64, 48);
+    int thresholds[4] = '{0, 100, 400, 1000};
+    int result;
+    int unsigned value;
+
+    start_services();
+    start_stream(0, cfg);
+    for (int f = 0; f < 8; f++) begin
+        push_frame(0, f, f == 0);
+        if (gv_rng::percent(60)) begin
+            do begin
+                repeat (20) @(posedge clk);
+                host.sread(0, "GV_S_CFG_STATUS", value);
+            end while ((value & reg_const("GV_CFG_COMMIT_PENDING")) != 0);
+            cfg = cfg.copy();
+            cfg.skip_threshold = thresholds[gv_rng::range(0, 3)];
+            cfg.dbf_alpha = gv_rng::range(-6, 6);
+            cfg.dbf_beta = gv_rng::range(-6, 6);
+            host.commit(0, cfg, result, 0);
+        end
+    end
+    finish_streams();
+endtask
+
+// FORCE_IDR written while a frame is in flight takes effect at the next
+// dispatch, which is either that frame's successor or, if the write beat
+// the dispatch, the frame itself.
+task automatic test_e2e_force_idr();
+    gv_stream_cfg cfg = clip_cfg(0, 28, 64, 48);
+    gv_stream_state s;
+    int unsigned value;
+
+    start_services();
+    start_stream(0, cfg);
+    s = board.state(0);
+    push_frame(0, 0, 1);
+    push_frame(0, 1, 0);
+    do begin
+        repeat (20) @(posedge clk);
+        host.sread(0, "GV_S_PROGRESS", value);
+    end while ((value & 32'h3fff) < 4 || s.done_frames < 1);
+    host.swrite(0, "GV_S_CMD", reg_const("GV_CMD_FORCE_IDR"));
+    push_frame(0, 2, 1);
+    push_frame(0, 3, 0);
+    finish_streams();
+    host.sread(0, "GV_S_CMD", value);
+    check((value & reg_const("GV_CMD_FORCE_IDR")) == 0, "FORCE_IDR still pending");
+endtask
+
+// A stream at level_idc 31, compared with the model, which also counts the
+// vectors of every two consecutive macroblocks.
+task automatic test_e2e_level31();
+    gv_stream_cfg cfg = clip_cfg(0);
+    cfg.level_idc = 31;
+    start_services();
+    start_stream(0, cfg);
+    for (int f = 0; f < 3; f++) push_frame(0, f, f == 0);
+    finish_streams();
+endtask
+
+// REGISTER TESTS
+task automatic test_reg_basic();
+    gv_stream_cfg cfg = clip_cfg(0, 28, 32, 32);
+    int unsigned value;
+    int result;
+    string names[$];
+
+    // reset values
+    host.read_reg(reg_const("GV_REG_ID"), value, RESP_OKAY, "ID");
+    check(value == reg_const("GV_ID_VALUE"), $sformatf("ID %h", value));
+    host.read_reg(reg_const("GV_REG_CAPS"), value, RESP_OKAY, "CAPS");
+    check(gv_regs_caps_streams(value) == 16 && (value & reg_const("GV_CAPS_INTER_ENABLE")) != 0 &&
+          gv_regs_caps_job_slots(value) == 4 && gv_regs_caps_frame_slots(value) == 4,
+          $sformatf("CAPS %h", value));
+    host.read_reg(reg_const("GV_REG_IRQ_STATUS"), value, RESP_OKAY, "IRQ_STATUS");
+    check(value == 0, $sformatf("IRQ_STATUS %h", value));
+    host.read_reg(reg_const("GV_REG_IRQ_ENABLE"), value, RESP_OKAY, "IRQ_ENABLE");
+    check(value == 0, $sformatf("IRQ_ENABLE %h", value));
+    names = '{"GV_S_ENABLE", "GV_S_CMD", "GV_S_PROGRESS", "GV_S_CFG_SIZE",
+              "GV_S_CFG_SEQ", "GV_S_CFG_DBF", "GV_S_CFG_RC", "GV_S_CFG_RC_LIMIT", "GV_S_CFG_TARGET",
+              "GV_S_CFG_BUCKET", "GV_S_CFG_FULLNESS", "GV_S_CFG_SLICE", "GV_S_CFG_SKIP",
+              "GV_S_CFG_IDR_PERIOD", "GV_S_CFG_RING_BASE_LO", "GV_S_CFG_RING_BASE_HI",
+              "GV_S_CFG_RING_SIZE", "GV_S_JOB_SRC_Y_LO", "GV_S_JOB_SRC_STRIDE", "GV_S_JOB_TAG",
+              "GV_S_JOB_PUSH", "GV_S_CPL_HEAD", "GV_S_CPL_BYTES", "GV_S_CPL_INFO", "GV_S_CPL_POP",
+              "GV_S_RING_RD_PTR", "GV_S_RING_WR_PTR", "GV_S_CNT_DONE", "GV_S_CNT_ERROR", "GV_S_REF"};
+    for (int s = 0; s < 16; s += 15)
+        foreach (names[i]) begin
+            host.sread(s, names[i], value);
+            check(value == 0, $sformatf("stream %0d %s = %h after reset", s, names[i], value));
+        end
+    host.sread(3, "GV_S_CFG_STATUS", value);
+    check(value == 32'h0020_0000, $sformatf("CFG_STATUS %h after reset", value));
+    for (int s = 0; s < 16; s += 15) begin
+        host.sread(s, "GV_S_STATUS", value);
+        check(value == reg_const("GV_STATUS_IDR_PENDING"),
+              $sformatf("stream %0d STATUS %h after reset, expected IDR_PENDING alone", s, value));
+    end
+
+    // unmapped and read-only
+    host.read_reg(16'h0100, value, RESP_SLVERR, "global page end");
+    check(value == 0, "unmapped read returned data");
+    host.write_reg(16'h0ffc, 1, RESP_SLVERR, "between pages");
+    host.read_reg(16'h2000, value, RESP_SLVERR, "past the last stream page");
+    host.write_reg(16'h8000, 1, RESP_SLVERR, "high unmapped");
+    host.write_reg(reg_const("GV_REG_ID"), 0, RESP_SLVERR, "ID");
+    host.swrite(0, "GV_S_STATUS", 1, RESP_SLVERR);
+    host.swrite(0, "GV_S_CPL_HEAD", 1, RESP_SLVERR);
+
+    // IRQ_ENABLE storage
+    host.write_reg(reg_const("GV_REG_IRQ_ENABLE"), 32'h0005_000a, RESP_OKAY, "IRQ_ENABLE");
+    host.read_reg(reg_const("GV_REG_IRQ_ENABLE"), value, RESP_OKAY, "IRQ_ENABLE");
+    check(value == 32'h0005_000a, $sformatf("IRQ_ENABLE read back %h", value));
+    host.write_reg(reg_const("GV_REG_IRQ_ENABLE"), 0, RESP_OKAY, "IRQ_ENABLE");
+
+    // push to a disabled stream, pop with no record
+    host.commit(0, cfg, result, 0);
+    host.swrite(0, "GV_S_CFG_SIZE", 0, RESP_SLVERR);
+    host.swrite(0, "GV_S_CMD", reg_const("GV_CMD_COMMIT"), RESP_SLVERR);
+    begin
+        gv_job job;
+        host.push(0, 0, job, RESP_SLVERR);
+    end
+    host.swrite(0, "GV_S_CPL_POP", 1, RESP_SLVERR);
+
+    // push after the write that clears ENABLE, then a full queue
+    host.enable(0);
+    fork
+        host.drain(0);
+    join_none
+    push_frame(0, 0, 1);
+    host.enable(0, 0);
+    begin
+        gv_job job;
+        host.push(0, 1, job, RESP_SLVERR);
+    end
+    host.enable(0);
+    for (int f = 1; f < 4; f++) push_frame(0, f, 0);
+    begin
+        gv_job job;
+        host.push(0, 4, job, RESP_SLVERR);
+    end
+    host.swrite(0, "GV_S_RING_RD_PTR", cfg.ring_size, RESP_SLVERR);
+
+    // four records wait for the host, then drain by polling
+    do begin
+        repeat (200) @(posedge clk);
+        host.sread(0, "GV_S_STATUS", value);
+    end while (gv_regs_records(value) < 4);
+    host.pop_all(0);
+    host.swrite(0, "GV_S_CPL_POP", 1, RESP_SLVERR);
+    finish_streams();
+endtask
+
+// TESTS OF THE KNOWN-ISSUES LIST
+
+// Resize committed with three jobs queued at the old size: those keep the
+// old size and generation, the first job pushed after the commit is an IDR
+// at the new size.
+task automatic test_e2e_resize();
+    gv_stream_cfg old_cfg = clip_cfg(0, 28, 64, 48);
+    gv_stream_cfg new_cfg;
+    int result;
+
+    start_services();
+    start_stream(0, old_cfg);
+    for (int f = 0; f < 3; f++) push_frame(0, f, f == 0);
+    new_cfg = old_cfg.copy();
+    new_cfg.width = 96;
+    new_cfg.height = 64;
+    host.commit(0, new_cfg, result, 0);
+    push_frame(0, 3, 1);
+    push_frame(0, 4, 0);
+    finish_streams();
+endtask
+
+// A rejected commit: jobs pushed under it complete CONFIG_ERROR without any
+// memory access, rather than running at the old size.
+task automatic test_e2e_badcfg();
+    gv_stream_cfg cfg = clip_cfg(0, 28, 64, 48);
+    gv_stream_cfg bad;
+    int result;
+    int reads_before;
+    int writes_before;
+    int unsigned value;
+
+    start_services();
+    start_stream(0, cfg);
+    push_frame(0, 0, 1);
+    host.wait_idle(0);
+
+    bad = cfg.copy();
+    bad.width = 65;
+    host.commit(0, bad, result, 1);
+    host.sread(0, "GV_S_CFG_STATUS", value);
+    check((value & reg_const("GV_CFG_GEN_REJECTED")) != 0, $sformatf("CFG_STATUS %h", value));
+    repeat (200) @(posedge clk);
+    check(host.error_events.exists(0), "no error interrupt for the rejected commit");
+
+    reads_before = mem.read_bursts;
+    writes_before = mem.write_bursts;
+    push_frame(0, 1, -1, 5);
+    push_frame(0, 2, -1, 5);
+    host.wait_idle(0);
+    check(mem.read_bursts == reads_before && mem.write_bursts == writes_before,
+          $sformatf("%0d reads and %0d writes for jobs under a rejected generation",
+                    mem.read_bursts - reads_before, mem.write_bursts - writes_before));
+
+    host.commit(0, cfg, result, 0);
+    push_frame(0, 3, 0);
+    finish_streams();
+endtask
+
+// An IDR that overflows the ring is dropped, and the next job is the IDR
+// again, which decodes.
+task automatic test_e2e_overflow();
+    gv_stream_cfg cfg = clip_cfg(0, 24);
+    cfg.ring_size = 4096;
+    start_services();
+    start_stream(0, cfg);
+    push_frame(0, 0, -1, 1);
+    host.wait_idle(0);
+    push_frame(0, 1, 1);
+    push_frame(0, 2, 0);
+    push_frame(0, 3, 0);
+    finish_streams();
+endtask
+
+// A ring change on a running stream is refused. Once the stream is stopped
+// and every record popped it applies, with both pointers at zero.
+task automatic test_e2e_ringchange();
+    gv_stream_cfg cfg = clip_cfg(0, 28, 64, 48);
+    gv_stream_cfg moved;
+    int result;
+    int unsigned value;
+
+    start_services();
+    start_stream(0, cfg);
+    for (int f = 0; f < 3; f++) push_frame(0, f, f == 0);
+    moved = cfg.copy();
+    moved.ring_base = 0;
+    host.commit(0, moved, result, 9);
+    host.wait_idle(0);
+
+    host.commit(0, cfg, result, 0);
+    push_frame(0, 3, 0);
+    host.wait_idle(0);
+
+    host.enable(0, 0);
+    while (board.state(0).ring_rd != board.state(0).ring_wr) @(posedge clk);
+    moved.ring_base = 0;
+    host.commit(0, moved, result, 0);
+    host.enable(0);
+    push_frame(0, 4, 0);
+    host.wait_idle(0);
+    host.sread(0, "GV_S_RING_RD_PTR", value);
+    check(value == 0 || value == board.state(0).ring_rd, $sformatf("RING_RD_PTR %0d", value));
+    finish_streams();
+endtask
+
+// Noise at QP 0: every frame must decode, and no frame may exceed 3,200
+// bits a macroblock plus its headers.
+task automatic test_e2e_qp0();
+    gv_stream_cfg cfg = clip_cfg(0, 0);
+    int mbs = cfg.width_mbs() * cfg.height_mbs();
+    start_services();
+    start_stream(0, cfg);
+    push_frame(0, 0, 1);
+    push_frame(0, 1, 0);
+    finish_streams();
+    check(board.max_frame_bytes * 8 <= mbs * 3200 + 2048,
+          $sformatf("%0d bytes in a frame of %0d macroblocks", board.max_frame_bytes, mbs));
+endtask
+
+task automatic run_test(string name);
+    case (name)
+        "reg_basic":      test_reg_basic();
+        "e2e_qcif":       test_e2e_qcif();
+        "e2e_crop":       test_e2e_crop();
+        "e2e_narrow":     test_e2e_narrow();
+        "e2e_reset":      test_e2e_reset();
+        "e2e_axi_harsh":  test_e2e_axi_harsh();
+        "e2e_bus_error":  test_e2e_bus_error();
+        "e2e_resize":     test_e2e_resize();
+        "e2e_badcfg":     test_e2e_badcfg();
+        "e2e_overflow":   test_e2e_overflow();
+        "e2e_ringchange": test_e2e_ringchange();
+        "e2e_qp0":        test_e2e_qp0();
+        "e2e_abort":      test_e2e_abort();
+        "e2e_slices":     test_e2e_slices();
+        "e2e_reconfig":   test_e2e_reconfig();
+        "e2e_force_idr":  test_e2e_force_idr();
+        "e2e_level31":    test_e2e_level31();
+        default: $fatal(1, "unknown test %s", name);
+    endcase
+endtask
