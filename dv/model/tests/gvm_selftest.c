@@ -1,0 +1,651 @@
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "gv_model.h"
+
+static int failures;
+static int checks;
+
+#define CHECK_EQ(what, got, want)                                                      \
+    do {                                                                               \
+        long long got_ = (long long)(got), want_ = (long long)(want);                  \
+        checks++;                                                                      \
+        if (got_ != want_) {                                                           \
+            failures++;                                                                \
+            printf("FAIL %s: got %lld, expected %lld\n", what, got_, want_);           \
+        }                                                                              \
+    } while (0)
+
+static unsigned rng_state = 12345;
+
+static int clip_pel(int value)
+{
+    return value < 0 ? 0 : (value > 255 ? 255 : value);
+}
+
+static int rnd(int low, int high)
+{
+    rng_state = rng_state * 1103515245u + 12345u;
+    return low + (int)((rng_state >> 8) % (unsigned)(high - low + 1));
+}
+
+/* WORKED EXAMPLES OF "CAVLC bit-length estimation", section 2.1.2 */
+static void test_worked_examples(void)
+{
+    const int block[16] = { -2, -2, 1, 10, 0, 3, -1, 8, -4, 1, 5, -1, 4, 1, 0, 0 };
+    int total_coeff, trailing_ones;
+    int nc = gvm_nc(1, 8, 1, 6);
+    int bits = gvm_cavlc_bits(block, 16, nc, &total_coeff, &trailing_ones);
+
+    CHECK_EQ("example nC", nc, 7);
+    CHECK_EQ("example TC", total_coeff, 13);
+    CHECK_EQ("example T1", trailing_ones, 1);
+    CHECK_EQ("example coeff_token bits", gvm_coeff_token_len(13, 1, 7), 9);
+    CHECK_EQ("example total bits", bits, 73);
+    CHECK_EQ("coeff_token T1=2 TC=10 nC=1", gvm_coeff_token_len(10, 2, 1), 14);
+}
+
+/* RESIDUAL CORNER CASES */
+static void test_cavlc_corners(void)
+{
+    int block[16] = { 0 };
+    int all[16];
+    int total_coeff;
+
+    CHECK_EQ("empty block nC 0", gvm_cavlc_bits(block, 16, 0, &total_coeff, NULL), 1);
+    CHECK_EQ("empty block nC 9", gvm_cavlc_bits(block, 16, 9, NULL, NULL), 6);
+    CHECK_EQ("empty chroma DC", gvm_cavlc_bits(block, 4, -1, NULL, NULL), 2);
+
+    /* level 16 alone: token 6, prefix 14 with 4-bit suffix 19, total_zeros 1 */
+    block[0] = 16;
+    CHECK_EQ("level 16", gvm_cavlc_bits(block, 16, 0, NULL, NULL), 26);
+    block[0] = 17;
+    CHECK_EQ("level 17 escape", gvm_cavlc_bits(block, 16, 0, NULL, NULL), 35);
+    block[0] = -2064;
+    CHECK_EQ("largest escape", gvm_cavlc_bits(block, 16, 0, NULL, NULL), 35);
+    block[0] = 2065;
+    CHECK_EQ("level beyond level_prefix 15", gvm_cavlc_bits(block, 16, 0, NULL, NULL), GVM_CAVLC_INVALID);
+
+    /* All 16 nonzero with escapes: write and count must agree */
+    for (int i = 0; i < 16; i++)
+        all[i] = (i & 1 ? -1 : 1) * (16 + 37 * i);
+    {
+        gvm_bitwriter bw;
+        int counted = gvm_cavlc_bits(all, 16, 3, &total_coeff, NULL);
+        gvm_bw_init(&bw, 0);
+        CHECK_EQ("all nonzero written", gvm_bw_residual(&bw, all, 16, 3), counted);
+        CHECK_EQ("all nonzero bit position", bw.bits, counted);
+        CHECK_EQ("all nonzero TC", total_coeff, 16);
+        gvm_bw_free(&bw);
+        if (counted <= 0) {
+            failures++;
+            printf("FAIL all nonzero block not codable\n");
+        }
+    }
+
+    /* Exp-Golomb lengths */
+    CHECK_EQ("ue_len 0", gvm_ue_len(0), 1);
+    CHECK_EQ("ue_len 1", gvm_ue_len(1), 3);
+    CHECK_EQ("ue_len 6", gvm_ue_len(6), 5);
+    CHECK_EQ("ue_len 7", gvm_ue_len(7), 7);
+    CHECK_EQ("se_len 0", gvm_se_len(0), 1);
+    CHECK_EQ("se_len 1", gvm_se_len(1), 3);
+    CHECK_EQ("se_len -1", gvm_se_len(-1), 3);
+    CHECK_EQ("se_len -4", gvm_se_len(-4), 7);
+    CHECK_EQ("nC left only", gvm_nc(1, 5, 0, 0), 5);
+    CHECK_EQ("nC top only", gvm_nc(0, 0, 1, 3), 3);
+    CHECK_EQ("nC none", gvm_nc(0, 9, 0, 9), 0);
+}
+
+/* CONSTANT TABLES AGAINST THEIR DEFINITIONS */
+static int round_away(double value)
+{
+    return (int)floor(value + 0.5);
+}
+
+static void test_tables(void)
+{
+    for (int qp = 0; qp < 52; qp++) {
+        double base = 0.85 * pow(2.0, (qp - 12) / 3.0);
+        int mode = round_away(16.0 * base), motion = round_away(4.0 * sqrt(base));
+        char name[64];
+        snprintf(name, sizeof(name), "LAMBDA_MODE_Q4[%d]", qp);
+        CHECK_EQ(name, gvm_lambda_mode_q4[qp], mode < 1 ? 1 : mode);
+        snprintf(name, sizeof(name), "LAMBDA_MOTION_Q2[%d]", qp);
+        CHECK_EQ(name, gvm_lambda_motion_q2[qp], motion < 1 ? 1 : motion);
+        snprintf(name, sizeof(name), "QSTEP_Q4[%d]", qp);
+        CHECK_EQ(name, gvm_qstep_q4[qp], round_away(10.0 * pow(2.0, qp / 6.0)));
+    }
+}
+
+/* TRANSFORMS AGAINST MATRIX PRODUCTS */
+static void matmul(const int a[16], const int b[16], int out[16])
+{
+    for (int i = 0; i < 4; i++)
+        for (int j = 0; j < 4; j++) {
+            int sum = 0;
+            for (int k = 0; k < 4; k++)
+                sum += a[4 * i + k] * b[4 * k + j];
+            out[4 * i + j] = sum;
+        }
+}
+
+static void transpose(const int a[16], int out[16])
+{
+    for (int i = 0; i < 16; i++)
+        out[i] = a[4 * (i & 3) + (i >> 2)];
+}
+
+static void test_transforms(void)
+{
+    const int cf[16] = { 1, 1, 1, 1, 2, 1, -1, -2, 1, -1, -1, 1, 1, -2, 2, -1 };
+    const int hd[16] = { 1, 1, 1, 1, 1, 1, -1, -1, 1, -1, -1, 1, 1, -1, 1, -1 };
+    int cft[16], hdt[16];
+
+    transpose(cf, cft);
+    transpose(hd, hdt);
+    for (int trial = 0; trial < 200; trial++) {
+        int x[16], t1[16], want[16], got[16];
+        for (int i = 0; i < 16; i++)
+            x[i] = rnd(-255, 255);
+
+        matmul(cf, x, t1);
+        matmul(t1, cft, want);
+        gvm_fwd4x4(x, got);
+        for (int i = 0; i < 16; i++)
+            CHECK_EQ("forward core transform", got[i], want[i]);
+
+        matmul(hd, x, t1);
+        matmul(t1, hdt, want);
+        gvm_hadamard4x4(x, got);
+        for (int i = 0; i < 16; i++)
+            CHECK_EQ("4x4 Hadamard", got[i], want[i]);
+
+        {
+            int diff[16], sum = 0;
+            for (int i = 0; i < 16; i++)
+                diff[i] = x[i] / 2;
+            matmul(hd, diff, t1);
+            matmul(t1, hdt, want);
+            for (int i = 0; i < 16; i++)
+                sum += abs(want[i]);
+            CHECK_EQ("SATD 4x4", gvm_satd4x4(diff), sum >> 1);
+        }
+    }
+
+    /* Inverse transform: a lone DC of 64 gives 1 everywhere, clause 8.5.12 rounding */
+    {
+        int d[16] = { 0 }, r[16];
+        d[0] = 64;
+        gvm_inv4x4(d, r);
+        for (int i = 0; i < 16; i++)
+            CHECK_EQ("inverse DC", r[i], 1);
+        d[0] = 0;
+        d[1] = 64;
+        gvm_inv4x4(d, r);
+        CHECK_EQ("inverse first AC, column 0", r[0], 1);
+        CHECK_EQ("inverse first AC, column 1", r[1], 1);
+        CHECK_EQ("inverse first AC, column 2", r[2], 0);
+        CHECK_EQ("inverse first AC, column 3", r[3], -1);
+    }
+
+    /* Block path against the separate steps */
+    for (int trial = 0; trial < 50; trial++) {
+        int src[16], pred[16], levels[16], recon[16], coef[16], deq[16], res[16];
+        int qp = rnd(0, 51), intra = trial & 1, dc = (trial & 2) ? rnd(-500, 500) : -1;
+        int total;
+        for (int i = 0; i < 16; i++) {
+            src[i] = rnd(0, 255);
+            pred[i] = rnd(0, 255);
+            coef[i] = src[i] - pred[i];
+        }
+        total = gvm_tq_block(src, pred, qp, intra, dc, levels, recon);
+        gvm_fwd4x4(coef, deq);
+        memcpy(coef, deq, sizeof(coef));
+        deq[0] = dc >= 0 ? dc : gvm_dequant(gvm_quant(coef[0], qp, 0, intra), qp, 0);
+        for (int k = 1; k < 16; k++) {
+            int pos = gvm_zigzag[k];
+            int level = gvm_quant(coef[pos], qp, pos, intra);
+            CHECK_EQ("block path level", levels[dc >= 0 ? k - 1 : k], level);
+            deq[pos] = gvm_dequant(level, qp, pos);
+        }
+        gvm_inv4x4(deq, res);
+        if (total >= 0)
+            for (int i = 0; i < 16; i++)
+                CHECK_EQ("block path reconstruction", recon[i], clip_pel(pred[i] + res[i]));
+    }
+
+    /* Range of the inverse paths */
+    {
+        int d[16] = { 0 }, r[16], levels[16] = { 0 }, dc[16];
+        d[0] = 32767;
+        CHECK_EQ("inverse at the range limit", gvm_inv4x4(d, r), 0);
+        d[2] = 1;
+        CHECK_EQ("row sum past the range", gvm_inv4x4(d, r), 1);
+        d[0] = 16384;
+        d[2] = 0;
+        d[4] = 16384;
+        CHECK_EQ("column sum at 32768", gvm_inv4x4(d, r), 1);
+        levels[0] = 100;
+        CHECK_EQ("luma DC in range at QP 20", gvm_dequant_dc_luma(levels, 20, dc), 0);
+        levels[0] = 2000;
+        CHECK_EQ("luma DC out of range at QP 40", gvm_dequant_dc_luma(levels, 40, dc), 1);
+    }
+
+    /* Quantization offsets and round trip */
+    CHECK_EQ("quant intra qp 28", gvm_quant(100, 28, 0, 1), (100 * 8192 + (1 << 19) / 3) >> 19);
+    CHECK_EQ("quant inter qp 28", gvm_quant(-700, 28, 5, 0), -((700 * 3355 + (1 << 19) / 6) >> 19));
+    CHECK_EQ("quant DC luma qp 10", gvm_quant_dc_luma(-300, 10, 1), -((300 * 8192 + 2 * ((1 << 16) / 3)) >> 17));
+    CHECK_EQ("dequant qp 30 class b", gvm_dequant(3, 30, 5), (3 * 16 * 16) << 1);
+    CHECK_EQ("dequant qp 5 class a", gvm_dequant(-2, 5, 0), (-2 * 16 * 18 + 8) >> 4);
+    CHECK_EQ("chroma qp 39", gvm_chroma_qp(39, 0), 35);
+    CHECK_EQ("chroma qp 51 plus 12", gvm_chroma_qp(51, 12), 39);
+    CHECK_EQ("chroma qp 3 minus 12", gvm_chroma_qp(3, -12), 0);
+    for (int qp = 0; qp < 52; qp += 3) {
+        int x[16], coef[16], deq[16], res[16];
+        int worst = 0;
+        for (int i = 0; i < 16; i++)
+            x[i] = rnd(-60, 60);
+        gvm_fwd4x4(x, coef);
+        for (int i = 0; i < 16; i++)
+            deq[i] = gvm_dequant(gvm_quant(coef[i], qp, i, 1), qp, i);
+        gvm_inv4x4(deq, res);
+        for (int i = 0; i < 16; i++)
+            if (abs(res[i] - x[i]) > worst)
+                worst = abs(res[i] - x[i]);
+        if (qp == 0)
+            CHECK_EQ("round trip at QP 0 within one", worst <= 1, 1);
+        if (worst > 4 * gvm_qstep_q4[qp] / 16 + 2) {
+            failures++;
+            printf("FAIL round trip error %d at QP %d\n", worst, qp);
+        }
+        checks++;
+    }
+}
+
+/* INTERPOLATION */
+static void test_interpolation(void)
+{
+    uint8_t ramp[32 * 32], out[16];
+    for (int y = 0; y < 32; y++)
+        for (int x = 0; x < 32; x++)
+            ramp[y * 32 + x] = (uint8_t)(4 * x + 2 * y);
+
+    /* A linear ramp is reproduced exactly by the 6-tap filter away from the edges */
+    for (int yf = 0; yf < 4; yf++)
+        for (int xf = 0; xf < 4; xf++) {
+            int v = gvm_luma_sample(ramp, 32, 32, 32, 10, 12, xf, yf);
+            CHECK_EQ("luma ramp", v, 4 * 10 + 2 * 12 + xf + (yf + 1) / 2);
+        }
+
+    /* Picture edge: samples left of column 0 repeat column 0 */
+    CHECK_EQ("luma clamp", gvm_luma_sample(ramp, 32, 32, 32, -5, 0, 0, 0), 0);
+    CHECK_EQ("luma clamp half", gvm_luma_sample(ramp, 32, 32, 32, -9, 0, 2, 0), 0);
+
+    /* Chroma bilinear at one eighth */
+    gvm_chroma_mc(ramp, 32, 32, 32, 4, 4, 1, 0, 1, 1, out, 1);
+    CHECK_EQ("chroma eighth", out[0], (7 * ramp[4 * 32 + 4] + ramp[4 * 32 + 5] + 4) / 8);
+    gvm_chroma_mc(ramp, 32, 32, 32, 4, 4, 4, 4, 1, 1, out, 1);
+    CHECK_EQ("chroma half", out[0], (ramp[4 * 32 + 4] + ramp[4 * 32 + 5] + ramp[5 * 32 + 4] + ramp[5 * 32 + 5] + 2) / 4);
+}
+
+/* INTRA PREDICTION */
+static void test_intra(void)
+{
+    int top[8] = { 10, 20, 30, 40, 50, 60, 70, 80 }, left[4] = { 5, 15, 25, 35 }, out[16];
+    int top16[16], left16[16], out256[256], top8[8], left8[8], out64[64];
+
+    gvm_pred_intra4x4(2, top, left, 0, 0, 0, 0, 0, out);
+    CHECK_EQ("I4 DC no neighbours", out[5], 128);
+    gvm_pred_intra4x4(2, top, left, 0, 1, 1, 1, 1, out);
+    CHECK_EQ("I4 DC both", out[0], (100 + 80 + 4) >> 3);
+    gvm_pred_intra4x4(0, top, left, 0, 1, 1, 1, 1, out);
+    CHECK_EQ("I4 vertical", out[13], 20);
+    gvm_pred_intra4x4(1, top, left, 0, 1, 1, 1, 1, out);
+    CHECK_EQ("I4 horizontal", out[13], 35);
+    gvm_pred_intra4x4(3, top, left, 0, 1, 0, 1, 1, out);
+    CHECK_EQ("I4 diagonal down left, top right substituted", out[15], 40);
+    gvm_pred_intra4x4(3, top, left, 0, 1, 1, 1, 1, out);
+    CHECK_EQ("I4 diagonal down left", out[15], (70 + 3 * 80 + 2) >> 2);
+    gvm_pred_intra4x4(8, top, left, 0, 1, 1, 1, 1, out);
+    CHECK_EQ("I4 horizontal up corner", out[15], 35);
+    gvm_pred_intra4x4(4, top, left, 7, 1, 1, 1, 1, out);
+    CHECK_EQ("I4 diagonal down right diagonal", out[0], (10 + 2 * 7 + 5 + 2) >> 2);
+
+    for (int i = 0; i < 16; i++) {
+        top16[i] = 100;
+        left16[i] = 50;
+    }
+    gvm_pred_intra16x16(3, top16, left16, 75, 1, 1, 1, out256);
+    CHECK_EQ("I16 plane top-left sample", out256[0], 75);
+    gvm_pred_intra16x16(2, top16, left16, 0, 0, 1, 0, out256);
+    CHECK_EQ("I16 DC left only", out256[77], 50);
+
+    for (int i = 0; i < 8; i++) {
+        top8[i] = 40;
+        left8[i] = 80;
+    }
+    gvm_pred_chroma(0, top8, left8, 0, 1, 1, 1, out64);
+    CHECK_EQ("chroma DC top left block", out64[0], 60);
+    CHECK_EQ("chroma DC top right block", out64[7], 40);
+    CHECK_EQ("chroma DC bottom left block", out64[56], 80);
+    CHECK_EQ("chroma DC bottom right block", out64[63], 60);
+}
+
+/* MOTION VECTOR PREDICTION */
+static void test_mvpred(void)
+{
+    int a[2] = { 4, 8 }, b[2] = { -12, 0 }, c[2] = { 20, -4 }, d[2] = { 1, 1 }, out[2];
+
+    gvm_mvpred(1, 0, a, 1, 0, b, 1, 0, c, 1, 0, d, 0, 0, out);
+    CHECK_EQ("median x", out[0], 4);
+    CHECK_EQ("median y", out[1], 0);
+    gvm_mvpred(1, 0, a, 1, -1, b, 1, -1, c, 1, 0, d, 0, 0, out);
+    CHECK_EQ("single matching reference", out[0], 4);
+    gvm_mvpred(1, 0, a, 0, -1, b, 0, -1, c, 0, -1, d, 0, 0, out);
+    CHECK_EQ("only A available", out[1], 8);
+    gvm_mvpred(1, 0, a, 1, 0, b, 0, 0, c, 1, 0, d, 0, 0, out);
+    CHECK_EQ("C replaced by D", out[0], 1);
+    gvm_mvpred(1, 0, a, 1, 0, b, 1, 0, c, 1, 0, d, 1, 0, out);
+    CHECK_EQ("16x8 upper takes B", out[0], -12);
+    gvm_mvpred(1, 0, a, 1, 0, b, 1, 0, c, 1, 0, d, 1, 1, out);
+    CHECK_EQ("16x8 lower takes A", out[0], 4);
+    gvm_mvpred(1, 0, a, 1, 0, b, 1, 0, c, 1, 0, d, 2, 1, out);
+    CHECK_EQ("8x16 right takes C", out[0], 20);
+    gvm_pskip_mv(0, 0, a, 1, 0, b, 1, 0, c, 1, 0, d, out);
+    CHECK_EQ("P_Skip without A", out[0] | out[1], 0);
+    {
+        int zero[2] = { 0, 0 };
+        gvm_pskip_mv(1, 0, zero, 1, 0, b, 1, 0, c, 1, 0, d, out);
+        CHECK_EQ("P_Skip with zero A", out[0] | out[1], 0);
+        gvm_pskip_mv(1, -1, zero, 1, 0, b, 1, 0, c, 1, 0, d, out);
+        CHECK_EQ("P_Skip with intra A", out[0], 0);
+        CHECK_EQ("P_Skip with intra A, y", out[1], 0);
+    }
+}
+
+/* DEBLOCKING */
+static void test_deblocking(void)
+{
+    int mv0[2] = { 0, 0 }, mv4[2] = { 4, 0 }, mv3[2] = { 3, 3 };
+    int p[4] = { 60, 60, 60, 60 }, q[4] = { 70, 70, 70, 70 };
+
+    CHECK_EQ("bS intra MB edge", gvm_dbf_bs(1, 1, 0, 0, 0, mv0, mv0), 4);
+    CHECK_EQ("bS intra inside", gvm_dbf_bs(0, 0, 1, 0, 0, mv0, mv0), 3);
+    CHECK_EQ("bS coefficients", gvm_dbf_bs(0, 0, 0, 1, 0, mv0, mv0), 2);
+    CHECK_EQ("bS vector one pel", gvm_dbf_bs(0, 0, 0, 0, 0, mv0, mv4), 1);
+    CHECK_EQ("bS vector under one pel", gvm_dbf_bs(1, 0, 0, 0, 0, mv0, mv3), 0);
+
+    gvm_dbf_line(p, q, 0, 40, 0, 0, 0);
+    CHECK_EQ("bS 0 leaves p0", p[0], 60);
+    gvm_dbf_line(p, q, 4, 40, 0, 0, 0);
+    CHECK_EQ("strong filter p0", p[0], (60 + 120 + 120 + 140 + 70 + 4) >> 3);
+    CHECK_EQ("strong filter q0", q[0], (60 + 120 + 140 + 140 + 70 + 4) >> 3);
+    {
+        int p2[4] = { 60, 60, 60, 60 }, q2[4] = { 70, 70, 70, 70 };
+        gvm_dbf_line(p2, q2, 2, 40, 0, 0, 0);
+        /* tc0 at index 40 and bS 2 is 5, so tc is 7 and delta (40 - 10 + 4) >> 3 */
+        CHECK_EQ("normal filter p0", p2[0], 64);
+        CHECK_EQ("normal filter q0", q2[0], 66);
+        CHECK_EQ("normal filter p1", p2[1], 62);
+        CHECK_EQ("normal filter p2 kept", p2[2], 60);
+    }
+    {
+        int p3[4] = { 60, 60, 60, 60 }, q3[4] = { 70, 70, 70, 70 };
+        gvm_dbf_line(p3, q3, 2, 15, 0, 0, 0);
+        CHECK_EQ("alpha zero below index 16", p3[0], 60);
+    }
+}
+
+/* EMULATION PREVENTION */
+static void test_nal(void)
+{
+    const uint8_t rbsp[9] = { 0, 0, 1, 0, 0, 0, 0, 0, 3 };
+    const uint8_t want[17] = { 0, 0, 0, 1, 0x65, 0, 0, 3, 1, 0, 0, 3, 0, 0, 3, 0, 3 };
+    uint8_t *out = NULL;
+    int len = 0, cap = 0;
+
+    gvm_nal_append(&out, &len, &cap, 5, rbsp, 9);
+    CHECK_EQ("NAL length", len, 17);
+    for (int i = 0; i < 17 && i < len; i++)
+        CHECK_EQ("NAL byte", out[i], want[i]);
+    free(out);
+}
+
+/* ENCODER INVARIANTS ON A SMALL SYNTHETIC CLIP */
+static void test_encoder(void)
+{
+    gvm_config config;
+    gvm_stream *stream = gvm_stream_new();
+    static uint8_t y[48 * 32], u[24 * 16], v[24 * 16];
+
+    gvm_config_default(&config);
+    config.width = 48;
+    config.height = 32;
+    config.qp = 20;
+    CHECK_EQ("configure", gvm_stream_configure(stream, &config), 0);
+    for (int f = 0; f < 3; f++) {
+        int count;
+        for (int i = 0; i < 48 * 32; i++)
+            y[i] = (uint8_t)((i % 48) * 5 + (i / 48) * 3 + 7 * f + rnd(0, 3));
+        for (int i = 0; i < 24 * 16; i++) {
+            u[i] = (uint8_t)(100 + (i % 24) + f);
+            v[i] = (uint8_t)(140 - (i / 24));
+        }
+        CHECK_EQ("encode", gvm_encode_frame(stream, y, 48, u, v, 24, GVM_FRAME_AUTO), 0);
+        CHECK_EQ("bit invariant", gvm_bit_mismatch(stream), 0);
+        CHECK_EQ("frame type", gvm_frame_is_p(stream), f > 0);
+        gvm_bytes(stream, &count);
+        if (count <= 0) {
+            failures++;
+            printf("FAIL empty frame\n");
+        }
+        for (int n = 0; n < gvm_num_mbs(stream); n++) {
+            const gvm_mb *mb = gvm_mb_result(stream, n);
+            if (mb->kind != GVM_KIND_SKIP && mb->kind != GVM_KIND_PCM && mb->layer_bits > GVM_MB_LAYER_MAX) {
+                failures++;
+                printf("FAIL MB %d over the layer limit\n", n);
+            }
+        }
+    }
+    gvm_stream_free(stream);
+}
+
+/* MOTION SEARCH ON A KNOWN SHIFT: noise coded losslessly, then moved by (5, -3) pixels */
+static void test_known_shift(void)
+{
+    enum { W = 96, H = 64 };
+    gvm_config config;
+    gvm_stream *stream = gvm_stream_new();
+    static uint8_t base[H + 16][W + 16], y[W * H], u[W * H / 4], v[W * H / 4];
+    int wmb = W / 16, checked = 0;
+
+    for (int r = 0; r < H + 16; r++)
+        for (int c = 0; c < W + 16; c++)
+            base[r][c] = (uint8_t)rnd(0, 255);
+    for (int i = 0; i < W * H / 4; i++) {
+        u[i] = 128;
+        v[i] = 128;
+    }
+    gvm_config_default(&config);
+    config.width = W;
+    config.height = H;
+    config.qp = 0;
+    gvm_stream_configure(stream, &config);
+
+    for (int r = 0; r < H; r++)
+        for (int c = 0; c < W; c++)
+            y[r * W + c] = base[r + 8][c + 8];
+    gvm_encode_frame(stream, y, W, u, v, W / 2, GVM_FRAME_AUTO);
+    for (int r = 0; r < H; r++)
+        for (int c = 0; c < W; c++)
+            y[r * W + c] = base[r + 8 - 3][c + 8 + 5];
+    gvm_encode_frame(stream, y, W, u, v, W / 2, GVM_FRAME_AUTO);
+    CHECK_EQ("known shift P frame", gvm_frame_is_p(stream), 1);
+
+    /* Interior MBs whose displaced block stays inside the picture */
+    for (int mby = 1; mby < H / 16; mby++)
+        for (int mbx = 0; mbx < wmb - 1; mbx++) {
+            const gvm_ime_result *ime = gvm_ime(stream, mby * wmb + mbx);
+            const gvm_fme_result *fme = gvm_fme(stream, mby * wmb + mbx);
+            for (int p = 0; p < 41; p++) {
+                CHECK_EQ("IME shift x", ime->mv[p][0], 20);
+                CHECK_EQ("IME shift y", ime->mv[p][1], -12);
+            }
+            for (int cand = 0; cand < 4; cand++)
+                for (int b = 0; b < 16; b++) {
+                    CHECK_EQ("FME shift x", fme->mv[cand][b][0], 20);
+                    CHECK_EQ("FME shift y", fme->mv[cand][b][1], -12);
+                }
+            CHECK_EQ("known shift sub-type", ime->sub_type[0], 0);
+            checked++;
+        }
+    CHECK_EQ("known shift MBs checked", checked, 15);
+    gvm_stream_free(stream);
+}
+
+/* DPI ENTRY POINTS AGAINST THE C API, AND A DROPPED FRAME */
+static void test_dpi(void)
+{
+    void *handle = gvm_dpi_new();
+    gvm_config config;
+    gvm_stream *stream = gvm_stream_new();
+    static uint8_t y[32 * 32], u[16 * 16], v[16 * 16];
+    int first_bytes = 0;
+
+    gvm_config_default(&config);
+    config.width = 32;
+    config.height = 32;
+    config.qp = 30;
+    gvm_stream_configure(stream, &config);
+    gvm_dpi_set(handle, "width", 32);
+    gvm_dpi_set(handle, "height", 32);
+    gvm_dpi_set(handle, "qp", 30);
+
+    for (int f = 0; f < 3; f++) {
+        int count;
+        const uint8_t *bytes;
+        for (int i = 0; i < 32 * 32; i++) {
+            y[i] = (uint8_t)(((i % 32) + f) * 7 + (i / 32) * 2);
+            gvm_dpi_put_sample(handle, 0, i % 32, i / 32, y[i]);
+        }
+        for (int i = 0; i < 16 * 16; i++) {
+            u[i] = (uint8_t)(90 + i % 16);
+            v[i] = (uint8_t)(160 - i / 16);
+            gvm_dpi_put_sample(handle, 1, i % 16, i / 16, u[i]);
+            gvm_dpi_put_sample(handle, 2, i % 16, i / 16, v[i]);
+        }
+        CHECK_EQ("DPI encode", gvm_dpi_encode(handle, GVM_FRAME_AUTO), 0);
+        gvm_encode_frame(stream, y, 32, u, v, 16, GVM_FRAME_AUTO);
+        bytes = gvm_bytes(stream, &count);
+        CHECK_EQ("DPI byte count", gvm_dpi_num_bytes(handle), count);
+        for (int i = 0; i < count; i++)
+            if (gvm_dpi_byte(handle, i) != bytes[i]) {
+                CHECK_EQ("DPI byte", gvm_dpi_byte(handle, i), bytes[i]);
+                break;
+            }
+        CHECK_EQ("DPI recon", gvm_dpi_recon_sample(handle, 0, 17, 9), gvm_recon(stream, 0, &count)[9 * 32 + 17]);
+        CHECK_EQ("DPI MB kind", gvm_dpi_mb_field(handle, 3, "kind", 0), gvm_mb_result(stream, 3)->kind);
+        CHECK_EQ("DPI frame_num", gvm_dpi_frame_field(handle, "frame_num"), f);
+        if (f == 1)
+            first_bytes = count;
+    }
+
+    /* A dropped frame is coded again in the same way */
+    gvm_dpi_set(handle, "drop_frame", 0);
+    CHECK_EQ("re-encode after drop", gvm_dpi_encode(handle, GVM_FRAME_AUTO), 0);
+    CHECK_EQ("frame_num after drop", gvm_dpi_frame_field(handle, "frame_num"), 2);
+    {
+        int count;
+        const uint8_t *bytes = gvm_bytes(stream, &count);
+        CHECK_EQ("bytes after drop", gvm_dpi_num_bytes(handle), count);
+        for (int i = 0; i < count; i++)
+            if (gvm_dpi_byte(handle, i) != bytes[i]) {
+                CHECK_EQ("byte after drop", gvm_dpi_byte(handle, i), bytes[i]);
+                break;
+            }
+    }
+    if (first_bytes <= 0) {
+        failures++;
+        printf("FAIL no bytes in frame 1\n");
+    }
+
+    /* Force IDR and abort both give an IDR with frame_num 0 and the next idr_pic_id */
+    gvm_dpi_set(handle, "force_idr", 0);
+    gvm_dpi_encode(handle, GVM_FRAME_AUTO);
+    CHECK_EQ("forced IDR", gvm_dpi_frame_field(handle, "idr"), 1);
+    CHECK_EQ("forced IDR idr_pic_id", gvm_dpi_frame_field(handle, "idr_pic_id"), 1);
+    gvm_dpi_encode(handle, GVM_FRAME_AUTO);
+    CHECK_EQ("P after forced IDR", gvm_dpi_frame_field(handle, "p"), 1);
+    gvm_dpi_set(handle, "abort", 0);
+    gvm_dpi_encode(handle, GVM_FRAME_AUTO);
+    CHECK_EQ("IDR after abort", gvm_dpi_frame_field(handle, "idr"), 1);
+    CHECK_EQ("IDR after abort frame_num", gvm_dpi_frame_field(handle, "frame_num"), 0);
+
+    gvm_dpi_free(handle);
+    gvm_stream_free(stream);
+}
+
+/* CONFIGURATION CHECKS */
+static void test_config_check(void)
+{
+    gvm_config c;
+
+    gvm_config_default(&c);
+    CHECK_EQ("default accepted", gvm_config_check(&c), 0);
+    c.width = 1921;
+    CHECK_EQ("width above 1920", gvm_config_check(&c), 1);
+    c.width = 1920;
+    c.height = 1088;
+    CHECK_EQ("8160 MBs accepted", gvm_config_check(&c), 0);
+    c.height = 1090;
+    CHECK_EQ("8280 MBs accepted", gvm_config_check(&c), 0);
+    c.width = 1918;
+    c.height = 1166;
+    CHECK_EQ("8760 MBs refused", gvm_config_check(&c), 1);
+    gvm_config_default(&c);
+    c.level_idc = 33;
+    c.qp = 60;
+    CHECK_EQ("level before QP", gvm_config_check(&c), 2);
+    c.level_idc = 31;
+    CHECK_EQ("QP above 51", gvm_config_check(&c), 3);
+    c.qp = 30;
+    c.rc_enable = 1;
+    c.target_bits = 1000;
+    c.bucket_bits = 100;
+    c.fullness_bits = 101;
+    CHECK_EQ("fullness above bucket", gvm_config_check(&c), 4);
+    c.fullness_bits = 100;
+    c.dbf_beta = 7;
+    CHECK_EQ("beta offset 7", gvm_config_check(&c), 5);
+    c.dbf_beta = -6;
+    c.chroma_qp_offset = -13;
+    CHECK_EQ("chroma offset -13", gvm_config_check(&c), 6);
+    c.chroma_qp_offset = 12;
+    c.slice_max_bytes = 83;
+    c.ep_reserve = 20;
+    CHECK_EQ("slice limit below reserve plus 64", gvm_config_check(&c), 7);
+    c.slice_max_bytes = 84;
+    CHECK_EQ("slice limit at reserve plus 64", gvm_config_check(&c), 0);
+}
+
+int main(void)
+{
+    test_worked_examples();
+    test_cavlc_corners();
+    test_tables();
+    test_transforms();
+    test_interpolation();
+    test_intra();
+    test_mvpred();
+    test_deblocking();
+    test_nal();
+    test_encoder();
+    test_known_shift();
+    test_config_check();
+    test_dpi();
+    printf("%s gvm_selftest: %d checks, %d failures\n", failures ? "FAIL" : "PASS", checks, failures);
+    return failures ? 1 : 0;
+}
