@@ -50,7 +50,7 @@ all: lint test elab
 # CONTINUOUS INTEGRATION: every check runs, then one summary line
 ci:
 	@rm -rf $(BUILD)/ci ; mkdir -p $(BUILD)/ci
-	@for t in lint elab unit top known mutants ; do \
+	@for t in lint elab unit model top known mutants ; do \
 	  if $(MAKE) --no-print-directory $$t > $(BUILD)/ci/$$t.log 2>&1 ; then echo "PASS $$t" ; echo $$t >> $(BUILD)/ci/passed ; \
 	  else echo "FAIL $$t" ; tail -40 $(BUILD)/ci/$$t.log ; echo $$t >> $(BUILD)/ci/failed ; fi ; \
 	done
@@ -94,16 +94,16 @@ $(BUILD)/unit/%.ok: FORCE
 	if [ $$rc -eq 0 ] && grep -q "^PASS tb_$(call unit_dir,$*)" $(BUILD)/unit/$*.log ; then echo "PASS unit $*" ; touch $@ ; \
 	else echo "FAIL unit $* (exit $$rc, log $(BUILD)/unit/$*.log)" ; tail -20 $(BUILD)/unit/$*.log ; exit 1 ; fi
 
-top: model
+top:
 	SIM_RUN='$(SIM_TOP)' python3 dv/scripts/run_top.py --suite regression --jobs $(JOBS) --build-dir $(BUILD)/top
 
 # Known-issue tests: run and reported, failing only when one cannot build or start
-known: model
+known:
 	SIM_RUN='$(SIM_TOP)' python3 dv/scripts/run_top.py --suite known --jobs $(JOBS) --build-dir $(BUILD)/known
 
-# REFERENCE MODEL
+# REFERENCE MODEL: builds and runs its own self-tests
 model:
-	@true
+	BUILD_DIR=$(BUILD)/model dv/model/tests/run_model_tests.sh
 
 # MUTANTS of the units whose own tests pass
 MUTANT_UNITS ?= ctrl rc odma wrarb fetch dbf bsw tq rate intra ime fme interp

@@ -42,6 +42,10 @@ nearest integer and halves rounded away from zero.
      143 160 180 202 226 254 285 320 359 403 453 508 570 640 718 806 905 1016
      1140 1280 1437 1613 1810 2032 2281 2560 2874 3225 3620
 
+IME and FME take QP as the frame QP of the slot (descriptor field QP), for
+their lambda and for the early-skip scaling. Mode decision takes the QP of
+the macroblock.
+
 The motion cost of a vector is
 ``mcost(mv, pred) = (LAMBDA_MOTION_Q2[QP] * mv_bits(mv, pred)) >> 2``.
 The mode cost of a candidate is ``J = 16 * SSD + LAMBDA_MODE_Q4[QP] * R``,
