@@ -158,3 +158,46 @@ Rate control
   unit sends its bits to gv_rc, which updates that stream's bucket.
 * ``rc_mb_qp`` gives, per slot, the QP for MD's next macroblock of that
   slot. MD reports each macroblock's exact bits on ``mb_bits``.
+
+Memories
+--------
+
+Every RAM sits behind gv_ram_1p or gv_ram_1r1w. The wrappers hold a
+behavioural array for simulation. Synthesis keeps them as black boxes, and
+the layout maps each array of more than 4,096 bits to a macro of the PDK.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Memory
+     - Words x bits
+   * - gv_fetch
+     - source buffer, one copy for each of IME, FME and MD (8 slots of 24
+       rows)
+     - 3 x 256 x 128
+   * - gv_fetch
+     - window banks, 16 strips of luma for IME, 16 strips of luma and
+       chroma for FME and MD
+     - 16 x 56 x 128 and 16 x 84 x 128
+   * - gv_ime
+     - row-above vectors from MD
+     - 256 x 41
+   * - gv_fme
+     - prediction ping-pong (luma and chroma banks), quarter-step replay
+       rows, interpolation scratch
+     - banks of 128 x 32 and 64 x 32, 128 x 256, 32 x 1152
+   * - gv_md
+     - row-above pixels and neighbour information, level work RAMs, output
+       ping-pong of levels and reconstruction
+     - 128 x 256, 128 x 137, 128 x 256, 16 x 256, 64 x 256, 64 x 128
+   * - gv_dbf
+     - line buffer of the rows the next MB row still filters, top
+       parameters, writeback staging
+     - 720 x 128, 120 x 107, 256 x 128
+
+The contexts of the control unit (shadow and active configuration, four job
+slots and completion records per stream) are held in flops. The DBF working
+array of one macroblock (5,120 bits) is also in flops. Both break the rule
+that arrays over 4,096 bits are macros, and are listed as known issues in
+doc/verification.rst.
