@@ -132,6 +132,8 @@ Read master
   that slot.
 * For a killed slot no new burst is issued, a group request not yet
   started is dropped, and data of its outstanding reads is discarded.
+  Queued tokens and requests of the slot are dropped in the cycle after the
+  kill, also when they wait behind those of a live frame.
   ``busy`` stays high while any read, token, request, source slot or held
   window macroblock of the slot remains.
 
@@ -618,8 +620,9 @@ Mode decision
 
 Shortlist sizes are design parameters with the values below.
 
-* Candidates: P_Skip (P frames), the four FME candidates, Intra 16x16 and
-  Intra 4x4, each intra candidate with its chroma mode.
+* Candidates: P_Skip (P frames), the four FME candidates, Intra 16x16,
+  Intra 4x4 and I_PCM, each predicted intra candidate with its chroma
+  mode.
 * Shortlists: the ``K_INTER = 2`` FME candidates of lowest FME cost (ties
   to 16x16, 16x8, 8x16, 8x8 in that order), the ``K_I16 = 2`` available
   Intra 16x16 modes of lowest SATD (ties to the lower mode number), and the
@@ -634,11 +637,14 @@ Shortlist sizes are design parameters with the values below.
 * Chroma of intra candidates: the ``K_C`` chroma modes are coded in full and
   the lowest ``16 * SSD + LAMBDA_MODE_Q4[QP] * bits`` is used by both intra
   candidates.
-* Final choice: the lowest J among the coded candidates. Ties go to P_Skip,
-  then the inter candidates in FME order, then Intra 16x16, then Intra 4x4.
+* Final choice: the lowest J among the valid candidates. Ties go to P_Skip,
+  then the inter candidates in FME order, then Intra 16x16, then Intra 4x4,
+  then I_PCM.
 * A candidate is invalid when its macroblock_layer() exceeds 3,200 bits or a
-  level cannot be coded with level_prefix at most 15. When every candidate
-  is invalid the macroblock is coded I_PCM.
+  level cannot be coded with level_prefix at most 15. I_PCM is always valid.
+  Its SSD is zero, so its cost is ``J = LAMBDA_MODE_Q4[QP] * R`` with R as
+  given below. On noise at low QP it wins against a P_Skip of high
+  distortion, and it is the choice when every other candidate is invalid.
 * A macroblock without mb_qp_delta (P_Skip, or coded_block_pattern zero
   outside Intra 16x16) takes QP_pred as its QP, for deblocking and for the
   next macroblock's prediction.
@@ -666,7 +672,7 @@ Rate and distortion of a candidate
 * SSD covers the 256 luma and 128 chroma samples of the reconstruction.
   The candidate is coded at the rate-control QP of the macroblock, and
   lambda is taken at that QP.
-* An I_PCM macroblock costs ``ue_len(mb_skip_run)`` (P slices),
+* R of I_PCM is ``ue_len(mb_skip_run)`` (P slices),
   ``ue_len(mb_type)``, pcm_alignment_zero_bits up to the next byte of the
   RBSP and 3,072 sample bits. The alignment is counted from the first bit
   of the slice header, so it depends on the exact slice header length
@@ -682,10 +688,6 @@ above.
 #. P_Skip (P frames): the exact P_Skip vector of clause 8.4.1.1 from the
    final neighbour vectors, luma and chroma prediction from the window.
 #. The two shortlisted FME candidates, the lower candidate index first.
-#. The four chroma modes are ranked by SATD (Cb plus Cr), and the two of
-   the shortlist are coded in mode order. The chroma result with the lower
-   ``16 * SSD + LAMBDA_MODE_Q4[QP] * bits`` is kept, where bits are
-   ``ue_len(intra_chroma_pred_mode)`` and the chroma residual bits.
 #. The four Intra 16x16 modes are ranked by luma SATD, and the two of the
    shortlist are coded in mode order with the kept chroma.
 #. Intra 4x4, block by block in decoding order with the kept chroma. Each
@@ -694,11 +696,38 @@ above.
    reconstruction feeds the next block. A trial's bits are its mode bits
    (1 for the predicted mode, else 4) and its block's CAVLC bits with the
    real nC, counted whether or not its 8x8 ends up coded.
-#. When no candidate is valid, I_PCM.
+#. I_PCM. Its J depends only on the slice position and QP, so we compare it
+   with the new best at every comparison above, which gives the same choice.
+
+The kept chroma is chosen before the first intra candidate. The four
+chroma modes are ranked by SATD (Cb plus Cr), and the two of the shortlist
+are coded in mode order. The chroma result with the lower
+``16 * SSD + LAMBDA_MODE_Q4[QP] * bits`` is kept, where bits are
+``ue_len(intra_chroma_pred_mode)`` and the chroma residual bits.
 
 Early skip is honoured when the FME flag is set and the exact P_Skip
 vector equals FME's estimated skip vector. MD then codes P_Skip and the
-two FME candidates only, and the Intra 4x4 candidate is not started.
+two FME candidates only, and neither the chroma modes nor the Intra 4x4
+candidate are started.
+
+The work itself runs in another order, so that the window reads of P_Skip
+are hidden. FME reads the window most cycles and MD yields to it, so the 30
+window reads of the P_Skip compensation take several times 30 cycles.
+
+* The P_Skip compensation starts in the fifth cycle of the load, once the
+  neighbour vectors are in. Its rows go straight into a reconstruction
+  region of their own, and its J is set when the last row is in. The first
+  comparison waits for it.
+* The prediction of the first FME candidate is read during the load,
+  beside the source.
+* In P frames the two chroma modes are coded first, then the first FME
+  candidate, then the second. The chroma modes overwrite the chroma
+  prediction, so the first FME candidate's 8 chroma rows are read again
+  once the last chroma block has been sent. The second FME candidate is
+  read once the first has sent its last block, while the first drains and
+  is compared.
+* The Intra 16x16 candidates and Intra 4x4 follow as in I frames, where the
+  order is chroma modes, Intra 16x16, Intra 4x4.
 
 Every block of every candidate goes through the same units: gv_tq
 transforms, quantizes and reconstructs one block a cycle,
@@ -741,7 +770,7 @@ Inter and intra candidates other than Intra 4x4 are coded one at a time:
 * J is formed once every result of the candidate is back.
 
 The Intra 16x16 and chroma search starts when the macroblock is loaded and
-runs beside P_Skip and the inter candidates. The prediction rows of a
+runs beside the P_Skip compensation. The prediction rows of a
 shortlisted mode are read back from gv_intra (16 luma or 8 chroma rows,
 two cycles of latency) before its candidate is coded.
 
@@ -764,9 +793,10 @@ about 420 cycles from the load. Its J is formed once the earlier
 candidates are compared, with the kept chroma.
 
 Measured cost of this schedule (unit test ``tb_md`` under the make target
-``test``, 183 macroblocks of I and P frames from 3x2 to 8x2 macroblocks in
-the default build, and the 72 macroblocks of its I frames in the build
-without the inter path):
+``unit``, 199 macroblocks of I and P frames from 3x2 to 8x2 macroblocks in
+the default build, and the 80 macroblocks of its I frames in the build
+without the inter path). The testbench holds the window port for FME in
+bursts of 2 to 31 cycles, which leaves MD about one cycle in four.
 
 .. list-table::
    :header-rows: 1
@@ -776,14 +806,14 @@ without the inter path):
      - Measured
    * - First decision, token acceptance to the final record
      - 640
-     - 594 largest and 467 mean (466 and 465 without the inter path)
+     - 521 largest and 440 mean (466 and 465 without the inter path)
    * - One Intra 4x4 block, search to choice
      - 36
      - 26 largest
 
 Bound assertions hold both budgets in every run. A macroblock that is
 decided again for slice fit takes a second pass, which the budget does not
-cover (1,070 cycles largest with the output waits of the test).
+cover (1,013 cycles largest with the output waits of the test).
 
 Slice fit
 ---------

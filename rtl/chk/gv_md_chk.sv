@@ -26,10 +26,18 @@ module gv_md_chk #(
     input wire                         win_done,
     input wire                         mb_bits_valid,
     input wire                         win_rd_valid,
-    input wire [4:0]                   state_reg
+    input wire [4:0]                   state_reg,
+    input wire                         skip_pend_reg,
+    input wire [5:0]                   cnt_reg,
+    input wire                         skip_luma_valid,
+    input wire [3:0]                   skip_luma_row,
+    input wire                         skip_chroma_valid,
+    input wire [2:0]                   skip_chroma_row
 );
 
     localparam [4:0] S_IDLE  = 5'd0;
+    localparam [4:0] S_LOAD  = 5'd1;
+    localparam [4:0] S_EVAL  = 5'd10;
     localparam [4:0] S_FINAL = 5'd19;
     localparam MB_BUDGET = 640;
 
@@ -67,6 +75,13 @@ module gv_md_chk #(
         end
     endgenerate
 
+    // P_Skip holds the best cost before any comparison
+    a_skip_first: assert property (state_reg == S_EVAL |-> !skip_pend_reg);
+
+    // A P_Skip row is compared with a source row that is already loaded
+    a_skip_src_y: assert property (state_reg == S_LOAD && skip_luma_valid |-> cnt_reg >= {2'd0, skip_luma_row} + 6'd2);
+    a_skip_src_c: assert property (state_reg == S_LOAD && skip_chroma_valid |-> cnt_reg >= {3'd0, skip_chroma_row} + 6'd18);
+
     // Decision budget from acceptance to the final record, output waits excluded
     a_budget: assert property (in_valid && in_ready && slot_kill == 0
                                |-> ##[1:MB_BUDGET] (state_reg == S_FINAL || state_reg == S_IDLE));
@@ -76,27 +91,33 @@ endmodule
 bind gv_md gv_md_chk #(
     .INTER_ENABLE (INTER_ENABLE)
 ) u_gv_md_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .slot_kill     (slot_kill),
-    .busy          (busy),
-    .in_valid      (in_valid),
-    .in_ready      (in_ready),
-    .bsw_valid     (bsw_valid),
-    .bsw_ready     (bsw_ready),
-    .bsw_tok       (bsw_tok),
-    .bsw_buf       (bsw_buf),
-    .bsw_hdr       (bsw_hdr),
-    .dbf_valid     (dbf_valid),
-    .dbf_ready     (dbf_ready),
-    .dbf_tok       (dbf_tok),
-    .dbf_buf       (dbf_buf),
-    .dbf_par       (dbf_par),
-    .done_valid    (done_valid),
-    .done_tok      (done_tok),
-    .src_release   (src_release),
-    .win_done      (win_done),
-    .mb_bits_valid (mb_bits_valid),
-    .win_rd_valid  (win_rd_valid),
-    .state_reg     (state_reg)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .slot_kill         (slot_kill),
+    .busy              (busy),
+    .in_valid          (in_valid),
+    .in_ready          (in_ready),
+    .bsw_valid         (bsw_valid),
+    .bsw_ready         (bsw_ready),
+    .bsw_tok           (bsw_tok),
+    .bsw_buf           (bsw_buf),
+    .bsw_hdr           (bsw_hdr),
+    .dbf_valid         (dbf_valid),
+    .dbf_ready         (dbf_ready),
+    .dbf_tok           (dbf_tok),
+    .dbf_buf           (dbf_buf),
+    .dbf_par           (dbf_par),
+    .done_valid        (done_valid),
+    .done_tok          (done_tok),
+    .src_release       (src_release),
+    .win_done          (win_done),
+    .mb_bits_valid     (mb_bits_valid),
+    .win_rd_valid      (win_rd_valid),
+    .state_reg         (state_reg),
+    .skip_pend_reg     (skip_pend_reg),
+    .cnt_reg           (cnt_reg),
+    .skip_luma_valid   (skip_luma_valid),
+    .skip_luma_row     (skip_luma_row),
+    .skip_chroma_valid (skip_chroma_valid),
+    .skip_chroma_row   (skip_chroma_row)
 );

@@ -117,6 +117,10 @@ module gv_md #(
 
     localparam [39:0] J_NONE = 40'hFF_FFFF_FFFF;
 
+    // The P_Skip vector is known once the neighbours are loaded. Its first row needs at least six window
+    // reads, so it always arrives after the source row it is compared with.
+    localparam [5:0] SKIP_START = 6'd4;
+
     // TOKEN AND FRAME STATE
     reg [4:0]                state_reg;
     reg [2:0]                phase_reg;
@@ -289,12 +293,12 @@ module gv_md #(
     reg [1:0]   cbest_mode;
 
     // Shortlists
-    reg [1:0]   inter_first;
     reg [1:0]   inter_second;
     reg [3:0]   cmode_mask;
     reg [3:0]   lmode_mask;
     reg         skip_honoured;
-    reg [19:0]  skip_mv;
+    reg         skip_pend_reg;       // P_Skip compensation still running
+    reg         skip_bank_reg;
 
     integer k;
 
@@ -345,11 +349,23 @@ module gv_md #(
     assign src_rd_slot    = src_slot_reg;
     assign src_rd_chroma  = cnt_reg[4];
     assign src_rd_row     = cnt_reg[3:0];
-    assign pred_rd_en     = (INTER_ENABLE != 0) && (state_reg == S_PRED_RD) && (cnt_reg < 6'd24);
+
+    // The first FME candidate is read beside the source, and its chroma rows again once the intra chroma
+    // modes have sent their last block. The second is read once the first has sent its last block.
+    reg        next_active_reg;
+    reg        next_done_reg;
+    reg  [4:0] next_row_reg;
+    reg  [1:0] next_cand_reg;
+    reg        pred_take_reg;
+    reg  [4:0] pred_take_row;
+    wire       pred_load = pframe && (state_reg == S_LOAD) && (cnt_reg != 6'd0) && (cnt_reg <= 6'd24);
+    wire [4:0] pred_row  = pred_load ? cnt_reg[4:0] - 5'd1 : next_row_reg;
+
+    assign pred_rd_en     = (INTER_ENABLE != 0) && (pred_load || next_active_reg);
     assign pred_rd_buf    = buf_reg;
-    assign pred_rd_cand   = cand_idx;
-    assign pred_rd_chroma = cnt_reg[4];
-    assign pred_rd_row    = cnt_reg[3:0];
+    assign pred_rd_cand   = pred_load ? cand_idx : next_cand_reg;
+    assign pred_rd_chroma = pred_row[4];
+    assign pred_rd_row    = pred_row[3:0];
 
     // INTRA 4X4 CANDIDATE
     wire          i4_start;
@@ -549,43 +565,63 @@ module gv_md #(
         end
     endfunction
 
+    // Shortlist of FME candidates by cost, ties to the lower index
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [3:0] inter_mask = two_best(4'hF, {fc[3][`GV_FC_COST_LSB +: 18], 1'b0, fc[2][`GV_FC_COST_LSB +: 18], 1'b0,
+                                            fc[1][`GV_FC_COST_LSB +: 18], 1'b0, fc[0][`GV_FC_COST_LSB +: 18], 1'b0});
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire [2:0] inter_rest = inter_mask[2:0] & ~(3'd1 << lowest_set(inter_mask[2:0]));
+
     // PREDICTION
     wire          smc_idle;
     wire          smc_done;
+    wire          skip_go = (state_reg == S_LOAD) && (cnt_reg == SKIP_START) && pframe;
     wire [24:0]   skip_ssd_l;
     wire [23:0]   skip_ssd_c;
+    wire          skip_luma_valid;
+    wire [3:0]    skip_luma_row;
+    wire [127:0]  skip_luma_data;
+    wire          skip_chroma_valid;
+    wire [2:0]    skip_chroma_row;
+    wire [127:0]  skip_chroma_data;
 
     gv_md_pred #(
         .INTER_ENABLE (INTER_ENABLE)
     ) u_pred (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .skip_start      ((state_reg == S_PREP) && pframe),
-        .skip_abort      (state_reg == S_ABORT),
-        .skip_phase      (state_reg == S_SKIP),
-        .skip_vector     (skip_vector),
-        .skip_idle       (smc_idle),
-        .skip_done       (smc_done),
-        .skip_ssd_l      (skip_ssd_l),
-        .skip_ssd_c      (skip_ssd_c),
-        .win_rd_valid    (win_rd_valid),
-        .win_rd_ready    (win_rd_ready),
-        .win_rd_chroma   (win_rd_chroma),
-        .win_rd_dy       (win_rd_dy),
-        .win_rd_dx       (win_rd_dx),
-        .win_rd_rvalid   (win_rd_rvalid),
-        .win_rd_data     (win_rd_data),
-        .fme_en          ((state_reg == S_PRED_RD) && (cnt_reg != 6'd0) && (cnt_reg <= 6'd24)),
-        .fme_row         (cnt_reg[4:0] - 5'd1),
-        .fme_data        (pred_rd_data),
-        .intra_luma_en   ((state_reg == S_LSET) && (cnt_reg >= 6'd4) && (cnt_reg < 6'd20)),
-        .intra_chroma_en ((state_reg == S_CSET) && (cnt_reg >= 6'd4) && (cnt_reg < 6'd12)),
-        .intra_row       (ird_row_in),
-        .intra_data      (ird_data),
-        .src_y           (src_y),
-        .src_c           (src_c),
-        .pred_y          (pred_y),
-        .pred_c          (pred_c)
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .skip_start        (skip_go),
+        .skip_abort        (state_reg == S_ABORT),
+        .skip_take         (state_reg != S_ABORT),
+        .skip_vector       (skip_vector),
+        .skip_idle         (smc_idle),
+        .skip_done         (smc_done),
+        .skip_ssd_l        (skip_ssd_l),
+        .skip_ssd_c        (skip_ssd_c),
+        .skip_luma_valid   (skip_luma_valid),
+        .skip_luma_row     (skip_luma_row),
+        .skip_luma_data    (skip_luma_data),
+        .skip_chroma_valid (skip_chroma_valid),
+        .skip_chroma_row   (skip_chroma_row),
+        .skip_chroma_data  (skip_chroma_data),
+        .win_rd_valid      (win_rd_valid),
+        .win_rd_ready      (win_rd_ready),
+        .win_rd_chroma     (win_rd_chroma),
+        .win_rd_dy         (win_rd_dy),
+        .win_rd_dx         (win_rd_dx),
+        .win_rd_rvalid     (win_rd_rvalid),
+        .win_rd_data       (win_rd_data),
+        .fme_en            (pred_take_reg),
+        .fme_row           (pred_take_row),
+        .fme_data          (pred_rd_data),
+        .intra_luma_en     ((state_reg == S_LSET) && (cnt_reg >= 6'd4) && (cnt_reg < 6'd20)),
+        .intra_chroma_en   ((state_reg == S_CSET) && (cnt_reg >= 6'd4) && (cnt_reg < 6'd12)),
+        .intra_row         (ird_row_in),
+        .intra_data        (ird_data),
+        .src_y             (src_y),
+        .src_c             (src_c),
+        .pred_y            (pred_y),
+        .pred_c            (pred_c)
     );
 
     // CANDIDATE CODING
@@ -619,76 +655,82 @@ module gv_md #(
     wire [255:0] wl_rd_data;
 
     gv_md_code u_code (
-        .clk              (clk),
-        .rst_n            (rst_n),
-        .phase            (phase_reg),
-        .luma_want        (l_want),
-        .chroma_want      (c_want),
-        .second_pass      (pass_reg),
-        .blk              (cnt_reg[3:0]),
-        .lwork            (lwork_reg),
-        .cbank            (cbank),
-        .clear_luma       (state_reg == S_PRED_RD || state_reg == S_LSET || state_reg == S_I4WAIT),
-        .clear_chroma     (state_reg == S_PRED_RD || state_reg == S_CSET),
-        .load_chroma      (state_reg == S_LSET || state_reg == S_I4WAIT),
-        .keep_chroma      (chroma_keep),
-        .skip_copy        (state_reg == S_SKIP && smc_done),
-        .dc_clear_luma    (state_reg == S_LSET),
-        .dc_clear_chroma  (state_reg == S_MVD || state_reg == S_CSET),
-        .main_issue       (main_issue),
-        .idle             (code_idle),
-        .dcy_ready        (dcy_ready),
-        .dcc_ready        (dcc_ready),
-        .qp               (qp_reg),
-        .chroma_qp_offset (desc_reg[`GV_D_CQP_OFS_LSB +: 5]),
-        .src_y            (src_y),
-        .src_c            (src_c),
-        .pred_y           (pred_y),
-        .pred_c           (pred_c),
-        .avail_a          (avail_a),
-        .avail_b          (avail_b),
-        .left_tc          (left_tc),
-        .top_tc           (top_tc),
-        .left_ctc         (left_ctc),
-        .top_ctc          (top_ctc),
-        .i4_valid         (i4_tq_valid),
-        .i4_tag           (i4_tq_tag),
-        .i4_src           (i4_tq_src),
-        .i4_pred          (i4_tq_pred),
-        .i4_nc            (i4_nc),
-        .i4_lvl_valid     (i4_lvl_valid),
-        .i4_lvl_slot      (i4_lvl_slot),
-        .i4_lvl_levels    (i4_lvl_levels),
-        .i4_lvl_tc        (i4_lvl_tc),
-        .i4_res_valid     (i4_res_valid),
-        .i4_res_tag       (i4_res_tag),
-        .i4_res_pixels    (i4_res_pixels),
-        .i4_res_ssd       (i4_res_ssd),
-        .i4_res_range_err (i4_res_range_err),
-        .i4_res_bits      (i4_res_bits),
-        .i4_res_uncodable (i4_res_uncodable),
-        .cand_tc_flat     (cand_tc_flat),
-        .cand_nc_flat     (cand_nc_flat),
-        .blk_bits_flat    (blk_bits_flat),
-        .l8_nz            (l8_nz),
-        .cdc_nz           (cdc_nz),
-        .cac_nz           (cac_nz),
-        .cdc_bits         (cdc_bits),
-        .cac_bits         (cac_bits),
-        .luma_ssd         (luma_ssd),
-        .chroma_ssd       (chroma_ssd),
-        .cand_bad         (cand_bad),
-        .chroma_bad       (chroma_bad),
-        .cbest_cbp        (cbest_cbp),
-        .cbest_tc_flat    (cbest_tc_flat),
-        .cbest_nc_flat    (cbest_nc_flat),
-        .rec_y_sel        (lbest_reg[0]),
-        .rec_c_sel        (best_intra ? cbest_reg : lbest_reg),
-        .rec_y_out        (rec_y_best),
-        .rec_c_out        (rec_c_best),
-        .lvl_rd_en        (wl_rd_en),
-        .lvl_rd_addr      (wl_rd_addr),
-        .lvl_rd_data      (wl_rd_data)
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .phase             (phase_reg),
+        .luma_want         (l_want),
+        .chroma_want       (c_want),
+        .second_pass       (pass_reg),
+        .blk               (cnt_reg[3:0]),
+        .lwork             (lwork_reg),
+        .cbank             (cbank),
+        .clear_luma        (state_reg == S_MVD || state_reg == S_LSET || state_reg == S_I4WAIT),
+        .clear_chroma      (state_reg == S_MVD || state_reg == S_CSET),
+        .load_chroma       (state_reg == S_LSET || state_reg == S_I4WAIT),
+        .keep_chroma       (chroma_keep),
+        .skip_bank         (skip_bank_reg),
+        .skip_luma_valid   (skip_luma_valid),
+        .skip_luma_row     (skip_luma_row),
+        .skip_luma_data    (skip_luma_data),
+        .skip_chroma_valid (skip_chroma_valid),
+        .skip_chroma_row   (skip_chroma_row),
+        .skip_chroma_data  (skip_chroma_data),
+        .dc_clear_luma     (state_reg == S_LSET),
+        .dc_clear_chroma   (state_reg == S_MVD || state_reg == S_CSET),
+        .main_issue        (main_issue),
+        .idle              (code_idle),
+        .dcy_ready         (dcy_ready),
+        .dcc_ready         (dcc_ready),
+        .qp                (qp_reg),
+        .chroma_qp_offset  (desc_reg[`GV_D_CQP_OFS_LSB +: 5]),
+        .src_y             (src_y),
+        .src_c             (src_c),
+        .pred_y            (pred_y),
+        .pred_c            (pred_c),
+        .avail_a           (avail_a),
+        .avail_b           (avail_b),
+        .left_tc           (left_tc),
+        .top_tc            (top_tc),
+        .left_ctc          (left_ctc),
+        .top_ctc           (top_ctc),
+        .i4_valid          (i4_tq_valid),
+        .i4_tag            (i4_tq_tag),
+        .i4_src            (i4_tq_src),
+        .i4_pred           (i4_tq_pred),
+        .i4_nc             (i4_nc),
+        .i4_lvl_valid      (i4_lvl_valid),
+        .i4_lvl_slot       (i4_lvl_slot),
+        .i4_lvl_levels     (i4_lvl_levels),
+        .i4_lvl_tc         (i4_lvl_tc),
+        .i4_res_valid      (i4_res_valid),
+        .i4_res_tag        (i4_res_tag),
+        .i4_res_pixels     (i4_res_pixels),
+        .i4_res_ssd        (i4_res_ssd),
+        .i4_res_range_err  (i4_res_range_err),
+        .i4_res_bits       (i4_res_bits),
+        .i4_res_uncodable  (i4_res_uncodable),
+        .cand_tc_flat      (cand_tc_flat),
+        .cand_nc_flat      (cand_nc_flat),
+        .blk_bits_flat     (blk_bits_flat),
+        .l8_nz             (l8_nz),
+        .cdc_nz            (cdc_nz),
+        .cac_nz            (cac_nz),
+        .cdc_bits          (cdc_bits),
+        .cac_bits          (cac_bits),
+        .luma_ssd          (luma_ssd),
+        .chroma_ssd        (chroma_ssd),
+        .cand_bad          (cand_bad),
+        .chroma_bad        (chroma_bad),
+        .cbest_cbp         (cbest_cbp),
+        .cbest_tc_flat     (cbest_tc_flat),
+        .cbest_nc_flat     (cbest_nc_flat),
+        .rec_y_sel         (lbest_reg[0]),
+        .rec_c_sel         (best_intra ? cbest_reg : lbest_reg),
+        .rec_y_out         (rec_y_best),
+        .rec_c_out         (rec_c_best),
+        .lvl_rd_en         (wl_rd_en),
+        .lvl_rd_addr       (wl_rd_addr),
+        .lvl_rd_data       (wl_rd_data)
     );
 
     // CANDIDATE BITS AND COST
@@ -778,6 +820,10 @@ module gv_md #(
     wire [5:0]  fin_qp;
     wire [12:0] fin_bits;
     wire [4:0]  pcm_mbtype;
+    wire [12:0] pcm_bits;
+    reg  [12:0] pcm_bits_reg;
+    reg  [39:0] pcm_j_reg;
+    reg         pcm_pick_reg;
     wire [13:0] end_run;
     wire [5:0]  end_bits;
     wire [5:0]  own_bits;
@@ -801,7 +847,7 @@ module gv_md #(
         .mbn         (mbn),
         .frame_last  (frame_last),
         .qp          (qp_reg),
-        .best_valid  (best_valid),
+        .pcm_pick    (pcm_pick_reg),
         .best_skip   (best_skip),
         .best_dqp    (best_dqp),
         .best_bits   (best_bits),
@@ -815,6 +861,7 @@ module gv_md #(
         .fin_qp      (fin_qp),
         .fin_bits    (fin_bits),
         .pcm_mbtype  (pcm_mbtype),
+        .pcm_bits    (pcm_bits),
         .end_run     (end_run),
         .end_bits    (end_bits),
         .own_bits    (own_bits),
@@ -927,15 +974,28 @@ module gv_md #(
             out_commit      <= 1'b0;
             copy_lvl_d      <= 1'b0;
             best_valid      <= 1'b0;
+            skip_pend_reg   <= 1'b0;
+            pcm_pick_reg    <= 1'b0;
         end else begin
             out_commit <= 1'b0;
             copy_lvl_d <= 1'b0;
+
+            // P_Skip cost, ahead of the first comparison
+            if (skip_go) begin
+                skip_pend_reg <= 1'b1;
+                skip_bank_reg <= lwork_reg[0];
+            end
+            if (smc_done) begin
+                best_j        <= {11'd0, skip_ssd_l + {1'b0, skip_ssd_c}, 4'd0};
+                skip_pend_reg <= 1'b0;
+            end
 
             if (state_reg != S_IDLE && state_reg != S_ABORT && killed) begin
                 state_reg <= S_ABORT;
             end else begin
                 case (state_reg)
                     S_IDLE: begin
+                        skip_pend_reg <= 1'b0;
                         if (accept && !slot_kill[in_tok[`GV_TOK_SLOT_LSB +: `GV_SLOT_W]]) begin
                             state_reg <= S_LOAD;
                             cnt_reg   <= 6'd0;
@@ -944,59 +1004,63 @@ module gv_md #(
 
                     S_LOAD: begin
                         cnt_reg <= cnt_reg + 6'd1;
+                        if (cnt_reg == 6'd0) begin
+                            cand_idx <= lowest_set(inter_mask[2:0]);
+                        end
                         if (cnt_reg == 6'd24) begin
                             state_reg <= S_PREP;
                         end
                     end
 
                     S_PREP: if (i16_idle) begin
-                        cnt_reg  <= 6'd0;
-                        best_valid <= 1'b0;
-                        best_j   <= J_NONE;
-                        cbest_j  <= J_NONE;
-                        skip_mv  <= skip_vector;
+                        cnt_reg       <= 6'd0;
+                        best_valid    <= 1'b0;
+                        cbest_j       <= J_NONE;
                         skip_honoured <= eskip_now;
                         if (pframe) begin
-                            phase_reg <= PH_SKIP;
-                            state_reg <= S_SKIP;
+                            // P_Skip is the first candidate and always valid. Its cost follows when the
+                            // compensation ends, and the chroma modes and the first FME candidate are
+                            // coded in the meantime.
+                            best_valid    <= 1'b1;
+                            best_skip     <= 1'b1;
+                            best_intra    <= 1'b0;
+                            best_i16      <= 1'b0;
+                            best_mbtype   <= 5'd0;
+                            best_cbp      <= 6'd0;
+                            best_dqp      <= 1'b0;
+                            best_nmvd     <= 5'd0;
+                            best_bits     <= 13'd0;
+                            best_from_i4  <= 1'b0;
+                            best_mv       <= {16{skip_vector}};
+                            for (k = 0; k < 27; k = k + 1) begin
+                                best_tc[k] <= 5'd0;
+                                best_nc[k] <= 6'd0;
+                            end
+                            lwork_reg     <= lbest_reg;
+                            lbest_reg     <= lwork_reg;
+                            sub_reg       <= 1'b0;
+                            if (eskip_now) begin
+                                phase_reg <= PH_INTER;
+                                state_reg <= S_MVD;
+                            end else begin
+                                phase_reg <= PH_CHROMA;
+                                state_reg <= S_CSATD;
+                            end
                         end else begin
+                            best_j    <= J_NONE;
                             phase_reg <= PH_CHROMA;
                             state_reg <= S_CSATD;
                         end
                     end
 
                     S_SKIP: begin
-                        if (smc_done) begin
-                            // P_Skip is the first candidate and always valid
-                            best_valid  <= 1'b1;
-                            best_skip   <= 1'b1;
-                            best_intra  <= 1'b0;
-                            best_i16    <= 1'b0;
-                            best_mbtype <= 5'd0;
-                            best_cbp    <= 6'd0;
-                            best_dqp    <= 1'b0;
-                            best_nmvd   <= 5'd0;
-                            best_bits   <= 13'd0;
-                            best_from_i4 <= 1'b0;
-                            best_j      <= {11'd0, skip_ssd_l + {1'b0, skip_ssd_c}, 4'd0};
-                            best_mv     <= {16{skip_mv}};
-                            for (k = 0; k < 27; k = k + 1) begin
-                                best_tc[k] <= 5'd0;
-                                best_nc[k] <= 6'd0;
-                            end
-                            lwork_reg <= lbest_reg;
-                            lbest_reg <= lwork_reg;
-                            phase_reg <= PH_INTER;
-                            state_reg <= S_PRED_RD;
-                            cand_idx  <= inter_first;
-                            sub_reg   <= 1'b0;
-                            cnt_reg   <= 6'd0;
+                        if (!skip_pend_reg) begin
+                            state_reg <= S_EVAL;
                         end
                     end
 
                     S_PRED_RD: begin
-                        cnt_reg <= cnt_reg + 6'd1;
-                        if (cnt_reg == 6'd24) begin
+                        if (next_done_reg) begin
                             cnt_reg   <= 6'd0;
                             state_reg <= S_MVD;
                         end
@@ -1065,6 +1129,14 @@ module gv_md #(
 
                     S_EVAL: begin
                         cnt_reg <= 6'd0;
+
+                        // I_PCM against the best so far, ties to the other candidate
+                        if (ev_valid && ev_j < best_j) begin
+                            pcm_pick_reg <= (pcm_j_reg < ev_j);
+                        end else begin
+                            pcm_pick_reg <= !best_valid || (pcm_j_reg < best_j);
+                        end
+
                         if (ev_valid && ev_j < best_j) begin
                             best_valid   <= 1'b1;
                             best_j       <= ev_j;
@@ -1107,8 +1179,9 @@ module gv_md #(
                             if (skip_honoured) begin
                                 state_reg <= S_FINAL;
                             end else begin
-                                phase_reg <= PH_CHROMA;
-                                state_reg <= S_CSATD;
+                                phase_reg <= PH_I16;
+                                state_reg <= S_LSATD;
+                                sub_reg   <= 1'b0;
                             end
                         end else if (phase_reg == PH_I16 && !sub_reg && lmode_mask != 4'd0) begin
                             sub_reg   <= 1'b1;
@@ -1159,6 +1232,11 @@ module gv_md #(
                             sub_reg <= 1'b1;
                             cnt_reg <= 6'd1;
                             state_reg <= S_CSET;
+                        end else if (pframe) begin
+                            phase_reg <= PH_INTER;
+                            state_reg <= S_PRED_RD;
+                            cnt_reg   <= 6'd0;
+                            sub_reg   <= 1'b0;
                         end else begin
                             phase_reg <= PH_I16;
                             state_reg <= S_LSATD;
@@ -1196,7 +1274,7 @@ module gv_md #(
 
                     S_MBRATE: begin
                         if (ev_done) begin
-                            state_reg <= S_EVAL;
+                            state_reg <= skip_pend_reg ? S_SKIP : S_EVAL;
                         end
                     end
 
@@ -1242,12 +1320,37 @@ module gv_md #(
         end
     end
 
-    // Shortlist of FME candidates by cost, ties to the lower index
-    /* verilator lint_off UNUSEDSIGNAL */
-    wire [3:0] inter_mask = two_best(4'hF, {fc[3][`GV_FC_COST_LSB +: 18], 1'b0, fc[2][`GV_FC_COST_LSB +: 18], 1'b0,
-                                            fc[1][`GV_FC_COST_LSB +: 18], 1'b0, fc[0][`GV_FC_COST_LSB +: 18], 1'b0});
-    /* verilator lint_on UNUSEDSIGNAL */
-    wire [2:0] inter_rest = inter_mask[2:0] & ~(3'd1 << lowest_set(inter_mask[2:0]));
+    // FME PREDICTION AFTER THE LOAD
+    wire last_issue   = (state_reg == S_CBLK) && pass_reg && main_issue && (cnt_reg == 6'd7) && !killed;
+    wire next_chroma  = last_issue && pframe && (phase_reg == PH_CHROMA) && (sub_reg || cmode_mask == 4'd0);
+    wire next_start   = next_chroma || (last_issue && (phase_reg == PH_INTER) && !sub_reg);
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            next_active_reg <= 1'b0;
+            next_done_reg   <= 1'b0;
+            next_row_reg    <= 5'd0;
+            next_cand_reg   <= 2'd0;
+            pred_take_reg   <= 1'b0;
+        end else begin
+            pred_take_reg <= pred_rd_en;
+            if (next_start) begin
+                next_active_reg <= 1'b1;
+                next_done_reg   <= 1'b0;
+                next_row_reg    <= next_chroma ? 5'd16 : 5'd0;
+                next_cand_reg   <= next_chroma ? cand_idx : inter_second;
+            end else if (state_reg == S_ABORT) begin
+                next_active_reg <= 1'b0;
+            end else if (next_active_reg) begin
+                next_row_reg <= next_row_reg + 5'd1;
+                if (next_row_reg == 5'd23) begin
+                    next_active_reg <= 1'b0;
+                    next_done_reg   <= 1'b1;
+                end
+            end
+        end
+        pred_take_row <= pred_row;
+    end
 
     // TOKEN CAPTURE AND DATA PATH REGISTERS
     always @(posedge clk) begin
@@ -1261,10 +1364,13 @@ module gv_md #(
         end
 
         // Shortlist of FME candidates
-        if (state_reg == S_PREP) begin
-            inter_first  <= lowest_set(inter_mask[2:0]);
+        if (state_reg == S_LOAD && cnt_reg == 6'd0) begin
             inter_second <= lowest_set(inter_rest[2:0]);
         end
+
+        // I_PCM cost at the current slice position
+        pcm_bits_reg <= pcm_bits;
+        pcm_j_reg    <= {23'd0, lambda_mode} * {27'd0, pcm_bits_reg};
     end
 
     // RECORD, DEBLOCKING PARAMETERS AND CONTEXT OF THE FINAL CHOICE

@@ -17,7 +17,13 @@ module gv_md_code (
     input  wire          clear_chroma,
     input  wire          load_chroma,    // intra candidates take the kept chroma
     input  wire          keep_chroma,    // the chroma candidate becomes the kept one
-    input  wire          skip_copy,      // the skip prediction becomes the reconstruction
+    input  wire          skip_bank,      // luma and chroma region of the P_Skip rows
+    input  wire          skip_luma_valid,
+    input  wire [3:0]    skip_luma_row,
+    input  wire [127:0]  skip_luma_data,
+    input  wire          skip_chroma_valid,
+    input  wire [2:0]    skip_chroma_row,
+    input  wire [127:0]  skip_chroma_data,   // Cb and Cr bytes interleaved
     input  wire          dc_clear_luma,
     input  wire          dc_clear_chroma,
     output wire          main_issue,
@@ -550,10 +556,19 @@ module gv_md_code (
             end
         end
 
-        // The skip reconstruction is its prediction
-        if (skip_copy) begin
-            rec_y[lwork[0]] <= pred_y;
-            rec_c[lwork]    <= pred_c;
+        // The skip reconstruction is its prediction, written into its own region while other candidates are coded
+        for (p = 0; p < 16; p = p + 1) begin
+            if (skip_luma_valid && skip_luma_row == p[3:0]) begin
+                rec_y[skip_bank][128*p +: 128] <= skip_luma_data;
+            end
+        end
+        for (p = 0; p < 8; p = p + 1) begin
+            if (skip_chroma_valid && skip_chroma_row == p[2:0]) begin
+                for (k = 0; k < 8; k = k + 1) begin
+                    rec_c[{1'b0, skip_bank}][8*(8*p + k) +: 8]       <= skip_chroma_data[16*k +: 8];
+                    rec_c[{1'b0, skip_bank}][512 + 8*(8*p + k) +: 8] <= skip_chroma_data[16*k + 8 +: 8];
+                end
+            end
         end
 
         // Kept chroma

@@ -20,7 +20,7 @@ module gv_md_fit (
     input  wire [13:0]        mbn,
     input  wire               frame_last,
     input  wire [5:0]         qp,
-    input  wire               best_valid,
+    input  wire               pcm_pick,       // I_PCM has the lowest cost or is the only valid candidate
     input  wire               best_skip,
     input  wire               best_dqp,
     input  wire [12:0]        best_bits,
@@ -38,6 +38,7 @@ module gv_md_fit (
     output wire [5:0]         fin_qp,
     output wire [12:0]        fin_bits,
     output wire [4:0]         pcm_mbtype,
+    output wire [12:0]        pcm_bits,
     output wire [13:0]        end_run,
     output wire [5:0]         end_bits,
     output wire [5:0]         own_bits,
@@ -112,7 +113,7 @@ module gv_md_fit (
     wire [5:0]  pcm_run_len = pframe ? run_len : 6'd0;
     wire [2:0]  pcm_pos     = slice_bits[2:0] + pcm_run_len[2:0] + 3'd1;
     wire [2:0]  pcm_align   = 3'd0 - pcm_pos;
-    wire [12:0] pcm_bits    = {7'd0, pcm_run_len} + 13'd9 + {10'd0, pcm_align} + 13'd3072;
+    assign pcm_bits         = {7'd0, pcm_run_len} + 13'd9 + {10'd0, pcm_align} + 13'd3072;
 
     gv_rate_ue_len u_run_len (
         .value  ({2'd0, skip_run}),
@@ -127,9 +128,9 @@ module gv_md_fit (
     wire [5:0]  end_len;
     wire [5:0]  close_len;
 
-    assign fin_pcm  = !best_valid;
-    assign fin_skip = best_valid && best_skip;
-    assign fin_dqp  = best_valid && best_dqp;
+    assign fin_pcm  = pcm_pick;
+    assign fin_skip = !fin_pcm && best_skip;
+    assign fin_dqp  = !fin_pcm && best_dqp;
     assign fin_qp   = fin_dqp ? qp : qp_pred;
     assign fin_bits = fin_pcm ? pcm_bits : best_bits;
 

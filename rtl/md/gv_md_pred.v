@@ -1,4 +1,4 @@
-// Prediction of the candidate under test, with the P_Skip motion compensation
+// Prediction of the candidate under test, and the P_Skip motion compensation beside it
 module gv_md_pred #(
     parameter INTER_ENABLE = 1
 ) (
@@ -8,12 +8,18 @@ module gv_md_pred #(
     // P_SKIP
     input  wire          skip_start,
     input  wire          skip_abort,
-    input  wire          skip_phase,     // skip rows are taken
+    input  wire          skip_take,      // skip rows are taken
     input  wire [19:0]   skip_vector,
     output wire          skip_idle,
     output wire          skip_done,
     output reg  [24:0]   skip_ssd_l,
     output reg  [23:0]   skip_ssd_c,
+    output wire          skip_luma_valid,
+    output wire [3:0]    skip_luma_row,
+    output wire [127:0]  skip_luma_data,
+    output wire          skip_chroma_valid,
+    output wire [2:0]    skip_chroma_row,
+    output wire [127:0]  skip_chroma_data,   // Cb and Cr bytes interleaved
     output wire          win_rd_valid,
     input  wire          win_rd_ready,
     output wire          win_rd_chroma,
@@ -94,6 +100,14 @@ module gv_md_pred #(
         end
     endgenerate
 
+    // The skip rows go straight to the reconstruction banks, so the prediction rows stay free for FME
+    assign skip_luma_valid   = skip_take && smc_luma_valid;
+    assign skip_luma_row     = smc_luma_row;
+    assign skip_luma_data    = smc_luma_data;
+    assign skip_chroma_valid = skip_take && smc_chroma_valid;
+    assign skip_chroma_row   = smc_chroma_row;
+    assign skip_chroma_data  = smc_chroma_data;
+
     // Distortion of skip rows as they arrive
     reg [19:0] row_ssd_l;
     reg [19:0] row_ssd_c;
@@ -125,15 +139,10 @@ module gv_md_pred #(
             skip_ssd_l <= 25'd0;
             skip_ssd_c <= 24'd0;
         end
-        if (skip_phase && smc_luma_valid) begin
-            pred_y[128*smc_luma_row +: 128] <= smc_luma_data;
+        if (skip_luma_valid) begin
             skip_ssd_l <= skip_ssd_l + {5'd0, row_ssd_l};
         end
-        if (skip_phase && smc_chroma_valid) begin
-            for (k = 0; k < 8; k = k + 1) begin
-                pred_c[8*(8*smc_chroma_row + k) +: 8]       <= smc_chroma_data[16*k +: 8];
-                pred_c[512 + 8*(8*smc_chroma_row + k) +: 8] <= smc_chroma_data[16*k + 8 +: 8];
-            end
+        if (skip_chroma_valid) begin
             skip_ssd_c <= skip_ssd_c + {4'd0, row_ssd_c};
         end
 

@@ -34,6 +34,7 @@ static int mb_done[MAXH / 16][MAXW / 16];
 static int qp_pred, skip_run, slice_bits, slice_index, slice_first;
 static int slice_max, ep_res, slices, oversize_slices;
 static int checked_mbs;
+static int pcm_mbs;
 
 /* FME candidates of the MB being fed */
 static int fc_mv[4][16][2];
@@ -677,6 +678,7 @@ void md_c_frame(int seed, int w, int h, int pf, int qp, int cqp, int idr, int id
     ep_res = epres;
     slices = 0;
     oversize_slices = 0;
+    pcm_mbs = 0;
     wmb = w;
     hmb = h;
     width = 16 * w;
@@ -720,6 +722,14 @@ void md_c_frame(int seed, int w, int h, int pf, int qp, int cqp, int idr, int id
                 if (noise && noise != 253 && ((y < 2 && !p) || (x >= pw - 3 && !p) || (p && (y < 1 || x >= pw - 1))))
                     ref[p][y][x] = clip1(src[p][y][x] + 3);
     }
+    /* Independent white noise in the source and the reference */
+    if (noise == 252)
+        for (int p = 0; p < 3; p++)
+            for (int y = 0; y < (p ? height / 2 : height); y++)
+                for (int x = 0; x < (p ? width / 2 : width); x++) {
+                    src[p][y][x] = rnd() & 255;
+                    ref[p][y][x] = rnd() & 255;
+                }
     memset(mb_done, 0, sizeof mb_done);
     memset(mb_slice, 0, sizeof mb_slice);
     qp_pred = qp;
@@ -874,6 +884,7 @@ static void close_slice(int next, int run)
 }
 
 int md_c_slices(void) { return slices; }
+int md_c_pcm_mbs(void) { return pcm_mbs; }
 int md_c_oversize_slices(void) { return oversize_slices; }
 
 /* CHECK ONE MACROBLOCK OUTPUT */
@@ -894,8 +905,40 @@ int md_c_oversize_slices(void) { return oversize_slices; }
 #define R_I16 2
 #define R_PCM 3
 
-int md_c_check(int cmbx, int cmby, int last, const svBitVecVal *hdr, const svBitVecVal *par, const svBitVecVal *lvl,
-               const svBitVecVal *rrow, int *est_out)
+/* LAMBDA_MODE_Q4 from its definition, without the math library */
+static long long lambda_mode_q4(int qp)
+{
+    static const double third[3] = {1.0, 1.2599210498948732, 1.5874010519681994};
+    int e = qp - 12;
+    int k = e >= 0 ? e / 3 : -((-e + 2) / 3);
+    double v = 16.0 * 0.85 * third[e - 3 * k];
+    for (; k > 0; k--)
+        v *= 2.0;
+    for (; k < 0; k++)
+        v /= 2.0;
+    long long r = (long long)(v + 0.5);
+    return r < 1 ? 1 : r;
+}
+
+static long long mb_ssd(uint8_t y16[16][16], uint8_t c8[2][8][8])
+{
+    long long d = 0;
+    for (int y = 0; y < 16; y++)
+        for (int x = 0; x < 16; x++) {
+            int e = y16[y][x] - src[0][16 * mby + y][16 * mbx + x];
+            d += e * e;
+        }
+    for (int p = 0; p < 2; p++)
+        for (int y = 0; y < 8; y++)
+            for (int x = 0; x < 8; x++) {
+                int e = c8[p][y][x] - src[1 + p][8 * mby + y][8 * mbx + x];
+                d += e * e;
+            }
+    return d;
+}
+
+int md_c_check(int cmbx, int cmby, int last, int rcqp, const svBitVecVal *hdr, const svBitVecVal *par,
+               const svBitVecVal *lvl, const svBitVecVal *rrow, int *est_out)
 {
     int e0 = errors;
     range_faults = 0;
@@ -1235,6 +1278,37 @@ int md_c_check(int cmbx, int cmby, int last, const svBitVecVal *hdr, const svBit
         printf("  layer parts: mbtype %d cbp %d dqp %d(%d) cmode %d slice_first %d\n", ue_len(mbtype), cbp, has_dqp, dqp, cmode, slice_first);
     CHECK(est == bits, "estimated bits %d, counted %d (skip %d intra %d i16 %d pcm %d mbtype %d cbp %d)", est, bits,
           skip, intra, i16, pcm, mbtype, cbp);
+
+    /* I_PCM against the chosen candidate, ties to the candidate */
+    {
+        long long lambda = lambda_mode_q4(rcqp);
+        int run_len = pframe ? ue_len(skip_run) : 0;
+        int pcm_pos = slice_bits + run_len + ue_len(pframe ? 30 : 25);
+        int pcm_bits = run_len + ue_len(pframe ? 30 : 25) + ((8 - (pcm_pos & 7)) & 7) + 3072;
+        long long j_pcm = lambda * pcm_bits;
+        if (!pcm) {
+            long long j_rec = 16 * mb_ssd(out_y, out_c) + lambda * (skip ? 0 : bits);
+            CHECK(j_rec <= j_pcm, "cost %lld of the chosen candidate above the I_PCM cost %lld", j_rec, j_pcm);
+        } else if (pframe) {
+            /* P_Skip is always valid, so I_PCM must cost less */
+            int sx, sy;
+            uint8_t sy16[16][16], sc8[2][8][8];
+            skip_mv(&sx, &sy);
+            for (int b = 0; b < 16; b++) {
+                mv_x[4 * mby + (b >> 2)][4 * mbx + (b & 3)] = sx;
+                mv_y[4 * mby + (b >> 2)][4 * mbx + (b & 3)] = sy;
+            }
+            inter_pred(mbx, mby, sy16, sc8);
+            for (int b = 0; b < 16; b++) {
+                mv_x[4 * mby + (b >> 2)][4 * mbx + (b & 3)] = 0;
+                mv_y[4 * mby + (b >> 2)][4 * mbx + (b & 3)] = 0;
+            }
+            long long j_skip = 16 * mb_ssd(sy16, sc8);
+            CHECK(j_pcm < j_skip, "I_PCM cost %lld not below the P_Skip cost %lld", j_pcm, j_skip);
+        }
+        if (pcm)
+            pcm_mbs++;
+    }
     for (int b = 0; b < 27; b++) {
         int coded;
         if (b < 16)

@@ -20,9 +20,11 @@ module tb_md #(
     import "DPI-C" function int md_c_fc_pred(input int c, input int chroma, input int row, input int j);
     import "DPI-C" function int md_c_eskip();
     import "DPI-C" function int md_c_skipmv(input int comp);
-    import "DPI-C" function int md_c_check(input int mbx, input int mby, input int last, input bit [807:0] hdr,
-                                           input bit [357:0] par, input bit [27*256-1:0] lvl,
-                                           input bit [24*128-1:0] rrow, output int est);
+    import "DPI-C" function int md_c_check(input int mbx, input int mby, input int last, input int rcqp,
+                                           input bit [807:0] hdr, input bit [357:0] par,
+                                           input bit [27*256-1:0] lvl, input bit [24*128-1:0] rrow,
+                                           output int est);
+    import "DPI-C" function int md_c_pcm_mbs();
     import "DPI-C" function int md_c_bottom_mv(input int mbx, input int mby, input int k, input int comp);
 
     // CLOCK AND RESET
@@ -188,6 +190,7 @@ module tb_md #(
     int      i16_count = 0;
     int      i4_count = 0;
     int      inter_count = 0;
+    int      fed_qp [0:1023];      // rate control QP of each MB of the frame
 
     always @(posedge clk) begin
         cycle <= cycle + 1;
@@ -218,11 +221,25 @@ module tb_md #(
         end
     end
 
-    // WINDOW PORT WITH RANDOM CONFLICTS
+    // WINDOW PORT SHARED WITH FME
+    // FME reads the window in bursts of 2 to 7 cycles, now and then 16 to 31, with 1 to 3 free cycles
+    // between them, which leaves MD about one cycle in four
     bit        win_pipe_v [0:1];
     bit [255:0] win_pipe_d [0:1];
+    int        fme_busy_left = 0;
+    int        fme_free_left = 0;
     always @(posedge clk) begin
-        win_rd_ready <= ($urandom % 4) != 0;
+        if (fme_busy_left > 0) begin
+            fme_busy_left--;
+            win_rd_ready <= 1'b0;
+        end else if (fme_free_left > 0) begin
+            fme_free_left--;
+            win_rd_ready <= 1'b1;
+        end else begin
+            fme_busy_left = ($urandom % 10 == 0) ? 15 + $urandom % 16 : 1 + $urandom % 6;
+            fme_free_left = 1 + $urandom % 3;
+            win_rd_ready <= 1'b0;
+        end
         win_pipe_v[0] <= win_rd_valid && win_rd_ready;
         if (win_rd_valid && win_rd_ready) begin
             for (int j = 0; j < 32; j++) begin
@@ -364,7 +381,8 @@ module tb_md #(
             killed_outputs++;
             return;
         end
-        errors += md_c_check(mbx, mby, c_tok[`GV_TOK_FRM_LAST], c_hdr, c_par, c_lvl, c_rec, est);
+        errors += md_c_check(mbx, mby, c_tok[`GV_TOK_FRM_LAST], fed_qp[mby*frame_wmb + mbx], c_hdr, c_par, c_lvl,
+                             c_rec, est);
         if (c_hdr[`GV_R_PCM]) pcm_count++;
         else if (c_hdr[`GV_R_SKIP]) skip_count++;
         else if (c_hdr[`GV_R_I16]) i16_count++;
@@ -447,8 +465,9 @@ module tb_md #(
         desc_flat[slot*`GV_D_W +: `GV_D_W] = d;
     endtask
 
+    // pcm_expect: 1 when I_PCM must win in every MB, 0 when it must win in none, -1 unchecked
     task automatic run_frame(int seed, int slot, int w, int h, int pf, int qp, int cqp, int idr, int noise,
-                             int kill_at, int smax = 0, int epres = 0);
+                             int kill_at, int smax = 0, int epres = 0, int pcm_expect = -1);
         int n;
         int qp_mb;
         int eskip_mode;
@@ -491,6 +510,7 @@ module tb_md #(
                         qp_mb = qp + ($urandom % 5) - 2;
                     end
                     rc_mb_qp[slot*6 +: 6] = qp_mb;
+                    fed_qp[n] = qp_mb;
                     in_tok = '0;
                     in_tok[`GV_TOK_SLOT_LSB +: 2] = slot;
                     in_tok[`GV_TOK_MBX_LSB +: 7] = feed_mbx;
@@ -537,8 +557,12 @@ module tb_md #(
             done_q.delete();
         end
         last_progress = cycle;
-        $display("frame done: slot %0d %0dx%0d MBs %s QP %0d, %0d MBs checked, %0d slices, %0d oversize", slot, w, h,
-                 pf ? "P" : "I", qp, checked, md_c_slices(), md_c_oversize_slices());
+        $display("frame done: slot %0d %0dx%0d MBs %s QP %0d noise %0d, %0d MBs checked, %0d slices, %0d oversize, %0d I_PCM",
+                 slot, w, h, pf ? "P" : "I", qp, noise, checked, md_c_slices(), md_c_oversize_slices(), md_c_pcm_mbs());
+        if (pcm_expect >= 0 && md_c_pcm_mbs() != (pcm_expect != 0 ? w * h : 0)) begin
+            $error("%0d I_PCM macroblocks in a frame that expects %s", md_c_pcm_mbs(), pcm_expect != 0 ? "all" : "none");
+            errors++;
+        end
         if (smax != 0 && noise != 0 && !slot_kill[slot] && md_c_slices() < 2) begin
             $error("slice limit %0d gave a single slice", smax);
             errors++;
@@ -605,10 +629,10 @@ module tb_md #(
         rst_n <= 1'b1;
         repeat (3) @(posedge clk);
 
-        run_frame(1, 0, 4, 3, 0, 28, 0, 1, 8, -1);
+        run_frame(1, 0, 4, 3, 0, 28, 0, 1, 8, -1, 0, 0, 0);
         reset_in_mb();
         run_frame(12, 0, 3, 2, 0, 24, 0, 1, 8, -1);
-        run_frame(1, 1, 4, 3, 1, 30, 0, 0, 8, -1);
+        run_frame(1, 1, 4, 3, 1, 30, 0, 0, 8, -1, 0, 0, 0);
         run_frame(2, 2, 3, 2, 0, 0, 2, 1, 255, -1);
         run_frame(3, 3, 3, 3, 1, 51, 5'h1E, 0, 4, -1);
         run_frame(9, 0, 6, 2, 1, 40, 0, 0, 0, -1);
@@ -626,6 +650,10 @@ module tb_md #(
         run_frame(17, 0, 8, 2, 1, 30, 0, 0, 0, -1, 7, 0);
         run_frame(18, 1, 8, 2, 1, 30, 0, 0, 0, -1, 9, 2);
 
+        // White noise at QP 0, where no coded candidate beats I_PCM
+        run_frame(22, 2, 4, 2, 0, 0, 0, 1, 252, -1, 0, 0, 1);
+        run_frame(23, 3, 4, 2, 1, 0, 0, 0, 252, -1, 0, 0, 1);
+
         $display("md mode counts: skip %0d inter %0d i16 %0d i4 %0d pcm %0d", skip_count, inter_count, i16_count,
                  i4_count, pcm_count);
         $display("md skipped last MBs alone in their slice: %0d", lone_skip_count);
@@ -636,6 +664,10 @@ module tb_md #(
                  md_cycles_sum / (timed_mbs > 0 ? timed_mbs : 1), timed_mbs);
         if (INTER_ENABLE == 0 && (skip_count + inter_count) != 0) begin
             $error("inter macroblocks in a build without the inter path");
+            errors++;
+        end
+        if (decide_max > 640) begin
+            $error("first decision of %0d cycles over the budget of 640", decide_max);
             errors++;
         end
         if (killed_outputs > 2) begin
