@@ -112,16 +112,19 @@ module gv_md_pred #(
     reg [19:0] row_ssd_l;
     reg [19:0] row_ssd_c;
     reg signed [9:0] row_diff;
+    reg signed [19:0] row_square;     // the square must be formed signed, then summed as unsigned
 
     always @* begin
         row_ssd_l = 20'd0;
         row_ssd_c = 20'd0;
         for (k = 0; k < 16; k = k + 1) begin
             row_diff = $signed({2'd0, src_y[8*(16*smc_luma_row + k) +: 8]}) - $signed({2'd0, smc_luma_data[8*k +: 8]});
-            row_ssd_l = row_ssd_l + row_diff * row_diff;
+            row_square = row_diff * row_diff;
+            row_ssd_l = row_ssd_l + row_square;
             row_diff = $signed({2'd0, src_c[512*k[0] + 8*(8*smc_chroma_row + k/2) +: 8]}) -
                        $signed({2'd0, smc_chroma_data[8*k +: 8]});
-            row_ssd_c = row_ssd_c + row_diff * row_diff;
+            row_square = row_diff * row_diff;
+            row_ssd_c = row_ssd_c + row_square;
         end
     end
 
