@@ -145,6 +145,10 @@ Bitstream and completion
   beat with ``bs_last`` ends the frame and may carry no bytes.
 * BSW, the output DMA and DBF each report a frame done with its slot. The
   control unit completes a frame when all three have reported.
+* The output DMA holds the end offset of a frame it has reported, and moves
+  the stream's write pointer only when the control unit completes that frame
+  DONE (the same pulse that updates rate control). A frame that ends
+  OVERFLOW, BUS_ERROR or ABORTED leaves the pointer at its start.
 * The fetch unit is the only reader on the AXI master (ARID 0 source, 1
   reference). DBF (AWID 2) and the output DMA (AWID 3) write through the
   write arbiter, which grants a whole burst at a time and routes B

@@ -1,7 +1,9 @@
 // Burst shape, handshake and kill checks bound into gv_odma
 `include "gv_defs.vh"
 
-module gv_odma_chk (
+module gv_odma_chk #(
+    parameter NUM_STREAMS = 16
+) (
     input wire                      clk,
     input wire                      rst_n,
     input wire [`GV_NUM_SLOTS-1:0]  slot_kill,
@@ -20,7 +22,10 @@ module gv_odma_chk (
     input wire                      done_valid,
     input wire [`GV_SLOT_W-1:0]     done_slot,
     input wire [3:0]                done_status,
-    input wire [31:0]               done_bytes
+    input wire [31:0]               done_bytes,
+    input wire [NUM_STREAMS*32-1:0] ring_wr_ptr_flat,
+    input wire [NUM_STREAMS-1:0]    ring_clear,
+    input wire                      cpl_done_valid
 );
 
     default clocking cb @(posedge clk); endclocking
@@ -48,26 +53,37 @@ module gv_odma_chk (
     a_drop_zero: assert property (done_valid && done_status != `GV_ST_DONE |-> done_bytes == 32'd0)
         else begin failures++; $error("%m"); end
 
+    // WRITE POINTERS
+    // Only a DONE completion or a ring clear moves a write pointer.
+    a_ptr_moves: assert property ($past(rst_n) && ring_wr_ptr_flat != $past(ring_wr_ptr_flat)
+                                  |-> $past(cpl_done_valid || ring_clear != '0))
+        else begin failures++; $error("%m"); end
+
 endmodule
 
-bind gv_odma gv_odma_chk u_gv_odma_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .slot_kill   (slot_kill),
-    .bs_valid    (bs_valid),
-    .bs_ready    (bs_ready),
-    .bs_nbytes   (bs_nbytes),
-    .m_awvalid   (m_awvalid),
-    .m_awready   (m_awready),
-    .m_awaddr    (m_awaddr),
-    .m_awlen     (m_awlen),
-    .m_wvalid    (m_wvalid),
-    .m_wready    (m_wready),
-    .m_wdata     (m_wdata),
-    .m_wstrb     (m_wstrb),
-    .m_wlast     (m_wlast),
-    .done_valid  (done_valid),
-    .done_slot   (done_slot),
-    .done_status (done_status),
-    .done_bytes  (done_bytes)
+bind gv_odma gv_odma_chk #(
+    .NUM_STREAMS (NUM_STREAMS)
+) u_gv_odma_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .slot_kill        (slot_kill),
+    .bs_valid         (bs_valid),
+    .bs_ready         (bs_ready),
+    .bs_nbytes        (bs_nbytes),
+    .m_awvalid        (m_awvalid),
+    .m_awready        (m_awready),
+    .m_awaddr         (m_awaddr),
+    .m_awlen          (m_awlen),
+    .m_wvalid         (m_wvalid),
+    .m_wready         (m_wready),
+    .m_wdata          (m_wdata),
+    .m_wstrb          (m_wstrb),
+    .m_wlast          (m_wlast),
+    .done_valid       (done_valid),
+    .done_slot        (done_slot),
+    .done_status      (done_status),
+    .done_bytes       (done_bytes),
+    .ring_wr_ptr_flat (ring_wr_ptr_flat),
+    .ring_clear       (ring_clear),
+    .cpl_done_valid   (cpl_done_valid)
 );

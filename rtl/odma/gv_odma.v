@@ -22,6 +22,8 @@ module gv_odma #(
     input  wire [NUM_STREAMS*32-1:0]         ring_rd_ptr_flat,
     output wire [NUM_STREAMS*32-1:0]         ring_wr_ptr_flat,
     input  wire [NUM_STREAMS-1:0]            ring_clear,
+    input  wire                              cpl_done_valid,   // a frame of cpl_done_stream completed DONE
+    input  wire [`GV_STREAM_W-1:0]           cpl_done_stream,
 
     output wire                              m_awvalid,
     input  wire                              m_awready,
@@ -99,6 +101,7 @@ module gv_odma #(
 
     // STREAM STATE
     reg [31:0]             wr_ptr_reg  [0:NUM_STREAMS-1];
+    reg [31:0]             held_end_reg [0:NUM_STREAMS-1];  // end of the frame awaiting completion
     reg [NUM_STREAMS-1:0]  pending_reg;      // frame of the stream not yet completed
 
     wire frame_killed = frame_active_reg && slot_kill[frame_slot_reg];
@@ -417,14 +420,26 @@ module gv_odma #(
     end
 
     // WRITE POINTERS
+    // A frame whose bytes are all acknowledged can still end BUS_ERROR or
+    // ABORTED through another unit, so its end offset is held until the
+    // control unit reports the DONE completion, and only then moved into the
+    // write pointer. The stream's next frame is dispatched after that report.
     genvar s;
     generate
         for (s = 0; s < NUM_STREAMS; s = s + 1) begin : g_stream
             always @(posedge clk) begin
                 if (!rst_n || ring_clear[s]) begin
-                    wr_ptr_reg[s] <= 32'd0;
+                    held_end_reg[s] <= 32'd0;
                 end else if (publish && head_stream == s) begin
-                    wr_ptr_reg[s] <= head_end;
+                    held_end_reg[s] <= head_end;
+                end
+            end
+
+            always @(posedge clk) begin
+                if (!rst_n || ring_clear[s]) begin
+                    wr_ptr_reg[s] <= 32'd0;
+                end else if (cpl_done_valid && cpl_done_stream == s) begin
+                    wr_ptr_reg[s] <= held_end_reg[s];
                 end
             end
 

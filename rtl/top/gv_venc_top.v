@@ -684,6 +684,8 @@ module gv_venc_top #(
         .ring_rd_ptr_flat (ring_rd_ptr_flat),
         .ring_wr_ptr_flat (ring_wr_ptr_flat),
         .ring_clear       (ring_clear),
+        .cpl_done_valid   (rc_upd_valid),
+        .cpl_done_stream  (rc_upd_stream),
         .m_awvalid        (odma_awvalid),
         .m_awready        (odma_awready),
         .m_awaddr         (odma_awaddr),

@@ -25,6 +25,8 @@ module tb_odma;
     reg  [NS*32-1:0]                 ring_rd_ptr_flat = '0;
     wire [NS*32-1:0]                 ring_wr_ptr_flat;
     reg  [NS-1:0]                    ring_clear = '0;
+    reg                              cpl_done_valid = 1'b0;
+    reg  [`GV_STREAM_W-1:0]          cpl_done_stream = '0;
     wire                             m_awvalid;
     reg                              m_awready = 1'b0;
     wire [`GV_ADDR_W-1:0]            m_awaddr;
@@ -62,6 +64,8 @@ module tb_odma;
         .ring_rd_ptr_flat (ring_rd_ptr_flat),
         .ring_wr_ptr_flat (ring_wr_ptr_flat),
         .ring_clear       (ring_clear),
+        .cpl_done_valid   (cpl_done_valid),
+        .cpl_done_stream  (cpl_done_stream),
         .m_awvalid        (m_awvalid),
         .m_awready        (m_awready),
         .m_awaddr         (m_awaddr),
@@ -92,6 +96,7 @@ module tb_odma;
     int count_wraps = 0;
     int count_split_4k = 0;
     int count_partial = 0;
+    int count_late_kill = 0;
 
     always @(posedge clk) begin
         cycle <= cycle + 1;
@@ -269,11 +274,81 @@ module tb_odma;
         int           rd_at_first;
         bit           expect_error;
         bit           killed;
+        bit           late_kill;
         byte unsigned bytes [$];
     } frame_t;
 
     frame_t frame_of [0:`GV_NUM_SLOTS-1];
     bit     in_flight [0:`GV_NUM_SLOTS-1];
+    bit     stream_busy [0:NS-1];
+
+    // COMPLETION, AS THE CONTROL UNIT DOES IT
+    // A reported frame completes some cycles later. A DONE frame is either
+    // committed (cpl_done pulse) or, for late_kill frames, killed first as by a
+    // write error of deblocking, which makes it BUS_ERROR. A BUS_ERROR report
+    // is followed by a kill of its slot as well.
+    localparam [1:0] CPL_COMMIT = 2'd0;
+    localparam [1:0] CPL_KILL   = 2'd1;
+    localparam [1:0] CPL_QUIET  = 2'd2;
+
+    typedef struct {
+        int     slot;
+        int     due;
+        bit [1:0] kind;
+    } cpl_t;
+
+    cpl_t cpl_q [$];
+    int   kill_hold = 0;
+    int   kill_slot = 0;
+
+    task automatic complete(input int slot);
+        stream_busy[frame_of[slot].stream] = 1'b0;
+        in_flight[slot] = 1'b0;
+    endtask
+
+    always @(negedge clk) begin
+        cpl_done_valid = 1'b0;
+        if (!rst_n) begin
+            cpl_q.delete();
+            kill_hold = 0;
+        end else if (kill_hold != 0) begin
+            kill_hold--;
+            if (kill_hold == 0) begin
+                slot_kill[kill_slot] = 1'b0;
+                complete(kill_slot);
+            end
+        end else if (cpl_q.size() != 0 && cpl_q[0].due <= cycle) begin
+            cpl_t c;
+            frame_t f;
+            int s;
+            c = cpl_q.pop_front();
+            f = frame_of[c.slot];
+            s = f.stream;
+            case (c.kind)
+                CPL_COMMIT: begin
+                    if (model_wr[s] + f.length >= ring_size[s]) begin
+                        count_wraps++;
+                    end
+                    foreach (f.bytes[k]) begin
+                        unread_q[s].push_back(f.bytes[k]);
+                    end
+                    model_wr[s] = (model_wr[s] + f.length) % ring_size[s];
+                    cpl_done_valid = 1'b1;
+                    cpl_done_stream = s;
+                    count_done++;
+                    complete(c.slot);
+                end
+                CPL_KILL: begin
+                    slot_kill[c.slot] = 1'b1;
+                    kill_slot = c.slot;
+                    kill_hold = $urandom_range(1, 4);
+                end
+                default: begin
+                    complete(c.slot);
+                end
+            endcase
+        end
+    end
 
     always @(posedge clk) begin
         if (rst_n && done_valid) begin
@@ -295,7 +370,13 @@ module tb_odma;
                     $error("tb_odma: stream %0d status %0d after a bus error", s, done_status);
                     errors++;
                 end
+                if (done_status == `GV_ST_BUS_ERROR && done_bytes != 0) begin
+                    $error("tb_odma: bus error with %0d bytes", done_bytes);
+                    errors++;
+                end
                 count_bus_error += (done_status == `GV_ST_BUS_ERROR);
+                cpl_q.push_back('{slot: done_slot, due: cycle + $urandom_range(1, 30),
+                                  kind: (done_status == `GV_ST_BUS_ERROR) ? CPL_KILL : CPL_QUIET});
             end else if (done_status == `GV_ST_DONE) begin
                 if (done_bytes != f.length) begin
                     $error("tb_odma: stream %0d done_bytes %0d, expected %0d", s, done_bytes, f.length);
@@ -305,14 +386,9 @@ module tb_odma;
                     $error("tb_odma: stream %0d took %0d bytes with %0d free", s, f.length, ring_free(s, host_rd[s]));
                     errors++;
                 end
-                if (model_wr[s] + f.length >= ring_size[s]) begin
-                    count_wraps++;
-                end
-                foreach (f.bytes[k]) begin
-                    unread_q[s].push_back(f.bytes[k]);
-                end
-                model_wr[s] = (model_wr[s] + f.length) % ring_size[s];
-                count_done++;
+                count_late_kill += f.late_kill;
+                cpl_q.push_back('{slot: done_slot, due: cycle + $urandom_range(1, 40),
+                                  kind: f.late_kill ? CPL_KILL : CPL_COMMIT});
             end else if (done_status == `GV_ST_OVERFLOW) begin
                 if (done_bytes != 0) begin
                     $error("tb_odma: overflow with %0d bytes", done_bytes);
@@ -326,20 +402,22 @@ module tb_odma;
                     errors++;
                 end
                 count_overflow++;
+                cpl_q.push_back('{slot: done_slot, due: cycle + $urandom_range(1, 30), kind: CPL_QUIET});
             end else begin
                 $error("tb_odma: unexpected status %0d", done_status);
                 errors++;
             end
-            in_flight[done_slot] = 1'b0;
         end
     end
 
-    // Published pointers move only at a completion
+    // Published pointers move only at a DONE completion, and a frame killed
+    // after its report leaves the pointer where it was
     always @(negedge clk) begin
         if (rst_n) begin
+            #0;
             for (int s = 0; s < NS; s++) begin
-                // the pointer moves in the cycle that done_valid is shown
-                if (done_valid && frame_of[done_slot].stream == s) begin
+                // the pointer moves at the edge after cpl_done_valid is shown
+                if (cpl_done_valid && cpl_done_stream == s) begin
                     continue;
                 end
                 if (ring_wr_ptr_flat[s*32 +: 32] != model_wr[s] && !ring_clear[s]) begin
@@ -361,20 +439,24 @@ module tb_odma;
         end
     end
 
-    task automatic send_frame(input int slot, input int s, input int length, input int kill_at);
+    task automatic send_frame(input int slot, input int s, input int length, input int kill_at,
+                              input bit late_kill);
         frame_t f;
         int sent;
         f.stream = s;
         f.length = length;
         f.expect_error = fail_next_frame;
         f.killed = 1'b0;
+        f.late_kill = late_kill;
         f.bytes.delete();
         for (int k = 0; k < length; k++) begin
             f.bytes.push_back(($urandom_range(0, 3) == 0) ? 8'h00 : $urandom_range(0, 255));
         end
-        while (in_flight[slot]) begin
+        // the next frame of a stream is dispatched after the completion of the last
+        while (in_flight[slot] || stream_busy[s]) begin
             @(negedge clk);
         end
+        stream_busy[s] = 1'b1;
         desc_flat[slot*`GV_D_W + `GV_D_STREAM_LSB +: `GV_STREAM_W] = s;
         f.rd_at_first = host_rd[s];
         frame_of[slot] = f;
@@ -407,7 +489,7 @@ module tb_odma;
                     errors++;
                 end
                 slot_kill[slot] = 1'b0;
-                in_flight[slot] = 1'b0;
+                complete(slot);
                 @(negedge clk);
                 return;
             end
@@ -438,7 +520,7 @@ module tb_odma;
                 @(negedge clk);
             end
         end
-        while (busy != '0) begin
+        while (busy != '0 || cpl_q.size() != 0 || kill_hold != 0) begin
             @(negedge clk);
         end
     endtask
@@ -452,6 +534,7 @@ module tb_odma;
             ring_base[s] = 0;
             host_rd[s] = 0;
             model_wr[s] = 0;
+            stream_busy[s] = 1'b0;
             unread_q[s].delete();
         end
         for (int k = 0; k < 4; k++) begin
@@ -475,6 +558,7 @@ module tb_odma;
             int s;
             int length;
             int kill_at;
+            bit late_kill;
             s = streams_used[$urandom_range(0, 3)];
             length = (f % 9 == 4) ? $urandom_range(400, 1200) : $urandom_range(0, 260);
             if (length % 16 == 0 && $urandom_range(0, 1)) begin
@@ -482,6 +566,9 @@ module tb_odma;
             end
             kill_at = -1;
             fail_next_frame = 1'b0;
+
+            // killed after its report, before completion
+            late_kill = (f % 11 == 7);
 
             // kill in mid-frame, alone in the pipeline so the drain can be checked
             if (f % 37 == 20 && length > 40) begin
@@ -514,7 +601,7 @@ module tb_odma;
             // reset in mid-traffic
             if (f == 180) begin
                 fork
-                    send_frame(f % `GV_NUM_SLOTS, s, 300, -1);
+                    send_frame(f % `GV_NUM_SLOTS, s, 300, -1, 1'b0);
                     begin
                         repeat ($urandom_range(20, 120)) @(negedge clk);
                         rst_n = 1'b0;
@@ -526,6 +613,7 @@ module tb_odma;
                 for (int k = 0; k < `GV_NUM_SLOTS; k++) begin
                     in_flight[k] = 1'b0;
                 end
+                slot_kill = '0;
                 configure();
                 inject_error = 1'b0;
                 rst_n = 1'b1;
@@ -537,7 +625,7 @@ module tb_odma;
                 continue;
             end
 
-            send_frame(f % `GV_NUM_SLOTS, s, length, kill_at);
+            send_frame(f % `GV_NUM_SLOTS, s, length, kill_at, late_kill);
             if (fail_next_frame) begin
                 wait_all();
                 inject_error = 1'b0;
@@ -552,13 +640,13 @@ module tb_odma;
             errors++;
         end
         if (count_done < 50 || count_overflow < 3 || count_killed < 3 || count_bus_error < 3 ||
-            count_wraps < 10 || count_split_4k < 3 || count_partial < 10) begin
-            $error("tb_odma: stimulus gap, %0d done, %0d overflow, %0d killed, %0d bus errors, %0d wraps",
-                   count_done, count_overflow, count_killed, count_bus_error, count_wraps);
+            count_wraps < 10 || count_split_4k < 3 || count_partial < 10 || count_late_kill < 5) begin
+            $error("tb_odma: stimulus gap, %0d done, %0d overflow, %0d killed, %0d bus errors, %0d wraps, %0d late kills",
+                   count_done, count_overflow, count_killed, count_bus_error, count_wraps, count_late_kill);
             errors++;
         end
-        $display("tb_odma: %0d done, %0d overflow, %0d bus error, %0d killed, %0d wraps, %0d bursts, %0d at 4 KB, %0d partial beats, %0d cycles",
-                 count_done, count_overflow, count_bus_error, count_killed, count_wraps, count_bursts,
+        $display("tb_odma: %0d done, %0d overflow, %0d bus error, %0d killed, %0d killed after report, %0d wraps, %0d bursts, %0d at 4 KB, %0d partial beats, %0d cycles",
+                 count_done, count_overflow, count_bus_error, count_killed, count_late_kill, count_wraps, count_bursts,
                  count_split_4k, count_partial, cycle);
         if (errors == 0) begin
             $display("PASS tb_odma");
