@@ -44,7 +44,7 @@ unit_dir = $(or $(VDIR_$(1)),$(1))
 # TOP-LEVEL TESTS
 TOP_TESTS  ?=
 
-.PHONY: all ci lint elab test unit top known model mutants clean
+.PHONY: all ci lint elab test unit top known model mutants synth clean
 all: lint test elab
 
 # CONTINUOUS INTEGRATION: every check runs, then one summary line
@@ -109,6 +109,12 @@ model:
 MUTANT_UNITS ?= ctrl rc odma wrarb fetch dbf bsw tq rate intra ime fme interp
 mutants:
 	SIM_RUN="$(SIM_RUN_CMD)" python3 dv/mutants/run.py --build $(BUILD)/mutants --units "$(MUTANT_UNITS)"
+
+# SYNTHESIS OF THE DEFAULT BUILD AT THE SLOW CORNER (outside CI)
+synth:
+	@mkdir -p $(BUILD)/synth
+	$(call synth_run,rtl/gv_venc.f,--mem-max-bits 8192,$(BUILD)/synth/gv_venc_top.v,$(BUILD)/synth/stat.txt,$(BUILD)/synth/synth.log) || (tail -20 $(BUILD)/synth/synth.log; exit 1)
+	@grep -E "FLOW-040|FLOW-046" $(BUILD)/synth/synth.log
 
 FORCE:
 
