@@ -17,6 +17,7 @@ rtl/dbf/gv_dbf_filter.v
 rtl/dbf/gv_dbf_tab.v
 rtl/dbf/gv_dbf_wb.v
 rtl/fetch/gv_fetch.v
+rtl/fetch/gv_fetch_q.v
 rtl/fetch/gv_fetch_rd.v
 rtl/fetch/gv_fetch_win.v
 rtl/fetch/gv_fetch_win_addr.v

@@ -46,6 +46,7 @@ module gv_fetch_chk (
     a_out_stable:  assert property (out_valid && !out_ready && !slot_kill[out_slot] ##1 !slot_kill[out_slot]
                                     |-> out_valid && $stable(out_tok) && $stable(out_src_slot));
     a_release:     assert property (src_release |-> rel_found);
+    a_out_live:    assert property (out_valid |-> !slot_kill[out_slot]);
 
 endmodule
 

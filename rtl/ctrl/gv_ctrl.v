@@ -88,6 +88,7 @@ module gv_ctrl #(
     localparam NSL  = `GV_NUM_SLOTS;
     localparam SW   = `GV_STREAM_W;
     localparam SIW  = (NS > 1) ? $clog2(NS) : 1;
+    localparam NSP  = 1 << SIW;   // reach of a stream index
 
     // GLOBAL REGISTERS
     localparam [7:0]  G_ID         = 8'h00;
@@ -95,7 +96,7 @@ module gv_ctrl #(
     localparam [7:0]  G_IRQ_STATUS = 8'h10;
     localparam [7:0]  G_IRQ_ENABLE = 8'h14;
     localparam [31:0] ID_VALUE     = 32'h4756_0100;
-    localparam [4:0]  NS5          = NS;
+    localparam [4:0]  NS5          = NS[4:0];
     localparam [31:0] CAPS_VALUE   = {5'd0, 3'd4, 5'd0, 3'd4, 7'd0, (INTER_ENABLE != 0), 3'd0, NS5};
 
     // ENGINE STATES
@@ -350,13 +351,34 @@ module gv_ctrl #(
     reg  [31:0]           irq_enable_reg;
     reg                   seq_start;
 
+    // STREAM READ VIEWS
+    // Reads by stream index go through copies padded to NSP entries with repeats of the first ones, so
+    // that no index of a single-stream build passes the end of an array and no logic is added.
+    wire [NSP-1:0]          elig_pad;
+    wire [NSP-1:0]          wr_err_pad;
+    wire [NSP-1:0]          job_bad_pad;
+    wire [NSP-1:0]          stopping_pad;
+    wire [NSP*`GV_D_W-1:0]  desc_next_pad;
+    wire [NSP*128-1:0]      rc_cfg_pad;
+
+    generate
+        for (g = 0; g < NSP; g = g + 1) begin : g_pad
+            assign elig_pad[g]                         = elig_reg[g % NS];
+            assign wr_err_pad[g]                       = st_wr_err[g % NS];
+            assign job_bad_pad[g]                      = st_job_bad[g % NS];
+            assign stopping_pad[g]                     = st_stopping[g % NS];
+            assign desc_next_pad[g*`GV_D_W +: `GV_D_W] = st_desc_next[(g % NS)*`GV_D_W +: `GV_D_W];
+            assign rc_cfg_pad[g*128 +: 128]            = st_rc_cfg[(g % NS)*128 +: 128];
+        end
+    endgenerate
+
     wire [SW-1:0]         cpl_stream = slot_stream_reg[cpl_slot_reg];
     wire [SIW-1:0]        cpl_sidx   = cpl_stream[SIW-1:0];
     wire [SIW-1:0]        sel_sidx   = sel_stream_reg[SIW-1:0];
     wire [`GV_MBN_W-1:0]  cpl_nmb    = desc_reg[cpl_slot_reg][`GV_D_NMB_LSB +: `GV_MBN_W];
     wire [19:0]           div_sub    = {6'd0, cpl_nmb} << div_step_reg;
     wire                  div_fit    = (div_rem_reg >= div_sub);
-    wire [`GV_D_W-1:0]    pick_desc  = st_desc_next[sel_sidx*`GV_D_W +: `GV_D_W];
+    wire [`GV_D_W-1:0]    pick_desc  = desc_next_pad[sel_sidx*`GV_D_W +: `GV_D_W];
 
     // Status of the slot being completed, bus error first
     always @(*) begin
@@ -509,7 +531,7 @@ module gv_ctrl #(
 
                 E_WR_EXEC: begin
                     wr_ack        <= 1'b1;
-                    wr_ack_err    <= wr_spage ? st_wr_err[wr_sidx] : g_wr_err;
+                    wr_ack_err    <= wr_spage ? wr_err_pad[wr_sidx] : g_wr_err;
                     eng_state_reg <= E_IDLE;
                 end
 
@@ -537,9 +559,9 @@ module gv_ctrl #(
 
                 E_D_SEL: begin
                     sel_desc_reg <= pick_desc;
-                    if (!elig_reg[sel_sidx] || slot_used_reg[disp_slot_reg]) begin
+                    if (!elig_pad[sel_sidx] || slot_used_reg[disp_slot_reg]) begin
                         eng_state_reg <= E_IDLE;
-                    end else if (st_job_bad[sel_sidx]) begin
+                    end else if (job_bad_pad[sel_sidx]) begin
                         eng_state_reg <= E_D_REJ;
                     end else begin
                         eng_state_reg <= E_D_REQ;
@@ -550,7 +572,7 @@ module gv_ctrl #(
                     rc_req_valid  <= 1'b1;
                     rc_req_stream <= sel_stream_reg;
                     rc_req_intra  <= !sel_desc_reg[`GV_D_PFRAME];
-                    rc_req_cfg    <= st_rc_cfg[sel_sidx*128 +: 128];
+                    rc_req_cfg    <= rc_cfg_pad[sel_sidx*128 +: 128];
                     eng_state_reg <= E_D_WAIT;
                 end
 
@@ -595,6 +617,15 @@ module gv_ctrl #(
     reg  [NS-1:0]    rd_cap_err_reg;
     reg  [31:0]      g_rd_cap_reg;
     reg              g_rd_cap_err_reg;
+    wire [NSP*32-1:0] rd_cap_pad;
+    wire [NSP-1:0]    rd_cap_err_pad;
+
+    generate
+        for (g = 0; g < NSP; g = g + 1) begin : g_rd_pad
+            assign rd_cap_pad[g*32 +: 32] = rd_cap_reg[(g % NS)*32 +: 32];
+            assign rd_cap_err_pad[g]      = rd_cap_err_reg[g % NS];
+        end
+    endgenerate
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -615,8 +646,8 @@ module gv_ctrl #(
                     rd_ack_data <= g_rd_cap_reg;
                     rd_ack_err  <= g_rd_cap_err_reg;
                 end else if (rd_spage) begin
-                    rd_ack_data <= rd_cap_reg[rd_sidx*32 +: 32];
-                    rd_ack_err  <= rd_cap_err_reg[rd_sidx];
+                    rd_ack_data <= rd_cap_pad[rd_sidx*32 +: 32];
+                    rd_ack_err  <= rd_cap_err_pad[rd_sidx];
                 end else begin
                     rd_ack_data <= 32'd0;
                     rd_ack_err  <= 1'b1;
@@ -668,7 +699,7 @@ module gv_ctrl #(
                     slot_kill_reg[k] <= 1'b1;
                     slot_err_reg[k]  <= 1'b1;
                 end
-                if (slot_used_reg[k] && st_stopping[slot_sidx[k]]) begin
+                if (slot_used_reg[k] && stopping_pad[slot_sidx[k]]) begin
                     slot_kill_reg[k] <= 1'b1;
                 end
 

@@ -77,8 +77,8 @@ module gv_fetch #(
     localparam SRC_FULL  = 24;
     localparam NHIST     = 16;
     localparam Q_W       = `GV_TOK_W + `GV_SRC_SLOT_W + 1 + 2 + 8 + 8;
-    localparam SREQ_W    = 2 + 7 + 5 + 3 + 3;
-    localparam WREQ_W    = 2 + 7 + 5 + 3 + 8;
+    localparam SREQ_W    = 7 + 5 + 3 + 3;
+    localparam WREQ_W    = 7 + 5 + 3 + 8;
     localparam INTER     = (INTER_ENABLE != 0);
 
     integer i;
@@ -167,71 +167,83 @@ module gv_fetch #(
     // REQUEST QUEUES
     wire                  sreq_valid;
     wire                  sreq_ready;
+    wire [`GV_SLOT_W-1:0] sreq_slot;
     wire [SREQ_W-1:0]     sreq_data;
+    wire [NSLOT-1:0]      sreq_busy;
     wire                  wreq_valid;
     wire                  wreq_ready;
+    wire [`GV_SLOT_W-1:0] wreq_slot;
     wire [WREQ_W-1:0]     wreq_data;
+    wire [NSLOT-1:0]      wreq_busy;
 
-    gv_fifo #(
+    /* verilator lint_off PINCONNECTEMPTY */
+    // a request queue needs no head of dropped entries
+    gv_fetch_q #(
         .WIDTH (SREQ_W),
         .DEPTH (2)
     ) u_sreq (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .clear     (1'b0),
-        .in_valid  (sreq_push),
-        .in_ready  (sreq_in_ready),
-        .in_data   ({tok_slot, tok_y, tok_x[6:2], src_alloc_reg, tok_count}),
-        .out_valid (sreq_valid),
-        .out_ready (sreq_ready),
-        .out_data  (sreq_data),
-        /* verilator lint_off PINCONNECTEMPTY */
-        // occupancy is not needed
-        .count     ()
-        /* verilator lint_on PINCONNECTEMPTY */
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .slot_kill   (slot_kill),
+        .in_valid    (sreq_push),
+        .in_ready    (sreq_in_ready),
+        .in_slot     (tok_slot),
+        .in_data     ({tok_y, tok_x[6:2], src_alloc_reg, tok_count}),
+        .out_present (),
+        .out_valid   (sreq_valid),
+        .out_ready   (sreq_ready),
+        .out_slot    (sreq_slot),
+        .out_data    (sreq_data),
+        .busy        (sreq_busy)
     );
 
-    gv_fifo #(
+    gv_fetch_q #(
         .WIDTH (WREQ_W),
         .DEPTH (4)
     ) u_wreq (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .clear     (1'b0),
-        .in_valid  (wreq_push),
-        .in_ready  (wreq_in_ready),
-        .in_data   ({tok_slot, tok_y, tok_gmax, tok_gcount, seq_next_reg}),
-        .out_valid (wreq_valid),
-        .out_ready (wreq_ready),
-        .out_data  (wreq_data),
-        /* verilator lint_off PINCONNECTEMPTY */
-        // occupancy is not needed
-        .count     ()
-        /* verilator lint_on PINCONNECTEMPTY */
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .slot_kill   (slot_kill),
+        .in_valid    (wreq_push),
+        .in_ready    (wreq_in_ready),
+        .in_slot     (tok_slot),
+        .in_data     ({tok_y, tok_gmax, tok_gcount, seq_next_reg}),
+        .out_present (),
+        .out_valid   (wreq_valid),
+        .out_ready   (wreq_ready),
+        .out_slot    (wreq_slot),
+        .out_data    (wreq_data),
+        .busy        (wreq_busy)
     );
+    /* verilator lint_on PINCONNECTEMPTY */
 
     // TOKEN QUEUE
+    wire             q_present;
     wire             q_valid;
     wire [Q_W-1:0]   q_data;
+    wire [NSLOT-1:0] q_busy;
     wire             q_pop;
 
-    gv_fifo #(
+    gv_fetch_q #(
         .WIDTH (Q_W),
         .DEPTH (8)
     ) u_tokq (
         .clk       (clk),
         .rst_n     (rst_n),
-        .clear     (1'b0),
+        .slot_kill (slot_kill),
         .in_valid  (tok_live),
         .in_ready  (q_in_ready),
+        .in_slot   (tok_slot),
         .in_data   ({tok_data, tok_src_slot, tok_pframe, tok_row_base[1:0], tok_first, tok_last}),
+        .out_present (q_present),
         .out_valid (q_valid),
         .out_ready (q_pop),
-        .out_data  (q_data),
         /* verilator lint_off PINCONNECTEMPTY */
-        // occupancy is not needed
-        .count     ()
+        // the slot is read from the token
+        .out_slot  (),
         /* verilator lint_on PINCONNECTEMPTY */
+        .out_data  (q_data),
+        .busy      (q_busy)
     );
 
     wire [`GV_TOK_W-1:0]      q_tok      = q_data[Q_W-1 -: `GV_TOK_W];
@@ -241,7 +253,6 @@ module gv_fetch #(
     wire [7:0]                q_first    = q_data[8 +: 8];
     wire [7:0]                q_last     = q_data[0 +: 8];
     wire [`GV_SLOT_W-1:0]     q_slot     = q_tok[`GV_TOK_SLOT_LSB +: `GV_SLOT_W];
-    wire                      q_killed   = slot_kill[q_slot];
 
     // WINDOW GROUPS PRESENT
     wire [3:0]  group_ready;
@@ -268,35 +279,43 @@ module gv_fetch #(
     reg [1:0]             hist_base_reg  [0:NHIST-1];   // group entry of the row's first group
     reg [7:0]             hist_first_reg [0:NHIST-1];
     reg [4:0]             hist_wr_reg;
-    reg [4:0]             ptr_reg  [0:2];
-    reg [4:0]             eff      [0:2];
-    reg                   stop;
+    reg [4:0]             ptr_reg  [0:2];   // current MB of IME, FME and MD
+    reg [4:0]             ptr_next [0:2];
+    reg [NHIST-1:0]       hist_live_reg;
+    reg [NHIST-1:0]       hist_live;
+    reg [4:0]             held;
+    reg [4:0]             probe;
+    reg                   found;
     reg [4:0]             behind   [0:2];
     reg [3:0]             oldest_ptr;
     reg [4:0]             oldest_dist;
     wire [2:0]            done_in = {md_win_done, fme_win_done, ime_win_done};
 
-    // killed entries are skipped at once because their readers never pulse done for them
+    // Each reader pointer moves to its next live entry in the cycle after a done or a kill, because
+    // readers never pulse done for a killed MB. It points at a killed entry for one cycle at most.
+    // Killed entries stay marked after the kill ends, so a new frame on the same slot never revives them.
     always @(*) begin
+        for (k = 0; k < NHIST; k = k + 1) begin
+            hist_live[k] = hist_live_reg[k] && !slot_kill[hist_slot_reg[k]];
+        end
         for (i = 0; i < 3; i = i + 1) begin
-            eff[i] = ptr_reg[i];
-            stop   = 1'b0;
+            held        = hist_wr_reg - ptr_reg[i];
+            ptr_next[i] = hist_wr_reg;
+            found       = 1'b0;
             for (k = 0; k < NHIST; k = k + 1) begin
-                if (!stop) begin
-                    if (eff[i] == hist_wr_reg || !slot_kill[hist_slot_reg[eff[i][3:0]]]) begin
-                        stop = 1'b1;
-                    end else begin
-                        eff[i] = eff[i] + 5'd1;
-                    end
+                probe = ptr_reg[i] + k[4:0];
+                if (!found && k[4:0] < held && hist_live[probe[3:0]] && !(k == 0 && done_in[i])) begin
+                    found       = 1'b1;
+                    ptr_next[i] = probe;
                 end
             end
-            behind[i] = hist_wr_reg - eff[i];
+            behind[i] = held;
         end
-        oldest_ptr  = eff[0][3:0];
+        oldest_ptr  = ptr_reg[0][3:0];
         oldest_dist = behind[0];
         for (i = 1; i < 3; i = i + 1) begin
             if (behind[i] > oldest_dist) begin
-                oldest_ptr  = eff[i][3:0];
+                oldest_ptr  = ptr_reg[i][3:0];
                 oldest_dist = behind[i];
             end
         end
@@ -305,28 +324,31 @@ module gv_fetch #(
     wire hist_room = INTER ? (oldest_dist < NHIST) : 1'b1;
 
     // HAND-OFF
-    wire head_ready = q_valid && !q_killed && (src_landed_reg[q_src] == SRC_FULL)
+    wire head_ready = q_valid && (src_landed_reg[q_src] == SRC_FULL)
                       && (!q_pframe || win_ok) && hist_room;
 
     assign out_valid    = head_ready;
     assign out_tok      = q_tok;
     assign out_src_slot = q_src;
-    assign q_pop        = (q_valid && q_killed) || (head_ready && out_ready);
+    assign q_pop        = head_ready && out_ready;
 
     wire handed = head_ready && out_ready;
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            hist_wr_reg <= 5'd0;
+            hist_wr_reg   <= 5'd0;
+            hist_live_reg <= {NHIST{1'b0}};
             for (i = 0; i < 3; i = i + 1) begin
                 ptr_reg[i] <= 5'd0;
             end
         end else begin
+            hist_live_reg <= hist_live;
             if (handed && INTER) begin
-                hist_wr_reg <= hist_wr_reg + 5'd1;
+                hist_wr_reg                     <= hist_wr_reg + 5'd1;
+                hist_live_reg[hist_wr_reg[3:0]] <= 1'b1;
             end
             for (i = 0; i < 3; i = i + 1) begin
-                ptr_reg[i] <= (done_in[i] && eff[i] != hist_wr_reg) ? eff[i] + 5'd1 : eff[i];
+                ptr_reg[i] <= ptr_next[i];
             end
         end
     end
@@ -341,7 +363,7 @@ module gv_fetch #(
     end
 
     wire [7:0] oldest_seq = (oldest_dist != 5'd0) ? hist_first_reg[oldest_ptr]
-                          : q_valid ? q_first : seq_next_reg;
+                          : q_present ? q_first : seq_next_reg;
 
     // SOURCE SLOT STATE
     wire                       src_wr_en;
@@ -466,16 +488,16 @@ module gv_fetch #(
         .err_clear       (err_clear),
         .src_req_valid   (sreq_valid),
         .src_req_ready   (sreq_ready),
-        .src_req_slot    (sreq_data[SREQ_W-1 -: 2]),
-        .src_req_y       (sreq_data[SREQ_W-3 -: 7]),
-        .src_req_group   (sreq_data[SREQ_W-10 -: 5]),
+        .src_req_slot    (sreq_slot),
+        .src_req_y       (sreq_data[SREQ_W-1 -: 7]),
+        .src_req_group   (sreq_data[SREQ_W-8 -: 5]),
         .src_req_base    (sreq_data[5:3]),
         .src_req_count   (sreq_data[2:0]),
         .win_req_valid   (wreq_valid),
         .win_req_ready   (wreq_ready),
-        .win_req_slot    (wreq_data[WREQ_W-1 -: 2]),
-        .win_req_y       (wreq_data[WREQ_W-3 -: 7]),
-        .win_req_group   (wreq_data[WREQ_W-10 -: 5]),
+        .win_req_slot    (wreq_slot),
+        .win_req_y       (wreq_data[WREQ_W-1 -: 7]),
+        .win_req_group   (wreq_data[WREQ_W-8 -: 5]),
         .win_req_count   (wreq_data[10:8]),
         .win_req_seq     (wreq_data[7:0]),
         .win_oldest_seq  (oldest_seq),
@@ -506,9 +528,9 @@ module gv_fetch #(
     // WINDOW CACHE
     generate
         if (INTER_ENABLE != 0) begin : g_win
-            wire [3:0] ime_at = eff[0][3:0];
-            wire [3:0] fme_at = eff[1][3:0];
-            wire [3:0] md_at  = eff[2][3:0];
+            wire [3:0] ime_at = ptr_reg[0][3:0];
+            wire [3:0] fme_at = ptr_reg[1][3:0];
+            wire [3:0] md_at  = ptr_reg[2][3:0];
             // readers need the picture width only
             /* verilator lint_off UNUSEDSIGNAL */
             wire [`GV_D_W-1:0] ime_desc = desc_flat[hist_slot_reg[ime_at]*`GV_D_W +: `GV_D_W];
@@ -564,40 +586,16 @@ module gv_fetch #(
     endgenerate
 
     // BUSY
-    reg [3:0] pend_reg [0:NSLOT-1];
     reg [NSLOT-1:0] hist_busy;
     reg [NSLOT-1:0] src_busy;
     reg [3:0]       hist_index;
-
-    wire [`GV_SLOT_W-1:0] sreq_slot = sreq_data[SREQ_W-1 -: 2];
-    wire [`GV_SLOT_W-1:0] wreq_slot = wreq_data[WREQ_W-1 -: 2];
-    wire                  sreq_pop  = sreq_valid && sreq_ready;
-    wire                  wreq_pop  = wreq_valid && wreq_ready;
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            for (i = 0; i < NSLOT; i = i + 1) begin
-                pend_reg[i] <= 4'd0;
-            end
-        end else begin
-            for (i = 0; i < NSLOT; i = i + 1) begin
-                pend_reg[i] <= pend_reg[i]
-                               + {3'd0, tok_live && tok_slot == i[1:0]}
-                               + {3'd0, sreq_push && tok_slot == i[1:0]}
-                               + {3'd0, wreq_push && tok_slot == i[1:0]}
-                               - {3'd0, q_pop && q_slot == i[1:0]}
-                               - {3'd0, sreq_pop && sreq_slot == i[1:0]}
-                               - {3'd0, wreq_pop && wreq_slot == i[1:0]};
-            end
-        end
-    end
 
     always @(*) begin
         hist_busy = {NSLOT{1'b0}};
         src_busy  = {NSLOT{1'b0}};
         for (k = 0; k < NHIST; k = k + 1) begin
             hist_index = oldest_ptr + k[3:0];
-            if (k < oldest_dist) begin
+            if (k < oldest_dist && hist_live_reg[hist_index]) begin
                 hist_busy[hist_slot_reg[hist_index]] = 1'b1;
             end
         end
@@ -610,7 +608,7 @@ module gv_fetch #(
 
     generate
         for (gs = 0; gs < NSLOT; gs = gs + 1) begin : g_busy
-            assign busy[gs] = rd_busy[gs] || (pend_reg[gs] != 4'd0) || hist_busy[gs] || src_busy[gs];
+            assign busy[gs] = rd_busy[gs] || q_busy[gs] || sreq_busy[gs] || wreq_busy[gs] || hist_busy[gs] || src_busy[gs];
         end
     endgenerate
 

@@ -475,6 +475,9 @@ module gv_fme (
         .rd_data (scratch_rd_data)
     );
 
+    wire [127:0] copy_lane_data = copy_lane_reg[3] ? scratch_rd_data[(LANES-1)*128 +: 128]
+                                                   : scratch_rd_data[{1'b0, copy_lane_reg[2:0]}*128 +: 128];
+
     // STEP RESULTS
     wire [4:0]            w_job;
     wire [5:0]            w_part;
@@ -488,8 +491,8 @@ module gv_fme (
     assign w_part     = job_part_reg[w_job];
     assign w_cand     = cand_of(w_job);
     assign w_quarter  = tab_quarter[pick_tag];
-    assign w_x        = tab_x[pick_tag][win_lane];
-    assign w_y        = tab_y[pick_tag][win_lane];
+    assign w_x        = win_lane[3] ? tab_x[pick_tag][LANES-1] : tab_x[pick_tag][{1'b0, win_lane[2:0]}];
+    assign w_y        = win_lane[3] ? tab_y[pick_tag][LANES-1] : tab_y[pick_tag][{1'b0, win_lane[2:0]}];
     assign w_cand_sum = {1'b0, cand_cost_reg[w_cand]} + {1'b0, win_cost};
 
 
@@ -621,7 +624,7 @@ module gv_fme (
         .luma_wr_groups   (groups(copy_geo_reg[7:6], copy_geo_reg[3:2])),
         .luma_wr_cand     (copy_cand_reg),
         .luma_wr_row      ({copy_geo_reg[5:4], 2'd0} + copy_wrow_reg),
-        .luma_wr_data     (scratch_rd_data[copy_lane_reg*128 +: 128] << {copy_geo_reg[7:6], 5'd0}),
+        .luma_wr_data     (copy_lane_data << {copy_geo_reg[7:6], 5'd0}),
         .chroma_wr_en     (co_valid_reg[3]),
         .chroma_wr_groups (groups(co_geo[7:6], co_geo[3:2])),
         .chroma_wr_cand   (cand_of(co_job_reg[3])),

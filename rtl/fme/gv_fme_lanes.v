@@ -159,6 +159,8 @@ module gv_fme_lanes (
     end
 
     // COSTS AND WINNER
+    // A difference of two 10-bit vectors needs m of 10 at most, so the zero padding is never read
+    wire [16*LB_W-1:0] odd_pad = {{(4*LB_W){1'b0}}, odd};
     reg [COST_W-1:0] lane_cost_reg [0:LANES-1];
     reg              c1_valid_reg;
     reg [2:0]        c1_tag_reg;
@@ -173,7 +175,7 @@ module gv_fme_lanes (
                            - {{2{pred_x[MV_W-1]}}, pred_x};
             assign delta_y = {{2{cost_y[lane*MV_W + MV_W-1]}}, cost_y[lane*MV_W +: MV_W]}
                            - {{2{pred_y[MV_W-1]}}, pred_y};
-            assign bits    = {1'b0, odd[se_index(delta_x)*LB_W +: LB_W]} + {1'b0, odd[se_index(delta_y)*LB_W +: LB_W]};
+            assign bits    = {1'b0, odd_pad[se_index(delta_x)*LB_W +: LB_W]} + {1'b0, odd_pad[se_index(delta_y)*LB_W +: LB_W]};
 
             // The two fraction bits of the quarter-unit lambda are dropped here
             /* verilator lint_off UNUSEDSIGNAL */

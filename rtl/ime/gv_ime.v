@@ -258,6 +258,7 @@ module gv_ime (
     );
 
     reg [LB_W-1:0] odd_reg [0:11];          // lambda * (2m + 1)
+    wire [LB_W-1:0] odd_pad [0:15];
     reg [LB_W-1:0] lane_bits_reg [0:LANES-1];
     reg [LB_W-1:0] dy_bits_reg [0:32];
     reg [8:0]      lambda_reg;
@@ -279,6 +280,13 @@ module gv_ime (
                     odd_reg[odd] <= {{(LB_W-9){1'b0}}, lambda_reg} * LENGTH;
                 end
             end
+
+            assign odd_pad[odd] = odd_reg[odd];
+        end
+
+        // An offset within the 10-bit vector range needs m of 10 at most, so the padding is never read
+        for (odd = 12; odd < 16; odd = odd + 1) begin : g_odd_pad
+            assign odd_pad[odd] = {LB_W{1'b0}};
         end
     endgenerate
 
@@ -293,7 +301,7 @@ module gv_ime (
 
             always @(posedge clk) begin
                 if (state_reg == ST_TABLE) begin
-                    lane_bits_reg[lane] <= odd_reg[se_index(delta)];
+                    lane_bits_reg[lane] <= odd_pad[se_index(delta)];
                 end
             end
         end
@@ -306,7 +314,7 @@ module gv_ime (
 
             always @(posedge clk) begin
                 if (state_reg == ST_TABLE) begin
-                    dy_bits_reg[lane] <= odd_reg[se_index(delta)];
+                    dy_bits_reg[lane] <= odd_pad[se_index(delta)];
                 end
             end
         end
@@ -408,7 +416,7 @@ module gv_ime (
     wire [65*12-1:0] feed_mcost;
     wire [LB_W-1:0]  feed_dy_bits;
 
-    assign feed_dy_bits = dy_bits_reg[feed_dy];
+    assign feed_dy_bits = feed_dy[5] ? dy_bits_reg[32] : dy_bits_reg[{1'b0, feed_dy[4:0]}];
 
     generate
         for (lane = 0; lane < LANES; lane = lane + 1) begin : g_mcost

@@ -70,6 +70,9 @@ module gv_ime_subtype (
     integer v;
     integer t;
     integer rest;
+    reg             rest_valid;
+    reg [SUM_W-1:0] rest_cost;
+    reg [7:0]       rest_code;
 
     // Candidate sums of the current block
     reg [SUM_W-1:0] sum_cost  [0:BUDGET][0:3];
@@ -79,16 +82,29 @@ module gv_ime_subtype (
     always @(*) begin
         for (v = 0; v <= BUDGET; v = v + 1) begin
             for (t = 0; t < 4; t = t + 1) begin
-                rest = v - {28'd0, vectors(t, joint)};
+                // both choices of the remaining budget are constants of the unrolled loop
+                rest       = v - {28'd0, vectors(t, 1'b1)};
+                rest_valid = 1'b0;
+                rest_cost  = {SUM_W{1'b0}};
+                rest_code  = 8'd0;
+                if (joint) begin
+                    if (rest >= 0) begin
+                        rest_valid = best_valid_reg[rest];
+                        rest_cost  = best_cost_reg[rest];
+                        rest_code  = best_code_reg[rest];
+                    end
+                end else if (v >= 1) begin
+                    rest_valid = best_valid_reg[v - 1];
+                    rest_cost  = best_cost_reg[v - 1];
+                    rest_code  = best_code_reg[v - 1];
+                end
                 sum_cost[v][t]  = BIG;
                 sum_valid[v][t] = 1'b0;
                 sum_code[v][t]  = 8'd0;
-                if (rest >= 0) begin
-                    if (best_valid_reg[rest]) begin
-                        sum_cost[v][t]  = type_cost[block_reg][t] + best_cost_reg[rest];
-                        sum_valid[v][t] = 1'b1;
-                        sum_code[v][t]  = best_code_reg[rest] | ({6'd0, t[1:0]} << {block_reg, 1'b0});
-                    end
+                if (rest_valid) begin
+                    sum_cost[v][t]  = type_cost[block_reg][t] + rest_cost;
+                    sum_valid[v][t] = 1'b1;
+                    sum_code[v][t]  = rest_code | ({6'd0, t[1:0]} << {block_reg, 1'b0});
                 end
             end
         end

@@ -36,6 +36,7 @@ module gv_rc #(
 
     localparam NS = NUM_STREAMS;
     localparam SIW = (NS > 1) ? $clog2(NS) : 1;
+    localparam NSP = 1 << SIW;   // reach of a stream index
 
     // REQUEST BUS FIELDS
     localparam Q_QP     = 0;     // 6
@@ -121,22 +122,48 @@ module gv_rc #(
     assign req_idx = req_stream_reg;
     assign upd_idx = work_stream_reg;
 
+    // STREAM READ VIEWS
+    // Reads by stream index go through copies padded to NSP entries with repeats of the first ones, so
+    // that no index of a single-stream build passes the end of an array and no logic is added.
+    wire [NSP-1:0] init_pad;
+    wire [NSP-1:0] cbr_pad;
+    wire [31:0]    full_pad   [0:NSP-1];
+    wire [5:0]     base_pad   [0:NSP-1];
+    wire [23:0]    target_pad [0:NSP-1];
+    wire [31:0]    bucket_pad [0:NSP-1];
+    wire [5:0]     qp_min_pad [0:NSP-1];
+    wire [5:0]     qp_max_pad [0:NSP-1];
+    genvar p;
+
+    generate
+        for (p = 0; p < NSP; p = p + 1) begin : g_pad
+            assign init_pad[p]   = init_reg[p % NS];
+            assign cbr_pad[p]    = cbr_reg[p % NS];
+            assign full_pad[p]   = full_reg[p % NS];
+            assign base_pad[p]   = base_reg[p % NS];
+            assign target_pad[p] = target_reg[p % NS];
+            assign bucket_pad[p] = bucket_reg[p % NS];
+            assign qp_min_pad[p] = qp_min_reg[p % NS];
+            assign qp_max_pad[p] = qp_max_reg[p % NS];
+        end
+    endgenerate
+
     // FRAME QP
     wire [5:0]  cfg_qp     = req_cfg_reg[Q_QP +: 6];
     wire [5:0]  cfg_qp_min = req_cfg_reg[Q_QP_MIN +: 6];
     wire [5:0]  cfg_qp_max = req_cfg_reg[Q_QP_MAX +: 6];
     wire [5:0]  cfg_iofs   = req_cfg_reg[Q_IOFS +: 6];
     wire        cfg_cbr    = req_cfg_reg[Q_CBR];
-    wire        req_init   = init_reg[req_idx];
-    wire [5:0]  req_base   = req_init ? base_reg[req_idx] : cfg_qp;
+    wire        req_init   = init_pad[req_idx];
+    wire [5:0]  req_base   = req_init ? base_pad[req_idx] : cfg_qp;
     wire [7:0]  req_ofs    = req_intra_reg ? {{2{cfg_iofs[5]}}, cfg_iofs} : 8'd0;
     wire [5:0]  const_qp   = clip_qp(6'd0, QP_TOP, {2'd0, cfg_qp} + req_ofs);
     wire [5:0]  cbr_qp     = clip_qp(cfg_qp_min, cfg_qp_max, {2'd0, req_base} + req_ofs);
 
     // BUCKET ARITHMETIC
-    wire [31:0] up_full   = full_reg[upd_idx];
-    wire [23:0] up_target = target_reg[upd_idx];
-    wire [31:0] up_bucket = bucket_reg[upd_idx];
+    wire [31:0] up_full   = full_pad[upd_idx];
+    wire [23:0] up_target = target_pad[upd_idx];
+    wire [31:0] up_bucket = bucket_pad[upd_idx];
     wire [34:0] up_sum    = {3'd0, up_full} + {3'd0, work_bits_reg} - {11'd0, up_target};
     wire        up_neg    = up_sum[34];
     wire        up_over   = !up_neg && (up_sum[33:0] > {2'd0, up_bucket});
@@ -167,8 +194,8 @@ module gv_rc #(
         end
     end
 
-    wire [5:0] new_base = clip_qp(qp_min_reg[upd_idx], qp_max_reg[upd_idx],
-                                {2'd0, base_reg[upd_idx]} + delta);
+    wire [5:0] new_base = clip_qp(qp_min_pad[upd_idx], qp_max_pad[upd_idx],
+                                {2'd0, base_pad[upd_idx]} + delta);
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -245,7 +272,7 @@ module gv_rc #(
                 end
 
                 S_UPD3: begin
-                    if (cbr_reg[upd_idx] && init_reg[upd_idx]) begin
+                    if (cbr_pad[upd_idx] && init_pad[upd_idx]) begin
                         full_reg[upd_idx] <= new_full_reg;
                         base_reg[upd_idx] <= new_base;
                     end

@@ -828,6 +828,97 @@ module tb_fetch #(
         wait_quiet("after a kill with a waiting request", target);
         $display("frame after a kill with a waiting window request: done");
 
+        // kill a frame whose tokens wait behind a live token that IME does not take yet
+        ime_hold = 1;
+        setup_frame(1, 32, 16, 0, 12);
+        setup_frame(2, 64, 16, 0, 13);
+        target = mbs_done;
+        send_frame(1, 1 << 20);
+        send_frame(2, 1 << 20);
+        begin
+            automatic longint t0 = cycle;
+            while (!(out_valid && out_tok[`GV_TOK_SLOT_LSB +: 2] == 1 && ime_cur < 0 && outstanding == 0)) begin
+                @(posedge clk);
+                if (cycle - t0 > 20000) $fatal(1, "no live token waiting at the head");
+            end
+            if (!busy[2]) begin
+                $error("slot 2 not busy while its tokens wait");
+                errors++;
+            end
+            t0 = cycle;
+            kill_slot(2);
+            if (cycle - t0 > 8) begin
+                $error("slot 2 quiet %0d cycles after its kill behind a waiting token", cycle - t0);
+                errors++;
+            end
+            if (!(out_valid && out_tok[`GV_TOK_SLOT_LSB +: 2] == 1)) begin
+                $error("the live token ahead of the killed ones was lost");
+                errors++;
+            end
+        end
+        ime_hold = 0;
+        target += 2;
+        wait_quiet("after a kill behind a waiting token", target);
+        $display("frame ahead of a killed frame: done");
+
+        // kill a frame whose source request waits behind a live one
+        setup_frame(1, 32, 32, 0, 18);
+        setup_frame(2, 32, 16, 0, 19);
+        target = mbs_done;
+        send_frame(1, 1 << 20);
+        send_frame(2, 1 << 20);
+        begin
+            automatic longint t0 = cycle;
+            while (!(dut.sreq_busy[2] && dut.sreq_busy[1] && dut.u_rd.src_act_reg)) begin
+                @(posedge clk);
+                if (cycle - t0 > 20000) $fatal(1, "no source request waiting behind a live one");
+            end
+            t0 = cycle;
+            kill_slot(2);
+            if (cycle - t0 > 8) begin
+                $error("slot 2 quiet %0d cycles after its kill behind a live source request", cycle - t0);
+                errors++;
+            end
+        end
+        target += 4;
+        wait_quiet("after a kill behind a live source request", target);
+        $display("frame ahead of a killed source request: done");
+
+        // kill the middle one of three P frames in flight, so readers skip its MBs between live ones, and
+        // reuse the slot while its dead MBs still lie ahead of FME
+        fme_reads = 150;
+        setup_frame(1, 32, 32, 1, 14);
+        setup_frame(2, 32, 32, 1, 15);
+        setup_frame(3, 48, 32, 1, 16);
+        target = mbs_done;
+        fork
+            begin
+                send_frame(1, 1 << 20);
+                send_frame(2, 1 << 20);
+                while (!slot_kill[2]) @(posedge clk);
+                while (slot_kill[2]) @(posedge clk);
+                if (!model_holds(1)) begin
+                    $error("slot 1 finished before slot 2 was reused");
+                    errors++;
+                end
+                setup_frame(2, 48, 16, 1, 17);
+                send_frame(2, 1 << 20);
+                send_frame(3, 1 << 20);
+            end
+            begin
+                automatic longint t0 = cycle;
+                while (!(ime_cur == 2 && model_holds(1))) begin
+                    @(posedge clk);
+                    if (cycle - t0 > 200000) $fatal(1, "the middle frame never met the first in the readers");
+                end
+                kill_slot(2);
+            end
+        join
+        target += 4 + 3 + 6;
+        wait_quiet("after a kill between live frames", target);
+        fme_reads = 40;
+        $display("frames around a killed P frame: done");
+
         // bus error on a reference read: reported once, then the slot is killed
         setup_frame(2, 80, 48, 1, 6);
         err_ref_burst = ar_ref + 100;

@@ -1,6 +1,7 @@
 +incdir+rtl/include
 dv/unit/fetch/tb_fetch.sv
 rtl/fetch/gv_fetch.v
+rtl/fetch/gv_fetch_q.v
 rtl/fetch/gv_fetch_rd.v
 rtl/fetch/gv_fetch_win.v
 rtl/fetch/gv_fetch_win_addr.v
