@@ -1327,13 +1327,12 @@ static void decide_mb(mbctx *c, gvm_mb *out, uint8_t *rec_y, uint8_t *rec_cb, ui
 {
     gvm_stream *s = c->s;
     static cand best, trial, chroma;
-    int have_best = 0, honour_skip = 0, coded_valid = 0;
+    int have_best = 0, honour_skip = 0;
 
     c->lambda_motion = gvm_lambda_motion_q2[c->qp];
 
 #define CONSIDER(candidate)                                                  \
     do {                                                                     \
-        coded_valid |= (candidate).valid && (candidate).mb.kind != GVM_KIND_SKIP; \
         if ((candidate).valid && (!have_best || (candidate).cost < best.cost)) { \
             best = (candidate);                                              \
             have_best = 1;                                                   \
@@ -1418,11 +1417,9 @@ static void decide_mb(mbctx *c, gvm_mb *out, uint8_t *rec_y, uint8_t *rec_cb, ui
         }
     }
 
-    if (!have_best || (GVM_PCM_AGAINST_SKIP && best.mb.kind == GVM_KIND_SKIP && !coded_valid)) {
-        eval_pcm(c, &trial);
-        if (!have_best || trial.cost < best.cost)
-            best = trial;
-    }
+    /* I_PCM goes last so that ties go to the other candidates */
+    eval_pcm(c, &trial);
+    CONSIDER(trial);
 #undef CONSIDER
 
     *out = best.mb;

@@ -9,9 +9,6 @@
 #define GVM_K_C     2
 #define GVM_K_I4    3
 
-/* When set, a P-frame MB whose coded candidates are all invalid weighs I_PCM against P_Skip */
-#define GVM_PCM_AGAINST_SKIP 0
-
 typedef struct gvm_rc_state {
     int initialised;
     int64_t fullness;       /* F, bits */

@@ -14,6 +14,7 @@ CASES = [
     ("size_88x72", "mandelbrot_88x72", 88, 72, 3, ["-q", "30"]),
     ("noise_q0_slices", "noise_176x144", 176, 144, 3, ["-q", "0", "-s", "1200", "-R", "20"]),
     ("noise_100x60_q10", "noise_100x60", 100, 60, 3, ["-q", "10"]),
+    ("noise_q0_pcm", "noise_176x144", 176, 144, 3, ["-q", "0"]),
     ("slice_300", "testsrc_176x144", 176, 144, 3, ["-q", "26", "-s", "300"]),
     ("slice_200_88x72", "mandelbrot_88x72", 88, 72, 3, ["-q", "20", "-s", "200", "-R", "4"]),
     ("level31", "testsrc_176x144", 176, 144, 4, ["-q", "26", "-l", "31"]),
@@ -30,6 +31,10 @@ CASES = [
     ("cbr_low_target", "mandelbrot_176x144", 176, 144, 3,
      ["-q", "20", "-B", "2000", "-K", "30000", "-F", "0", "-I", "3", "-L", "18", "-U", "40"]),
 ]
+
+# I_PCM must win in every frame of these cases and in no frame of those
+PCM_EVERY_FRAME = {"noise_q0_pcm"}
+PCM_NEVER = {"qcif_q26", "mandel_q26", "exhaustive"}
 
 
 def run(command):
@@ -265,6 +270,14 @@ def check_case(model, cases_dir, out_dir, case):
         errors.append("no macroblock took the early skip")
     if "-q" in options and int(options[options.index("-q") + 1]) == 0 and "noise" in clip and total("pcm") == 0:
         errors.append("no I_PCM macroblock in a noise clip at QP 0")
+    if name in PCM_EVERY_FRAME or name in PCM_NEVER:
+        for line in (line for line in log.splitlines() if line.startswith("frame ")):
+            fields = line.split()
+            count = int(fields[fields.index("pcm") + 1])
+            if name in PCM_EVERY_FRAME and count == 0:
+                errors.append(f"frame {fields[1]} ({fields[2]}) has no I_PCM macroblock")
+            if name in PCM_NEVER and count != 0:
+                errors.append(f"frame {fields[1]} ({fields[2]}) has {count} I_PCM macroblocks")
     if "-B" in options:
         errors += check_rate_control(options, log)
     bits = sum(int(line.split()[8]) for line in log.splitlines() if line.startswith("frame "))

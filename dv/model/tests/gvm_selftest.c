@@ -506,6 +506,100 @@ static void test_known_shift(void)
     gvm_stream_free(stream);
 }
 
+/* I_PCM AGAINST THE OTHER CANDIDATES: J of I_PCM rebuilt from its bit position */
+static int pcm_frame_check(const char *what, gvm_stream *stream, const gvm_config *config)
+{
+    gvm_bitwriter header;
+    int is_p = gvm_frame_is_p(stream), position, pending = 0, pcm_count = 0;
+
+    gvm_bw_init(&header, 1);
+    gvm_write_slice_header(&header, config, 0, is_p, gvm_frame_was_idr(stream), gvm_frame_num(stream), 0,
+                           gvm_frame_qp(stream));
+    position = header.bits;
+    gvm_bw_free(&header);
+    CHECK_EQ("one slice", gvm_frame_slices(stream), 1);
+
+    for (int n = 0; n < gvm_num_mbs(stream); n++) {
+        const gvm_mb *mb = gvm_mb_result(stream, n);
+        int run_bits = is_p ? gvm_ue_len((unsigned)pending) : 0;
+        int type_bits = gvm_ue_len(is_p ? 30 : 25);
+        int start = position + run_bits + type_bits;
+        int rate = run_bits + type_bits + (8 - (start & 7)) % 8 + 3072;
+        int64_t pcm_cost = (int64_t)gvm_lambda_mode_q4[mb->qp] * rate;
+
+        if (mb->kind == GVM_KIND_PCM) {
+            CHECK_EQ("I_PCM rate", mb->est_bits, rate);
+            CHECK_EQ("I_PCM cost", mb->cost, pcm_cost);
+            pcm_count++;
+        } else if (mb->cost > pcm_cost) {
+            failures++;
+            printf("FAIL %s MB %d kind %d: J %lld above I_PCM %lld\n", what, n, mb->kind, (long long)mb->cost,
+                   (long long)pcm_cost);
+        }
+        checks++;
+
+        if (mb->kind == GVM_KIND_SKIP) {
+            pending++;
+        } else {
+            CHECK_EQ("skip run before a coded MB", mb->skip_run, pending);
+            position += mb->est_bits;
+            pending = 0;
+        }
+    }
+    return pcm_count;
+}
+
+static void test_pcm_rule(void)
+{
+    enum { W = 64, H = 48 };
+    static const int qps[3] = { 0, 0, 26 }, exhaustive[3] = { 0, 1, 0 };
+    static uint8_t base[H + 16][W + 16], y[W * H], u[W * H / 4], v[W * H / 4];
+
+    /* Noise grows from left to right, so that some MBs code validly at QP 0 and some do not */
+    for (int r = 0; r < H + 16; r++)
+        for (int c = 0; c < W + 16; c++) {
+            int amplitude = 10 + 10 * (c / 20);
+            base[r][c] = (uint8_t)clip_pel(60 + 2 * c + r + rnd(-amplitude, amplitude));
+        }
+
+    for (int q = 0; q < 3; q++) {
+        gvm_config config;
+        gvm_stream *stream = gvm_stream_new();
+        char what[48];
+
+        gvm_config_default(&config);
+        config.width = W;
+        config.height = H;
+        config.qp = qps[q];
+        config.exhaustive = exhaustive[q];
+        CHECK_EQ("PCM rule configure", gvm_stream_configure(stream, &config), 0);
+        for (int f = 0; f < 2; f++) {
+            int pcm_count;
+            for (int r = 0; r < H; r++)
+                for (int c = 0; c < W; c++)
+                    y[r * W + c] = (uint8_t)clip_pel(base[r + 8 - f][c + 8 + 2 * f] + (f ? rnd(-6, 6) : 0));
+            for (int i = 0; i < W * H / 4; i++) {
+                u[i] = (uint8_t)rnd(100, 140);
+                v[i] = (uint8_t)rnd(110, 150);
+            }
+            CHECK_EQ("PCM rule encode", gvm_encode_frame(stream, y, W, u, v, W / 2, GVM_FRAME_AUTO), 0);
+            CHECK_EQ("PCM rule frame type", gvm_frame_is_p(stream), f);
+            CHECK_EQ("PCM rule bit invariant", gvm_bit_mismatch(stream), 0);
+            snprintf(what, sizeof(what), "QP %d%s %s frame", qps[q], exhaustive[q] ? " exhaustive" : "",
+                     f ? "P" : "I");
+            pcm_count = pcm_frame_check(what, stream, &config);
+            printf("info %s: %d of %d MBs I_PCM\n", what, pcm_count, gvm_num_mbs(stream));
+            if (qps[q] == 0 && pcm_count == 0) {
+                failures++;
+                printf("FAIL %s: I_PCM never chosen\n", what);
+            }
+            if (qps[q] != 0)
+                CHECK_EQ("no I_PCM at QP 26", pcm_count, 0);
+        }
+        gvm_stream_free(stream);
+    }
+}
+
 /* DPI ENTRY POINTS AGAINST THE C API, AND A DROPPED FRAME */
 static void test_dpi(void)
 {
@@ -644,6 +738,7 @@ int main(void)
     test_nal();
     test_encoder();
     test_known_shift();
+    test_pcm_rule();
     test_config_check();
     test_dpi();
     printf("%s gvm_selftest: %d checks, %d failures\n", failures ? "FAIL" : "PASS", checks, failures);
