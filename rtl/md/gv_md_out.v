@@ -61,7 +61,11 @@ module gv_md_out (
     assign killed[0] = full_reg[0] && slot_kill[tok_reg[0][`GV_TOK_SLOT_LSB +: `GV_SLOT_W]];
     assign killed[1] = full_reg[1] && slot_kill[tok_reg[1][`GV_TOK_SLOT_LSB +: `GV_SLOT_W]];
 
-    wire free_buf = full_reg[0];
+    // Fill buffer, held from the first write to the commit
+    reg  fill_buf_reg;
+    reg  filling_reg;
+    wire fill_write = lvl_wr_en || rec_wr_en;
+    wire fill_buf   = filling_reg ? fill_buf_reg : full_reg[0];
 
     assign free_valid = !full_reg[0] || !full_reg[1];
 
@@ -98,6 +102,21 @@ module gv_md_out (
 
     integer b;
 
+    // A release during the copy must not move the rest of the copy to the buffer just freed
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            filling_reg  <= 1'b0;
+            fill_buf_reg <= 1'b0;
+        end else begin
+            fill_buf_reg <= fill_buf;
+            if (commit) begin
+                filling_reg <= 1'b0;
+            end else if (fill_write) begin
+                filling_reg <= 1'b1;
+            end
+        end
+    end
+
     always @(posedge clk) begin
         if (!rst_n) begin
             full_reg     <= 2'b00;
@@ -129,21 +148,21 @@ module gv_md_out (
 
             // FILL
             if (commit) begin
-                full_reg[free_buf]     <= 1'b1;
-                bsw_sent_reg[free_buf] <= 1'b0;
-                bsw_rel_reg[free_buf]  <= 1'b0;
-                dbf_sent_reg[free_buf] <= 1'b0;
-                dbf_rel_reg[free_buf]  <= 1'b0;
-                older_reg              <= full_reg[!free_buf] ? !free_buf : free_buf;
+                full_reg[fill_buf]     <= 1'b1;
+                bsw_sent_reg[fill_buf] <= 1'b0;
+                bsw_rel_reg[fill_buf]  <= 1'b0;
+                dbf_sent_reg[fill_buf] <= 1'b0;
+                dbf_rel_reg[fill_buf]  <= 1'b0;
+                older_reg              <= full_reg[!fill_buf] ? !fill_buf : fill_buf;
             end
         end
     end
 
     always @(posedge clk) begin
         if (commit) begin
-            tok_reg[free_buf] <= commit_tok;
-            hdr_reg[free_buf] <= commit_hdr;
-            par_reg[free_buf] <= commit_par;
+            tok_reg[fill_buf] <= commit_tok;
+            hdr_reg[fill_buf] <= commit_hdr;
+            par_reg[fill_buf] <= commit_par;
         end
     end
 
@@ -163,7 +182,7 @@ module gv_md_out (
     ) u_lvl_ram (
         .clk     (clk),
         .wr_en   (lvl_wr_en),
-        .wr_addr ({free_buf, lvl_wr_blk}),
+        .wr_addr ({fill_buf, lvl_wr_blk}),
         .wr_data (lvl_wr_data),
         .rd_en   (lvl_rd_en),
         .rd_addr ({lvl_rd_buf, lvl_rd_blk}),
@@ -176,7 +195,7 @@ module gv_md_out (
     ) u_rec_ram (
         .clk     (clk),
         .wr_en   (rec_wr_en),
-        .wr_addr ({free_buf, rec_wr_row}),
+        .wr_addr ({fill_buf, rec_wr_row}),
         .wr_data (rec_wr_data),
         .rd_en   (rec_rd_en),
         .rd_addr ({rec_rd_buf, rec_rd_chroma, rec_rd_row}),

@@ -262,6 +262,45 @@ static int pos_class(int i)
 }
 
 /* Residual of one 4x4 block: levels in scan order, dc < 0x7fffffff replaces the DC term */
+/* FORWARD PATH */
+static const int mf_tab[6][3] = {{13107, 5243, 8066}, {11916, 4660, 7490}, {10082, 4194, 6554},
+                                 {9362, 3647, 5825},  {8192, 3355, 5243}, {7282, 2893, 4559}};
+
+static int quant1(int c, int mf, int qbits, int f)
+{
+    int a = c < 0 ? -c : c;
+    int v = (int)(((long long)a * mf + f) >> qbits);
+    return c < 0 ? -v : v;
+}
+
+/* Core transform of one residual block; the raw DC goes out, the levels in zig-zag scan */
+static void forward4(const int x[16], int qp, int intra, int ac_only, int zz[16], int *dc)
+{
+    int t[16], c[16];
+    for (int i = 0; i < 4; i++) {
+        const int *r = x + 4 * i;
+        t[4 * i] = r[0] + r[1] + r[2] + r[3];
+        t[4 * i + 1] = 2 * r[0] + r[1] - r[2] - 2 * r[3];
+        t[4 * i + 2] = r[0] - r[1] - r[2] + r[3];
+        t[4 * i + 3] = r[0] - 2 * r[1] + 2 * r[2] - r[3];
+    }
+    for (int j = 0; j < 4; j++) {
+        c[j] = t[j] + t[4 + j] + t[8 + j] + t[12 + j];
+        c[4 + j] = 2 * t[j] + t[4 + j] - t[8 + j] - 2 * t[12 + j];
+        c[8 + j] = t[j] - t[4 + j] - t[8 + j] + t[12 + j];
+        c[12 + j] = t[j] - 2 * t[4 + j] + 2 * t[8 + j] - t[12 + j];
+    }
+    /* AC-only blocks hold scan positions 1 to 15 in elements 0 to 14 */
+    int qbits = 15 + qp / 6, f = (1 << qbits) / (intra ? 3 : 6);
+    zz[15] = 0;
+    for (int k = ac_only ? 1 : 0; k < 16; k++) {
+        int pos = zigzag[k], i = pos >> 2, j = pos & 3;
+        int cls = (!(i & 1) && !(j & 1)) ? 0 : ((i & 1) && (j & 1)) ? 1 : 2;
+        zz[ac_only ? k - 1 : k] = quant1(c[pos], mf_tab[qp % 6][cls], qbits, f);
+    }
+    *dc = c[0];
+}
+
 static void residual4(const int *lv, int ac, int qp, int has_dc, int dc, int out[16])
 {
     int c[16] = {0};
@@ -1105,6 +1144,7 @@ int md_c_check(int cmbx, int cmby, int last, int rcqp, const svBitVecVal *hdr, c
 
     /* Luma residual and reconstruction */
     int dcy[16] = {0};
+    int raw_dcy[16] = {0};
     if (i16) {
         int nc = nc_luma(4 * mbx, 4 * mby);
         int tcv, bb = cavlc_bits(lv[16], 16, nc, &tcv);
@@ -1153,6 +1193,17 @@ int md_c_check(int cmbx, int cmby, int last, int rcqp, const svBitVecVal *hdr, c
             int coded = i16 ? (cbp & 15) != 0 : ((cbp >> (b >> 2)) & 1);
             int r[16] = {0};
             int tcv = 0;
+            {
+                int x[16], zz[16], raw;
+                for (int i = 0; i < 16; i++)
+                    x[i] = src[0][16 * mby + 4 * byy + i / 4][16 * mbx + 4 * bx + i % 4] -
+                           py[4 * byy + i / 4][4 * bx + i % 4];
+                forward4(x, rcqp, intra, i16, zz, &raw);
+                raw_dcy[4 * byy + bx] = raw;
+                for (int i = 0; i < 16; i++)
+                    CHECK(zz[i] == (coded ? lv[b][i] : 0), "level %d of block %d: %d, the model quantizes %d%s", i, b,
+                          coded ? lv[b][i] : 0, zz[i], coded ? "" : " (uncoded block)");
+            }
             if (coded) {
                 int nc = nc_luma(fbx, fby);
                 int bb = cavlc_bits(lv[b], i16 ? 15 : 16, nc, &tcv);
@@ -1179,12 +1230,64 @@ int md_c_check(int cmbx, int cmby, int last, int rcqp, const svBitVecVal *hdr, c
     }
     memset(cur_decoded, 0, sizeof cur_decoded);
 
-    /* Chroma */
+    /* Intra 16x16 luma DC levels */
+    if (i16) {
+        int h[16], t[16];
+        for (int r = 0; r < 4; r++) {
+            int *d = raw_dcy + 4 * r;
+            h[4 * r] = d[0] + d[1] + d[2] + d[3];
+            h[4 * r + 1] = d[0] + d[1] - d[2] - d[3];
+            h[4 * r + 2] = d[0] - d[1] - d[2] + d[3];
+            h[4 * r + 3] = d[0] - d[1] + d[2] - d[3];
+        }
+        for (int c = 0; c < 4; c++) {
+            t[c] = (h[c] + h[4 + c] + h[8 + c] + h[12 + c]) >> 1;
+            t[4 + c] = (h[c] + h[4 + c] - h[8 + c] - h[12 + c]) >> 1;
+            t[8 + c] = (h[c] - h[4 + c] - h[8 + c] + h[12 + c]) >> 1;
+            t[12 + c] = (h[c] - h[4 + c] + h[8 + c] - h[12 + c]) >> 1;
+        }
+        int qbits = 16 + rcqp / 6, f = 2 * ((1 << (qbits - 1)) / 3);
+        for (int k = 0; k < 16; k++) {
+            int want = quant1(t[zigzag[k]], mf_tab[rcqp % 6][0], qbits, f);
+            CHECK(lv[16][k] == want, "luma DC level %d: %d, the model quantizes %d", k, lv[16][k], want);
+        }
+    }
+
+    /* Chroma prediction and levels */
     if (intra && !pcm) {
         int ok;
         intra_chroma(cmode, mbx, mby, pc, &ok);
         CHECK(ok, "chroma mode %d not available", cmode);
     }
+    if (!skip && !pcm) {
+        int cbpc = cbp >> 4;
+        int qpcf = qpc_tab[clip3(0, 51, rcqp + cqp_offset)];
+        for (int p = 0; p < 2; p++) {
+            int raw[4];
+            for (int b = 0; b < 4; b++) {
+                int x[16], zz[16];
+                for (int i = 0; i < 16; i++) {
+                    int yy = 4 * (b >> 1) + i / 4, xx = 4 * (b & 1) + i % 4;
+                    x[i] = src[1 + p][8 * mby + yy][8 * mbx + xx] - pc[p][yy][xx];
+                }
+                forward4(x, qpcf, intra, 1, zz, &raw[b]);
+                for (int i = 0; i < 16; i++)
+                    CHECK(zz[i] == (cbpc == 2 ? lv[19 + 4 * p + b][i] : 0),
+                          "chroma %d AC level %d of block %d: %d, the model quantizes %d", p, i, b,
+                          cbpc == 2 ? lv[19 + 4 * p + b][i] : 0, zz[i]);
+            }
+            int t[4] = {raw[0] + raw[1] + raw[2] + raw[3], raw[0] - raw[1] + raw[2] - raw[3],
+                        raw[0] + raw[1] - raw[2] - raw[3], raw[0] - raw[1] - raw[2] + raw[3]};
+            int qbits = 16 + qpcf / 6, f = 2 * ((1 << (qbits - 1)) / (intra ? 3 : 6));
+            for (int k = 0; k < 4; k++) {
+                int want = quant1(t[k], mf_tab[qpcf % 6][0], qbits, f);
+                CHECK(want == (cbpc >= 1 ? lv[17 + p][k] : 0), "chroma %d DC level %d: %d, the model quantizes %d",
+                      p, k, cbpc >= 1 ? lv[17 + p][k] : 0, want);
+            }
+        }
+    }
+
+    /* Chroma */
     if (!skip && !pcm) {
         int cbpc = cbp >> 4;
         for (int p = 0; p < 2; p++) {
@@ -1279,32 +1382,41 @@ int md_c_check(int cmbx, int cmby, int last, int rcqp, const svBitVecVal *hdr, c
     CHECK(est == bits, "estimated bits %d, counted %d (skip %d intra %d i16 %d pcm %d mbtype %d cbp %d)", est, bits,
           skip, intra, i16, pcm, mbtype, cbp);
 
-    /* I_PCM against the chosen candidate, ties to the candidate */
+    /* I_PCM and P_Skip against the chosen candidate */
     {
         long long lambda = lambda_mode_q4(rcqp);
         int run_len = pframe ? ue_len(skip_run) : 0;
         int pcm_pos = slice_bits + run_len + ue_len(pframe ? 30 : 25);
         int pcm_bits = run_len + ue_len(pframe ? 30 : 25) + ((8 - (pcm_pos & 7)) & 7) + 3072;
         long long j_pcm = lambda * pcm_bits;
-        if (!pcm) {
-            long long j_rec = 16 * mb_ssd(out_y, out_c) + lambda * (skip ? 0 : bits);
+        long long j_rec = pcm ? j_pcm : 16 * mb_ssd(out_y, out_c) + lambda * (skip ? 0 : bits);
+        if (!pcm)
             CHECK(j_rec <= j_pcm, "cost %lld of the chosen candidate above the I_PCM cost %lld", j_rec, j_pcm);
-        } else if (pframe) {
-            /* P_Skip is always valid, so I_PCM must cost less */
+        if (pframe) {
+            /* P_Skip is always valid and wins ties, so any other choice must cost strictly less */
             int sx, sy;
             uint8_t sy16[16][16], sc8[2][8][8];
+            int keep_x[16], keep_y[16];
             skip_mv(&sx, &sy);
             for (int b = 0; b < 16; b++) {
-                mv_x[4 * mby + (b >> 2)][4 * mbx + (b & 3)] = sx;
-                mv_y[4 * mby + (b >> 2)][4 * mbx + (b & 3)] = sy;
+                int bx = 4 * mbx + (b & 3), by = 4 * mby + (b >> 2);
+                keep_x[b] = mv_x[by][bx];
+                keep_y[b] = mv_y[by][bx];
+                mv_x[by][bx] = sx;
+                mv_y[by][bx] = sy;
             }
             inter_pred(mbx, mby, sy16, sc8);
             for (int b = 0; b < 16; b++) {
-                mv_x[4 * mby + (b >> 2)][4 * mbx + (b & 3)] = 0;
-                mv_y[4 * mby + (b >> 2)][4 * mbx + (b & 3)] = 0;
+                int bx = 4 * mbx + (b & 3), by = 4 * mby + (b >> 2);
+                mv_x[by][bx] = keep_x[b];
+                mv_y[by][bx] = keep_y[b];
             }
             long long j_skip = 16 * mb_ssd(sy16, sc8);
-            CHECK(j_pcm < j_skip, "I_PCM cost %lld not below the P_Skip cost %lld", j_pcm, j_skip);
+            if (skip)
+                CHECK(j_rec == j_skip, "P_Skip cost %lld, recomputed %lld", j_rec, j_skip);
+            else
+                CHECK(j_rec < j_skip, "%s chosen at cost %lld, P_Skip costs %lld",
+                      pcm ? "I_PCM" : intra ? "intra" : "inter", j_rec, j_skip);
         }
         if (pcm)
             pcm_mbs++;

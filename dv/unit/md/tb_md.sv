@@ -165,9 +165,13 @@ module tb_md #(
     int      frame_wmb;
     int      frame_hmb;
     int      frame_slot;
+    bit      frame_overlap;        // feed ahead and release each buffer while the next MB is copied
+    int      copy_releases = 0;    // releases seen while the output buffers were being filled
     int      frame_killed = 0;
     int      feed_mbx;
     int      feed_mby;
+    int      slot_mbx [0:7];       // MB held in each source slot
+    int      slot_mby [0:7];
     int      total_mbs = 0;
     longint  md_cycles_sum = 0;
     int      md_cycles_max = 0;
@@ -204,9 +208,11 @@ module tb_md #(
         if (src_rd_en) begin
             for (int j = 0; j < 16; j++) begin
                 if (!src_rd_chroma) begin
-                    src_rd_data[8*j +: 8] <= md_c_src(0, 16*feed_mbx + j, 16*feed_mby + src_rd_row);
+                    src_rd_data[8*j +: 8] <= md_c_src(0, 16*slot_mbx[src_rd_slot] + j,
+                                                      16*slot_mby[src_rd_slot] + src_rd_row);
                 end else begin
-                    src_rd_data[8*j +: 8] <= md_c_src(1 + (j % 2), 8*feed_mbx + j/2, 8*feed_mby + src_rd_row);
+                    src_rd_data[8*j +: 8] <= md_c_src(1 + (j % 2), 8*slot_mbx[src_rd_slot] + j/2,
+                                                      8*slot_mby[src_rd_slot] + src_rd_row);
                 end
             end
         end
@@ -322,6 +328,8 @@ module tb_md #(
         int mby;
         int bits_seen;
         bit own_close;
+        bit lvl_buf;
+        bit rec_buf;
         bit [`GV_MDI_W-1:0] info;
         bit [`GV_MDI_W-1:0] want;
         // Writer side
@@ -339,10 +347,11 @@ module tb_md #(
         end
         c_tok = bsw_tok;
         c_hdr = bsw_hdr;
+        lvl_buf = bsw_buf;
         bsw_ready <= 1'b0;
         for (int b = 0; b <= 27; b++) begin
             lvl_rd_en  <= (b < 27);
-            lvl_rd_buf <= bsw_buf;
+            lvl_rd_buf <= lvl_buf;
             lvl_rd_blk <= b[4:0];
             @(posedge clk);
             if (b > 0) begin
@@ -358,6 +367,7 @@ module tb_md #(
         @(posedge clk);
         while (!dbf_valid && !slot_kill[frame_slot]) @(posedge clk);
         c_par = dbf_par;
+        rec_buf = dbf_buf;
         if (dbf_tok !== c_tok) begin
             $error("deblocking and writer tokens differ");
             errors++;
@@ -365,7 +375,7 @@ module tb_md #(
         dbf_ready <= 1'b0;
         for (int r = 0; r <= 24; r++) begin
             rec_rd_en     <= (r < 24);
-            rec_rd_buf    <= dbf_buf;
+            rec_rd_buf    <= rec_buf;
             rec_rd_chroma <= (r >= 16);
             rec_rd_row    <= (r >= 16) ? r - 16 : r;
             @(posedge clk);
@@ -423,8 +433,27 @@ module tb_md #(
             end
         end
 
+        // Hold the buffer until the next MB starts its copy, unless both buffers are full or none follows
+        if (frame_overlap) begin
+            for (int t = 0; t < 3000 && checked + 1 < frame_wmb * frame_hmb; t++) begin
+                if (dut.u_out.rec_wr_en || !dut.u_out.free_valid) begin
+                    break;
+                end
+                @(posedge clk);
+            end
+            repeat (2 + $urandom % 12) @(posedge clk);
+            if (dut.u_out.rec_wr_en || dut.u_out.lvl_wr_en) begin
+                copy_releases++;
+            end
+            bsw_release <= 1'b1;
+            dbf_release <= 1'b1;
+            @(posedge clk);
+            bsw_release <= 1'b0;
+            dbf_release <= 1'b0;
+        end
+
         // Releases in either order
-        fork
+        if (!frame_overlap) fork
             begin
                 repeat ($urandom % 8) @(posedge clk);
                 bsw_release <= 1'b1;
@@ -466,8 +495,11 @@ module tb_md #(
     endtask
 
     // pcm_expect: 1 when I_PCM must win in every MB, 0 when it must win in none, -1 unchecked
+    // overlap: I frames only, the next MB is fed before the previous one is checked
     task automatic run_frame(int seed, int slot, int w, int h, int pf, int qp, int cqp, int idr, int noise,
-                             int kill_at, int smax = 0, int epres = 0, int pcm_expect = -1);
+                             int kill_at, int smax = 0, int epres = 0, int pcm_expect = -1, int overlap = 0);
+        int copy_releases_before;
+        int i4_before;
         int n;
         int qp_mb;
         int eskip_mode;
@@ -478,13 +510,18 @@ module tb_md #(
         frame_hmb = h;
         frame_slot = slot;
         checked = 0;
+        frame_overlap = (overlap != 0) && !pf;
+        copy_releases_before = copy_releases;
+        i4_before = i4_count;
         set_desc(slot, w, h, pf, qp, cqp, idr, smax, epres);
         md_c_frame(seed, w, h, pf, qp, $signed(cqp[4:0]), idr, 3, pf ? 5 : 0, 0, -2, 1, noise, smax, epres);
         fork
             begin
                 for (n = 0; n < w * h; n++) begin
                     // Each MB waits for the previous check, so the model knows the exact skip vector
-                    while (checked < n && !slot_kill[slot]) @(posedge clk);
+                    while (checked < n && !slot_kill[slot] && !frame_overlap) @(posedge clk);
+                    // The token inputs change away from the clock edge that accepted the previous MB
+                    if (frame_overlap) @(negedge clk);
                     feed_mbx = n % w;
                     feed_mby = n / w;
                     eskip_mode = $urandom % 4;
@@ -521,6 +558,8 @@ module tb_md #(
                     in_tok[`GV_TOK_FRM_FIRST] = (n == 0);
                     in_tok[`GV_TOK_FRM_LAST] = (n == w * h - 1);
                     in_src_slot = n % 8;
+                    slot_mbx[n % 8] = feed_mbx;
+                    slot_mby[n % 8] = feed_mby;
                     in_buf = n % 2;
                     repeat ($urandom % 3) @(posedge clk);
                     in_valid <= 1'b1;
@@ -563,6 +602,14 @@ module tb_md #(
             $error("%0d I_PCM macroblocks in a frame that expects %s", md_c_pcm_mbs(), pcm_expect != 0 ? "all" : "none");
             errors++;
         end
+        if (frame_overlap) begin
+            $display("overlapped frame: %0d I4 MBs, %0d releases during a copy", i4_count - i4_before,
+                     copy_releases - copy_releases_before);
+            if (copy_releases - copy_releases_before < 2 || 2 * (i4_count - i4_before) < w * h) begin
+                $error("overlapped frame did not release during copies of Intra 4x4 MBs");
+                errors++;
+            end
+        end
         if (smax != 0 && noise != 0 && !slot_kill[slot] && md_c_slices() < 2) begin
             $error("slice limit %0d gave a single slice", smax);
             errors++;
@@ -575,6 +622,8 @@ module tb_md #(
         md_c_frame(11, 3, 2, 0, 24, 0, 1, 3, 0, 0, -2, 1, 8, 0, 0);
         feed_mbx = 0;
         feed_mby = 0;
+        slot_mbx[in_src_slot] = 0;
+        slot_mby[in_src_slot] = 0;
         rc_mb_qp[5:0] = 24;
         in_tok = '0;
         in_tok[`GV_TOK_FRM_FIRST] = 1'b1;
@@ -649,6 +698,9 @@ module tb_md #(
         run_frame(16, 3, 6, 2, 1, 44, 0, 0, 8, -1, 30, 1);
         run_frame(17, 0, 8, 2, 1, 30, 0, 0, 0, -1, 7, 0);
         run_frame(18, 1, 8, 2, 1, 30, 0, 0, 0, -1, 9, 2);
+
+        // Noise at QP 24 with the next MB copied while the writer still holds the previous one
+        run_frame(24, 1, 4, 3, 0, 24, 0, 1, 120, -1, 0, 0, 0, 1);
 
         // White noise at QP 0, where no coded candidate beats I_PCM
         run_frame(22, 2, 4, 2, 0, 0, 0, 1, 252, -1, 0, 0, 1);

@@ -40,3 +40,4 @@ rtl/chk/gv_tq_chk.sv
 rtl/chk/gv_cavlc_len_chk.sv
 rtl/chk/gv_md_code_chk.sv
 rtl/chk/gv_md_i4_chk.sv
+rtl/chk/gv_md_out_chk.sv
