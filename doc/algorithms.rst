@@ -708,7 +708,7 @@ are coded in mode order. The chroma result with the lower
 Early skip is honoured when the FME flag is set and the exact P_Skip
 vector equals FME's estimated skip vector. MD then codes P_Skip and the
 two FME candidates only, and neither the chroma modes nor the Intra 4x4
-candidate are started.
+candidate are started. I_PCM is still compared, as at every evaluation.
 
 The work itself runs in another order, so that the window reads of P_Skip
 are hidden. FME reads the window most cycles and MD yields to it, so the 30

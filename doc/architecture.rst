@@ -124,6 +124,9 @@ Mode decision outputs
   and unfiltered reconstruction. BSW and DBF each take the token with their
   own valid/ready and return the buffer with their own release pulse. MD
   reuses a buffer when both have released it.
+* MD fills one output buffer per macroblock and holds that choice from the
+  first write to the commit, so a release of the other buffer during the
+  copy does not move it.
 * MD sends a record for every macroblock, skipped ones included. A record
   with ``GV_R_SLICE_START`` set on a macroblock other than the first of the
   frame first closes the previous slice with the skip run
