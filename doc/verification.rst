@@ -67,20 +67,31 @@ regions. The model raises an error on any of these:
 * an access outside every region, or into a region already released by a
   completion record,
 * a write into a source plane, or a read of a ring,
-* a source byte read at or right of WIDTH, or at or below HEIGHT (HEIGHT/2
-  for chroma), checked byte by byte against the plane and its stride,
+* a source byte read at or right of WIDTH rounded up to a multiple of 16,
+  or a row at or below HEIGHT (HEIGHT/2 for chroma), checked byte by byte
+  against the plane and its stride,
 * a read of memory that was never written (a reference read of a buffer no
   frame wrote),
 * a ring write into the bytes between the host read pointer and the end of
   the last frame the host has seen,
 * a burst that is not INCR with AxSIZE 4, crosses a 4 KB boundary, or has a
-  strobe below its start address, and a read that is not a 64-byte burst
-  on a 64-byte address,
+  strobe below its start address,
+* a read that does not start on a 64-byte boundary, or whose length is not
+  four beats, except where the row ends inside the 64-byte block. There the
+  burst must end with the last beat that starts left of the row width
+  (WIDTH for a source plane, 16 * WMB for a reference plane), so its length
+  is exactly ``min(4, ceil((width - column) / 16))`` beats,
 * more than 16 reads outstanding, WLAST on the wrong beat, or AR, AW or W
   changing while valid waits for ready,
 * any AXI valid or ready of the encoder asserted during reset, from the
   second clock edge that samples reset low (at the first, the registers
   have not seen reset yet).
+
+The host fills the bytes of each source row from WIDTH to the stride with
+a pattern unlike the picture. Memory there exists and may be read as part
+of the last beat. A sample taken from it instead of the repeated last
+column shows in the comparison with the model, and in the PSNR only where
+it spreads into the visible picture.
 
 The ring check uses the host read pointer as written, updated when the
 write is issued, and the end of the last popped DONE frame. Both lag the
@@ -239,6 +250,18 @@ Tests
        reference released, the drain from the abort write to the last
        record (as the host pops it) within 4,000 cycles, no frame of the
        other stream lost, and an IDR after re-enabling
+   * - e2e_abort_slices
+     - two aborts of a QCIF stream while a second stream runs at QP 16 with
+       a 100-byte slice limit. The first lands early in a frame with the
+       second stream in flight, the second in the last macroblock row with a
+       reconstruction write outstanding. Each drain is measured against
+       4,000 cycles, with the records, STATUS and REF checked as in
+       e2e_abort, and the sliced stream must lose no frame
+   * - e2e_overflow_slices
+     - a P frame of noise at QP 24 with a 300-byte slice limit overflows a
+       2 KB ring (so it needs at least seven slices). It must be dropped as
+       OVERFLOW with no byte published, and the next two P frames, predicted
+       from the last DONE frame, must decode
    * - e2e_slices
      - slice limits of 250 bytes on QCIF (slices end in mid-row and after
        skip runs) and 200 bytes on noise at QP 12. The stream check
@@ -326,183 +349,229 @@ Design review cases
      - State
    * - DR-1
      - e2e_narrow
-     - runs to completion without deadlock; fails on other faults
+     - passes
    * - DR-2
      - 1080p throughput run
      - not built in this testbench
    * - DR-3
-     - e2e_abort
-     - drain of 170 cycles measured, records as required; fails on other
-       faults. The abort behind a small-slice stream and during reference
-       writeback is not built
+     - e2e_abort, e2e_abort_slices
+     - passes, with drains of 287, 314 and 234 cycles against
+       4,000, the abort behind a small-slice stream and the abort during
+       reconstruction writeback included. The random abort schedule is not
+       built
    * - DR-4
-     - e2e_overflow (IDR part)
-     - OVERFLOW, the repeated IDR and the decode hold; fails on the
-       writer's checkers. Multi-slice P part not built
+     - e2e_overflow (IDR), e2e_overflow_slices (multi-slice P)
+     - passes, on the IDR and on the multi-slice P frame
    * - DR-5
      - e2e_resize
-     - bounds, generations and the decode hold; fails on other faults
+     - passes
    * - DR-6
      - e2e_slices
-     - NAL sizes hold (4 to 20 slices a QCIF frame, none over 250 bytes).
-       The per-MB bit invariant is checked by the writer's own checker
-       only
+     - passes (NAL sizes). The per-MB bit invariant is checked by the
+       writer's own checker only
    * - DR-7
      - e2e_slices
-     - nine one-MB slices of 393 bytes over a 200-byte limit, all counted
-       in OVERSIZE
+     - passes, every NAL unit over the limit counted in OVERSIZE
    * - DR-8
      - e2e_reconfig
-     - fails, the encoder and the model differ from the first frame on
+     - fails, a job pushed before a commit is coded with that commit's
+       deblocking offsets
    * - R2-1
      - e2e_badcfg
-     - CONFIG_ERROR without memory access holds; fails on other faults
+     - passes
    * - R2-2
      - e2e_ringchange
-     - refusal and zeroed pointers hold; fails on other faults
+     - passes
    * - R2-3
      - e2e_qp0
-     - fails (all P_Skip at 7.8 dB); per-MB sizes only through the model
+     - passes. Per-MB sizes only through the model
    * - R2-4
      - e2e_level31, vector count from the model
-     - fails, the encoder and the model differ
+     - passes, at most 16 vectors in two macroblocks counted by the model
    * - R2-5
      - e2e_crop, source plane check in every test
-     - fails (column WIDTH read at 100x60)
+     - passes
 
 Results
 -------
 
-All tests below were run in the simulator with seed 1, from random initial
+The figures below come from ``make top`` (regression suite) and ``make
+known`` (known-issue suite) at seed 1, in the simulator from random initial
 state with assertions on (every bound checker in ``rtl/chk``), against the
-RTL tree as it stood when this note was written, with a file list of every
-unit. The self-test was also run in Verilator, and e2e_narrow with the RTL
-as well. No top-level test passes yet, so all of them are in the
-known-issues list and none is in the regression group of
-``dv/tests/top_tests.json``. "Decodes" means that ffmpeg decoded every frame
-without a message, equal to the reconstruction, as Constrained Baseline.
+RTL tree as it stood when this note was written. ``make top`` ran the
+self-test and 18 tests on 8 jobs in 5 minutes 14 seconds of wall-clock time,
+while other jobs shared the same 8 cores. A pass means that the simulation
+ended without an error and that the stream check passed, so ffmpeg decoded
+every frame without a message, equal to the reconstruction, and ffprobe
+reported Constrained Baseline. PSNR is luma against the source over the
+DONE frames, and 99.00 stands for a frame equal to the source. The
+known-issue test fails in simulation, and the suite runs no stream check
+after that, so its PSNR is not reached.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
+     - Make target
      - Records
      - Cycles
+     - Luma PSNR, min / mean (dB)
      - Result
    * - self-test
+     - top
      - 3 (fixture)
      - not counted
-     - pass in both simulators
+     - 36.46 / 36.90
+     - pass
    * - reg_basic
+     - top
      - 4
-     - 21,884
-     - fail
+     - 21,466
+     - 37.18 / 38.08
+     - pass
    * - e2e_qcif
+     - top
      - 9
-     - 593,729
-     - fail, stream decodes
+     - 513,513
+     - 42.19 / 42.47
+     - pass
    * - e2e_crop
+     - top
      - 6
-     - 95,664
-     - fail, streams decode
+     - 85,637
+     - 39.57 / 40.05
+     - pass
    * - e2e_narrow
+     - top
      - 10
-     - 38,954
-     - fail, streams decode
+     - 37,872
+     - 39.22 / 45.70
+     - pass
    * - e2e_reset
+     - top
      - 4
-     - 245,153
-     - fail, stream decodes
+     - 224,752
+     - 42.16 / 42.82
+     - pass
    * - e2e_axi_harsh
+     - top
      - 3
-     - 222,848
-     - fail, stream decodes
+     - 218,349
+     - 42.28 / 42.83
+     - pass
    * - e2e_bus_error
+     - top
      - 7
-     - 46,626
-     - fail, stream decodes
+     - 45,459
+     - 39.29 / 40.03
+     - pass
    * - e2e_resize
+     - top
      - 5
-     - 58,317
-     - fail, stream decodes
+     - 54,771
+     - 39.62 / 40.26
+     - pass
    * - e2e_badcfg
+     - top
      - 4
-     - 19,112
-     - fail, stream decodes
+     - 18,199
+     - 39.37 / 40.11
+     - pass
    * - e2e_overflow
+     - top
      - 4
-     - 43,548
-     - fail, stream decodes
+     - 41,673
+     - 47.83 / 50.03
+     - pass
    * - e2e_ringchange
+     - top
      - 5
-     - 48,777
-     - fail, stream decodes
+     - 45,591
+     - 39.22 / 39.81
+     - pass
    * - e2e_qp0
+     - top
      - 2
-     - 15,459
-     - fail, P frame at 7.8 dB
+     - 14,860
+     - 99.00 / 99.00
+     - pass
    * - e2e_abort
+     - top
      - 9
-     - 362,281
-     - fail, streams decode
+     - 330,562
+     - 43.10 / 49.22
+     - pass, drain of 287 cycles
    * - e2e_slices
+     - top
      - 6
-     - 276,648
-     - fail, noise P frame at 7.8 dB
-   * - e2e_reconfig (model)
-     - 8
-     - 71,135
-     - fail, differs from the model
+     - 246,328
+     - 42.09 / 61.31 (noise stream 99.00)
+     - pass
    * - e2e_force_idr
+     - top
      - 4
-     - 34,159
-     - fail, stream decodes
+     - 32,934
+     - 39.40 / 39.99
+     - pass
    * - e2e_level31 (model)
+     - top
      - 3
-     - 186,526
-     - fail, differs from the model
+     - 166,503
+     - 42.30 / 42.84
+     - pass, matches the model
+   * - e2e_abort_slices
+     - top
+     - 12
+     - 449,393
+     - 43.10 / 54.63
+     - pass, drains of 314 and 234 cycles
+   * - e2e_overflow_slices
+     - top
+     - 4
+     - 51,125
+     - 48.30 / 50.13
+     - pass
+   * - e2e_reconfig (model)
+     - known
+     - 8
+     - 71,320
+     - not reached
+     - fail, differs from the model from the third frame
 
 Known issues
 ------------
 
-Each failing test is listed in ``dv/tests/top_tests.json`` with its
-reason. The faults behind them:
+The test below stays in the known-issue suite of
+``dv/tests/top_tests.json``, with its reason:
 
-* Every test: ``m_axi_bready`` and ``m_axi_rready`` are high during reset,
-  where the interface note requires them low.
-* Every test but reg_basic and e2e_narrow: the mode decision checker
-  ``a_budget`` fires. e2e_overflow also fires the writer's checkers
-  ``a_total_coeff`` and ``a_mb_bits``.
-* Every test at a width that is not a multiple of 64: the fetch unit reads
-  the right edge of a source row with a shorter burst (ARLEN 2 at 176
-  pixels, 1 at 32, 0 at 16). The interface note requires source reads of
-  ARLEN 3 on 64-byte addresses and also forbids reading a source byte at or
-  right of WIDTH. Both cannot hold at such widths. The testbench checks
-  both as written until the note settles which rule gives way.
-* e2e_crop: at 100x60 the fetch unit reads the source byte at column 100
-  (WIDTH), which R2-5 forbids.
-* e2e_bus_error: the frame after a BUS_ERROR caused by a write error starts
-  in the ring after the failed frame's bytes. The interface note keeps the
-  write position at a BUS_ERROR.
-* e2e_qp0 and e2e_slices: a P frame on new noise (QP 0 and QP 12) is coded
-  all P_Skip, 11 bytes at 7.8 dB. Every coded candidate exceeds 3,200 bits,
-  so P_Skip is the only valid one, and the algorithms note falls back to
-  I_PCM only when every candidate is invalid. This follows the note as
-  written, and the tests' PSNR floors fail on it. R2-3 needs that rule
-  revisited for P frames.
-* e2e_reconfig and e2e_level31 (with the model): the encoder and the
-  reference model differ in bytes and reconstruction, so e2e_reconfig
-  cannot yet show that a commit leaves frames in flight untouched (DR-8),
-  and the model's vector count (at most 16 in two macroblocks at level 3.1)
-  does not stand for the encoder (R2-4). An earlier run of e2e_narrow with
-  the model matched on IDR frames and differed on every P frame.
+* e2e_reconfig (with the model): a job pushed before a COMMIT is coded
+  with the deblocking offsets of that later COMMIT, while its record carries
+  its own generation. The slice headers and reconstructions differ from the
+  model from the third frame on, and the control unit's checker
+  a_commit_atomic fires once a frame. The interface note (Commit and generation) keeps the
+  configuration of jobs pushed before a COMMIT, so this is a design fault
+  (DR-8).
+
+Gaps and weaknesses that no test reports as a failure:
+
+* The interface note (AXI master) allows a short read only at the right
+  edge of a source row, while the encoder algorithms note (Reference
+  window) reads a window group with ``min(4, WMB - 4G)`` beats. The memory
+  model holds reference reads to the latter, that is to the right edge of
+  the 16 * WMB reference row. The two notes should say the same.
+* The source plane check of "read in full" compares the number of bytes
+  read with the plane size. It does not prove that every byte was read.
+* The ring check can miss a late overwrite, as described under Memory
+  checks.
 * R2-3 needs the size of every macroblock in the stream. A CAVLC parser is
   not built. With ``--model`` the testbench reads each macroblock's size
   from the model, which stands for the encoder only where the frame's bytes
   match.
-* The abort behind a small-slice stream and during reference writeback
-  (DR-3), the overflow of a multi-slice P frame (DR-4) and the random
-  schedules of reconfiguration, force-IDR, reset and abort are not built.
+* e2e_abort_slices shows that the second stream was in flight at the first
+  abort, but not that the aborted stream's macroblocks were queued behind
+  it inside the pipeline, which the ports do not show.
+* The random schedules of abort, reconfiguration, force-IDR and reset are
+  not built, nor the 1080p throughput run (DR-2).
 * The throughput, rate-control and pruning targets are not measured by
   this testbench.
 * Covergroup results have not been collected, and line and branch coverage

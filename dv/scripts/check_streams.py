@@ -183,6 +183,8 @@ def main():
         return 1
     streams = read_manifest(manifest)
     failures = []
+    if not streams:
+        failures.append("no DONE frame to check")
     for stream, frames in sorted(streams.items()):
         if stream not in clips:
             failures.append(f"stream {stream}: no clip given")

@@ -46,9 +46,10 @@ def make(recipe, out):
         rng = np.random.default_rng(recipe.get("seed", 1))
         data = bytearray()
         for index in range(frames):
-            if source == "noise" or (source == "noise_then_ramp" and index == 0):
+            if source == "noise" or (source == "noise_then_ramp" and index == 0) or \
+                    (source == "ramp_with_noise" and index in recipe["noise_frames"]):
                 data += noise_frame(rng, width, height)
-            elif source == "noise_then_ramp":
+            elif source in ("noise_then_ramp", "ramp_with_noise"):
                 data += ramp_frame(index, width, height)
             else:
                 raise ValueError(f"unknown source {source}")

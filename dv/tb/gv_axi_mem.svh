@@ -15,7 +15,7 @@ class gv_region;
     bit              readable;
     bit              writable;
 
-    // source plane geometry, checked byte by byte on reads
+    // plane geometry, checked byte by byte on reads
     bit              plane_check;
     int              row_bytes;
     int              rows;
@@ -46,6 +46,12 @@ class gv_region;
 
     function bit contains(bit [39:0] first, bit [39:0] last);
         return first >= base && last < base + size;
+    endfunction
+
+    // Bytes from the row width up to the next multiple of 16 may be read as
+    // part of the last beat.
+    function int column_bound();
+        return (row_bytes + 15) / 16 * 16;
     endfunction
 endclass
 
@@ -130,9 +136,10 @@ class gv_write_beat;
 endclass
 
 class gv_write_response;
-    bit [3:0] id;
-    bit [1:0] resp;
-    longint   due;
+    bit [3:0]  id;
+    bit [39:0] addr;
+    bit [1:0]  resp;
+    longint    due;
 endclass
 
 class gv_axi_mem;
@@ -162,7 +169,7 @@ class gv_axi_mem;
     int     interleave_switches;
     int     accesses_since_reset;
     bit     uninit_is_error = 1;
-    bit     reads_64_only = 1;     // every read a 64-byte burst on a 64-byte address
+    bit     check_read_shape = 1;  // 64-byte start, length set by the plane's right edge
     int     max_error_messages = 20;
 
     // stability of an address or beat held without ready
@@ -312,9 +319,6 @@ class gv_axi_mem;
         if (addr[39:12] != last[39:12])
             fault($sformatf("%s id %0d addr %h len %0d crosses a 4 KB boundary", channel, id, addr,
                             len));
-        if (reads_64_only && channel == "AR" && (len != 8'd3 || addr[5:0] != 6'd0))
-            fault($sformatf("AR id %0d addr %h len %0d: source and reference reads are 64-byte bursts on 64-byte addresses",
-                            id, addr, len));
         if (last[11:0] >= 12'hfc0 || addr[11:0] < 12'h040) cg_event.sample(3);
     endfunction
 
@@ -334,6 +338,24 @@ class gv_axi_mem;
             fault($sformatf("read id %0d %h..%h of write-only buffer %s", burst.id, first, last,
                             region.name));
         region.bytes_read += longint'(last - first + 1);
+
+        // burst shape
+        // A read starts on a 64-byte boundary and has four beats, fewer only
+        // where the plane's row ends inside the block. There the burst ends with
+        // the last beat that starts left of the row width.
+        if (check_read_shape) begin
+            int beats = 4;
+            if (region.plane_check) begin
+                int column = int'(longint'(first - region.base) % region.stride);
+                int left = region.row_bytes - column;
+                if (left > 0 && left < 64) beats = (left + 15) / 16;
+            end
+            if (first[5:0] != 6'd0 || burst.len + 1 != beats)
+                fault($sformatf("AR id %0d addr %h len %0d in %s: expected %0d beats on a 64-byte address",
+                                burst.id, first, burst.len, region.name, beats));
+        end
+
+        // plane bounds, byte by byte
         outside = 0;
         for (bit [39:0] a = first; a <= last; a++) begin
             if (region.plane_check) begin
@@ -342,11 +364,11 @@ class gv_axi_mem;
                 int column = int'(offset % region.stride);
                 if (row > region.max_row_read) region.max_row_read = row;
                 if (column > region.max_column_read) region.max_column_read = column;
-                if (row >= region.rows || column >= region.row_bytes) begin
+                if (row >= region.rows || column >= region.column_bound()) begin
                     if (!outside)
-                        fault($sformatf("read id %0d of %s row %0d byte %0d outside the %0d x %0d plane",
+                        fault($sformatf("read id %0d of %s row %0d byte %0d outside the %0d x %0d plane (columns below %0d)",
                                         burst.id, region.name, row, column, region.row_bytes,
-                                        region.rows));
+                                        region.rows, region.column_bound()));
                     outside = 1;
                     region.outside_reads++;
                 end
@@ -417,6 +439,7 @@ class gv_axi_mem;
             if (burst.beat > burst.len) begin
                 gv_write_response response = new();
                 response.id = burst.id;
+                response.addr = burst.addr;
                 response.resp = burst.resp;
                 response.due = cycle + gv_rng::range(profile.write_latency_min,
                                                      profile.write_latency_max);

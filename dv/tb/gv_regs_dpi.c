@@ -131,6 +131,7 @@ unsigned gv_regs_caps_streams(unsigned value) { return GV_CAPS_NUM_STREAMS(value
 unsigned gv_regs_caps_job_slots(unsigned value) { return GV_CAPS_JOB_SLOTS(value); }
 unsigned gv_regs_caps_frame_slots(unsigned value) { return GV_CAPS_FRAME_SLOTS(value); }
 unsigned gv_regs_state(unsigned value) { return GV_STATUS_STATE(value); }
+unsigned gv_regs_progress_mbs(unsigned value) { return GV_PROGRESS_MBS(value); }
 unsigned gv_regs_jobs_held(unsigned value) { return GV_STATUS_JOBS_HELD(value); }
 unsigned gv_regs_records(unsigned value) { return GV_STATUS_RECORDS(value); }
 unsigned gv_regs_stop_cause(unsigned value) { return GV_STATUS_STOP_CAUSE(value); }

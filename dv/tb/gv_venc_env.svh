@@ -12,6 +12,7 @@ import "DPI-C" function int unsigned gv_regs_caps_streams(input int unsigned val
 import "DPI-C" function int unsigned gv_regs_caps_job_slots(input int unsigned value);
 import "DPI-C" function int unsigned gv_regs_caps_frame_slots(input int unsigned value);
 import "DPI-C" function int unsigned gv_regs_state(input int unsigned value);
+import "DPI-C" function int unsigned gv_regs_progress_mbs(input int unsigned value);
 import "DPI-C" function int unsigned gv_regs_jobs_held(input int unsigned value);
 import "DPI-C" function int unsigned gv_regs_records(input int unsigned value);
 import "DPI-C" function int unsigned gv_regs_stop_cause(input int unsigned value);
@@ -648,12 +649,14 @@ class gv_venc_host;
                                 job.src_uv, stride * h / 2, stream);
         mem.add_plane(region, w, h / 2, stride);
         job.regions.push_back(region);
-        job.regions.push_back(mem.add_region($sformatf("s%0d.t%0d.rec_y", stream, job.tag),
-                                             REGION_RECON, job.rec_y, rec_stride * 16 * hmb,
-                                             stream));
-        job.regions.push_back(mem.add_region($sformatf("s%0d.t%0d.rec_uv", stream, job.tag),
-                                             REGION_RECON, job.rec_uv, rec_stride * 8 * hmb,
-                                             stream));
+        region = mem.add_region($sformatf("s%0d.t%0d.rec_y", stream, job.tag), REGION_RECON,
+                                job.rec_y, rec_stride * 16 * hmb, stream);
+        mem.add_plane(region, 16 * ((w + 15) / 16), 16 * hmb, rec_stride);
+        job.regions.push_back(region);
+        region = mem.add_region($sformatf("s%0d.t%0d.rec_uv", stream, job.tag), REGION_RECON,
+                                job.rec_uv, rec_stride * 8 * hmb, stream);
+        mem.add_plane(region, 16 * ((w + 15) / 16), 8 * hmb, rec_stride);
+        job.regions.push_back(region);
         load_frame(stream, frame, job);
         // The error sits on the last luma row, so it lands late in the frame.
         if (error_next_source != RESP_OKAY)
@@ -715,6 +718,15 @@ class gv_venc_host;
                     mem.poke(job.src_uv + 40'(y * job.src_stride + x), value[7:0]);
             end
         $fclose(fd);
+
+        // Host memory right of WIDTH holds whatever it holds. A pattern unlike
+        // the picture goes there so that a sample taken from it shows up.
+        for (int y = 0; y < job.height; y++)
+            for (int x = job.width; x < job.src_stride; x++) begin
+                mem.poke(job.src_y + 40'(y * job.src_stride + x), 8'(x * 37 + y * 11));
+                if (y < job.height / 2)
+                    mem.poke(job.src_uv + 40'(y * job.src_stride + x), 8'(x * 53 + y * 7));
+            end
     endfunction
 
     // COMPLETIONS

@@ -183,19 +183,46 @@ module tb_selftest;
         driver.read_bursts(reads, 16);
         expect_fault("outside every buffer", "outside every buffer");
 
-        mem.reads_64_only = 1;
+        // read burst shape on the 100-byte rows
+        mem.check_read_shape = 1;
         r.addr = source.base + 40'h0100;
         r.len = 2;
         reads = '{r};
         driver.read_bursts(reads, 16);
-        expect_fault("64-byte read bursts", "64-byte bursts");
-        mem.reads_64_only = 0;
+        expect_fault("short read inside the row", "expected 4 beats");
+
+        r.addr = source.base + 40'h0110;
+        r.len = 3;
+        reads = '{r};
+        driver.read_bursts(reads, 16);
+        expect_fault("read not on a 64-byte address", "on a 64-byte address");
+
+        r.addr = source.base + 40'(128 * 3 + 64);
+        r.len = 1;
+        reads = '{r};
+        driver.read_bursts(reads, 16);
+        expect_fault("right-edge read one beat short", "expected 3 beats");
+
+        r.addr = source.base + 40'(128 * 5 + 64);
+        r.len = 3;
+        reads = '{r};
+        driver.read_bursts(reads, 16);
+        expect_fault("right-edge read of four beats", "expected 3 beats");
+
+        r.addr = source.base + 40'(128 * 4 + 64);
+        r.len = 2;
+        reads = '{r};
+        driver.read_bursts(reads, 16);
+        check(mem.quiet_faults.size() == 0,
+              $sformatf("legal right-edge read of three beats faulted: %p", mem.quiet_faults));
+        mem.quiet_faults.delete();
+        mem.check_read_shape = 0;
 
         r.addr = source.base + 40'(128 * 2 + 64);
         r.len = 3;
         reads = '{r};
         driver.read_bursts(reads, 16);
-        expect_fault("source column at or right of WIDTH", "byte 100 outside");
+        expect_fault("source column at or right of WIDTH rounded up to 16", "byte 112 outside");
 
         r.addr = source.base + 40'(128 * 40);
         r.len = 0;
@@ -346,7 +373,7 @@ module tb_selftest;
         master = new(axil);
         mem = new(axi, gv_mem_profile::make("throughput"));
         driver = new(axi);
-        mem.reads_64_only = 0;
+        mem.check_read_shape = 0;
         master.idle();
         driver.idle();
         fork

@@ -302,6 +302,8 @@ task automatic test_e2e_reconfig();
             cfg.dbf_alpha = gv_rng::range(-6, 6);
             cfg.dbf_beta = gv_rng::range(-6, 6);
             host.commit(0, cfg, result, 0);
+            $display("e2e_reconfig: commit after frame %0d, skip threshold %0d, alpha %0d, beta %0d",
+                     f, cfg.skip_threshold, cfg.dbf_alpha, cfg.dbf_beta);
         end
     end
     finish_streams();
@@ -341,6 +343,134 @@ task automatic test_e2e_level31();
     start_stream(0, cfg);
     for (int f = 0; f < 3; f++) push_frame(0, f, f == 0);
     finish_streams();
+endtask
+
+// Aborts of stream 0 while stream 1 runs with a small slice limit, so that
+// mode decision decides macroblocks again at every slice end. The first
+// abort lands early in a frame, with stream 1 in flight. The second lands in
+// the last macroblock row while a reconstruction write is outstanding.
+// Each drain is measured from the abort write to the last record as the
+// host pops it.
+function automatic bit recon_of(int stream, bit [39:0] addr);
+    gv_region region = mem.find_region(addr, addr);
+    return region != null && region.kind == REGION_RECON && region.stream == stream;
+endfunction
+
+// Reconstruction writes of a stream from AW to B.
+function automatic int recon_writes_outstanding(int stream);
+    int count = 0;
+    foreach (mem.writes[i]) if (recon_of(stream, mem.writes[i].addr)) count++;
+    foreach (mem.responses[i]) if (recon_of(stream, mem.responses[i].addr)) count++;
+    return count;
+endfunction
+
+task automatic push_abortable(int stream, int frame);
+    gv_job job;
+    while (board.state(stream).pending.size() >= 4) @(posedge clk);
+    host.push(stream, frame, job);
+    job.allow[0] = 1;
+    job.allow[3] = 1;
+    job.allow[4] = 1;
+endtask
+
+task automatic abort_and_measure(int stream, string label);
+    gv_stream_state s = board.state(stream);
+    int aborted_before = s.status_count.exists(3) ? s.status_count[3] : 0;
+    int records_before = s.records;
+    int unsigned value;
+    longint abort_cycle;
+    longint drained;
+
+    host.swrite(stream, "GV_S_CMD", reg_const("GV_CMD_ABORT"));
+    abort_cycle = cycle;
+    while (s.pending.size() != 0) @(posedge clk);
+    drained = cycle - abort_cycle;
+    $display("e2e_abort_slices: %s, %0d records drained %0d cycles after the abort write", label,
+             s.records - records_before, drained);
+    check(drained <= 4000, $sformatf("%s: drain took %0d cycles, limit 4,000", label, drained));
+    check(s.status_count.exists(3) && s.status_count[3] == aborted_before + 1,
+          $sformatf("%s: the frame in flight did not complete ABORTED exactly once", label));
+    host.sread(stream, "GV_S_STATUS", value);
+    check(gv_regs_state(value) == 0 && gv_regs_stop_cause(value) == 3,
+          $sformatf("%s: STATUS %h after the abort", label, value));
+    host.sread(stream, "GV_S_REF", value);
+    check((value & reg_const("GV_REF_VALID")) == 0,
+          $sformatf("%s: reference kept after the abort", label));
+endtask
+
+task automatic test_e2e_abort_slices();
+    gv_stream_cfg cfg = clip_cfg(0);
+    gv_stream_cfg sliced = clip_cfg(1, 16);
+    gv_stream_state s;
+    int mbs = cfg.width_mbs() * cfg.height_mbs();
+    int unsigned value;
+    int unsigned other;
+    int waited;
+
+    sliced.slice_max_bytes = 100;
+    sliced.ep_reserve = 8;
+    start_services();
+    start_stream(0, cfg);
+    start_stream(1, sliced);
+    s = board.state(0);
+    push_frame(0, 0, 1);
+    host.wait_idle(0);
+
+    // early abort, stream 1 in flight
+    fork
+        for (int f = 0; f < 4; f++) push_frame(1, f, f == 0);
+    join_none
+    for (int f = 1; f < 4; f++) push_abortable(0, f);
+    do host.sread(0, "GV_S_PROGRESS", value);
+    while (gv_regs_progress_mbs(value) < 3 && s.pending.size() == 3);
+    host.sread(1, "GV_S_STATUS", other);
+    check((other & reg_const("GV_STATUS_IN_FLIGHT")) != 0,
+          $sformatf("stream 1 not in flight at the first abort (STATUS %h)", other));
+    abort_and_measure(0, "abort behind the sliced stream");
+
+    // abort in the last row, reconstruction write outstanding
+    host.enable(0);
+    push_frame(0, 4, 1);
+    host.wait_idle(0);
+    push_abortable(0, 5);
+    push_abortable(0, 6);
+    do host.sread(0, "GV_S_PROGRESS", value);
+    while (gv_regs_progress_mbs(value) < mbs - cfg.width_mbs() && s.pending.size() == 2);
+    waited = 0;
+    while (recon_writes_outstanding(0) == 0 && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+    end
+    check(s.pending.size() == 2 && recon_writes_outstanding(0) > 0,
+          "the second abort missed the last row of the frame or its reconstruction writes");
+    abort_and_measure(0, "abort during reconstruction writeback");
+
+    host.enable(0);
+    push_frame(0, 7, 1);
+    finish_streams();
+    check(board.state(1).done_frames == 4, "the sliced stream lost a frame");
+endtask
+
+// A P frame of noise, coded in several slices, overflows a small ring. It is
+// dropped with no byte published, and the next P frames predict from the
+// last DONE frame and decode.
+task automatic test_e2e_overflow_slices();
+    gv_stream_cfg cfg = clip_cfg(0, 24);
+    cfg.ring_size = 2048;
+    cfg.slice_max_bytes = 300;
+    cfg.ep_reserve = 8;
+    start_services();
+    start_stream(0, cfg);
+    push_frame(0, 0, 1);
+    host.wait_idle(0);
+    push_frame(0, 1, 0, 1);
+    host.wait_idle(0);
+    push_frame(0, 2, 0);
+    push_frame(0, 3, 0);
+    finish_streams();
+    check(board.state(0).status_count.exists(1) && board.state(0).status_count[1] == 1,
+          "the noise P frame was not dropped as OVERFLOW");
+    check(board.state(0).done_frames == 3, "three frames expected DONE");
 endtask
 
 // REGISTER TESTS
@@ -575,6 +705,8 @@ task automatic run_test(string name);
         "e2e_reconfig":   test_e2e_reconfig();
         "e2e_force_idr":  test_e2e_force_idr();
         "e2e_level31":    test_e2e_level31();
+        "e2e_abort_slices":    test_e2e_abort_slices();
+        "e2e_overflow_slices": test_e2e_overflow_slices();
         default: $fatal(1, "unknown test %s", name);
     endcase
 endtask
