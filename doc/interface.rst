@@ -772,8 +772,9 @@ AXI master
 * Every burst is INCR with AxSIZE 4 (16 bytes a beat). Source and reference
   reads start on a 64-byte boundary and stay inside that 64-byte block, so no
   burst crosses a 4 KB boundary. They are four beats long (ARLEN 3) except at
-  the right edge of a source row, where a burst ends with the last beat that
-  starts left of WIDTH (ARLEN 0 to 3).
+  the right edge of a row: a source burst ends with the last beat that
+  starts left of WIDTH, and a reference burst with the last beat of the
+  MB-aligned row (16 * WMB bytes), so ARLEN is 0 to 3 there.
 * At most 16 reads are outstanding at any time.
 * The reconstruction is written with full strobes. The output DMA writes
   with WSTRB set only on the bytes of the frame.
