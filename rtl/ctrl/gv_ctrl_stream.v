@@ -185,6 +185,7 @@ module gv_ctrl_stream #(
     reg  [7:0]           active_gen_reg;
     reg  [3:0]           result_reg;
     reg                  commit_pend_reg;
+    reg                  commit_taken_reg;   // a job pushed since the pending COMMIT
     reg                  gen_bad_reg;
     reg                  active_valid_reg;
     reg  [`GV_MBX_W-1:0] sh_wmb_reg;
@@ -598,6 +599,7 @@ module gv_ctrl_stream #(
             active_gen_reg    <= 8'd0;
             result_reg        <= 4'd0;
             commit_pend_reg   <= 1'b0;
+            commit_taken_reg  <= 1'b0;
             gen_bad_reg       <= 1'b1;
             active_valid_reg  <= 1'b0;
             act_wmb_reg       <= {`GV_MBX_W{1'b0}};
@@ -671,11 +673,16 @@ module gv_ctrl_stream #(
             end
 
             // push and pop
+            // Only the first job pushed after a COMMIT carries the apply flag. A later job of the
+            // same generation could otherwise be dispatched after the next COMMIT and take its shadow.
             if (do_push) begin
-                job_mem[push_idx] <= {commit_pend_reg, gen_bad_reg, gen_reg, stg_tag_reg,
+                job_mem[push_idx] <= {commit_pend_reg && !commit_taken_reg, gen_bad_reg, gen_reg, stg_tag_reg,
                                       stg_rec_uv_reg, stg_rec_y_reg, stg_src_str_reg,
                                       stg_src_uv_reg, stg_src_y_reg};
                 push_ptr_reg <= push_ptr_reg + 3'd1;
+                if (commit_pend_reg) begin
+                    commit_taken_reg <= 1'b1;
+                end
             end
             if (do_pop) begin
                 pop_ptr_reg <= pop_ptr_reg + 3'd1;
@@ -686,8 +693,9 @@ module gv_ctrl_stream #(
                 gen_reg    <= gen_reg + 8'd1;
                 result_reg <= chk_result_reg;
                 if (chk_result_reg == CHK_OK) begin
-                    commit_pend_reg <= 1'b1;
-                    gen_bad_reg     <= 1'b0;
+                    commit_pend_reg  <= 1'b1;
+                    commit_taken_reg <= 1'b0;
+                    gen_bad_reg      <= 1'b0;
                 end else begin
                     gen_bad_reg <= 1'b1;
                     evt_err     <= 1'b1;
@@ -799,6 +807,8 @@ module gv_ctrl_stream #(
                 disp_ptr_reg      <= push_ptr_reg;
                 cpl_ptr_reg       <= push_ptr_reg;
                 stopping_reg      <= 1'b0;
+                // The job flagged to apply a pending COMMIT may be cancelled here, so the next push takes the flag.
+                commit_taken_reg  <= 1'b0;
                 resetting_reg     <= 1'b0;
                 stop_ref_pend_reg <= 1'b0;
                 if (resetting_reg) begin

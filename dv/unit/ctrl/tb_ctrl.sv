@@ -985,6 +985,86 @@ module tb_ctrl;
         check_eq(ring_base_flat[39:0], 40'h10_0040_0000, "new ring base");
         check_eq(ring_size_flat[31:0], 32'h1_0000, "new ring size");
 
+        // ---- a job pushed while a commit is pending keeps that commit after the next one
+        if (verbose) $display("%0t section: a job pushed while a commit is pending keeps that commit after the next one", $time);
+        auto_complete = 0;
+        push(0, 16'h8F);
+        begin
+            automatic int slot = -1;
+            wait (desc_by_tag.exists(16'h8F));
+            for (int k = 0; k < NSL; k++) if (dut.slot_used_reg[k]) slot = k;
+            check(slot >= 0, "a frame in flight before the first commit");
+            wr(sreg(0, S_CFG_SIZE), {5'd0, 11'd48, 5'd0, 11'd64});
+            wr(sreg(0, S_CMD), 32'h1);
+            rd_check(sreg(0, S_CFG_STATUS), 32'h0010_0A0B);
+            push(0, 16'h90);
+            push(0, 16'h91);
+            check(!desc_by_tag.exists(16'h90), "both jobs queued behind the frame in flight");
+            if (slot >= 0) begin
+                while (tokens_seen[slot] < desc_of(slot)[`GV_D_NMB_LSB +: 14]) @(posedge clk);
+                finish_frame(slot, desc_of(slot));
+            end
+
+            wait (desc_by_tag.exists(16'h90));
+            rd_check(sreg(0, S_CFG_STATUS), 32'h0000_0B0B);
+            wr(sreg(0, S_CFG_SIZE), {5'd0, 11'd48, 5'd0, 11'd80});
+            wr(sreg(0, S_CMD), 32'h1);
+            rd_check(sreg(0, S_CFG_STATUS), 32'h0010_0B0C);
+            wr(sreg(0, S_CFG_SIZE), {5'd0, 11'd32, 5'd0, 11'd32}, SLVERR);
+            check(!desc_by_tag.exists(16'h91), "second job still queued at the second commit");
+            push(0, 16'h92);
+            slot = -1;
+            for (int k = 0; k < NSL; k++) if (dut.slot_used_reg[k]) slot = k;
+            check(slot >= 0, "first job in flight at the second commit");
+            if (slot >= 0) begin
+                while (tokens_seen[slot] < desc_of(slot)[`GV_D_NMB_LSB +: 14]) @(posedge clk);
+                finish_frame(slot, desc_of(slot));
+            end
+            auto_complete = 1;
+        end
+        expect_record(0, 16'h8F, `GV_ST_DONE, 10);
+        expect_record(0, 16'h90, `GV_ST_DONE, 11);
+        expect_record(0, 16'h91, `GV_ST_DONE, 11);
+        expect_record(0, 16'h92, `GV_ST_DONE, 12);
+        for (int t = 16'h90; t <= 16'h91; t++) begin
+            check_eq(desc_by_tag[t][`GV_D_WIDTH_LSB +: 11], 64, "job of the first commit keeps its width");
+            check_eq(desc_by_tag[t][`GV_D_NMB_LSB +: 14], 12, "job of the first commit keeps its MB count");
+            check_eq(desc_by_tag[t][`GV_D_REC_STR_LSB +: 16], 64, "job of the first commit keeps its stride");
+            check_eq(desc_by_tag[t][`GV_D_GEN_LSB +: 8], 11, "job of the first commit keeps its generation");
+        end
+        check_eq(desc_by_tag[16'h92][`GV_D_WIDTH_LSB +: 11], 80, "job of the second commit takes its width");
+        check_eq(desc_by_tag[16'h92][`GV_D_NMB_LSB +: 14], 15, "job of the second commit takes its MB count");
+        check_eq(desc_by_tag[16'h92][`GV_D_REC_STR_LSB +: 16], 128, "job of the second commit takes its stride");
+        check_eq(desc_by_tag[16'h92][`GV_D_GEN_LSB +: 8], 12, "job of the second commit takes its generation");
+        rd_check(sreg(0, S_CFG_STATUS), 32'h0000_0C0C);
+
+        // ---- a commit whose first job was cancelled is applied by the next job
+        if (verbose) $display("%0t section: a commit whose first job was cancelled is applied by the next job", $time);
+        tok_ready_pct = 0;
+        push(0, 16'h93);
+        wait (desc_by_tag.exists(16'h93));
+        wr(sreg(0, S_CFG_SIZE), {5'd0, 11'd48, 5'd0, 11'd96});
+        wr(sreg(0, S_CMD), 32'h1);
+        push(0, 16'h94);
+        begin
+            automatic int slot = -1;
+            for (int k = 0; k < NSL; k++) if (dut.slot_used_reg[k]) slot = k;
+            check(slot >= 0, "a frame in flight before the abort");
+            wr(sreg(0, S_CMD), 32'h4);
+            tok_ready_pct = 70;
+            wait_cycles(5);
+            if (slot >= 0) frame_busy[slot] = 0;
+        end
+        expect_record(0, 16'h93, `GV_ST_ABORTED, 12);
+        expect_record(0, 16'h94, `GV_ST_CANCELLED, 13);
+        rd_check(sreg(0, S_CFG_STATUS), 32'h0010_0C0D);
+        wr(sreg(0, S_ENABLE), 1);
+        push(0, 16'h95);
+        expect_record(0, 16'h95, `GV_ST_DONE, 13, 1);
+        check_eq(desc_by_tag[16'h95][`GV_D_WIDTH_LSB +: 11], 96, "next job applies the pending commit");
+        check_eq(desc_by_tag[16'h95][`GV_D_GEN_LSB +: 8], 13, "next job carries the pending generation");
+        rd_check(sreg(0, S_CFG_STATUS), 32'h0000_0D0D);
+
         // ---- reset in the middle of register traffic
         if (verbose) $display("%0t section: reset in the middle of register traffic", $time);
         wr(sreg(SA, S_JOB_TAG), 32'h1234);
