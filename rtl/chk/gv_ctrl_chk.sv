@@ -29,7 +29,10 @@ module gv_ctrl_chk #(
     input wire [NUM_STREAMS-1:0]           st_disp_reject,
     input wire [NUM_STREAMS-1:0]           st_cpl_en,
     input wire [NUM_STREAMS-1:0]           st_in_flight,
-    input wire [NUM_STREAMS-1:0]           elig_reg
+    input wire [NUM_STREAMS-1:0]           elig_reg,
+    input wire [3:0]                       eng_state_reg,
+    input wire [`GV_SLOT_W-1:0]            disp_slot_reg,
+    input wire [`GV_NUM_SLOTS-1:0]         seq_busy
 );
 
     default clocking cb @(posedge clk); endclocking
@@ -60,6 +63,12 @@ module gv_ctrl_chk #(
             a_kill_used: assert property (slot_kill[g] |-> slot_used_reg[g]);
         end
     endgenerate
+
+    // A descriptor is written only into a slot that no frame holds, in flight or in the sequencer
+    localparam [3:0] E_D_WRITE = 4'd8;
+
+    a_desc_free: assert property (eng_state_reg == E_D_WRITE |->
+                                  !slot_used_reg[disp_slot_reg] && !seq_busy[disp_slot_reg]);
 
     // DISPATCH AND COMPLETION PER STREAM
     a_one_take:   assert property ($onehot0(st_disp_take | st_disp_reject));
@@ -114,5 +123,8 @@ bind gv_ctrl gv_ctrl_chk #(
     .st_disp_reject (st_disp_reject),
     .st_cpl_en      (st_cpl_en),
     .st_in_flight   (st_in_flight),
-    .elig_reg       (elig_reg)
+    .elig_reg       (elig_reg),
+    .eng_state_reg  (eng_state_reg),
+    .disp_slot_reg  (disp_slot_reg),
+    .seq_busy       (seq_busy)
 );

@@ -2,7 +2,8 @@
 `include "gv_defs.vh"
 
 module gv_odma_chk #(
-    parameter NUM_STREAMS = 16
+    parameter NUM_STREAMS = 16,
+    parameter STREAM_W    = 4
 ) (
     input wire                      clk,
     input wire                      rst_n,
@@ -25,7 +26,11 @@ module gv_odma_chk #(
     input wire [31:0]               done_bytes,
     input wire [NUM_STREAMS*32-1:0] ring_wr_ptr_flat,
     input wire [NUM_STREAMS-1:0]    ring_clear,
-    input wire                      cpl_done_valid
+    input wire                      cpl_done_valid,
+    input wire [NUM_STREAMS*`GV_ADDR_W-1:0] ring_base_flat,
+    input wire [NUM_STREAMS*32-1:0] ring_size_flat,
+    input wire [NUM_STREAMS*32-1:0] ring_rd_ptr_flat,
+    input wire [STREAM_W-1:0]       frame_stream_reg
 );
 
     default clocking cb @(posedge clk); endclocking
@@ -59,10 +64,54 @@ module gv_odma_chk #(
                                   |-> $past(cpl_done_valid || ring_clear != '0))
         else begin failures++; $error("%m"); end
 
+    // RING ROOM
+    // Every strobed byte of a write beat lies in the free part of its ring,
+    // from the published write pointer up to two bytes before the host read
+    // pointer, so no write reaches the read pointer.
+    reg  [`GV_ADDR_W-1:0] burst_addr_reg;
+    reg  [7:0]            beat_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            beat_reg <= 8'd0;
+        end else begin
+            if (m_awvalid && m_awready) begin
+                burst_addr_reg <= m_awaddr;
+                beat_reg       <= 8'd0;
+            end
+            if (m_wvalid && m_wready) begin
+                beat_reg <= beat_reg + 8'd1;
+            end
+        end
+    end
+
+    wire [`GV_ADDR_W-1:0] beat_addr = burst_addr_reg + {beat_reg, 4'd0};
+    wire [`GV_ADDR_W-1:0] ring_base = ring_base_flat[frame_stream_reg*`GV_ADDR_W +: `GV_ADDR_W];
+    wire [31:0]           ring_size = ring_size_flat[frame_stream_reg*32 +: 32];
+    wire [31:0]           ring_rd   = ring_rd_ptr_flat[frame_stream_reg*32 +: 32];
+    wire [31:0]           ring_wr   = ring_wr_ptr_flat[frame_stream_reg*32 +: 32];
+    wire [31:0]           used_len  = (ring_rd >= ring_wr) ? ring_rd - ring_wr : ring_rd + ring_size - ring_wr;
+    wire [31:0]           free_len  = (used_len == 32'd0) ? ring_size - 32'd1 : used_len - 32'd1;
+    wire [15:0]           lane_bad;
+
+    genvar lane;
+    generate
+        for (lane = 0; lane < 16; lane = lane + 1) begin : g_lane
+            wire [`GV_ADDR_W-1:0] place  = beat_addr + lane - ring_base;
+            wire [31:0]           offset = place[31:0];
+            wire [31:0]           ahead  = (offset >= ring_wr) ? offset - ring_wr : offset + ring_size - ring_wr;
+            assign lane_bad[lane] = m_wstrb[lane] && ((place >= {8'd0, ring_size}) || (ahead >= free_len));
+        end
+    endgenerate
+
+    a_ring_room: assert property (m_wvalid && m_wready |-> lane_bad == 16'd0)
+        else begin failures++; $error("%m"); end
+
 endmodule
 
 bind gv_odma gv_odma_chk #(
-    .NUM_STREAMS (NUM_STREAMS)
+    .NUM_STREAMS (NUM_STREAMS),
+    .STREAM_W    (STREAM_W)
 ) u_gv_odma_chk (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -85,5 +134,9 @@ bind gv_odma gv_odma_chk #(
     .done_bytes       (done_bytes),
     .ring_wr_ptr_flat (ring_wr_ptr_flat),
     .ring_clear       (ring_clear),
-    .cpl_done_valid   (cpl_done_valid)
+    .cpl_done_valid   (cpl_done_valid),
+    .ring_base_flat   (ring_base_flat),
+    .ring_size_flat   (ring_size_flat),
+    .ring_rd_ptr_flat (ring_rd_ptr_flat),
+    .frame_stream_reg (frame_stream_reg)
 );

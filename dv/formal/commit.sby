@@ -1,0 +1,34 @@
+[tasks]
+stream
+slots
+known
+
+[options]
+mode bmc
+stream: depth 20
+slots: depth 40
+known: depth 24
+aigsmt none
+
+[engines]
+abc bmc3
+
+[script]
+stream: read_slang -D CHECK_COMMIT -D FV_NO_REUSE -I . gv_defs.vh gv_ctrl_stream.v gv_ctrl_stream_fv.sv --top gv_ctrl_stream_fv
+known: read_slang -D CHECK_COMMIT -D FV_NARROW -I . gv_defs.vh gv_ctrl_stream.v gv_ctrl_stream_fv.sv --top gv_ctrl_stream_fv
+slots: read_slang -D CHECK_SLOTS -I . gv_defs.vh gv_ctrl.v gv_ctrl_axil.v gv_ctrl_seq.v gv_ctrl_stream.v gv_ctrl_fv.sv --top gv_ctrl_fv
+prep
+flatten
+memory_map -formal
+techmap
+opt -fast
+setundef -anyseq
+
+[files]
+../../rtl/include/gv_defs.vh
+../../rtl/ctrl/gv_ctrl.v
+../../rtl/ctrl/gv_ctrl_axil.v
+../../rtl/ctrl/gv_ctrl_seq.v
+../../rtl/ctrl/gv_ctrl_stream.v
+gv_ctrl_stream_fv.sv
+gv_ctrl_fv.sv

@@ -1,0 +1,453 @@
+// Descriptor slot and progress proof harness around gv_ctrl with free register writes and unit reports
+`include "gv_defs.vh"
+
+module gv_ctrl_fv #(
+    parameter NUM_STREAMS = 1,
+    parameter WAIT_BOUND  = 64     // live cycles allowed between two records
+) (
+    input wire                           clk,
+    input wire                           rst_n,
+
+    // HOST WRITES
+    input wire                           s_axil_awvalid,
+    input wire [`GV_AXIL_ADDR_W-1:0]     s_axil_awaddr,
+    input wire                           s_axil_wvalid,
+    input wire [31:0]                    s_axil_wdata,
+    input wire [3:0]                     s_axil_wstrb,
+    input wire                           s_axil_bready,
+
+    // UNITS
+    input wire [`GV_NUM_SLOTS-1:0]       slot_busy,
+    input wire                           tok_ready,
+    input wire                           rc_rsp_valid,
+    input wire [`GV_QP_W-1:0]            rc_rsp_qp,
+    input wire [23:0]                    rc_rsp_target,
+    input wire                           fetch_err_valid,
+    input wire [`GV_SLOT_W-1:0]          fetch_err_slot,
+    input wire                           bsw_done_valid,
+    input wire [`GV_SLOT_W-1:0]          bsw_done_slot,
+    input wire                           odma_done_valid,
+    input wire [`GV_SLOT_W-1:0]          odma_done_slot,
+    input wire [3:0]                     odma_done_status,
+    input wire                           dbf_done_valid,
+    input wire [`GV_SLOT_W-1:0]          dbf_done_slot,
+    input wire [3:0]                     dbf_done_status,
+
+    // WATCHED DESCRIPTOR BIT
+    input wire [8:0]                     watch_bit,
+    input wire [`GV_SLOT_W-1:0]          watch_slot
+);
+
+    localparam NS  = NUM_STREAMS;
+    localparam NSL = `GV_NUM_SLOTS;
+    localparam SIW = (NS > 1) ? $clog2(NS) : 1;
+
+    // ENGINE STATE OF A DISPATCH
+    localparam [3:0] E_D_WRITE = 4'd8;
+
+    integer k;
+    genvar  g;
+
+    // DUT
+    wire                              s_axil_awready;
+    wire                              s_axil_wready;
+    wire                              s_axil_bvalid;
+    wire [1:0]                        s_axil_bresp;
+    wire                              s_axil_arready;
+    wire                              s_axil_rvalid;
+    wire [31:0]                       s_axil_rdata;
+    wire [1:0]                        s_axil_rresp;
+    wire                              irq;
+    wire [NSL*`GV_D_W-1:0]            desc_flat;
+    wire [NSL-1:0]                    slot_kill;
+    wire                              tok_valid;
+    wire [`GV_TOK_W-1:0]              tok_data;
+    wire                              rc_req_valid;
+    wire [`GV_STREAM_W-1:0]           rc_req_stream;
+    wire                              rc_req_intra;
+    wire [127:0]                      rc_req_cfg;
+    wire                              rc_upd_valid;
+    wire [`GV_STREAM_W-1:0]           rc_upd_stream;
+    wire [31:0]                       rc_upd_bits;
+    wire                              rc_upd_intra;
+    wire                              rc_clr_valid;
+    wire [`GV_STREAM_W-1:0]           rc_clr_stream;
+    wire                              rc_frame_start;
+    wire [`GV_SLOT_W-1:0]             rc_frame_slot;
+    wire [NS*`GV_ADDR_W-1:0]          ring_base_flat;
+    wire [NS*32-1:0]                  ring_size_flat;
+    wire [NS*32-1:0]                  ring_rd_ptr_flat;
+    wire [NS-1:0]                     ring_clear;
+
+    gv_ctrl #(
+        .NUM_STREAMS  (NS),
+        .INTER_ENABLE (1)
+    ) u_dut (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .s_axil_awvalid    (s_axil_awvalid),
+        .s_axil_awready    (s_axil_awready),
+        .s_axil_awaddr     (s_axil_awaddr),
+        .s_axil_awprot     (3'd0),
+        .s_axil_wvalid     (s_axil_wvalid),
+        .s_axil_wready     (s_axil_wready),
+        .s_axil_wdata      (s_axil_wdata),
+        .s_axil_wstrb      (s_axil_wstrb),
+        .s_axil_bvalid     (s_axil_bvalid),
+        .s_axil_bready     (s_axil_bready),
+        .s_axil_bresp      (s_axil_bresp),
+        .s_axil_arvalid    (1'b0),
+        .s_axil_arready    (s_axil_arready),
+        .s_axil_araddr     ({`GV_AXIL_ADDR_W{1'b0}}),
+        .s_axil_arprot     (3'd0),
+        .s_axil_rvalid     (s_axil_rvalid),
+        .s_axil_rready     (1'b1),
+        .s_axil_rdata      (s_axil_rdata),
+        .s_axil_rresp      (s_axil_rresp),
+        .irq               (irq),
+        .desc_flat         (desc_flat),
+        .slot_kill         (slot_kill),
+        .slot_busy         (slot_busy),
+        .tok_valid         (tok_valid),
+        .tok_ready         (tok_ready),
+        .tok_data          (tok_data),
+        .md_done_valid     (1'b0),
+        .md_done_tok       ({`GV_TOK_W{1'b0}}),
+        .rc_req_valid      (rc_req_valid),
+        .rc_req_stream     (rc_req_stream),
+        .rc_req_intra      (rc_req_intra),
+        .rc_req_cfg        (rc_req_cfg),
+        .rc_rsp_valid      (rc_rsp_valid),
+        .rc_rsp_qp         (rc_rsp_qp),
+        .rc_rsp_target     (rc_rsp_target),
+        .rc_upd_valid      (rc_upd_valid),
+        .rc_upd_stream     (rc_upd_stream),
+        .rc_upd_bits       (rc_upd_bits),
+        .rc_upd_intra      (rc_upd_intra),
+        .rc_clr_valid      (rc_clr_valid),
+        .rc_clr_stream     (rc_clr_stream),
+        .rc_frame_start    (rc_frame_start),
+        .rc_frame_slot     (rc_frame_slot),
+        .fetch_err_valid   (fetch_err_valid),
+        .fetch_err_slot    (fetch_err_slot),
+        .bsw_done_valid    (bsw_done_valid),
+        .bsw_done_slot     (bsw_done_slot),
+        .bsw_done_bits     (32'd0),
+        .bsw_done_oversize (8'd0),
+        .bsw_done_qp_sum   (20'd0),
+        .odma_done_valid   (odma_done_valid),
+        .odma_done_slot    (odma_done_slot),
+        .odma_done_status  (odma_done_status),
+        .odma_done_bytes   (32'd0),
+        .odma_done_offset  (32'd0),
+        .dbf_done_valid    (dbf_done_valid),
+        .dbf_done_slot     (dbf_done_slot),
+        .dbf_done_status   (dbf_done_status),
+        .ring_base_flat    (ring_base_flat),
+        .ring_size_flat    (ring_size_flat),
+        .ring_rd_ptr_flat  (ring_rd_ptr_flat),
+        .ring_wr_ptr_flat  ({(NS*32){1'b0}}),
+        .ring_clear        (ring_clear)
+    );
+
+    // INTERNAL STATE USED BY THE PROPERTIES
+    wire [3:0]              eng_state  = u_dut.eng_state_reg;
+    wire [`GV_SLOT_W-1:0]   disp_slot  = u_dut.disp_slot_reg;
+    wire [`GV_D_W-1:0]      sel_desc   = u_dut.sel_desc_reg;
+    wire [NSL-1:0]          slot_used  = u_dut.slot_used_reg;
+    wire [NSL-1:0]          slot_dead  = u_dut.slot_kill_reg;
+    wire [NSL-1:0]          seq_held   = u_dut.u_seq.queued_reg;
+    wire [3:0]              cpl_status = u_dut.cpl_status;
+    wire                    dispatch   = (eng_state == E_D_WRITE);
+
+    // CYCLE ZERO IS RESET
+    reg first_reg = 1'b1;
+
+    always @(posedge clk) begin
+        first_reg <= 1'b0;
+    end
+
+    always @(*) begin
+        if (first_reg) begin
+            assume (!rst_n);
+        end else begin
+            assume (rst_n);
+        end
+    end
+
+    // PREVIOUS CYCLE
+    reg                       awvalid_q;
+    reg                       awready_q;
+    reg [`GV_AXIL_ADDR_W-1:0] awaddr_q;
+    reg                       wvalid_q;
+    reg                       wready_q;
+    reg [31:0]                wdata_q;
+    reg [3:0]                 wstrb_q;
+    reg [8:0]                 watch_bit_q;
+    reg [`GV_SLOT_W-1:0]      watch_slot_q;
+    reg                       rc_open_reg;
+
+    always @(posedge clk) begin
+        awvalid_q      <= s_axil_awvalid;
+        awready_q      <= s_axil_awready;
+        awaddr_q       <= s_axil_awaddr;
+        wvalid_q       <= s_axil_wvalid;
+        wready_q       <= s_axil_wready;
+        wdata_q        <= s_axil_wdata;
+        wstrb_q        <= s_axil_wstrb;
+        watch_bit_q    <= watch_bit;
+        watch_slot_q   <= watch_slot;
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            rc_open_reg <= 1'b0;
+        end else if (rc_req_valid) begin
+            rc_open_reg <= 1'b1;
+        end else if (rc_rsp_valid) begin
+            rc_open_reg <= 1'b0;
+        end
+    end
+
+    // TOKENS ISSUED PER SLOT
+    reg [NSL-1:0] toks_done_reg;   // the last token of the frame in the slot was taken
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            toks_done_reg <= {NSL{1'b0}};
+        end else begin
+            for (k = 0; k < NSL; k = k + 1) begin
+                if (dispatch && (disp_slot == k)) begin
+                    toks_done_reg[k] <= 1'b0;
+                end else if (tok_valid && tok_ready && tok_data[`GV_TOK_FRM_LAST] &&
+                             (tok_data[`GV_TOK_SLOT_LSB +: `GV_SLOT_W] == k)) begin
+                    toks_done_reg[k] <= 1'b1;
+                end
+            end
+        end
+    end
+
+    // ENVIRONMENT RULES
+    always @(*) begin
+        if (rst_n && !first_reg) begin
+            // AXI4-Lite valid and payload hold until ready
+            if (awvalid_q && !awready_q) begin
+                assume (s_axil_awvalid && (s_axil_awaddr == awaddr_q));
+            end
+            if (wvalid_q && !wready_q) begin
+                assume (s_axil_wvalid && (s_axil_wdata == wdata_q) && (s_axil_wstrb == wstrb_q));
+            end
+            assume (watch_bit == watch_bit_q);
+            assume (watch_slot == watch_slot_q);
+        end
+
+        // only the stream pages are written
+        assume (s_axil_awaddr[15:12] == 4'h1);
+        assume ({1'b0, s_axil_awaddr[11:8]} < NS);
+        assume (watch_bit < `GV_D_W);
+
+        // the rate control answers one open request
+        if (rc_rsp_valid) begin
+            assume (rc_open_reg && !rc_req_valid);
+        end
+
+        // a unit reports a frame after it has taken the frame's last token
+        if (bsw_done_valid) begin
+            assume (toks_done_reg[bsw_done_slot]);
+        end
+        if (odma_done_valid) begin
+            assume (toks_done_reg[odma_done_slot]);
+            assume ((odma_done_status == `GV_ST_DONE) || (odma_done_status == `GV_ST_OVERFLOW) ||
+                    (odma_done_status == `GV_ST_BUS_ERROR));
+        end
+        if (dbf_done_valid) begin
+            assume (toks_done_reg[dbf_done_slot]);
+            assume ((dbf_done_status == `GV_ST_DONE) || (dbf_done_status == `GV_ST_BUS_ERROR));
+        end
+        if (fetch_err_valid) begin
+            assume (slot_used[fetch_err_slot]);
+        end
+    end
+
+`ifdef CHECK_SLOTS
+    // DESCRIPTOR BIT WATCH
+    reg desc_bit_q;
+    reg used_q;
+
+    always @(posedge clk) begin
+        desc_bit_q <= desc_flat[watch_slot*`GV_D_W + watch_bit];
+        used_q     <= slot_used[watch_slot];
+    end
+
+    // CONFIGURATION COMMITS ATOMICALLY
+    always @(posedge clk) begin
+        if (rst_n && !first_reg) begin
+            // a descriptor slot is written only while no frame holds it
+            if (dispatch) begin
+                a_desc_free: assert (!slot_used[disp_slot] && !seq_held[disp_slot]);
+            end
+            if (used_q && slot_used[watch_slot]) begin
+                a_desc_frozen: assert (desc_flat[watch_slot*`GV_D_W + watch_bit] == desc_bit_q);
+            end
+            if (tok_valid) begin
+                a_tok_live: assert (slot_used[tok_data[`GV_TOK_SLOT_LSB +: `GV_SLOT_W]]);
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (rst_n && !first_reg) begin
+            cover (dispatch && used_q && (disp_slot != watch_slot));
+            cover (tok_valid && tok_ready && tok_data[`GV_TOK_FRM_LAST]);
+        end
+    end
+`endif
+
+`ifdef CHECK_PROGRESS
+    // HOST WRITES AWAITING THEIR RESPONSE
+    reg  [`GV_AXIL_ADDR_W-1:0] pend_addr_reg [0:1];
+    reg  [1:0]                 pend_count_reg;
+    reg                        bvalid_q;
+    wire                       aw_fire = s_axil_awvalid && s_axil_awready;
+    wire                       b_issue = s_axil_bvalid && !bvalid_q;
+    wire [`GV_AXIL_ADDR_W-1:0] b_addr  = pend_addr_reg[0];
+    wire                       b_okay  = b_issue && (s_axil_bresp == 2'b00);
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            bvalid_q       <= 1'b0;
+            pend_count_reg <= 2'd0;
+        end else begin
+            bvalid_q <= s_axil_bvalid;
+            if (b_issue) begin
+                pend_addr_reg[0] <= pend_addr_reg[1];
+            end
+            if (aw_fire) begin
+                pend_addr_reg[pend_count_reg - {1'b0, b_issue}] <= s_axil_awaddr;
+            end
+            pend_count_reg <= pend_count_reg + {1'b0, aw_fire} - {1'b0, b_issue};
+        end
+    end
+
+    // FAIRNESS OF THE UNITS
+    reg [2:0] rc_age_reg;
+    reg [2:0] tok_age_reg;
+    reg [2:0] report_age_reg [0:NSL-1];
+    reg [2:0] busy_age_reg   [0:NSL-1];
+    reg [NSL-1:0] busy_q;
+
+    always @(posedge clk) begin
+        busy_q <= slot_busy;
+        if (!rst_n) begin
+            rc_age_reg  <= 3'd0;
+            tok_age_reg <= 3'd0;
+            for (k = 0; k < NSL; k = k + 1) begin
+                report_age_reg[k] <= 3'd0;
+                busy_age_reg[k]   <= 3'd0;
+            end
+        end else begin
+            rc_age_reg  <= (rc_open_reg && !rc_rsp_valid) ? rc_age_reg + 3'd1 : 3'd0;
+            tok_age_reg <= (tok_valid && !tok_ready) ? tok_age_reg + 3'd1 : 3'd0;
+            for (k = 0; k < NSL; k = k + 1) begin
+                report_age_reg[k] <= (slot_used[k] && !slot_dead[k] && toks_done_reg[k] && !dispatch) ?
+                                     report_age_reg[k] + 3'd1 : 3'd0;
+                busy_age_reg[k]   <= (slot_dead[k] && slot_busy[k]) ? busy_age_reg[k] + 3'd1 : 3'd0;
+            end
+        end
+    end
+
+    always @(*) begin
+        if (rst_n && !first_reg) begin
+            if (rc_age_reg >= 3'd2) begin
+                assume (rc_rsp_valid);
+            end
+            if (tok_age_reg >= 3'd2) begin
+                assume (tok_ready);
+            end
+            for (k = 0; k < NSL; k = k + 1) begin
+                // with one stream at most one slot waits for its reports
+                if (report_age_reg[k] >= 3'd3) begin
+                    if (!u_dut.got_bsw_reg[k]) begin
+                        assume (bsw_done_valid && (bsw_done_slot == k));
+                    end
+                    if (!u_dut.got_odma_reg[k]) begin
+                        assume (odma_done_valid && (odma_done_slot == k));
+                    end
+                    if (!u_dut.got_dbf_reg[k]) begin
+                        assume (dbf_done_valid && (dbf_done_slot == k));
+                    end
+                end
+                if ((busy_age_reg[k] >= 3'd3) || (slot_dead[k] && !busy_q[k])) begin
+                    assume (!slot_busy[k]);
+                end
+            end
+        end
+
+        // frames of at most two by two macroblocks
+        if (u_dut.wr_req && (u_dut.wr_addr[7:0] == 8'h20)) begin
+            assume ((u_dut.wr_data[10:5] == 6'd0) && (u_dut.wr_data[26:21] == 6'd0));
+        end
+    end
+
+    // RECORDS WITHIN A BOUND OF ACCEPTED JOBS
+    generate
+        for (g = 0; g < NS; g = g + 1) begin : g_jobs
+            wire       cpl_en    = u_dut.g_stream[g].u_stream.cpl_en;
+            wire       reject    = u_dut.g_stream[g].u_stream.disp_reject;
+            wire       finalize  = u_dut.g_stream[g].u_stream.finalize;
+            wire [2:0] queued    = u_dut.g_stream[g].u_stream.queued;
+            wire       live      = u_dut.g_stream[g].u_stream.enable_reg ||
+                                   u_dut.g_stream[g].u_stream.stopping_reg ||
+                                   u_dut.g_stream[g].u_stream.flight;
+            wire       mine      = (b_addr[15:12] == 4'h1) && (b_addr[8 +: SIW] == g);
+            wire       accept    = b_okay && mine && (b_addr[7:2] == 6'h22);
+            wire [2:0] records   = {2'd0, cpl_en} + {2'd0, reject} + (finalize ? queued : 3'd0);
+
+            reg  [7:0] unrecorded_reg;   // accepted jobs without a record
+            reg  [7:0] wait_reg;         // live cycles since the last record
+            reg        accept_seen_reg;
+
+            always @(posedge clk) begin
+                if (!rst_n) begin
+                    accept_seen_reg <= 1'b0;
+                end else if (accept) begin
+                    accept_seen_reg <= 1'b1;
+                end
+            end
+
+            always @(posedge clk) begin
+                if (!rst_n) begin
+                    unrecorded_reg <= 8'd0;
+                    wait_reg       <= 8'd0;
+                end else begin
+                    unrecorded_reg <= unrecorded_reg + {7'd0, accept} - {5'd0, records};
+                    if ((records != 3'd0) || (unrecorded_reg == 8'd0)) begin
+                        wait_reg <= 8'd0;
+                    end else if (live && (wait_reg != 8'hFF)) begin
+                        wait_reg <= wait_reg + 8'd1;
+                    end
+                end
+            end
+
+            always @(posedge clk) begin
+                if (rst_n && !first_reg) begin
+                    a_no_extra:  assert (unrecorded_reg <= 8'd4);
+                    a_progress:  assert (wait_reg < WAIT_BOUND);
+`ifdef FV_REACH
+                    // must fail: an accepted job gets its record
+                    assert (!(accept_seen_reg && (records != 3'd0)));
+`endif
+                end
+            end
+
+            always @(posedge clk) begin
+                if (rst_n && !first_reg) begin
+                    cover (cpl_en && (cpl_status == `GV_ST_DONE));
+                    cover (finalize && (queued != 3'd0));
+                end
+            end
+        end
+    endgenerate
+`endif
+
+endmodule

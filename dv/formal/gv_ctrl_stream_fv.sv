@@ -1,0 +1,359 @@
+// Commit and record proof harness around one gv_ctrl_stream driven as the engine drives it
+`include "gv_defs.vh"
+
+module gv_ctrl_stream_fv (
+    input wire                  clk,
+    input wire                  rst_n,
+    input wire                  wr_en,
+    input wire [7:0]            wr_offset,
+    input wire [31:0]           wr_data,
+    input wire [3:0]            wr_strb,
+    input wire                  disp_take,
+    input wire [`GV_SLOT_W-1:0] disp_slot,
+    input wire                  disp_reject,
+    input wire                  cpl_en,
+    input wire [3:0]            cpl_status,
+    input wire [7:0]            watch_gen,
+    input wire [8:0]            watch_bit
+);
+
+    // SHADOW FIELDS OF THE STREAM CONTEXT
+    localparam C_WIDTH  = 0;
+    localparam C_HEIGHT = 11;
+    localparam C_LEVEL  = 22;
+    localparam C_CQP    = 30;
+    localparam C_IDC    = 35;
+    localparam C_ALPHA  = 37;
+    localparam C_BETA   = 41;
+    localparam C_CBR    = 45;
+    localparam C_MBRC   = 46;
+    localparam C_QP     = 47;
+    localparam C_QP_MIN = 53;
+    localparam C_QP_MAX = 59;
+    localparam C_IOFS   = 65;
+    localparam C_DQP    = 71;
+    localparam C_TARGET = 74;
+    localparam C_BUCKET = 98;
+    localparam C_FULL   = 130;
+    localparam C_SLICE  = 162;
+    localparam C_EPRES  = 178;
+    localparam C_SKIP   = 186;
+    localparam C_IDRP   = 202;
+    localparam C_RBASE  = 218;
+    localparam C_RSIZE  = 258;
+    localparam CFG_W    = 290;
+
+    // ENGINE SPACING
+    // A COMMIT reads checks that trail the shadow by four cycles, and the
+    // engine waits five cycles before every write. Other writes and the
+    // dispatches are let through at any spacing, which allows more than the
+    // engine does.
+    localparam [3:0] COMMIT_GAP = 4'd4;
+
+    // DUT
+    wire                  wr_err;
+    wire [31:0]           rd_data;
+    wire                  rd_err;
+    wire                  elig;
+    wire                  job_bad;
+    wire [`GV_D_W-1:0]    desc_next;
+    wire [127:0]          rc_cfg;
+    wire                  in_flight;
+    wire [`GV_SLOT_W-1:0] flight_slot;
+    wire                  stopping;
+    wire                  evt_cpl;
+    wire                  evt_err;
+    wire                  rc_clr;
+    wire [`GV_ADDR_W-1:0] ring_base;
+    wire [31:0]           ring_size;
+    wire [31:0]           ring_rd_ptr;
+    wire                  ring_clear;
+
+    gv_ctrl_stream #(
+        .STREAM_ID    (0),
+        .INTER_ENABLE (1)
+    ) u_dut (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .wr_en        (wr_en),
+        .wr_offset    (wr_offset),
+        .wr_data      (wr_data),
+        .wr_strb      (wr_strb),
+        .wr_err       (wr_err),
+        .rd_offset    (8'd0),
+        .rd_data      (rd_data),
+        .rd_err       (rd_err),
+        .elig         (elig),
+        .job_bad      (job_bad),
+        .desc_next    (desc_next),
+        .rc_cfg       (rc_cfg),
+        .disp_take    (disp_take),
+        .disp_slot    (disp_slot),
+        .disp_reject  (disp_reject),
+        .cpl_en       (cpl_en),
+        .cpl_status   (cpl_status),
+        .cpl_bytes    (32'd0),
+        .cpl_offset   (32'd0),
+        .cpl_avg_qp   (6'd0),
+        .cpl_oversize (8'd0),
+        .in_flight    (in_flight),
+        .flight_slot  (flight_slot),
+        .stopping     (stopping),
+        .progress     ({`GV_MBN_W{1'b0}}),
+        .evt_cpl      (evt_cpl),
+        .evt_err      (evt_err),
+        .rc_clr       (rc_clr),
+        .ring_base    (ring_base),
+        .ring_size    (ring_size),
+        .ring_rd_ptr  (ring_rd_ptr),
+        .ring_wr_ptr  (32'd0),
+        .ring_clear   (ring_clear)
+    );
+
+    // CYCLE ZERO IS RESET
+    reg first_reg = 1'b1;
+
+    always @(posedge clk) begin
+        first_reg <= 1'b0;
+    end
+
+    always @(*) begin
+        if (first_reg) begin
+            assume (!rst_n);
+        end else begin
+            assume (rst_n);
+        end
+    end
+
+    // ENGINE ORDER
+    reg [3:0] since_wr_reg;
+    reg [7:0] watch_gen_q;
+    reg [8:0] watch_bit_q;
+
+    always @(posedge clk) begin
+        watch_gen_q <= watch_gen;
+        watch_bit_q <= watch_bit;
+        if (!rst_n) begin
+            since_wr_reg <= 4'd0;
+        end else if (wr_en) begin
+            since_wr_reg <= 4'd0;
+        end else if (since_wr_reg != 4'hF) begin
+            since_wr_reg <= since_wr_reg + 4'd1;
+        end
+    end
+
+    always @(*) begin
+        if (!first_reg) begin
+            assume (watch_gen == watch_gen_q);
+            assume (watch_bit == watch_bit_q);
+        end
+        assume (watch_bit < `GV_D_W);
+        assume ({2'd0, wr_en} + {2'd0, disp_take} + {2'd0, disp_reject} + {2'd0, cpl_en} <= 3'd1);
+        if (wr_en) begin
+            assume (wr_offset[1:0] == 2'd0);
+`ifdef FV_NARROW
+            // the registers a commit, an enable and a push need, with full strobes
+            assume ((wr_offset == 8'h00) || (wr_offset == 8'h04) || (wr_offset == 8'h20) ||
+                    (wr_offset == 8'h24) || (wr_offset == 8'h54) || (wr_offset == 8'h70) ||
+                    (wr_offset == 8'h88));
+            assume (wr_strb == 4'hF);
+`endif
+            if ((wr_offset == 8'h04) && wr_strb[0] && wr_data[0]) begin
+                assume (since_wr_reg >= COMMIT_GAP);
+            end
+        end
+        if (disp_take) begin
+            assume (elig && !job_bad);
+        end
+        if (disp_reject) begin
+            assume (elig && job_bad);
+        end
+        if (cpl_en) begin
+            assume (in_flight && (cpl_status <= `GV_ST_ABORTED));
+            if (cpl_status == `GV_ST_ABORTED) begin
+                assume (stopping);
+            end
+        end
+    end
+
+`ifdef FV_NO_REUSE
+    // KNOWN ISSUE KEPT OUT
+    // A job pushed while a commit is pending applies whatever commit is
+    // pending at its dispatch, so a second commit made before the job leaves
+    // the queue is applied under the first one's generation. The main proof
+    // leaves out commits made while such a job is queued.
+    reg [2:0] fresh_queued_reg;   // queued jobs pushed while a commit was pending
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            fresh_queued_reg <= 3'd0;
+        end else if (u_dut.finalize) begin
+            fresh_queued_reg <= 3'd0;
+        end else begin
+            fresh_queued_reg <= fresh_queued_reg
+                                + {2'd0, wr_en && (wr_offset == 8'h88) && !wr_err && u_dut.commit_pend_reg}
+                                - {2'd0, (disp_take || disp_reject) && u_dut.head_job[201]};
+        end
+    end
+
+    always @(*) begin
+        if (u_dut.do_commit) begin
+            assume (fresh_queued_reg == 3'd0);
+        end
+    end
+`endif
+
+    // SNAPSHOT OF THE WATCHED COMMIT
+    wire [CFG_W-1:0] shadow     = u_dut.shadow_reg;
+    wire             commit     = u_dut.do_commit;
+    wire [3:0]       chk_result = u_dut.chk_result_reg;
+    wire [7:0]       gen        = u_dut.gen_reg;
+    wire             apply      = u_dut.apply;
+    reg  [CFG_W-1:0] snap_reg;
+    reg              snap_valid_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            snap_valid_reg <= 1'b0;
+        end else if (commit && (gen + 8'd1 == watch_gen)) begin
+            snap_reg       <= shadow;
+            snap_valid_reg <= (chk_result == 4'd0);
+        end
+    end
+
+    wire [10:0]          snap_width  = snap_reg[C_WIDTH +: 11];
+    wire [10:0]          snap_height = snap_reg[C_HEIGHT +: 11];
+    wire [`GV_MBX_W-1:0] snap_wmb    = snap_width[10:4] + {6'd0, |snap_width[3:0]};
+    wire [`GV_MBY_W-1:0] snap_hmb    = snap_height[10:4] + {6'd0, |snap_height[3:0]};
+    wire [5:0]           snap_wmb4   = {1'b0, snap_wmb[6:2]} + {5'd0, |snap_wmb[1:0]};
+
+    // Expected configuration fields of the descriptor and rate-control request
+    reg [`GV_D_W-1:0] expect_desc;
+    reg [`GV_D_W-1:0] desc_mask;
+    reg [127:0]       expect_rc;
+
+    always @(*) begin
+        expect_desc = {`GV_D_W{1'b0}};
+        desc_mask   = {`GV_D_W{1'b0}};
+        expect_desc[`GV_D_WIDTH_LSB +: 11]          = snap_width;
+        expect_desc[`GV_D_HEIGHT_LSB +: 11]         = snap_height;
+        expect_desc[`GV_D_WMB_LSB +: `GV_MBX_W]     = snap_wmb;
+        expect_desc[`GV_D_HMB_LSB +: `GV_MBY_W]     = snap_hmb;
+        expect_desc[`GV_D_REC_STR_LSB +: 16]        = {4'd0, snap_wmb4, 6'd0};
+        expect_desc[`GV_D_LEVEL_LSB +: 8]           = snap_reg[C_LEVEL +: 8];
+        expect_desc[`GV_D_SLICE_MAX_LSB +: 16]      = snap_reg[C_SLICE +: 16];
+        expect_desc[`GV_D_EP_RES_LSB +: 8]          = snap_reg[C_EPRES +: 8];
+        expect_desc[`GV_D_SKIP_THR_LSB +: 16]       = snap_reg[C_SKIP +: 16];
+        expect_desc[`GV_D_DBF_IDC_LSB +: 2]         = snap_reg[C_IDC +: 2];
+        expect_desc[`GV_D_DBF_ALPHA_LSB +: 4]       = snap_reg[C_ALPHA +: 4];
+        expect_desc[`GV_D_DBF_BETA_LSB +: 4]        = snap_reg[C_BETA +: 4];
+        expect_desc[`GV_D_CQP_OFS_LSB +: 5]         = snap_reg[C_CQP +: 5];
+        expect_desc[`GV_D_MB_RC]                    = snap_reg[C_MBRC];
+        expect_desc[`GV_D_QP_MIN_LSB +: 6]          = snap_reg[C_QP_MIN +: 6];
+        expect_desc[`GV_D_QP_MAX_LSB +: 6]          = snap_reg[C_QP_MAX +: 6];
+        expect_desc[`GV_D_DQP_MAX_LSB +: 3]         = snap_reg[C_DQP +: 3];
+        desc_mask[`GV_D_WIDTH_LSB +: 11]            = {11{1'b1}};
+        desc_mask[`GV_D_HEIGHT_LSB +: 11]           = {11{1'b1}};
+        desc_mask[`GV_D_WMB_LSB +: `GV_MBX_W]       = {`GV_MBX_W{1'b1}};
+        desc_mask[`GV_D_HMB_LSB +: `GV_MBY_W]       = {`GV_MBY_W{1'b1}};
+        desc_mask[`GV_D_REC_STR_LSB +: 16]          = 16'hFFFF;
+        desc_mask[`GV_D_LEVEL_LSB +: 8]             = 8'hFF;
+        desc_mask[`GV_D_SLICE_MAX_LSB +: 16]        = 16'hFFFF;
+        desc_mask[`GV_D_EP_RES_LSB +: 8]            = 8'hFF;
+        desc_mask[`GV_D_SKIP_THR_LSB +: 16]         = 16'hFFFF;
+        desc_mask[`GV_D_DBF_IDC_LSB +: 2]           = 2'b11;
+        desc_mask[`GV_D_DBF_ALPHA_LSB +: 4]         = 4'hF;
+        desc_mask[`GV_D_DBF_BETA_LSB +: 4]          = 4'hF;
+        desc_mask[`GV_D_CQP_OFS_LSB +: 5]           = 5'h1F;
+        desc_mask[`GV_D_MB_RC]                      = 1'b1;
+        desc_mask[`GV_D_QP_MIN_LSB +: 6]            = 6'h3F;
+        desc_mask[`GV_D_QP_MAX_LSB +: 6]            = 6'h3F;
+        desc_mask[`GV_D_DQP_MAX_LSB +: 3]           = 3'h7;
+        expect_rc = {8'd0, snap_reg[C_FULL +: 32], snap_reg[C_BUCKET +: 32], snap_reg[C_TARGET +: 24], 3'd0,
+                     snap_reg[C_DQP +: 3], snap_reg[C_MBRC], snap_reg[C_CBR], snap_reg[C_IOFS +: 6],
+                     snap_reg[C_QP_MAX +: 6], snap_reg[C_QP_MIN +: 6], snap_reg[C_QP +: 6]};
+    end
+
+    // One arbitrary bit of each is compared, which covers every bit and keeps
+    // the proof small. The MB count is left out because comparing two products
+    // taken at different times stalls the solver. Its factors are checked.
+    wire desc_match = !desc_mask[watch_bit] || (desc_next[watch_bit] == expect_desc[watch_bit]);
+    wire rc_match   = (rc_cfg[watch_bit[6:0]] == expect_rc[watch_bit[6:0]]);
+
+    wire ring_match = (ring_base == snap_reg[C_RBASE +: 40]) && (ring_size == snap_reg[C_RSIZE +: 32]);
+
+    reg ring_watch_reg;   // the watched generation was the last one applied
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            ring_watch_reg <= 1'b0;
+        end else if (disp_take && apply) begin
+            ring_watch_reg <= (desc_next[`GV_D_GEN_LSB +: 8] == watch_gen);
+        end
+    end
+
+    // RECORDS AGAINST ACCEPTED JOBS
+    wire       accept   = wr_en && (wr_offset == 8'h88) && !wr_err;
+    wire       pop      = wr_en && (wr_offset == 8'hA4) && !wr_err;
+    wire       finalize = u_dut.finalize;
+    wire [2:0] queued   = u_dut.queued;
+    wire [2:0] records  = {2'd0, cpl_en} + {2'd0, disp_reject} + (finalize ? queued : 3'd0);
+    reg  [7:0] unrecorded_reg;   // accepted jobs without a record
+    reg  [7:0] unpopped_reg;     // records not yet popped
+    reg  [1:0] next_rec_reg;     // record position of the oldest job without one
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            unrecorded_reg <= 8'd0;
+            unpopped_reg   <= 8'd0;
+            next_rec_reg   <= 2'd0;
+        end else begin
+            unrecorded_reg <= unrecorded_reg + {7'd0, accept} - {5'd0, records};
+            unpopped_reg   <= unpopped_reg + {5'd0, records} - {7'd0, pop};
+            next_rec_reg   <= next_rec_reg + records[1:0];
+        end
+    end
+
+    // PROPERTIES
+    always @(posedge clk) begin
+        if (rst_n && !first_reg) begin
+`ifdef CHECK_COMMIT
+            if (disp_take && (desc_next[`GV_D_GEN_LSB +: 8] == watch_gen)) begin
+                a_commit_desc: assert (snap_valid_reg && desc_match && rc_match);
+            end
+            if (ring_watch_reg) begin
+                a_commit_ring: assert (ring_match);
+            end
+`endif
+`ifdef CHECK_JOBS
+            a_no_extra: assert (unrecorded_reg <= 8'd4);
+            a_held:     assert (unrecorded_reg + unpopped_reg <= 8'd4);
+            if (cpl_en) begin
+                a_cpl_order: assert (u_dut.cpl_idx == next_rec_reg);
+            end
+            if (disp_reject || finalize) begin
+                a_rej_order: assert (u_dut.disp_idx == next_rec_reg);
+            end
+            if (accept) begin
+                a_accept_room: assert (unrecorded_reg + unpopped_reg < 8'd4);
+            end
+`endif
+        end
+    end
+
+    always @(posedge clk) begin
+        if (rst_n && !first_reg) begin
+`ifdef CHECK_COMMIT
+            cover (disp_take && apply && (desc_next[`GV_D_GEN_LSB +: 8] == watch_gen));
+            cover (disp_take && !apply && (desc_next[`GV_D_GEN_LSB +: 8] == watch_gen) && (watch_gen == 8'd1) &&
+                   (gen == 8'd3));
+`endif
+`ifdef CHECK_JOBS
+            cover (finalize && (queued == 3'd2));
+            cover (disp_reject && (unpopped_reg == 8'd3));
+            cover (cpl_en);
+`endif
+        end
+    end
+
+endmodule

@@ -1,0 +1,345 @@
+// Ring overrun proof harness around gv_odma with small rings
+`include "gv_defs.vh"
+
+module gv_odma_ring_fv #(
+    parameter NUM_STREAMS = 1,
+    parameter SIZE0       = 64,
+    parameter SIZE1       = 128
+) (
+    input wire                              clk,
+    input wire                              rst_n,
+    input wire [`GV_NUM_SLOTS-1:0]          slot_kill,
+    input wire                              bs_valid,
+    input wire [127:0]                      bs_data,
+    input wire [4:0]                        bs_nbytes,
+    input wire                              bs_last,
+    input wire [`GV_SLOT_W-1:0]             bs_slot,
+    input wire [NUM_STREAMS*`GV_ADDR_W-1:0] ring_base_flat,
+    input wire [NUM_STREAMS*32-1:0]         ring_rd_ptr_flat,
+    input wire [NUM_STREAMS-1:0]            ring_clear,
+    input wire                              cpl_done_valid,
+    input wire [`GV_STREAM_W-1:0]           cpl_done_stream,
+    input wire [NUM_STREAMS-1:0]            owed_drop,
+    input wire                              m_awready,
+    input wire                              m_wready,
+    input wire                              m_bvalid,
+    input wire [1:0]                        m_bresp
+);
+
+    localparam NS = NUM_STREAMS;
+
+    integer k;
+
+    // DUT
+    wire [`GV_NUM_SLOTS*`GV_D_W-1:0] desc_flat;
+    wire [`GV_NUM_SLOTS-1:0]         busy;
+    wire                             bs_ready;
+    wire [NS*32-1:0]                 ring_size_flat;
+    wire [NS*32-1:0]                 ring_wr_ptr_flat;
+    wire                             m_awvalid;
+    wire [`GV_ADDR_W-1:0]            m_awaddr;
+    wire [7:0]                       m_awlen;
+    wire                             m_wvalid;
+    wire [127:0]                     m_wdata;
+    wire [15:0]                      m_wstrb;
+    wire                             m_wlast;
+    wire                             m_bready;
+    wire                             done_valid;
+    wire [`GV_SLOT_W-1:0]            done_slot;
+    wire [3:0]                       done_status;
+    wire [31:0]                      done_bytes;
+    wire [31:0]                      done_offset;
+
+    gv_odma #(
+        .NUM_STREAMS (NS)
+    ) u_dut (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .desc_flat        (desc_flat),
+        .slot_kill        (slot_kill),
+        .busy             (busy),
+        .bs_valid         (bs_valid),
+        .bs_ready         (bs_ready),
+        .bs_data          (bs_data),
+        .bs_nbytes        (bs_nbytes),
+        .bs_last          (bs_last),
+        .bs_slot          (bs_slot),
+        .ring_base_flat   (ring_base_flat),
+        .ring_size_flat   (ring_size_flat),
+        .ring_rd_ptr_flat (ring_rd_ptr_flat),
+        .ring_wr_ptr_flat (ring_wr_ptr_flat),
+        .ring_clear       (ring_clear),
+        .cpl_done_valid   (cpl_done_valid),
+        .cpl_done_stream  (cpl_done_stream),
+        .m_awvalid        (m_awvalid),
+        .m_awready        (m_awready),
+        .m_awaddr         (m_awaddr),
+        .m_awlen          (m_awlen),
+        .m_wvalid         (m_wvalid),
+        .m_wready         (m_wready),
+        .m_wdata          (m_wdata),
+        .m_wstrb          (m_wstrb),
+        .m_wlast          (m_wlast),
+        .m_bvalid         (m_bvalid),
+        .m_bready         (m_bready),
+        .m_bresp          (m_bresp),
+        .done_valid       (done_valid),
+        .done_slot        (done_slot),
+        .done_status      (done_status),
+        .done_bytes       (done_bytes),
+        .done_offset      (done_offset)
+    );
+
+    // FIXED RING SIZES AND SLOT OWNERS
+    // Slot k always carries stream k modulo NUM_STREAMS (one or two), so the
+    // descriptor holds only the stream field.
+    `define FV_STREAM(slot) ((slot) & (NS - 1))
+    `define FV_DIST(from, to, size) (((to) >= (from)) ? ((to) - (from)) : ((to) + (size) - (from)))
+
+    genvar g;
+    generate
+        for (g = 0; g < `GV_NUM_SLOTS; g = g + 1) begin : g_desc
+            assign desc_flat[g*`GV_D_W +: `GV_D_W] = `FV_STREAM(g);
+        end
+        for (g = 0; g < NS; g = g + 1) begin : g_size
+            assign ring_size_flat[g*32 +: 32] = (g == 0) ? SIZE0 : SIZE1;
+        end
+    endgenerate
+
+    // CYCLE ZERO IS RESET
+    reg first_reg = 1'b1;
+
+    always @(posedge clk) begin
+        first_reg <= 1'b0;
+    end
+
+    always @(*) begin
+        if (first_reg) begin
+            assume (!rst_n);
+        end else begin
+            assume (rst_n);
+        end
+    end
+
+    // PREVIOUS CYCLE
+    reg                       bs_valid_q;
+    reg                       bs_ready_q;
+    reg  [4:0]                bs_nbytes_q;
+    reg                       bs_last_q;
+    reg  [`GV_SLOT_W-1:0]     bs_slot_q;
+    reg  [`GV_NUM_SLOTS-1:0]  kill_q;
+    reg  [`GV_NUM_SLOTS-1:0]  busy_q;
+    reg  [NS*`GV_ADDR_W-1:0]  base_q;
+    reg  [NS*32-1:0]          rd_q;
+    reg  [NS*32-1:0]          wr_q;
+    reg                       bvalid_q;
+    reg                       bready_q;
+    reg  [1:0]                bresp_q;
+
+    always @(posedge clk) begin
+        bs_valid_q  <= bs_valid;
+        bs_ready_q  <= bs_ready;
+        bs_nbytes_q <= bs_nbytes;
+        bs_last_q   <= bs_last;
+        bs_slot_q   <= bs_slot;
+        kill_q      <= slot_kill;
+        busy_q      <= busy;
+        base_q      <= ring_base_flat;
+        rd_q        <= ring_rd_ptr_flat;
+        wr_q        <= ring_wr_ptr_flat;
+        bvalid_q    <= m_bvalid;
+        bready_q    <= m_bready;
+        bresp_q     <= m_bresp;
+    end
+
+    // FRAME BOOKKEEPING OF THE ENVIRONMENT
+    wire                     bs_fire   = bs_valid && bs_ready;
+    wire                     beat_live = bs_fire && !slot_kill[bs_slot];
+    reg                      in_frame_reg;     // a frame has beats left to send
+    reg  [`GV_SLOT_W-1:0]    open_slot_reg;
+    reg  [`GV_NUM_SLOTS-1:0] live_reg;         // frame sent and not yet completed
+    reg  [NS-1:0]            owed_reg;         // DONE reported, completion not yet given
+    reg  [NS-1:0]            stream_open;
+    reg  [NS-1:0]            stream_busy;
+    reg  [`GV_STREAM_W-1:0]  cur_stream_reg;   // stream of the frame the DMA works on
+    reg  [7:0]               wlast_count_reg;  // bursts written and not yet answered
+
+    always @(*) begin
+        stream_open = owed_reg;
+        stream_busy = {NS{1'b0}};
+        for (k = 0; k < `GV_NUM_SLOTS; k = k + 1) begin
+            if (live_reg[k]) begin
+                stream_open[`FV_STREAM(k)] = 1'b1;
+            end
+            if (busy[k] || slot_kill[k]) begin
+                stream_busy[`FV_STREAM(k)] = 1'b1;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            in_frame_reg    <= 1'b0;
+            open_slot_reg   <= {`GV_SLOT_W{1'b0}};
+            live_reg        <= {`GV_NUM_SLOTS{1'b0}};
+            owed_reg        <= {NS{1'b0}};
+            cur_stream_reg  <= {`GV_STREAM_W{1'b0}};
+            wlast_count_reg <= 8'd0;
+        end else begin
+            if (beat_live) begin
+                in_frame_reg   <= !bs_last;
+                open_slot_reg  <= bs_slot;
+                cur_stream_reg <= `FV_STREAM(bs_slot);
+                live_reg[bs_slot] <= 1'b1;
+            end else if (in_frame_reg && slot_kill[open_slot_reg]) begin
+                in_frame_reg <= 1'b0;
+            end
+            for (k = 0; k < `GV_NUM_SLOTS; k = k + 1) begin
+                if ((done_valid && (done_slot == k)) || (slot_kill[k] && !busy[k])) begin
+                    live_reg[k] <= 1'b0;
+                end
+            end
+            for (k = 0; k < NS; k = k + 1) begin
+                if (done_valid && (done_status == `GV_ST_DONE) && (`FV_STREAM(done_slot) == k)) begin
+                    owed_reg[k] <= 1'b1;
+                end else if ((cpl_done_valid && (cpl_done_stream == k)) || owed_drop[k]) begin
+                    owed_reg[k] <= 1'b0;
+                end
+            end
+            wlast_count_reg <= wlast_count_reg + ((m_wvalid && m_wready && m_wlast) ? 8'd1 : 8'd0)
+                                               - ((m_bvalid && m_bready) ? 8'd1 : 8'd0);
+        end
+    end
+
+    // HOST READ POINTER MOVES
+    wire [NS-1:0] rd_forward;
+
+    generate
+        for (g = 0; g < NS; g = g + 1) begin : g_host
+            wire [31:0] size  = ring_size_flat[g*32 +: 32];
+            wire [31:0] moved = `FV_DIST(rd_q[g*32 +: 32], ring_rd_ptr_flat[g*32 +: 32], size);
+            wire [31:0] avail = `FV_DIST(rd_q[g*32 +: 32], wr_q[g*32 +: 32], size);
+            assign rd_forward[g] = (moved <= avail);
+        end
+    endgenerate
+
+    // ENVIRONMENT RULES
+    always @(*) begin
+        if (rst_n && !first_reg) begin
+            // bitstream beats hold until taken, unless their slot is killed
+            if (bs_valid_q && !bs_ready_q && !kill_q[bs_slot_q]) begin
+                assume (bs_valid && (bs_nbytes == bs_nbytes_q) &&
+                        (bs_last == bs_last_q) && (bs_slot == bs_slot_q));
+            end
+
+            // slot_kill stays until the slot has drained
+            for (k = 0; k < `GV_NUM_SLOTS; k = k + 1) begin
+                if (kill_q[k] && (busy_q[k] || busy[k])) begin
+                    assume (slot_kill[k]);
+                end
+            end
+
+            // rings are fixed, and the host read pointer only moves forward up to RING_WR_PTR
+            assume (ring_base_flat == base_q);
+            for (k = 0; k < NS; k = k + 1) begin
+                if (ring_clear[k]) begin
+                    assume (ring_rd_ptr_flat[k*32 +: 32] == 32'd0);
+                end else begin
+                    assume (rd_forward[k]);
+                end
+            end
+
+            // write responses follow their last data beat and hold until taken
+            if (bvalid_q && !bready_q) begin
+                assume (m_bvalid && (m_bresp == bresp_q));
+            end
+        end
+        if (!rst_n) begin
+            assume (ring_rd_ptr_flat == {(NS*32){1'b0}});
+        end
+        for (k = 0; k < NS; k = k + 1) begin
+            assume (ring_base_flat[k*`GV_ADDR_W +: 6] == 6'd0);
+            assume (ring_rd_ptr_flat[k*32 +: 32] < ring_size_flat[k*32 +: 32]);
+            // a ring is changed only on a stopped stream
+            if (ring_clear[k]) begin
+                assume (!stream_open[k] && !stream_busy[k]);
+            end
+        end
+        if (m_bvalid) begin
+            assume (wlast_count_reg != 8'd0);
+        end
+        assume (bs_nbytes <= 5'd16);
+
+        // a frame starts after the previous frame of its stream has completed
+        if (bs_valid && !slot_kill[bs_slot]) begin
+            if (in_frame_reg && !slot_kill[open_slot_reg]) begin
+                assume (bs_slot == open_slot_reg);
+            end else begin
+                assume (!live_reg[bs_slot] && !stream_open[`FV_STREAM(bs_slot)]);
+            end
+        end
+
+        // the control unit completes DONE only after the DMA reported DONE
+        if (cpl_done_valid) begin
+            assume (cpl_done_stream < NS);
+            assume (owed_reg[cpl_done_stream]);
+        end
+    end
+
+
+    // WRITE BEAT POSITION
+    reg  [`GV_ADDR_W-1:0] burst_addr_reg;
+    reg  [7:0]            beat_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            beat_reg <= 8'd0;
+        end else begin
+            if (m_awvalid && m_awready) begin
+                burst_addr_reg <= m_awaddr;
+                beat_reg       <= 8'd0;
+            end
+            if (m_wvalid && m_wready) begin
+                beat_reg <= beat_reg + 8'd1;
+            end
+        end
+    end
+
+    // NO WRITE REACHES THE HOST READ POINTER
+    wire [`GV_ADDR_W-1:0] beat_addr = burst_addr_reg + {beat_reg, 4'd0};
+    wire [`GV_ADDR_W-1:0] cur_base  = ring_base_flat[cur_stream_reg*`GV_ADDR_W +: `GV_ADDR_W];
+    wire [31:0]           cur_size  = ring_size_flat[cur_stream_reg*32 +: 32];
+    wire [31:0]           cur_rd    = ring_rd_ptr_flat[cur_stream_reg*32 +: 32];
+    wire [31:0]           cur_wr    = ring_wr_ptr_flat[cur_stream_reg*32 +: 32];
+    wire [31:0]           beat_ofs  = beat_addr[31:0] - cur_base[31:0];
+    wire                  beat_in   = (beat_addr >= cur_base) && (beat_addr - cur_base < cur_size);
+    wire [31:0]           free_raw  = `FV_DIST(cur_wr, cur_rd, cur_size) + cur_size - 32'd1;
+    wire [31:0]           free_len  = (free_raw >= cur_size) ? free_raw - cur_size : free_raw;
+    wire [15:0]           lane_bad;
+
+    generate
+        for (g = 0; g < 16; g = g + 1) begin : g_lane
+            wire [31:0] offset = beat_ofs + g;
+            assign lane_bad[g] = m_wstrb[g] &&
+                                 (!beat_in || (offset >= cur_size) || (`FV_DIST(cur_wr, offset, cur_size) >= free_len));
+        end
+    endgenerate
+
+    always @(posedge clk) begin
+        if (rst_n && !first_reg && m_wvalid && m_wready) begin
+            assert (lane_bad == 16'd0);
+        end
+    end
+
+`ifdef FV_REACH
+    // REACHABILITY
+    // Run as a separate task that must fail, which shows that the rules above
+    // leave a frame written and reported DONE.
+    always @(posedge clk) begin
+        if (rst_n && !first_reg) begin
+            assert (!(done_valid && (done_status == `GV_ST_DONE) && (done_bytes != 32'd0)));
+        end
+    end
+`endif
+
+endmodule

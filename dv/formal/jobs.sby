@@ -1,0 +1,42 @@
+[tasks]
+records
+records_reach
+progress
+progress_reach
+
+[options]
+records: mode prove
+records_reach: mode cover
+records_reach: depth 18
+progress: mode bmc
+progress: depth 40
+progress_reach: mode bmc
+progress_reach: depth 40
+progress_reach: aigsmt none
+
+[engines]
+records: abc pdr
+records_reach: smtbmc yices
+progress: abc bmc3
+progress_reach: abc bmc3
+
+[script]
+records: read_slang -D CHECK_JOBS -I . gv_defs.vh gv_ctrl_stream.v gv_ctrl_stream_fv.sv --top gv_ctrl_stream_fv
+records_reach: read_slang -D CHECK_JOBS -I . gv_defs.vh gv_ctrl_stream.v gv_ctrl_stream_fv.sv --top gv_ctrl_stream_fv
+progress: read_slang -D CHECK_PROGRESS -G WAIT_BOUND=16 -I . gv_defs.vh gv_ctrl.v gv_ctrl_axil.v gv_ctrl_seq.v gv_ctrl_stream.v gv_ctrl_fv.sv --top gv_ctrl_fv
+progress_reach: read_slang -D CHECK_PROGRESS -D FV_REACH -G WAIT_BOUND=16 -I . gv_defs.vh gv_ctrl.v gv_ctrl_axil.v gv_ctrl_seq.v gv_ctrl_stream.v gv_ctrl_fv.sv --top gv_ctrl_fv
+prep
+flatten
+memory_map -formal
+techmap
+opt -fast
+setundef -anyseq
+
+[files]
+../../rtl/include/gv_defs.vh
+../../rtl/ctrl/gv_ctrl.v
+../../rtl/ctrl/gv_ctrl_axil.v
+../../rtl/ctrl/gv_ctrl_seq.v
+../../rtl/ctrl/gv_ctrl_stream.v
+gv_ctrl_stream_fv.sv
+gv_ctrl_fv.sv
