@@ -125,6 +125,7 @@ module tb_fme;
     int     md_hold;                 // extra cycles before MD reads a buffer
     int     killed_drops;
     bit     kill_waiting;            // kill a token that waits at the input
+    bit     kill_on_satd;            // kill in a cycle that holds a SATD result
 
     always @(posedge clk) begin
         cycle <= cycle + 1;
@@ -164,6 +165,14 @@ module tb_fme;
 
     always @(posedge clk) begin
         if (rst_n && win_done) win_done_count++;
+    end
+
+    // Every lane pick retires a step in flight, so none may follow a kill
+    always @(posedge clk) begin
+        if (rst_n && u_dut.pick_valid && !u_dut.tab_busy_reg[u_dut.pick_tag]) begin
+            $error("lane pick of step tag %0d, which is not in flight", u_dut.pick_tag);
+            errors++;
+        end
     end
 
     // RESULT CHECK
@@ -399,12 +408,21 @@ module tb_fme;
             cur_mbx = n % wmb;
             cur_mby = n / wmb;
             if (n == kill_at) begin
-                repeat (100 + $urandom % 150) @(posedge clk);
+                if (kill_on_satd) begin
+                    do @(negedge clk); while (!u_dut.satd_valid[0]);
+                end else begin
+                    repeat (100 + $urandom % 150) @(posedge clk);
+                end
                 if (u_dut.buf_busy == 2'b00) begin
                     $error("kill test expected a buffer held by MD");
                     errors++;
                 end
-                slot_kill[slot] <= 1'b1;
+                // Set at the falling edge so that the flush meets the SATD result at the next rising edge
+                if (kill_on_satd) begin
+                    slot_kill[slot] = 1'b1;
+                end else begin
+                    slot_kill[slot] <= 1'b1;
+                end
                 repeat (3) @(posedge clk);
                 if (busy[slot] || u_dut.buf_busy != 2'b00) begin
                     $error("killed slot still busy or holding buffers");
@@ -458,6 +476,7 @@ module tb_fme;
         md_hold        = 0;
         killed_drops   = 0;
         kill_waiting   = 0;
+        kill_on_satd   = 0;
         repeat (5) @(posedge clk);
         rst_n <= 1'b1;
         @(posedge clk);
@@ -482,6 +501,16 @@ module tb_fme;
         md_hold = 0;
         if (killed_drops != 3) begin
             $error("MD model dropped %0d killed MBs, expected 3", killed_drops);
+            errors++;
+        end
+        // Kill while a SATD result leaves the lanes
+        md_hold = 2000;
+        kill_on_satd = 1;
+        run_frame(1, 1, 2, 2, 26, 10, 0, -1, 1, 1);
+        kill_on_satd = 0;
+        md_hold = 0;
+        if (killed_drops != 4) begin
+            $error("MD model dropped %0d killed MBs, expected 4", killed_drops);
             errors++;
         end
         run_frame(3, 1, 2, 1, 26, 8, 1, -1, 1, -1);
