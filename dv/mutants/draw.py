@@ -7,7 +7,7 @@ import re
 import subprocess
 
 TABLE = os.path.join(os.path.dirname(__file__), "mutants.tsv")
-FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "verdict"]
 
 # Fixed operator list, tried in this order on a drawn line
 OPERATORS = [

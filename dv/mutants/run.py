@@ -8,12 +8,31 @@ import shutil
 import subprocess
 import sys
 
-TABLE = os.path.join(os.path.dirname(__file__), "mutants.tsv")
+HERE = os.path.dirname(__file__)
+TABLE = os.path.join(HERE, "mutants.tsv")
+MAX_WAIVED = 2
+
+
+ERROR_LIMIT = 50
 
 
 def run(command, log):
+    """Run a command into a log. A test that has reported ERROR_LIMIT errors has failed, so it is
+    stopped there: a mutant can make a checker fire every cycle and the log grow without end."""
+    errors = 0
     with open(log, "w") as handle:
-        return subprocess.run(command, shell=True, stdout=handle, stderr=subprocess.STDOUT).returncode
+        process = subprocess.Popen(command, shell=True, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                   text=True, errors="replace", start_new_session=True)
+        for line in process.stdout:
+            handle.write(line)
+            if line.startswith(("ERROR", "FATAL", "%Error")):
+                errors += 1
+                if errors >= ERROR_LIMIT:
+                    handle.write("mutant run stopped after %d errors\n" % errors)
+                    os.killpg(process.pid, 9)
+                    break
+        process.wait()
+    return 1 if errors >= ERROR_LIMIT else process.returncode
 
 
 def judge(row, build, sim):
@@ -22,9 +41,12 @@ def judge(row, build, sim):
     shutil.copytree("rtl", os.path.join(work, "rtl"))
     target = os.path.join(work, row["file"])
     lines = open(target).read().split("\n")
-    number = int(row["line"]) - 1
-    if lines[number].strip() != row["old"]:
+    drawn = int(row["line"]) - 1
+    # Edits above a drawn line move it: the nearest line with the same text is the one drawn
+    places = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if not places:
         return "GONE %s %s:%s" % (row["id"], row["file"], row["line"])
+    number = min(places, key=lambda index: abs(index - drawn))
     lines[number] = lines[number].replace(row["old"], row["new"])
     open(target, "w").write("\n".join(lines))
 
@@ -48,6 +70,37 @@ def judge(row, build, sim):
     return "KILLED %s by %s" % (row["id"], test)
 
 
+def verdict_problem(row):
+    verdict = row.get("verdict")
+    if not verdict or verdict == "test":
+        return None
+    if verdict.startswith("equivalent "):
+        proof = os.path.join(HERE, verdict[len("equivalent "):])
+        return None if os.path.isfile(proof) else "proof %s missing" % proof
+    if verdict.startswith("waived: ") and verdict[len("waived: "):].strip():
+        return None
+    return "unknown verdict '%s'" % verdict
+
+
+def settle(row, outcome):
+    """Weigh an outcome against the row's verdict; the second value says whether the run fails."""
+    verdict = row.get("verdict") or ""
+    problem = verdict_problem(row)
+    if outcome.startswith("KILLED"):
+        if verdict.startswith("equivalent"):
+            return outcome + ", but its verdict is " + verdict, True
+        return outcome, False
+    if not outcome.startswith("SURVIVED"):
+        return outcome, False
+    if problem is not None:
+        return "%s (%s)" % (outcome, problem), True
+    if verdict.startswith("equivalent"):
+        return "EQUIVALENT %s, proof %s" % (row["id"], verdict[len("equivalent "):]), False
+    if verdict.startswith("waived"):
+        return "WAIVED %s, %s" % (row["id"], verdict[len("waived: "):]), False
+    return outcome, True
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/mutants")
@@ -57,17 +110,33 @@ def main():
     units = set(args.units.split())
 
     with open(TABLE) as handle:
-        rows = list(csv.DictReader(handle, delimiter="\t"))
+        rows = list(csv.DictReader(handle, delimiter="\t", quoting=csv.QUOTE_NONE))
+    bad = [(row["id"], verdict_problem(row)) for row in rows if verdict_problem(row)]
+    waived = [row["id"] for row in rows if (row.get("verdict") or "").startswith("waived")]
+    if bad or len(waived) > MAX_WAIVED:
+        for ident, problem in bad:
+            print("TABLE %s: %s" % (ident, problem))
+        if len(waived) > MAX_WAIVED:
+            print("TABLE: %d waivers (%s), at most %d allowed" % (len(waived), " ".join(waived), MAX_WAIVED))
+        sys.exit(1)
     selected = [row for row in rows if row["unit"] in units]
     with concurrent.futures.ThreadPoolExecutor(max_workers=os.cpu_count()) as pool:
         outcomes = list(pool.map(lambda row: judge(row, args.build, sim), selected))
-    for line in outcomes:
+    failed = False
+    settled = []
+    for row, outcome in zip(selected, outcomes):
+        line, fails = settle(row, outcome)
+        failed = failed or fails
+        settled.append(line)
         print(line)
     killed = sum(line.startswith("KILLED") for line in outcomes)
     survived = sum(line.startswith("SURVIVED") for line in outcomes)
     unbuilt = len(outcomes) - killed - survived
-    print("mutants: %d killed, %d survived, %d not built" % (killed, survived, unbuilt))
-    sys.exit(1 if survived else 0)
+    equivalent = sum(line.startswith("EQUIVALENT") for line in settled)
+    waived = sum(line.startswith("WAIVED") for line in settled)
+    print("mutants: %d killed, %d survived (%d equivalent, %d waived), %d not built or gone"
+          % (killed, survived, equivalent, waived, unbuilt))
+    sys.exit(1 if failed else 0)
 
 
 if __name__ == "__main__":
