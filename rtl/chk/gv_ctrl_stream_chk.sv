@@ -3,7 +3,7 @@
 
 module gv_ctrl_stream_chk #(
     parameter CFG_W          = 290,
-    parameter PROGRESS_LIMIT = 1000000   // live cycles a stream may wait for its next record
+    parameter PROGRESS_LIMIT = 120000000 // sixteen frames of 8,704 MBs at 720 cycles, with margin
 ) (
     input wire       clk,
     input wire       rst_n,
