@@ -197,10 +197,12 @@ def run_quiet(function, args):
 # each test and fails only when a test cannot be run (no build, no start, a
 # time-out or a missing file list), and it names
 # any test that now passes so that it can move to the regression suite.
+# A test with a suite of its own (the throughput run) is in neither and is
+# run by name only.
 def run_suite(args):
     tests = load_tests()
     names = [name for name, test in tests.items()
-             if ("known_issue" in test) == (args.suite == "known")]
+             if "suite" not in test and ("known_issue" in test) == (args.suite == "known")]
     make_clips({"clips": [SELFTEST_CLIP]}, ROOT / args.build_dir / "clips")
     for name in names:
         make_clips(tests[name], ROOT / args.build_dir / "clips")
@@ -258,7 +260,7 @@ def main():
     if args.list:
         for name, test in load_tests().items():
             known = "known_issue" in test
-            if args.list == "all" or (args.list == "known") == known:
+            if args.list == "all" or ("suite" not in test and (args.list == "known") == known):
                 print(name)
         return 0
     if args.suite:

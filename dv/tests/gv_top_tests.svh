@@ -686,6 +686,68 @@ task automatic test_e2e_qp0();
           $sformatf("%0d bytes in a frame of %0d macroblocks", board.max_frame_bytes, mbs));
 endtask
 
+// THROUGHPUT
+// An IDR and one P frame at 1920x1080 under the throughput memory profile.
+// Each frame is timed from the first source read of its job to the cycle the
+// host pops its record, so the interrupt service is counted in the figure.
+task automatic test_tp_1080p();
+    gv_stream_cfg cfg = clip_cfg(0, 28);
+    gv_stream_state s;
+    gv_job jobs[2];
+    longint first_read[string];
+    longint popped[2] = '{-1, -1};
+    longint start;
+    int mbs = cfg.width_mbs() * cfg.height_mbs();
+    real per_mb;
+
+    // A 1080p frame takes millions of cycles between records.
+    stall_cycles = 20000000;
+    cfg.level_idc = 40;
+    cfg.ring_size = 4 * 1024 * 1024;
+    start_services();
+    start_stream(0, cfg);
+    s = board.state(0);
+
+    // The regions exist before JOB_PUSH is written, so a read issued before
+    // the push task returns is still seen.
+    fork
+        forever begin
+            @(posedge clk);
+            if (axi.arvalid === 1'b1 && axi.arready === 1'b1) begin
+                gv_region region = mem.find_region(axi.araddr, axi.araddr);
+                if (region != null && region.kind == REGION_SOURCE && !first_read.exists(region.name))
+                    first_read[region.name] = cycle;
+            end
+            for (int f = 0; f < 2; f++)
+                if (popped[f] < 0 && s.records > f) popped[f] = cycle;
+        end
+    join_none
+
+    for (int f = 0; f < 2; f++) begin
+        host.push(0, f, jobs[f]);
+        jobs[f].expect_idr = (f == 0);
+    end
+    finish_streams();
+    check(s.done_frames == 2, "an IDR and a P frame expected DONE");
+
+    for (int f = 0; f < 2; f++) begin
+        start = -1;
+        foreach (jobs[f].regions[i])
+            if (first_read.exists(jobs[f].regions[i].name) &&
+                (start < 0 || first_read[jobs[f].regions[i].name] < start))
+                start = first_read[jobs[f].regions[i].name];
+        if (start < 0 || popped[f] < start) begin
+            check(0, $sformatf("frame %0d: no source read or record to time", f));
+            continue;
+        end
+        per_mb = real'(popped[f] - start) / mbs;
+        $display("tp_1080p: %s frame, %0d cycles from the first source read to the record, %0d MBs, %.1f cycles per MB",
+                 (f == 0) ? "IDR" : "P", popped[f] - start, mbs, per_mb);
+        if (f == 1)
+            check(per_mb <= 720.0, $sformatf("P frame takes %.1f cycles per MB, limit 720", per_mb));
+    end
+endtask
+
 task automatic run_test(string name);
     case (name)
         "reg_basic":      test_reg_basic();
@@ -707,6 +769,7 @@ task automatic run_test(string name);
         "e2e_level31":    test_e2e_level31();
         "e2e_abort_slices":    test_e2e_abort_slices();
         "e2e_overflow_slices": test_e2e_overflow_slices();
+        "tp_1080p":       test_tp_1080p();
         default: $fatal(1, "unknown test %s", name);
     endcase
 endtask
