@@ -44,7 +44,7 @@ unit_dir = $(or $(VDIR_$(1)),$(1))
 # TOP-LEVEL TESTS
 TOP_TESTS  ?=
 
-.PHONY: all ci lint elab test unit top known model mutants synth clean
+.PHONY: all ci lint elab test unit top known model mutants synth throughput formal clean
 all: lint test elab
 
 # CONTINUOUS INTEGRATION: every check runs, then one summary line
@@ -100,6 +100,14 @@ top:
 # Known-issue tests: run and reported, failing only when one cannot build or start
 known:
 	SIM_RUN='$(SIM_TOP)' python3 dv/scripts/run_top.py --suite known --jobs $(JOBS) --build-dir $(BUILD)/known
+
+# THROUGHPUT: one 1080p IDR and P frame under the throughput memory profile (outside CI)
+throughput:
+	SIM_RUN='$(SIM_TOP)' python3 dv/scripts/run_top.py --test tp_1080p --build-dir $(BUILD)/throughput
+
+# FORMAL PROOFS
+formal:
+	FORMAL_BUILD=$(abspath $(BUILD))/formal dv/formal/run.sh
 
 # REFERENCE MODEL: builds and runs its own self-tests
 model:

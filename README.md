@@ -1,0 +1,107 @@
+# Guapore-VENC
+
+Guapore-VENC is a multi-stream H.264 Constrained Baseline encoder written in
+Verilog-2005. One macroblock pipeline at 384 MHz is shared by up to 16
+streams, each with its own configuration, job queue and output ring. The
+block ends at a 32-bit AXI4-Lite register slave, a 128-bit AXI4 master and one
+interrupt line.
+
+```
+            AXI4-Lite                                          irq
+               |                                                ^
+        +------v------------------------------------------------+---+
+        | gv_ctrl: registers, 16 contexts, jobs, scheduler, gv_rc     |
+        +------+------------------------------------------------------+
+               | MB tokens, frame descriptors, kill
+        +------v-----+   +--------+   +--------+   +--------------------+
+ AXI R  | gv_fetch   |-->| gv_ime |-->| gv_fme |-->| gv_md              |
+ <----->| source buf |   +--------+   +--------+   | gv_intra gv_tq     |
+        | window     |<-- window and source reads --| gv_rate            |
+        +------------+                             +----+----------+----+
+                                                        |          |
+                                               +--------v--+  +----v-----+
+                                               | gv_bsw    |  | gv_dbf   |
+                                               +-----+-----+  +----+-----+
+                                                     |             |
+                                               +-----v-----+       |
+                                               | gv_odma   |       |
+                                               +-----+-----+       |
+                                                     |  AXI W      |
+                                               +-----v-------------v-----+
+                                               | gv_axi_wr_arb           |
+                                               +-------------------------+
+```
+
+## Documents
+
+- `doc/interface.rst`: ports, registers, jobs, rings, AXI behaviour, reset.
+- `doc/architecture.rst`: pipeline, unit boundaries, memories and control.
+- `doc/algorithms.rst`: every encoder decision to the bit.
+- `doc/design_review.rst`: review findings and the tests that cover them.
+- `doc/verification.rst`: test plan, cover points and known issues.
+- `sw/gv_venc_regs.h`: register header for software.
+- `tools/README.rst`: which tool runs each step, and their versions.
+
+## Building and testing
+
+The test command, which CI runs through `.ci/run`:
+
+```
+make -j$(nproc) ci
+```
+
+It runs `make lint` (Verilator -Wall and slang on the default, intra-only
+and single-stream builds), `make elab` (synthesis lint of each build for
+latches, loops, undriven and multiply driven nets), `make unit` and
+`make top` (self-checking unit and top-level tests from random initial state
+with assertions on) and `make mutants`. It needs ffmpeg and NumPy, which
+`.ci/run` installs.
+
+## Status
+
+What works, each figure with the make target that measured it:
+
+- One stream and several streams encode I and P frames end to end through
+  the top level. Every stream that the top-level tests produce is decoded by
+  ffmpeg equal to the reconstruction the encoder wrote, and ffprobe reports
+  Constrained Baseline (`make top`, 19 tests and the testbench self-test;
+  list and PSNR figures in `doc/verification.rst`).
+- The hardware streams of e2e_qcif (IDR and eight P frames), e2e_narrow,
+  e2e_crop and e2e_qp0 were compared with the reference model and are byte
+  for byte and reconstruction identical. The top-level tests with the model
+  switched on (e2e_reconfig, e2e_level31) compare every DONE frame with it.
+- Reconfiguration with queued jobs, rejected configurations, ring changes,
+  ring overflow, bus errors, abort and reset under traffic at the top level
+  (`make top`). Abort drains took 234 to 314 cycles against the 4,000-cycle
+  target (`make top`, e2e_abort and e2e_abort_slices).
+- Unit testbenches of every unit (`make unit`), the reference model's own
+  self-tests with ffmpeg decodes (`make model`), Verilator -Wall and slang on
+  the three shipped builds (`make lint`), synthesis lint (`make elab`), and
+  the mutant table (`make mutants`).
+
+Stage cycles per macroblock, measured by the unit tests (`make unit`):
+
+| Stage | Budget | Measured |
+| --- | --- | --- |
+| Fetch, read bursts per MB | 27 | 27.00 |
+| IME | 600 | 559 |
+| FME | 560 | 536 |
+| MD, first decision, worst and mean | 640 | 521 and 440 |
+| DBF, between MB starts | 400 | 320 |
+
+Not yet measured or not met, with the reasons in the known-issues list of
+`doc/verification.rst`:
+
+- The 1080p throughput target (720 cycles per MB) and the 60-frame rate
+  target have make targets of their own and no figure yet.
+- Synthesis of the default build at the slow corner with the RAMs as black
+  boxes (`make synth`): 1,073,405 cells, 205,113 of them registers, area
+  157,571 um2, and the 2.604 ns clock missed by 94 ps by the synthesis
+  estimate. The worst path runs from FME's window request into the fetch
+  unit's bank address.
+- The context table of the control unit and the deblocking working array are
+  in flops, not RAM macros. Place and route has not been run.
+- MB-level rate control is not built. Line and branch coverage has not been
+  collected.
+
+Tools: `tools/README.rst` names the tool that runs each step.
