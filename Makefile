@@ -50,7 +50,7 @@ all: lint test elab
 # CONTINUOUS INTEGRATION: every check runs, then one summary line
 ci:
 	@rm -rf $(BUILD)/ci ; mkdir -p $(BUILD)/ci
-	@for t in lint elab unit model top known mutants ; do \
+	@for t in lint elab unit model top known mutants formal ; do \
 	  if $(MAKE) --no-print-directory $$t > $(BUILD)/ci/$$t.log 2>&1 ; then echo "PASS $$t" ; echo $$t >> $(BUILD)/ci/passed ; \
 	  else echo "FAIL $$t" ; tail -40 $(BUILD)/ci/$$t.log ; echo $$t >> $(BUILD)/ci/failed ; fi ; \
 	done
