@@ -114,7 +114,7 @@ model:
 	BUILD_DIR=$(BUILD)/model dv/model/tests/run_model_tests.sh
 
 # MUTANTS of the units whose own tests pass
-MUTANT_UNITS ?= ctrl rc odma wrarb fetch dbf bsw tq rate intra ime fme interp
+MUTANT_UNITS ?= ctrl rc odma wrarb fetch dbf bsw tq rate intra ime fme interp md
 mutants:
 	SIM_RUN="$(SIM_RUN_CMD)" python3 dv/mutants/run.py --build $(BUILD)/mutants --units "$(MUTANT_UNITS)"
 

@@ -351,8 +351,9 @@ Design review cases
      - e2e_narrow
      - passes
    * - DR-2
-     - 1080p throughput run
-     - not built in this testbench
+     - tp_1080p (``make throughput``)
+     - passes: 559.3 cycles per MB on a 1080p P frame under the throughput
+       profile, against 720
    * - DR-3
      - e2e_abort, e2e_abort_slices
      - passes, with drains of 287, 314 and 234 cycles against
@@ -374,8 +375,7 @@ Design review cases
      - passes, every NAL unit over the limit counted in OVERSIZE
    * - DR-8
      - e2e_reconfig
-     - fails, a job pushed before a commit is coded with that commit's
-       deblocking offsets
+     - passes, every DONE frame compared with the model
    * - R2-1
      - e2e_badcfg
      - passes
@@ -538,27 +538,108 @@ after that, so its PSNR is not reached.
      - not reached
      - fail, differs from the model from the third frame
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on harnesses in ``dv/formal`` at small
+sizes. Every property is also a concurrent assertion of a bound checker, so
+it runs in every simulation as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Harness
+     - Depth
+     - Checker assertion
+   * - A dispatched job gets exactly the configuration committed as its
+       generation
+     - gv_ctrl_stream, one stream
+     - 20 cycles
+     - a_commit_atomic
+   * - A descriptor slot is written only while its frame is not in flight
+     - gv_ctrl, one stream
+     - 40 cycles, which reach no dispatch
+     - a_desc_free
+   * - No ring write reaches the host read pointer
+     - gv_odma, one stream, 64-byte ring
+     - 15 cycles, one short frame
+     - a_ring_room
+   * - Every accepted job gets exactly one record, in push order
+     - gv_ctrl_stream
+     - unbounded
+     - a_no_lost_or_extra, a_record_order
+   * - A record follows within 16 live cycles under fair units
+     - gv_ctrl, one stream
+     - 40 cycles, CONFIG_ERROR and CANCELLED records only
+     - a_record_progress (as a bound on waiting)
+
+Reachability tasks check that each harness reaches a dispatch, a DONE
+frame and every record type, so that the assumptions do not hide the
+property. The environment of each harness is written as assumptions in its
+file.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds 34 deliberate test bugs, one-line faults
+drawn with shuf, half in control logic. The first 30 were drawn from the
+units whose own tests passed when the table was made. Mode decision was
+being rewritten then, and its four rows were drawn once its rewrite passed
+its tests. ``make mutants`` applies each to a copy of the RTL and runs its
+unit test. On the last run 29 were killed by their tests, 3 were proved
+equivalent by eqy (M16, M20 and M21, extra loop passes that only write
+outside their vector), and 2 are waived with their reasons in the table
+(M04 and M19).
+
 Known issues
 ------------
 
-The test below stays in the known-issue suite of
-``dv/tests/top_tests.json``, with its reason:
+No top-level test fails. The items below are targets not yet measured or
+not met, features not built, and weaknesses found by probes, helpers or
+reasoning.
 
-* e2e_reconfig (with the model): a job pushed before a COMMIT is coded
-  with the deblocking offsets of that later COMMIT, while its record carries
-  its own generation. The slice headers and reconstructions differ from the
-  model from the third frame on, and the control unit's checker
-  a_commit_atomic fires once a frame. The interface note (Commit and generation) keeps the
-  configuration of jobs pushed before a COMMIT, so this is a design fault
-  (DR-8).
+* MB-level rate control is not built. ``rc_mb_qp`` gives the frame QP, and
+  the 60-frame rate target has no test.
+* The pruning target (3% more bits than exhaustive RDO) is measured only
+  by hand with the reference model (1.3% at most on three QCIF clips). It
+  has no make target.
+* tp_1080p measures one clip at one QP with early skip off, and times each
+  frame from its first source read to the host's pop, so the figure is per
+  frame, not steady state.
+* Synthesis of the default build misses the clock by 94 ps by the
+  synthesis estimate (``make synth``), on a path from FME's window request
+  to the fetch unit's bank address. Place and route (``make pnr``) is not
+  built.
+* The control unit's context table and the deblocking working array
+  (5,120 bits) are in flops, against the rule that arrays over 4,096 bits
+  are macros. ``make synth`` raises the memory limit for the latter.
+* The RAM wrappers are not mapped to the PDK's macros yet.
+* Line and branch coverage has not been collected. The unit testbenches
+  of fetch, deblocking, IME and the interpolators fail under Verilator,
+  probably from sampling right after the clock edge.
+* The formal slot task reaches no dispatch, the ring proof covers one
+  short frame, and progress is proved only for records that need no
+  frame.
+* The single-stream and intra-only builds are linted, elaborated and unit
+  tested, but have no top-level test.
+* The MD unit test checks every record and reconstruction, P_Skip and
+  I_PCM against the chosen candidate, but not the whole shortlist. The
+  top-level comparison with the model covers the decisions of the tests
+  that use it.
+* A fault in the intra rounding offset at QP 18 to 23 was not caught by the
+  transform unit's test: no reachable coefficient lands on that boundary.
+* After an abort, up to about 30 cycles of MD blocks in flight land in
+  candidate registers before the next macroblock clears them. No assertion
+  covers it.
+* The writer moves one byte a cycle. A 3,200-bit macroblock with the worst
+  emulation prevention takes about 600 cycles by count, not by test.
+* gv_md.v (1,361 lines), gv_ctrl_stream.v and gv_fme.v are over the
+  600-line split guideline. Synthesis lint still warns of 16 reads that can
+  pass the end of arrays whose size is not a power of two in IME and FME.
 
 Gaps and weaknesses that no test reports as a failure:
 
-* The interface note (AXI master) allows a short read only at the right
-  edge of a source row, while the encoder algorithms note (Reference
-  window) reads a window group with ``min(4, WMB - 4G)`` beats. The memory
-  model holds reference reads to the latter, that is to the right edge of
-  the 16 * WMB reference row. The two notes should say the same.
 * The source plane check of "read in full" compares the number of bytes
   read with the plane size. It does not prove that every byte was read.
 * The ring check can miss a late overwrite, as described under Memory
@@ -571,10 +652,5 @@ Gaps and weaknesses that no test reports as a failure:
   abort, but not that the aborted stream's macroblocks were queued behind
   it inside the pipeline, which the ports do not show.
 * The random schedules of abort, reconfiguration, force-IDR and reset are
-  not built, nor the 1080p throughput run (DR-2).
-* The throughput, rate-control and pruning targets are not measured by
-  this testbench.
-* Covergroup results have not been collected, and line and branch coverage
-  has not been run.
-* The testbench instantiates the default build only. The single-stream and
-  no-inter builds have no top-level test.
+  not built.
+* Covergroup results have not been collected.
