@@ -36,16 +36,17 @@ the known-issues list there.
        could land only after MD went idle, about 900 cycles per MB.
      - Window copies of 16 strips, source buffer of eight slots, fetch one
        group ahead, 27 bursts per MB.
-     - 1080p P-frame throughput run (make throughput). Fetch unit test
-       reports bursts per MB and lead cycles.
+     - 1080p P-frame throughput run (tp_1080p, make throughput). Fetch unit
+       test reports bursts per MB and lead cycles.
    * - DR-3
      - high
      - An abort behind another stream's small-slice MBs waited about 4,200
        cycles in MD before any AXI drain.
      - Stages drop killed MBs from their inputs at once and abandon a
        killed MB at the next 4x4 block boundary.
-     - Random abort test measuring the drain against 4,000 cycles
-       (e2e_abort).
+     - Abort tests measuring the drain against 4,000 cycles, one behind a
+       small-slice stream and one during reference writeback (e2e_abort,
+       e2e_abort_slices). A random abort schedule is not built yet.
    * - DR-4
      - high
      - A dropped IDR left the next frame a P frame without a valid
@@ -53,7 +54,8 @@ the known-issues list there.
      - The write position returns to the frame start, the record reports
        zero bytes, and stream state updates only on DONE.
      - Ring overflow on an IDR and on a multi-slice P frame, each followed
-       by a decode of the ring (e2e_overflow). Output DMA unit test.
+       by a decode of the ring (e2e_overflow, e2e_overflow_slices). Output
+       DMA unit test.
    * - DR-5
      - high
      - A resize commit with three jobs queued made those jobs run at the new
@@ -85,8 +87,8 @@ the known-issues list there.
        in flight at an MB set by bus timing.
      - Every field that affects encoding is per-stream configuration
        committed at frame boundaries.
-     - Random reconfiguration test changing the threshold during traffic,
-       compared against the model (e2e_reconfig).
+     - Reconfiguration test changing the threshold and the deblocking
+       offsets between pushes, compared against the model (e2e_reconfig).
    * - R2-1
      - high
      - A rejected configuration let jobs pushed after it run at the old

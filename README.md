@@ -66,10 +66,9 @@ What works, each figure with the make target that measured it:
   ffmpeg equal to the reconstruction the encoder wrote, and ffprobe reports
   Constrained Baseline (`make top`, 19 tests and the testbench self-test;
   list and PSNR figures in `doc/verification.rst`).
-- The hardware streams of e2e_qcif (IDR and eight P frames), e2e_narrow,
-  e2e_crop and e2e_qp0 were compared with the reference model and are byte
-  for byte and reconstruction identical. The top-level tests with the model
-  switched on (e2e_reconfig, e2e_level31) compare every DONE frame with it.
+- The top-level tests e2e_qcif (an IDR and eight P frames), e2e_reconfig
+  and e2e_level31 compare every frame with the bit-exact reference model,
+  bytes and reconstruction, and find no difference (`make top`).
 - Reconfiguration with queued jobs, rejected configurations, ring changes,
   ring overflow, bus errors, abort and reset under traffic at the top level
   (`make top`). Abort drains took 234 to 314 cycles against the 4,000-cycle
@@ -78,6 +77,11 @@ What works, each figure with the make target that measured it:
   self-tests with ffmpeg decodes (`make model`), Verilator -Wall and slang on
   the three shipped builds (`make lint`), synthesis lint (`make elab`), and
   the mutant table (`make mutants`).
+
+A 1080p P frame takes 559.3 cycles per macroblock under the throughput
+memory profile (read latency 20 to 120 cycles, 10% ready backpressure),
+against the target of 720 (`make throughput`, one clip at QP 28, timed from
+the frame's first source read to the host's pop of its record).
 
 Stage cycles per macroblock, measured by the unit tests (`make unit`):
 
@@ -92,8 +96,8 @@ Stage cycles per macroblock, measured by the unit tests (`make unit`):
 Not yet measured or not met, with the reasons in the known-issues list of
 `doc/verification.rst`:
 
-- The 1080p throughput target (720 cycles per MB) and the 60-frame rate
-  target have make targets of their own and no figure yet.
+- The 60-frame rate target has no test, because MB-level rate control is
+  not built. The pruning target is measured only by hand with the model.
 - Synthesis of the default build at the slow corner with the RAMs as black
   boxes (`make synth`): 1,073,405 cells, 205,113 of them registers, area
   157,571 um2, and the 2.604 ns clock missed by 94 ps by the synthesis
