@@ -212,7 +212,8 @@ Tests
        push to a full stream, pop with no record, RING_RD_PTR at the ring
        size, and four records collected by polling
    * - e2e_qcif
-     - one stream at 176x144, an IDR and eight P frames of testsrc2
+     - one stream at 176x144, an IDR and eight P frames of testsrc2, every
+       frame compared with the reference model
    * - e2e_crop
      - 100x60 and 90x50 side by side, three frames each, with the byte by
        byte source plane check
@@ -271,6 +272,11 @@ Tests
      - commits of the early-skip threshold and the deblocking offsets at
        random between pushes of 64x48 frames, each frame compared with the
        reference model under the configuration of its own job
+   * - tp_1080p
+     - one 1920x1080 stream, an IDR and a P frame under the throughput
+       profile. It fails if the P frame takes over 720 cycles per MB, timed
+       from its first source read to the pop of its record. It runs in
+       ``make throughput``, outside the regression suite
    * - e2e_force_idr
      - FORCE_IDR written while a P frame is in flight. The next job must be
        an IDR, and the request must be consumed
@@ -396,17 +402,18 @@ Results
 -------
 
 The figures below come from ``make top`` (regression suite) and ``make
-known`` (known-issue suite) at seed 1, in the simulator from random initial
+throughput`` at seed 1, in the simulator from random initial
 state with assertions on (every bound checker in ``rtl/chk``), against the
 RTL tree as it stood when this note was written. ``make top`` ran the
-self-test and 18 tests on 8 jobs in 5 minutes 14 seconds of wall-clock time,
+self-test and 19 tests on 8 jobs in about 5 minutes of wall-clock time,
 while other jobs shared the same 8 cores. A pass means that the simulation
 ended without an error and that the stream check passed, so ffmpeg decoded
 every frame without a message, equal to the reconstruction, and ffprobe
 reported Constrained Baseline. PSNR is luma against the source over the
 DONE frames, and 99.00 stands for a frame equal to the source. The
-known-issue test fails in simulation, and the suite runs no stream check
-after that, so its PSNR is not reached.
+known-issue suite is empty. e2e_qcif and e2e_reconfig also compare every
+frame with the reference model, and their rows are from runs with that
+comparison.
 
 .. list-table::
    :header-rows: 1
@@ -532,11 +539,17 @@ after that, so its PSNR is not reached.
      - 48.30 / 50.13
      - pass
    * - e2e_reconfig (model)
-     - known
+     - top
      - 8
-     - 71,320
-     - not reached
-     - fail, differs from the model from the third frame
+     - 69,719
+     - 35.42 / 36.09
+     - pass, 8 frames equal to the model
+   * - tp_1080p
+     - throughput
+     - 2
+     - 8,620,502
+     - 47.05 / 47.48
+     - pass, P frame 559.3 cycles per MB against 720, IDR 497.1
 
 Formal proofs
 -------------
