@@ -16,12 +16,12 @@ jobs.sby records PASS
 jobs.sby records_reach PASS
 jobs.sby progress PASS
 jobs.sby progress_reach FAIL
+commit.sby known PASS
 "
 
 # KNOWN ISSUES: file, task, outcome while the issue stands
 # A known issue is reported and fails the run only when its task cannot run.
 KNOWN="
-commit.sby known FAIL
 "
 
 run_task() {
