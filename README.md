@@ -52,10 +52,13 @@ make -j$(nproc) ci
 
 It runs `make lint` (Verilator -Wall and slang on the default, intra-only
 and single-stream builds), `make elab` (synthesis lint of each build for
-latches, loops, undriven and multiply driven nets), `make unit` and
-`make top` (self-checking unit and top-level tests from random initial state
-with assertions on) and `make mutants`. It needs ffmpeg and NumPy, which
-`.ci/run` installs.
+latches, loops, undriven and multiply driven nets), `make unit`,
+`make model` (the reference model's self-tests), `make top` and
+`make known` (self-checking top-level tests from random initial state with
+assertions on), `make mutants` and `make formal`, and ends with one
+`N passed, N failed` line. It took 14.5 minutes on 8 cores. It needs ffmpeg
+and NumPy, which `.ci/run` installs. `make throughput` and `make synth` run
+outside CI.
 
 ## Status
 
