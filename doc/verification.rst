@@ -609,7 +609,7 @@ Known issues
 ------------
 
 No top-level test fails. The items below are targets not yet measured or
-not met, features not built, and weaknesses found by probes, helpers or
+not met, features not built, and weaknesses found by probes, reviews or
 reasoning.
 
 * MB-level rate control is not built. ``rc_mb_qp`` gives the frame QP, and
