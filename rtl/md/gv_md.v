@@ -834,13 +834,27 @@ module gv_md #(
 
     assign fin_intra = final_pcm || best_intra;
 
+    // MACROBLOCK QP
+    // A re-decided MB opens a slice whose QP is the frame QP, so its QP is bounded again around that
+    wire [`GV_D_W-1:0] in_desc    = desc_flat[in_tok[`GV_TOK_SLOT_LSB +: `GV_SLOT_W]*`GV_D_W +: `GV_D_W];
+    wire               refit_take = (state_reg == S_FINAL) && refit;
+    reg  [5:0]         qp_req_reg;
+    wire [5:0]         qp_bounded;
+
+    gv_md_qpbound u_qpbound (
+        .qp_req  (refit_take ? qp_req_reg : rc_mb_qp[in_tok[`GV_TOK_SLOT_LSB +: `GV_SLOT_W]*`GV_QP_W +: `GV_QP_W]),
+        .qp_pred (refit_take ? desc_reg[`GV_D_QP_LSB +: 6] : frame_start ? in_desc[`GV_D_QP_LSB +: 6] : qp_pred),
+        .dqp_max (refit_take ? desc_reg[`GV_D_DQP_MAX_LSB +: 3] : in_desc[`GV_D_DQP_MAX_LSB +: 3]),
+        .qp      (qp_bounded)
+    );
+
     gv_md_fit u_fit (
         .clk         (clk),
         .rst_n       (rst_n),
         .frame_start (frame_start),
-        .frame_qp    (desc_flat[in_tok[`GV_TOK_SLOT_LSB +: `GV_SLOT_W]*`GV_D_W + `GV_D_QP_LSB +: 6]),
+        .frame_qp    (in_desc[`GV_D_QP_LSB +: 6]),
         .header_load (state_reg == S_LOAD && cnt_reg == 6'd24 && tok_reg[`GV_TOK_FRM_FIRST]),
-        .refit_take  (state_reg == S_FINAL && refit),
+        .refit_take  (refit_take),
         .commit      (state_reg == S_DONE),
         .desc        (desc_reg),
         .pframe      (pframe),
@@ -1359,8 +1373,11 @@ module gv_md #(
             src_slot_reg <= in_src_slot;
             res_reg      <= in_res;
             buf_reg      <= in_buf;
-            desc_reg     <= desc_flat[in_tok[`GV_TOK_SLOT_LSB +: `GV_SLOT_W]*`GV_D_W +: `GV_D_W];
-            qp_reg       <= rc_mb_qp[in_tok[`GV_TOK_SLOT_LSB +: `GV_SLOT_W]*`GV_QP_W +: `GV_QP_W];
+            desc_reg     <= in_desc;
+            qp_req_reg   <= rc_mb_qp[in_tok[`GV_TOK_SLOT_LSB +: `GV_SLOT_W]*`GV_QP_W +: `GV_QP_W];
+        end
+        if (accept || refit_take) begin
+            qp_reg <= qp_bounded;
         end
 
         // Shortlist of FME candidates

@@ -50,7 +50,8 @@ module gv_md_fit (
     reg [13:0] end_run_reg;              // closing run of the previous slice
 
     // SLICE HEADER LENGTH
-    // The slice QP is QP_pred of the first MB of the slice
+    // Every slice QP is the frame QP, which is also QP_pred of the first MB of the slice
+    wire [5:0]  slice_qp = desc[`GV_D_QP_LSB +: 6];
     wire [1:0]  dbf_idc = desc[`GV_D_DBF_IDC_LSB +: 2];
     wire [5:0]  first_len;
     wire [5:0]  idr_len;
@@ -71,7 +72,7 @@ module gv_md_fit (
     );
 
     gv_rate_se_len u_qp_len (
-        .value  ({10'd0, qp_pred} - 16'd26),
+        .value  ({10'd0, slice_qp} - 16'd26),
         .length (qp_len)
     );
 
@@ -177,6 +178,7 @@ module gv_md_fit (
         end else if (header_load) begin
             slice_bits <= {8'd0, hdr_len};
         end else if (refit_take) begin
+            qp_pred     <= slice_qp;
             end_run_reg <= skip_run;
             skip_run    <= 14'd0;
             slice_first <= mbn;

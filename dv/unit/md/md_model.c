@@ -13,6 +13,7 @@ extern "C" {
 #define MAXH 96
 
 static int wmb, hmb, width, height, pframe, frame_qp, cqp_offset;
+static int dqp_max;
 static int is_idr, idr_id, frame_num, dbf_idc, dbf_alpha, dbf_beta;
 static uint8_t src[3][MAXH][MAXW];
 static uint8_t ref[3][MAXH][MAXW];
@@ -976,7 +977,12 @@ static long long mb_ssd(uint8_t y16[16][16], uint8_t c8[2][8][8])
     return d;
 }
 
-int md_c_check(int cmbx, int cmby, int last, int rcqp, const svBitVecVal *hdr, const svBitVecVal *par,
+void md_c_dqp_max(int dqp)
+{
+    dqp_max = dqp;
+}
+
+int md_c_check(int cmbx, int cmby, int last, int reqqp, const svBitVecVal *hdr, const svBitVecVal *par,
                const svBitVecVal *lvl, const svBitVecVal *rrow, int *est_out)
 {
     int e0 = errors;
@@ -1002,8 +1008,12 @@ int md_c_check(int cmbx, int cmby, int last, int rcqp, const svBitVecVal *hdr, c
         slice_index++;
         slice_first = n;
         skip_run = 0;
-        slice_bits = slice_header_bits(n, qp_pred);
+        qp_pred = frame_qp;
+        slice_bits = slice_header_bits(n, frame_qp);
     }
+
+    /* Requested QP bounded to DQP_MAX around QP_pred */
+    int rcqp = clip3(qp_pred - dqp_max < 0 ? 0 : qp_pred - dqp_max, qp_pred + dqp_max > 51 ? 51 : qp_pred + dqp_max, reqqp);
     mb_slice[mby][mbx] = slice_index;
     int mbtype = getu(hdr, 4, 5), sub = getu(hdr, 9, 8), cmode = getu(hdr, 81, 2), cbp = getu(hdr, 83, 6);
     int dqp = gets(hdr, 89, 7), qp_rec = getu(hdr, 96, 6), s_start = getbit(hdr, 102), s_end = getbit(hdr, 103);

@@ -8,6 +8,7 @@ module tb_md #(
                                             input int cqp, input int idr, input int idrid, input int fnum,
                                             input int idc, input int alpha, input int beta, input int noise,
                                             input int smax, input int epres);
+    import "DPI-C" function void md_c_dqp_max(input int dqp);
     import "DPI-C" function int md_c_slices();
     import "DPI-C" function int md_c_oversize_slices();
     import "DPI-C" function int md_c_src(input int p, input int x, input int y);
@@ -491,7 +492,9 @@ module tb_md #(
         d[`GV_D_CQP_OFS_LSB +: 5] = cqp;
         d[`GV_D_SLICE_MAX_LSB +: 16] = smax;
         d[`GV_D_EP_RES_LSB +: 8] = epres;
+        d[`GV_D_DQP_MAX_LSB +: 3] = (qp + w) % 4;
         desc_flat[slot*`GV_D_W +: `GV_D_W] = d;
+        md_c_dqp_max((qp + w) % 4);
     endtask
 
     // pcm_expect: 1 when I_PCM must win in every MB, 0 when it must win in none, -1 unchecked
