@@ -50,4 +50,5 @@ rtl/md/gv_tq_dc.v
 rtl/md/gv_tq_param.v
 rtl/odma/gv_odma.v
 rtl/rc/gv_rc.v
+rtl/rc/gv_rc_mb.v
 rtl/top/gv_venc_top.v

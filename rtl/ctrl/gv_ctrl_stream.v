@@ -472,7 +472,7 @@ module gv_ctrl_stream #(
         desc_build[`GV_D_DBF_ALPHA_LSB +: 4]          = use_cfg[C_ALPHA +: 4];
         desc_build[`GV_D_DBF_BETA_LSB +: 4]           = use_cfg[C_BETA +: 4];
         desc_build[`GV_D_CQP_OFS_LSB +: 5]            = use_cfg[C_CQP +: 5];
-        desc_build[`GV_D_MB_RC]                       = use_cfg[C_MBRC];
+        desc_build[`GV_D_MB_RC]                       = use_cfg[C_MBRC] && use_cfg[C_CBR];
         desc_build[`GV_D_QP_MIN_LSB +: 6]             = use_cfg[C_QP_MIN +: 6];
         desc_build[`GV_D_QP_MAX_LSB +: 6]             = use_cfg[C_QP_MAX +: 6];
         desc_build[`GV_D_DQP_MAX_LSB +: 3]            = use_cfg[C_DQP +: 3];

@@ -69,7 +69,7 @@
 `define GV_D_DBF_ALPHA_LSB 416   // 4, slice_alpha_c0_offset_div2, signed
 `define GV_D_DBF_BETA_LSB  420   // 4, slice_beta_offset_div2, signed
 `define GV_D_CQP_OFS_LSB   424   // 5, chroma_qp_index_offset, signed
-`define GV_D_MB_RC         429   // MB-level rate control enabled
+`define GV_D_MB_RC         429   // MB-level rate control on (MB_RC and CBR)
 `define GV_D_TARGET_LSB    430   // 24, target bits of this frame
 `define GV_D_QP_MIN_LSB    454   // 6
 `define GV_D_QP_MAX_LSB    460   // 6

@@ -7,6 +7,7 @@ module gv_rc #(
     input  wire                                clk,
     input  wire                                rst_n,
     input  wire [`GV_NUM_SLOTS*`GV_D_W-1:0]    desc_flat,
+    input  wire [`GV_NUM_SLOTS-1:0]            slot_kill,
 
     // FRAME QP REQUEST
     input  wire                                req_valid,
@@ -56,8 +57,6 @@ module gv_rc #(
     localparam [2:0] S_UPD3 = 3'd4;
 
     localparam [5:0] QP_TOP = 6'd51;
-
-    integer k;
 
     // PER-STREAM STATE
     reg  [NS-1:0]   init_reg;
@@ -292,28 +291,22 @@ module gv_rc #(
     end
 
     // MACROBLOCK QP PER SLOT
-    reg [`GV_QP_W-1:0] mb_qp_reg [0:`GV_NUM_SLOTS-1];
-    genvar g;
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            for (k = 0; k < `GV_NUM_SLOTS; k = k + 1) begin
-                mb_qp_reg[k] <= {`GV_QP_W{1'b0}};
-            end
-        end else if (frame_start) begin
-            mb_qp_reg[frame_slot] <= desc_flat[frame_slot*`GV_D_W + `GV_D_QP_LSB +: `GV_QP_W];
-        end
-    end
-
-    generate
-        for (g = 0; g < `GV_NUM_SLOTS; g = g + 1) begin : g_mb_qp
-            assign mb_qp[g*`GV_QP_W +: `GV_QP_W] = mb_qp_reg[g];
-        end
-    endgenerate
+    gv_rc_mb u_mb (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .desc_flat     (desc_flat),
+        .slot_kill     (slot_kill),
+        .frame_start   (frame_start),
+        .frame_slot    (frame_slot),
+        .mb_bits_valid (mb_bits_valid),
+        .mb_bits_slot  (mb_bits_slot),
+        .mb_bits       (mb_bits),
+        .mb_qp         (mb_qp)
+    );
 
     /* verilator lint_off UNUSEDSIGNAL */
-    // Macroblock bits feed no decision until MB-level control is built, and a single-stream build uses one stream bit
-    wire unused_ok = &{1'b0, req_stream, upd_stream, clr_stream, mb_bits_valid, mb_bits_slot, mb_bits, req_cfg_reg[127:120], req_cfg_reg[31:25]};
+    // A single-stream build uses one stream bit
+    wire unused_ok = &{1'b0, req_stream, upd_stream, clr_stream, req_cfg_reg[127:120], req_cfg_reg[31:25]};
     /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -333,6 +333,7 @@ module gv_venc_top #(
         .clk            (clk),
         .rst_n          (rst_n),
         .desc_flat      (desc_flat),
+        .slot_kill      (slot_kill),
         .req_valid      (rc_req_valid),
         .req_stream     (rc_req_stream),
         .req_intra      (rc_req_intra),

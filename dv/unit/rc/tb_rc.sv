@@ -39,6 +39,7 @@ module tb_rc;
         .clk           (clk),
         .rst_n         (rst_n),
         .desc_flat     (desc_flat),
+        .slot_kill     ({NSL{1'b0}}),
         .req_valid     (req_valid),
         .req_stream    (req_stream),
         .req_intra     (req_intra),
