@@ -7,7 +7,8 @@ module gv_rc_chk (
     input wire req_pend_reg,
     input wire upd_valid,
     input wire upd_pend_reg,
-    input wire rsp_valid
+    input wire rsp_valid,
+    input wire frame_start
 );
 
     default clocking cb @(posedge clk); endclocking
@@ -30,6 +31,21 @@ module gv_rc_chk (
     a_upd_room: assert property (upd_valid |-> !upd_pend_reg);
     a_rsp_once: assert property (rsp_valid |-> open_reg);
 
+    // The frame start of a dispatch records the request's parameters, so no request comes between
+    reg record_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            record_reg <= 1'b0;
+        end else if (rsp_valid) begin
+            record_reg <= 1'b1;
+        end else if (frame_start) begin
+            record_reg <= 1'b0;
+        end
+    end
+
+    a_req_recorded: assert property (req_valid |-> !record_reg);
+
 endmodule
 
 bind gv_rc gv_rc_chk u_gv_rc_chk (
@@ -39,7 +55,8 @@ bind gv_rc gv_rc_chk u_gv_rc_chk (
     .req_pend_reg (req_pend_reg),
     .upd_valid    (upd_valid),
     .upd_pend_reg (upd_pend_reg),
-    .rsp_valid    (rsp_valid)
+    .rsp_valid    (rsp_valid),
+    .frame_start  (frame_start)
 );
 
 // Macroblock QP timing checks bound into gv_rc_mb

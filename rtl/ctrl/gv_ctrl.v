@@ -52,6 +52,7 @@ module gv_ctrl #(
     input  wire [23:0]                         rc_rsp_target,
     output reg                                 rc_upd_valid,
     output reg  [`GV_STREAM_W-1:0]             rc_upd_stream,
+    output reg  [`GV_SLOT_W-1:0]               rc_upd_slot,
     output reg  [31:0]                         rc_upd_bits,
     output reg                                 rc_upd_intra,
     output wire                                rc_clr_valid,
@@ -482,6 +483,7 @@ module gv_ctrl #(
             rc_req_cfg     <= 128'd0;
             rc_upd_valid   <= 1'b0;
             rc_upd_stream  <= {SW{1'b0}};
+            rc_upd_slot    <= {`GV_SLOT_W{1'b0}};
             rc_upd_bits    <= 32'd0;
             rc_upd_intra   <= 1'b0;
             rc_frame_start <= 1'b0;
@@ -551,6 +553,7 @@ module gv_ctrl #(
                     if (cpl_status == `GV_ST_DONE) begin
                         rc_upd_valid  <= 1'b1;
                         rc_upd_stream <= cpl_stream;
+                        rc_upd_slot   <= cpl_slot_reg;
                         rc_upd_bits   <= bsw_bits_reg[cpl_slot_reg];
                         rc_upd_intra  <= !desc_reg[cpl_slot_reg][`GV_D_PFRAME];
                     end

@@ -21,6 +21,7 @@ module gv_rc #(
     // BUCKET UPDATE AND CLEAR
     input  wire                                upd_valid,
     input  wire [`GV_STREAM_W-1:0]             upd_stream,
+    input  wire [`GV_SLOT_W-1:0]               upd_slot,
     input  wire [31:0]                         upd_bits,
     input  wire                                upd_intra,
     input  wire                                clr_valid,
@@ -58,15 +59,19 @@ module gv_rc #(
 
     localparam [5:0] QP_TOP = 6'd51;
 
+
     // PER-STREAM STATE
     reg  [NS-1:0]   init_reg;
     reg  [31:0]     full_reg   [0:NS-1];
     reg  [5:0]      base_reg   [0:NS-1];
-    reg  [NS-1:0]   cbr_reg;
-    reg  [23:0]     target_reg [0:NS-1];
-    reg  [31:0]     bucket_reg [0:NS-1];
-    reg  [5:0]      qp_min_reg [0:NS-1];
-    reg  [5:0]      qp_max_reg [0:NS-1];
+
+    // FRAME PARAMETERS PER SLOT
+    // An update uses the parameters its frame was dispatched with, whatever the stream committed since
+    reg  [`GV_NUM_SLOTS-1:0] slot_cbr_reg;
+    reg  [23:0]     slot_target_reg [0:`GV_NUM_SLOTS-1];
+    reg  [31:0]     slot_bucket_reg [0:`GV_NUM_SLOTS-1];
+    reg  [5:0]      slot_qp_min_reg [0:`GV_NUM_SLOTS-1];
+    reg  [5:0]      slot_qp_max_reg [0:`GV_NUM_SLOTS-1];
 
     // PENDING OPERATIONS
     reg             req_pend_reg;
@@ -75,6 +80,7 @@ module gv_rc #(
     reg  [127:0]    req_cfg_reg;
     reg             upd_pend_reg;
     reg  [SIW-1:0]  upd_stream_reg;
+    reg  [`GV_SLOT_W-1:0] upd_slot_reg;
     reg  [31:0]     upd_bits_reg;
     reg             upd_intra_reg;
 
@@ -82,6 +88,7 @@ module gv_rc #(
     wire [SIW-1:0]  upd_idx;
     wire [SIW-1:0]  clr_idx = clr_stream[SIW-1:0];
     reg  [SIW-1:0]  work_stream_reg;
+    reg  [`GV_SLOT_W-1:0] work_slot_reg;
     reg  [31:0]     work_bits_reg;
     reg             work_intra_reg;
     reg  [2:0]      state_reg;
@@ -125,25 +132,15 @@ module gv_rc #(
     // Reads by stream index go through copies padded to NSP entries with repeats of the first ones, so
     // that no index of a single-stream build passes the end of an array and no logic is added.
     wire [NSP-1:0] init_pad;
-    wire [NSP-1:0] cbr_pad;
     wire [31:0]    full_pad   [0:NSP-1];
     wire [5:0]     base_pad   [0:NSP-1];
-    wire [23:0]    target_pad [0:NSP-1];
-    wire [31:0]    bucket_pad [0:NSP-1];
-    wire [5:0]     qp_min_pad [0:NSP-1];
-    wire [5:0]     qp_max_pad [0:NSP-1];
     genvar p;
 
     generate
         for (p = 0; p < NSP; p = p + 1) begin : g_pad
             assign init_pad[p]   = init_reg[p % NS];
-            assign cbr_pad[p]    = cbr_reg[p % NS];
             assign full_pad[p]   = full_reg[p % NS];
             assign base_pad[p]   = base_reg[p % NS];
-            assign target_pad[p] = target_reg[p % NS];
-            assign bucket_pad[p] = bucket_reg[p % NS];
-            assign qp_min_pad[p] = qp_min_reg[p % NS];
-            assign qp_max_pad[p] = qp_max_reg[p % NS];
         end
     endgenerate
 
@@ -161,8 +158,8 @@ module gv_rc #(
 
     // BUCKET ARITHMETIC
     wire [31:0] up_full   = full_pad[upd_idx];
-    wire [23:0] up_target = target_pad[upd_idx];
-    wire [31:0] up_bucket = bucket_pad[upd_idx];
+    wire [23:0] up_target = slot_target_reg[work_slot_reg];
+    wire [31:0] up_bucket = slot_bucket_reg[work_slot_reg];
     wire [34:0] up_sum    = {3'd0, up_full} + {3'd0, work_bits_reg} - {11'd0, up_target};
     wire        up_neg    = up_sum[34];
     wire        up_over   = !up_neg && (up_sum[33:0] > {2'd0, up_bucket});
@@ -193,13 +190,13 @@ module gv_rc #(
         end
     end
 
-    wire [5:0] new_base = clip_qp(qp_min_pad[upd_idx], qp_max_pad[upd_idx],
+    wire [5:0] new_base = clip_qp(slot_qp_min_reg[work_slot_reg], slot_qp_max_reg[work_slot_reg],
                                 {2'd0, base_pad[upd_idx]} + delta);
 
     always @(posedge clk) begin
         if (!rst_n) begin
             init_reg     <= {NS{1'b0}};
-            cbr_reg      <= {NS{1'b0}};
+            slot_cbr_reg <= {`GV_NUM_SLOTS{1'b0}};
             req_pend_reg <= 1'b0;
             upd_pend_reg <= 1'b0;
             state_reg    <= S_IDLE;
@@ -219,6 +216,7 @@ module gv_rc #(
             if (upd_valid) begin
                 upd_pend_reg   <= 1'b1;
                 upd_stream_reg <= upd_stream[SIW-1:0];
+                upd_slot_reg   <= upd_slot;
                 upd_bits_reg   <= upd_bits;
                 upd_intra_reg  <= upd_intra;
             end
@@ -227,6 +225,7 @@ module gv_rc #(
                 S_IDLE: begin
                     if (upd_pend_reg) begin
                         work_stream_reg <= upd_stream_reg;
+                        work_slot_reg   <= upd_slot_reg;
                         work_bits_reg   <= upd_bits_reg;
                         work_intra_reg  <= upd_intra_reg;
                         upd_pend_reg    <= upd_valid;
@@ -245,11 +244,6 @@ module gv_rc #(
                     if (!req_init) begin
                         full_reg[req_idx] <= req_cfg_reg[Q_FULL +: 32];
                     end
-                    cbr_reg[req_idx]    <= cfg_cbr;
-                    target_reg[req_idx] <= req_cfg_reg[Q_TARGET +: 24];
-                    bucket_reg[req_idx] <= req_cfg_reg[Q_BUCKET +: 32];
-                    qp_min_reg[req_idx] <= cfg_qp_min;
-                    qp_max_reg[req_idx] <= cfg_qp_max;
                     req_pend_reg <= req_valid;
                     state_reg    <= S_IDLE;
                 end
@@ -271,7 +265,7 @@ module gv_rc #(
                 end
 
                 S_UPD3: begin
-                    if (cbr_pad[upd_idx] && init_pad[upd_idx]) begin
+                    if (slot_cbr_reg[work_slot_reg] && init_pad[upd_idx]) begin
                         full_reg[upd_idx] <= new_full_reg;
                         base_reg[upd_idx] <= new_base;
                     end
@@ -287,6 +281,20 @@ module gv_rc #(
             if (clr_valid) begin
                 init_reg[clr_idx] <= 1'b0;
             end
+
+            // The frame start of a dispatch follows its response before the next request
+            if (frame_start) begin
+                slot_cbr_reg[frame_slot] <= cfg_cbr;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (frame_start) begin
+            slot_target_reg[frame_slot] <= req_cfg_reg[Q_TARGET +: 24];
+            slot_bucket_reg[frame_slot] <= req_cfg_reg[Q_BUCKET +: 32];
+            slot_qp_min_reg[frame_slot] <= cfg_qp_min;
+            slot_qp_max_reg[frame_slot] <= cfg_qp_max;
         end
     end
 

@@ -85,6 +85,7 @@ module gv_venc_top #(
     wire [23:0]            rc_rsp_target;
     wire                   rc_upd_valid;
     wire [`GV_STREAM_W-1:0] rc_upd_stream;
+    wire [`GV_SLOT_W-1:0]   rc_upd_slot;
     wire [31:0]            rc_upd_bits;
     wire                   rc_upd_intra;
     wire                   rc_clr_valid;
@@ -298,6 +299,7 @@ module gv_venc_top #(
         .rc_rsp_target     (rc_rsp_target),
         .rc_upd_valid      (rc_upd_valid),
         .rc_upd_stream     (rc_upd_stream),
+        .rc_upd_slot       (rc_upd_slot),
         .rc_upd_bits       (rc_upd_bits),
         .rc_upd_intra      (rc_upd_intra),
         .rc_clr_valid      (rc_clr_valid),
@@ -343,6 +345,7 @@ module gv_venc_top #(
         .rsp_target     (rc_rsp_target),
         .upd_valid      (rc_upd_valid),
         .upd_stream     (rc_upd_stream),
+        .upd_slot       (rc_upd_slot),
         .upd_bits       (rc_upd_bits),
         .upd_intra      (rc_upd_intra),
         .clr_valid      (rc_clr_valid),

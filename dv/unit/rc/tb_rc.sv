@@ -22,6 +22,7 @@ module tb_rc;
     wire [23:0]            rsp_target;
     reg                    upd_valid = 0;
     reg  [3:0]             upd_stream = 0;
+    reg  [1:0]             upd_slot = 0;
     reg  [31:0]            upd_bits = 0;
     reg                    upd_intra = 0;
     reg                    clr_valid = 0;
@@ -49,6 +50,7 @@ module tb_rc;
         .rsp_target    (rsp_target),
         .upd_valid     (upd_valid),
         .upd_stream    (upd_stream),
+        .upd_slot      (upd_slot),
         .upd_bits      (upd_bits),
         .upd_intra     (upd_intra),
         .clr_valid     (clr_valid),
@@ -92,6 +94,8 @@ module tb_rc;
     longint m_full [NS];
     int     m_base [NS];
     cfg_t   m_cfg  [NS];
+    cfg_t   m_slot_cfg [NSL];     // configuration recorded at the frame start of each slot
+    cfg_t   m_last_cfg;
 
     function automatic longint clip3(input longint low, input longint high, input longint value);
         if (value < low) return low;
@@ -107,6 +111,7 @@ module tb_rc;
             m_base[s] = cfg.qp;
         end
         m_cfg[s] = cfg;
+        m_last_cfg = cfg;
         if (cfg.cbr) return int'(clip3(cfg.qp_min, cfg.qp_max, m_base[s] + ofs));
         return int'(clip3(0, 51, cfg.qp + ofs));
     endfunction
@@ -115,7 +120,7 @@ module tb_rc;
         int zone = 0;
         int delta;
         int table_delta [8] = '{-3, -2, -1, 0, 0, 1, 2, 3};
-        cfg_t c = m_cfg[s];
+        cfg_t c = m_slot_cfg[s % NSL];
         if (!m_init[s] || !c.cbr) return;
         m_full[s] = clip3(0, c.bucket, m_full[s] + bits - c.target);
         for (int k = 1; k <= 7; k++) if (8 * m_full[s] >= k * c.bucket) zone++;
@@ -154,13 +159,19 @@ module tb_rc;
         end
         check_eq(rsp_qp, exp_qp, {what, " QP"});
         check_eq(rsp_target, c.target, {what, " target"});
+        // the dispatch starts its frame in slot s % NSL, which records the request for the update
+        @(negedge clk);
+        frame_start = 1; frame_slot = s % NSL;
+        m_slot_cfg[s % NSL] = c;
+        @(negedge clk);
+        frame_start = 0;
         repeat ($urandom_range(0, 3)) @(negedge clk);
     endtask
 
     task automatic do_upd(input int s, input longint bits, input bit intra, input bit wait_after = 1);
         model_upd(s, bits, intra);
         @(negedge clk);
-        upd_valid = 1; upd_stream = s; upd_bits = bits[31:0]; upd_intra = intra;
+        upd_valid = 1; upd_stream = s; upd_slot = s % NSL; upd_bits = bits[31:0]; upd_intra = intra;
         @(negedge clk);
         upd_valid = 0;
         // the control unit sends at most one update per completion, eight or more cycles apart
@@ -193,6 +204,7 @@ module tb_rc;
 
     initial begin
         foreach (m_init[s]) m_init[s] = 0;
+        foreach (m_slot_cfg[k]) m_slot_cfg[k].cbr = 0;
         repeat (4) @(negedge clk);
         rst_n = 1;
 
@@ -268,6 +280,7 @@ module tb_rc;
             @(negedge clk);
             desc_flat[slot*`GV_D_W + `GV_D_QP_LSB +: 6] = qp;
             frame_start = 1; frame_slot = slot;
+            m_slot_cfg[slot] = m_last_cfg;
             @(negedge clk);
             frame_start = 0;
             desc_flat[slot*`GV_D_W + `GV_D_QP_LSB +: 6] = ~qp;
