@@ -872,8 +872,10 @@ Fit rule
   The previous slice closes with the skips pending before the macroblock.
   Its record carries ``GV_R_SLICE_START``, the closing run in
   ``GV_R_END_RUN`` and its code length in ``GV_R_END_BITS``.
-* The new slice's QP is QP_pred at that macroblock, and its pending skip
-  run starts at zero.
+* The new slice's QP is the frame QP, which becomes QP_pred of that
+  macroblock, and its pending skip run starts at zero. The macroblock's QP
+  is bounded again around this QP_pred (section Rate control, subsection
+  Macroblock QP).
 * A macroblock that exceeds the limit as the first of its slice is coded
   alone and flagged ``GV_R_OVERSIZE``.
 * The last macroblock of the frame carries ``GV_R_SLICE_END`` and the
@@ -903,9 +905,12 @@ I frames (IDR or not):
 * Constant QP: ``QPF = clip3(0, 51, QP + IO)``.
 * CBR: ``QPF = clip3(QP_MIN, QP_MAX, QB + IO)``.
 
-The frame target written into the descriptor is ``T`` in both modes. The
-request also records whether the frame is CBR, and ``T``, ``B``, QP_MIN and
-QP_MAX, for the update.
+The frame target written into the descriptor is ``T`` in both modes. When
+the frame starts in its slot, rate control records with the slot whether the
+frame is CBR, and its ``T``, ``B``, QP_MIN and QP_MAX. The update of that
+frame uses these values, so a configuration committed while the frame is in
+flight applies from the next dispatch of the stream. The fullness and base
+QP carry across such a change.
 
 Bucket update
 ~~~~~~~~~~~~~
@@ -913,7 +918,9 @@ Bucket update
 When a CBR frame completes DONE with ``N`` bits (the bitstream writer's
 count of the frame's NAL units, headers and emulation prevention included),
 the state changes as follows. Nothing changes for a constant-QP frame or a
-frame that does not complete DONE.
+frame that does not complete DONE (OVERFLOW, ABORTED, CANCELLED, BUS_ERROR
+or CONFIG_ERROR), because its bits were never delivered. Other streams are
+never touched.
 
 1. ``F = clip3(0, B, F + N - T)``, computed without overflow.
 2. ``z`` is the number of ``k`` in 1..7 for which ``8 * F >= k * B``
@@ -967,10 +974,53 @@ update wait at a time, and updates come at least eight cycles apart. The
 Macroblock QP
 ~~~~~~~~~~~~~
 
-In this version every macroblock of a frame uses the frame QP. MB_RC and
-DQP_MAX are carried in the descriptor for the macroblock-level control that
-will move the QP within the frame, and the macroblock bits reported by mode
-decision are not yet used.
+The QP moves within a frame only when the frame's configuration has both CBR
+and MB_RC set. Otherwise every macroblock requests the frame QP.
+
+For a frame we use these values:
+
+* ``N = WMB * HMB``, the macroblocks of the frame.
+* ``T``, the frame target in bits (TARGET, the same for I and P frames).
+* ``QPF``, the frame QP from the frame-level law (I_QP_OFFSET included).
+* ``D = T * N``, unsigned.
+* ``mb_bits(j)``, the bits mode decision reports for macroblock ``j`` of the
+  frame (its final decision, once per macroblock, with the skip-run and
+  slice-end bits charged as section Slice fit says).
+* ``s(j) = mb_bits(0) + ... + mb_bits(j)``.
+
+Macroblock ``i`` (raster index from 0) requests
+
+* ``q_i = QPF`` for ``i < 2``,
+* ``q_i = clip3(QP_MIN, QP_MAX, QPF + z)`` for ``i >= 2``, where
+  ``E = s(i-2) * N - T * (i-1)`` is signed and
+  ``z = #{k in 1..12 : 32 * E >= k * D} - #{k in 1..12 : 32 * E <= -(k * D)}``.
+
+``z`` lies in -12..12 and moves by one for every 1/32 of the frame target
+that the first ``i - 1`` macroblocks have spent over or under their share.
+The request of macroblock ``i`` depends on ``s(i-2)``, not ``s(i-1)``, which
+gives rate control the whole decision time of macroblock ``i - 1`` to
+compute it. Every comparison is between products of integers, so no
+division is needed.
+
+Mode decision bounds the request in every decision pass:
+``QP_i = clip3(max(0, QP_pred - DQP_MAX), min(51, QP_pred + DQP_MAX), q_i)``.
+QP_pred is the slice QP at the first macroblock of a slice and otherwise the
+QP of the previous macroblock in decoding order. The slice QP is always the
+frame QP, also for a slice opened by a second decision pass, so a
+macroblock decided again at a new slice is bounded around ``QPF``. Every
+candidate is evaluated at ``QP_i``. A chosen mode without mb_qp_delta keeps
+QP_pred as its QP, and the rate of a mode with mb_qp_delta counts
+``se_len(QP_i - QP_pred)``, which the writer emits. With MB_RC 0,
+``q_i = QPF = QP_pred`` everywhere.
+
+The host sets TARGET to the bit rate divided by the frame rate, rounded
+down. A frame's size, for the rate target and for ``N`` of the bucket
+update, is its bytes in the ring times 8 (its NAL units with start codes,
+headers and emulation prevention bytes).
+
+An aborted or cancelled frame, or a new frame in the slot, restarts the
+slot's sums at the next frame start. The macroblock law does not change the
+frame-level state, which sees only the frame's total bits at DONE.
 
 Deblocking
 ----------
@@ -1128,7 +1178,7 @@ no_output_of_prior_pics_flag 0 and long_term_reference_flag 0 on IDR, and
 adaptive_ref_pic_marking_mode_flag 0 otherwise; slice_qp_delta equal to
 the slice QP minus 26; disable_deblocking_filter_idc as configured, and the
 two offsets when it is not 1. The slice QP is the QP_pred of its first
-macroblock (the frame QP for the first slice).
+macroblock, which is the frame QP for every slice.
 
 We derive the slice QP from the record of the slice's first macroblock as
 ``GV_R_QP - GV_R_DQP``. MD keeps ``GV_R_DQP`` at 0 when the macroblock has

@@ -165,6 +165,13 @@ Rate control
   unit sends its bits to gv_rc, which updates that stream's bucket.
 * ``rc_mb_qp`` gives, per slot, the QP for MD's next macroblock of that
   slot. MD reports each macroblock's exact bits on ``mb_bits``.
+* ``rc_mb_qp`` moves on in the cycle after MD reports a macroblock, which is
+  the first cycle in which MD can take the next one. The QP of macroblock
+  ``i + 2`` is final 30 cycles after the report of macroblock ``i`` (serial
+  shift-and-add products), while MD decides macroblock ``i + 1``. An MB
+  decision runs at least through the 25-cycle load and the 28-cycle copy,
+  and a bound checker asserts that the result is final when macroblock
+  ``i + 1`` reports.
 
 Memories
 --------

@@ -635,8 +635,10 @@ Configuration fields
   frame QP. With CBR 0 every frame uses QP (plus I_QP_OFFSET for I frames).
   TARGET, BUCKET, FULLNESS, QP_MIN, QP_MAX and I_QP_OFFSET are used as in
   the encoder algorithms note, section Rate control.
-* MB_RC and DQP_MAX are carried to mode decision. In this version the QP
-  does not change within a frame, so every macroblock uses the frame QP.
+* MB_RC, together with CBR, lets the QP move from macroblock to macroblock
+  toward the frame target. DQP_MAX bounds the step between a macroblock's
+  QP and its predictor (mb_qp_delta). The law is in the algorithms note,
+  section Rate control.
 * SLICE_MAX_BYTES limits the size of every NAL unit including its header
   byte. EP_RESERVE is subtracted from it to leave room for emulation
   prevention bytes.
