@@ -214,6 +214,11 @@ Tests
    * - e2e_qcif
      - one stream at 176x144, an IDR and eight P frames of testsrc2, every
        frame compared with the reference model
+   * - e2e_mbrc
+     - one stream at 176x144 with CBR, MB_RC and DQP_MAX 2 on a target of
+       4,000 bits, an IDR and five P frames. It fails unless some record
+       carries an mb_qp_delta and none exceeds DQP_MAX, and the writer's
+       per-macroblock bit check runs on every macroblock
    * - e2e_crop
      - 100x60 and 90x50 side by side, three frames each, with the byte by
        byte source plane check
@@ -612,8 +617,8 @@ No top-level test fails. The items below are targets not yet measured or
 not met, features not built, and weaknesses found by probes, reviews or
 reasoning.
 
-* MB-level rate control is not built. ``rc_mb_qp`` gives the frame QP, and
-  the 60-frame rate target has no test.
+* e2e_mbrc does not compare the macroblock QPs with the reference model,
+  and the 60-frame rate target has no test.
 * The pruning target (3% more bits than exhaustive RDO) is measured only
   by hand with the reference model (1.3% at most on three QCIF clips). It
   has no make target.

@@ -748,10 +748,13 @@ task automatic test_tp_1080p();
     end
 endtask
 
+`include "gv_top_mbrc_tests.svh"
+
 task automatic run_test(string name);
     case (name)
         "reg_basic":      test_reg_basic();
         "e2e_qcif":       test_e2e_qcif();
+        "e2e_mbrc":       test_e2e_mbrc();
         "e2e_crop":       test_e2e_crop();
         "e2e_narrow":     test_e2e_narrow();
         "e2e_reset":      test_e2e_reset();
