@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/axi/gv_axi_wr_arb.v
 rtl/bsw/gv_bsw.v
+rtl/bsw/gv_bsw_elem.v
 rtl/bsw/gv_bsw_nal.v
 rtl/bsw/gv_bsw_pack.v
 rtl/bsw/gv_bsw_resid.v

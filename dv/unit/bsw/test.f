@@ -2,6 +2,7 @@
 dv/unit/bsw/tb_bsw.sv
 dv/unit/bsw/bsw_model.c
 rtl/bsw/gv_bsw.v
+rtl/bsw/gv_bsw_elem.v
 rtl/bsw/gv_bsw_resid.v
 rtl/bsw/gv_bsw_pack.v
 rtl/bsw/gv_bsw_nal.v
