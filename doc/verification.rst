@@ -556,6 +556,15 @@ comparison.
      - 47.05 / 47.48
      - pass, P frame 559.3 cycles per MB against 720, IDR 497.1
 
+The bitstream writer's worst case is measured by the unit test bsw_worst
+(``make unit``, the bsw testbench built with ``GV_TB_WORST``). It sends an
+I frame of 99 I_PCM macroblocks of zero samples back to back with the
+output never stalled. Zero samples give one emulation prevention byte for
+every two payload bytes, 579 bytes out per macroblock. The writer takes at
+most 627 cycles from one macroblock's release to the next, 615 on average,
+against the entropy stage's budget of 640 cycles per MB, and the test fails
+above 640.
+
 Formal proofs
 -------------
 
@@ -619,6 +628,11 @@ reasoning.
 
 * e2e_mbrc does not compare the macroblock QPs with the reference model,
   and the 60-frame rate target has no test.
+* The writer's worst case is measured only on I_PCM macroblocks of about
+  3,090 bits. A CAVLC macroblock of 3,200 bits whose bytes draw the same
+  emulation prevention density is not built as a test. At the measured rate
+  of about 1.08 cycles per output byte it would need about 650 cycles, over
+  the 640-cycle budget, so the writer may have to take two bytes a cycle.
 * The pruning target (3% more bits than exhaustive RDO) is measured only
   by hand with the reference model (1.3% at most on three QCIF clips). It
   has no make target.

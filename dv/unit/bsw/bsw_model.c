@@ -931,7 +931,16 @@ static void gen_mb(int n, int mode, int *qp_pred, int slice)
         pick = (pick < 70) ? 99 : pick;
     }
 
-    if (frm.pframe && pick < 30) {
+    if (mode == 4) {
+        /* I_PCM of zero samples: one emulation prevention byte for every two payload bytes */
+        m->intra = 1;
+        m->pcm = 1;
+        for (int b = 0; b < 24; b++) {
+            for (int i = 0; i < 16; i++) {
+                m->level[b][i] = rnd_range(0, 255) << 8;
+            }
+        }
+    } else if (frm.pframe && pick < 30) {
         m->skip = 1;
     } else if (pick >= 94) {
         m->intra = 1;
@@ -1052,7 +1061,8 @@ int bsw_example_bits(int which)
 }
 
 /* mode 0: random, 1: P frame of long skip runs, 2: PCM heavy with start-code-like payloads,
- * 3: P frame with the worked example (nC not from the neighbours, so not decodable).
+ * 3: P frame with the worked example (nC not from the neighbours, so not decodable),
+ * 4: I frame of I_PCM macroblocks with zero samples.
  * A negative slice_max sets the limit to the size of the first slice NAL unit. */
 int bsw_new_frame(int mode, int force_idr, int slice_max, int dbf_idc)
 {
@@ -1065,7 +1075,7 @@ int bsw_new_frame(int mode, int force_idr, int slice_max, int dbf_idc)
     frm.hmb = 9;
     frm.nmb = frm.wmb * frm.hmb;
     frm.idr = need_idr || force_idr;
-    frm.pframe = !frm.idr && (mode == 1 || mode == 3 || rnd_range(0, 3) != 0);
+    frm.pframe = !frm.idr && mode != 4 && (mode == 1 || mode == 3 || rnd_range(0, 3) != 0);
     frm.frame_num = frm.idr ? 0 : next_frame_num;
     frm.idr_id = next_idr_id;
     frm.qp = rnd_range(10, 45);

@@ -168,7 +168,11 @@ module tb_bsw;
 
     // OUTPUT CHECK
     always @(posedge clk) begin
+`ifdef GV_TB_WORST
+        bs_ready <= 1'b1;
+`else
         bs_ready <= ($urandom_range(0, 99) < 70);
+`endif
     end
 
     always @(posedge clk) begin
@@ -352,6 +356,64 @@ module tb_bsw;
         end
     endtask
 
+    // WORST MACROBLOCKS
+    // Every MB of an I frame is I_PCM with zero samples, the densest emulation prevention, and the output
+    // never stalls. The time from one MB's release to the next one's is the writer's own cost of a MB.
+    localparam MB_BUDGET = 640;
+
+    int release_cycle [$];
+
+    always @(posedge clk) begin
+        if (rst_n && in_release) begin
+            release_cycle.push_back(cycle);
+        end
+    end
+
+    task automatic worst_case();
+        int slot = 0;
+        int longest = 0;
+        int total;
+        int mb_bytes;
+
+        load_frame(slot, 4, 1, 0, 1, 1);
+        to_file[slot] = 1'b1;
+        in_flight[slot] = 1'b1;
+        done_seen[slot] = 1'b0;
+        last_seen[slot] = 1'b0;
+        release_cycle.delete();
+        for (int n = 0; n < nmb_of[slot]; n++) begin
+            send_record(slot, n);
+        end
+        wait_idle();
+        repeat (100) @(negedge clk);
+
+        for (int n = 1; n < release_cycle.size(); n++) begin
+            if (release_cycle[n] - release_cycle[n-1] > longest) begin
+                longest = release_cycle[n] - release_cycle[n-1];
+            end
+        end
+        total = release_cycle[release_cycle.size()-1] - release_cycle[0];
+        mb_bytes = exp_total[slot] / nmb_of[slot];
+        $display("tb_bsw: worst MBs, %0d bytes out per MB with %0d emulation prevention bytes in the frame, %0d cycles per MB at most, %0d on average over %0d MBs (budget %0d)",
+                 mb_bytes, exp_ep[slot], longest, total / (release_cycle.size() - 1), release_cycle.size(), MB_BUDGET);
+        if (release_cycle.size() != nmb_of[slot]) begin
+            $error("tb_bsw: %0d of %0d MBs released", release_cycle.size(), nmb_of[slot]);
+            errors++;
+        end
+        if (exp_ep[slot] < nmb_of[slot] * 180) begin
+            $error("tb_bsw: only %0d emulation prevention bytes in the worst frame", exp_ep[slot]);
+            errors++;
+        end
+        if (longest > MB_BUDGET) begin
+            $error("tb_bsw: a worst MB took %0d cycles, budget %0d", longest, MB_BUDGET);
+            errors++;
+        end
+        if (frames_done != 1 || frames_checked != 1) begin
+            $error("tb_bsw: %0d frames done, %0d checked, expected 1", frames_done, frames_checked);
+            errors++;
+        end
+    endtask
+
     // MAIN SEQUENCE
     initial begin
         string out_dir;
@@ -383,6 +445,9 @@ module tb_bsw;
         rst_n = 1'b1;
         @(negedge clk);
 
+`ifdef GV_TB_WORST
+        worst_case();
+`else
         for (int f = 0; f < NUM_FRAMES; f++) begin
             bit commit;
             int kill_at;
@@ -456,6 +521,7 @@ module tb_bsw;
                    ep_total, oversize_total);
             errors++;
         end
+`endif
         ok = bsw_close();
 
         // Real decoder check of the stream
