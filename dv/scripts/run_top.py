@@ -20,6 +20,12 @@ TB_MODEL_LIST = ROOT / "dv" / "tb" / "tb_top_model.f"
 SELFTEST_LIST = ROOT / "dv" / "tb" / "selftest.f"
 SELFTEST_CLIP = "testsrc_100x60"
 NOT_RUN = 2
+# shipped builds: file list and the testbench define that sets the parameters
+BUILDS = {
+    "default": ("rtl/gv_venc.f", None),
+    "intra": ("rtl/gv_venc_intra.f", "GV_TB_INTRA"),
+    "single": ("rtl/gv_venc.f", "GV_TB_SINGLE"),
+}
 
 
 # Output of a test run in a suite is collected per thread and printed whole.
@@ -78,6 +84,14 @@ def simulate(command, log_path, top, test, timeout):
     return (1 if started else NOT_RUN), elapsed
 
 
+def bound_module(path):
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        if len(fields) >= 2 and fields[0] == "bind":
+            return fields[1]
+    return None
+
+
 def sim_template(args):
     template = args.sim_cmd or os.environ.get("SIM_RUN")
     if not template or "{filelist}" not in template or "{plusargs}" not in template:
@@ -134,12 +148,19 @@ def run(args):
     template = sim_template(args)
     if template is None:
         return NOT_RUN
-    rtl_list = ROOT / args.rtl_list
+    build_name = test.get("build", "default")
+    if build_name not in BUILDS:
+        say(f"FAIL: {args.test} names an unknown build {build_name}")
+        return NOT_RUN
+    list_name, build_define = BUILDS[build_name]
+    rtl_list = ROOT / (args.rtl_list or list_name)
     if not rtl_list.exists():
         say(f"FAIL: RTL file list {args.rtl_list} missing")
         return NOT_RUN
 
-    build = ROOT / args.build_dir / f"{args.test}_s{args.seed}"
+    # a test with a seed of its own runs with it, so the suite keeps fixed seeds
+    seed = test.get("seed", args.seed)
+    build = ROOT / args.build_dir / f"{args.test}_s{seed}"
     outdir = build / "out"
     outdir.mkdir(parents=True, exist_ok=True)
     for old in outdir.iterdir():
@@ -148,12 +169,17 @@ def run(args):
 
     filelist = build / "run.f"
     tb_list = TB_MODEL_LIST if (args.model or test.get("model")) else TB_LIST
-    # every bound checker goes in, so that the run has the design's assertions on
-    checkers = sorted((ROOT / "rtl" / "chk").glob("gv_*_chk.sv"))
-    filelist.write_text(f"-f {rtl_list.relative_to(ROOT)}\n"
+    # every bound checker of a module in the build goes in, so that the run has
+    # the design's assertions on
+    modules = {pathlib.Path(line.strip()).stem for line in rtl_list.read_text().splitlines()
+               if line.strip().endswith(".v")}
+    checkers = [path for path in sorted((ROOT / "rtl" / "chk").glob("gv_*_chk.sv"))
+                if bound_module(path) in modules]
+    filelist.write_text((f"+define+{build_define}\n" if build_define else "")
+                        + f"-f {rtl_list.relative_to(ROOT)}\n"
                         + "".join(f"{path.relative_to(ROOT)}\n" for path in checkers)
                         + f"-f {tb_list.relative_to(ROOT)}\n")
-    plusargs = [f"+test={args.test}", f"+seed={args.seed}",
+    plusargs = [f"+test={args.test}", f"+seed={seed}",
                 f"+outdir={outdir.relative_to(ROOT)}",
                 f"+max_cycles={test.get('max_cycles', 6000000)}"]
     if "profile" in test:
@@ -162,9 +188,9 @@ def run(args):
         plusargs += [f"+clip{stream}={path.relative_to(ROOT)}", f"+clip{stream}_w={width}",
                      f"+clip{stream}_h={height}", f"+clip{stream}_frames={frames}"]
     command = template.format(filelist=filelist.relative_to(ROOT), top="tb_top",
-                                  seed=args.seed, plusargs=" ".join(plusargs))
+                                  seed=seed, plusargs=" ".join(plusargs))
 
-    say(f"run_top: {args.test} seed {args.seed}")
+    say(f"run_top: {args.test} seed {seed} build {build_name}")
     status, elapsed = simulate(command, build / "sim.log", "tb_top", args.test, args.timeout)
     if status != 0:
         return status
@@ -178,6 +204,12 @@ def run(args):
     say(result.stdout + result.stderr, end="")
     if result.returncode != 0:
         say(f"FAIL: stream check of {args.test}")
+        return 1
+    result = subprocess.run([sys.executable, str(ROOT / "dv" / "scripts" / "check_headers.py"),
+                             str(outdir)], cwd=ROOT, capture_output=True, text=True)
+    say(result.stdout + result.stderr, end="")
+    if result.returncode != 0:
+        say(f"FAIL: header check of {args.test}")
         return 1
     say(f"PASS {args.test} ({elapsed:.0f} s of simulation)")
     return 0
@@ -246,7 +278,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--sim-cmd", help="simulator command template, else $SIM_RUN; fields "
                         "{filelist}, {top}, {seed} and {plusargs}")
-    parser.add_argument("--rtl-list", default="rtl/gv_venc.f")
+    parser.add_argument("--rtl-list", help="RTL file list, else the one of the test's build")
     parser.add_argument("--model", action="store_true",
                         help="compare every DONE frame with the reference model")
     parser.add_argument("--build-dir", default="build/top")

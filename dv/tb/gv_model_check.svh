@@ -10,6 +10,7 @@ class gv_model_check;
     int        max_layer_bits;
     int        max_mvs_pair;
     int        show = 5;
+    bit        inter_enable = 1;
 
     function new(gv_axi_mem mem);
         this.mem = mem;
@@ -55,6 +56,7 @@ class gv_model_check;
         gvm_dpi_set(h, "qp_max", cfg.qp_max);
         gvm_dpi_set(h, "dqp_max", cfg.dqp_max);
         gvm_dpi_set(h, "mb_rc", cfg.mb_rc);
+        gvm_dpi_set(h, "inter_enable", inter_enable);
     endfunction
 
     function void check_frame(gv_job job, gv_record record, byte unsigned bytes[$]);
@@ -77,7 +79,8 @@ class gv_model_check;
                 gvm_dpi_put_sample(h, 1, x, y, mem.peek(a));
                 gvm_dpi_put_sample(h, 2, x, y, mem.peek(a + 1));
             end
-        if (gvm_dpi_encode(h, record.idr ? GVM_FRAME_IDR : GVM_FRAME_P) != 0) begin
+        if (gvm_dpi_encode(h, record.idr ? GVM_FRAME_IDR :
+                              (record.p_frame ? GVM_FRAME_P : GVM_FRAME_I)) != 0) begin
             fault($sformatf("%s: the model refused the frame", where));
             return;
         end

@@ -126,6 +126,10 @@ class gv_job;
     int        expect_idr = -1;        // 1: IDR, 0: P, -1: either
     bit        allow[int];
     longint    push_cycle;
+    longint    first_access = -1;      // first source read or reconstruction write
+    longint    last_write = -1;        // last reconstruction write
+    bit        typed;                  // the record carries the dispatched frame type
+    bit        was_idr;
     gv_stream_cfg cfg;                 // configuration committed when pushed
 endclass
 
@@ -195,6 +199,8 @@ class gv_scoreboard;
     gv_stream_state  streams[int];
     string           outdir = "build";
     int              manifest_fd;
+    int              config_fd;
+    bit              inter_enable = 1;  // 0 in the intra-only build
     int              errors;
     int              records;
     int              max_frame_bytes;
@@ -250,6 +256,8 @@ class gv_scoreboard;
     function void open();
         manifest_fd = $fopen({outdir, "/frames.txt"}, "w");
         if (manifest_fd == 0) $fatal(1, "cannot write %s/frames.txt", outdir);
+        config_fd = $fopen({outdir, "/configs.txt"}, "w");
+        if (config_fd == 0) $fatal(1, "cannot write %s/configs.txt", outdir);
     endfunction
 
     function gv_stream_state state(int stream);
@@ -359,6 +367,8 @@ class gv_scoreboard;
                             status_name(job.expect_status)));
         if (job.expect_status < 0 && record.status != 0 && !job.allow.exists(record.status))
             fault($sformatf("stream %0d: %s, expected DONE", stream, record.text()));
+        job.typed = record.status <= 3;
+        job.was_idr = record.idr;
         if (s.status_count.exists(record.status)) s.status_count[record.status]++;
         else s.status_count[record.status] = 1;
         cg_record.sample(record.status, record.p_frame, record.idr, width_class(job.width,
@@ -386,12 +396,19 @@ class gv_scoreboard;
             if (s.expect_idr && !record.idr)
                 fault($sformatf("stream %0d tag %0d is not an IDR after a dropped IDR or a stop",
                                 stream, job.tag));
-            if (!record.idr && !record.p_frame && !s.expect_idr)
+            if (inter_enable && !record.idr && !record.p_frame && !s.expect_idr)
                 fault($sformatf("stream %0d tag %0d: DONE with neither IDR nor P", stream, job.tag));
+            if (!inter_enable && record.p_frame)
+                fault($sformatf("stream %0d tag %0d: P frame from the intra-only build", stream,
+                                job.tag));
+            if (record.idr && record.p_frame)
+                fault($sformatf("stream %0d tag %0d: both IDR and P", stream, job.tag));
             if (job.expect_idr == 1 && !record.idr)
                 fault($sformatf("stream %0d tag %0d: P frame where an IDR was due", stream, job.tag));
-            if (job.expect_idr == 0 && !record.p_frame)
+            if (job.expect_idr == 0 && inter_enable && !record.p_frame)
                 fault($sformatf("stream %0d tag %0d: not a P frame", stream, job.tag));
+            if (job.expect_idr == 0 && !inter_enable && record.idr)
+                fault($sformatf("stream %0d tag %0d: IDR where an I frame was due", stream, job.tag));
             s.expect_idr = 0;
             foreach (job.regions[i])
                 if (job.regions[i].kind == REGION_SOURCE) begin
@@ -417,6 +434,13 @@ class gv_scoreboard;
                     job.tag, job.frame, job.width, job.height, record.idr, record.p_frame,
                     record.bytes, record.avg_qp, record.gen, record.oversize,
                     (job.cfg != null) ? job.cfg.slice_max_bytes : 0);
+            // The header check compares every slice of the frame with this line.
+            if (job.cfg != null)
+                $fwrite(config_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n",
+                        stream, job.tag, job.width, job.height, job.cfg.level_idc,
+                        job.cfg.cqp_offset, job.cfg.cbr, job.cfg.qp, job.cfg.qp_min,
+                        job.cfg.qp_max, job.cfg.i_qp_offset, job.cfg.dbf_idc, job.cfg.dbf_alpha,
+                        job.cfg.dbf_beta, record.avg_qp, record.idr, record.p_frame);
         end else begin
             if (!record.own_released)
                 fault($sformatf("stream %0d: %s does not release its own buffer", stream,
@@ -434,6 +458,25 @@ class gv_scoreboard;
                 fault($sformatf("stream %0d: %s carries a frame type", stream, record.text()));
             retire(job);
         end
+    endfunction
+
+    // A stream reset clears the ring pointers and counters once every record
+    // of the jobs pushed before it has been popped.
+    function void stream_reset(int stream);
+        gv_stream_state s = state(stream);
+        s.ring_wr = 0;
+        s.ring_rd = 0;
+        s.consumed.delete();
+        if (s.ring != null) begin
+            s.ring.ring_rd = 0;
+            s.ring.ring_wr = 0;
+        end
+        s.expect_idr = 1;
+        s.done_since_reset = 0;
+        s.bytes_since_reset = 0;
+`ifdef GV_MODEL
+        model.reset(stream);
+`endif
     endfunction
 
     // A block reset drops every job and record, the references and the ring
@@ -473,6 +516,7 @@ class gv_scoreboard;
             end
         end
         if (manifest_fd != 0) $fclose(manifest_fd);
+        if (config_fd != 0) $fclose(config_fd);
     endfunction
 endclass
 
@@ -494,6 +538,7 @@ class gv_venc_host;
     bit [1:0] error_next_source;  // response planted on the next job's source reads
     bit [1:0] error_next_recon;   // response planted on the next job's reconstruction writes
     event record_seen;
+    semaphore service;            // held while one record is read and popped
 
     // clips, one per stream
     string clip_path[int];
@@ -507,6 +552,7 @@ class gv_venc_host;
         this.mem = mem;
         this.board = board;
         alloc = new();
+        service = new(1);
     endfunction
 
     function void fault(string text);
@@ -735,8 +781,12 @@ class gv_venc_host;
         int unsigned value;
         gv_record record;
         forever begin
+            service.get();
             sread(stream, "GV_S_CPL_HEAD", head);
-            if ((head & reg_const("GV_CPL_VALID")) == 0) break;
+            if ((head & reg_const("GV_CPL_VALID")) == 0) begin
+                service.put();
+                break;
+            end
             record = new();
             record.valid = 1;
             record.tag = gv_regs_cpl_tag(head);
@@ -758,6 +808,7 @@ class gv_venc_host;
             $display("[%0d] stream %0d record %s", mem.cycle, stream, record.text());
             board.completed(stream, record);
             swrite(stream, "GV_S_CPL_POP", 1);
+            service.put();
             ->record_seen;
         end
     endtask

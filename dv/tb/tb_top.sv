@@ -8,6 +8,21 @@ module tb_top;
 
     always #1.302 clk = !clk;
 
+    // BUILD UNDER TEST
+`ifdef GV_TB_INTRA
+    localparam int BuildStreams = 16;
+    localparam int BuildInter = 0;
+    localparam string BuildName = "intra";
+`elsif GV_TB_SINGLE
+    localparam int BuildStreams = 1;
+    localparam int BuildInter = 1;
+    localparam string BuildName = "single";
+`else
+    localparam int BuildStreams = 16;
+    localparam int BuildInter = 1;
+    localparam string BuildName = "default";
+`endif
+
     gv_axil_if axil (
         .clk   (clk),
         .rst_n (rst_n)
@@ -17,7 +32,10 @@ module tb_top;
         .rst_n (rst_n)
     );
 
-    gv_venc_top u_dut (
+    gv_venc_top #(
+        .NUM_STREAMS  (BuildStreams),
+        .INTER_ENABLE (BuildInter)
+    ) u_dut (
         .clk            (clk),
         .rst_n          (rst_n),
         .s_axil_awvalid (axil.awvalid),
@@ -143,6 +161,7 @@ module tb_top;
     // Reset of the whole block, taken with the register bus held idle so that
     // no access is cut in half.
     task automatic apply_reset(int cycles);
+        host.service.get();
         master.bus.get();
         @(posedge clk);
         rst_n <= 0;
@@ -150,6 +169,7 @@ module tb_top;
         board.reset_all();
         rst_n <= 1;
         master.bus.put();
+        host.service.put();
     endtask
 
     `include "gv_top_tests.svh"
@@ -168,6 +188,10 @@ module tb_top;
         mem = new(axi, gv_mem_profile::make(profile_name));
         board = new(mem, outdir);
         host = new(master, mem, board);
+        board.inter_enable = BuildInter;
+`ifdef GV_MODEL
+        board.model.inter_enable = BuildInter;
+`endif
         board.open();
         for (int s = 0; s < 16; s++) begin
             int value;
@@ -180,7 +204,8 @@ module tb_top;
             void'($value$plusargs($sformatf("clip%0d_frames=%%d", s), value));
             host.clip_frames[s] = value;
         end
-        $display("tb_top: test %s seed %0d memory profile %s", test_name, seed, mem.profile.name);
+        $display("tb_top: test %s seed %0d memory profile %s build %s", test_name, seed,
+                 mem.profile.name, BuildName);
 
         master.idle();
         fork
