@@ -44,7 +44,7 @@ unit_dir = $(or $(VDIR_$(1)),$(1))
 # TOP-LEVEL TESTS
 TOP_TESTS  ?=
 
-.PHONY: all ci lint elab test unit top known model mutants synth throughput formal clean
+.PHONY: all ci lint elab test unit top known model mutants synth throughput reconf_seeds formal clean
 all: lint test elab
 
 # CONTINUOUS INTEGRATION: every check runs, then one summary line
@@ -101,9 +101,19 @@ top:
 known:
 	SIM_RUN='$(SIM_TOP)' python3 dv/scripts/run_top.py --suite known --jobs $(JOBS) --build-dir $(BUILD)/known
 
-# THROUGHPUT: one 1080p IDR and P frame under the throughput memory profile (outside CI)
+# THROUGHPUT: one 1080p IDR and P frame, then P frames of 16 streams at 320x240, under the
+# throughput memory profile (outside CI)
 throughput:
 	SIM_RUN='$(SIM_TOP)' python3 dv/scripts/run_top.py --test tp_1080p --build-dir $(BUILD)/throughput
+	SIM_RUN='$(SIM_TOP)' python3 dv/scripts/run_top.py --test tp_streams16 --build-dir $(BUILD)/throughput
+
+# RANDOM RECONFIGURATION over more seeds than the regression suite holds (outside CI)
+RECONF_SEEDS ?= $(shell seq 1 20)
+reconf_seeds:
+	@rm -f $(BUILD)/reconf/failed ; mkdir -p $(BUILD)/reconf
+	@echo $(RECONF_SEEDS) | tr ' ' '\n' | xargs -P $(JOBS) -I{} sh -c \
+	  "SIM_RUN='$(SIM_TOP)' python3 dv/scripts/run_top.py --test reconf_random --model --seed {} --build-dir $(BUILD)/reconf > $(BUILD)/reconf/seed{}.log 2>&1 && echo 'PASS seed {}' || { echo 'FAIL seed {}, log $(BUILD)/reconf/seed{}.log' ; echo {} >> $(BUILD)/reconf/failed ; }"
+	@f=$$(cat $(BUILD)/reconf/failed 2>/dev/null | wc -l) ; echo "$$(( $(words $(RECONF_SEEDS)) - f )) passed, $$f failed" ; test $$f -eq 0
 
 # FORMAL PROOFS
 formal:

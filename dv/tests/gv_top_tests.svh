@@ -748,8 +748,17 @@ task automatic test_tp_1080p();
     end
 endtask
 
+`include "gv_reconf_tests.svh"
+
 task automatic run_test(string name);
     case (name)
+        "reconf_random", "reconf_random_1", "reconf_random_2", "reconf_random_3", "reconf_intra", "reconf_single":
+            test_reconf_random();
+        "e2e_streams16":  test_e2e_streams16();
+        "e2e_idr_resize_midframe": test_e2e_idr_resize_midframe();
+        "e2e_stream_reset": test_e2e_stream_reset();
+        "e2e_abort_md":   test_e2e_abort_md();
+        "tp_streams16":   test_tp_streams16();
         "reg_basic":      test_reg_basic();
         "e2e_qcif":       test_e2e_qcif();
         "e2e_crop":       test_e2e_crop();
