@@ -30,6 +30,15 @@ class gv_model_check;
         if (handle.exists(stream)) gvm_dpi_set(handle[stream], "reset", 1);
     endfunction
 
+    // A block reset clears the whole encoder, idr_pic_id included, so the
+    // stream starts again on a new model.
+    function void restart(int stream);
+        if (handle.exists(stream)) begin
+            gvm_dpi_free(handle[stream]);
+            handle.delete(stream);
+        end
+    endfunction
+
     function void stop(int stream);
         if (handle.exists(stream)) gvm_dpi_set(handle[stream], "abort", 1);
     endfunction

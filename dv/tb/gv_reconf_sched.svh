@@ -9,10 +9,10 @@ class gv_reconf_sched;
     int  errors;
     int  num_streams = 16;
     bit  inter_enable = 1;
-    int  max_actions = 40;
+    int  max_actions = 50;
     int  max_streams = 16;
-    int  jobs_min = 3;
-    int  jobs_max = 7;
+    int  jobs_min = 4;
+    int  jobs_max = 9;
     int  big_percent = 15;     // chance that a stream is QCIF
     int  block_reset_percent = 30;
     bit  block_reset_request;  // served by the test, which owns the reset pin
@@ -121,6 +121,8 @@ class gv_reconf_sched;
         lock[stream] = new(1);
         cfg[stream] = draw_cfg(stream);
         started[stream] = 1;
+        stopped[stream] = 0;
+        next_frame[stream] = 0;
         epoch[stream] = 0;
         jobs_left[stream] = gv_rng::range(jobs_min, jobs_max);
         drain_min[stream] = gv_rng::range(5, 100);
@@ -336,7 +338,7 @@ class gv_reconf_sched;
                 fault($sformatf("stream %0d: CFG_STATUS %h after reset", stream, value));
             board.stream_reset(stream);
         end
-        board.state(stream).expect_idr = 1;
+        s.expect_idr = 1;
         idr_due[stream] = 1;
         host.enable(stream);
         stopped[stream] = 0;
@@ -360,9 +362,13 @@ class gv_reconf_sched;
     endtask
 
     // SCHEDULE
-    function int pick_stream();
+    // A commit needs a later job to apply it, so it goes only to a stream
+    // with jobs still to push.
+    function int pick_stream(bit need_jobs);
         int list[$];
-        foreach (started[s]) if (jobs_left[s] > 0 && !stopped[s]) list.push_back(s);
+        foreach (started[s])
+            if (!stopped[s] && (jobs_left[s] > 0 || (!need_jobs && board.state(s).pending.size() > 0)))
+                list.push_back(s);
         if (list.size() == 0) return -1;
         return list[gv_rng::range(0, list.size() - 1)];
     endfunction
@@ -377,16 +383,16 @@ class gv_reconf_sched;
         for (int n = 0; n < max_actions; n++) begin
             int stream;
             int choice;
-            tick(gv_rng::range(500, 8000));
-            stream = pick_stream();
+            tick(gv_rng::range(300, 6000));
             choice = gv_rng::range(0, 99);
+            stream = pick_stream(choice < 55 || (choice >= 87 && choice < 95));
             if (choice < 20 && started.size() < max_streams) begin
                 int next = started.size();
                 start(next);
                 count("add", $sformatf("stream %0d added", next));
                 continue;
             end
-            if (stream < 0) break;
+            if (stream < 0) continue;
             if (choice < 45) begin
                 gv_stream_cfg next = cfg[stream].copy();
                 retarget(next, 0);
@@ -455,9 +461,10 @@ class gv_reconf_sched;
     // taken by one of the first two frames that start after it.
     function void final_check();
         foreach (jobs[s]) begin
+            gv_job list[$] = jobs[s];
             gv_job previous = null;
-            foreach (jobs[s][i]) begin
-                gv_job job = jobs[s][i];
+            foreach (list[i]) begin
+                gv_job job = list[i];
                 if (job.first_access < 0) continue;
                 if (previous != null && job.first_access <= previous.last_write)
                     fault($sformatf("stream %0d: tag %0d starts at cycle %0d, before tag %0d wrote its last (cycle %0d)",
@@ -465,21 +472,24 @@ class gv_reconf_sched;
                 previous = job;
             end
         end
-        foreach (force_idr_cycle[s])
-            foreach (force_idr_cycle[s][k]) begin
+        foreach (force_idr_cycle[s]) begin
+            longint writes[$] = force_idr_cycle[s];
+            gv_job list[$] = jobs[s];
+            foreach (writes[k]) begin
                 int seen = 0;
                 bit idr = 0;
-                foreach (jobs[s][i]) begin
-                    gv_job job = jobs[s][i];
-                    if (job.first_access <= force_idr_cycle[s][k] || !job.typed) continue;
+                foreach (list[i]) begin
+                    gv_job job = list[i];
+                    if (job.first_access <= writes[k] || !job.typed) continue;
                     seen++;
                     idr |= job.was_idr;
                     if (seen == 2) break;
                 end
                 if (seen == 2 && !idr)
                     fault($sformatf("stream %0d: no IDR among the two frames after FORCE_IDR at cycle %0d",
-                                    s, force_idr_cycle[s][k]));
+                                    s, writes[k]));
             end
+        end
     endfunction
 
     function void report();

@@ -497,7 +497,7 @@ class gv_scoreboard;
             end
             s.expect_idr = 1;
 `ifdef GV_MODEL
-            model.reset(i);
+            model.restart(i);
 `endif
             s.done_since_reset = 0;
             s.bytes_since_reset = 0;

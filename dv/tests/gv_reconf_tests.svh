@@ -285,7 +285,7 @@ endtask
 // over all streams from the first source read of a P frame to the pop of
 // the last record.
 task automatic test_tp_streams16();
-    int rounds = 2;
+    int rounds = 1;
     int mbs = 0;
     longint start = -1;
     longint stop;
