@@ -11,9 +11,13 @@ come from the interface and algorithm notes, never from the RTL.
 Testbench
 ---------
 
-``dv/tb/tb_top.sv`` instantiates the default build (16 streams, inter path
-on) between two interfaces and runs one named test, selected by
-``+test=NAME``. Every random choice comes from one generator seeded by
+``dv/tb/tb_top.sv`` instantiates one build between two interfaces and runs
+one named test, selected by ``+test=NAME``. The default build (16 streams,
+inter path on) is used unless the test names another in
+``dv/tests/top_tests.json``: ``"build": "intra"`` compiles
+``rtl/gv_venc_intra.f`` with ``GV_TB_INTRA`` (INTER_ENABLE 0) and
+``"build": "single"`` compiles ``rtl/gv_venc.f`` with ``GV_TB_SINGLE``
+(NUM_STREAMS 1). Every random choice comes from one generator seeded by
 ``+seed=N``, so a run repeats exactly.
 
 .. list-table::
@@ -56,6 +60,14 @@ on) between two interfaces and runs one named test, selected by
      - decodes each stream with ffmpeg, compares frame by frame with the
        dumped reconstruction, checks the profile with ffprobe and computes
        PSNR with NumPy
+   * - Header check
+     - ``dv/scripts/check_headers.py``
+     - parses the SPS, PPS and every slice header of each DONE frame and
+       compares them with the configuration of its own job
+   * - Reconfiguration schedule
+     - ``gv_reconf_sched.svh``
+     - random streams, jobs and reconfiguration requests, with port checks
+       that tie each access to its job (see below)
 
 Memory checks
 ~~~~~~~~~~~~~
@@ -138,8 +150,9 @@ Scoreboard checks
   agree with the scoreboard.
 
 Each DONE frame appends its ring bytes to ``streamS.264`` and its cropped
-reconstruction (I420) to ``reconS.yuv`` in the run's output folder, and a
-line to ``frames.txt``. The stream check then requires:
+reconstruction (I420) to ``reconS.yuv`` in the run's output folder, a line
+to ``frames.txt`` and its job's configuration to ``configs.txt``. The
+stream check then requires:
 
 * ffprobe reports h264 with profile Constrained Baseline,
 * ffmpeg decodes without a message and gives exactly one frame per DONE
@@ -148,6 +161,66 @@ line to ``frames.txt``. The stream check then requires:
   check, because each P frame is predicted from the previous one),
 * the luma PSNR against the source is at or above the test's floor. The
   floors are sanity bounds of this testbench, not requirements.
+
+The header check then requires, for every DONE frame of every test:
+
+* an SPS and a PPS in front of every IDR slice and in no other frame, with
+  the fields of the encoder algorithms note (section Bitstream), the level,
+  WMB, HMB and cropping of the job's size and the job's chroma QP offset,
+* slice type 7 for IDR and I frames and 5 for P frames, the first slice at
+  MB 0 and each later one further on, frame_num 0 at an IDR and otherwise
+  one more than in the previous DONE frame,
+* in every slice, a slice QP equal to the record's AVG_QP and to
+  QP (plus I_QP_OFFSET on I frames) for a constant-QP job, or inside
+  QP_MIN..QP_MAX for a CBR job, and disable_deblocking_filter_idc and the
+  two offsets of the job,
+* the same type, frame_num, idr_pic_id, QP and deblocking fields in every
+  slice of the frame, so a frame never shows two configurations.
+
+Random reconfiguration schedule
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``gv_reconf_sched`` starts two to eight streams and adds the others at
+random times up to the build's count. Each stream gets its own size (one to
+six macroblocks wide, heights from 16 to 72 lines, most not a multiple of
+16, and QCIF with a chance of 15%), constant QP or CBR, its own number of
+jobs (4 to 9), its own gap between pushes and its own ring, drained at a
+rate drawn per stream. Fifty times, at 300 to 6,000 cycles apart, it draws
+one request for a random stream:
+
+* a retarget commit (QP or TARGET, slice limit, deblocking, early-skip
+  threshold), half of them written in the middle of a frame,
+* a resize to a height that is not a multiple of 16, sometimes with a new
+  chroma QP offset, after which the next job pushed must be an IDR,
+* FORCE_IDR in the middle of a frame,
+* an abort or a stream reset in the middle of a frame, with jobs queued,
+  each drain measured against 4,000 cycles, then STATUS, REF and CMD, and
+  after a reset the counters, both ring pointers and CFG_STATUS (a pending
+  commit is dropped),
+* a rejected commit (sizes, QP limits, deblocking offsets or slice limit),
+  one job under it that must complete CONFIG_ERROR, then the good
+  configuration again,
+* with a chance of 30% per run, one block reset, after which every stream
+  is committed and enabled again.
+
+Every request on a stream holds that stream's lock, so pushes and ring
+pointer writes never interleave with it, while the other streams go on.
+Besides the scoreboard, the model comparison and the stream and header
+checks, the schedule checks at the ports:
+
+* every source read and reconstruction write is tied to the job whose
+  buffer it touches, and a reconstruction write must lie inside that job's
+  16 * HMB rows and its stride (the writeback writes whole 64-byte blocks,
+  so a row may run from 16 * WMB up to the stride),
+* the frames of one stream never overlap: each job's first access comes
+  after the last reconstruction write of the job before it,
+* a reconstruction is never read as a reference before its last write,
+* of the first two frames that start after a FORCE_IDR, one is an IDR.
+
+``reconf_random_1`` to ``_3`` run it on the default build at fixed seeds,
+``reconf_intra`` and ``reconf_single`` on the reduced builds, and ``make
+reconf_seeds`` on 20 more seeds (``RECONF_SEEDS`` to change them), outside
+CI.
 
 Running
 -------
@@ -159,9 +232,10 @@ failure::
 
 It reads the test from ``dv/tests/top_tests.json``, makes the clips from the
 recipes in ``dv/tests/cases`` (lavfi sources through ffmpeg, noise and ramps
-through NumPy) into ``build/top/clips``, writes a file list that joins
-``rtl/gv_venc.f``, every bound checker in ``rtl/chk`` and
-``dv/tb/tb_top.f``, and runs the simulator. The
+through NumPy) into ``build/top/clips``, writes a file list that joins the
+build's RTL file list, every bound checker of a module in it from
+``rtl/chk`` and ``dv/tb/tb_top.f``, and runs the simulator. A test with a
+``seed`` of its own runs with that seed. The
 simulator command comes from ``--sim-cmd`` or ``SIM_RUN``, which the make
 include in ``tools/`` sets. It is a template with the fields ``{filelist}``,
 ``{top}``, ``{seed}`` and ``{plusargs}``, and it must start the encoder from
@@ -287,6 +361,40 @@ Tests
      - noise frames at QP 0 must decode with a luma PSNR of at least 30 dB,
        and no frame may carry more than 3,200 bits a macroblock plus 2,048
        bits of headers
+   * - reconf_random_1, reconf_random_2, reconf_random_3
+     - the random reconfiguration schedule on the default build at seeds 1,
+       2 and 3, the second under the harsh memory profile, every frame
+       compared with the model
+   * - reconf_intra
+     - the schedule on the intra-only build (seed 4): CAPS, every frame an
+       IDR or I frame compared with the model as such
+   * - reconf_single
+     - the schedule on the single-stream build (seed 5) with 16 to 24 jobs:
+       CAPS, SLVERR on the pages of streams 1 and 15, IRQ_ENABLE bits of
+       stream 0 only
+   * - e2e_streams16
+     - sixteen streams from 16x16 to 48x48 at QP 22 to 33, each with its
+       own ring, an IDR and two P frames each, compared with the model
+   * - e2e_idr_resize_midframe
+     - FORCE_IDR and a resize to 144x90 written while a QCIF P frame is a
+       third done. The queued job must be an IDR, the first job at the new
+       size too, and both requests must be consumed
+   * - e2e_stream_reset
+     - CMD.RESET of a CBR QCIF stream with a frame in flight, two jobs
+       queued and a commit pending, while a second stream runs: one ABORTED
+       and two CANCELLED records, the drain within 4,000 cycles, STATUS,
+       CMD, counters, both ring pointers, REF and CFG_STATUS (commit
+       dropped), then an IDR at ring offset 0 with the rate control started
+       again, compared with the model
+   * - e2e_abort_md
+     - four aborts of a 16x64 stream, 40 to 700 cycles after the first
+       source read of its frame, while a second 16x64 stream runs sixteen
+       frames that must all be DONE and equal to the model
+   * - tp_streams16
+     - sixteen 320x240 streams, an IDR each, then one P frame each timed
+       over all streams from the first source read to the pop of the last
+       record. It fails over 720 cycles per MB. It runs in ``make
+       throughput``, outside the regression suite
 
 Cover points
 ------------
@@ -332,7 +440,15 @@ Requirements
    * - No ring write passes the host's read pointer
      - ring check of the memory model, every test
    * - No macroblock mixes old and new configuration
-     - e2e_resize and e2e_reconfig, at frame level only
+     - e2e_resize, e2e_reconfig and the reconf tests: per frame, accesses
+       inside the job's buffers and geometry and one set of header values
+       equal to the job's generation
+   * - Streams added, retargeted, forced to IDR, reset or aborted while
+       others run
+     - reconf_random_1 to _3, reconf_intra, reconf_single,
+       e2e_idr_resize_midframe, e2e_stream_reset, e2e_abort_md
+   * - Single-stream and intra-only builds
+     - reconf_single, reconf_intra
    * - At most 16 reads outstanding, 4 KB rule, burst shape
      - memory model, every test
    * - Random latency and backpressure, interleaved IDs, error injection
@@ -361,11 +477,12 @@ Design review cases
      - passes: 559.3 cycles per MB on a 1080p P frame under the throughput
        profile, against 720
    * - DR-3
-     - e2e_abort, e2e_abort_slices
-     - passes, with drains of 287, 314 and 234 cycles against
-       4,000, the abort behind a small-slice stream and the abort during
-       reconstruction writeback included. The random abort schedule is not
-       built
+     - e2e_abort, e2e_abort_slices, e2e_abort_md, e2e_stream_reset, the
+       reconf tests
+     - fails on the intra-only build: in reconf_intra (seed 4) a stream
+       reset drained in 8,057 cycles and an abort in 41,088, against 4,000.
+       On the default build every drain measured was within 4,000 (see
+       Results)
    * - DR-4
      - e2e_overflow (IDR), e2e_overflow_slices (multi-slice P)
      - passes, on the IDR and on the multi-slice P frame
@@ -380,8 +497,11 @@ Design review cases
      - e2e_slices
      - passes, every NAL unit over the limit counted in OVERSIZE
    * - DR-8
-     - e2e_reconfig
-     - passes, every DONE frame compared with the model
+     - e2e_reconfig, the reconf tests
+     - passes on the default and single-stream builds: commits at random
+       times, half of them in the middle of a frame, every DONE frame equal
+       to the model under its own job's configuration and its slice
+       headers carrying exactly that generation
    * - R2-1
      - e2e_badcfg
      - passes
@@ -608,9 +728,17 @@ outside their vector), and 2 are waived with their reasons in the table
 Known issues
 ------------
 
-No top-level test fails. The items below are targets not yet measured or
-not met, features not built, and weaknesses found by probes, reviews or
-reasoning.
+One top-level test fails and is in the known-issues suite:
+
+* reconf_intra (intra-only build, seed 4): a stream reset of a 16x24 stream
+  issued at cycle 12,120 drained in 8,057 cycles, and an abort of a 48x50
+  stream issued at cycle 541,481 drained in 41,088 cycles (ABORTED record
+  at 582,406), against 4,000. Each record was popped within about 60
+  cycles of its interrupt, so the time is the encoder's. The other
+  streams' frames were all DONE and equal to the model.
+
+The items below are targets not yet measured or not met, features not
+built, and weaknesses found by probes, reviews or reasoning.
 
 * MB-level rate control is not built. ``rc_mb_qp`` gives the frame QP, and
   the 60-frame rate target has no test.
@@ -634,8 +762,9 @@ reasoning.
 * The formal slot task reaches no dispatch, the ring proof covers one
   short frame, and progress is proved only for records that need no
   frame.
-* The single-stream and intra-only builds are linted, elaborated and unit
-  tested, but have no top-level test.
+* The aggregate throughput run (tp_streams16, ``make throughput``) has
+  not been completed: at the simulator speed seen here its 9,600
+  macroblocks take about two hours, and no figure is given yet.
 * The MD unit test checks every record and reconstruction, P_Skip and
   I_PCM against the chosen candidate, but not the whole shortlist. The
   top-level comparison with the model covers the decisions of the tests
@@ -664,6 +793,19 @@ Gaps and weaknesses that no test reports as a failure:
 * e2e_abort_slices shows that the second stream was in flight at the first
   abort, but not that the aborted stream's macroblocks were queued behind
   it inside the pipeline, which the ports do not show.
-* The random schedules of abort, reconfiguration, force-IDR and reset are
-  not built.
+* The schedule's FORCE_IDR check accepts an IDR in either of the first
+  two frames that start after the write, because the ports do not show
+  whether the frame whose first read follows the write was dispatched
+  before it. The same holds for the first job pushed after a resize only
+  through the scoreboard's expected type.
+* The reconstruction write check bounds each row by the stride, not by
+  16 * WMB, because the writeback writes whole 64-byte blocks. A write
+  into the stride padding is not reported.
+* The drain of an abort or reset is measured up to the host's pop of the
+  last record, so it includes the interrupt service (about 50 cycles a
+  record).
+* The schedule sees CBR rate control only through the model comparison
+  and the QP range in the headers. The bucket is not read back.
+* idr_pic_id is compared with the model only. The header check requires
+  it to be the same in every slice of a frame, not its value.
 * Covergroup results have not been collected.

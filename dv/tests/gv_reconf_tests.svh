@@ -45,9 +45,9 @@ task automatic test_reconf_random();
     sched.max_streams = BuildStreams;
     sched.inter_enable = BuildInter;
     if (BuildStreams == 1) begin
-        sched.jobs_min = 8;
-        sched.jobs_max = 12;
-        sched.max_actions = 16;
+        sched.jobs_min = 16;
+        sched.jobs_max = 24;
+        sched.max_actions = 30;
     end
     check_build();
     start_services();
