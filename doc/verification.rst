@@ -531,9 +531,12 @@ ended without an error and that the stream check passed, so ffmpeg decoded
 every frame without a message, equal to the reconstruction, and ffprobe
 reported Constrained Baseline. PSNR is luma against the source over the
 DONE frames, and 99.00 stands for a frame equal to the source. The
-known-issue suite is empty. e2e_qcif and e2e_reconfig also compare every
+known-issue suite holds reconf_intra alone. e2e_qcif and e2e_reconfig also compare every
 frame with the reference model, and their rows are from runs with that
-comparison.
+comparison. The rows from e2e_streams16 on come from single runs of
+``run_top.py`` at each test's own seed, two at a time on a shared machine,
+not from a whole ``make top``, and every one of them ran with the model
+comparison and the header check.
 
 .. list-table::
    :header-rows: 1
@@ -670,6 +673,49 @@ comparison.
      - 8,620,502
      - 47.05 / 47.48
      - pass, P frame 559.3 cycles per MB against 720, IDR 497.1
+   * - e2e_streams16 (model)
+     - top
+     - 48
+     - 116,952
+     - 32.81 / 49.10
+     - pass, 48 frames equal to the model
+   * - e2e_idr_resize_midframe (model)
+     - top
+     - 6
+     - 252,898
+     - 41.67 / 42.53
+     - pass
+   * - e2e_stream_reset (model)
+     - top
+     - 15
+     - 374,112
+     - 39.09 / 48.72
+     - pass, drain of 181 cycles
+   * - e2e_abort_md (model)
+     - top
+     - 34
+     - 133,788
+     - 39.57 / 76.53
+     - pass, drains of 194 to 225 cycles
+   * - reconf_random_1 (model)
+     - top
+     - 95
+     - 1,115,531
+     - 27.43 / 46.83
+     - pass, 82 frames equal to the model, 23 requests, drains up to 3,965
+       cycles
+   * - reconf_intra (model)
+     - known
+     - 78
+     - 751,998
+     - not checked (simulation failed)
+     - fail, drains of 8,057 and 41,088 cycles against 4,000
+   * - tp_streams16
+     - throughput
+     - not run to the end
+     - 
+     - 
+     - no figure yet
 
 Formal proofs
 -------------
