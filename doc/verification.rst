@@ -479,10 +479,10 @@ Design review cases
    * - DR-3
      - e2e_abort, e2e_abort_slices, e2e_abort_md, e2e_stream_reset, the
        reconf tests
-     - fails on the intra-only build: in reconf_intra (seed 4) a stream
-       reset drained in 8,057 cycles and an abort in 41,088, against 4,000.
-       On the default build every drain measured was within 4,000 (see
-       Results)
+     - fails: in reconf_random_3 (default build, seed 3) stream resets
+       drained in 4,668 and 33,204 cycles, and in reconf_intra (intra-only
+       build, seed 4) a stream reset in 8,057 and an abort in 41,088,
+       against 4,000. The directed abort tests pass
    * - DR-4
      - e2e_overflow (IDR), e2e_overflow_slices (multi-slice P)
      - passes, on the IDR and on the multi-slice P frame
@@ -531,7 +531,7 @@ ended without an error and that the stream check passed, so ffmpeg decoded
 every frame without a message, equal to the reconstruction, and ffprobe
 reported Constrained Baseline. PSNR is luma against the source over the
 DONE frames, and 99.00 stands for a frame equal to the source. The
-known-issue suite holds reconf_intra alone. e2e_qcif and e2e_reconfig also compare every
+known-issue suite holds reconf_random_3 and reconf_intra. e2e_qcif and e2e_reconfig also compare every
 frame with the reference model, and their rows are from runs with that
 comparison. The rows from e2e_streams16 on come from single runs of
 ``run_top.py`` at each test's own seed, two at a time on a shared machine,
@@ -704,6 +704,25 @@ comparison and the header check.
      - 27.43 / 46.83
      - pass, 82 frames equal to the model, 23 requests, drains up to 3,965
        cycles
+   * - reconf_random_2 (model, harsh)
+     - top
+     - 104
+     - 1,659,129
+     - 27.56 / 52.39
+     - pass, 77 frames equal to the model, 31 requests, drains up to 561
+       cycles
+   * - reconf_random_3 (model)
+     - known
+     - 99
+     - 787,086
+     - not checked (simulation failed)
+     - fail, drains of 4,668 and 33,204 cycles against 4,000
+   * - reconf_single (model)
+     - top
+     - 21
+     - 166,766
+     - 31.32 / 37.38
+     - pass, 8 requests, reset drain of 178 cycles
    * - reconf_intra (model)
      - known
      - 78
@@ -774,7 +793,13 @@ outside their vector), and 2 are waived with their reasons in the table
 Known issues
 ------------
 
-One top-level test fails and is in the known-issues suite:
+Two top-level tests fail and are in the known-issues suite:
+
+* reconf_random_3 (default build, seed 3): a stream reset of stream 9
+  (32x50) written at cycle 188,008 drained in 4,668 cycles, and a stream
+  reset of stream 11 (80x16) written at cycle 291,472 drained in 33,204
+  cycles (ABORTED record at 324,676, no record of any stream in between),
+  against 4,000. Every DONE frame was equal to the model.
 
 * reconf_intra (intra-only build, seed 4): a stream reset of a 16x24 stream
   issued at cycle 12,120 drained in 8,057 cycles, and an abort of a 48x50
