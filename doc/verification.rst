@@ -365,9 +365,9 @@ Tests
      - the random reconfiguration schedule on the default build at seeds 1,
        2 and 3, the second under the harsh memory profile, every frame
        compared with the model
-   * - reconf_intra
-     - the schedule on the intra-only build (seed 4): CAPS, every frame an
-       IDR or I frame compared with the model as such
+   * - reconf_intra, reconf_intra_2
+     - the schedule on the intra-only build (seeds 4 and 6): CAPS, every
+       frame an IDR or I frame compared with the model as such
    * - reconf_single
      - the schedule on the single-stream build (seed 5) with 16 to 24 jobs:
        CAPS, SLVERR on the pages of streams 1 and 15, IRQ_ENABLE bits of
@@ -445,10 +445,10 @@ Requirements
        equal to the job's generation
    * - Streams added, retargeted, forced to IDR, reset or aborted while
        others run
-     - reconf_random_1 to _3, reconf_intra, reconf_single,
+     - reconf_random_1 to _3, reconf_intra, reconf_intra_2, reconf_single,
        e2e_idr_resize_midframe, e2e_stream_reset, e2e_abort_md
    * - Single-stream and intra-only builds
-     - reconf_single, reconf_intra
+     - reconf_single, reconf_intra, reconf_intra_2
    * - At most 16 reads outstanding, 4 KB rule, burst shape
      - memory model, every test
    * - Random latency and backpressure, interleaved IDs, error injection
@@ -723,6 +723,13 @@ comparison and the header check.
      - 166,766
      - 31.32 / 37.38
      - pass, 8 requests, reset drain of 178 cycles
+   * - reconf_intra_2 (model)
+     - top
+     - 119
+     - 304,172
+     - 25.95 / 46.64
+     - pass, 87 frames equal to the model, 29 requests, drains up to 280
+       cycles
    * - reconf_intra (model)
      - known
      - 78
