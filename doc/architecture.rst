@@ -139,6 +139,12 @@ Mode decision outputs
   stored at 0..14).
 * Reconstruction is read one row of 16 bytes a cycle: luma rows 0..15, and
   chroma rows 0..7 of interleaved Cb and Cr pairs.
+* MD abandons a killed macroblock in an abort state that lasts until every
+  block it sent to gv_tq, gv_rate and gv_intra has come back. Results that
+  return meanwhile are dropped, so none reaches the candidates,
+  reconstruction or output buffers, and the next macroblock is accepted only
+  after the last of them. The wait follows an abandon only and costs nothing
+  otherwise.
 
 Bitstream and completion
 ~~~~~~~~~~~~~~~~~~~~~~~~

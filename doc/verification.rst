@@ -640,11 +640,14 @@ reasoning.
   I_PCM against the chosen candidate, but not the whole shortlist. The
   top-level comparison with the model covers the decisions of the tests
   that use it.
+* The MD unit test kills a macroblock with blocks in the transform, rate
+  and intra units while another slot's macroblock waits, and checks that
+  slot's frame against the model. On a copy without the drop of abandoned
+  results only the drop assertions failed. The old results landed before
+  the next macroblock first used those registers, so its records stayed
+  exact.
 * A fault in the intra rounding offset at QP 18 to 23 was not caught by the
   transform unit's test: no reachable coefficient lands on that boundary.
-* After an abort, up to about 30 cycles of MD blocks in flight land in
-  candidate registers before the next macroblock clears them. No assertion
-  covers it.
 * The writer moves one byte a cycle. A 3,200-bit macroblock with the worst
   emulation prevention takes about 600 cycles by count, not by test.
 * gv_md.v (1,361 lines), gv_ctrl_stream.v and gv_fme.v are over the

@@ -32,13 +32,21 @@ module gv_md_chk #(
     input wire                         skip_luma_valid,
     input wire [3:0]                   skip_luma_row,
     input wire                         skip_chroma_valid,
-    input wire [2:0]                   skip_chroma_row
+    input wire [2:0]                   skip_chroma_row,
+    input wire                         i4_srch_valid,
+    input wire                         i4_srch_done,
+    input wire                         i16_idle,
+    input wire                         isrch_ready,
+    input wire                         out_lvl_en,
+    input wire                         out_rec_en,
+    input wire                         out_commit
 );
 
     localparam [4:0] S_IDLE  = 5'd0;
     localparam [4:0] S_LOAD  = 5'd1;
     localparam [4:0] S_EVAL  = 5'd10;
     localparam [4:0] S_FINAL = 5'd19;
+    localparam [4:0] S_ABORT = 5'd23;
     localparam MB_BUDGET = 640;
 
     default clocking cb @(posedge clk); endclocking
@@ -82,9 +90,27 @@ module gv_md_chk #(
     a_skip_src_y: assert property (state_reg == S_LOAD && skip_luma_valid |-> cnt_reg >= {2'd0, skip_luma_row} + 6'd2);
     a_skip_src_c: assert property (state_reg == S_LOAD && skip_chroma_valid |-> cnt_reg >= {3'd0, skip_chroma_row} + 6'd18);
 
-    // Decision budget from acceptance to the final record, output waits excluded
+    // Decision budget from acceptance to the final record or the abandon, output waits excluded
     a_budget: assert property (in_valid && in_ready && slot_kill == 0
-                               |-> ##[1:MB_BUDGET] (state_reg == S_FINAL || state_reg == S_IDLE));
+                               |-> ##[1:MB_BUDGET] (state_reg == S_FINAL || state_reg == S_IDLE || state_reg == S_ABORT));
+
+    // ABANDONED MACROBLOCK
+    reg [3:0] srch_count;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            srch_count <= 4'd0;
+        end else begin
+            srch_count <= srch_count + {3'd0, i4_srch_valid} - {3'd0, i4_srch_done};
+        end
+    end
+
+    wire aborting = (state_reg == S_ABORT);
+
+    a_abort_output: assert property (aborting |-> !out_lvl_en && !out_rec_en && !out_commit);
+    a_abort_skip:   assert property (aborting |-> !skip_luma_valid && !skip_chroma_valid);
+    a_abort_ready:  assert property (aborting && !isrch_ready |=> !isrch_ready);
+    a_abort_ends:   assert property ($fell(aborting) |-> i16_idle && srch_count == 4'd0);
 
 endmodule
 
@@ -119,5 +145,12 @@ bind gv_md gv_md_chk #(
     .skip_luma_valid   (skip_luma_valid),
     .skip_luma_row     (skip_luma_row),
     .skip_chroma_valid (skip_chroma_valid),
-    .skip_chroma_row   (skip_chroma_row)
+    .skip_chroma_row   (skip_chroma_row),
+    .i4_srch_valid     (i4_srch_valid),
+    .i4_srch_done      (i4_srch_done),
+    .i16_idle          (i16_idle),
+    .isrch_ready       (isrch_ready),
+    .out_lvl_en        (out_lvl_en),
+    .out_rec_en        (out_rec_en),
+    .out_commit        (out_commit)
 );

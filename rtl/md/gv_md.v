@@ -482,6 +482,7 @@ module gv_md #(
     // INTRA SEARCH
     // The 16x16 and chroma search runs beside the other candidates
     wire          isrch_ready;
+    wire          isrch_empty;
     wire [3:0]    i16_pick;
     wire [3:0]    c_pick;
     wire          ird_en;
@@ -496,7 +497,9 @@ module gv_md #(
         .clk          (clk),
         .rst_n        (rst_n),
         .start        ((state_reg == S_PREP) && i16_idle),
+        .drop         (state_reg == S_ABORT),
         .idle         (i16_idle),
+        .empty        (isrch_empty),
         .ready        (isrch_ready),
         .i16_pick     (i16_pick),
         .c_pick       (c_pick),
@@ -631,6 +634,7 @@ module gv_md #(
     wire [1:0]   cbank  = (phase_reg == PH_CHROMA) ? cwork_reg : lwork_reg;
     wire         main_issue;
     wire         code_idle;
+    wire         code_empty;
     wire         dcy_ready;
     wire         dcc_ready;
     wire [134:0] cand_tc_flat;
@@ -677,8 +681,10 @@ module gv_md #(
         .skip_chroma_data  (skip_chroma_data),
         .dc_clear_luma     (state_reg == S_LSET),
         .dc_clear_chroma   (state_reg == S_MVD || state_reg == S_CSET),
+        .drop              (state_reg == S_ABORT),
         .main_issue        (main_issue),
         .idle              (code_idle),
+        .empty             (code_empty),
         .dcy_ready         (dcy_ready),
         .dcc_ready         (dcc_ready),
         .qp                (qp_reg),
@@ -1310,8 +1316,9 @@ module gv_md #(
                     end
 
                     default: begin
-                        // S_ABORT waits for outstanding window reads
-                        if (smc_idle) begin
+                        // S_ABORT waits for outstanding window reads, and drops every block and search of the
+                        // abandoned macroblock as it returns, so none of them can reach the next one
+                        if (smc_idle && code_empty && isrch_empty) begin
                             state_reg <= S_IDLE;
                         end
                     end

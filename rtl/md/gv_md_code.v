@@ -26,8 +26,10 @@ module gv_md_code (
     input  wire [127:0]  skip_chroma_data,   // Cb and Cr bytes interleaved
     input  wire          dc_clear_luma,
     input  wire          dc_clear_chroma,
+    input  wire          drop,           // results of an abandoned macroblock
     output wire          main_issue,
     output wire          idle,
+    output wire          empty,          // nothing outstanding, 4x4 trials included
     output wire          dcy_ready,
     output wire          dcc_ready,
 
@@ -290,13 +292,19 @@ module gv_md_code (
         .dcq_range_err    (tq_dcq_range_err)
     );
 
+    // RESULTS TAKEN
+    // Results that return while an abandoned macroblock drains are counted but never written
+    wire        lvl_take = tq_lvl_valid && !drop;
+    wire        rec_take = tq_rec_valid && !drop;
+    wire        dcq_take = tq_dcq_valid && !drop;
+
     // INTRA 4X4 RESULTS
     // A trial's rate leaves lane 0 in the same cycle as its reconstruction, twelve cycles after it entered
-    assign i4_lvl_valid     = tq_lvl_valid && tq_lvl_tag[TAG_I4];
+    assign i4_lvl_valid     = lvl_take && tq_lvl_tag[TAG_I4];
     assign i4_lvl_slot      = tq_lvl_tag[5:4];
     assign i4_lvl_levels    = tq_lvl_levels;
     assign i4_lvl_tc        = tq_lvl_tc;
-    assign i4_res_valid     = tq_rec_valid && tq_rec_tag[TAG_I4];
+    assign i4_res_valid     = rec_take && tq_rec_tag[TAG_I4];
     assign i4_res_tag       = tq_rec_tag[5:0];
     assign i4_res_pixels    = tq_rec_pixels;
     assign i4_res_ssd       = tq_rec_ssd;
@@ -305,7 +313,7 @@ module gv_md_code (
     assign i4_res_uncodable = rt_out_uncodable[0];
 
     // LEVELS OF THE MAIN CANDIDATES
-    wire        lv_main = tq_lvl_valid && !tq_lvl_tag[TAG_I4] && tq_lvl_tag[TAG_LVL];
+    wire        lv_main = lvl_take && !tq_lvl_tag[TAG_I4] && tq_lvl_tag[TAG_LVL];
     wire [4:0]  lv_blk = tq_lvl_tag[4:0];
     wire        lv_chroma = (lv_blk >= 5'd19);
     wire [2:0]  lv_cidx = lv_blk[2:0] - 3'd3;     // chroma blocks start at index 19
@@ -367,6 +375,7 @@ module gv_md_code (
     assign dc_go_coef = go_y_reg ? dcin_y : go_cb_reg ? {192'd0, dcin_c[63:0]} : {192'd0, dcin_c[127:64]};
 
     wire        dq_luma = tq_dcq_valid && (tq_dcq_tag == 8'd0);
+    wire        dq_luma_take = dcq_take && dq_luma;
     wire        dq_cr   = (tq_dcq_tag == 8'd2);
 
     // RATE LANES
@@ -398,10 +407,11 @@ module gv_md_code (
     );
     /* verilator lint_on PINCONNECTEMPTY */
 
-    wire        rt_main = rt_out_valid[0] && !rt_out_tag[TAG_I4];
+    wire [1:0]  rt_take = rt_out_valid & {2{!drop}};
+    wire        rt_main = rt_take[0] && !rt_out_tag[TAG_I4];
     wire [4:0]  rt_blk  = rt_out_tag[4:0];
-    wire        rt_dc_luma = rt_out_valid[1] && (rt_out_tag[12:8] == 5'd16);
-    wire        rec_main = tq_rec_valid && !tq_rec_tag[TAG_I4] && tq_rec_tag[TAG_REC];
+    wire        rt_dc_luma = rt_take[1] && (rt_out_tag[12:8] == 5'd16);
+    wire        rec_main = rec_take && !tq_rec_tag[TAG_I4] && tq_rec_tag[TAG_REC];
     wire [4:0]  rec_blk = tq_rec_tag[4:0];
     wire        rec_chroma = (rec_blk >= 5'd19);
     wire [2:0]  rec_cidx = rec_blk[2:0] - 3'd3;
@@ -410,17 +420,26 @@ module gv_md_code (
     reg  [6:0]  inflight_reg;
     wire [6:0]  inflight_add = (main_issue ? {6'd0, tq_in_tag[TAG_REC]} + {6'd0, tq_in_tag[TAG_LVL]} : 7'd0) +
                                (dc_go ? 7'd2 : 7'd0);
-    wire [6:0]  inflight_sub = {6'd0, rec_main} + {6'd0, rt_main} + {6'd0, rt_out_valid[1]} + {6'd0, tq_dcq_valid};
+    wire        rec_back = tq_rec_valid && !tq_rec_tag[TAG_I4] && tq_rec_tag[TAG_REC];
+    wire        rt_back  = rt_out_valid[0] && !rt_out_tag[TAG_I4];
+    wire [6:0]  inflight_sub = {6'd0, rec_back} + {6'd0, rt_back} + {6'd0, rt_out_valid[1]} + {6'd0, tq_dcq_valid};
+
+    // 4x4 trials outstanding, each ending with its reconstruction
+    reg  [3:0]  trials_reg;
+    wire        trial_back = tq_rec_valid && tq_rec_tag[TAG_I4];
 
     always @(posedge clk) begin
         if (!rst_n) begin
             inflight_reg <= 7'd0;
+            trials_reg   <= 4'd0;
         end else begin
             inflight_reg <= inflight_reg + inflight_add - inflight_sub;
+            trials_reg   <= trials_reg + {3'd0, i4_valid} - {3'd0, trial_back};
         end
     end
 
-    assign idle = (inflight_reg == 7'd0);
+    assign idle  = (inflight_reg == 7'd0);
+    assign empty = idle && (trials_reg == 4'd0) && !go_y_reg && !go_cb_reg && !go_cr_reg;
 
     // WORK LEVEL RAM
     reg          wl_wr_en;
@@ -432,7 +451,7 @@ module gv_md_code (
         wl_wr_addr = {lv_chroma ? cbank : lwork, lv_blk};
         // AC blocks are stored with scan positions 1..15 in elements 0..14
         wl_wr_data = (rt_kind0 == 2'd1) ? {16'd0, tq_lvl_levels[255:16]} : tq_lvl_levels;
-        if (tq_dcq_valid) begin
+        if (dcq_take) begin
             wl_wr_en = 1'b1;
             wl_wr_addr = dq_luma ? {lwork, 5'd16} : {cbank, dq_cr ? 5'd18 : 5'd17};
             wl_wr_data = tq_dcq_levels;
@@ -505,12 +524,12 @@ module gv_md_code (
         end
 
         // DC results
-        if (tq_dcq_valid && dq_luma) begin
+        if (dq_luma_take) begin
             dcy_deq     <= tq_dcq_deq;
             cand_tc[16] <= tq_dcq_tc;
             cand_nc[16] <= dc_nc;
         end
-        if (tq_dcq_valid && !dq_luma) begin
+        if (dcq_take && !dq_luma) begin
             dcc_deq[64*dq_cr +: 64]    <= tq_dcq_deq[63:0];
             cand_tc[dq_cr ? 18 : 17]   <= tq_dcq_tc;
             cand_nc[dq_cr ? 18 : 17]   <= 6'h3F;
@@ -523,13 +542,13 @@ module gv_md_code (
         if (rt_main) begin
             blk_bits[rt_blk] <= rt_out_bits[9:0];
         end
-        if (rt_out_valid[1]) begin
+        if (rt_take[1]) begin
             blk_bits[rt_out_tag[12:8]] <= rt_out_bits[19:10];
         end
         if (rt_main && rt_blk >= 5'd19) begin
             cac_bits <= cac_bits + {1'b0, rt_out_bits[9:0]};
         end
-        if (rt_out_valid[1] && !rt_dc_luma) begin
+        if (rt_take[1] && !rt_dc_luma) begin
             cdc_bits <= cdc_bits + rt_out_bits[19:10];
         end
 
@@ -585,11 +604,11 @@ module gv_md_code (
 
         // Invalid residuals
         if ((rt_main && rt_blk < 5'd16 && rt_out_uncodable[0]) || (rt_dc_luma && rt_out_uncodable[1]) ||
-            (rec_main && !rec_chroma && tq_rec_range_err) || (tq_dcq_valid && dq_luma && tq_dcq_range_err)) begin
+            (rec_main && !rec_chroma && tq_rec_range_err) || (dq_luma_take && tq_dcq_range_err)) begin
             cand_bad <= 1'b1;
         end
-        if ((rt_main && rt_blk >= 5'd19 && rt_out_uncodable[0]) || (rt_out_valid[1] && !rt_dc_luma && rt_out_uncodable[1]) ||
-            (rec_main && rec_chroma && tq_rec_range_err) || (tq_dcq_valid && !dq_luma && tq_dcq_range_err)) begin
+        if ((rt_main && rt_blk >= 5'd19 && rt_out_uncodable[0]) || (rt_take[1] && !rt_dc_luma && rt_out_uncodable[1]) ||
+            (rec_main && rec_chroma && tq_rec_range_err) || (dcq_take && !dq_luma && tq_dcq_range_err)) begin
             chroma_bad <= 1'b1;
         end
     end
@@ -622,12 +641,12 @@ module gv_md_code (
 
             if (dc_clear_luma) begin
                 dcy_ready_reg <= 1'b0;
-            end else if (dq_luma) begin
+            end else if (dq_luma_take) begin
                 dcy_ready_reg <= 1'b1;
             end
             if (dc_clear_chroma) begin
                 dcc_count_reg <= 2'd0;
-            end else if (tq_dcq_valid && !dq_luma) begin
+            end else if (dcq_take && !dq_luma) begin
                 dcc_count_reg <= dcc_count_reg + 2'd1;
             end
         end

@@ -5,7 +5,9 @@ module gv_md_isrch (
 
     // WHOLE-MACROBLOCK SEARCH
     input  wire          start,
+    input  wire          drop,           // results of an abandoned macroblock
     output wire          idle,
+    output wire          empty,          // no search of any kind running
     output reg           ready,          // results of this search are in
     output reg  [3:0]    i16_pick,       // the two available modes of lowest SATD
     output reg  [3:0]    c_pick,
@@ -86,11 +88,24 @@ module gv_md_isrch (
                     active_reg <= 1'b0;
                 end
             end
-            if (done) begin
+            if (done && !drop) begin
                 ready <= 1'b1;
             end
         end
     end
+
+    // 4x4 searches in the lanes
+    reg  [3:0]  lanes_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            lanes_reg <= 4'd0;
+        end else begin
+            lanes_reg <= lanes_reg + {3'd0, i4_valid} - {3'd0, i4_done};
+        end
+    end
+
+    assign empty = idle && (lanes_reg == 4'd0);
 
     // SHORTLISTS
     // Entries of an order past its count of available modes are undefined

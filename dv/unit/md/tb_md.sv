@@ -494,6 +494,54 @@ module tb_md #(
         desc_flat[slot*`GV_D_W +: `GV_D_W] = d;
     endtask
 
+    // Token, FME results and QP of one macroblock; a negative eskip draws the early-skip case at random
+    task automatic present_mb(int slot, int n, int w, int h, int pf, int qp, int src_slot, int eskip = -1);
+        int qp_mb;
+        int eskip_mode;
+        feed_mbx = n % w;
+        feed_mby = n / w;
+        eskip_mode = $urandom % 4;
+        if (eskip >= 0) begin
+            eskip_mode = eskip;
+        end
+        in_res = '0;
+        if (pf) begin
+            md_c_gen_fme(feed_mbx, feed_mby, eskip_mode == 3 ? 0 : eskip_mode);
+            for (int c = 0; c < 4; c++) begin
+                for (int b = 0; b < 16; b++) begin
+                    in_res[c*`GV_FC_W + 20*b +: 10]      = md_c_fc_mv(c, b, 0);
+                    in_res[c*`GV_FC_W + 20*b + 10 +: 10] = md_c_fc_mv(c, b, 1);
+                end
+                in_res[c*`GV_FC_W + `GV_FC_COST_LSB +: 18] = md_c_fc_cost(c);
+                if (c == 3) begin
+                    in_res[c*`GV_FC_W + `GV_FC_SUB_LSB +: 8] = md_c_fc_sub();
+                end
+            end
+            in_res[`GV_FR_ESKIP] = md_c_eskip();
+            in_res[`GV_FR_SKIPMV_LSB +: 10]      = md_c_skipmv(0);
+            in_res[`GV_FR_SKIPMV_LSB + 10 +: 10] = md_c_skipmv(1);
+        end
+        qp_mb = qp;
+        if (qp > 2 && qp < 49) begin
+            qp_mb = qp + ($urandom % 5) - 2;
+        end
+        rc_mb_qp[slot*6 +: 6] = qp_mb;
+        fed_qp[n] = qp_mb;
+        in_tok = '0;
+        in_tok[`GV_TOK_SLOT_LSB +: 2] = slot;
+        in_tok[`GV_TOK_MBX_LSB +: 7] = feed_mbx;
+        in_tok[`GV_TOK_MBY_LSB +: 7] = feed_mby;
+        in_tok[`GV_TOK_MBN_LSB +: 14] = n;
+        in_tok[`GV_TOK_ROW_FIRST] = (feed_mbx == 0);
+        in_tok[`GV_TOK_ROW_LAST] = (feed_mbx == w - 1);
+        in_tok[`GV_TOK_FRM_FIRST] = (n == 0);
+        in_tok[`GV_TOK_FRM_LAST] = (n == w * h - 1);
+        in_src_slot = src_slot;
+        slot_mbx[src_slot] = feed_mbx;
+        slot_mby[src_slot] = feed_mby;
+        in_buf = n % 2;
+    endtask
+
     // pcm_expect: 1 when I_PCM must win in every MB, 0 when it must win in none, -1 unchecked
     // overlap: I frames only, the next MB is fed before the previous one is checked
     task automatic run_frame(int seed, int slot, int w, int h, int pf, int qp, int cqp, int idr, int noise,
@@ -501,8 +549,6 @@ module tb_md #(
         int copy_releases_before;
         int i4_before;
         int n;
-        int qp_mb;
-        int eskip_mode;
         if (pf && INTER_ENABLE == 0) begin
             return;
         end
@@ -522,45 +568,7 @@ module tb_md #(
                     while (checked < n && !slot_kill[slot] && !frame_overlap) @(posedge clk);
                     // The token inputs change away from the clock edge that accepted the previous MB
                     if (frame_overlap) @(negedge clk);
-                    feed_mbx = n % w;
-                    feed_mby = n / w;
-                    eskip_mode = $urandom % 4;
-                    in_res = '0;
-                    if (pf) begin
-                        md_c_gen_fme(feed_mbx, feed_mby, eskip_mode == 3 ? 0 : eskip_mode);
-                        for (int c = 0; c < 4; c++) begin
-                            for (int b = 0; b < 16; b++) begin
-                                in_res[c*`GV_FC_W + 20*b +: 10]      = md_c_fc_mv(c, b, 0);
-                                in_res[c*`GV_FC_W + 20*b + 10 +: 10] = md_c_fc_mv(c, b, 1);
-                            end
-                            in_res[c*`GV_FC_W + `GV_FC_COST_LSB +: 18] = md_c_fc_cost(c);
-                            if (c == 3) begin
-                                in_res[c*`GV_FC_W + `GV_FC_SUB_LSB +: 8] = md_c_fc_sub();
-                            end
-                        end
-                        in_res[`GV_FR_ESKIP] = md_c_eskip();
-                        in_res[`GV_FR_SKIPMV_LSB +: 10]      = md_c_skipmv(0);
-                        in_res[`GV_FR_SKIPMV_LSB + 10 +: 10] = md_c_skipmv(1);
-                    end
-                    qp_mb = qp;
-                    if (qp > 2 && qp < 49) begin
-                        qp_mb = qp + ($urandom % 5) - 2;
-                    end
-                    rc_mb_qp[slot*6 +: 6] = qp_mb;
-                    fed_qp[n] = qp_mb;
-                    in_tok = '0;
-                    in_tok[`GV_TOK_SLOT_LSB +: 2] = slot;
-                    in_tok[`GV_TOK_MBX_LSB +: 7] = feed_mbx;
-                    in_tok[`GV_TOK_MBY_LSB +: 7] = feed_mby;
-                    in_tok[`GV_TOK_MBN_LSB +: 14] = n;
-                    in_tok[`GV_TOK_ROW_FIRST] = (feed_mbx == 0);
-                    in_tok[`GV_TOK_ROW_LAST] = (feed_mbx == w - 1);
-                    in_tok[`GV_TOK_FRM_FIRST] = (n == 0);
-                    in_tok[`GV_TOK_FRM_LAST] = (n == w * h - 1);
-                    in_src_slot = n % 8;
-                    slot_mbx[n % 8] = feed_mbx;
-                    slot_mby[n % 8] = feed_mby;
-                    in_buf = n % 2;
+                    present_mb(slot, n, w, h, pf, qp, n % 8);
                     repeat ($urandom % 3) @(posedge clk);
                     in_valid <= 1'b1;
                     @(posedge clk);
@@ -654,6 +662,101 @@ module tb_md #(
         last_progress = cycle;
     endtask
 
+
+    // KILL WITH RESULTS IN FLIGHT
+    function automatic bit kill_point(int point);
+        bit tq_busy;
+        bit rate_busy;
+        bit i4_busy;
+        bit dc_busy;
+        tq_busy   = dut.u_code.inflight_reg != 0 && |dut.u_code.u_tq.valid_reg;
+        rate_busy = |dut.u_code.u_rate.g_lane[0].u_len.valid_reg;
+        i4_busy   = |dut.u_isrch.u_intra.u_intra4.valid_reg;
+        dc_busy   = |dut.u_code.u_tq.u_dc.valid_reg;
+        case (point)
+            0: return tq_busy && rate_busy && i4_busy;
+            1: return dc_busy && i4_busy;
+            default: return tq_busy && rate_busy && !dut.i16_idle;
+        endcase
+    endfunction
+
+    // The first macroblock of slot kill_slot is killed at the given point while the first macroblock of slot
+    // other waits at the input. The frame of the other slot must come out as the model has it without the kill.
+    // Points: 0 blocks in the transform, rate and intra 4x4 units, 1 a DC block in the transform beside an
+    // intra 4x4 search, 2 blocks in the transform and rate units beside the 16x16 search (early skip)
+    task automatic abort_behind(int seed, int kill_slot, int other, int pf, int qp, int point);
+        bit hit;
+        int n;
+        if (pf && INTER_ENABLE == 0) begin
+            return;
+        end
+
+        // Macroblock to kill
+        set_desc(kill_slot, 3, 2, pf, qp, 0, !pf);
+        md_c_frame(seed, 3, 2, pf, qp, 0, !pf, 3, pf ? 5 : 0, 0, -2, 1, 8, 0, 0);
+        frame_slot = kill_slot;
+        present_mb(kill_slot, 0, 3, 2, pf, qp, 6, point == 2 ? 1 : 0);
+        in_valid <= 1'b1;
+        @(posedge clk);
+        while (!in_ready) @(posedge clk);
+        in_valid <= 1'b0;
+
+        // The model moves to the other frame once the source rows of the first are loaded
+        repeat (30) @(posedge clk);
+        frame_wmb = 2;
+        frame_hmb = 2;
+        frame_slot = other;
+        frame_overlap = 0;
+        checked = 0;
+        set_desc(other, 2, 2, pf, qp, 0, !pf);
+        md_c_frame(seed + 1, 2, 2, pf, qp, 0, !pf, 3, pf ? 5 : 0, 0, -2, 1, 8, 0, 0);
+        present_mb(other, 0, 2, 2, pf, qp, 0, 0);
+        in_valid <= 1'b1;
+
+        hit = 0;
+        for (int t = 0; t < 3000 && !hit; t++) begin
+            @(posedge clk);
+            hit = kill_point(point);
+        end
+        if (!hit) begin
+            $error("kill point %0d not reached", point);
+            errors++;
+        end
+        slot_kill[kill_slot] <= 1'b1;
+        @(posedge clk);
+        while (!in_ready) @(posedge clk);
+        in_valid <= 1'b0;
+
+        fork
+            begin
+                repeat (50) @(posedge clk);
+                if (busy[kill_slot]) begin
+                    $error("busy[%0d] still high after the kill", kill_slot);
+                    errors++;
+                end
+                slot_kill[kill_slot] <= 1'b0;
+            end
+            begin
+                for (n = 1; n < 4; n++) begin
+                    while (checked < n) @(posedge clk);
+                    present_mb(other, n, 2, 2, pf, qp, n);
+                    repeat ($urandom % 3) @(posedge clk);
+                    in_valid <= 1'b1;
+                    @(posedge clk);
+                    while (!in_ready) @(posedge clk);
+                    in_valid <= 1'b0;
+                end
+            end
+            begin
+                while (checked < 4) begin
+                    consume_one();
+                end
+            end
+        join
+        last_progress = cycle;
+        $display("slot %0d killed at point %0d: %0d MBs of slot %0d checked", kill_slot, point, checked, other);
+    endtask
+
     initial begin
         desc_flat = '0;
         slot_kill = '0;
@@ -681,6 +784,10 @@ module tb_md #(
         run_frame(1, 0, 4, 3, 0, 28, 0, 1, 8, -1, 0, 0, 0);
         reset_in_mb();
         run_frame(12, 0, 3, 2, 0, 24, 0, 1, 8, -1);
+        abort_behind(31, 0, 1, 0, 28, 0);
+        abort_behind(32, 1, 2, 1, 30, 0);
+        abort_behind(33, 2, 3, 0, 24, 1);
+        abort_behind(34, 3, 0, 1, 30, 2);
         run_frame(1, 1, 4, 3, 1, 30, 0, 0, 8, -1, 0, 0, 0);
         run_frame(2, 2, 3, 2, 0, 0, 2, 1, 255, -1);
         run_frame(3, 3, 3, 3, 1, 51, 5'h1E, 0, 4, -1);

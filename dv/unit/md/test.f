@@ -39,5 +39,6 @@ rtl/chk/gv_intra16_chk.sv
 rtl/chk/gv_tq_chk.sv
 rtl/chk/gv_cavlc_len_chk.sv
 rtl/chk/gv_md_code_chk.sv
+rtl/chk/gv_md_drop_chk.sv
 rtl/chk/gv_md_i4_chk.sv
 rtl/chk/gv_md_out_chk.sv
