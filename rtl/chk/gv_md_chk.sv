@@ -107,6 +107,7 @@ module gv_md_chk #(
 
     wire aborting = (state_reg == S_ABORT);
 
+    a_abort_search: assert property (aborting |-> !i4_srch_valid);
     a_abort_output: assert property (aborting |-> !out_lvl_en && !out_rec_en && !out_commit);
     a_abort_skip:   assert property (aborting |-> !skip_luma_valid && !skip_chroma_valid);
     a_abort_ready:  assert property (aborting && !isrch_ready |=> !isrch_ready);

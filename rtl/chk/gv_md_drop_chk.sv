@@ -51,6 +51,7 @@ module gv_md_drop_chk (
     // ABANDONED MACROBLOCK
     // Every block in the transform and rate units during the drop belongs to the abandoned macroblock. None
     // of its results is written, and the drop lasts until the last of them has returned.
+    a_drop_issue:  assert property (drop |-> !tq_in_valid && !dc_go);
     a_drop_levels: assert property (drop |-> !lv_main && !i4_lvl_valid);
     a_drop_rec:    assert property (drop |-> !rec_main && !i4_res_valid);
     a_drop_rate:   assert property (drop |-> !rt_main && rt_take == 2'b00);

@@ -370,7 +370,7 @@ module gv_md_code (
     reg          dcy_ready_reg;
     reg  [1:0]   dcc_count_reg;
 
-    assign dc_go      = go_y_reg || go_cb_reg || go_cr_reg;
+    assign dc_go      = (go_y_reg || go_cb_reg || go_cr_reg) && !drop;
     assign dc_go_tag  = go_y_reg ? 2'd0 : go_cb_reg ? 2'd1 : 2'd2;
     assign dc_go_coef = go_y_reg ? dcin_y : go_cb_reg ? {192'd0, dcin_c[63:0]} : {192'd0, dcin_c[127:64]};
 

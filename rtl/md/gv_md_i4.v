@@ -213,8 +213,9 @@ module gv_md_i4 (
         end
     end
 
-    assign srch_valid = (state_reg == E_SRCH) && !srch_sent_reg;
-    assign tq_valid   = (state_reg == E_TRY);
+    // Nothing is issued in the cycle of a cancel, which ends this candidate at the next edge
+    assign srch_valid = (state_reg == E_SRCH) && !srch_sent_reg && !cancel;
+    assign tq_valid   = (state_reg == E_TRY) && !cancel;
     assign tq_tag     = {slot_reg, try_mode};
     assign tq_src     = srch_src;
     assign tq_pred    = pred_all[128*try_mode +: 128];

@@ -673,17 +673,22 @@ module tb_md #(
         rate_busy = |dut.u_code.u_rate.g_lane[0].u_len.valid_reg;
         i4_busy   = |dut.u_isrch.u_intra.u_intra4.valid_reg;
         dc_busy   = |dut.u_code.u_tq.u_dc.valid_reg;
+        // Points 3 and 4 put the first cycle of the abort on the issue of a 4x4 trial or search, with nothing
+        // else outstanding
         case (point)
             0: return tq_busy && rate_busy && i4_busy;
             1: return dc_busy && i4_busy;
-            default: return tq_busy && rate_busy && !dut.i16_idle;
+            2: return tq_busy && rate_busy && !dut.i16_idle;
+            3: return dut.state_reg == 5'd16 && dut.u_isrch.u_intra.u_intra4.valid_reg[7];
+            default: return dut.state_reg == 5'd16 && dut.u_i4.state_reg == 3'd3 && dut.u_i4.judged_reg == dut.u_i4.slot_reg;
         endcase
     endfunction
 
     // The first macroblock of slot kill_slot is killed at the given point while the first macroblock of slot
     // other waits at the input. The frame of the other slot must come out as the model has it without the kill.
     // Points: 0 blocks in the transform, rate and intra 4x4 units, 1 a DC block in the transform beside an
-    // intra 4x4 search, 2 blocks in the transform and rate units beside the 16x16 search (early skip)
+    // intra 4x4 search, 2 blocks in the transform and rate units beside the 16x16 search (early skip), 3 and 4
+    // the first 4x4 trial and the search of a block while the others wait for the 4x4 candidate
     task automatic abort_behind(int seed, int kill_slot, int other, int pf, int qp, int point);
         bit hit;
         int n;
@@ -788,6 +793,8 @@ module tb_md #(
         abort_behind(32, 1, 2, 1, 30, 0);
         abort_behind(33, 2, 3, 0, 24, 1);
         abort_behind(34, 3, 0, 1, 30, 2);
+        abort_behind(35, 0, 1, 0, 26, 3);
+        abort_behind(36, 1, 2, 0, 26, 4);
         run_frame(1, 1, 4, 3, 1, 30, 0, 0, 8, -1, 0, 0, 0);
         run_frame(2, 2, 3, 2, 0, 0, 2, 1, 255, -1);
         run_frame(3, 3, 3, 3, 1, 51, 5'h1E, 0, 4, -1);
