@@ -37,6 +37,7 @@ rtl/md/gv_md_mvpred.v
 rtl/md/gv_md_out.v
 rtl/md/gv_md_pred.v
 rtl/md/gv_md_qp.v
+rtl/ime/gv_me_lambda.v
 rtl/md/gv_md_rec.v
 rtl/md/gv_rate.v
 rtl/md/gv_rate_mb.v

@@ -2,10 +2,10 @@
 module gv_md_qp (
     input  wire [5:0]  qp,
     output reg  [16:0] lambda_mode,     // LAMBDA_MODE_Q4
-    output reg  [8:0]  lambda_motion    // LAMBDA_MOTION_Q2
+    output wire [8:0]  lambda_motion    // LAMBDA_MOTION_Q2
 );
 
-    // LAMBDA TABLES
+    // LAMBDA_MODE_Q4
     always @* begin
         case (qp)
             6'd0: lambda_mode = 17'd1;
@@ -64,62 +64,13 @@ module gv_md_qp (
         endcase
     end
 
-    always @* begin
-        case (qp)
-            6'd0: lambda_motion = 9'd1;
-            6'd1: lambda_motion = 9'd1;
-            6'd2: lambda_motion = 9'd1;
-            6'd3: lambda_motion = 9'd1;
-            6'd4: lambda_motion = 9'd1;
-            6'd5: lambda_motion = 9'd2;
-            6'd6: lambda_motion = 9'd2;
-            6'd7: lambda_motion = 9'd2;
-            6'd8: lambda_motion = 9'd2;
-            6'd9: lambda_motion = 9'd3;
-            6'd10: lambda_motion = 9'd3;
-            6'd11: lambda_motion = 9'd3;
-            6'd12: lambda_motion = 9'd4;
-            6'd13: lambda_motion = 9'd4;
-            6'd14: lambda_motion = 9'd5;
-            6'd15: lambda_motion = 9'd5;
-            6'd16: lambda_motion = 9'd6;
-            6'd17: lambda_motion = 9'd7;
-            6'd18: lambda_motion = 9'd7;
-            6'd19: lambda_motion = 9'd8;
-            6'd20: lambda_motion = 9'd9;
-            6'd21: lambda_motion = 9'd10;
-            6'd22: lambda_motion = 9'd12;
-            6'd23: lambda_motion = 9'd13;
-            6'd24: lambda_motion = 9'd15;
-            6'd25: lambda_motion = 9'd17;
-            6'd26: lambda_motion = 9'd19;
-            6'd27: lambda_motion = 9'd21;
-            6'd28: lambda_motion = 9'd23;
-            6'd29: lambda_motion = 9'd26;
-            6'd30: lambda_motion = 9'd30;
-            6'd31: lambda_motion = 9'd33;
-            6'd32: lambda_motion = 9'd37;
-            6'd33: lambda_motion = 9'd42;
-            6'd34: lambda_motion = 9'd47;
-            6'd35: lambda_motion = 9'd53;
-            6'd36: lambda_motion = 9'd59;
-            6'd37: lambda_motion = 9'd66;
-            6'd38: lambda_motion = 9'd74;
-            6'd39: lambda_motion = 9'd83;
-            6'd40: lambda_motion = 9'd94;
-            6'd41: lambda_motion = 9'd105;
-            6'd42: lambda_motion = 9'd118;
-            6'd43: lambda_motion = 9'd132;
-            6'd44: lambda_motion = 9'd149;
-            6'd45: lambda_motion = 9'd167;
-            6'd46: lambda_motion = 9'd187;
-            6'd47: lambda_motion = 9'd210;
-            6'd48: lambda_motion = 9'd236;
-            6'd49: lambda_motion = 9'd265;
-            6'd50: lambda_motion = 9'd297;
-            6'd51: lambda_motion = 9'd334;
-            default: lambda_motion = 9'd334;
-        endcase
-    end
+    // LAMBDA_MOTION_Q2, shared with motion search
+    /* verilator lint_off PINCONNECTEMPTY */
+    gv_me_lambda u_motion (
+        .qp            (qp),
+        .lambda_motion (lambda_motion),
+        .qstep         ()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
 
 endmodule

@@ -3,6 +3,7 @@ dv/unit/md/tb_md.sv
 dv/unit/md/md_model.c
 rtl/md/gv_md.v
 rtl/md/gv_md_qp.v
+rtl/ime/gv_me_lambda.v
 rtl/md/gv_md_eval.v
 rtl/md/gv_md_code.v
 rtl/md/gv_md_ctx.v
