@@ -37,6 +37,7 @@ rtl/md/gv_md_mvpred.v
 rtl/md/gv_md_out.v
 rtl/md/gv_md_pred.v
 rtl/md/gv_md_qp.v
+rtl/md/gv_md_qpbound.v
 rtl/ime/gv_me_lambda.v
 rtl/md/gv_md_rec.v
 rtl/md/gv_rate.v
@@ -50,4 +51,5 @@ rtl/md/gv_tq_dc.v
 rtl/md/gv_tq_param.v
 rtl/odma/gv_odma.v
 rtl/rc/gv_rc.v
+rtl/rc/gv_rc_mb.v
 rtl/top/gv_venc_top.v
