@@ -650,9 +650,12 @@ reasoning.
   transform unit's test: no reachable coefficient lands on that boundary.
 * The writer moves one byte a cycle. A 3,200-bit macroblock with the worst
   emulation prevention takes about 600 cycles by count, not by test.
-* gv_md.v (1,361 lines), gv_ctrl_stream.v and gv_fme.v are over the
-  600-line split guideline. Synthesis lint still warns of 16 reads that can
-  pass the end of arrays whose size is not a power of two in IME and FME.
+* gv_ctrl_stream.v and gv_fme.v are over the 600-line split guideline.
+  Mode decision is split into its sequencer, candidate data path, cost
+  comparison and output side, the largest being gv_md_cand.v with 601
+  lines, most of them unit connections. Synthesis lint still warns of 16
+  reads that can pass the end of arrays whose size is not a power of two in
+  IME and FME.
 
 Gaps and weaknesses that no test reports as a failure:
 

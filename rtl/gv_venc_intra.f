@@ -26,6 +26,10 @@ rtl/md/gv_intra16_row.v
 rtl/md/gv_intra4.v
 rtl/md/gv_intra4_avail.v
 rtl/md/gv_md.v
+rtl/md/gv_md_seq.v
+rtl/md/gv_md_cand.v
+rtl/md/gv_md_best.v
+rtl/md/gv_md_final.v
 rtl/md/gv_md_code.v
 rtl/md/gv_md_ctx.v
 rtl/md/gv_md_eval.v

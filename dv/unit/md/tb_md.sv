@@ -288,11 +288,11 @@ module tb_md #(
         end
 
         // Intra 4x4 blocks, from the search state (1) to the choice (4) of the candidate unit
-        i4_state_last <= dut.u_i4.state_reg;
-        if (dut.u_i4.state_reg == 3'd1 && i4_state_last != 3'd1) begin
+        i4_state_last <= dut.u_cand.u_i4.state_reg;
+        if (dut.u_cand.u_i4.state_reg == 3'd1 && i4_state_last != 3'd1) begin
             block_start <= cycle;
         end
-        if (dut.u_i4.state_reg == 3'd4 && i4_state_last != 3'd4) begin
+        if (dut.u_cand.u_i4.state_reg == 3'd4 && i4_state_last != 3'd4) begin
             if (cycle - block_start > block_max) begin
                 block_max = cycle - block_start;
             end
@@ -302,7 +302,7 @@ module tb_md #(
         end
 
         // First decision, before any second pass for slice fit; S_FINAL is state 19 of the DUT
-        if (decide_open && dut.state_reg == 5'd19) begin
+        if (decide_open && dut.u_seq.state_reg == 5'd19) begin
             decide_open <= 1'b0;
             decide_sum += cycle - accept_cycle;
             decide_count++;
@@ -437,13 +437,13 @@ module tb_md #(
         // Hold the buffer until the next MB starts its copy, unless both buffers are full or none follows
         if (frame_overlap) begin
             for (int t = 0; t < 3000 && checked + 1 < frame_wmb * frame_hmb; t++) begin
-                if (dut.u_out.rec_wr_en || !dut.u_out.free_valid) begin
+                if (dut.u_final.u_out.rec_wr_en || !dut.u_final.u_out.free_valid) begin
                     break;
                 end
                 @(posedge clk);
             end
             repeat (2 + $urandom % 12) @(posedge clk);
-            if (dut.u_out.rec_wr_en || dut.u_out.lvl_wr_en) begin
+            if (dut.u_final.u_out.rec_wr_en || dut.u_final.u_out.lvl_wr_en) begin
                 copy_releases++;
             end
             bsw_release <= 1'b1;
@@ -672,18 +672,18 @@ module tb_md #(
         bit rate_busy;
         bit i4_busy;
         bit dc_busy;
-        tq_busy   = dut.u_code.inflight_reg != 0 && |dut.u_code.u_tq.valid_reg;
-        rate_busy = |dut.u_code.u_rate.g_lane[0].u_len.valid_reg;
-        i4_busy   = |dut.u_isrch.u_intra.u_intra4.valid_reg;
-        dc_busy   = |dut.u_code.u_tq.u_dc.valid_reg;
+        tq_busy   = dut.u_cand.u_code.inflight_reg != 0 && |dut.u_cand.u_code.u_tq.valid_reg;
+        rate_busy = |dut.u_cand.u_code.u_rate.g_lane[0].u_len.valid_reg;
+        i4_busy   = |dut.u_cand.u_isrch.u_intra.u_intra4.valid_reg;
+        dc_busy   = |dut.u_cand.u_code.u_tq.u_dc.valid_reg;
         // Points 3 and 4 put the first cycle of the abort on the issue of a 4x4 trial or search, with nothing
         // else outstanding
         case (point)
             0: return tq_busy && rate_busy && i4_busy;
             1: return dc_busy && i4_busy;
-            2: return tq_busy && rate_busy && !dut.i16_idle;
-            3: return dut.state_reg == 5'd16 && dut.u_isrch.u_intra.u_intra4.valid_reg[7];
-            default: return dut.state_reg == 5'd16 && dut.u_i4.state_reg == 3'd3 && dut.u_i4.judged_reg == dut.u_i4.slot_reg;
+            2: return tq_busy && rate_busy && !dut.u_cand.i16_idle;
+            3: return dut.u_seq.state_reg == 5'd16 && dut.u_cand.u_isrch.u_intra.u_intra4.valid_reg[7];
+            default: return dut.u_seq.state_reg == 5'd16 && dut.u_cand.u_i4.state_reg == 3'd3 && dut.u_cand.u_i4.judged_reg == dut.u_cand.u_i4.slot_reg;
         endcase
     endfunction
 

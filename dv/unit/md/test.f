@@ -2,6 +2,10 @@
 dv/unit/md/tb_md.sv
 dv/unit/md/md_model.c
 rtl/md/gv_md.v
+rtl/md/gv_md_seq.v
+rtl/md/gv_md_cand.v
+rtl/md/gv_md_best.v
+rtl/md/gv_md_final.v
 rtl/md/gv_md_qp.v
 rtl/md/gv_md_qpbound.v
 rtl/ime/gv_me_lambda.v
