@@ -339,6 +339,10 @@ Requirements
      - throughput profile in every test, e2e_axi_harsh, e2e_bus_error
    * - Reset in mid-traffic and an access in the first cycle after it
      - e2e_reset
+   * - No result of an aborted macroblock reaches the next one
+     - MD unit test (six kills with blocks in flight and another slot's
+       macroblock waiting), the drop assertions of gv_md_drop_chk and
+       gv_md_chk in every simulation
    * - Unmapped addresses answer SLVERR
      - reg_basic
    * - Heights not a multiple of 16, frame cropping
@@ -642,10 +646,10 @@ reasoning.
   that use it.
 * The MD unit test kills a macroblock with blocks in the transform, rate
   and intra units while another slot's macroblock waits, and checks that
-  slot's frame against the model. On a copy without the drop of abandoned
-  results only the drop assertions failed. The old results landed before
-  the next macroblock first used those registers, so its records stayed
-  exact.
+  slot's frame against the model. That comparison alone would not catch a
+  missing drain, because late results of the abandoned macroblock land
+  before the next one first reads those registers. The drop assertions of
+  MD's bound checkers catch it.
 * A fault in the intra rounding offset at QP 18 to 23 was not caught by the
   transform unit's test: no reachable coefficient lands on that boundary.
 * The writer moves one byte a cycle. A 3,200-bit macroblock with the worst
