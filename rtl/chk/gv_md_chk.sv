@@ -36,6 +36,7 @@ module gv_md_chk #(
     input wire                         i4_srch_valid,
     input wire                         i4_srch_done,
     input wire                         i16_idle,
+    input wire [3:0]                   lanes_reg,
     input wire                         isrch_ready,
     input wire                         out_lvl_en,
     input wire                         out_rec_en,
@@ -112,6 +113,7 @@ module gv_md_chk #(
     a_abort_skip:   assert property (aborting |-> !skip_luma_valid && !skip_chroma_valid);
     a_abort_ready:  assert property (aborting && !isrch_ready |=> !isrch_ready);
     a_abort_ends:   assert property ($fell(aborting) |-> i16_idle && srch_count == 4'd0);
+    a_lanes_count:  assert property (i4_srch_done |-> lanes_reg != 4'd0);
 
 endmodule
 
@@ -150,6 +152,7 @@ bind gv_md gv_md_chk #(
     .i4_srch_valid     (u_cand.i4_srch_valid),
     .i4_srch_done      (u_cand.i4_srch_done),
     .i16_idle          (i16_idle),
+    .lanes_reg         (u_cand.u_isrch.lanes_reg),
     .isrch_ready       (isrch_ready),
     .out_lvl_en        (u_final.out_lvl_en),
     .out_rec_en        (u_final.out_rec_en),

@@ -17,7 +17,9 @@ module gv_md_drop_chk (
     input wire       dcq_take,
     input wire       wl_wr_en,
     input wire       i4_lvl_valid,
-    input wire       i4_res_valid
+    input wire       i4_res_valid,
+    input wire [3:0] trials_reg,
+    input wire       trial_back
 );
 
     default clocking cb @(posedge clk); endclocking
@@ -64,6 +66,7 @@ module gv_md_drop_chk (
     a_count_dc:     assert property (tq_dcq_valid |-> dcq_count != 7'd0);
     a_count_lane0:  assert property (rt_out_valid[0] |-> rate_count[0] != 7'd0);
     a_count_lane1:  assert property (rt_out_valid[1] |-> rate_count[1] != 7'd0);
+    a_count_trials: assert property (trial_back |-> trials_reg != 4'd0);
 
 endmodule
 
@@ -85,5 +88,7 @@ bind gv_md_code gv_md_drop_chk u_gv_md_drop_chk (
     .dcq_take     (dcq_take),
     .wl_wr_en     (wl_wr_en),
     .i4_lvl_valid (i4_lvl_valid),
-    .i4_res_valid (i4_res_valid)
+    .i4_res_valid (i4_res_valid),
+    .trials_reg   (trials_reg),
+    .trial_back   (trial_back)
 );
