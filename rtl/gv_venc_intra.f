@@ -27,6 +27,10 @@ rtl/md/gv_intra16_row.v
 rtl/md/gv_intra4.v
 rtl/md/gv_intra4_avail.v
 rtl/md/gv_md.v
+rtl/md/gv_md_seq.v
+rtl/md/gv_md_cand.v
+rtl/md/gv_md_best.v
+rtl/md/gv_md_final.v
 rtl/md/gv_md_code.v
 rtl/md/gv_md_ctx.v
 rtl/md/gv_md_eval.v
@@ -39,6 +43,7 @@ rtl/md/gv_md_out.v
 rtl/md/gv_md_pred.v
 rtl/md/gv_md_qp.v
 rtl/md/gv_md_qpbound.v
+rtl/ime/gv_me_lambda.v
 rtl/md/gv_md_rec.v
 rtl/md/gv_rate.v
 rtl/md/gv_rate_mb.v

@@ -2,8 +2,13 @@
 dv/unit/md/tb_md.sv
 dv/unit/md/md_model.c
 rtl/md/gv_md.v
+rtl/md/gv_md_seq.v
+rtl/md/gv_md_cand.v
+rtl/md/gv_md_best.v
+rtl/md/gv_md_final.v
 rtl/md/gv_md_qp.v
 rtl/md/gv_md_qpbound.v
+rtl/ime/gv_me_lambda.v
 rtl/md/gv_md_eval.v
 rtl/md/gv_md_code.v
 rtl/md/gv_md_ctx.v
@@ -40,5 +45,6 @@ rtl/chk/gv_intra16_chk.sv
 rtl/chk/gv_tq_chk.sv
 rtl/chk/gv_cavlc_len_chk.sv
 rtl/chk/gv_md_code_chk.sv
+rtl/chk/gv_md_drop_chk.sv
 rtl/chk/gv_md_i4_chk.sv
 rtl/chk/gv_md_out_chk.sv
