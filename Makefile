@@ -32,7 +32,7 @@ DUT_interp := gv_interp_luma
 DUT_md     := gv_md
 
 # UNIT TEST VARIANTS: the same testbench on the intra-only build
-UNIT_VARIANTS    := fetch_intra md_intra ctrl_single bsw_worst
+UNIT_VARIANTS    := fetch_intra md_intra ctrl_single bsw_worst bsw_worst_cavlc
 VDIR_fetch_intra := fetch
 VARGS_fetch_intra := -G INTER=0
 VDIR_md_intra    := md
@@ -41,6 +41,8 @@ VDIR_ctrl_single := ctrl
 VARGS_ctrl_single := +define+GV_TB_SINGLE
 VDIR_bsw_worst   := bsw
 VARGS_bsw_worst  := +define+GV_TB_WORST
+VDIR_bsw_worst_cavlc  := bsw
+VARGS_bsw_worst_cavlc := +define+GV_TB_WORST +define+GV_TB_WORST_CAVLC
 unit_dir = $(or $(VDIR_$(1)),$(1))
 
 # TOP-LEVEL TESTS

@@ -913,6 +913,9 @@ static void pack_record(int n)
 
 /* FRAME GENERATION */
 
+static void worst_mb(mb_t *m, int n);
+static int  worst_len;
+
 static void gen_mb(int n, int mode, int *qp_pred, int slice)
 {
     mb_t *m = &mbs[n];
@@ -931,7 +934,9 @@ static void gen_mb(int n, int mode, int *qp_pred, int slice)
         pick = (pick < 70) ? 99 : pick;
     }
 
-    if (mode == 4) {
+    if (mode == 5) {
+        worst_mb(m, n);
+    } else if (mode == 4) {
         /* I_PCM of zero samples: one emulation prevention byte for every two payload bytes */
         m->intra = 1;
         m->pcm = 1;
@@ -985,7 +990,7 @@ static void gen_mb(int n, int mode, int *qp_pred, int slice)
     }
 
     /* QP: mb_qp_delta only where the syntax has it */
-    if (!m->skip && !m->pcm && (m->cbp != 0 || m->i16)) {
+    if (!m->skip && !m->pcm && (m->cbp != 0 || m->i16) && mode != 5) {
         int low = -(*qp_pred < 26 ? *qp_pred : 26);
         int high = (51 - *qp_pred) < 25 ? 51 - *qp_pred : 25;
         m->dqp = (rnd_range(0, 2) == 0) ? 0 : rnd_range(low > -4 ? low : -4, high < 4 ? high : 4);
@@ -996,7 +1001,7 @@ static void gen_mb(int n, int mode, int *qp_pred, int slice)
     m->qp = *qp_pred + m->dqp;
     *qp_pred = m->qp;
 
-    if (!m->skip && !m->pcm) {
+    if (!m->skip && !m->pcm && mode != 5) {
         gen_residual(m, n);
     }
     if (m->pcm) {
@@ -1011,6 +1016,349 @@ static void gen_mb(int n, int mode, int *qp_pred, int slice)
             m->nc[b] = 0;
             m->total[b] = 0;
         }
+    }
+}
+
+/* WORST CAVLC MACROBLOCKS
+ * I_NxN macroblocks of luma levels only, as close to the 3,200-bit limit as the level count
+ * allows. A dynamic program over the level codes, started from the slice's real bit position,
+ * picks the codes whose bytes draw the most emulation prevention (00 00 0x patterns). The
+ * state is the open byte's bit count and class, the zero bytes before it and suffixLength. */
+
+#define WORST_BITS 3200
+#define MAX_STEPS  300
+#define FIXED_MAX  96
+#define NUM_PHASE  72
+#define NUM_STATE  (NUM_PHASE * 7)
+
+typedef struct {
+    int is_level, first, start_sl;
+    int nfixed;
+    uint8_t fixed[FIXED_MAX];
+} step_t;
+
+typedef struct {
+    int reached, score, ep, len, parent, level;
+} cell_t;
+
+typedef struct {
+    int valid, len, size, suffix;
+    int level[2], next_sl[2];       /* without and with the first level's adjustment */
+    int phase[NUM_PHASE], ep[NUM_PHASE];
+} code_t;
+
+static step_t steps[MAX_STEPS];
+static cell_t cells[MAX_STEPS + 1][NUM_STATE];
+static code_t codes[7][16][3];
+static int    codes_ready;
+static int    worst_count = 125;    /* level count of the last worst macroblock */
+
+/* Byte classes: 0 all zero, 1 only the two low bits set, 2 above 3 */
+static int push_bit(int phase, int bit, int *ep)
+{
+    int zeros = phase % 3;
+    int cls = (phase / 3) % 3;
+    int nbits = phase / 9;
+
+    if (bit) {
+        cls = (nbits >= 6 && cls != 2) ? 1 : 2;
+    }
+    nbits++;
+    if (nbits == 8) {
+        if (zeros >= 2 && cls != 2) {
+            (*ep)++;
+            zeros = 0;
+        }
+        zeros = (cls == 0) ? (zeros < 2 ? zeros + 1 : 2) : 0;
+        nbits = 0;
+        cls = 0;
+    }
+    return (nbits * 3 + cls) * 3 + zeros;
+}
+
+/* Level of a code word for suffixLength sl; adjust for the first level after fewer than 3 ones */
+static int level_of(int sl, int prefix, int suffix, int adjust)
+{
+    int code;
+    if (sl == 0) {
+        code = (prefix < 14) ? prefix : (prefix == 14 ? 14 + suffix : 30 + suffix);
+    } else {
+        code = (prefix << sl) + suffix;
+    }
+    code += adjust ? 2 : 0;
+    return (code & 1) ? -(code + 1) / 2 : code / 2 + 1;
+}
+
+static int next_sl(int sl, int level)
+{
+    if (sl == 0) {
+        sl = 1;
+    }
+    if (abs(level) > (3 << (sl - 1)) && sl < 6) {
+        sl++;
+    }
+    return sl;
+}
+
+/* Code words tried for every level: suffix of zeros, of a low one and of all ones */
+static void make_codes(void)
+{
+    for (int sl = 0; sl < 7; sl++) {
+        for (int prefix = 0; prefix < 16; prefix++) {
+            int size = (prefix == 15) ? 12 : (sl == 0 ? (prefix == 14 ? 4 : 0) : sl);
+            for (int variant = 0; variant < 3; variant++) {
+                code_t *c = &codes[sl][prefix][variant];
+                c->valid = (variant == 0) || (variant == 1 && size > 0) || (variant == 2 && size > 1);
+                c->size = size;
+                c->suffix = (variant == 0) ? 0 : (variant == 1 ? 1 : (1 << size) - 1);
+                c->len = prefix + 1 + size;
+                for (int adjust = 0; adjust < 2; adjust++) {
+                    c->level[adjust] = level_of(sl, prefix, c->suffix, adjust);
+                    c->next_sl[adjust] = next_sl(sl, c->level[adjust]);
+                }
+                for (int phase = 0; phase < NUM_PHASE; phase++) {
+                    int ep = 0;
+                    int next = phase;
+                    for (int k = 0; k < prefix; k++) {
+                        next = push_bit(next, 0, &ep);
+                    }
+                    next = push_bit(next, 1, &ep);
+                    for (int k = size - 1; k >= 0; k--) {
+                        next = push_bit(next, (c->suffix >> k) & 1, &ep);
+                    }
+                    c->phase[phase] = next;
+                    c->ep[phase] = ep;
+                }
+            }
+        }
+    }
+    codes_ready = 1;
+}
+
+static void cell_offer(cell_t *cell, const cell_t *from, int parent, int ep, int len, int level, int weight)
+{
+    int score = from->score + ep * weight - len;
+    if (!cell->reached || score > cell->score || (score == cell->score && from->ep + ep > cell->ep)) {
+        cell->reached = 1;
+        cell->score = score;
+        cell->ep = from->ep + ep;
+        cell->len = from->len + len;
+        cell->parent = parent;
+        cell->level = level;
+    }
+}
+
+/* Best path for score ep * weight - bits; returns the final state within the limit, or -1 */
+static int worst_search(int nsteps, int start_phase, int weight)
+{
+    memset(cells, 0, sizeof(cells[0]) * (size_t)(nsteps + 1));
+    cells[0][start_phase * 7].reached = 1;
+    for (int t = 0; t < nsteps; t++) {
+        const step_t *st = &steps[t];
+        for (int state = 0; state < NUM_STATE; state++) {
+            const cell_t *from = &cells[t][state];
+            if (!from->reached) {
+                continue;
+            }
+            int phase = state / 7;
+            if (!st->is_level) {
+                int ep = 0;
+                for (int i = 0; i < st->nfixed; i++) {
+                    phase = push_bit(phase, st->fixed[i], &ep);
+                }
+                cell_offer(&cells[t + 1][phase * 7 + state % 7], from, state, ep, st->nfixed, 0, weight);
+                continue;
+            }
+            int sl = st->first ? st->start_sl : state % 7;
+            for (int prefix = 0; prefix < 16; prefix++) {
+                for (int variant = 0; variant < 3; variant++) {
+                    const code_t *c = &codes[sl][prefix][variant];
+                    if (!c->valid) {
+                        continue;
+                    }
+                    int next = c->phase[phase] * 7 + c->next_sl[st->first];
+                    cell_offer(&cells[t + 1][next], from, state, c->ep[phase], c->len, c->level[st->first],
+                               weight);
+                }
+            }
+        }
+    }
+    int best = -1;
+    for (int state = 0; state < NUM_STATE; state++) {
+        const cell_t *e = &cells[nsteps][state];
+        if (e->reached && e->len <= WORST_BITS &&
+            (best < 0 || e->len / 8 + e->ep > cells[nsteps][best].len / 8 + cells[nsteps][best].ep)) {
+            best = state;
+        }
+    }
+    return best;
+}
+
+static int add_fixed(int t, const uint8_t *bits, int count)
+{
+    steps[t].is_level = 0;
+    steps[t].nfixed = count;
+    memcpy(steps[t].fixed, bits, (size_t)count);
+    return t + 1;
+}
+
+/* Bits of the macroblock head (0), a block's coeff_token (1) or total_zeros (2), written to a
+ * scratch copy of the NAL buffer */
+static int scratch_bits(const mb_t *m, int block, int which, uint8_t *out)
+{
+    int saved = rbsp_len;
+    if (which == 0) {
+        int code = 0;
+        put_ue(0);
+        for (int k = 0; k < 16; k++) {
+            if (m->i4_code[k] == 8) {
+                put_bits(1, 1);
+            } else {
+                put_bits(0, 1);
+                put_bits((uint32_t)m->i4_code[k], 3);
+            }
+        }
+        put_ue((uint32_t)m->cmode);
+        while (cbp_intra_tab[code] != m->cbp) {
+            code++;
+        }
+        put_ue((uint32_t)code);
+        put_se(m->dqp);
+    } else if (which == 1) {
+        if (m->nc[block] < 2) {
+            put_string(tok_0[m->total[block]][0]);
+        } else if (m->nc[block] < 4) {
+            put_string(tok_2[m->total[block]][0]);
+        } else if (m->nc[block] < 8) {
+            put_string(tok_4[m->total[block]][0]);
+        } else if (m->total[block] == 0) {
+            put_bits(3, 6);
+        } else {
+            put_bits((uint32_t)((m->total[block] - 1) << 2), 6);
+        }
+    } else if (m->total[block] < 16) {
+        put_string(tz_4x4[m->total[block] - 1][0]);
+    }
+    int count = rbsp_len - saved;
+    memcpy(out, &rbsp_bits[saved], (size_t)count);
+    rbsp_len = saved;
+    return count;
+}
+
+/* Steps of a macroblock whose ncoeff levels fill the luma blocks in decoding order, each block
+ * from position 0 up, so total_zeros is always 0 and no run_before is coded */
+static int worst_layout(mb_t *m, int n, int ncoeff)
+{
+    uint8_t bits[FIXED_MAX];
+    int t = 0;
+    int left = ncoeff;
+
+    memset(m->total, 0, sizeof(m->total));
+    memset(m->tc_luma, 0, sizeof(m->tc_luma));
+    memset(m->tc_chroma, 0, sizeof(m->tc_chroma));
+    memset(m->level, 0, sizeof(m->level));
+    for (int b = 0; b < 16; b++) {
+        int x = block_x(b), y = block_y(b);
+        m->nc[b] = nc_luma(n, x, y);
+        m->total[b] = left > 16 ? 16 : left;
+        left -= m->total[b];
+        m->tc_luma[4 * y + x] = m->total[b];
+    }
+    for (int b = 16; b < 27; b++) {
+        m->nc[b] = 0;
+    }
+    m->nc[17] = -1;
+    m->nc[18] = -1;
+    for (int b = 19; b < 27; b++) {
+        int k = (b - 19) & 3;
+        m->nc[b] = nc_chroma(n, b >= 23, k & 1, k >> 1);
+    }
+
+    t = add_fixed(t, bits, scratch_bits(m, 0, 0, bits));
+    for (int b = 0; b < 16; b++) {
+        t = add_fixed(t, bits, scratch_bits(m, b, 1, bits));
+        for (int i = 0; i < m->total[b]; i++) {
+            steps[t].is_level = 1;
+            steps[t].first = (i == 0);
+            steps[t].start_sl = (m->total[b] > 10) ? 1 : 0;
+            t++;
+        }
+        if (m->total[b] != 0) {
+            t = add_fixed(t, bits, scratch_bits(m, b, 2, bits));
+        }
+    }
+    return t;
+}
+
+static void worst_mb(mb_t *m, int n)
+{
+    int start_phase = 0;
+    int best_out = -1, best_count = 0, best_weight = 0;
+
+    if (!codes_ready) {
+        make_codes();
+    }
+    m->intra = 1;
+    m->mb_type = 0;
+    gen_i4_modes(m, n);
+    m->cmode = gen_chroma_mode(n);
+    m->cbp = 15;
+    m->dqp = 0;
+
+    /* open byte and zero run of the slice so far */
+    for (int i = 0; i < rbsp_len; i++) {
+        int ep = 0;
+        start_phase = push_bit(start_phase, rbsp_bits[i], &ep);
+    }
+
+    /* Level counts around the previous macroblock's. A higher weight gives longer codes, so the
+     * highest weight that stays within the limit is found by bisection. */
+    for (int count = worst_count - 1; count <= worst_count + 1; count++) {
+        int nsteps = worst_layout(m, n, count);
+        int low = 8, high = 96;
+        while (low <= high) {
+            int weight = (low + high) / 2;
+            int best = worst_search(nsteps, start_phase, weight);
+            if (best < 0) {
+                high = weight - 1;
+                continue;
+            }
+            int out = cells[nsteps][best].len / 8 + cells[nsteps][best].ep;
+            if (out > best_out) {
+                best_out = out;
+                best_count = count;
+                best_weight = weight;
+            }
+            low = weight + 1;
+        }
+    }
+    if (best_out < 0) {
+        fprintf(stderr, "bsw_model: no worst macroblock fits\n");
+        exit(2);
+    }
+
+    int nsteps = worst_layout(m, n, best_count);
+    int state = worst_search(nsteps, start_phase, best_weight);
+    int b = 15;
+    int i;
+    worst_count = best_count;
+    worst_len = cells[nsteps][state].len;
+    while (b >= 0 && m->total[b] == 0) {
+        b--;
+    }
+    i = m->total[b];
+    for (int t = nsteps; t > 0; t--) {
+        const cell_t *e = &cells[t][state];
+        if (steps[t - 1].is_level) {
+            while (i == 0) {
+                b--;
+                i = m->total[b];
+            }
+            /* levels go out from the highest position down */
+            m->level[b][m->total[b] - i] = e->level;
+            i--;
+        }
+        state = e->parent;
     }
 }
 
@@ -1062,7 +1410,8 @@ int bsw_example_bits(int which)
 
 /* mode 0: random, 1: P frame of long skip runs, 2: PCM heavy with start-code-like payloads,
  * 3: P frame with the worked example (nC not from the neighbours, so not decodable),
- * 4: I frame of I_PCM macroblocks with zero samples.
+ * 4: I frame of I_PCM macroblocks with zero samples,
+ * 5: I frame of CAVLC macroblocks at the bit limit with the most emulation prevention.
  * A negative slice_max sets the limit to the size of the first slice NAL unit. */
 int bsw_new_frame(int mode, int force_idr, int slice_max, int dbf_idc)
 {
@@ -1075,7 +1424,7 @@ int bsw_new_frame(int mode, int force_idr, int slice_max, int dbf_idc)
     frm.hmb = 9;
     frm.nmb = frm.wmb * frm.hmb;
     frm.idr = need_idr || force_idr;
-    frm.pframe = !frm.idr && mode != 4 && (mode == 1 || mode == 3 || rnd_range(0, 3) != 0);
+    frm.pframe = !frm.idr && mode != 4 && mode != 5 && (mode == 1 || mode == 3 || rnd_range(0, 3) != 0);
     frm.frame_num = frm.idr ? 0 : next_frame_num;
     frm.idr_id = next_idr_id;
     frm.qp = rnd_range(10, 45);
@@ -1087,8 +1436,13 @@ int bsw_new_frame(int mode, int force_idr, int slice_max, int dbf_idc)
     frm.cqp = rnd_range(-12, 12);
 
     qp_pred = frm.qp;
+    if (mode == 5) {
+        /* the worst macroblocks are searched from the slice's real bit position */
+        nal_begin(0x65);
+        put_slice_header(0, qp_pred);
+    }
     for (int n = 0; n < frm.nmb; n++) {
-        int start = (n == 0) || (rnd_range(0, 9) == 0);
+        int start = (n == 0) || (mode != 5 && rnd_range(0, 9) == 0);
         if (start && n != 0) {
             slice++;
             qp_pred = rnd_range(4, 48);
@@ -1103,6 +1457,13 @@ int bsw_new_frame(int mode, int force_idr, int slice_max, int dbf_idc)
             int saved_len = rbsp_len;
             put_mb(&mbs[n]);
             int bits = rbsp_len - saved_len;
+            if (mode == 5) {
+                if (bits != worst_len || bits > 3200) {
+                    fprintf(stderr, "bsw_model: worst macroblock of %d bits, searched %d\n", bits, worst_len);
+                    exit(2);
+                }
+                break;
+            }
             rbsp_len = saved_len;
             if (bits <= 3200) {
                 break;
@@ -1199,6 +1560,11 @@ int bsw_hdr_word(int mb, int index)
 int bsw_level(int mb, int blk, int index)
 {
     return mbs[mb].level[blk][index] & 0xffff;
+}
+
+int bsw_mb_bits(int mb)
+{
+    return mbs[mb].est_bits;
 }
 
 int bsw_exp_nbytes(void)

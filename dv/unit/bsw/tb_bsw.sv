@@ -19,6 +19,7 @@ module tb_bsw;
     import "DPI-C" function void bsw_advance();
     import "DPI-C" function int  bsw_close();
     import "DPI-C" function int  bsw_example_bits(input int which);
+    import "DPI-C" function int  bsw_mb_bits(input int mb);
 
     localparam NUM_FRAMES  = 60;
     localparam KILL_FRAME  = 17;
@@ -357,9 +358,16 @@ module tb_bsw;
     endtask
 
     // WORST MACROBLOCKS
-    // Every MB of an I frame is I_PCM with zero samples, the densest emulation prevention, and the output
-    // never stalls. The time from one MB's release to the next one's is the writer's own cost of a MB.
+    // An I frame of worst MBs is sent back to back and the output never stalls. The time from one
+    // MB's release to the next one's is the writer's own cost of a MB. The I_PCM MBs of zero samples
+    // give the densest emulation prevention. The CAVLC MBs sit at the 3,200-bit limit with the most
+    // emulation prevention the model's search finds for them.
     localparam MB_BUDGET = 640;
+`ifdef GV_TB_WORST_CAVLC
+    localparam WORST_MODE = 5;
+`else
+    localparam WORST_MODE = 4;
+`endif
 
     int release_cycle [$];
 
@@ -375,7 +383,7 @@ module tb_bsw;
         int total;
         int mb_bytes;
 
-        load_frame(slot, 4, 1, 0, 1, 1);
+        load_frame(slot, WORST_MODE, 1, 0, 1, 1);
         to_file[slot] = 1'b1;
         in_flight[slot] = 1'b1;
         done_seen[slot] = 1'b0;
@@ -400,9 +408,15 @@ module tb_bsw;
             $error("tb_bsw: %0d of %0d MBs released", release_cycle.size(), nmb_of[slot]);
             errors++;
         end
-        if (exp_ep[slot] < nmb_of[slot] * 180) begin
+        if (exp_ep[slot] < nmb_of[slot] * (WORST_MODE == 5 ? 100 : 180)) begin
             $error("tb_bsw: only %0d emulation prevention bytes in the worst frame", exp_ep[slot]);
             errors++;
+        end
+        for (int n = 0; n < nmb_of[slot]; n++) begin
+            if (WORST_MODE == 5 && (bsw_mb_bits(n) < 3150 || bsw_mb_bits(n) > 3200)) begin
+                $error("tb_bsw: worst MB %0d has %0d bits", n, bsw_mb_bits(n));
+                errors++;
+            end
         end
         if (longest > MB_BUDGET) begin
             $error("tb_bsw: a worst MB took %0d cycles, budget %0d", longest, MB_BUDGET);
@@ -421,8 +435,15 @@ module tb_bsw;
         int mode;
         int slot;
 
+        // Each variant has its own folder, so variants can run at once
         if (!$value$plusargs("out_dir=%s", out_dir)) begin
+`ifdef GV_TB_WORST_CAVLC
+            out_dir = "build/tb_bsw_worst_cavlc";
+`elsif GV_TB_WORST
+            out_dir = "build/tb_bsw_worst";
+`else
             out_dir = "build/tb_bsw";
+`endif
         end
         void'($system({"mkdir -p ", out_dir}));
         bsw_seed(7);
