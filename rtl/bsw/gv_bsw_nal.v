@@ -62,9 +62,9 @@ module gv_bsw_nal (
 
     wire drop_entry  = byte_valid && entry_killed;
     wire do_marker   = byte_valid && !entry_killed && entry_last && out_free && info_valid && !beat_killed;
-    wire do_byte     = byte_valid && !entry_killed && !entry_last && beat_room && !beat_killed;
-    wire pop_byte    = do_byte && !insert;
     wire flush_full  = !beat_room && out_free && !beat_killed;
+    wire do_byte     = byte_valid && !entry_killed && !entry_last && (beat_room || flush_full) && !beat_killed;
+    wire pop_byte    = do_byte && !insert;
 
     assign byte_ready = drop_entry || do_marker || pop_byte;
     assign info_ready = (drop_entry && entry_last) || do_marker;
@@ -80,11 +80,15 @@ module gv_bsw_nal (
     endgenerate
 
     // BEAT ASSEMBLY
+    // A full beat leaves in the same cycle as the next byte enters at position 0, so the output
+    // keeps one byte a cycle.
     always @(posedge clk) begin
         if (!rst_n || beat_killed) begin
             beat_count_reg <= 5'd0;
-        end else if (do_marker || flush_full) begin
+        end else if (do_marker) begin
             beat_count_reg <= 5'd0;
+        end else if (flush_full) begin
+            beat_count_reg <= do_byte ? 5'd1 : 5'd0;
         end else if (do_byte) begin
             beat_count_reg <= beat_count_reg + 5'd1;
         end
