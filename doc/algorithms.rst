@@ -1308,10 +1308,13 @@ Throughput
 The sequencer issues one syntax element a cycle. A residual block takes
 its TotalCoeff plus three cycles (read, load and the total_zeros and
 run_before element), so coefficients flow at one a cycle. The packer
-drains one byte a cycle, which bounds a macroblock to about its byte count
-in cycles. The 3,200-bit limit on macroblock_layer is 400 bytes, or 600
-cycles even with an emulation prevention byte after every second payload
-byte, inside the 640-cycle stage budget. The bitstream writer's unit test
-(``make unit``, tb_bsw) ran 58 frames of 99 macroblocks in 942,466 cycles,
-about 164 cycles per macroblock, with the output ready 70% of the time.
+drains one byte a cycle, and the emulation prevention stage passes one
+byte a cycle, its own inserted bytes included. A full 16-byte beat leaves
+for the output DMA in the cycle the next byte enters it. This bounds a
+macroblock to about its byte count in cycles. The 3,200-bit limit on
+macroblock_layer is 400 bytes, or 600 cycles even with an emulation
+prevention byte after every second payload byte, inside the 640-cycle
+stage budget. The bitstream writer's unit test (``make unit``, tb_bsw) ran
+58 frames of 99 macroblocks in 921,150 cycles, about 160 cycles per
+macroblock, with the output ready 70% of the time.
 This is random content, not the 1080p throughput run.

@@ -556,14 +556,39 @@ comparison.
      - 47.05 / 47.48
      - pass, P frame 559.3 cycles per MB against 720, IDR 497.1
 
-The bitstream writer's worst case is measured by the unit test bsw_worst
-(``make unit``, the bsw testbench built with ``GV_TB_WORST``). It sends an
-I frame of 99 I_PCM macroblocks of zero samples back to back with the
-output never stalled. Zero samples give one emulation prevention byte for
-every two payload bytes, 579 bytes out per macroblock. The writer takes at
-most 627 cycles from one macroblock's release to the next, 615 on average,
-against the entropy stage's budget of 640 cycles per MB, and the test fails
-above 640.
+The bitstream writer's worst case is measured by two unit test variants
+(``make unit``), each an I frame of 99 worst macroblocks sent back to back
+with the output never stalled. The time from one macroblock's release to
+the next is the writer's own cost of a macroblock, and both tests fail
+above the entropy stage's budget of 640 cycles per MB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Macroblocks
+     - Emulation prevention bytes per MB
+     - Bytes out per MB
+     - Cycles per MB, most / mean
+   * - bsw_worst
+     - I_PCM of zero samples, about 3,090 bits
+     - 192
+     - 579
+     - 590 / 579
+   * - bsw_worst_cavlc
+     - I_NxN at 3,184 to 3,200 bits of luma levels
+     - 103
+     - 502
+     - 549 / 541
+
+Zero samples give one emulation prevention byte for every two payload
+bytes, the densest case. The CAVLC macroblocks are built by the unit model,
+which picks every level code by a search from the macroblock's real bit
+position for the most emulation prevention at the bit limit. Every level
+code ends its prefix with a one bit, so its zero runs are at most 27 bits
+long (level_prefix 15 and a 12-bit suffix of zeros), and CAVLC cannot reach
+the density of zero I_PCM samples. The decoder check and the byte
+comparison with the unit model pass on both streams.
 
 Formal proofs
 -------------
@@ -628,11 +653,10 @@ reasoning.
 
 * e2e_mbrc does not compare the macroblock QPs with the reference model,
   and the 60-frame rate target has no test.
-* The writer's worst case is measured only on I_PCM macroblocks of about
-  3,090 bits. A CAVLC macroblock of 3,200 bits whose bytes draw the same
-  emulation prevention density is not built as a test. At the measured rate
-  of about 1.08 cycles per output byte it would need about 650 cycles, over
-  the 640-cycle budget, so the writer may have to take two bytes a cycle.
+* The writer's CAVLC worst case is the best the unit model's search finds
+  for luma-only I_NxN macroblocks, not a proven maximum. Macroblocks whose
+  cost is set by the number of coefficients rather than the bytes (all 384
+  coefficients coded in short codes) are not built as a test.
 * The pruning target (3% more bits than exhaustive RDO) is measured only
   by hand with the reference model (1.3% at most on three QCIF clips). It
   has no make target.
@@ -664,8 +688,6 @@ reasoning.
 * After an abort, up to about 30 cycles of MD blocks in flight land in
   candidate registers before the next macroblock clears them. No assertion
   covers it.
-* The writer moves one byte a cycle. A 3,200-bit macroblock with the worst
-  emulation prevention takes about 600 cycles by count, not by test.
 * gv_md.v (1,361 lines), gv_ctrl_stream.v and gv_fme.v are over the
   600-line split guideline. Synthesis lint still warns of 16 reads that can
   pass the end of arrays whose size is not a power of two in IME and FME.
