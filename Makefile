@@ -32,7 +32,7 @@ DUT_interp := gv_interp_luma
 DUT_md     := gv_md
 
 # UNIT TEST VARIANTS: the same testbench on the intra-only build
-UNIT_VARIANTS    := fetch_intra md_intra ctrl_single bsw_worst bsw_worst_cavlc
+UNIT_VARIANTS    := fetch_intra md_intra ctrl_single bsw_worst bsw_worst_cavlc bsw_worst_dense
 VDIR_fetch_intra := fetch
 VARGS_fetch_intra := -G INTER=0
 VDIR_md_intra    := md
@@ -43,6 +43,8 @@ VDIR_bsw_worst   := bsw
 VARGS_bsw_worst  := +define+GV_TB_WORST
 VDIR_bsw_worst_cavlc  := bsw
 VARGS_bsw_worst_cavlc := +define+GV_TB_WORST +define+GV_TB_WORST_CAVLC
+VDIR_bsw_worst_dense  := bsw
+VARGS_bsw_worst_dense := +define+GV_TB_WORST +define+GV_TB_WORST_DENSE
 unit_dir = $(or $(VDIR_$(1)),$(1))
 
 # TOP-LEVEL TESTS

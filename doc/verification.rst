@@ -556,10 +556,10 @@ comparison.
      - 47.05 / 47.48
      - pass, P frame 559.3 cycles per MB against 720, IDR 497.1
 
-The bitstream writer's worst case is measured by two unit test variants
+The bitstream writer's worst case is measured by three unit test variants
 (``make unit``), each an I frame of 99 worst macroblocks sent back to back
 with the output never stalled. The time from one macroblock's release to
-the next is the writer's own cost of a macroblock, and both tests fail
+the next is the writer's own cost of a macroblock, and every variant fails
 above the entropy stage's budget of 640 cycles per MB.
 
 .. list-table::
@@ -580,15 +580,22 @@ above the entropy stage's budget of 640 cycles per MB.
      - 103
      - 502
      - 549 / 541
+   * - bsw_worst_dense
+     - I_NxN of 2,894 to 2,939 bits, all 384 coefficients coded
+     - 0
+     - 363
+     - 538 / 536
 
 Zero samples give one emulation prevention byte for every two payload
-bytes, the densest case. The CAVLC macroblocks are built by the unit model,
-which picks every level code by a search from the macroblock's real bit
-position for the most emulation prevention at the bit limit. Every level
-code ends its prefix with a one bit, so its zero runs are at most 27 bits
-long (level_prefix 15 and a 12-bit suffix of zeros), and CAVLC cannot reach
-the density of zero I_PCM samples. The decoder check and the byte
-comparison with the unit model pass on both streams.
+bytes, the densest case. The CAVLC macroblocks of bsw_worst_cavlc are built
+by the unit model, which picks every level code by a search from the
+macroblock's real bit position for the most emulation prevention at the bit
+limit. Every level code ends its prefix with a one bit, so its zero runs
+are at most 27 bits long (level_prefix 15 and a 12-bit suffix of zeros),
+and CAVLC cannot reach the density of zero I_PCM samples. In bsw_worst_dense
+the writer's time is set by the coefficients, one a cycle, and by the three
+cycles of every block, rather than by the bytes. The decoder check and the
+byte comparison with the unit model pass on all three streams.
 
 Formal proofs
 -------------
@@ -653,10 +660,11 @@ reasoning.
 
 * e2e_mbrc does not compare the macroblock QPs with the reference model,
   and the 60-frame rate target has no test.
-* The writer's CAVLC worst case is the best the unit model's search finds
-  for luma-only I_NxN macroblocks, not a proven maximum. Macroblocks whose
-  cost is set by the number of coefficients rather than the bytes (all 384
-  coefficients coded in short codes) are not built as a test.
+* The writer's CAVLC worst cases are the best the unit model finds, not a
+  proven maximum. A macroblock that mixes coefficient-bound blocks with
+  byte-bound ones is not built as a test. By reasoning it costs no more per
+  bit than the worse of the two, about 0.19 cycles per bit or 610 cycles at
+  3,200 bits.
 * The pruning target (3% more bits than exhaustive RDO) is measured only
   by hand with the reference model (1.3% at most on three QCIF clips). It
   has no make target.

@@ -734,6 +734,38 @@ static void gen_residual(mb_t *m, int n)
     }
 }
 
+/* Every coefficient of an I_NxN macroblock coded, all of one magnitude with alternating signs, so
+ * the writer's time is set by the coefficient count as much as by the bytes */
+static void gen_dense(mb_t *m, int n, int magnitude)
+{
+    memset(m->total, 0, sizeof(m->total));
+    memset(m->tc_luma, 0, sizeof(m->tc_luma));
+    memset(m->tc_chroma, 0, sizeof(m->tc_chroma));
+    memset(m->level, 0, sizeof(m->level));
+    for (int b = 0; b < 16; b++) {
+        int x = block_x(b), y = block_y(b);
+        m->nc[b] = nc_luma(n, x, y);
+        m->total[b] = 16;
+        m->tc_luma[4 * y + x] = 16;
+    }
+    for (int b = 16; b < 27; b++) {
+        int positions = (b == 16) ? 0 : ((b < 19) ? 4 : 15);
+        int k = (b - 19) & 3;
+        m->nc[b] = (b < 19) ? -1 : nc_chroma(n, b >= 23, k & 1, k >> 1);
+        m->total[b] = positions;
+        if (b >= 19) {
+            m->tc_chroma[b >= 23][k] = positions;
+        }
+    }
+    m->nc[16] = 0;
+    for (int b = 0; b < 27; b++) {
+        int positions = (b < 16) ? 16 : m->total[b];
+        for (int i = 0; i < positions; i++) {
+            m->level[b][i] = (i & 1) ? -magnitude : magnitude;
+        }
+    }
+}
+
 static int i4_predicted(int n, int b)
 {
     int x = block_x(b), y = block_y(b);
@@ -915,6 +947,7 @@ static void pack_record(int n)
 
 static void worst_mb(mb_t *m, int n);
 static int  worst_len;
+static int  dense_magnitude;
 
 static void gen_mb(int n, int mode, int *qp_pred, int slice)
 {
@@ -936,6 +969,12 @@ static void gen_mb(int n, int mode, int *qp_pred, int slice)
 
     if (mode == 5) {
         worst_mb(m, n);
+    } else if (mode == 6) {
+        m->intra = 1;
+        gen_i4_modes(m, n);
+        m->cmode = gen_chroma_mode(n);
+        m->cbp = 47;
+        gen_dense(m, n, dense_magnitude);
     } else if (mode == 4) {
         /* I_PCM of zero samples: one emulation prevention byte for every two payload bytes */
         m->intra = 1;
@@ -990,7 +1029,7 @@ static void gen_mb(int n, int mode, int *qp_pred, int slice)
     }
 
     /* QP: mb_qp_delta only where the syntax has it */
-    if (!m->skip && !m->pcm && (m->cbp != 0 || m->i16) && mode != 5) {
+    if (!m->skip && !m->pcm && (m->cbp != 0 || m->i16) && mode < 5) {
         int low = -(*qp_pred < 26 ? *qp_pred : 26);
         int high = (51 - *qp_pred) < 25 ? 51 - *qp_pred : 25;
         m->dqp = (rnd_range(0, 2) == 0) ? 0 : rnd_range(low > -4 ? low : -4, high < 4 ? high : 4);
@@ -1001,7 +1040,7 @@ static void gen_mb(int n, int mode, int *qp_pred, int slice)
     m->qp = *qp_pred + m->dqp;
     *qp_pred = m->qp;
 
-    if (!m->skip && !m->pcm && mode != 5) {
+    if (!m->skip && !m->pcm && mode < 5) {
         gen_residual(m, n);
     }
     if (m->pcm) {
@@ -1411,7 +1450,8 @@ int bsw_example_bits(int which)
 /* mode 0: random, 1: P frame of long skip runs, 2: PCM heavy with start-code-like payloads,
  * 3: P frame with the worked example (nC not from the neighbours, so not decodable),
  * 4: I frame of I_PCM macroblocks with zero samples,
- * 5: I frame of CAVLC macroblocks at the bit limit with the most emulation prevention.
+ * 5: I frame of CAVLC macroblocks at the bit limit with the most emulation prevention,
+ * 6: I frame of CAVLC macroblocks at the bit limit with all 384 coefficients coded.
  * A negative slice_max sets the limit to the size of the first slice NAL unit. */
 int bsw_new_frame(int mode, int force_idr, int slice_max, int dbf_idc)
 {
@@ -1424,7 +1464,7 @@ int bsw_new_frame(int mode, int force_idr, int slice_max, int dbf_idc)
     frm.hmb = 9;
     frm.nmb = frm.wmb * frm.hmb;
     frm.idr = need_idr || force_idr;
-    frm.pframe = !frm.idr && mode != 4 && mode != 5 && (mode == 1 || mode == 3 || rnd_range(0, 3) != 0);
+    frm.pframe = !frm.idr && mode < 4 && (mode == 1 || mode == 3 || rnd_range(0, 3) != 0);
     frm.frame_num = frm.idr ? 0 : next_frame_num;
     frm.idr_id = next_idr_id;
     frm.qp = rnd_range(10, 45);
@@ -1442,12 +1482,13 @@ int bsw_new_frame(int mode, int force_idr, int slice_max, int dbf_idc)
         put_slice_header(0, qp_pred);
     }
     for (int n = 0; n < frm.nmb; n++) {
-        int start = (n == 0) || (mode != 5 && rnd_range(0, 9) == 0);
+        int start = (n == 0) || (mode < 5 && rnd_range(0, 9) == 0);
         if (start && n != 0) {
             slice++;
             qp_pred = rnd_range(4, 48);
         }
         int saved_qp = qp_pred;
+        dense_magnitude = 200;
         for (;;) {
             gen_mb(n, mode, &qp_pred, slice);
             if (mbs[n].skip) {
@@ -1469,6 +1510,7 @@ int bsw_new_frame(int mode, int force_idr, int slice_max, int dbf_idc)
                 break;
             }
             qp_pred = saved_qp;
+            dense_magnitude--;
         }
         mbs[n].slice_start = start;
     }

@@ -360,11 +360,13 @@ module tb_bsw;
     // WORST MACROBLOCKS
     // An I frame of worst MBs is sent back to back and the output never stalls. The time from one
     // MB's release to the next one's is the writer's own cost of a MB. The I_PCM MBs of zero samples
-    // give the densest emulation prevention. The CAVLC MBs sit at the 3,200-bit limit with the most
-    // emulation prevention the model's search finds for them.
+    // give the densest emulation prevention. The CAVLC MBs sit at the 3,200-bit limit, either with the
+    // most emulation prevention the model's search finds for them or with all 384 coefficients coded.
     localparam MB_BUDGET = 640;
 `ifdef GV_TB_WORST_CAVLC
     localparam WORST_MODE = 5;
+`elsif GV_TB_WORST_DENSE
+    localparam WORST_MODE = 6;
 `else
     localparam WORST_MODE = 4;
 `endif
@@ -408,12 +410,12 @@ module tb_bsw;
             $error("tb_bsw: %0d of %0d MBs released", release_cycle.size(), nmb_of[slot]);
             errors++;
         end
-        if (exp_ep[slot] < nmb_of[slot] * (WORST_MODE == 5 ? 100 : 180)) begin
+        if (WORST_MODE != 6 && exp_ep[slot] < nmb_of[slot] * (WORST_MODE == 5 ? 100 : 180)) begin
             $error("tb_bsw: only %0d emulation prevention bytes in the worst frame", exp_ep[slot]);
             errors++;
         end
         for (int n = 0; n < nmb_of[slot]; n++) begin
-            if (WORST_MODE == 5 && (bsw_mb_bits(n) < 3150 || bsw_mb_bits(n) > 3200)) begin
+            if (WORST_MODE != 4 && (bsw_mb_bits(n) < (WORST_MODE == 5 ? 3150 : 2850) || bsw_mb_bits(n) > 3200)) begin
                 $error("tb_bsw: worst MB %0d has %0d bits", n, bsw_mb_bits(n));
                 errors++;
             end
@@ -439,6 +441,8 @@ module tb_bsw;
         if (!$value$plusargs("out_dir=%s", out_dir)) begin
 `ifdef GV_TB_WORST_CAVLC
             out_dir = "build/tb_bsw_worst_cavlc";
+`elsif GV_TB_WORST_DENSE
+            out_dir = "build/tb_bsw_worst_dense";
 `elsif GV_TB_WORST
             out_dir = "build/tb_bsw_worst";
 `else
