@@ -58,7 +58,7 @@ typedef struct gvm_config {
     int qp_min;
     int qp_max;
     int dqp_max;            /* largest |mb_qp_delta| per MB */
-    int mb_rc;              /* MB-level rate control, carried only */
+    int mb_rc;              /* MB-level rate control (with CBR) */
     int inter_enable;       /* 0 = every frame intra, non-IDR frames are I */
 } gvm_config;
 
@@ -96,6 +96,8 @@ typedef struct gvm_mb {
     int est_bits;           /* ue(skip_run) plus macroblock_layer, 0 for a skipped MB */
     int end_bits;           /* bits of the closing mb_skip_run */
     int layer_bits;         /* macroblock_layer alone */
+    int rc_bits;            /* mb_bits as reported to rate control */
+    int rc_request;         /* q_i of the macroblock law */
     int oversize;           /* a lone MB over the slice limit */
     int early_skip;         /* IME raised early skip and MD honoured it */
     int64_t cost;           /* J of the chosen candidate, 16 * SSD + lambda * R */
@@ -169,6 +171,13 @@ int gvm_dpi_byte(void *handle, int index);
 int gvm_dpi_recon_sample(void *handle, int plane, int x, int y);
 int gvm_dpi_mb_field(void *handle, int mb, const char *field, int index);
 int gvm_dpi_frame_field(void *handle, const char *field);
+void *gvm_dpi_rc_new(void);
+void gvm_dpi_rc_free(void *handle);
+int gvm_dpi_rc_request(void *handle, int stream, int intra, int qp, int qp_min, int qp_max, int i_qp_offset,
+                       int cbr, int target, int bucket, int fullness);
+void gvm_dpi_rc_update(void *handle, int stream, int bits, int intra);
+void gvm_dpi_rc_clear(void *handle, int stream);
+int gvm_dpi_rc_mb_request(int frame_qp, int qp_min, int qp_max, int target, int mbs, int index, long long spent);
 
 /* UNIT FUNCTIONS: transforms and quantization (4x4 arrays in raster order) */
 void gvm_fwd4x4(const int in[16], int out[16]);

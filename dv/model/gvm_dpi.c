@@ -208,6 +208,8 @@ int gvm_dpi_mb_field(void *handle, int mb, const char *field, int index)
         return field[11] == 'r' ? closing->end_run : closing->end_bits;
     }
     if (!strcmp(field, "est_bits")) return m->est_bits;
+    if (!strcmp(field, "rc_bits")) return m->rc_bits;
+    if (!strcmp(field, "rc_request")) return m->rc_request;
     if (!strcmp(field, "end_bits")) return m->end_bits;
     if (!strcmp(field, "layer_bits")) return m->kind == GVM_KIND_SKIP ? 0 : m->layer_bits;
     if (!strcmp(field, "oversize")) return m->oversize;
@@ -254,6 +256,63 @@ int gvm_dpi_frame_field(void *handle, const char *field)
     if (!strcmp(field, "bit_mismatch")) return s->bit_mismatch;
     if (!strcmp(field, "rc_fullness")) return (int)s->rc.fullness;
     if (!strcmp(field, "rc_base_qp")) return s->rc.base_qp;
+    if (!strcmp(field, "rc_initialised")) return s->rc.initialised;
     if (!strcmp(field, "config_result")) return gvm_config_check(&((dpi_handle *)handle)->config);
     return 0;
+}
+
+/* RATE CONTROL ALONE: one state per stream, driven like gv_rc's request and update ports */
+typedef struct dpi_rc {
+    gvm_rc_state state[16];
+} dpi_rc;
+
+void *gvm_dpi_rc_new(void)
+{
+    return calloc(1, sizeof(dpi_rc));
+}
+
+void gvm_dpi_rc_free(void *handle)
+{
+    free(handle);
+}
+
+int gvm_dpi_rc_request(void *handle, int stream, int intra, int qp, int qp_min, int qp_max, int i_qp_offset,
+                       int cbr, int target, int bucket, int fullness)
+{
+    dpi_rc *h = (dpi_rc *)handle;
+    gvm_config cfg;
+
+    if (!h)
+        return -1;
+    gvm_config_default(&cfg);
+    cfg.qp = qp;
+    cfg.qp_min = qp_min;
+    cfg.qp_max = qp_max;
+    cfg.i_qp_offset = i_qp_offset;
+    cfg.rc_enable = cbr;
+    cfg.target_bits = target;
+    cfg.bucket_bits = bucket;
+    cfg.fullness_bits = fullness;
+    return gvm_rc_request(&h->state[stream & 15], &cfg, intra);
+}
+
+/* intra comes with the update, as on gv_rc's port */
+void gvm_dpi_rc_update(void *handle, int stream, int bits, int intra)
+{
+    if (!handle)
+        return;
+    ((dpi_rc *)handle)->state[stream & 15].frame_is_i = intra;
+    gvm_rc_update(&((dpi_rc *)handle)->state[stream & 15], (uint32_t)bits);
+}
+
+void gvm_dpi_rc_clear(void *handle, int stream)
+{
+    if (handle)
+        ((dpi_rc *)handle)->state[stream & 15].initialised = 0;
+}
+
+/* q_i of the macroblock law; spent is mb_bits summed over MBs 0..index-2 */
+int gvm_dpi_rc_mb_request(int frame_qp, int qp_min, int qp_max, int target, int mbs, int index, long long spent)
+{
+    return gvm_rc_mb_request(frame_qp, qp_min, qp_max, (uint32_t)target & 0xFFFFFF, mbs, index, (int64_t)spent);
 }

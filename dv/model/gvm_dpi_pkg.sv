@@ -15,6 +15,20 @@ package gvm_dpi_pkg;
                                                input int index);
   import "DPI-C" function int gvm_dpi_frame_field(input chandle handle, input string field);
 
+  // RATE CONTROL ALONE
+  import "DPI-C" function chandle gvm_dpi_rc_new();
+  import "DPI-C" function void gvm_dpi_rc_free(input chandle handle);
+  import "DPI-C" function int gvm_dpi_rc_request(input chandle handle, input int stream, input int intra,
+                                                 input int qp, input int qp_min, input int qp_max,
+                                                 input int i_qp_offset, input int cbr, input int target,
+                                                 input int bucket, input int fullness);
+  import "DPI-C" function void gvm_dpi_rc_update(input chandle handle, input int stream, input int bits,
+                                                input int intra);
+  import "DPI-C" function void gvm_dpi_rc_clear(input chandle handle, input int stream);
+  import "DPI-C" function int gvm_dpi_rc_mb_request(input int frame_qp, input int qp_min, input int qp_max,
+                                                    input int target, input int mbs, input int index,
+                                                    input longint spent);
+
   // Frame types of gvm_dpi_encode
   localparam int GVM_FRAME_AUTO = 0;
   localparam int GVM_FRAME_IDR = 1;

@@ -1685,9 +1685,17 @@ int gvm_encode_frame(gvm_stream *s, const uint8_t *y, int y_stride,
             slice_bits += result.est_bits;
         }
         qp_pred = result.qp;
+
+        /* mb_bits: the MB, the closing run of the previous slice, and its own at the end of the frame */
+        result.rc_request = rc_mb_request(s, n);
+        result.rc_bits = result.est_bits;
+        if (result.slice_start && n > 0)
+            result.rc_bits += s->mbs[n - 1].end_bits;
+        if (n == s->nmb - 1 && s->is_p && skip_run > 0)
+            result.rc_bits += gvm_ue_len((unsigned)skip_run);
         s->mbs[n] = result;
         commit_recon(s, n, ry, rcb, rcr);
-        rc_mb_done(s, n, result.est_bits);
+        rc_mb_done(s, n, result.rc_bits);
     }
     s->mbs[s->nmb - 1].slice_end = 1;
     s->mbs[s->nmb - 1].end_run = s->is_p ? skip_run : 0;

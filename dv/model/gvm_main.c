@@ -13,7 +13,8 @@ static void usage(void)
             "           [-l level_idc] [-t skip_threshold] [-p idr_period] [-d dbf_idc]\n"
             "           [-a alpha_div2] [-b beta_div2] [-c chroma_qp_offset] [-e]\n"
             "           [-B target_bits_per_frame] [-K bucket_bits] [-F fullness_bits]\n"
-            "           [-I i_qp_offset] [-L qp_min] [-U qp_max] [-m] [-N]\n"
+            "           [-I i_qp_offset] [-L qp_min] [-U qp_max] [-m] [-Q dqp_max] [-N]\n"
+            "           [-T target_bits:FRAME]   (new target from FRAME on)\n"
             "           [-z WIDTHxHEIGHT:FRAME]   (new size from FRAME on, at an IDR)\n"
             "           [-D mb_decisions.csv]\n");
 }
@@ -41,6 +42,7 @@ int main(int argc, char **argv)
     uint8_t *frame, *cb, *cr;
     int total_bits = 0, coded = 0, failures = 0;
     int new_width = 0, new_height = 0, change_frame = -1;
+    int new_target = 0, retarget_frame = -1;
 
     gvm_config_default(&config);
     for (int i = 1; i < argc; i++) {
@@ -92,6 +94,13 @@ int main(int argc, char **argv)
                 return 2;
             }
             break;
+        case 'T':
+            if (sscanf(value, "%d:%d", &new_target, &retarget_frame) != 2) {
+                usage();
+                return 2;
+            }
+            break;
+        case 'Q': config.dqp_max = atoi(value); break;
         case 'L': config.qp_min = atoi(value); break;
         case 'U': config.qp_max = atoi(value); break;
         default: usage(); return 2;
@@ -152,6 +161,13 @@ int main(int argc, char **argv)
                     return 2;
                 }
             }
+            if (f == retarget_frame) {
+                config.target_bits = new_target;
+                if (gvm_stream_configure(stream, &config)) {
+                    fprintf(stderr, "gvm: bad retarget\n");
+                    return 2;
+                }
+            }
             w = config.width;
             h = config.height;
             luma = (size_t)w * h;
@@ -205,11 +221,11 @@ int main(int argc, char **argv)
                     early_skip += gvm_mb_result(stream, n)->early_skip;
                 }
                 printf("frame %3d %s qp %2d slices %3d bits %8d psnr %6.2f %6.2f %6.2f"
-                       " skip %d p16 %d p16x8 %d p8x16 %d p8 %d i4 %d i16 %d pcm %d oversize %d eskip %d%s\n", f,
+                       " skip %d p16 %d p16x8 %d p8x16 %d p8 %d i4 %d i16 %d pcm %d oversize %d eskip %d avgqp %d%s\n", f,
                        gvm_frame_was_idr(stream) ? "IDR" : (gvm_frame_is_p(stream) ? "P  " : "I  "),
                        gvm_frame_qp(stream), gvm_frame_slices(stream), 8 * count, p[0], p[1], p[2],
                        kinds[0], kinds[1], kinds[2], kinds[3], kinds[4], kinds[5], kinds[6], kinds[7], oversize, early_skip,
-                       gvm_bit_mismatch(stream) ? " BIT MISMATCH" : "");
+                       gvm_frame_avg_qp(stream), gvm_bit_mismatch(stream) ? " BIT MISMATCH" : "");
             }
             total_bits += 8 * count;
             coded++;

@@ -14,7 +14,17 @@ typedef struct gvm_rc_state {
     int64_t fullness;       /* F, bits */
     int base_qp;            /* QB */
     int frame_is_i;
-    int frame_bits_so_far;
+
+    /* recorded at dispatch for the update */
+    int frame_cbr;
+    uint32_t frame_target;
+    uint32_t frame_bucket;
+    int frame_qp_min, frame_qp_max;
+
+    /* macroblock law */
+    int mb_reported;
+    int64_t spent;          /* s(i-1) */
+    int64_t spent_lag;      /* s(i-2) */
 } gvm_rc_state;
 
 struct gvm_stream {
@@ -62,8 +72,13 @@ struct gvm_stream {
 void rc_init(gvm_stream *s);
 int rc_frame_qp(gvm_stream *s);
 void rc_frame_start(gvm_stream *s);
+int rc_mb_request(gvm_stream *s, int n);
 int rc_mb_qp(gvm_stream *s, int n, int qp_pred);
 void rc_mb_done(gvm_stream *s, int n, int bits);
 void rc_frame_done(gvm_stream *s, int frame_bits);
+
+int gvm_rc_request(gvm_rc_state *rc, const gvm_config *cfg, int intra);
+void gvm_rc_update(gvm_rc_state *rc, uint32_t frame_bits);
+int gvm_rc_mb_request(int frame_qp, int qp_min, int qp_max, uint32_t target, int mbs, int index, int64_t spent);
 
 #endif

@@ -30,7 +30,19 @@ CASES = [
      ["-q", "30", "-B", "4000", "-K", "40000", "-F", "20000", "-I", "-2", "-L", "10", "-U", "45"]),
     ("cbr_low_target", "mandelbrot_176x144", 176, 144, 3,
      ["-q", "20", "-B", "2000", "-K", "30000", "-F", "0", "-I", "3", "-L", "18", "-U", "40"]),
+    ("mbrc_dqp2", "testsrc_176x144", 176, 144, 4,
+     ["-q", "30", "-B", "6000", "-K", "60000", "-F", "30000", "-m", "-Q", "2"]),
+    ("mbrc_dqp4_slices", "mandelbrot_176x144", 176, 144, 3,
+     ["-q", "26", "-B", "9000", "-K", "40000", "-F", "20000", "-I", "-2", "-L", "16", "-U", "42", "-m", "-Q", "4",
+      "-s", "400"]),
+    ("mbrc_noise", "noise_176x144", 176, 144, 3,
+     ["-q", "24", "-B", "60000", "-K", "200000", "-F", "100000", "-m", "-Q", "4"]),
+    ("mbrc_retarget", "testsrc_176x144", 176, 144, 4,
+     ["-q", "30", "-B", "3000", "-K", "30000", "-F", "15000", "-m", "-Q", "3", "-T", "12000:2"]),
 ]
+
+# MB-level rate control must move the QP inside some frame of these cases
+MB_QP_MOVES = {"mbrc_dqp2", "mbrc_dqp4_slices", "mbrc_noise", "mbrc_retarget"}
 
 # I_PCM must win in every frame of these cases and in no frame of those
 PCM_EVERY_FRAME = {"noise_q0_pcm"}
@@ -181,8 +193,11 @@ def check_rate_control(options, log):
     base_qp = option("-q", 26)
     delta = [-3, -2, -1, 0, 0, 1, 2, 3]
     errors = []
+    retarget = options[options.index("-T") + 1].split(":") if "-T" in options else None
     for line in (line for line in log.splitlines() if line.startswith("frame ")):
         fields = line.split()
+        if retarget and int(fields[1]) == int(retarget[1]):
+            target = int(retarget[0])
         is_i = fields[2] in ("IDR", "I")
         qp, bits = int(fields[4]), int(fields[8])
         expected = min(max(base_qp + (i_offset if is_i else 0), qp_min), qp_max)
@@ -280,6 +295,9 @@ def check_case(model, cases_dir, out_dir, case):
                 errors.append(f"frame {fields[1]} ({fields[2]}) has {count} I_PCM macroblocks")
     if "-B" in options:
         errors += check_rate_control(options, log)
+    if name in MB_QP_MOVES and all(line.split()[4] == line.split()[-1] for line in log.splitlines()
+                                   if line.startswith("frame ")):
+        errors.append("the mean MB QP equals the frame QP in every frame")
     bits = sum(int(line.split()[8]) for line in log.splitlines() if line.startswith("frame "))
     return errors, (psnrs, len(slices), bits), log
 

@@ -4,6 +4,7 @@
 #include <string.h>
 
 #include "gv_model.h"
+#include "gvm_stream.h"
 
 static int failures;
 static int checks;
@@ -725,6 +726,203 @@ static void test_config_check(void)
     CHECK_EQ("slice limit at reserve plus 64", gvm_config_check(&c), 0);
 }
 
+/* RATE CONTROL */
+static void fill_moving(uint8_t *y, uint8_t *u, uint8_t *v, int w, int h, int f)
+{
+    for (int i = 0; i < w * h; i++) {
+        int x = i % w, r = i / w;
+        y[i] = (uint8_t)(((x + 3 * f) * 5 + r * 3 + ((x * r + f) % 7) * 9) & 255);
+    }
+    for (int i = 0; i < w * h / 4; i++) {
+        u[i] = (uint8_t)(100 + (i + f) % 23);
+        v[i] = (uint8_t)(150 - (i / 7 + f) % 19);
+    }
+}
+
+/* Every MB against the law recomputed from the reported bits */
+static int check_mb_law(const char *what, const gvm_stream *s, const gvm_config *c)
+{
+    int64_t spent[2] = { 0, 0 };
+    int qp_pred = gvm_frame_qp(s), bad = 0, moved = 0;
+
+    for (int n = 0; n < gvm_num_mbs(s); n++) {
+        const gvm_mb *m = gvm_mb_result(s, n);
+        int request = gvm_rc_mb_request(gvm_frame_qp(s), c->qp_min, c->qp_max, (uint32_t)c->target_bits,
+                                         gvm_num_mbs(s), n, spent[0]);
+        int want = request < qp_pred - c->dqp_max ? qp_pred - c->dqp_max
+                                                  : (request > qp_pred + c->dqp_max ? qp_pred + c->dqp_max : request);
+        want = want < 0 ? 0 : (want > 51 ? 51 : want);
+        if (!c->mb_rc || !c->rc_enable)
+            request = want = gvm_frame_qp(s);
+        if (m->slice_start)
+            qp_pred = n == 0 ? gvm_frame_qp(s) : qp_pred;
+        if (m->rc_request != request || (m->has_qp_delta ? m->qp != want : m->qp != qp_pred) ||
+            m->qp - m->qp_delta != qp_pred) {
+            if (!bad)
+                printf("FAIL %s: MB %d request %d (law %d) QP %d delta %d QP_pred %d\n", what, n, m->rc_request,
+                       request, m->qp, m->qp_delta, qp_pred);
+            bad++;
+        }
+        moved += m->qp != gvm_frame_qp(s);
+        qp_pred = m->qp;
+        spent[0] = spent[1];
+        spent[1] += m->rc_bits;
+    }
+    CHECK_EQ(what, bad, 0);
+    return moved;
+}
+
+static void test_rate_control(void)
+{
+    enum { W = 96, H = 64 };
+    static uint8_t y[W * H], u[W * H / 4], v[W * H / 4];
+    gvm_config c;
+    gvm_stream *s, *t;
+    gvm_rc_state before;
+    int moved = 0, bytes_a, bytes_b;
+
+    /* THE LAW ON ITS OWN: N = 99, T = 99000, so one step per 3093.75 bits over */
+    CHECK_EQ("MB 0 takes QPF", gvm_rc_mb_request(30, 0, 51, 99000, 99, 0, 1 << 30), 30);
+    CHECK_EQ("MB 1 takes QPF", gvm_rc_mb_request(30, 0, 51, 99000, 99, 1, 1 << 30), 30);
+    CHECK_EQ("on target", gvm_rc_mb_request(30, 0, 51, 99000, 99, 2, 1000), 30);
+    CHECK_EQ("just under a step", gvm_rc_mb_request(30, 0, 51, 99000, 99, 2, 4093), 30);
+    CHECK_EQ("one step over", gvm_rc_mb_request(30, 0, 51, 99000, 99, 2, 4094), 31);
+    CHECK_EQ("twelve steps", gvm_rc_mb_request(30, 0, 51, 99000, 99, 2, 38125), 42);
+    CHECK_EQ("eleven steps", gvm_rc_mb_request(30, 0, 51, 99000, 99, 2, 38124), 41);
+    CHECK_EQ("saturated at +12", gvm_rc_mb_request(30, 0, 51, 99000, 99, 2, 500000), 42);
+    CHECK_EQ("nothing spent at MB 2", gvm_rc_mb_request(30, 0, 51, 99000, 99, 2, 0), 30);
+    CHECK_EQ("nothing spent at MB 50", gvm_rc_mb_request(30, 0, 51, 99000, 99, 50, 0), 18);
+    CHECK_EQ("QP_MAX clamp", gvm_rc_mb_request(40, 0, 45, 99000, 99, 2, 500000), 45);
+    CHECK_EQ("QP_MIN clamp", gvm_rc_mb_request(20, 12, 51, 99000, 99, 50, 0), 12);
+    CHECK_EQ("clamp at 51", gvm_rc_mb_request(48, 0, 51, 99000, 99, 2, 500000), 51);
+    CHECK_EQ("clamp at 0", gvm_rc_mb_request(5, 0, 51, 99000, 99, 98, 0), 0);
+    /* equality counts on both sides: N = 4, T = 3200, D = 12800 */
+    CHECK_EQ("32E equal to D", gvm_rc_mb_request(30, 0, 51, 3200, 4, 2, 900), 31);
+    CHECK_EQ("32E below D", gvm_rc_mb_request(30, 0, 51, 3200, 4, 2, 899), 30);
+    CHECK_EQ("32E equal to -D", gvm_rc_mb_request(30, 0, 51, 3200, 4, 2, 700), 29);
+    CHECK_EQ("32E above -D", gvm_rc_mb_request(30, 0, 51, 3200, 4, 2, 701), 30);
+    CHECK_EQ("largest target and frame", gvm_rc_mb_request(26, 0, 51, 0xFFFFFF, 8704, 8703, 0), 14);
+    CHECK_EQ("largest spend", gvm_rc_mb_request(26, 0, 51, 0xFFFFFF, 8704, 8703, (int64_t)8702 * 8191), 38);
+
+    /* ENCODES UNDER THE LAW, DQP_MAX 1, 2 AND 4, I AND P FRAMES */
+    gvm_config_default(&c);
+    c.width = W;
+    c.height = H;
+    c.qp = 30;
+    c.rc_enable = 1;
+    c.mb_rc = 1;
+    c.target_bits = 3000;
+    c.bucket_bits = 30000;
+    c.fullness_bits = 15000;
+    c.i_qp_offset = -3;
+    c.qp_min = 14;
+    c.qp_max = 44;
+    for (int dqp = 1; dqp <= 4; dqp *= 2) {
+        c.dqp_max = dqp;
+        s = gvm_stream_new();
+        gvm_stream_configure(s, &c);
+        for (int f = 0; f < 4; f++) {
+            fill_moving(y, u, v, W, H, f);
+            gvm_encode_frame(s, y, W, u, v, W / 2, GVM_FRAME_AUTO);
+            if (f == 0)
+                CHECK_EQ("I frame QP with offset", gvm_frame_qp(s), 27);
+            moved += check_mb_law(f == 0 ? "MB law on an I frame" : "MB law on a P frame", s, &c);
+            CHECK_EQ("writer bits equal estimate under MB_RC", gvm_bit_mismatch(s), 0);
+        }
+        gvm_stream_free(s);
+    }
+    if (moved == 0) {
+        failures++;
+        printf("FAIL no macroblock QP moved away from the frame QP\n");
+    }
+
+    /* MB_RC without CBR and CBR without MB_RC keep the frame QP */
+    c.dqp_max = 4;
+    c.rc_enable = 0;
+    s = gvm_stream_new();
+    gvm_stream_configure(s, &c);
+    fill_moving(y, u, v, W, H, 0);
+    gvm_encode_frame(s, y, W, u, v, W / 2, GVM_FRAME_AUTO);
+    CHECK_EQ("MB_RC ignored in constant QP", check_mb_law("constant QP", s, &c), 0);
+    gvm_stream_free(s);
+    c.rc_enable = 1;
+    c.mb_rc = 0;
+    s = gvm_stream_new();
+    gvm_stream_configure(s, &c);
+    gvm_encode_frame(s, y, W, u, v, W / 2, GVM_FRAME_AUTO);
+    CHECK_EQ("CBR without MB_RC", check_mb_law("CBR frame level", s, &c), 0);
+    gvm_stream_free(s);
+
+    /* DROPPED FRAME: the state is as before it, and the frame codes again the same */
+    c.mb_rc = 1;
+    s = gvm_stream_new();
+    gvm_stream_configure(s, &c);
+    for (int f = 0; f < 2; f++) {
+        fill_moving(y, u, v, W, H, f);
+        gvm_encode_frame(s, y, W, u, v, W / 2, GVM_FRAME_AUTO);
+    }
+    before = s->rc;
+    fill_moving(y, u, v, W, H, 2);
+    gvm_encode_frame(s, y, W, u, v, W / 2, GVM_FRAME_AUTO);
+    bytes_a = gvm_frame_bits(s);
+    gvm_stream_drop_frame(s);
+    CHECK_EQ("fullness after drop", s->rc.fullness, before.fullness);
+    CHECK_EQ("base QP after drop", s->rc.base_qp, before.base_qp);
+    gvm_encode_frame(s, y, W, u, v, W / 2, GVM_FRAME_AUTO);
+    CHECK_EQ("frame again after drop", gvm_frame_bits(s), bytes_a);
+
+    /* RETARGET: state carries over, the new target applies from the next frame */
+    t = gvm_stream_new();
+    gvm_stream_configure(t, &c);
+    for (int f = 0; f < 3; f++) {
+        fill_moving(y, u, v, W, H, f);
+        gvm_encode_frame(t, y, W, u, v, W / 2, GVM_FRAME_AUTO);
+    }
+    CHECK_EQ("twin stream", t->rc.fullness, s->rc.fullness);
+    before = t->rc;
+    c.target_bits = 6000;
+    c.bucket_bits = 20000;
+    gvm_stream_configure(t, &c);
+    CHECK_EQ("retarget keeps fullness", t->rc.fullness, before.fullness);
+    CHECK_EQ("retarget keeps base QP", t->rc.base_qp, before.base_qp);
+    fill_moving(y, u, v, W, H, 3);
+    gvm_encode_frame(s, y, W, u, v, W / 2, GVM_FRAME_AUTO);
+    gvm_encode_frame(t, y, W, u, v, W / 2, GVM_FRAME_AUTO);
+    CHECK_EQ("frame QP at the retarget", gvm_frame_qp(t), gvm_frame_qp(s));
+    bytes_b = gvm_frame_bits(t);
+    {
+        int64_t full = before.fullness + bytes_b - 6000;
+        full = full < 0 ? 0 : (full > 20000 ? 20000 : full);
+        CHECK_EQ("update uses the new target and bucket", t->rc.fullness, full);
+    }
+    c.target_bits = 6000;
+    check_mb_law("MB law after a retarget", t, &c);
+    moved = 0;
+    for (int n = 0; n < gvm_num_mbs(t); n++)
+        moved += gvm_mb_result(t, n)->rc_request != gvm_mb_result(s, n)->rc_request;
+    if (moved == 0 && bytes_b == gvm_frame_bits(s)) {
+        failures++;
+        printf("FAIL the retarget changed nothing in its frame\n");
+    }
+    gvm_stream_free(s);
+    gvm_stream_free(t);
+
+    /* ONE AND TWO MACROBLOCK FRAMES: nothing to lag on */
+    for (int w = 16; w <= 32; w += 16) {
+        c.width = w;
+        c.height = 16;
+        c.target_bits = 50;
+        s = gvm_stream_new();
+        gvm_stream_configure(s, &c);
+        for (int f = 0; f < 3; f++) {
+            fill_moving(y, u, v, w, 16, f);
+            gvm_encode_frame(s, y, w, u, v, w / 2, GVM_FRAME_AUTO);
+            CHECK_EQ("tiny frame keeps the frame QP", check_mb_law("tiny frame", s, &c), 0);
+        }
+        gvm_stream_free(s);
+    }
+}
+
 int main(void)
 {
     test_worked_examples();
@@ -741,6 +939,7 @@ int main(void)
     test_pcm_rule();
     test_config_check();
     test_dpi();
+    test_rate_control();
     printf("%s gvm_selftest: %d checks, %d failures\n", failures ? "FAIL" : "PASS", checks, failures);
     return failures ? 1 : 0;
 }

@@ -1,11 +1,12 @@
-// Unit test of gv_rc against a model of the rate-control arithmetic in the algorithms note
+// Unit test of gv_rc against the reference model's rate control
 `include "gv_defs.vh"
 
 module tb_rc;
+    import gvm_dpi_pkg::*;
 
     localparam NS       = 16;
     localparam NSL      = `GV_NUM_SLOTS;
-    localparam WATCHDOG = 200000;
+    localparam WATCHDOG = 3000000;
 
     reg clk = 1'b0;
     reg rst_n = 1'b0;
@@ -88,9 +89,8 @@ module tb_rc;
     } cfg_t;
 
     bit     m_init [NS];
-    longint m_full [NS];
-    int     m_base [NS];
     cfg_t   m_cfg  [NS];
+    chandle rc_model;
 
     function automatic longint clip3(input longint low, input longint high, input longint value);
         if (value < low) return low;
@@ -99,28 +99,14 @@ module tb_rc;
     endfunction
 
     function automatic int model_req(input int s, input bit intra, input cfg_t cfg);
-        int ofs = intra ? cfg.i_offset : 0;
-        if (!m_init[s]) begin
-            m_init[s] = 1;
-            m_full[s] = cfg.fullness;
-            m_base[s] = cfg.qp;
-        end
+        m_init[s] = 1;
         m_cfg[s] = cfg;
-        if (cfg.cbr) return int'(clip3(cfg.qp_min, cfg.qp_max, m_base[s] + ofs));
-        return int'(clip3(0, 51, cfg.qp + ofs));
+        return gvm_dpi_rc_request(rc_model, s, intra, cfg.qp, cfg.qp_min, cfg.qp_max, cfg.i_offset, cfg.cbr,
+                                  cfg.target, int'(cfg.bucket), int'(cfg.fullness));
     endfunction
 
     function automatic void model_upd(input int s, input longint bits, input bit intra);
-        int zone = 0;
-        int delta;
-        int table_delta [8] = '{-3, -2, -1, 0, 0, 1, 2, 3};
-        cfg_t c = m_cfg[s];
-        if (!m_init[s] || !c.cbr) return;
-        m_full[s] = clip3(0, c.bucket, m_full[s] + bits - c.target);
-        for (int k = 1; k <= 7; k++) if (8 * m_full[s] >= k * c.bucket) zone++;
-        delta = table_delta[zone];
-        if (intra) delta = int'(clip3(-1, 1, delta));
-        m_base[s] = int'(clip3(c.qp_min, c.qp_max, m_base[s] + delta));
+        gvm_dpi_rc_update(rc_model, s, int'(bits), intra);
     endfunction
 
     function automatic [127:0] pack_cfg(input cfg_t c);
@@ -139,6 +125,7 @@ module tb_rc;
     endfunction
 
     // DRIVERS
+    int last_qp;
     task automatic do_req(input int s, input bit intra, input cfg_t c, input string what);
         int exp_qp = model_req(s, intra, c);
         int guard = 0;
@@ -152,6 +139,7 @@ module tb_rc;
             if (guard > 50) $fatal(1, "no response");
         end
         check_eq(rsp_qp, exp_qp, {what, " QP"});
+        last_qp = rsp_qp;
         check_eq(rsp_target, c.target, {what, " target"});
         repeat ($urandom_range(0, 3)) @(negedge clk);
     endtask
@@ -168,6 +156,7 @@ module tb_rc;
 
     task automatic do_clr(input int s);
         m_init[s] = 0;
+        gvm_dpi_rc_clear(rc_model, s);
         @(negedge clk);
         clr_valid = 1; clr_stream = s;
         @(negedge clk);
@@ -188,9 +177,201 @@ module tb_rc;
         return c;
     endfunction
 
+
+    // MACROBLOCK LAW
+    // The report bus and frame_start are shared by the slots, so each use
+    // takes a key. The QP for MB j is checked just before MB j is reported,
+    // at least REPORT_GAP cycles after the previous report.
+    semaphore report_bus = new(1);
+    semaphore start_bus = new(1);
+    semaphore request_bus = new(1);
+    semaphore update_bus = new(1);
+    int report_gap_min = 40;
+    int report_gap_max = 120;
+    int mb_frames_checked = 0;
+    int mb_qp_moved = 0;
+
+    task automatic set_desc(input int slot, input int qpf, input bit mb_rc, input int dqp, input int target,
+                            input int wmb, input int hmb, input int qp_min, input int qp_max);
+        desc_flat[slot*`GV_D_W + `GV_D_QP_LSB +: 6] = qpf;
+        desc_flat[slot*`GV_D_W + `GV_D_MB_RC] = mb_rc;
+        desc_flat[slot*`GV_D_W + `GV_D_DQP_MAX_LSB +: 3] = dqp;
+        desc_flat[slot*`GV_D_W + `GV_D_TARGET_LSB +: 24] = target;
+        desc_flat[slot*`GV_D_W + `GV_D_WMB_LSB +: 7] = wmb;
+        desc_flat[slot*`GV_D_W + `GV_D_HMB_LSB +: 7] = hmb;
+        desc_flat[slot*`GV_D_W + `GV_D_NMB_LSB +: 14] = wmb * hmb;
+        desc_flat[slot*`GV_D_W + `GV_D_QP_MIN_LSB +: 6] = qp_min;
+        desc_flat[slot*`GV_D_W + `GV_D_QP_MAX_LSB +: 6] = qp_max;
+    endtask
+
+    // bits of one MB: skips, typical sizes around the share, and large ones
+    function automatic int random_mb_bits(input int share, input int kind);
+        case (kind)
+            0: return $urandom_range(0, 2 * share + 8) % 8192;
+            1: return ($urandom_range(0, 3) == 0) ? 0 : $urandom_range(0, 8191);
+            2: return $urandom_range(0, share / 4 + 1) % 8192;
+            4: return (8 * share + 8 > 8191) ? 8191 : $urandom_range(4 * share, 8 * share + 8);
+            5: return 0;
+            default: return ($urandom_range(0, 1) == 0) ? 0 : $urandom_range(share, 4 * share + 8) % 8192;
+        endcase
+    endfunction
+
+    // One frame of the stream in a slot: request, MB reports, then the
+    // update unless the frame is dropped. Returns the frame's bits.
+    task automatic mb_frame(input int slot, input int s, input bit intra, input cfg_t c, input bit mb_rc,
+                            input int wmb, input int hmb, input int kind, input bit dropped, input string what);
+        int nmb = wmb * hmb;
+        int qpf;
+        int share;
+        int expected;
+        int bits;
+        longint spent [2] = '{0, 0};
+        longint frame_bits;
+        bit law = mb_rc && c.cbr;
+
+        request_bus.get(1);
+        do_req(s, intra, c, {what, " request"});
+        request_bus.put(1);
+        qpf = last_qp;
+        share = c.target / nmb;
+        set_desc(slot, qpf, law, $urandom_range(0, 7), c.target, wmb, hmb, c.qp_min, c.qp_max);
+        start_bus.get(1);
+        @(negedge clk);
+        frame_start = 1;
+        frame_slot = slot;
+        @(negedge clk);
+        frame_start = 0;
+        start_bus.put(1);
+        for (int j = 0; j < nmb; j++) begin
+            repeat ($urandom_range(report_gap_min, report_gap_max)) @(negedge clk);
+            expected = law ? gvm_dpi_rc_mb_request(qpf, c.qp_min, c.qp_max, c.target, nmb, j, spent[0]) : qpf;
+            if (mb_qp[slot*6 +: 6] != expected) begin
+                errors++;
+                $error("%s: slot %0d stream %0d MB %0d of %0d QP %0d, model %0d (QPF %0d, T %0d, s(i-2) %0d)",
+                       what, slot, s, j, nmb, mb_qp[slot*6 +: 6], expected, qpf, c.target, spent[0]);
+            end
+            if (expected != qpf) mb_qp_moved++;
+            bits = random_mb_bits(share, kind);
+            report_bus.get(1);
+            @(negedge clk);
+            mb_bits_valid = 1;
+            mb_bits_slot = slot;
+            mb_bits = bits;
+            @(negedge clk);
+            mb_bits_valid = 0;
+            report_bus.put(1);
+            spent[0] = spent[1];
+            spent[1] += bits;
+        end
+        mb_frames_checked++;
+        frame_bits = spent[1] + $urandom_range(40, 400);
+        if (!dropped) begin
+            update_bus.get(1);
+            do_upd(s, frame_bits, intra);
+            repeat (8) @(negedge clk);
+            update_bus.put(1);
+        end
+    endtask
+
+    function automatic cfg_t mb_cfg(input int qp, input int target);
+        cfg_t c;
+        c = '{qp: qp, qp_min: 0, qp_max: 51, i_offset: 0, cbr: 1, target: target, bucket: 40 * target,
+              fullness: 20 * target};
+        return c;
+    endfunction
+
+    task automatic mb_law_cases();
+        cfg_t c;
+        cfg_t d;
+        int sizes [6][2] = '{'{1, 1}, '{2, 1}, '{1, 3}, '{11, 9}, '{22, 18}, '{7, 5}};
+
+        // clamps at QP_MAX and QP_MIN: overspent from the start, then nothing spent
+        c = mb_cfg(44, 9900);
+        c.qp_min = 20;
+        c.qp_max = 47;
+        do_clr(3);
+        mb_frame(0, 3, 0, c, 1, 11, 9, 4, 0, "QP_MAX clamp");
+        c.qp = 22;
+        do_clr(4);
+        mb_frame(1, 4, 0, c, 1, 11, 9, 5, 0, "QP_MIN clamp");
+        c = mb_cfg(49, 990);
+        do_clr(3);
+        mb_frame(2, 3, 0, c, 1, 11, 9, 4, 0, "clamp at 51");
+        c = mb_cfg(3, 99000);
+        do_clr(4);
+        mb_frame(3, 4, 0, c, 1, 11, 9, 5, 0, "clamp at 0");
+
+        // whole frames of random bits, N from 1 to 396
+        foreach (sizes[i]) begin
+            c = mb_cfg($urandom_range(10, 45), $urandom_range(sizes[i][0] * sizes[i][1] * 20, 200000));
+            do_clr(6);
+            for (int f = 0; f < 3; f++)
+                mb_frame(f % 4, 6, f == 0, c, 1, sizes[i][0], sizes[i][1], $urandom_range(0, 3), 0,
+                         $sformatf("random bits %0dx%0d frame %0d", sizes[i][0], sizes[i][1], f));
+        end
+
+        // an IDR with I_QP_OFFSET, then a retarget between P frames
+        c = mb_cfg(30, 20000);
+        c.i_offset = -4;
+        do_clr(7);
+        mb_frame(0, 7, 1, c, 1, 11, 9, 0, 0, "IDR with offset");
+        check_eq(last_qp, 26, "IDR frame QP with offset");
+        mb_frame(1, 7, 0, c, 1, 11, 9, 0, 0, "P before retarget");
+        c.target = 5000;
+        c.bucket = 100000;
+        mb_frame(2, 7, 0, c, 1, 11, 9, 0, 0, "P after retarget");
+        mb_frame(3, 7, 0, c, 1, 11, 9, 3, 0, "second P after retarget");
+
+        // a dropped frame leaves the state as it was
+        mb_frame(0, 7, 0, c, 1, 11, 9, 3, 1, "dropped frame");
+        mb_frame(1, 7, 0, c, 1, 11, 9, 0, 0, "frame after the drop");
+
+        // MB_RC without CBR, and CBR without MB_RC, keep the frame QP
+        d = mb_cfg(31, 3000);
+        d.cbr = 0;
+        mb_frame(2, 8, 0, d, 1, 11, 9, 1, 0, "MB_RC in constant QP");
+        d.cbr = 1;
+        mb_frame(3, 8, 0, d, 0, 11, 9, 1, 0, "CBR without MB_RC");
+
+        // two streams in two slots, reports interleaved at random
+        for (int round = 0; round < 3; round++) begin
+            c = mb_cfg($urandom_range(15, 40), $urandom_range(2000, 60000));
+            d = mb_cfg($urandom_range(15, 40), $urandom_range(2000, 60000));
+            fork
+                mb_frame(round % 4, 9, round == 0, c, 1, 11, 9, round, 0, $sformatf("stream 9 round %0d", round));
+                mb_frame((round + 1) % 4, 10, round == 0, d, 1, 9, 7, 3 - round, round == 1,
+                         $sformatf("stream 10 round %0d", round));
+            join
+        end
+
+        // four slots at once, one of them MB_RC off
+        fork
+            mb_frame(0, 11, 0, mb_cfg(20, 30000), 1, 11, 9, 0, 0, "four slots 0");
+            mb_frame(1, 12, 0, mb_cfg(30, 8000), 1, 5, 4, 1, 0, "four slots 1");
+            mb_frame(2, 13, 0, mb_cfg(40, 90000), 0, 8, 8, 2, 0, "four slots 2");
+            mb_frame(3, 14, 1, mb_cfg(25, 50000), 1, 11, 9, 3, 0, "four slots 3");
+        join
+
+        // a 1080p frame, the largest MB count, with short gaps
+        report_gap_min = 8;
+        report_gap_max = 12;
+        mb_frame(0, 15, 0, mb_cfg(28, 400000), 1, 120, 68, 0, 0, "1080p frame");
+        report_gap_min = 40;
+        report_gap_max = 120;
+
+        check_eq(mb_frames_checked >= 30, 1, "MB-level frames run");
+        if (mb_qp_moved == 0) begin
+            errors++;
+            $error("the law never moved a macroblock QP away from the frame QP");
+        end
+        $display("tb_rc: %0d MB-level frames, %0d MB QPs away from the frame QP", mb_frames_checked,
+                 mb_qp_moved);
+    endtask
+
     cfg_t c;
 
     initial begin
+        rc_model = gvm_dpi_rc_new();
         foreach (m_init[s]) m_init[s] = 0;
         repeat (4) @(negedge clk);
         rst_n = 1;
@@ -277,10 +458,16 @@ module tb_rc;
             check_eq(mb_qp[slot*6 +: 6], qp, "MB QP holds through the frame");
         end
 
+        // ---- macroblock law against the model
+        mb_law_cases();
+
         // ---- reset in the middle of an update clears every stream
         do_upd(5, 1000, 0, 0);
         rst_n = 0;
-        foreach (m_init[s]) m_init[s] = 0;
+        foreach (m_init[s]) begin
+            m_init[s] = 0;
+            gvm_dpi_rc_clear(rc_model, s);
+        end
         @(posedge clk);
         @(negedge clk);
         check_eq(rsp_valid, 0, "no response in reset");
