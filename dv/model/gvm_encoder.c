@@ -1667,7 +1667,8 @@ int gvm_encode_frame(gvm_stream *s, const uint8_t *y, int y_stride,
             s->mbs[n - 1].end_bits = s->is_p && skip_run > 0 ? gvm_ue_len((unsigned)skip_run) : 0;
             slice_first = n;
             slice_index++;
-            slice_qp = qp_pred;
+            slice_qp = s->frame_qp;
+            qp_pred = slice_qp;
             skip_run = 0;
             slice_bits = slice_header_bits(s, n, slice_qp);
         }
@@ -1761,7 +1762,6 @@ static void write_frame(gvm_stream *s)
                 if (s->is_p && mb->end_run > 0)
                     gvm_bw_ue(&bw, (unsigned)mb->end_run);
                 s->bit_mismatch += (bw.bits - start) - mb->end_bits;
-                slice_qp = mb->qp;
                 n++;
                 break;
             }

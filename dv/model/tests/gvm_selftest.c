@@ -755,7 +755,7 @@ static int check_mb_law(const char *what, const gvm_stream *s, const gvm_config 
         if (!c->mb_rc || !c->rc_enable)
             request = want = gvm_frame_qp(s);
         if (m->slice_start)
-            qp_pred = n == 0 ? gvm_frame_qp(s) : qp_pred;
+            qp_pred = gvm_frame_qp(s);
         if (m->rc_request != request || (m->has_qp_delta ? m->qp != want : m->qp != qp_pred) ||
             m->qp - m->qp_delta != qp_pred) {
             if (!bad)

@@ -181,12 +181,12 @@ module tb_rc;
     // MACROBLOCK LAW
     // The report bus and frame_start are shared by the slots, so each use
     // takes a key. The QP for MB j is checked just before MB j is reported,
-    // at least REPORT_GAP cycles after the previous report.
+    // report_gap_min or more cycles after the previous report.
     semaphore report_bus = new(1);
     semaphore start_bus = new(1);
     semaphore request_bus = new(1);
     semaphore update_bus = new(1);
-    int report_gap_min = 40;
+    int report_gap_min = 53;
     int report_gap_max = 120;
     int mb_frames_checked = 0;
     int mb_qp_moved = 0;
@@ -352,11 +352,12 @@ module tb_rc;
             mb_frame(3, 14, 1, mb_cfg(25, 50000), 1, 11, 9, 3, 0, "four slots 3");
         join
 
-        // a 1080p frame, the largest MB count, with short gaps
-        report_gap_min = 8;
-        report_gap_max = 12;
+        // a 1080p frame, the largest MB count, reports 32 to 36 cycles apart
+        // (the QP of MB i + 2 is due 30 cycles after the report of MB i)
+        report_gap_min = 32;
+        report_gap_max = 36;
         mb_frame(0, 15, 0, mb_cfg(28, 400000), 1, 120, 68, 0, 0, "1080p frame");
-        report_gap_min = 40;
+        report_gap_min = 53;
         report_gap_max = 120;
 
         check_eq(mb_frames_checked >= 30, 1, "MB-level frames run");
