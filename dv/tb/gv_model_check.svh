@@ -10,6 +10,9 @@ class gv_model_check;
     int        max_layer_bits;
     int        max_mvs_pair;
     int        show = 5;
+    int        frame_qps[int][$];    // per stream, the model's frame QP of every DONE frame
+    int        frame_bytes[int][$];
+    int        mb_qp_moved;          // MBs whose QP differs from their frame QP
 
     function new(gv_axi_mem mem);
         this.mem = mem;
@@ -23,6 +26,61 @@ class gv_model_check;
     function chandle stream_handle(int stream);
         if (!handle.exists(stream)) handle[stream] = gvm_dpi_new();
         return handle[stream];
+    endfunction
+
+    // SLICE QP OF THE FIRST SLICE, read from the frame's bytes
+    function int first_slice_qp(byte unsigned bytes[$]);
+        byte unsigned rbsp[$];
+        int pos;
+        int zeros = 0;
+        int nal_type;
+        int start = -1;
+
+        for (int i = 0; i + 4 < bytes.size(); i++)
+            if (bytes[i] == 0 && bytes[i + 1] == 0 && bytes[i + 2] == 0 && bytes[i + 3] == 1 &&
+                (bytes[i + 4] & 8'h1f) inside {1, 5}) begin
+                start = i + 4;
+                break;
+            end
+        if (start < 0) return -1;
+        nal_type = bytes[start] & 8'h1f;
+        for (int i = start + 1; i < bytes.size() && rbsp.size() < 64; i++) begin
+            if (zeros >= 2 && bytes[i] == 3) begin
+                zeros = 0;
+                continue;
+            end
+            rbsp.push_back(bytes[i]);
+            zeros = (bytes[i] == 0) ? zeros + 1 : 0;
+        end
+        pos = 0;
+        void'(read_ue(rbsp, pos));
+        begin
+            int slice_type = read_ue(rbsp, pos);
+            void'(read_ue(rbsp, pos));
+            void'(read_bits(rbsp, pos, 16));
+            if (nal_type == 5) void'(read_ue(rbsp, pos));
+            if (slice_type == 5) void'(read_bits(rbsp, pos, 2));
+            void'(read_bits(rbsp, pos, nal_type == 5 ? 2 : 1));
+        end
+        begin
+            int code = read_ue(rbsp, pos);
+            return 26 + ((code & 1) ? (code + 1) / 2 : -(code / 2));
+        end
+    endfunction
+
+    function int read_bits(byte unsigned rbsp[$], ref int pos, input int count);
+        int value = 0;
+        for (int k = 0; k < count; k++) begin
+            value = (value << 1) | ((pos / 8 < rbsp.size()) ? ((rbsp[pos / 8] >> (7 - pos % 8)) & 1) : 0);
+            pos++;
+        end
+        return value;
+    endfunction
+
+    function int read_ue(byte unsigned rbsp[$], ref int pos);
+        int lead = 0;
+        while (read_bits(rbsp, pos, 1) == 0 && lead < 32) lead++;
+        return (1 << lead) - 1 + read_bits(rbsp, pos, lead);
     endfunction
 
     function void reset(int stream);
@@ -81,6 +139,22 @@ class gv_model_check;
             fault($sformatf("%s: the model refused the frame", where));
             return;
         end
+
+        // frame QP from the model's own rate control, run alongside from the same configuration
+        frame_qps[job.stream].push_back(gvm_dpi_frame_field(h, "qp"));
+        frame_bytes[job.stream].push_back(gvm_dpi_num_bytes(h));
+        if (first_slice_qp(bytes) != gvm_dpi_frame_field(h, "qp")) begin
+            fault($sformatf("%s: frame QP %0d, the model chose %0d", where, first_slice_qp(bytes),
+                            gvm_dpi_frame_field(h, "qp")));
+            diffs++;
+        end
+        if (record.avg_qp != gvm_dpi_frame_field(h, "avg_qp")) begin
+            fault($sformatf("%s: mean MB QP %0d in the record, the model has %0d", where, record.avg_qp,
+                            gvm_dpi_frame_field(h, "avg_qp")));
+            diffs++;
+        end
+        for (int mb = 0; mb < wmb * hmb; mb++)
+            if (gvm_dpi_mb_field(h, mb, "qp", 0) != gvm_dpi_frame_field(h, "qp")) mb_qp_moved++;
 
         // bitstream
         count = gvm_dpi_num_bytes(h);

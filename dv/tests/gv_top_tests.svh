@@ -748,6 +748,8 @@ task automatic test_tp_1080p();
     end
 endtask
 
+`include "gv_rc_tests.svh"
+
 task automatic run_test(string name);
     case (name)
         "reg_basic":      test_reg_basic();
@@ -770,6 +772,12 @@ task automatic run_test(string name);
         "e2e_abort_slices":    test_e2e_abort_slices();
         "e2e_overflow_slices": test_e2e_overflow_slices();
         "tp_1080p":       test_tp_1080p();
+        "e2e_cbr":        test_e2e_cbr();
+        "e2e_mbrc_model": test_e2e_mbrc_model();
+        "e2e_prune_clips": test_e2e_prune_clips();
+        "rate_180k":      test_rate_180k();
+        "rate_240k":      test_rate_240k();
+        "rate_retarget":  test_rate_retarget();
         default: $fatal(1, "unknown test %s", name);
     endcase
 endtask

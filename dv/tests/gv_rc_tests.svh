@@ -1,0 +1,137 @@
+// RATE CONTROL TESTS
+// Each is compared frame by frame with the reference model, which runs its
+// own rate control from the same configuration.
+
+function automatic gv_stream_cfg cbr_cfg(int stream, int qp, int target, bit mb_rc, int dqp_max);
+    gv_stream_cfg cfg = clip_cfg(stream, qp);
+    cfg.cbr = 1;
+    cfg.mb_rc = mb_rc;
+    cfg.dqp_max = dqp_max;
+    cfg.target_bits = target;
+    cfg.bucket_bits = 10 * target;
+    cfg.fullness_bits = 5 * target;
+    cfg.qp_min = 10;
+    cfg.qp_max = 48;
+    return cfg;
+endfunction
+
+// Commits a new configuration once the previous commit has applied.
+task automatic recommit(int stream, gv_stream_cfg cfg);
+    int result;
+    int unsigned value;
+    do begin
+        repeat (20) @(posedge clk);
+        host.sread(stream, "GV_S_CFG_STATUS", value);
+    end while ((value & reg_const("GV_CFG_COMMIT_PENDING")) != 0);
+    host.commit(stream, cfg, result, 0);
+endtask
+
+function automatic int distinct_frame_qps(int stream);
+    int seen[int];
+`ifdef GV_MODEL
+    foreach (board.model.frame_qps[stream][i]) seen[board.model.frame_qps[stream][i]] = 1;
+`endif
+    return seen.num();
+endfunction
+
+task automatic require_model();
+`ifndef GV_MODEL
+    check(0, "this test compares with the reference model and needs its build");
+`endif
+endtask
+
+// Frame-level CBR on an IDR and five P frames, the bucket small enough that
+// the frame QP moves.
+task automatic test_e2e_cbr();
+    gv_stream_cfg cfg = cbr_cfg(0, 30, 4000, 0, 0);
+    cfg.i_qp_offset = -3;
+    require_model();
+    start_services();
+    start_stream(0, cfg);
+    for (int f = 0; f < 6; f++) push_frame(0, f, f == 0);
+    finish_streams();
+    check(board.state(0).done_frames == 6, "six frames expected DONE");
+    check(distinct_frame_qps(0) >= 3, $sformatf("%0d distinct frame QPs", distinct_frame_qps(0)));
+endtask
+
+// MB-level rate control with DQP_MAX 2 and 4 on two streams side by side,
+// and a retarget of the first stream after its second frame.
+task automatic test_e2e_mbrc_model();
+    gv_stream_cfg first = cbr_cfg(0, 30, 6000, 1, 2);
+    gv_stream_cfg second = cbr_cfg(1, 26, 9000, 1, 4);
+    require_model();
+    first.i_qp_offset = -2;
+    start_services();
+    start_stream(0, first);
+    start_stream(1, second);
+    for (int f = 0; f < 4; f++) begin
+        push_frame(0, f, f == 0);
+        push_frame(1, f, f == 0);
+        if (f == 1) begin
+            first = first.copy();
+            first.target_bits = 12000;
+            recommit(0, first);
+        end
+    end
+    finish_streams();
+    check(board.state(0).done_frames == 4 && board.state(1).done_frames == 4, "four frames a stream");
+`ifdef GV_MODEL
+    check(board.model.mb_qp_moved > 0, "no macroblock QP moved away from its frame QP");
+    $display("e2e_mbrc_model: %0d macroblocks away from their frame QP", board.model.mb_qp_moved);
+`endif
+endtask
+
+// Four clips side by side at QP 22, 28, 34 and 28, three frames each,
+// every frame compared with the model's pruned decisions.
+task automatic test_e2e_prune_clips();
+    int qps[4] = '{22, 28, 34, 28};
+    require_model();
+    start_services();
+    for (int s = 0; s < 4; s++) start_stream(s, clip_cfg(s, qps[s]));
+    for (int f = 0; f < 3; f++)
+        for (int s = 0; s < 4; s++) push_frame(s, f, f == 0);
+    finish_streams();
+endtask
+
+// RATE RUNS (outside CI)
+// 60 frames with MB-level control. Each frame's target and size go to
+// rate.txt for the rate report.
+task automatic rate_run(int target, int retarget, int retarget_frame);
+    gv_stream_cfg cfg = cbr_cfg(0, 30, target, 1, 4);
+    int fd;
+    int frames = host.clip_frames[0];
+    require_model();
+    start_services();
+    start_stream(0, cfg);
+    for (int f = 0; f < frames; f++) begin
+        if (f == retarget_frame) begin
+            host.wait_idle(0);
+            cfg = cfg.copy();
+            cfg.target_bits = retarget;
+            recommit(0, cfg);
+        end
+        push_frame(0, f, f == 0);
+    end
+    finish_streams();
+    check(board.state(0).done_frames == frames, $sformatf("%0d of %0d frames DONE",
+                                                          board.state(0).done_frames, frames));
+`ifdef GV_MODEL
+    fd = $fopen({outdir, "/rate.txt"}, "w");
+    foreach (board.model.frame_bytes[0][f])
+        $fwrite(fd, "%0d %0d %0d %0d\n", f, (f >= retarget_frame && retarget_frame >= 0) ? retarget : target,
+                board.model.frame_bytes[0][f], board.model.frame_qps[0][f]);
+    $fclose(fd);
+`endif
+endtask
+
+task automatic test_rate_180k();
+    rate_run(6000, 0, -1);
+endtask
+
+task automatic test_rate_240k();
+    rate_run(8000, 0, -1);
+endtask
+
+task automatic test_rate_retarget();
+    rate_run(6000, 8000, 30);
+endtask
