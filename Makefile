@@ -32,19 +32,21 @@ DUT_interp := gv_interp_luma
 DUT_md     := gv_md
 
 # UNIT TEST VARIANTS: the same testbench on the intra-only build
-UNIT_VARIANTS    := fetch_intra md_intra ctrl_single
+UNIT_VARIANTS    := fetch_intra md_intra ctrl_single bsw_worst
 VDIR_fetch_intra := fetch
 VARGS_fetch_intra := -G INTER=0
 VDIR_md_intra    := md
 VARGS_md_intra   := -G INTER_ENABLE=0
 VDIR_ctrl_single := ctrl
 VARGS_ctrl_single := +define+GV_TB_SINGLE
+VDIR_bsw_worst   := bsw
+VARGS_bsw_worst  := +define+GV_TB_WORST
 unit_dir = $(or $(VDIR_$(1)),$(1))
 
 # TOP-LEVEL TESTS
 TOP_TESTS  ?=
 
-.PHONY: all ci lint elab test unit top known model mutants synth throughput formal clean
+.PHONY: all ci lint elab test unit top known model mutants synth throughput formal rate rate-model pruning clean
 all: lint test elab
 
 # CONTINUOUS INTEGRATION: every check runs, then one summary line
@@ -104,6 +106,30 @@ known:
 # THROUGHPUT: one 1080p IDR and P frame under the throughput memory profile (outside CI)
 throughput:
 	SIM_RUN='$(SIM_TOP)' python3 dv/scripts/run_top.py --test tp_1080p --build-dir $(BUILD)/throughput
+
+# RATE TARGET: three 60-frame runs compared with the model (outside CI, make -j2 rate)
+RATE_RUNS := rate_180k rate_240k rate_retarget
+rate: $(foreach r,$(RATE_RUNS),$(BUILD)/rate/$(r).ok)
+	python3 dv/scripts/rate_report.py $(foreach r,$(RATE_RUNS),--run $(r)=$(BUILD)/rate/$(r)_s$(SEED))
+
+$(BUILD)/rate/%.ok: FORCE
+	@mkdir -p $(BUILD)/rate
+	@rm -f $@
+	SIM_RUN='$(SIM_TOP)' python3 dv/scripts/run_top.py --test $* --seed $(SEED) --build-dir $(BUILD)/rate
+	@touch $@
+
+# The same three runs on the reference model alone
+rate-model: $(BUILD)/gvm/gvm
+	python3 dv/scripts/make_clip.py dv/tests/cases/testsrc2_qcif_60.json $(BUILD)/gvm/testsrc2_qcif_60.nv12
+	python3 dv/scripts/rate_report.py --model $(BUILD)/gvm/gvm --clip $(BUILD)/gvm/testsrc2_qcif_60.nv12
+
+# PRUNING TARGET: pruned against exhaustive RDO on the model (outside CI)
+pruning: $(BUILD)/gvm/gvm
+	python3 dv/scripts/pruning.py $(BUILD)/gvm/gvm --build $(BUILD)/pruning --jobs 2
+
+$(BUILD)/gvm/gvm: $(wildcard dv/model/*.c dv/model/*.h)
+	@mkdir -p $(dir $@)
+	gcc -std=c99 -O2 -Wall -Wextra -Werror -o $@ $(filter %.c,$^) -lm
 
 # FORMAL PROOFS
 formal:

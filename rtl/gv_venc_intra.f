@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/axi/gv_axi_wr_arb.v
 rtl/bsw/gv_bsw.v
+rtl/bsw/gv_bsw_elem.v
 rtl/bsw/gv_bsw_nal.v
 rtl/bsw/gv_bsw_pack.v
 rtl/bsw/gv_bsw_resid.v
@@ -37,6 +38,7 @@ rtl/md/gv_md_mvpred.v
 rtl/md/gv_md_out.v
 rtl/md/gv_md_pred.v
 rtl/md/gv_md_qp.v
+rtl/md/gv_md_qpbound.v
 rtl/md/gv_md_rec.v
 rtl/md/gv_rate.v
 rtl/md/gv_rate_mb.v
@@ -49,4 +51,5 @@ rtl/md/gv_tq_dc.v
 rtl/md/gv_tq_param.v
 rtl/odma/gv_odma.v
 rtl/rc/gv_rc.v
+rtl/rc/gv_rc_mb.v
 rtl/top/gv_venc_top.v

@@ -175,7 +175,8 @@ void *gvm_dpi_rc_new(void);
 void gvm_dpi_rc_free(void *handle);
 int gvm_dpi_rc_request(void *handle, int stream, int intra, int qp, int qp_min, int qp_max, int i_qp_offset,
                        int cbr, int target, int bucket, int fullness);
-void gvm_dpi_rc_update(void *handle, int stream, int bits, int intra);
+void gvm_dpi_rc_start(void *handle, int slot);
+void gvm_dpi_rc_update(void *handle, int stream, int slot, int bits, int intra);
 void gvm_dpi_rc_clear(void *handle, int stream);
 int gvm_dpi_rc_mb_request(int frame_qp, int qp_min, int qp_max, int target, int mbs, int index, long long spent);
 

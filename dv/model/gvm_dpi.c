@@ -261,9 +261,13 @@ int gvm_dpi_frame_field(void *handle, const char *field)
     return 0;
 }
 
-/* RATE CONTROL ALONE: one state per stream, driven like gv_rc's request and update ports */
+/* RATE CONTROL ALONE: one state per stream, driven like gv_rc's ports.
+   A frame start copies the last request's parameters into its slot, and an
+   update takes them from the slot it names. */
 typedef struct dpi_rc {
     gvm_rc_state state[16];
+    gvm_rc_state last;
+    gvm_rc_state slot[4];
 } dpi_rc;
 
 void *gvm_dpi_rc_new(void)
@@ -281,6 +285,7 @@ int gvm_dpi_rc_request(void *handle, int stream, int intra, int qp, int qp_min, 
 {
     dpi_rc *h = (dpi_rc *)handle;
     gvm_config cfg;
+    int result;
 
     if (!h)
         return -1;
@@ -293,16 +298,33 @@ int gvm_dpi_rc_request(void *handle, int stream, int intra, int qp, int qp_min, 
     cfg.target_bits = target;
     cfg.bucket_bits = bucket;
     cfg.fullness_bits = fullness;
-    return gvm_rc_request(&h->state[stream & 15], &cfg, intra);
+    result = gvm_rc_request(&h->state[stream & 15], &cfg, intra);
+    h->last = h->state[stream & 15];
+    return result;
+}
+
+void gvm_dpi_rc_start(void *handle, int slot)
+{
+    if (handle)
+        ((dpi_rc *)handle)->slot[slot & 3] = ((dpi_rc *)handle)->last;
 }
 
 /* intra comes with the update, as on gv_rc's port */
-void gvm_dpi_rc_update(void *handle, int stream, int bits, int intra)
+void gvm_dpi_rc_update(void *handle, int stream, int slot, int bits, int intra)
 {
-    if (!handle)
+    dpi_rc *h = (dpi_rc *)handle;
+    gvm_rc_state *state;
+
+    if (!h)
         return;
-    ((dpi_rc *)handle)->state[stream & 15].frame_is_i = intra;
-    gvm_rc_update(&((dpi_rc *)handle)->state[stream & 15], (uint32_t)bits);
+    state = &h->state[stream & 15];
+    state->frame_is_i = intra;
+    state->frame_cbr = h->slot[slot & 3].frame_cbr;
+    state->frame_target = h->slot[slot & 3].frame_target;
+    state->frame_bucket = h->slot[slot & 3].frame_bucket;
+    state->frame_qp_min = h->slot[slot & 3].frame_qp_min;
+    state->frame_qp_max = h->slot[slot & 3].frame_qp_max;
+    gvm_rc_update(state, (uint32_t)bits);
 }
 
 void gvm_dpi_rc_clear(void *handle, int stream)

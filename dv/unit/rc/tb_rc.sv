@@ -23,6 +23,7 @@ module tb_rc;
     wire [23:0]            rsp_target;
     reg                    upd_valid = 0;
     reg  [3:0]             upd_stream = 0;
+    reg  [1:0]             upd_slot = 0;
     reg  [31:0]            upd_bits = 0;
     reg                    upd_intra = 0;
     reg                    clr_valid = 0;
@@ -40,6 +41,7 @@ module tb_rc;
         .clk           (clk),
         .rst_n         (rst_n),
         .desc_flat     (desc_flat),
+        .slot_kill     ({NSL{1'b0}}),
         .req_valid     (req_valid),
         .req_stream    (req_stream),
         .req_intra     (req_intra),
@@ -49,6 +51,7 @@ module tb_rc;
         .rsp_target    (rsp_target),
         .upd_valid     (upd_valid),
         .upd_stream    (upd_stream),
+        .upd_slot      (upd_slot),
         .upd_bits      (upd_bits),
         .upd_intra     (upd_intra),
         .clr_valid     (clr_valid),
@@ -105,8 +108,8 @@ module tb_rc;
                                   cfg.target, int'(cfg.bucket), int'(cfg.fullness));
     endfunction
 
-    function automatic void model_upd(input int s, input longint bits, input bit intra);
-        gvm_dpi_rc_update(rc_model, s, int'(bits), intra);
+    function automatic void model_upd(input int s, input int slot, input longint bits, input bit intra);
+        gvm_dpi_rc_update(rc_model, s, slot, int'(bits), intra);
     endfunction
 
     function automatic [127:0] pack_cfg(input cfg_t c);
@@ -126,7 +129,8 @@ module tb_rc;
 
     // DRIVERS
     int last_qp;
-    task automatic do_req(input int s, input bit intra, input cfg_t c, input string what);
+    // The dispatch starts its frame in slot s % NSL unless the caller starts it.
+    task automatic do_req(input int s, input bit intra, input cfg_t c, input string what, input bit start = 1);
         int exp_qp = model_req(s, intra, c);
         int guard = 0;
         @(negedge clk);
@@ -140,14 +144,23 @@ module tb_rc;
         end
         check_eq(rsp_qp, exp_qp, {what, " QP"});
         last_qp = rsp_qp;
+        if (start) begin
+            @(negedge clk);
+            frame_start = 1; frame_slot = s % NSL;
+            gvm_dpi_rc_start(rc_model, s % NSL);
+            @(negedge clk);
+            frame_start = 0;
+        end
         check_eq(rsp_target, c.target, {what, " target"});
         repeat ($urandom_range(0, 3)) @(negedge clk);
     endtask
 
-    task automatic do_upd(input int s, input longint bits, input bit intra, input bit wait_after = 1);
-        model_upd(s, bits, intra);
+    task automatic do_upd(input int s, input longint bits, input bit intra, input bit wait_after = 1,
+                          input int slot = -1);
+        int upd_from = (slot < 0) ? s % NSL : slot;
+        model_upd(s, upd_from, bits, intra);
         @(negedge clk);
-        upd_valid = 1; upd_stream = s; upd_bits = bits[31:0]; upd_intra = intra;
+        upd_valid = 1; upd_stream = s; upd_slot = upd_from; upd_bits = bits[31:0]; upd_intra = intra;
         @(negedge clk);
         upd_valid = 0;
         // the control unit sends at most one update per completion, eight or more cycles apart
@@ -180,14 +193,16 @@ module tb_rc;
 
     // MACROBLOCK LAW
     // The report bus and frame_start are shared by the slots, so each use
-    // takes a key. The QP for MB j is checked just before MB j is reported,
-    // report_gap_min or more cycles after the previous report.
+    // takes a key. Mode decision is one pipeline, so any two reports, of any
+    // slots, are report_gap_min or more cycles apart. The QP for MB j is
+    // checked just before MB j is reported.
     semaphore report_bus = new(1);
     semaphore start_bus = new(1);
     semaphore request_bus = new(1);
     semaphore update_bus = new(1);
     int report_gap_min = 53;
     int report_gap_max = 120;
+    int last_report = 0;
     int mb_frames_checked = 0;
     int mb_qp_moved = 0;
 
@@ -230,8 +245,7 @@ module tb_rc;
         bit law = mb_rc && c.cbr;
 
         request_bus.get(1);
-        do_req(s, intra, c, {what, " request"});
-        request_bus.put(1);
+        do_req(s, intra, c, {what, " request"}, 0);
         qpf = last_qp;
         share = c.target / nmb;
         set_desc(slot, qpf, law, $urandom_range(0, 7), c.target, wmb, hmb, c.qp_min, c.qp_max);
@@ -239,11 +253,16 @@ module tb_rc;
         @(negedge clk);
         frame_start = 1;
         frame_slot = slot;
+        gvm_dpi_rc_start(rc_model, slot);
         @(negedge clk);
         frame_start = 0;
         start_bus.put(1);
+        request_bus.put(1);
         for (int j = 0; j < nmb; j++) begin
-            repeat ($urandom_range(report_gap_min, report_gap_max)) @(negedge clk);
+            int gap = $urandom_range(report_gap_min, report_gap_max);
+            repeat ($urandom_range(0, report_gap_max)) @(negedge clk);
+            report_bus.get(1);
+            while (cycle - last_report < gap) @(negedge clk);
             expected = law ? gvm_dpi_rc_mb_request(qpf, c.qp_min, c.qp_max, c.target, nmb, j, spent[0]) : qpf;
             if (mb_qp[slot*6 +: 6] != expected) begin
                 errors++;
@@ -252,11 +271,11 @@ module tb_rc;
             end
             if (expected != qpf) mb_qp_moved++;
             bits = random_mb_bits(share, kind);
-            report_bus.get(1);
             @(negedge clk);
             mb_bits_valid = 1;
             mb_bits_slot = slot;
             mb_bits = bits;
+            last_report = cycle;
             @(negedge clk);
             mb_bits_valid = 0;
             report_bus.put(1);
@@ -267,7 +286,7 @@ module tb_rc;
         frame_bits = spent[1] + $urandom_range(40, 400);
         if (!dropped) begin
             update_bus.get(1);
-            do_upd(s, frame_bits, intra);
+            do_upd(s, frame_bits, intra, 1, slot);
             repeat (8) @(negedge clk);
             update_bus.put(1);
         end
@@ -449,6 +468,7 @@ module tb_rc;
             @(negedge clk);
             desc_flat[slot*`GV_D_W + `GV_D_QP_LSB +: 6] = qp;
             frame_start = 1; frame_slot = slot;
+            gvm_dpi_rc_start(rc_model, slot);
             @(negedge clk);
             frame_start = 0;
             desc_flat[slot*`GV_D_W + `GV_D_QP_LSB +: 6] = ~qp;
