@@ -678,6 +678,30 @@ static int part_satd(const gvm_stream *s, const mbctx *c, int p, int mvx, int mv
     return sum;
 }
 
+static int refine_part(const gvm_stream *s, const mbctx *c, int p, int lambda, int best[2])
+{
+    const gvm_ime_result *ir = &s->ime[c->n];
+    int best_cost;
+
+    best[0] = ir->mv[p][0];
+    best[1] = ir->mv[p][1];
+    best_cost = part_satd(s, c, p, best[0], best[1]) + mcost(lambda, best[0], best[1], ir->pred);
+    for (int step = 2; step >= 1; step--) {
+        int centre[2] = { best[0], best[1] };
+        for (int o = 0; o < 8; o++) {
+            int mx = centre[0] + half_offsets[o][0] * step / 2;
+            int my = centre[1] + half_offsets[o][1] * step / 2;
+            int cost = part_satd(s, c, p, mx, my) + mcost(lambda, mx, my, ir->pred);
+            if (cost < best_cost) {
+                best_cost = cost;
+                best[0] = mx;
+                best[1] = my;
+            }
+        }
+    }
+    return best_cost;
+}
+
 static void fme_mb(gvm_stream *s, mbctx *c, int search_qp)
 {
     const gvm_ime_result *ir = &s->ime[c->n];
@@ -693,21 +717,8 @@ static void fme_mb(gvm_stream *s, mbctx *c, int search_qp)
         fr->cost[which] = 0;
         for (int i = 0; i < count; i++) {
             int p = parts[i];
-            int best[2] = { ir->mv[p][0], ir->mv[p][1] };
-            int best_cost = part_satd(s, c, p, best[0], best[1]) + mcost(lambda, best[0], best[1], ir->pred);
-            for (int step = 2; step >= 1; step--) {
-                int centre[2] = { best[0], best[1] };
-                for (int o = 0; o < 8; o++) {
-                    int mx = centre[0] + half_offsets[o][0] * step / 2;
-                    int my = centre[1] + half_offsets[o][1] * step / 2;
-                    int cost = part_satd(s, c, p, mx, my) + mcost(lambda, mx, my, ir->pred);
-                    if (cost < best_cost) {
-                        best_cost = cost;
-                        best[0] = mx;
-                        best[1] = my;
-                    }
-                }
-            }
+            int best[2];
+            int best_cost = refine_part(s, c, p, lambda, best);
             fr->cost[which] += best_cost;
             if (fr->cost[which] > GVM_FME_COST_MAX)
                 fr->cost[which] = GVM_FME_COST_MAX;
@@ -938,10 +949,9 @@ static void eval_skip(const mbctx *c, cand *cd)
     mb->ssd = cd->ssd;
 }
 
-static void eval_inter(const mbctx *c, int which, cand *cd)
+static void eval_inter_with(const mbctx *c, int which, const int sub_type[4], const int mv[16][2], cand *cd)
 {
     gvm_stream *s = c->s;
-    const gvm_fme_result *fr = &s->fme[c->n];
     gvm_mb *mb = &cd->mb;
     mvstate st;
     int parts[16], count;
@@ -953,14 +963,14 @@ static void eval_inter(const mbctx *c, int which, cand *cd)
     mb->mb_type = which;
     if (which == 3)
         for (int k = 0; k < 4; k++)
-            mb->sub_type[k] = fr->sub_type[k];
+            mb->sub_type[k] = sub_type[k];
     for (int i = 0; i < 16; i++) {
-        mb->mv[i][0] = fr->mv[which][i][0];
-        mb->mv[i][1] = fr->mv[which][i][1];
+        mb->mv[i][0] = mv[i][0];
+        mb->mv[i][1] = mv[i][1];
     }
 
     /* VECTOR DIFFERENCES IN SYNTAX ORDER */
-    count = cand_parts(which, fr->sub_type, parts);
+    count = cand_parts(which, sub_type, parts);
     for (int i = 0; i < count; i++) {
         int p = parts[i], pred_mv[2];
         int shape = which == 1 ? 1 : (which == 2 ? 2 : 0);
@@ -994,6 +1004,47 @@ static void eval_inter(const mbctx *c, int which, cand *cd)
     finish_cand(c, cd);
 }
 
+static void eval_inter(const mbctx *c, int which, cand *cd)
+{
+    const gvm_fme_result *fr = &c->s->fme[c->n];
+    eval_inter_with(c, which, fr->sub_type, (const int(*)[2])fr->mv[which], cd);
+}
+
+/* EXHAUSTIVE P8x8: every sub-type of every 8x8, each partition refined as FME
+   refines it, within the vector limit of level_idc 31 and up */
+static void eval_p8x8_all(const mbctx *c, cand *best, cand *trial)
+{
+    static const int vectors[4] = { 1, 2, 2, 4 };
+    int refined[41][2];
+    int lambda = gvm_lambda_motion_q2[c->s->frame_qp];
+    int have = 0;
+
+    for (int p = 5; p < 41; p++)
+        refine_part(c->s, c, p, lambda, refined[p]);
+    for (int combo = 0; combo < 256; combo++) {
+        int sub_type[4] = { (combo >> 6) & 3, (combo >> 4) & 3, (combo >> 2) & 3, combo & 3 };
+        int mv[16][2], parts[4], count = 0;
+        for (int k = 0; k < 4; k++) {
+            int n = sub_parts(k, sub_type[k], parts);
+            count += vectors[sub_type[k]];
+            for (int i = 0; i < n; i++)
+                for (int by = part_y[parts[i]]; by < part_y[parts[i]] + part_h[parts[i]]; by++)
+                    for (int bx = part_x[parts[i]]; bx < part_x[parts[i]] + part_w[parts[i]]; bx++) {
+                        mv[by * 4 + bx][0] = refined[parts[i]][0];
+                        mv[by * 4 + bx][1] = refined[parts[i]][1];
+                    }
+        }
+        if (c->s->config.level_idc >= 31 && count > 8)
+            continue;
+        eval_inter_with(c, 3, sub_type, (const int(*)[2])mv, trial);
+        if (trial->valid && (!have || trial->cost < best->cost)) {
+            *best = *trial;
+            have = 1;
+        }
+    }
+    best->valid = have;
+}
+
 /* INTRA NEIGHBOUR SAMPLES */
 static int rec_luma(const mbctx *c, int x, int y)
 {
@@ -1015,7 +1066,7 @@ static void chroma_edges(const mbctx *c, int plane, int top[8], int left[8], int
 }
 
 /* Chroma mode decision shared by both intra candidates */
-static void decide_chroma(const mbctx *c, cand *best)
+static void decide_chroma(const mbctx *c, cand *best, cand every[4])
 {
     int top[2][8], left[2][8], corner[2];
     int have_top = c->nb[1] >= 0, have_left = c->nb[0] >= 0, have_corner = c->nb[3] >= 0;
@@ -1077,6 +1128,12 @@ static void decide_chroma(const mbctx *c, cand *best)
         bits = gvm_ue_len((unsigned)mode) + chroma_bits(&trial.mb, cbp_c);
         cost = 16 * (int64_t)(gvm_ssd(trial.cb, 8, c->scb, 8, 8, 8) + gvm_ssd(trial.cr, 8, c->scr, 8, 8, 8)) +
                (int64_t)c->lambda_mode * bits;
+        if (every) {
+            every[mode] = trial;
+            every[mode].mb.chroma_mode = mode;
+            every[mode].mb.cbp = cbp_c << 4;
+            every[mode].valid = 1;
+        }
         if (best_cost < 0 || cost < best_cost) {
             best_cost = cost;
             *best = trial;
@@ -1326,7 +1383,7 @@ static void eval_pcm(const mbctx *c, cand *cd)
 static void decide_mb(mbctx *c, gvm_mb *out, uint8_t *rec_y, uint8_t *rec_cb, uint8_t *rec_cr)
 {
     gvm_stream *s = c->s;
-    static cand best, trial, chroma;
+    static cand best, trial, chroma, every_chroma[4], p8x8;
     int have_best = 0, honour_skip = 0;
 
     c->lambda_motion = gvm_lambda_motion_q2[c->qp];
@@ -1364,6 +1421,11 @@ static void decide_mb(mbctx *c, gvm_mb *out, uint8_t *rec_y, uint8_t *rec_cb, ui
                 listed |= order[i] == which;
             if (!listed)
                 continue;
+            if (which == 3 && s->config.exhaustive) {
+                eval_p8x8_all(c, &p8x8, &trial);
+                CONSIDER(p8x8);
+                continue;
+            }
             eval_inter(c, which, &trial);
             CONSIDER(trial);
         }
@@ -1373,7 +1435,9 @@ static void decide_mb(mbctx *c, gvm_mb *out, uint8_t *rec_y, uint8_t *rec_cb, ui
         int top[16], left[16], corner, satd[4], order[4], count = 0;
         int have_top = c->nb[1] >= 0, have_left = c->nb[0] >= 0, have_corner = c->nb[3] >= 0;
 
-        decide_chroma(c, &chroma);
+        for (int mode = 0; mode < 4; mode++)
+            every_chroma[mode].valid = 0;
+        decide_chroma(c, &chroma, every_chroma);
 
         /* INTRA 16x16 SHORTLIST */
         for (int i = 0; i < 16; i++) {
@@ -1409,11 +1473,28 @@ static void decide_mb(mbctx *c, gvm_mb *out, uint8_t *rec_y, uint8_t *rec_cb, ui
                     listed |= order[i] == mode;
                 if (!listed)
                     continue;
+                if (s->config.exhaustive) {
+                    /* every chroma mode with every luma mode */
+                    for (int cm = 0; cm < 4; cm++)
+                        if (every_chroma[cm].valid) {
+                            eval_i16(c, mode, &every_chroma[cm], &trial);
+                            CONSIDER(trial);
+                        }
+                    continue;
+                }
                 eval_i16(c, mode, &chroma, &trial);
                 CONSIDER(trial);
             }
-            eval_i4(c, &chroma, &trial);
-            CONSIDER(trial);
+            if (s->config.exhaustive) {
+                for (int cm = 0; cm < 4; cm++)
+                    if (every_chroma[cm].valid) {
+                        eval_i4(c, &every_chroma[cm], &trial);
+                        CONSIDER(trial);
+                    }
+            } else {
+                eval_i4(c, &chroma, &trial);
+                CONSIDER(trial);
+            }
         }
     }
 
