@@ -112,11 +112,16 @@ RATE_RUNS := rate_180k rate_240k rate_retarget
 rate: $(foreach r,$(RATE_RUNS),$(BUILD)/rate/$(r).ok)
 	python3 dv/scripts/rate_report.py $(foreach r,$(RATE_RUNS),--run $(r)=$(BUILD)/rate/$(r)_s$(SEED))
 
-$(BUILD)/rate/%.ok: FORCE
-	@mkdir -p $(BUILD)/rate
+# The clip is made once, ahead of the runs, so that parallel runs do not race on it
+$(BUILD)/rate/%.ok: $(BUILD)/rate/clips/testsrc2_qcif_60.recipe FORCE
 	@rm -f $@
 	SIM_RUN='$(SIM_TOP)' python3 dv/scripts/run_top.py --test $* --seed $(SEED) --build-dir $(BUILD)/rate
 	@touch $@
+
+$(BUILD)/rate/clips/testsrc2_qcif_60.recipe: dv/tests/cases/testsrc2_qcif_60.json
+	@mkdir -p $(dir $@)
+	python3 dv/scripts/make_clip.py $< $(BUILD)/rate/clips/testsrc2_qcif_60.nv12
+	cp $< $@
 
 # The same three runs on the reference model alone
 rate-model: $(BUILD)/gvm/gvm
