@@ -184,6 +184,14 @@ each macroblock's size and vector count from the model and checks the
 consecutive macroblocks. The model's own frame-type decision is not
 compared.
 
+The model keeps its own rate-control state for each stream, started from
+the same configuration as the encoder and updated only by the frames that
+complete DONE, so it chooses the frame QP and every macroblock QP by itself.
+The scoreboard compares the frame QP (the slice QP of the frame's first
+slice) and the record's AVG_QP with the model's before the bytes. A stream
+reset clears the model's state, and a frame that does not complete DONE
+never reaches it.
+
 The testbench infrastructure has a self-test of its own,
 ``dv/tb/selftest.f`` with top ``tb_selftest``. It runs the register master
 against a behavioural register slave written only for this purpose
@@ -219,6 +227,28 @@ Tests
        4,000 bits, an IDR and five P frames. It fails unless some record
        carries an mb_qp_delta and none exceeds DQP_MAX, and the writer's
        per-macroblock bit check runs on every macroblock
+   * - e2e_cbr
+     - CBR at frame level (MB_RC 0) on 176x144 testsrc2, an IDR with
+       I_QP_OFFSET -3 and five P frames on a 4,000-bit target, every frame
+       compared with the model. It fails unless the frame QP takes three or
+       more values
+   * - e2e_mbrc_model
+     - CBR with MB_RC on two QCIF streams side by side (DQP_MAX 2 on
+       testsrc2, DQP_MAX 4 on smptebars), four frames each, and a commit of
+       a new target on the first stream after its second push. Every frame
+       is compared with the model, and the test fails unless some
+       macroblock QP differs from its frame QP
+   * - e2e_prune_clips
+     - testsrc2, smptebars, mandelbrot and noise at QCIF on four streams at
+       QP 22, 28, 34 and 28, three frames each, every frame compared with
+       the model's pruned decisions
+   * - rate_180k, rate_240k, rate_retarget
+     - 60 frames of 176x144 testsrc2 at 30 frames per second with CBR,
+       MB_RC and DQP_MAX 4, a bucket of ten targets and half of it as
+       initial fullness. TARGET is 6,000 and 8,000 bits (180 and 240 kbit/s),
+       and the third run moves from 6,000 to 8,000 at frame 30. Every frame
+       is compared with the model. They run in ``make rate``, outside the
+       regression suite
    * - e2e_crop
      - 100x60 and 90x50 side by side, three frames each, with the byte by
        byte source plane check
@@ -549,6 +579,24 @@ comparison.
      - 69,719
      - 35.42 / 36.09
      - pass, 8 frames equal to the model
+   * - e2e_cbr (model)
+     - top
+     - 6
+     - 339,994
+     - 32.66 / 37.82
+     - pass, frame QP 27 to 43, 6 frames equal to the model
+   * - e2e_mbrc_model (model)
+     - top
+     - 8
+     - 432,088
+     - 33.46 / 48.22
+     - pass, 8 frames equal to the model
+   * - e2e_prune_clips (model)
+     - top
+     - 12
+     - PRUNE_CYCLES
+     - PRUNE_PSNR
+     - pass, 12 frames equal to the model
    * - tp_1080p
      - throughput
      - 2
@@ -564,6 +612,78 @@ every two payload bytes, 579 bytes out per macroblock. The writer takes at
 most 627 cycles from one macroblock's release to the next, 615 on average,
 against the entropy stage's budget of 640 cycles per MB, and the test fails
 above 640.
+
+Rate control
+~~~~~~~~~~~~
+
+The unit test of gv_rc (``make unit``) drives its ports and takes every
+expected QP from the reference model through DPI-C, the same code that the
+encoder model runs. Frame-level requests and updates run at random over 16
+streams, with hand-worked bucket cases, clears and a reset in the middle of
+an update. The macroblock law runs over whole frames of random
+``mb_bits`` (skips, sizes around the share, overspending and underspending
+frames) with N of 1, 2, 3, 35, 99, 396 and 8,160 macroblocks, the QP_MIN,
+QP_MAX, 0 and 51 clamps, an IDR with I_QP_OFFSET, a retarget between
+frames, a frame without its update, MB_RC without CBR and CBR without
+MB_RC, and two and four slots whose reports interleave. Any two reports are
+at least 53 cycles apart (32 on the 1080p frame), as from the one mode
+decision pipeline, and the QP is checked in the cycle after each report and
+again before the next one.
+
+``make model`` checks the law on its own at the step boundaries (32E equal
+to kD on both sides), the clamps, the lag, the largest frame and target,
+and every macroblock of encodes with DQP_MAX 1, 2 and 4 against the law
+recomputed from the reported bits, a dropped frame, a retarget and frames of
+one and two macroblocks. Four MB_RC streams (DQP_MAX 2 and 4, slices, noise
+and a retarget) decode with ffmpeg equal to the model's reconstruction.
+
+``make rate`` runs the three 60-frame tests and compares each frame's size
+(bytes in the ring times 8) with its TARGET, leaving out the first 10
+frames and the 10 frames after a retarget. Each run matched the model on
+every frame, and ffmpeg decoded it equal to the reconstruction.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Worst frame deviation
+     - Mean deviation
+     - Result
+   * - rate_180k (TARGET 6,000)
+     - 10.7%
+     - 1.1%
+     - misses 10%
+   * - rate_240k (TARGET 8,000)
+     - 12.0%
+     - 1.3%
+     - misses 10%
+   * - rate_retarget (6,000, then 8,000 from frame 30)
+     - 17.4%
+     - 0.8%
+     - misses 10%
+
+``make rate-model`` gives the same figures from the model alone in under a
+minute. We tried bucket sizes of 4 to 80 targets, DQP_MAX 2, 4 and 7,
+initial QPs of 24 to 36 and targets of 5,000 to 20,000 bits on the model.
+The best worst-frame figure was 10.5%, so the runs above keep a bucket of
+ten targets, half full, at QP 30.
+
+Pruning
+~~~~~~~
+
+``make pruning`` encodes testsrc2, smptebars and mandelbrot at 176x144,
+352x288 (three frames), 640x360 and 1280x720 (two frames), and panning
+noise at 176x144 and 352x288, at QP 22, 28 and 34, once with the pruned
+decisions and once in the model's exhaustive mode. The exhaustive mode
+codes both inter shortlists in full (all four partition shapes), every
+sub-macroblock type of each 8x8 (within the vector limit of level_idc 31
+and up, each partition refined as FME refines it), every Intra 16x16,
+Intra 4x4 and chroma mode, and every chroma mode with every intra luma
+candidate. 41 of the 42 pairs stay within 3% (worst +2.51%, testsrc2 at
+640x360 and QP 34). smptebars at 352x288 and QP 22 takes 6.05% more bits
+(7,576 against 7,144 over three frames). e2e_prune_clips shows that the
+RTL's streams equal the model's pruned streams on four of these sources at
+QCIF, one QP each.
 
 Formal proofs
 -------------
@@ -626,16 +746,28 @@ No top-level test fails. The items below are targets not yet measured or
 not met, features not built, and weaknesses found by probes, reviews or
 reasoning.
 
-* e2e_mbrc does not compare the macroblock QPs with the reference model,
-  and the 60-frame rate target has no test.
+* The 60-frame rate target is missed (``make rate``): the worst frame is
+  10.7% off its target at 180 kbit/s, 12.0% at 240 kbit/s and 17.4% after a
+  retarget, while the mean stays within 1.3%. The frame QP swings with the
+  bucket zones, and the macroblock law moves the QP by one step per 1/32 of
+  the target only, so a frame QP 5 steps off leaves the frame about 15%
+  off. After the retarget the frame QP stays at 33 for 15 frames while the
+  macroblocks average 28.
+* The pruning target is missed on one of 42 pairs (``make pruning``):
+  smptebars at 352x288 and QP 22 takes 6.05% more bits than exhaustive RDO.
+* The exhaustive mode still decides each 8x8's sub-macroblock vectors by
+  FME's refinement, and the Intra 4x4 blocks one by one, so it is not a
+  search over every vector or every combination of 4x4 modes.
+* The unit test of gv_rc checks the MB QP only in the cycle after a report
+  and before the next one, not in every cycle between.
+* e2e_prune_clips runs each source at one QP, and the top-level rate-control
+  tests use one slice per frame. A second decision pass at a slice limit
+  under MB_RC is compared with the model only by ``make model``.
 * The writer's worst case is measured only on I_PCM macroblocks of about
   3,090 bits. A CAVLC macroblock of 3,200 bits whose bytes draw the same
   emulation prevention density is not built as a test. At the measured rate
   of about 1.08 cycles per output byte it would need about 650 cycles, over
   the 640-cycle budget, so the writer may have to take two bytes a cycle.
-* The pruning target (3% more bits than exhaustive RDO) is measured only
-  by hand with the reference model (1.3% at most on three QCIF clips). It
-  has no make target.
 * tp_1080p measures one clip at one QP with early skip off, and times each
   frame from its first source read to the host's pop, so the figure is per
   frame, not steady state.

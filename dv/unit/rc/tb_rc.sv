@@ -256,6 +256,7 @@ module tb_rc;
         gvm_dpi_rc_start(rc_model, slot);
         @(negedge clk);
         frame_start = 0;
+        check_eq(mb_qp[slot*6 +: 6], qpf, {what, " MB 0 QP in the cycle after the frame start"});
         start_bus.put(1);
         request_bus.put(1);
         for (int j = 0; j < nmb; j++) begin
@@ -278,9 +279,20 @@ module tb_rc;
             last_report = cycle;
             @(negedge clk);
             mb_bits_valid = 0;
-            report_bus.put(1);
             spent[0] = spent[1];
             spent[1] += bits;
+
+            // MD may take the next MB in the cycle after the report
+            if (j + 1 < nmb) begin
+                expected = law ? gvm_dpi_rc_mb_request(qpf, c.qp_min, c.qp_max, c.target, nmb, j + 1, spent[0])
+                               : qpf;
+                if (mb_qp[slot*6 +: 6] != expected) begin
+                    errors++;
+                    $error("%s: slot %0d stream %0d MB %0d of %0d QP %0d in the cycle after the report, model %0d",
+                           what, slot, s, j + 1, nmb, mb_qp[slot*6 +: 6], expected);
+                end
+            end
+            report_bus.put(1);
         end
         mb_frames_checked++;
         frame_bits = spent[1] + $urandom_range(40, 400);
