@@ -594,8 +594,8 @@ comparison.
    * - e2e_prune_clips (model)
      - top
      - 12
-     - PRUNE_CYCLES
-     - PRUNE_PSNR
+     - 641,979
+     - 34.20 / 42.54
      - pass, 12 frames equal to the model
    * - tp_1080p
      - throughput

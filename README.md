@@ -57,7 +57,8 @@ latches, loops, undriven and multiply driven nets), `make unit`,
 `make known` (self-checking top-level tests from random initial state with
 assertions on), `make mutants` and `make formal`, and ends with one
 `N passed, N failed` line. It took 14.5 minutes on 8 cores. It needs ffmpeg
-and NumPy, which `.ci/run` installs. `make throughput` and `make synth` run
+and NumPy, which `.ci/run` installs. `make throughput`, `make synth`, `make rate`
+(`make rate-model` on the model alone) and `make pruning` run
 outside CI.
 
 ## Status
@@ -69,9 +70,11 @@ What works, each figure with the make target that measured it:
   ffmpeg equal to the reconstruction the encoder wrote, and ffprobe reports
   Constrained Baseline (`make top`, 19 tests and the testbench self-test;
   list and PSNR figures in `doc/verification.rst`).
-- The top-level tests e2e_qcif (an IDR and eight P frames), e2e_reconfig
-  and e2e_level31 compare every frame with the bit-exact reference model,
-  bytes and reconstruction, and find no difference (`make top`).
+- The top-level tests e2e_qcif (an IDR and eight P frames), e2e_reconfig,
+  e2e_level31, e2e_cbr, e2e_mbrc_model and e2e_prune_clips compare every
+  frame with the bit-exact reference model, bytes, reconstruction and frame
+  QP, and find no difference (`make top`). The model runs its own frame and
+  macroblock rate control alongside.
 - Reconfiguration with queued jobs, rejected configurations, ring changes,
   ring overflow, bus errors, abort and reset under traffic at the top level
   (`make top`). Abort drains took 234 to 314 cycles against the 4,000-cycle
@@ -99,8 +102,12 @@ Stage cycles per macroblock, measured by the unit tests (`make unit`):
 Not yet measured or not met, with the reasons in the known-issues list of
 `doc/verification.rst`:
 
-- The 60-frame rate target has no test, because MB-level rate control is
-  not built. The pruning target is measured only by hand with the model.
+- The 60-frame rate target is missed: worst frame 10.7% off its target at
+  180 kbit/s, 12.0% at 240 kbit/s and 17.4% after a retarget, mean within
+  1.3%, every frame equal to the reference model (`make rate`).
+- The pruning target is met on 41 of 42 clip and QP pairs from QCIF to
+  720p (worst +2.51%) and missed on smptebars at 352x288 and QP 22
+  (+6.05% over exhaustive RDO, `make pruning`).
 - Synthesis of the default build at the slow corner with the RAMs as black
   boxes (`make synth`): 1,073,405 cells, 205,113 of them registers, area
   157,571 um2, and the 2.604 ns clock missed by 94 ps by the synthesis
@@ -108,7 +115,6 @@ Not yet measured or not met, with the reasons in the known-issues list of
   unit's bank address.
 - The context table of the control unit and the deblocking working array are
   in flops, not RAM macros. Place and route has not been run.
-- MB-level rate control is not built. Line and branch coverage has not been
-  collected.
+- Line and branch coverage has not been collected.
 
 Tools: `tools/README.rst` names the tool that runs each step.
