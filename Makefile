@@ -118,9 +118,9 @@ $(BUILD)/rate/%.ok: $(BUILD)/rate/clips/testsrc2_qcif_60.recipe FORCE
 	SIM_RUN='$(SIM_TOP)' python3 dv/scripts/run_top.py --test $* --seed $(SEED) --build-dir $(BUILD)/rate
 	@touch $@
 
-$(BUILD)/rate/clips/testsrc2_qcif_60.recipe: dv/tests/cases/testsrc2_qcif_60.json
+$(BUILD)/rate/clips/%.recipe $(BUILD)/pruning/clips/%.recipe: dv/tests/cases/%.json
 	@mkdir -p $(dir $@)
-	python3 dv/scripts/make_clip.py $< $(BUILD)/rate/clips/testsrc2_qcif_60.nv12
+	python3 dv/scripts/make_clip.py $< $(basename $@).nv12
 	cp $< $@
 
 # The same three runs on the reference model alone
@@ -128,9 +128,18 @@ rate-model: $(BUILD)/gvm/gvm
 	python3 dv/scripts/make_clip.py dv/tests/cases/testsrc2_qcif_60.json $(BUILD)/gvm/testsrc2_qcif_60.nv12
 	python3 dv/scripts/rate_report.py --model $(BUILD)/gvm/gvm --clip $(BUILD)/gvm/testsrc2_qcif_60.nv12
 
-# PRUNING TARGET: pruned against exhaustive RDO on the model (outside CI)
-pruning: $(BUILD)/gvm/gvm
+# PRUNING TARGET: pruned against exhaustive RDO on the model, and the RTL
+# against the pruned model on the QCIF clips at the QPs e2e_prune_clips leaves
+# out (outside CI, make -j2 pruning)
+PRUNE_RUNS  := prune_rotation1 prune_rotation2
+PRUNE_CLIPS := testsrc_qcif smptebars_qcif mandelbrot_qcif noise_qcif
+pruning: $(BUILD)/gvm/gvm $(foreach r,$(PRUNE_RUNS),$(BUILD)/pruning/$(r).ok)
 	python3 dv/scripts/pruning.py $(BUILD)/gvm/gvm --build $(BUILD)/pruning --jobs 2
+
+$(BUILD)/pruning/%.ok: $(foreach c,$(PRUNE_CLIPS),$(BUILD)/pruning/clips/$(c).recipe) FORCE
+	@rm -f $@
+	SIM_RUN='$(SIM_TOP)' python3 dv/scripts/run_top.py --test $* --seed $(SEED) --build-dir $(BUILD)/pruning
+	@touch $@
 
 $(BUILD)/gvm/gvm: $(wildcard dv/model/*.c dv/model/*.h)
 	@mkdir -p $(dir $@)

@@ -238,10 +238,19 @@ Tests
        a new target on the first stream after its second push. Every frame
        is compared with the model, and the test fails unless some
        macroblock QP differs from its frame QP
+   * - e2e_mbrc_slices
+     - CBR with MB_RC and DQP_MAX 4 on QCIF with a 250-byte slice limit, an
+       IDR and three P frames of 7 to 14 slices, so that macroblocks are
+       decided again at a new slice with the frame QP as QP_pred. Every
+       frame is compared with the model
    * - e2e_prune_clips
      - testsrc2, smptebars, mandelbrot and noise at QCIF on four streams at
-       QP 22, 28, 34 and 28, three frames each, every frame compared with
+       QP 22, 28, 34 and 22, three frames each, every frame compared with
        the model's pruned decisions
+   * - prune_rotation1, prune_rotation2
+     - the same four clips with the QPs rotated by one and two streams, so
+       that each clip runs at 22, 28 and 34 over the three tests. They run
+       in ``make pruning``, outside the regression suite
    * - rate_180k, rate_240k, rate_retarget
      - 60 frames of 176x144 testsrc2 at 30 frames per second with CBR,
        MB_RC and DQP_MAX 4, a bucket of ten targets and half of it as
@@ -591,11 +600,17 @@ comparison.
      - 432,088
      - 33.46 / 48.22
      - pass, 8 frames equal to the model
+   * - e2e_mbrc_slices (model)
+     - top
+     - 4
+     - 235,532
+     - 38.58 / 42.88
+     - pass, 4 frames of 7 to 14 slices equal to the model
    * - e2e_prune_clips (model)
      - top
      - 12
-     - 641,979
-     - 34.20 / 42.54
+     - 641,919
+     - 35.20 / 44.05
      - pass, 12 frames equal to the model
    * - tp_1080p
      - throughput
@@ -760,9 +775,8 @@ reasoning.
   search over every vector or every combination of 4x4 modes.
 * The unit test of gv_rc checks the MB QP only in the cycle after a report
   and before the next one, not in every cycle between.
-* e2e_prune_clips runs each source at one QP, and the top-level rate-control
-  tests use one slice per frame. A second decision pass at a slice limit
-  under MB_RC is compared with the model only by ``make model``.
+* The rate runs and e2e_mbrc_slices use one clip (testsrc2). The rate
+  target is measured on that clip alone.
 * The writer's worst case is measured only on I_PCM macroblocks of about
   3,090 bits. A CAVLC macroblock of 3,200 bits whose bytes draw the same
   emulation prevention density is not built as a test. At the measured rate

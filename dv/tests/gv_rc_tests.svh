@@ -81,16 +81,44 @@ task automatic test_e2e_mbrc_model();
 `endif
 endtask
 
-// Four clips side by side at QP 22, 28, 34 and 28, three frames each,
-// every frame compared with the model's pruned decisions.
-task automatic test_e2e_prune_clips();
-    int qps[4] = '{22, 28, 34, 28};
+// MB-level control with a 250-byte slice limit, so that macroblocks are
+// decided again at a new slice, whose QP_pred is the frame QP.
+task automatic test_e2e_mbrc_slices();
+    gv_stream_cfg cfg = cbr_cfg(0, 24, 12000, 1, 4);
+    require_model();
+    cfg.slice_max_bytes = 250;
+    start_services();
+    start_stream(0, cfg);
+    for (int f = 0; f < 4; f++) push_frame(0, f, f == 0);
+    finish_streams();
+`ifdef GV_MODEL
+    check(board.model.mb_qp_moved > 0, "no macroblock QP moved away from its frame QP");
+`endif
+endtask
+
+// Four clips side by side, three frames each, every frame compared with the
+// model's pruned decisions. Clip s takes QP 22, 28 or 34 by (s + rotation)
+// mod 3, so rotations 0 to 2 give each clip every QP of the set.
+task automatic prune_clips(int rotation);
+    int qps[3] = '{22, 28, 34};
     require_model();
     start_services();
-    for (int s = 0; s < 4; s++) start_stream(s, clip_cfg(s, qps[s]));
+    for (int s = 0; s < 4; s++) start_stream(s, clip_cfg(s, qps[(s + rotation) % 3]));
     for (int f = 0; f < 3; f++)
         for (int s = 0; s < 4; s++) push_frame(s, f, f == 0);
     finish_streams();
+endtask
+
+task automatic test_e2e_prune_clips();
+    prune_clips(0);
+endtask
+
+task automatic test_prune_rotation1();
+    prune_clips(1);
+endtask
+
+task automatic test_prune_rotation2();
+    prune_clips(2);
 endtask
 
 // RATE RUNS (outside CI)
