@@ -696,9 +696,11 @@ and up, each partition refined as FME refines it), every Intra 16x16,
 Intra 4x4 and chroma mode, and every chroma mode with every intra luma
 candidate. 41 of the 42 pairs stay within 3% (worst +2.51%, testsrc2 at
 640x360 and QP 34). smptebars at 352x288 and QP 22 takes 6.05% more bits
-(7,576 against 7,144 over three frames). e2e_prune_clips shows that the
-RTL's streams equal the model's pruned streams on four of these sources at
-QCIF, one QP each.
+(7,576 against 7,144 over three frames). e2e_prune_clips (``make top``) and
+prune_rotation1 and prune_rotation2 (``make pruning``) show that the RTL's
+streams equal the model's pruned streams on testsrc2, smptebars, mandelbrot
+and noise at QCIF, each at QP 22, 28 and 34, three frames each. The larger
+sizes are compared on the model alone.
 
 Formal proofs
 -------------

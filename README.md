@@ -71,7 +71,8 @@ What works, each figure with the make target that measured it:
   Constrained Baseline (`make top`, 19 tests and the testbench self-test;
   list and PSNR figures in `doc/verification.rst`).
 - The top-level tests e2e_qcif (an IDR and eight P frames), e2e_reconfig,
-  e2e_level31, e2e_cbr, e2e_mbrc_model and e2e_prune_clips compare every
+  e2e_level31, e2e_cbr, e2e_mbrc_model, e2e_mbrc_slices and
+  e2e_prune_clips compare every
   frame with the bit-exact reference model, bytes, reconstruction and frame
   QP, and find no difference (`make top`). The model runs its own frame and
   macroblock rate control alongside.
@@ -107,7 +108,8 @@ Not yet measured or not met, with the reasons in the known-issues list of
   1.3%, every frame equal to the reference model (`make rate`).
 - The pruning target is met on 41 of 42 clip and QP pairs from QCIF to
   720p (worst +2.51%) and missed on smptebars at 352x288 and QP 22
-  (+6.05% over exhaustive RDO, `make pruning`).
+  (+6.05% over exhaustive RDO, `make pruning`). The RTL's streams equal the
+  model's pruned streams on the four QCIF clips at the three QPs.
 - Synthesis of the default build at the slow corner with the RAMs as black
   boxes (`make synth`): 1,073,405 cells, 205,113 of them registers, area
   157,571 um2, and the 2.604 ns clock missed by 94 ps by the synthesis
