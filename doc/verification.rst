@@ -460,6 +460,10 @@ Requirements
      - throughput profile in every test, e2e_axi_harsh, e2e_bus_error
    * - Reset in mid-traffic and an access in the first cycle after it
      - e2e_reset
+   * - No result of an aborted macroblock reaches the next one
+     - MD unit test (six kills with blocks in flight and another slot's
+       macroblock waiting), the drop assertions of gv_md_drop_chk and
+       gv_md_chk in every simulation
    * - Unmapped addresses answer SLVERR
      - reg_basic
    * - Heights not a multiple of 16, frame cropping
@@ -866,16 +870,22 @@ built, and weaknesses found by probes, reviews or reasoning.
   I_PCM against the chosen candidate, but not the whole shortlist. The
   top-level comparison with the model covers the decisions of the tests
   that use it.
+* The MD unit test kills a macroblock with blocks in the transform, rate
+  and intra units while another slot's macroblock waits, and checks that
+  slot's frame against the model. That comparison alone would not catch a
+  missing drain, because late results of the abandoned macroblock land
+  before the next one first reads those registers. The drop assertions of
+  MD's bound checkers catch it.
 * A fault in the intra rounding offset at QP 18 to 23 was not caught by the
   transform unit's test: no reachable coefficient lands on that boundary.
-* After an abort, up to about 30 cycles of MD blocks in flight land in
-  candidate registers before the next macroblock clears them. No assertion
-  covers it.
 * The writer moves one byte a cycle. A 3,200-bit macroblock with the worst
   emulation prevention takes about 600 cycles by count, not by test.
-* gv_md.v (1,361 lines), gv_ctrl_stream.v and gv_fme.v are over the
-  600-line split guideline. Synthesis lint still warns of 16 reads that can
-  pass the end of arrays whose size is not a power of two in IME and FME.
+* gv_ctrl_stream.v and gv_fme.v are over the 600-line split guideline.
+  Mode decision is split into its sequencer, candidate data path, cost
+  comparison and output side, the largest being gv_md_cand.v with 601
+  lines, most of them unit connections. Synthesis lint still warns of 16
+  reads that can pass the end of arrays whose size is not a power of two in
+  IME and FME.
 
 Gaps and weaknesses that no test reports as a failure:
 
