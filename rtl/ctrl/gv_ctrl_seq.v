@@ -15,10 +15,13 @@ module gv_ctrl_seq (
 );
 
     // ORDER OF FRAMES
-    reg  [`GV_SLOT_W-1:0] order_mem [0:`GV_NUM_SLOTS-1];
-    reg  [2:0]            wr_ptr_reg;
-    reg  [2:0]            rd_ptr_reg;
-    reg  [`GV_NUM_SLOTS-1:0] queued_reg;
+    // Dispatch order is kept as an age matrix rather than a queue of slots, so
+    // that a killed frame behind the head leaves the order at once and never
+    // waits for the frames ahead of it.
+    localparam NSL = `GV_NUM_SLOTS;
+
+    reg  [NSL-1:0]        queued_reg;
+    reg  [NSL*NSL-1:0]    older_reg;   // bit i*NSL+j: slot i was started before slot j
 
     // POSITION IN THE HEAD FRAME
     reg  [`GV_MBX_W-1:0]  mb_x_reg;
@@ -26,11 +29,33 @@ module gv_ctrl_seq (
     reg  [`GV_MBN_W-1:0]  mb_n_reg;
     reg                   shown_reg;   // token presented and not yet taken
 
-    wire                  have_frame = (wr_ptr_reg != rd_ptr_reg);
-    wire [`GV_SLOT_W-1:0] head_slot  = order_mem[rd_ptr_reg[1:0]];
+    reg  [`GV_SLOT_W-1:0] head_slot;
+    reg                   ahead;
+    integer i;
+    integer j;
+
+    // HEAD FRAME
+    always @(*) begin
+        head_slot = {`GV_SLOT_W{1'b0}};
+        for (i = 0; i < NSL; i = i + 1) begin
+            ahead = 1'b0;
+            for (j = 0; j < NSL; j = j + 1) begin
+                if (queued_reg[j] && older_reg[j*NSL+i]) begin
+                    ahead = 1'b1;
+                end
+            end
+            if (queued_reg[i] && !ahead) begin
+                head_slot = i[`GV_SLOT_W-1:0];
+            end
+        end
+    end
+
+    wire                  have_frame = |queued_reg;
     wire [`GV_MBX_W-1:0]  wmb        = desc_flat[head_slot*`GV_D_W + `GV_D_WMB_LSB +: `GV_MBX_W];
     wire [`GV_MBN_W-1:0]  nmb        = desc_flat[head_slot*`GV_D_W + `GV_D_NMB_LSB +: `GV_MBN_W];
     wire                  head_kill  = slot_kill[head_slot];
+    wire [NSL-1:0]        head_bit   = {{(NSL-1){1'b0}}, 1'b1} << head_slot;
+    wire [NSL-1:0]        start_bit  = {{(NSL-1){1'b0}}, start} << start_slot;
 
     wire row_first = (mb_x_reg == {`GV_MBX_W{1'b0}});
     wire row_last  = (mb_x_reg == wmb - 1'b1);
@@ -46,25 +71,33 @@ module gv_ctrl_seq (
     wire drop     = have_frame && !shown_reg && head_kill;
     wire frame_end = (take && (frm_last || head_kill)) || drop;
 
+    // every killed frame but the head leaves the order
+    wire [NSL-1:0] strike = slot_kill & queued_reg & ~head_bit;
+
     always @(posedge clk) begin
         if (!rst_n) begin
-            wr_ptr_reg <= 3'd0;
-            rd_ptr_reg <= 3'd0;
-            queued_reg <= {`GV_NUM_SLOTS{1'b0}};
+            queued_reg <= {NSL{1'b0}};
+            older_reg  <= {(NSL*NSL){1'b0}};
             mb_x_reg   <= {`GV_MBX_W{1'b0}};
             mb_y_reg   <= {`GV_MBY_W{1'b0}};
             mb_n_reg   <= {`GV_MBN_W{1'b0}};
             shown_reg  <= 1'b0;
         end else begin
-            if (start) begin
-                order_mem[wr_ptr_reg[1:0]] <= start_slot;
-                wr_ptr_reg <= wr_ptr_reg + 3'd1;
+            // a started frame is younger than every queued one
+            for (i = 0; i < NSL; i = i + 1) begin
+                for (j = 0; j < NSL; j = j + 1) begin
+                    if (start_bit[j]) begin
+                        older_reg[i*NSL+j] <= queued_reg[i];
+                    end
+                    if (start_bit[i]) begin
+                        older_reg[i*NSL+j] <= 1'b0;
+                    end
+                end
             end
 
             shown_reg <= tok_valid && !tok_ready;
 
             if (frame_end) begin
-                rd_ptr_reg <= rd_ptr_reg + 3'd1;
                 mb_x_reg   <= {`GV_MBX_W{1'b0}};
                 mb_y_reg   <= {`GV_MBY_W{1'b0}};
                 mb_n_reg   <= {`GV_MBN_W{1'b0}};
@@ -78,8 +111,7 @@ module gv_ctrl_seq (
                 end
             end
 
-            queued_reg <= (queued_reg | ({{(`GV_NUM_SLOTS-1){1'b0}}, start} << start_slot)) &
-                          ~({{(`GV_NUM_SLOTS-1){1'b0}}, frame_end} << head_slot);
+            queued_reg <= (queued_reg | start_bit) & ~(frame_end ? head_bit : {NSL{1'b0}}) & ~strike;
         end
     end
 

@@ -5,4 +5,5 @@ rtl/ctrl/gv_ctrl_seq.v
 rtl/ctrl/gv_ctrl_stream.v
 rtl/ctrl/gv_ctrl.v
 rtl/chk/gv_ctrl_chk.sv
+rtl/chk/gv_ctrl_seq_chk.sv
 rtl/chk/gv_ctrl_stream_chk.sv
