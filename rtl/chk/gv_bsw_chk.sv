@@ -29,7 +29,8 @@ module gv_bsw_chk (
     input wire                      nal_byte,
     input wire                      nal_raw,
     input wire                      nal_header,
-    input wire [7:0]                nal_value
+    input wire [7:0]                nal_value,
+    input wire [`GV_SLOT_W-1:0]     nal_slot
 );
 
     default clocking cb @(posedge clk); endclocking
@@ -50,14 +51,21 @@ module gv_bsw_chk (
         else begin failures++; $error("%m"); end
 
     // START CODES
-    // Raw bytes come in fives: 00 00 00 01 and the NAL header byte.
-    reg [2:0] raw_run;
+    // Raw bytes come in fives: 00 00 00 01 and the NAL header byte. A kill
+    // drops the rest of its frame's bytes, so the count starts again.
+    reg  [2:0]            raw_run_reg;
+    reg  [`GV_SLOT_W-1:0] run_slot_reg;
+    wire [2:0]            raw_run = slot_kill[run_slot_reg] ? 3'd0 : raw_run_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            raw_run <= 3'd0;
+            raw_run_reg  <= 3'd0;
+            run_slot_reg <= {`GV_SLOT_W{1'b0}};
         end else if (nal_byte) begin
-            raw_run <= nal_raw ? ((raw_run == 3'd5) ? 3'd1 : raw_run + 3'd1) : 3'd0;
+            raw_run_reg  <= nal_raw ? ((raw_run == 3'd5) ? 3'd1 : raw_run + 3'd1) : 3'd0;
+            run_slot_reg <= nal_slot;
+        end else begin
+            raw_run_reg  <= raw_run;
         end
     end
 
@@ -116,5 +124,6 @@ bind gv_bsw gv_bsw_chk u_gv_bsw_chk (
     .nal_byte            (u_nal.do_byte && !u_nal.insert),
     .nal_raw             (u_nal.entry_raw),
     .nal_header          (u_nal.entry_header),
-    .nal_value           (u_nal.entry_byte)
+    .nal_value           (u_nal.entry_byte),
+    .nal_slot            (u_nal.entry_slot)
 );
