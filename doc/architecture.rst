@@ -78,6 +78,9 @@ until the control unit has completed that frame.
   killed slot by itself, so nothing leaks and nothing is freed twice.
 * The fetch unit issues no request for a killed slot and drops the data of
   its outstanding reads.
+* The control unit's token sequencer takes a killed frame that has not yet
+  reached the head of the dispatch order out of that order at once. Such a
+  frame has sent no token, so it waits for no other frame.
 * ``busy[s]`` of a unit is high while the unit holds anything of slot ``s``:
   a token, a macroblock in progress, an output not yet taken, an outstanding
   AXI transaction or frame state not yet reported. The control unit

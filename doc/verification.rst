@@ -488,10 +488,8 @@ Design review cases
    * - DR-3
      - e2e_abort, e2e_abort_slices, e2e_abort_md, e2e_stream_reset, the
        reconf tests
-     - fails: in reconf_random_3 (default build, seed 3) stream resets
-       drained in 4,668 and 33,204 cycles, and in reconf_intra (intra-only
-       build, seed 4) a stream reset in 8,057 and an abort in 41,088,
-       against 4,000. The directed abort tests pass
+     - passes: the longest drain in these tests was 561 cycles
+       (reconf_random_2), against 4,000
    * - DR-4
      - e2e_overflow (IDR), e2e_overflow_slices (multi-slice P)
      - passes, on the IDR and on the multi-slice P frame
@@ -540,7 +538,7 @@ ended without an error and that the stream check passed, so ffmpeg decoded
 every frame without a message, equal to the reconstruction, and ffprobe
 reported Constrained Baseline. PSNR is luma against the source over the
 DONE frames, and 99.00 stands for a frame equal to the source. The
-known-issue suite holds reconf_random_3 and reconf_intra. e2e_qcif and e2e_reconfig also compare every
+known-issue suite holds no test. e2e_qcif and e2e_reconfig also compare every
 frame with the reference model, and their rows are from runs with that
 comparison. The rows from e2e_streams16 on come from single runs of
 ``run_top.py`` at each test's own seed, two at a time on a shared machine,
@@ -697,9 +695,9 @@ comparison and the header check.
    * - e2e_stream_reset (model)
      - top
      - 15
-     - 374,112
+     - 374,006
      - 39.09 / 48.72
-     - pass, drain of 181 cycles
+     - pass, drain of 207 cycles
    * - e2e_abort_md (model)
      - top
      - 34
@@ -708,10 +706,10 @@ comparison and the header check.
      - pass, drains of 194 to 225 cycles
    * - reconf_random_1 (model)
      - top
-     - 95
-     - 1,115,531
-     - 27.43 / 46.83
-     - pass, 82 frames equal to the model, 23 requests, drains up to 3,965
+     - 90
+     - 1,185,783
+     - 29.76 / 47.55
+     - pass, 65 frames equal to the model, 30 requests, drains up to 423
        cycles
    * - reconf_random_2 (model, harsh)
      - top
@@ -721,11 +719,12 @@ comparison and the header check.
      - pass, 77 frames equal to the model, 31 requests, drains up to 561
        cycles
    * - reconf_random_3 (model)
-     - known
-     - 99
-     - 787,086
-     - not checked (simulation failed)
-     - fail, drains of 4,668 and 33,204 cycles against 4,000
+     - top
+     - 93
+     - 554,259
+     - 29.09 / 59.37
+     - pass, 75 frames equal to the model, 34 requests, drains up to 511
+       cycles
    * - reconf_single (model)
      - top
      - 21
@@ -734,17 +733,18 @@ comparison and the header check.
      - pass, 8 requests, reset drain of 178 cycles
    * - reconf_intra_2 (model)
      - top
-     - 119
-     - 304,172
-     - 25.95 / 46.64
-     - pass, 87 frames equal to the model, 29 requests, drains up to 280
+     - 97
+     - 677,732
+     - 29.53 / 42.73
+     - pass, 67 frames equal to the model, 28 requests, drains up to 280
        cycles
    * - reconf_intra (model)
-     - known
-     - 78
-     - 751,998
-     - not checked (simulation failed)
-     - fail, drains of 8,057 and 41,088 cycles against 4,000
+     - top
+     - 99
+     - 1,421,390
+     - 29.04 / 47.86
+     - pass, 76 frames equal to the model, 33 requests, drains up to 228
+       cycles
    * - tp_streams16
      - throughput
      - not run to the end
@@ -818,20 +818,7 @@ outside their vector), and 2 are waived with their reasons in the table
 Known issues
 ------------
 
-Two top-level tests fail and are in the known-issues suite:
-
-* reconf_random_3 (default build, seed 3): a stream reset of stream 9
-  (32x50) written at cycle 188,008 drained in 4,668 cycles, and a stream
-  reset of stream 11 (80x16) written at cycle 291,472 drained in 33,204
-  cycles (ABORTED record at 324,676, no record of any stream in between),
-  against 4,000. Every DONE frame was equal to the model.
-
-* reconf_intra (intra-only build, seed 4): a stream reset of a 16x24 stream
-  issued at cycle 12,120 drained in 8,057 cycles, and an abort of a 48x50
-  stream issued at cycle 541,481 drained in 41,088 cycles (ABORTED record
-  at 582,406), against 4,000. Each record was popped within about 60
-  cycles of its interrupt, so the time is the encoder's. The other
-  streams' frames were all DONE and equal to the model.
+No top-level test is in the known-issues suite.
 
 The items below are targets not yet measured or not met, features not
 built, and weaknesses found by probes, reviews or reasoning.
@@ -911,6 +898,15 @@ Gaps and weaknesses that no test reports as a failure:
 * The drain of an abort or reset is measured up to the host's pop of the
   last record, so it includes the interrupt service (about 50 cycles a
   record).
+* A kill of a frame that waits behind another frame in the token
+  sequencer's dispatch order is reached only when the random schedule
+  happens to stop such a stream. In the runs of reconf_random_1,
+  reconf_random_3 and reconf_intra it was reached 2, 2 and 4 times. No
+  directed test aims at it. With the former dispatch queue put back in a
+  copy, the sequencer's bound checker failed in reconf_random_3.
+* The sequencer's checker bounds the kill itself by 4,000 cycles. The
+  completion records that follow are bounded only by the testbench's
+  measurement of each drain.
 * The schedule sees CBR rate control only through the model comparison
   and the QP range in the headers. The bucket is not read back.
 * idr_pic_id is compared with the model only. The header check requires
