@@ -464,6 +464,11 @@ Requirements
      - MD unit test (six kills with blocks in flight and another slot's
        macroblock waiting), the drop assertions of gv_md_drop_chk and
        gv_md_chk in every simulation
+   * - A killed frame waits for no other frame
+     - gv_ctrl_seq_chk in every simulation (a killed frame leaves the
+       dispatch order unless its own token is held on a stall, and no kill
+       lasts 4,000 cycles), reached in reconf_random_1, reconf_random_3,
+       reconf_intra and reconf_intra_2
    * - Unmapped addresses answer SLVERR
      - reg_basic
    * - Heights not a multiple of 16, frame cropping
@@ -901,8 +906,8 @@ Gaps and weaknesses that no test reports as a failure:
 * A kill of a frame that waits behind another frame in the token
   sequencer's dispatch order is reached only when the random schedule
   happens to stop such a stream. In the runs of reconf_random_1,
-  reconf_random_3 and reconf_intra it was reached 2, 2 and 4 times. No
-  directed test aims at it. With the former dispatch queue put back in a
+  reconf_random_3, reconf_intra and reconf_intra_2 it was reached 3, 2, 4
+  and 1 times. No directed test aims at it. With the former dispatch queue put back in a
   copy, the sequencer's bound checker failed in reconf_random_3.
 * The sequencer's checker bounds the kill itself by 4,000 cycles. The
   completion records that follow are bounded only by the testbench's
