@@ -120,7 +120,7 @@ def read_lines(path, count):
 
 def check_frame(stream, index, tag, data, cfg, state):
     (_, _, width, height, level, cqp, cbr, qp, qp_min, qp_max, i_offset, dbf_idc, alpha, beta,
-     avg_qp, idr, p_frame) = cfg
+     avg_qp, idr, p_frame, mb_rc) = cfg
     where = f"stream {stream} frame {index} (tag {tag})"
     failures = []
     slices = []
@@ -182,7 +182,8 @@ def check_frame(stream, index, tag, data, cfg, state):
         if header["frame_num"] != frame_num:
             failures.append(f"{where}: slice {number} frame_num {header['frame_num']}, "
                             f"expected {frame_num}")
-        if header["qp"] != avg_qp:
+        # With macroblock rate control the slice QP is the frame QP and the MBs move around it
+        if not mb_rc and header["qp"] != avg_qp:
             failures.append(f"{where}: slice {number} QP {header['qp']}, the record's AVG_QP "
                             f"is {avg_qp}")
         if not low <= header["qp"] <= high:
@@ -195,6 +196,8 @@ def check_frame(stream, index, tag, data, cfg, state):
             if header[name] != slices[0][name]:
                 failures.append(f"{where}: slice {number} {name} {header[name]} differs from "
                                 f"slice 0 ({slices[0][name]})")
+    if mb_rc and not low <= avg_qp <= high:
+        failures.append(f"{where}: AVG_QP {avg_qp} outside {low}..{high} of the job's generation")
     state["frame_num"] = slices[0]["frame_num"]
     return failures
 
@@ -212,7 +215,7 @@ def main():
         print(f"FAIL: {frames_path} or {configs_path} missing")
         return 1
     frames = read_lines(frames_path, 12)
-    configs = read_lines(configs_path, 17)
+    configs = read_lines(configs_path, 18)
     failures = []
     checked = 0
     for stream, rows in sorted(frames.items()):

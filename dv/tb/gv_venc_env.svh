@@ -436,11 +436,12 @@ class gv_scoreboard;
                     (job.cfg != null) ? job.cfg.slice_max_bytes : 0);
             // The header check compares every slice of the frame with this line.
             if (job.cfg != null)
-                $fwrite(config_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n",
+                $fwrite(config_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n",
                         stream, job.tag, job.width, job.height, job.cfg.level_idc,
                         job.cfg.cqp_offset, job.cfg.cbr, job.cfg.qp, job.cfg.qp_min,
                         job.cfg.qp_max, job.cfg.i_qp_offset, job.cfg.dbf_idc, job.cfg.dbf_alpha,
-                        job.cfg.dbf_beta, record.avg_qp, record.idr, record.p_frame);
+                        job.cfg.dbf_beta, record.avg_qp, record.idr, record.p_frame,
+                        job.cfg.cbr && job.cfg.mb_rc);
         end else begin
             if (!record.own_released)
                 fault($sformatf("stream %0d: %s does not release its own buffer", stream,
