@@ -4,8 +4,8 @@ module gv_md_i4_chk (
     input wire       rst_n,
     input wire [2:0] state_reg,
     input wire [8:0] trials_reg,
-    input wire [1:0] slot_reg,
-    input wire [1:0] judged_reg,
+    input wire [2:0] slot_reg,
+    input wire [2:0] judged_reg,
     input wire       cost_valid_reg,
     input wire       srch_done,
     input wire       srch_sent_reg,
@@ -21,9 +21,9 @@ module gv_md_i4_chk (
     default clocking cb @(posedge clk); endclocking
     default disable iff (!rst_n);
 
-    // Every block codes one to three trial modes
+    // Every block codes one to four trial modes
     a_trial_due:   assert property (state_reg == E_TRY |-> trials_reg != 9'd0);
-    a_three_most:  assert property (state_reg == E_TRY |-> slot_reg < 2'd3);
+    a_four_most:   assert property (state_reg == E_TRY |-> slot_reg < 3'd4);
 
     // Trials are judged only after they were issued
     a_judged:      assert property (cost_valid_reg |-> judged_reg < slot_reg);
@@ -31,7 +31,7 @@ module gv_md_i4_chk (
     // A search result belongs to the block that was sent, unless the candidate was cancelled
     a_search_done: assert property (srch_done && state_reg != E_IDLE |-> state_reg == E_SRCH && srch_sent_reg);
 
-    // Search, three trials and the choice of one block stay within the budget, unless cancelled
+    // Search, four trials and the choice of one block stay within the budget, unless cancelled
     a_block_time:  assert property ($rose(state_reg == E_SRCH) |->
                                     ##[1:BLOCK_BUDGET] (state_reg == E_PUT || state_reg == E_IDLE));
     a_idle_cancel: assert property (state_reg != E_IDLE ##1 state_reg == E_IDLE |-> $past(cancel));

@@ -1,4 +1,4 @@
-// Intra 4x4 candidate: block-serial search, three trials a block, winner reconstruction
+// Intra 4x4 candidate: block-serial search, four trials a block, winner reconstruction
 module gv_md_i4 (
     input  wire          clk,
     input  wire          rst_n,
@@ -77,6 +77,7 @@ module gv_md_i4 (
     localparam [2:0] E_DONE = 3'd5;
 
     localparam [39:0] J_NONE = 40'hFF_FFFF_FFFF;
+    localparam        TRIALS = 4;                // K_I4
 
     function [3:0] blk_of;
         input [1:0] x;
@@ -90,8 +91,8 @@ module gv_md_i4 (
     reg  [3:0]   blk_reg;
     reg          srch_sent_reg;
     reg  [8:0]   trials_reg;
-    reg  [1:0]   slot_reg;           // trials issued for this block
-    reg  [1:0]   judged_reg;         // trials compared for this block
+    reg  [2:0]   slot_reg;           // trials issued for this block
+    reg  [2:0]   judged_reg;         // trials compared for this block
     reg  [3:0]   pm_reg;
     reg  [4:0]   tc_reg [0:15];
     reg  [5:0]   nc_reg [0:15];
@@ -190,7 +191,7 @@ module gv_md_i4 (
     );
 
     // TRIAL ISSUE
-    // The three trials leave back to back in mode order, so ties go to the lower mode
+    // The four trials leave back to back in mode order, so ties go to the lower mode
     reg [8:0] pick;
     reg [3:0] try_mode;
     wire [2047:0] pred_all = {896'd0, srch_pred};    // padded to sixteen modes for the mode index
@@ -200,7 +201,7 @@ module gv_md_i4 (
 
     always @* begin
         pick = 9'd0;
-        for (t = 0; t < 3; t = t + 1) begin
+        for (t = 0; t < TRIALS; t = t + 1) begin
             if (t < srch_num_avail) begin
                 pick[srch_order[4*t +: 4]] = 1'b1;
             end
@@ -216,7 +217,7 @@ module gv_md_i4 (
     // Nothing is issued in the cycle of a cancel, which ends this candidate at the next edge
     assign srch_valid = (state_reg == E_SRCH) && !srch_sent_reg && !cancel;
     assign tq_valid   = (state_reg == E_TRY) && !cancel;
-    assign tq_tag     = {slot_reg, try_mode};
+    assign tq_tag     = {slot_reg[1:0], try_mode};
     assign tq_src     = srch_src;
     assign tq_pred    = pred_all[128*try_mode +: 128];
 
@@ -293,7 +294,7 @@ module gv_md_i4 (
                 E_SRCH: begin
                     srch_sent_reg <= !srch_done;
                     pm_reg        <= srch_pred_mode;
-                    slot_reg      <= 2'd0;
+                    slot_reg      <= 3'd0;
                     if (srch_done) begin
                         trials_reg <= pick;
                         state_reg  <= E_TRY;
@@ -302,7 +303,7 @@ module gv_md_i4 (
 
                 E_TRY: begin
                     trials_reg[try_mode] <= 1'b0;
-                    slot_reg <= slot_reg + 2'd1;
+                    slot_reg <= slot_reg + 3'd1;
                     if (last_trial) begin
                         state_reg <= E_WAIT;
                     end
@@ -343,7 +344,7 @@ module gv_md_i4 (
         end
 
         if (cost_valid_reg) begin
-            judged_reg <= judged_reg + 2'd1;
+            judged_reg <= judged_reg + 3'd1;
             if (cost_j_reg < best_j) begin
                 best_j      <= cost_j_reg;
                 best_mode   <= cost_mode_reg;
@@ -355,7 +356,7 @@ module gv_md_i4 (
             end
         end
         if (state_reg == E_SRCH) begin
-            judged_reg <= 2'd0;
+            judged_reg <= 3'd0;
             best_j     <= J_NONE;
         end
 
