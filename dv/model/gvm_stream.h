@@ -7,7 +7,7 @@
 #define GVM_K_INTER 2
 #define GVM_K_I16   2
 #define GVM_K_C     2
-#define GVM_K_I4    3
+#define GVM_K_I4    4
 
 typedef struct gvm_rc_state {
     int initialised;
