@@ -630,7 +630,7 @@ Shortlist sizes are design parameters with the values below.
   lower mode number).
 * Intra 4x4: per block in decoding order, the available modes are ranked by
   ``SATD + (LAMBDA_MOTION_Q2[QP] * (mode == predicted ? 1 : 4)) >> 2``, and
-  the best ``K_I4 = 3`` (ties to the lower mode number) are coded in full.
+  the best ``K_I4 = 4`` (ties to the lower mode number) are coded in full.
   The block's choice is the lowest ``16 * SSD + LAMBDA_MODE_Q4[QP] * bits``,
   where bits counts the mode syntax and the block's residual with its real
   nC. Ties go to the lower mode number.
@@ -691,7 +691,7 @@ above.
 #. The four Intra 16x16 modes are ranked by luma SATD, and the two of the
    shortlist are coded in mode order with the kept chroma.
 #. Intra 4x4, block by block in decoding order with the kept chroma. Each
-   block's three trial modes are coded in mode order against the
+   block's four trial modes are coded in mode order against the
    reconstruction of the blocks already chosen, and the winner's
    reconstruction feeds the next block. A trial's bits are its mode bits
    (1 for the predicted mode, else 4) and its block's CAVLC bits with the
@@ -780,7 +780,7 @@ decision. Its block takes these steps:
 
 #. The neighbours come from the candidate's own reconstruction and the
    line buffers, and gv_intra ranks the nine modes.
-#. The three trials enter gv_tq back to back. They take precedence over
+#. The four trials enter gv_tq back to back. They take precedence over
    the other candidates, whose next block waits one cycle for each trial.
 #. The rate and the reconstruction of a trial return together, 12 cycles
    after it entered. Its J is formed in the next cycle and compared in the
@@ -788,15 +788,15 @@ decision. Its block takes these steps:
 #. The winner's levels, samples, total_coeff and mode are stored, and the
    next block's neighbours are taken from them.
 
-A block takes 24 to 26 cycles this way, so the candidate takes at most
-about 420 cycles from the load. Its J is formed once the earlier
+A block takes 24 to 27 cycles this way, so the candidate takes at most
+about 430 cycles from the load. Its J is formed once the earlier
 candidates are compared, with the kept chroma.
 
 Measured cost of this schedule (unit test ``tb_md`` under the make target
-``unit``, 199 macroblocks of I and P frames from 3x2 to 8x2 macroblocks in
-the default build, and the 80 macroblocks of its I frames in the build
-without the inter path). The testbench holds the window port for FME in
-bursts of 2 to 31 cycles, which leaves MD about one cycle in four.
+``unit``, 235 macroblocks of I and P frames 2 to 8 macroblocks wide and 2
+or 3 high in the default build, and the 108 macroblocks of its I frames in
+the build without the inter path). The testbench holds the window port for
+FME in bursts of 2 to 31 cycles, which leaves MD about one cycle in four.
 
 .. list-table::
    :header-rows: 1
@@ -806,10 +806,10 @@ bursts of 2 to 31 cycles, which leaves MD about one cycle in four.
      - Measured
    * - First decision, token acceptance to the final record
      - 640
-     - 521 largest and 440 mean (466 and 465 without the inter path)
+     - 533 largest and 461 mean (482 and 479 without the inter path)
    * - One Intra 4x4 block, search to choice
      - 36
-     - 26 largest
+     - 27 largest
 
 Bound assertions hold both budgets in every run. A macroblock that is
 decided again for slice fit takes a second pass, which the budget does not
