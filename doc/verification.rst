@@ -587,7 +587,9 @@ frame with the reference model, and their rows are from runs with that
 comparison. The rows from e2e_streams16 on come from single runs of
 ``run_top.py`` at each test's own seed, two at a time on a shared machine,
 not from a whole ``make top``, and every one of them ran with the model
-comparison and the header check.
+comparison and the header check. The rows of e2e_qcif, e2e_qp0,
+e2e_level31, e2e_prune_clips and tp_1080p were measured again by single
+runs at seed 1 once the Intra 4x4 shortlist had grown to four modes.
 
 .. list-table::
    :header-rows: 1
@@ -613,8 +615,8 @@ comparison and the header check.
    * - e2e_qcif
      - top
      - 9
-     - 513,513
-     - 42.19 / 42.47
+     - 515,057
+     - 42.09 / 42.43
      - pass
    * - e2e_crop
      - top
@@ -673,7 +675,7 @@ comparison and the header check.
    * - e2e_qp0
      - top
      - 2
-     - 14,860
+     - 15,036
      - 99.00 / 99.00
      - pass
    * - e2e_abort
@@ -697,8 +699,8 @@ comparison and the header check.
    * - e2e_level31 (model)
      - top
      - 3
-     - 166,503
-     - 42.30 / 42.84
+     - 168,009
+     - 42.38 / 42.85
      - pass, matches the model
    * - e2e_abort_slices
      - top
@@ -739,15 +741,15 @@ comparison and the header check.
    * - e2e_prune_clips (model)
      - top
      - 12
-     - 641,919
-     - 35.20 / 44.05
+     - 648,808
+     - 35.17 / 44.14
      - pass, 12 frames equal to the model
    * - tp_1080p
      - throughput
      - 2
-     - 8,620,502
-     - 47.05 / 47.48
-     - pass, P frame 559.3 cycles per MB against 720, IDR 497.1
+     - 8,751,206
+     - 47.03 / 47.50
+     - pass, P frame 559.3 cycles per MB against 720, IDR 513.1
    * - e2e_streams16 (model)
      - top
      - 48
@@ -927,11 +929,13 @@ codes both inter shortlists in full (all four partition shapes), every
 sub-macroblock type of each 8x8 (within the vector limit of level_idc 31
 and up, each partition refined as FME refines it), every Intra 16x16,
 Intra 4x4 and chroma mode, and every chroma mode with every intra luma
-candidate. 41 of the 42 pairs stay within 3% (worst +2.51%, testsrc2 at
-640x360 and QP 34). smptebars at 352x288 and QP 22 takes 6.05% more bits
-(7,576 against 7,144 over three frames). e2e_prune_clips (``make top``) and
-prune_rotation1 and prune_rotation2 (``make pruning``) show that the RTL's
-streams equal the model's pruned streams on testsrc2, smptebars, mandelbrot
+candidate. 41 of the 42 pairs stay within 3% (worst +2.95%, testsrc2 at
+352x288 and QP 28). testsrc2 at 352x288 and QP 34 takes 3.65% more bits
+(50,144 against 48,376 over three frames). With an Intra 4x4 shortlist of
+three that pair took +2.33%, and smptebars at 352x288 and QP 22 took +6.05%
+(7,576 against 7,144), which the shortlist of four brings to +1.57%.
+e2e_prune_clips (``make top``) and prune_rotation1 and prune_rotation2
+(``make pruning``) show that the RTL's streams equal the model's pruned streams on testsrc2, smptebars, mandelbrot
 and noise at QCIF, each at QP 22, 28 and 34, three frames each. The larger
 sizes are compared on the model alone.
 
@@ -1005,7 +1009,11 @@ built, and weaknesses found by probes, reviews or reasoning.
   off. After the retarget the frame QP stays at 33 for 15 frames while the
   macroblocks average 28.
 * The pruning target is missed on one of 42 pairs (``make pruning``):
-  smptebars at 352x288 and QP 22 takes 6.05% more bits than exhaustive RDO.
+  testsrc2 at 352x288 and QP 34 takes 3.65% more bits than exhaustive RDO.
+  Against the shortlist of three, the shortlist of four lowered the pruned
+  bits of 20 pairs, raised them on 12 and left 10 unchanged, and this pair
+  went from +2.33% to +3.65%. A lower J per block does not always mean
+  fewer bits at equal QP, which is the likely cause.
 * The exhaustive mode still decides each 8x8's sub-macroblock vectors by
   FME's refinement, and the Intra 4x4 blocks one by one, so it is not a
   search over every vector or every combination of 4x4 modes.
