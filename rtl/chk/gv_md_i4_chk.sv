@@ -8,6 +8,7 @@ module gv_md_i4_chk (
     input wire [2:0] judged_reg,
     input wire       cost_valid_reg,
     input wire       srch_done,
+    input wire [3:0] srch_num_avail,
     input wire       srch_sent_reg,
     input wire       cancel
 );
@@ -17,6 +18,7 @@ module gv_md_i4_chk (
     localparam [2:0] E_TRY  = 3'd2;
     localparam [2:0] E_PUT  = 3'd4;
     localparam BLOCK_BUDGET = 36;
+    localparam [3:0] TRIALS = 4'd4;
 
     default clocking cb @(posedge clk); endclocking
     default disable iff (!rst_n);
@@ -24,6 +26,12 @@ module gv_md_i4_chk (
     // Every block codes one to four trial modes
     a_trial_due:   assert property (state_reg == E_TRY |-> trials_reg != 9'd0);
     a_four_most:   assert property (state_reg == E_TRY |-> slot_reg < 3'd4);
+
+    // Every available mode up to four is tried
+    wire [3:0] trials_due = (srch_num_avail > TRIALS) ? TRIALS : srch_num_avail;
+
+    a_trial_count: assert property (state_reg == E_SRCH && srch_done && !cancel
+                                    |=> $countones(trials_reg) == $past(trials_due));
 
     // Trials are judged only after they were issued
     a_judged:      assert property (cost_valid_reg |-> judged_reg < slot_reg);
@@ -47,6 +55,7 @@ bind gv_md_i4 gv_md_i4_chk u_gv_md_i4_chk (
     .judged_reg     (judged_reg),
     .cost_valid_reg (cost_valid_reg),
     .srch_done      (srch_done),
+    .srch_num_avail (srch_num_avail),
     .srch_sent_reg  (srch_sent_reg),
     .cancel         (cancel)
 );
