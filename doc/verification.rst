@@ -588,8 +588,9 @@ comparison. The rows from e2e_streams16 on come from single runs of
 ``run_top.py`` at each test's own seed, two at a time on a shared machine,
 not from a whole ``make top``, and every one of them ran with the model
 comparison and the header check. The rows of e2e_qcif, e2e_qp0,
-e2e_level31, e2e_prune_clips and tp_1080p were measured again by single
-runs at seed 1 once the Intra 4x4 shortlist had grown to four modes.
+e2e_level31, e2e_prune_clips, e2e_abort_md and tp_1080p were measured
+again by single runs at seed 1 once the Intra 4x4 shortlist had grown to
+four modes. The other rows are from the shortlist of three.
 
 .. list-table::
    :header-rows: 1
@@ -771,9 +772,9 @@ runs at seed 1 once the Intra 4x4 shortlist had grown to four modes.
    * - e2e_abort_md (model)
      - top
      - 34
-     - 133,788
+     - 133,488
      - 39.57 / 76.53
-     - pass, drains of 194 to 225 cycles
+     - pass, drains of 218 to 243 cycles
    * - reconf_random_1 (model)
      - top
      - 90
