@@ -472,9 +472,10 @@ module gv_ime (
     integer t;
     integer p;
 
+    // A partition number past the table reads its last entry, so the read is always defined
     always @(*) begin
         for (t = 0; t < 4; t = t + 1) begin
-            held_cost[t] = best_cost_reg[tree_part[t]];
+            held_cost[t] = best_cost_reg[(tree_part[t] > `GV_NUM_PART - 1) ? `GV_NUM_PART - 6'd1 : tree_part[t]];
         end
     end
 
@@ -501,6 +502,7 @@ module gv_ime (
     reg [5:0]  skip_dy;
     reg [6:0]  skip_dx;
     reg [15:0] skip_sad_reg;
+    wire [128*16-1:0] full_sad_all;     // padded to 128 offsets
     reg        early_skip_reg;
 
     always @(*) begin
@@ -511,9 +513,12 @@ module gv_ime (
         skip_dy = skip_y_reg[7:2] + 6'd16;
     end
 
+    // A skip vector outside the search range still indexes the row, whose value is then unused
+    assign full_sad_all = {{(63*16){1'b0}}, full_sad};
+
     always @(posedge clk) begin
         if (full_valid && full_dy == skip_dy) begin
-            skip_sad_reg <= full_sad[skip_dx*16 +: 16];
+            skip_sad_reg <= full_sad_all[skip_dx*16 +: 16];
         end
         if (state_reg == ST_DECIDE) begin
             early_skip_reg <= (frame_skip_thr != 16'd0) && skip_fits
