@@ -34,6 +34,7 @@ rtl/fme/gv_fme_setup.v
 rtl/fme/gv_interp_chroma.v
 rtl/fme/gv_interp_luma.v
 rtl/ime/gv_ime.v
+rtl/ime/gv_ime_mcost.v
 rtl/ime/gv_ime_min.v
 rtl/ime/gv_ime_pred.v
 rtl/ime/gv_ime_sad.v

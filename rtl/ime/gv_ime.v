@@ -50,26 +50,6 @@ module gv_ime (
     localparam [3:0] ST_FINISH = 4'd8;
     localparam [3:0] ST_PASS   = 4'd9;
 
-    // Exp-Golomb length index m of se(v), the length being 2m+1
-    function [3:0] se_index;
-        input signed [11:0] value;
-        reg [12:0] code;
-        integer    b;
-        begin
-            if (value > 0) begin
-                code = {value, 1'b0};
-            end else begin
-                code = {-value, 1'b1};
-            end
-            se_index = 4'd0;
-            for (b = 1; b < 13; b = b + 1) begin
-                if (code[b]) begin
-                    se_index = b[3:0];
-                end
-            end
-        end
-    endfunction
-
     // CURRENT MACROBLOCK
     reg [3:0]                  state_reg;
     reg [`GV_TOK_W-1:0]        tok_reg;
@@ -257,68 +237,25 @@ module gv_ime (
         .qstep         (frame_qstep)
     );
 
-    reg [LB_W-1:0] odd_reg [0:11];          // lambda * (2m + 1)
-    wire [LB_W-1:0] odd_pad [0:15];
-    reg [LB_W-1:0] lane_bits_reg [0:LANES-1];
-    reg [LB_W-1:0] dy_bits_reg [0:32];
-    reg [8:0]      lambda_reg;
+    // Lane costs, loaded before the search
+    wire [65*12-1:0] feed_mcost;
+    wire [5:0]       feed_dy;
 
-    always @(posedge clk) begin
-        if (state_reg == ST_NBR) begin
-            lambda_reg <= frame_lambda;
-        end
-    end
-
-    genvar odd;
-
-    generate
-        for (odd = 0; odd < 12; odd = odd + 1) begin : g_odd
-            localparam [LB_W-1:0] LENGTH = 2 * odd + 1;
-
-            always @(posedge clk) begin
-                if (state_reg == ST_PRED) begin
-                    odd_reg[odd] <= {{(LB_W-9){1'b0}}, lambda_reg} * LENGTH;
-                end
-            end
-
-            assign odd_pad[odd] = odd_reg[odd];
-        end
-
-        // An offset within the 10-bit vector range needs m of 10 at most, so the padding is never read
-        for (odd = 12; odd < 16; odd = odd + 1) begin : g_odd_pad
-            assign odd_pad[odd] = {LB_W{1'b0}};
-        end
-    endgenerate
-
-    genvar lane;
-
-    generate
-        for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane_bits
-            localparam signed [11:0] OFFSET = 4 * (lane - 32);
-            wire signed [11:0] delta;
-
-            assign delta = OFFSET - {{(12-MV_W){pred_x_reg[MV_W-1]}}, pred_x_reg};
-
-            always @(posedge clk) begin
-                if (state_reg == ST_TABLE) begin
-                    lane_bits_reg[lane] <= odd_pad[se_index(delta)];
-                end
-            end
-        end
-
-        for (lane = 0; lane < 33; lane = lane + 1) begin : g_dy_bits
-            localparam signed [11:0] OFFSET = 4 * (lane - 16);
-            wire signed [11:0] delta;
-
-            assign delta = OFFSET - {{(12-MV_W){pred_y_reg[MV_W-1]}}, pred_y_reg};
-
-            always @(posedge clk) begin
-                if (state_reg == ST_TABLE) begin
-                    dy_bits_reg[lane] <= odd_pad[se_index(delta)];
-                end
-            end
-        end
-    endgenerate
+    gv_ime_mcost #(
+        .LANES (LANES),
+        .MV_W  (MV_W),
+        .LB_W  (LB_W)
+    ) u_mcost (
+        .clk         (clk),
+        .load_lambda (state_reg == ST_NBR),
+        .load_odd    (state_reg == ST_PRED),
+        .load_table  (state_reg == ST_TABLE),
+        .lambda      (frame_lambda),
+        .pred_x      (pred_x_reg),
+        .pred_y      (pred_y_reg),
+        .feed_dy     (feed_dy),
+        .feed_mcost  (feed_mcost)
+    );
 
     // SEARCH ISSUE
     reg [5:0] issue_dy_reg;
@@ -386,7 +323,6 @@ module gv_ime (
     // SAD ENGINE AND MIN TREES
     wire [3:0]           feed_valid;
     wire [4*6-1:0]       feed_part;
-    wire [5:0]           feed_dy;
     wire [4*65*16-1:0]   feed_sad;
     wire [65*16-1:0]     full_sad;
     wire                 full_valid;
@@ -412,27 +348,6 @@ module gv_ime (
         .full_valid (full_valid),
         .full_dy    (full_dy)
     );
-
-    wire [65*12-1:0] feed_mcost;
-    wire [LB_W-1:0]  feed_dy_bits;
-
-    assign feed_dy_bits = feed_dy[5] ? dy_bits_reg[32] : dy_bits_reg[{1'b0, feed_dy[4:0]}];
-
-    generate
-        for (lane = 0; lane < LANES; lane = lane + 1) begin : g_mcost
-            wire [LB_W:0] sum;
-
-            assign sum = {1'b0, lane_bits_reg[lane]} + {1'b0, feed_dy_bits};
-
-            // The two fraction bits of the quarter-unit lambda are dropped here
-            /* verilator lint_off UNUSEDSIGNAL */
-            wire [1:0] fraction;
-            /* verilator lint_on UNUSEDSIGNAL */
-
-            assign fraction                   = sum[1:0];
-            assign feed_mcost[lane*12 +: 12]  = sum[LB_W:2];
-        end
-    endgenerate
 
     wire [3:0]   tree_valid;
     wire [5:0]   tree_part [0:3];

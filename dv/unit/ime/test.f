@@ -4,6 +4,7 @@ dv/unit/ime/ime_model.c
 rtl/common/gv_ram_1r1w.v
 rtl/ime/gv_me_lambda.v
 rtl/ime/gv_ime_sad.v
+rtl/ime/gv_ime_mcost.v
 rtl/ime/gv_ime_min.v
 rtl/ime/gv_ime_subtype.v
 rtl/ime/gv_ime_pred.v
