@@ -144,12 +144,41 @@ module gv_fme (
     reg signed [MV_W-1:0] half_y_reg   [0:JOBS-1];
     reg [JOBS-1:0]        half_ready_reg;
     reg [JOBS-1:0]        final_ready_reg;
-    reg signed [MV_W-1:0] half_top_reg [0:JOBS-1];     // first window row of the half step
-    reg signed [MV_W-1:0] half_dx_reg  [0:JOBS-1];     // window column of its reads
+    reg [JOBS-1:0]        half_top_reg;                // first window row of the half step, bit 0
+    reg [3:0]             half_dx_reg  [0:JOBS-1];     // window column of its reads, low bits
     reg signed [MV_W-1:0] final_px_reg [0:`GV_NUM_PART-1];
     reg signed [MV_W-1:0] final_py_reg [0:`GV_NUM_PART-1];
     reg [4:0]             final_count_reg;
     reg [COST_W-1:0]      cand_cost_reg [0:3];
+    reg [`GV_NUM_PART*2*MV_W-1:0] final_flat;
+
+    // Padded job tables
+    // A job number runs past the list while no step or chroma job is valid, so the tables are
+    // read through views of 32 entries whose spare entries are zero.
+    reg [32*6-1:0]    job_part_all;
+    reg [32*MV_W-1:0] half_x_all;
+    reg [32*MV_W-1:0] half_y_all;
+    reg [31:0]        half_ready_all;
+    reg [31:0]        half_top_all;
+    reg [32*4-1:0]    half_dx_all;
+    reg [31:0]        final_ready_all;
+    integer           v;
+
+    always @(*) begin
+        job_part_all    = {(32*6){1'b0}};
+        half_x_all      = {(32*MV_W){1'b0}};
+        half_y_all      = {(32*MV_W){1'b0}};
+        half_dx_all     = {(32*4){1'b0}};
+        half_ready_all  = {{(32-JOBS){1'b0}}, half_ready_reg};
+        half_top_all    = {{(32-JOBS){1'b0}}, half_top_reg};
+        final_ready_all = {{(32-JOBS){1'b0}}, final_ready_reg};
+        for (v = 0; v < JOBS; v = v + 1) begin
+            job_part_all[v*6 +: 6]       = job_part_reg[v];
+            half_x_all[v*MV_W +: MV_W]   = half_x_reg[v];
+            half_y_all[v*MV_W +: MV_W]   = half_y_reg[v];
+            half_dx_all[v*4 +: 4]        = half_dx_reg[v];
+        end
+    end
 
     // STEP SETUP
     wire [7:0]             setup_geo;
@@ -164,9 +193,12 @@ module gv_fme (
     wire [LANES-1:0]       setup_dy;
     reg                    setup_ready;
 
+    wire [64*`GV_IPART_W-1:0] ime_parts;   // padded to 64 partitions
+
     integer k;
 
-    assign setup_part = job_part_reg[step_job];
+    assign ime_parts  = {{((64-`GV_NUM_PART)*`GV_IPART_W){1'b0}}, ime_reg[`GV_IR_PART_LSB +: `GV_NUM_PART*`GV_IPART_W]};
+    assign setup_part = job_part_all[step_job*6 +: 6];
 
     gv_fme_geometry u_setup_geometry (
         .part     (setup_part),
@@ -175,13 +207,13 @@ module gv_fme (
 
     always @(*) begin
         if (seq_quarter_reg) begin
-            setup_cx = half_x_reg[step_job];
-            setup_cy = half_y_reg[step_job];
+            setup_cx = half_x_all[step_job*MV_W +: MV_W];
+            setup_cy = half_y_all[step_job*MV_W +: MV_W];
         end else begin
-            setup_cx = ime_reg[`GV_IR_PART_LSB + setup_part*`GV_IPART_W +: MV_W];
-            setup_cy = ime_reg[`GV_IR_PART_LSB + setup_part*`GV_IPART_W + MV_W +: MV_W];
+            setup_cx = ime_parts[setup_part*`GV_IPART_W +: MV_W];
+            setup_cy = ime_parts[setup_part*`GV_IPART_W + MV_W +: MV_W];
         end
-        setup_ready = !seq_quarter_reg || half_ready_reg[step_job];
+        setup_ready = !seq_quarter_reg || half_ready_all[step_job];
     end
 
     gv_fme_setup u_setup (
@@ -219,14 +251,14 @@ module gv_fme (
 
     // The row difference is 0 or 1 and the column difference 0 to 10, so low bits suffice
     always @(*) begin
-        setup_base   = setup_top[0] ^ half_top_reg[step_job][0];
-        setup_offset = setup_start[3:0] - half_dx_reg[step_job][3:0];
+        setup_base   = setup_top[0] ^ half_top_all[step_job];
+        setup_offset = setup_start[3:0] - half_dx_all[step_job*4 +: 4];
     end
 
     always @(posedge clk) begin
         if (prep_fire && !seq_quarter_reg) begin
-            half_top_reg[step_job] <= setup_top;
-            half_dx_reg[step_job]  <= (setup_start > 10'sd32) ? 10'sd32 : setup_start;
+            half_top_reg[step_job] <= setup_top[0];
+            half_dx_reg[step_job]  <= (setup_start > 10'sd32) ? 4'd0 : setup_start[3:0];
         end
     end
 
@@ -259,6 +291,11 @@ module gv_fme (
     reg [4:0]  chroma_job_reg;
     reg [3:0]  chroma_row_reg;
     wire [7:0] chroma_geo;
+    wire [5:0] chroma_part;
+    wire [64*2*MV_W-1:0] final_all;       // padded to 64 partitions
+    reg        req_en;
+    reg [6:0]  req_dy;
+    reg [7:0]  req_dx;
     reg signed [MV_W-1:0] chroma_x;
     reg signed [MV_W-1:0] chroma_y;
     reg signed [MV_W-1:0] chroma_start;
@@ -273,60 +310,83 @@ module gv_fme (
     assign issue_luma   = (state_reg == ST_RUN) && tab_ready_reg[issue_tag_reg];
     assign issue_window = issue_luma && !tab_quarter[issue_tag_reg];
     assign issue_chroma = (state_reg == ST_RUN || state_reg == ST_WAIT) && !issue_window
-                       && (chroma_job_reg < job_count_reg) && final_ready_reg[chroma_job_reg];
+                       && (chroma_job_reg < job_count_reg) && final_ready_all[chroma_job_reg];
+    assign chroma_part  = job_part_all[chroma_job_reg*6 +: 6];
+    assign final_all    = {{((64-`GV_NUM_PART)*2*MV_W){1'b0}}, final_flat};
 
     gv_fme_geometry u_chroma_geometry (
-        .part     (job_part_reg[chroma_job_reg]),
+        .part     (chroma_part),
         .geometry (chroma_geo)
     );
 
     always @(*) begin
         step_rows    = {1'b0, tab_geo[issue_tag_reg][1:0], 2'b11} + 5'd6;   // last row H + 5
-        chroma_x     = final_px_reg[job_part_reg[chroma_job_reg]];
-        chroma_y     = final_py_reg[job_part_reg[chroma_job_reg]];
+        chroma_x     = final_all[chroma_part*2*MV_W +: MV_W];
+        chroma_y     = final_all[chroma_part*2*MV_W + MV_W +: MV_W];
         chroma_start = {6'd0, chroma_geo[7:6], 2'd0} + {{2{chroma_x[MV_W-1]}}, chroma_x[MV_W-1:3], 1'b0};
         chroma_top   = {7'd0, chroma_geo[5:4], 1'b0} + (chroma_y >>> 3);
         chroma_rows  = {1'b0, chroma_geo[1:0], 1'b1} + 4'd1;               // chroma height, rows 0..h
-        win_rd_en     = issue_window || issue_chroma;
-        win_rd_chroma = issue_chroma;
+        req_en = issue_window || issue_chroma;
         if (issue_chroma) begin
-            win_rd_dy = chroma_top[6:0] + {3'd0, chroma_row_reg};
-            win_rd_dx = (chroma_start > 10'sd32) ? 8'sd32 : chroma_start[7:0];
+            req_dy = chroma_top[6:0] + {3'd0, chroma_row_reg};
+            req_dx = (chroma_start > 10'sd32) ? 8'sd32 : chroma_start[7:0];
         end else begin
-            win_rd_dy = tab_top[issue_tag_reg][6:0] + {2'd0, issue_row_reg};
-            win_rd_dx = tab_start[issue_tag_reg][7:0];
+            req_dy = tab_top[issue_tag_reg][6:0] + {2'd0, issue_row_reg};
+            req_dx = tab_start[issue_tag_reg][7:0];
         end
     end
 
-    // Copy of the half-step rows, four partitions deep
+    // The request leaves from registers because the fetch unit's bank selection takes most of
+    // the cycle. Data is back GV_WIN_RD_LAT + 1 cycles after the issue.
+    always @(posedge clk) begin
+        if (!rst_n || flush) begin
+            win_rd_en <= 1'b0;
+        end else begin
+            win_rd_en <= req_en;
+        end
+        win_rd_chroma <= issue_chroma;
+        win_rd_dy     <= req_dy;
+        win_rd_dx     <= req_dx;
+    end
+
+    // Copy of the half-step rows, four partitions deep, read in step with the window
+    reg          replay_req_reg;
+    reg  [6:0]   replay_req_addr_reg;
     reg          replay_en_reg;
     reg  [6:0]   replay_addr_reg;
     wire [255:0] replay_data;
 
     always @(posedge clk) begin
         if (!rst_n || flush) begin
-            replay_en_reg <= 1'b0;
+            replay_req_reg <= 1'b0;
+            replay_en_reg  <= 1'b0;
         end else begin
-            replay_en_reg <= issue_luma && tab_quarter[issue_tag_reg];
+            replay_req_reg <= issue_luma && tab_quarter[issue_tag_reg];
+            replay_en_reg  <= replay_req_reg;
         end
-        replay_addr_reg <= {tab_job[issue_tag_reg][1:0], issue_row_reg + {4'd0, tab_base[issue_tag_reg]}};
+        replay_req_addr_reg <= {tab_job[issue_tag_reg][1:0], issue_row_reg + {4'd0, tab_base[issue_tag_reg]}};
+        replay_addr_reg     <= replay_req_addr_reg;
     end
 
-    // Luma tags over the read latency
-    reg [1:0] a_valid_reg;
-    reg [4:0] a_row_reg    [0:1];
-    reg [2:0] a_tag_reg    [0:1];
+    // Luma tags over the request register and the read latency
+    localparam ISSUE_LAT = `GV_WIN_RD_LAT + 1;
+
+    reg [ISSUE_LAT-1:0] a_valid_reg;
+    reg [4:0]           a_row_reg [0:ISSUE_LAT-1];
+    reg [2:0]           a_tag_reg [0:ISSUE_LAT-1];
 
     always @(posedge clk) begin
         if (!rst_n || flush) begin
-            a_valid_reg <= 2'b00;
+            a_valid_reg <= {ISSUE_LAT{1'b0}};
         end else begin
-            a_valid_reg <= {a_valid_reg[0], issue_luma};
+            a_valid_reg <= {a_valid_reg[ISSUE_LAT-2:0], issue_luma};
         end
         a_row_reg[0] <= issue_row_reg;
         a_tag_reg[0] <= issue_tag_reg;
-        a_row_reg[1] <= a_row_reg[0];
-        a_tag_reg[1] <= a_tag_reg[0];
+        for (k = 1; k < ISSUE_LAT; k = k + 1) begin
+            a_row_reg[k] <= a_row_reg[k-1];
+            a_tag_reg[k] <= a_tag_reg[k-1];
+        end
     end
 
     wire       a_luma;
@@ -334,9 +394,9 @@ module gv_fme (
     wire [2:0] a_tag;
     wire       a_replay;
 
-    assign a_luma   = a_valid_reg[1];
-    assign a_row    = a_row_reg[1];
-    assign a_tag    = a_tag_reg[1];
+    assign a_luma   = a_valid_reg[ISSUE_LAT-1];
+    assign a_row    = a_row_reg[ISSUE_LAT-1];
+    assign a_tag    = a_tag_reg[ISSUE_LAT-1];
     assign a_replay = tab_quarter[a_tag];
 
     gv_ram_1r1w #(
@@ -352,32 +412,42 @@ module gv_fme (
         .rd_data (replay_data)
     );
 
-    // Chroma tags over the window latency
-    reg [1:0] ac_valid_reg;
-    reg [3:0] ac_row_reg   [0:1];
-    reg [4:0] ac_job_reg   [0:1];
-    reg [3:0] ac_shift_reg [0:1];
-    reg [5:0] ac_frac_reg  [0:1];
+    // Chroma tags over the request register and the read latency
+    reg [ISSUE_LAT-1:0] ac_valid_reg;
+    reg [3:0]           ac_row_reg   [0:ISSUE_LAT-1];
+    reg [4:0]           ac_job_reg   [0:ISSUE_LAT-1];
+    reg [3:0]           ac_shift_reg [0:ISSUE_LAT-1];
+    reg [5:0]           ac_frac_reg  [0:ISSUE_LAT-1];
 
     always @(posedge clk) begin
         if (!rst_n || flush) begin
-            ac_valid_reg <= 2'b00;
+            ac_valid_reg <= {ISSUE_LAT{1'b0}};
         end else begin
-            ac_valid_reg <= {ac_valid_reg[0], issue_chroma};
+            ac_valid_reg <= {ac_valid_reg[ISSUE_LAT-2:0], issue_chroma};
         end
         ac_row_reg[0]   <= chroma_row_reg;
         ac_job_reg[0]   <= chroma_job_reg;
         ac_shift_reg[0] <= (chroma_start > 10'sd32) ? chroma_start[3:0] : 4'd0;
         ac_frac_reg[0]  <= {chroma_y[2:0], chroma_x[2:0]};
-        ac_row_reg[1]   <= ac_row_reg[0];
-        ac_job_reg[1]   <= ac_job_reg[0];
-        ac_shift_reg[1] <= ac_shift_reg[0];
-        ac_frac_reg[1]  <= ac_frac_reg[0];
+        for (k = 1; k < ISSUE_LAT; k = k + 1) begin
+            ac_row_reg[k]   <= ac_row_reg[k-1];
+            ac_job_reg[k]   <= ac_job_reg[k-1];
+            ac_shift_reg[k] <= ac_shift_reg[k-1];
+            ac_frac_reg[k]  <= ac_frac_reg[k-1];
+        end
     end
 
-    wire a_chroma;
+    wire       a_chroma;
+    wire [3:0] a_chroma_row;
+    wire [4:0] a_chroma_job;
+    wire [3:0] a_chroma_shift;
+    wire [5:0] a_chroma_frac;
 
-    assign a_chroma = ac_valid_reg[1];
+    assign a_chroma       = ac_valid_reg[ISSUE_LAT-1];
+    assign a_chroma_row   = ac_row_reg[ISSUE_LAT-1];
+    assign a_chroma_job   = ac_job_reg[ISSUE_LAT-1];
+    assign a_chroma_shift = ac_shift_reg[ISSUE_LAT-1];
+    assign a_chroma_frac  = ac_frac_reg[ISSUE_LAT-1];
 
     // LANES
     reg  [22*8-1:0]      row_now;
@@ -401,8 +471,15 @@ module gv_fme (
     wire [COST_W-1:0]    win_cost;
     wire [3:0]           win_lane;
 
+    // Rows are padded to the widest shift, so that every read is defined
+    wire [295:0] replay_padded;
+    wire [295:0] window_padded;
+
+    assign replay_padded = {40'd0, replay_data};
+    assign window_padded = {40'd0, win_rd_data};
+
     always @(*) begin
-        row_now = a_replay ? replay_data[tab_shift[a_tag]*8 +: 22*8] : win_rd_data[tab_shift[a_tag]*8 +: 22*8];
+        row_now = a_replay ? replay_padded[tab_shift[a_tag]*8 +: 22*8] : window_padded[tab_shift[a_tag]*8 +: 22*8];
         for (k = 0; k < LANES; k = k + 1) begin
             cost_x[k*MV_W +: MV_W] = tab_x[cost_tag][k];
             cost_y[k*MV_W +: MV_W] = tab_y[cost_tag][k];
@@ -488,7 +565,7 @@ module gv_fme (
     wire [COST_W:0]       w_cand_sum;
 
     assign w_job      = tab_job[pick_tag];
-    assign w_part     = job_part_reg[w_job];
+    assign w_part     = job_part_all[w_job*6 +: 6];
     assign w_cand     = cand_of(w_job);
     assign w_quarter  = tab_quarter[pick_tag];
     assign w_x        = win_lane[3] ? tab_x[pick_tag][LANES-1] : tab_x[pick_tag][{1'b0, win_lane[2:0]}];
@@ -556,15 +633,20 @@ module gv_fme (
     // CHROMA LANE
     wire         chroma_out_valid;
     wire [127:0] chroma_out_row;
+    wire [263:0] chroma_window;     // padded to the widest shift
+    wire [143:0] chroma_row_data;
+
+    assign chroma_window   = {8'd0, win_rd_data};
+    assign chroma_row_data = chroma_window[a_chroma_shift*8 +: 18*8];
 
     gv_interp_chroma u_chroma (
         .clk       (clk),
         .rst_n     (rst_n),
         .in_valid  (a_chroma),
-        .in_first  (ac_row_reg[1] == 4'd0),
-        .in_frac_x (ac_frac_reg[1][2:0]),
-        .in_frac_y (ac_frac_reg[1][5:3]),
-        .in_row    (win_rd_data[ac_shift_reg[1]*8 +: 18*8]),
+        .in_first  (a_chroma_row == 4'd0),
+        .in_frac_x (a_chroma_frac[2:0]),
+        .in_frac_y (a_chroma_frac[5:3]),
+        .in_row    (chroma_row_data),
         .out_valid (chroma_out_valid),
         .out_row   (chroma_out_row)
     );
@@ -577,10 +659,10 @@ module gv_fme (
         if (!rst_n || flush) begin
             co_valid_reg <= 4'd0;
         end else begin
-            co_valid_reg <= {co_valid_reg[2:0], a_chroma && (ac_row_reg[1] != 4'd0)};
+            co_valid_reg <= {co_valid_reg[2:0], a_chroma && (a_chroma_row != 4'd0)};
         end
-        co_row_reg[0] <= ac_row_reg[1] - 4'd1;
-        co_job_reg[0] <= ac_job_reg[1];
+        co_row_reg[0] <= a_chroma_row - 4'd1;
+        co_job_reg[0] <= a_chroma_job;
         for (k = 1; k < 4; k = k + 1) begin
             co_row_reg[k] <= co_row_reg[k-1];
             co_job_reg[k] <= co_job_reg[k-1];
@@ -590,7 +672,7 @@ module gv_fme (
     wire [7:0] co_geo;
 
     gv_fme_geometry u_write_geometry (
-        .part     (job_part_reg[co_job_reg[3]]),
+        .part     (job_part_all[co_job_reg[3]*6 +: 6]),
         .geometry (co_geo)
     );
 
@@ -691,7 +773,6 @@ module gv_fme (
 
     // RESULT
     wire [`GV_FR_W-1:0]                 result;
-    reg  [`GV_NUM_PART*2*MV_W-1:0]      final_flat;
     reg  [4*COST_W-1:0]                 cost_flat;
 
     always @(*) begin

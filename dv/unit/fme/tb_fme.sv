@@ -145,7 +145,8 @@ module tb_fme;
         end else begin
             src_rd_data <= {4{$urandom}};
         end
-        if (win_rd_en) begin
+        // The request is registered, so its value before the first reset edge is arbitrary
+        if (rst_n && win_rd_en) begin
             automatic int dy = $signed(win_rd_dy);
             automatic int dx = $signed(win_rd_dx);
             if (dx < -48 || dx > 32 || (!win_rd_chroma && (dy < -20 || dy > 35)) ||
