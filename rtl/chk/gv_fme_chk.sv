@@ -89,8 +89,8 @@ bind gv_fme gv_fme_chk u_gv_fme_chk (
     .lane_valid      (lane_out_valid),
     .lane_expected   (o_valid),
     .satd_valid      (satd_valid),
-    .chroma_valid    (chroma_out_valid),
-    .chroma_expected (co_valid_reg[3]),
+    .chroma_valid    (u_chroma.out_valid),
+    .chroma_expected (u_chroma.wr_en),
     .copy_start      (pick_valid && w_quarter),
     .copy_active     (copy_active_reg),
     .flush           (flush)

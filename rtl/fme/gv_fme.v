@@ -288,19 +288,18 @@ module gv_fme (
     end
 
     // WINDOW READS
-    reg [4:0]  chroma_job_reg;
-    reg [3:0]  chroma_row_reg;
-    wire [7:0] chroma_geo;
-    wire [5:0] chroma_part;
+    wire [4:0]  chroma_job;
+    wire [6:0]  chroma_dy;
+    wire [7:0]  chroma_dx;
+    wire        chroma_wr_en;
+    wire [7:0]  chroma_wr_geo;
+    wire [4:0]  chroma_wr_job;
+    wire [2:0]  chroma_wr_row;
+    wire [127:0] chroma_wr_data;
     wire [64*2*MV_W-1:0] final_all;       // padded to 64 partitions
     reg        req_en;
     reg [6:0]  req_dy;
     reg [7:0]  req_dx;
-    reg signed [MV_W-1:0] chroma_x;
-    reg signed [MV_W-1:0] chroma_y;
-    reg signed [MV_W-1:0] chroma_start;
-    reg signed [MV_W-1:0] chroma_top;
-    reg [3:0]  chroma_rows;
     reg [4:0]  step_rows;
     wire       issue_luma;
     wire       issue_window;
@@ -309,27 +308,39 @@ module gv_fme (
     // Half steps read the window, quarter steps the copy, and chroma takes the free window cycles
     assign issue_luma   = (state_reg == ST_RUN) && tab_ready_reg[issue_tag_reg];
     assign issue_window = issue_luma && !tab_quarter[issue_tag_reg];
-    assign issue_chroma = (state_reg == ST_RUN || state_reg == ST_WAIT) && !issue_window
-                       && (chroma_job_reg < job_count_reg) && final_ready_all[chroma_job_reg];
-    assign chroma_part  = job_part_all[chroma_job_reg*6 +: 6];
     assign final_all    = {{((64-`GV_NUM_PART)*2*MV_W){1'b0}}, final_flat};
 
-    gv_fme_geometry u_chroma_geometry (
-        .part     (chroma_part),
-        .geometry (chroma_geo)
+    gv_fme_chroma #(
+        .MV_W (MV_W)
+    ) u_chroma (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .flush       (flush),
+        .start       (in_take),
+        .enable      (state_reg == ST_RUN || state_reg == ST_WAIT),
+        .window_busy (issue_window),
+        .job_count   (job_count_reg),
+        .final_ready (final_ready_all),
+        .job_parts   (job_part_all),
+        .final_mv    (final_all),
+        .issue       (issue_chroma),
+        .req_dy      (chroma_dy),
+        .req_dx      (chroma_dx),
+        .win_rd_data (win_rd_data),
+        .job_reg     (chroma_job),
+        .wr_en       (chroma_wr_en),
+        .wr_geo      (chroma_wr_geo),
+        .wr_job      (chroma_wr_job),
+        .wr_row      (chroma_wr_row),
+        .wr_data     (chroma_wr_data)
     );
 
     always @(*) begin
-        step_rows    = {1'b0, tab_geo[issue_tag_reg][1:0], 2'b11} + 5'd6;   // last row H + 5
-        chroma_x     = final_all[chroma_part*2*MV_W +: MV_W];
-        chroma_y     = final_all[chroma_part*2*MV_W + MV_W +: MV_W];
-        chroma_start = {6'd0, chroma_geo[7:6], 2'd0} + {{2{chroma_x[MV_W-1]}}, chroma_x[MV_W-1:3], 1'b0};
-        chroma_top   = {7'd0, chroma_geo[5:4], 1'b0} + (chroma_y >>> 3);
-        chroma_rows  = {1'b0, chroma_geo[1:0], 1'b1} + 4'd1;               // chroma height, rows 0..h
-        req_en = issue_window || issue_chroma;
+        step_rows = {1'b0, tab_geo[issue_tag_reg][1:0], 2'b11} + 5'd6;   // last row H + 5
+        req_en    = issue_window || issue_chroma;
         if (issue_chroma) begin
-            req_dy = chroma_top[6:0] + {3'd0, chroma_row_reg};
-            req_dx = (chroma_start > 10'sd32) ? 8'sd32 : chroma_start[7:0];
+            req_dy = chroma_dy;
+            req_dx = chroma_dx;
         end else begin
             req_dy = tab_top[issue_tag_reg][6:0] + {2'd0, issue_row_reg};
             req_dx = tab_start[issue_tag_reg][7:0];
@@ -411,43 +422,6 @@ module gv_fme (
         .rd_addr (replay_addr_reg),
         .rd_data (replay_data)
     );
-
-    // Chroma tags over the request register and the read latency
-    reg [ISSUE_LAT-1:0] ac_valid_reg;
-    reg [3:0]           ac_row_reg   [0:ISSUE_LAT-1];
-    reg [4:0]           ac_job_reg   [0:ISSUE_LAT-1];
-    reg [3:0]           ac_shift_reg [0:ISSUE_LAT-1];
-    reg [5:0]           ac_frac_reg  [0:ISSUE_LAT-1];
-
-    always @(posedge clk) begin
-        if (!rst_n || flush) begin
-            ac_valid_reg <= {ISSUE_LAT{1'b0}};
-        end else begin
-            ac_valid_reg <= {ac_valid_reg[ISSUE_LAT-2:0], issue_chroma};
-        end
-        ac_row_reg[0]   <= chroma_row_reg;
-        ac_job_reg[0]   <= chroma_job_reg;
-        ac_shift_reg[0] <= (chroma_start > 10'sd32) ? chroma_start[3:0] : 4'd0;
-        ac_frac_reg[0]  <= {chroma_y[2:0], chroma_x[2:0]};
-        for (k = 1; k < ISSUE_LAT; k = k + 1) begin
-            ac_row_reg[k]   <= ac_row_reg[k-1];
-            ac_job_reg[k]   <= ac_job_reg[k-1];
-            ac_shift_reg[k] <= ac_shift_reg[k-1];
-            ac_frac_reg[k]  <= ac_frac_reg[k-1];
-        end
-    end
-
-    wire       a_chroma;
-    wire [3:0] a_chroma_row;
-    wire [4:0] a_chroma_job;
-    wire [3:0] a_chroma_shift;
-    wire [5:0] a_chroma_frac;
-
-    assign a_chroma       = ac_valid_reg[ISSUE_LAT-1];
-    assign a_chroma_row   = ac_row_reg[ISSUE_LAT-1];
-    assign a_chroma_job   = ac_job_reg[ISSUE_LAT-1];
-    assign a_chroma_shift = ac_shift_reg[ISSUE_LAT-1];
-    assign a_chroma_frac  = ac_frac_reg[ISSUE_LAT-1];
 
     // LANES
     reg  [22*8-1:0]      row_now;
@@ -630,52 +604,6 @@ module gv_fme (
         copy_wrow_reg <= copy_row_reg;
     end
 
-    // CHROMA LANE
-    wire         chroma_out_valid;
-    wire [127:0] chroma_out_row;
-    wire [263:0] chroma_window;     // padded to the widest shift
-    wire [143:0] chroma_row_data;
-
-    assign chroma_window   = {8'd0, win_rd_data};
-    assign chroma_row_data = chroma_window[a_chroma_shift*8 +: 18*8];
-
-    gv_interp_chroma u_chroma (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .in_valid  (a_chroma),
-        .in_first  (a_chroma_row == 4'd0),
-        .in_frac_x (a_chroma_frac[2:0]),
-        .in_frac_y (a_chroma_frac[5:3]),
-        .in_row    (chroma_row_data),
-        .out_valid (chroma_out_valid),
-        .out_row   (chroma_out_row)
-    );
-
-    reg [3:0] co_valid_reg;
-    reg [3:0] co_row_reg [0:3];
-    reg [4:0] co_job_reg [0:3];
-
-    always @(posedge clk) begin
-        if (!rst_n || flush) begin
-            co_valid_reg <= 4'd0;
-        end else begin
-            co_valid_reg <= {co_valid_reg[2:0], a_chroma && (a_chroma_row != 4'd0)};
-        end
-        co_row_reg[0] <= a_chroma_row - 4'd1;
-        co_job_reg[0] <= a_chroma_job;
-        for (k = 1; k < 4; k = k + 1) begin
-            co_row_reg[k] <= co_row_reg[k-1];
-            co_job_reg[k] <= co_job_reg[k-1];
-        end
-    end
-
-    wire [7:0] co_geo;
-
-    gv_fme_geometry u_write_geometry (
-        .part     (job_part_all[co_job_reg[3]*6 +: 6]),
-        .geometry (co_geo)
-    );
-
     // PREDICTION BUFFER
     function [3:0] groups;
         input [1:0] column;
@@ -707,11 +635,11 @@ module gv_fme (
         .luma_wr_cand     (copy_cand_reg),
         .luma_wr_row      ({copy_geo_reg[5:4], 2'd0} + copy_wrow_reg),
         .luma_wr_data     (copy_lane_data << {copy_geo_reg[7:6], 5'd0}),
-        .chroma_wr_en     (co_valid_reg[3]),
-        .chroma_wr_groups (groups(co_geo[7:6], co_geo[3:2])),
-        .chroma_wr_cand   (cand_of(co_job_reg[3])),
-        .chroma_wr_row    ({co_geo[5:4], 1'b0} + co_row_reg[3][2:0]),
-        .chroma_wr_data   (chroma_out_row << {co_geo[7:6], 5'd0}),
+        .chroma_wr_en     (chroma_wr_en),
+        .chroma_wr_groups (groups(chroma_wr_geo[7:6], chroma_wr_geo[3:2])),
+        .chroma_wr_cand   (cand_of(chroma_wr_job)),
+        .chroma_wr_row    ({chroma_wr_geo[5:4], 1'b0} + chroma_wr_row),
+        .chroma_wr_data   (chroma_wr_data << {chroma_wr_geo[7:6], 5'd0}),
         .rd_en            (pred_rd_en),
         .rd_buf           (pred_rd_buf),
         .rd_cand          (pred_rd_cand),
@@ -833,7 +761,7 @@ module gv_fme (
                     end
                     ST_WAIT: begin
                         if (final_count_reg == job_count_reg && !copy_active_reg && !copy_write_reg
-                            && chroma_job_reg == job_count_reg) begin
+                            && chroma_job == job_count_reg) begin
                             drain_reg <= drain_reg + 4'd1;
                             if (drain_reg == 4'd7) begin
                                 win_done  <= 1'b1;
@@ -872,8 +800,6 @@ module gv_fme (
             quarter_parity_reg <= 1'b0;
             tab_busy_reg       <= {TAGS{1'b0}};
             tab_ready_reg      <= {TAGS{1'b0}};
-            chroma_job_reg     <= 5'd0;
-            chroma_row_reg     <= 4'd0;
         end else begin
             if (in_take) begin
                 seq_index_reg      <= 5'd0;
@@ -907,16 +833,6 @@ module gv_fme (
             end
             if (pick_valid) begin
                 tab_busy_reg[pick_tag] <= 1'b0;
-            end
-            if (in_take) begin
-                chroma_job_reg <= 5'd0;
-                chroma_row_reg <= 4'd0;
-            end else if (issue_chroma) begin
-                chroma_row_reg <= chroma_row_reg + 4'd1;
-                if (chroma_row_reg == chroma_rows) begin
-                    chroma_row_reg <= 4'd0;
-                    chroma_job_reg <= chroma_job_reg + 5'd1;
-                end
             end
         end
     end
@@ -960,8 +876,7 @@ module gv_fme (
     wire unused_bits;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign unused_bits = &{1'b0, lane_out_valid, satd_valid, chroma_out_valid,
-                           chroma_geo[3:2], chroma_top[MV_W-1:7], co_geo[1:0]};
+    assign unused_bits = &{1'b0, lane_out_valid, satd_valid, chroma_wr_geo[1:0]};
 
     // BUSY
     integer n;
