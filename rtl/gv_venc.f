@@ -30,6 +30,7 @@ rtl/fme/gv_fme_jobs.v
 rtl/fme/gv_fme_lanes.v
 rtl/fme/gv_fme_pick.v
 rtl/fme/gv_fme_result.v
+rtl/fme/gv_fme_rows.v
 rtl/fme/gv_fme_satd.v
 rtl/fme/gv_fme_setup.v
 rtl/fme/gv_interp_chroma.v

@@ -360,71 +360,31 @@ module gv_fme (
         win_rd_dx     <= req_dx;
     end
 
-    // Copy of the half-step rows, four partitions deep, read in step with the window
-    reg          replay_req_reg;
-    reg  [6:0]   replay_req_addr_reg;
-    reg          replay_en_reg;
-    reg  [6:0]   replay_addr_reg;
-    wire [255:0] replay_data;
+    // LUMA ROWS
+    wire                 a_luma;
+    wire [4:0]           a_row;
+    wire [2:0]           a_tag;
+    wire [22*8-1:0]      row_now;
 
-    always @(posedge clk) begin
-        if (!rst_n || flush) begin
-            replay_req_reg <= 1'b0;
-            replay_en_reg  <= 1'b0;
-        end else begin
-            replay_req_reg <= issue_luma && tab_quarter[issue_tag_reg];
-            replay_en_reg  <= replay_req_reg;
-        end
-        replay_req_addr_reg <= {tab_job[issue_tag_reg][1:0], issue_row_reg + {4'd0, tab_base[issue_tag_reg]}};
-        replay_addr_reg     <= replay_req_addr_reg;
-    end
-
-    // Luma tags over the request register and the read latency
-    localparam ISSUE_LAT = `GV_WIN_RD_LAT + 1;
-
-    reg [ISSUE_LAT-1:0] a_valid_reg;
-    reg [4:0]           a_row_reg [0:ISSUE_LAT-1];
-    reg [2:0]           a_tag_reg [0:ISSUE_LAT-1];
-
-    always @(posedge clk) begin
-        if (!rst_n || flush) begin
-            a_valid_reg <= {ISSUE_LAT{1'b0}};
-        end else begin
-            a_valid_reg <= {a_valid_reg[ISSUE_LAT-2:0], issue_luma};
-        end
-        a_row_reg[0] <= issue_row_reg;
-        a_tag_reg[0] <= issue_tag_reg;
-        for (k = 1; k < ISSUE_LAT; k = k + 1) begin
-            a_row_reg[k] <= a_row_reg[k-1];
-            a_tag_reg[k] <= a_tag_reg[k-1];
-        end
-    end
-
-    wire       a_luma;
-    wire [4:0] a_row;
-    wire [2:0] a_tag;
-    wire       a_replay;
-
-    assign a_luma   = a_valid_reg[ISSUE_LAT-1];
-    assign a_row    = a_row_reg[ISSUE_LAT-1];
-    assign a_tag    = a_tag_reg[ISSUE_LAT-1];
-    assign a_replay = tab_quarter[a_tag];
-
-    gv_ram_1r1w #(
-        .WIDTH (256),
-        .DEPTH (128)
-    ) u_replay (
-        .clk     (clk),
-        .wr_en   (a_luma && !a_replay),
-        .wr_addr ({tab_job[a_tag][1:0], a_row}),
-        .wr_data (win_rd_data),
-        .rd_en   (replay_en_reg),
-        .rd_addr (replay_addr_reg),
-        .rd_data (replay_data)
+    gv_fme_rows u_rows (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .flush         (flush),
+        .issue         (issue_luma),
+        .issue_quarter (tab_quarter[issue_tag_reg]),
+        .issue_job     (tab_job[issue_tag_reg][1:0]),
+        .issue_base    (tab_base[issue_tag_reg]),
+        .issue_shift   (tab_shift[issue_tag_reg]),
+        .issue_row     (issue_row_reg),
+        .issue_tag     (issue_tag_reg),
+        .win_rd_data   (win_rd_data),
+        .row_valid     (a_luma),
+        .row_index     (a_row),
+        .row_tag       (a_tag),
+        .row_samples   (row_now)
     );
 
     // LANES
-    reg  [22*8-1:0]      row_now;
     wire                 o_valid;
     wire [3:0]           o_row;
     wire [2:0]           o_tag;
@@ -445,15 +405,7 @@ module gv_fme (
     wire [COST_W-1:0]    win_cost;
     wire [3:0]           win_lane;
 
-    // Rows are padded to the widest shift, so that every read is defined
-    wire [295:0] replay_padded;
-    wire [295:0] window_padded;
-
-    assign replay_padded = {40'd0, replay_data};
-    assign window_padded = {40'd0, win_rd_data};
-
     always @(*) begin
-        row_now = a_replay ? replay_padded[tab_shift[a_tag]*8 +: 22*8] : window_padded[tab_shift[a_tag]*8 +: 22*8];
         for (k = 0; k < LANES; k = k + 1) begin
             cost_x[k*MV_W +: MV_W] = tab_x[cost_tag][k];
             cost_y[k*MV_W +: MV_W] = tab_y[cost_tag][k];

@@ -13,6 +13,7 @@ rtl/fme/gv_fme_geometry.v
 rtl/fme/gv_fme_jobs.v
 rtl/fme/gv_fme_setup.v
 rtl/fme/gv_fme_result.v
+rtl/fme/gv_fme_rows.v
 rtl/fme/gv_fme_lanes.v
 rtl/fme/gv_fme.v
 rtl/chk/gv_fme_chk.sv
