@@ -25,6 +25,7 @@ rtl/fetch/gv_fetch_win_align.v
 rtl/fme/gv_fme.v
 rtl/fme/gv_fme_buf.v
 rtl/fme/gv_fme_chroma.v
+rtl/fme/gv_fme_copy.v
 rtl/fme/gv_fme_geometry.v
 rtl/fme/gv_fme_jobs.v
 rtl/fme/gv_fme_lanes.v

@@ -92,6 +92,6 @@ bind gv_fme gv_fme_chk u_gv_fme_chk (
     .chroma_valid    (u_chroma.out_valid),
     .chroma_expected (u_chroma.wr_en),
     .copy_start      (pick_valid && w_quarter),
-    .copy_active     (copy_active_reg),
+    .copy_active     (u_copy.active_reg),
     .flush           (flush)
 );

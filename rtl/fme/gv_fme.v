@@ -451,36 +451,6 @@ module gv_fme (
         .win_lane       (win_lane)
     );
 
-    // SCRATCH ROWS OF QUARTER STEPS
-    wire [LANES*128-1:0] scratch_wr_data;
-    wire [LANES*128-1:0] scratch_rd_data;
-    reg                  copy_active_reg;
-    reg  [3:0]           copy_row_reg;
-    reg  [3:0]           copy_lane_reg;
-    reg                  copy_parity_reg;
-    reg  [7:0]           copy_geo_reg;
-    reg  [1:0]           copy_cand_reg;
-    reg                  copy_write_reg;
-    reg  [3:0]           copy_wrow_reg;
-
-    assign scratch_wr_data = lane_rows;
-
-    gv_ram_1r1w #(
-        .WIDTH (LANES*128),
-        .DEPTH (32)
-    ) u_scratch (
-        .clk     (clk),
-        .wr_en   (o_valid && tab_quarter[o_tag]),
-        .wr_addr ({tab_parity[o_tag], o_row}),
-        .wr_data (scratch_wr_data),
-        .rd_en   (copy_active_reg),
-        .rd_addr ({copy_parity_reg, copy_row_reg}),
-        .rd_data (scratch_rd_data)
-    );
-
-    wire [127:0] copy_lane_data = copy_lane_reg[3] ? scratch_rd_data[(LANES-1)*128 +: 128]
-                                                   : scratch_rd_data[{1'b0, copy_lane_reg[2:0]}*128 +: 128];
-
     // STEP RESULTS
     wire [4:0]            w_job;
     wire [5:0]            w_part;
@@ -523,38 +493,35 @@ module gv_fme (
     end
 
     // WINNER COPY INTO THE PREDICTION BUFFER
-    reg [3:0] copy_last;
+    wire         copy_busy;
+    wire         copy_wr_en;
+    wire [7:0]   copy_wr_geo;
+    wire [1:0]   copy_wr_cand;
+    wire [3:0]   copy_wr_row;
+    wire [127:0] copy_wr_data;
 
-    always @(*) begin
-        copy_last = {copy_geo_reg[1:0], 2'b11};
-    end
-
-    always @(posedge clk) begin
-        if (!rst_n || flush) begin
-            copy_active_reg <= 1'b0;
-            copy_write_reg  <= 1'b0;
-        end else begin
-            copy_write_reg <= copy_active_reg;
-            if (pick_valid && w_quarter) begin
-                copy_active_reg <= 1'b1;
-            end else if (copy_active_reg && copy_row_reg == copy_last) begin
-                copy_active_reg <= 1'b0;
-            end
-        end
-    end
-
-    always @(posedge clk) begin
-        if (pick_valid && w_quarter) begin
-            copy_row_reg    <= 4'd0;
-            copy_lane_reg   <= win_lane;
-            copy_parity_reg <= tab_parity[pick_tag];
-            copy_geo_reg    <= tab_geo[pick_tag];
-            copy_cand_reg   <= w_cand;
-        end else if (copy_active_reg) begin
-            copy_row_reg <= copy_row_reg + 4'd1;
-        end
-        copy_wrow_reg <= copy_row_reg;
-    end
+    gv_fme_copy #(
+        .LANES (LANES)
+    ) u_copy (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .flush        (flush),
+        .row_en       (o_valid && tab_quarter[o_tag]),
+        .row_parity   (tab_parity[o_tag]),
+        .row_index    (o_row),
+        .row_data     (lane_rows),
+        .start        (pick_valid && w_quarter),
+        .start_lane   (win_lane),
+        .start_parity (tab_parity[pick_tag]),
+        .start_geo    (tab_geo[pick_tag]),
+        .start_cand   (w_cand),
+        .busy         (copy_busy),
+        .wr_en        (copy_wr_en),
+        .wr_geo       (copy_wr_geo),
+        .wr_cand      (copy_wr_cand),
+        .wr_row       (copy_wr_row),
+        .wr_data      (copy_wr_data)
+    );
 
     // PREDICTION BUFFER
     function [3:0] groups;
@@ -582,11 +549,11 @@ module gv_fme (
         .slot0            (buf_slot[0]),
         .slot1            (buf_slot[1]),
         .wr_buf           (wbuf_reg),
-        .luma_wr_en       (copy_write_reg),
-        .luma_wr_groups   (groups(copy_geo_reg[7:6], copy_geo_reg[3:2])),
-        .luma_wr_cand     (copy_cand_reg),
-        .luma_wr_row      ({copy_geo_reg[5:4], 2'd0} + copy_wrow_reg),
-        .luma_wr_data     (copy_lane_data << {copy_geo_reg[7:6], 5'd0}),
+        .luma_wr_en       (copy_wr_en),
+        .luma_wr_groups   (groups(copy_wr_geo[7:6], copy_wr_geo[3:2])),
+        .luma_wr_cand     (copy_wr_cand),
+        .luma_wr_row      ({copy_wr_geo[5:4], 2'd0} + copy_wr_row),
+        .luma_wr_data     (copy_wr_data << {copy_wr_geo[7:6], 5'd0}),
         .chroma_wr_en     (chroma_wr_en),
         .chroma_wr_groups (groups(chroma_wr_geo[7:6], chroma_wr_geo[3:2])),
         .chroma_wr_cand   (cand_of(chroma_wr_job)),
@@ -712,7 +679,7 @@ module gv_fme (
                         end
                     end
                     ST_WAIT: begin
-                        if (final_count_reg == job_count_reg && !copy_active_reg && !copy_write_reg
+                        if (final_count_reg == job_count_reg && !copy_busy
                             && chroma_job == job_count_reg) begin
                             drain_reg <= drain_reg + 4'd1;
                             if (drain_reg == 4'd7) begin
@@ -828,7 +795,7 @@ module gv_fme (
     wire unused_bits;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign unused_bits = &{1'b0, lane_out_valid, satd_valid, chroma_wr_geo[1:0]};
+    assign unused_bits = &{1'b0, lane_out_valid, satd_valid, chroma_wr_geo[1:0], copy_wr_geo[1:0]};
 
     // BUSY
     integer n;

@@ -8,6 +8,7 @@ rtl/fme/gv_interp_chroma.v
 rtl/fme/gv_fme_satd.v
 rtl/fme/gv_fme_buf.v
 rtl/fme/gv_fme_chroma.v
+rtl/fme/gv_fme_copy.v
 rtl/fme/gv_fme_pick.v
 rtl/fme/gv_fme_geometry.v
 rtl/fme/gv_fme_jobs.v
