@@ -47,6 +47,11 @@ module gv_fetch_win (
     localparam ALL_ROWS  = 84;
 
     integer i;
+    integer j;
+    integer s;
+    integer c;
+    integer b;
+    integer a;
 
     // strip to bank: the group entry follows the row's first group entry
     /* verilator lint_off UNUSEDSIGNAL */
@@ -140,9 +145,9 @@ module gv_fetch_win (
     end
 
     always @(posedge clk) begin
-        for (i = 0; i < 5; i = i + 1) begin
-            ime_bank_reg[i] <= ime_bank[i];
-            ime_mode_reg[i] <= ime_mode[i];
+        for (j = 0; j < 5; j = j + 1) begin
+            ime_bank_reg[j] <= ime_bank[j];
+            ime_mode_reg[j] <= ime_mode[j];
         end
     end
 
@@ -204,37 +209,90 @@ module gv_fetch_win (
         .bank2  (md_bank[2])
     );
 
-    // MD yields whenever FME reads a bank it needs
-    reg md_conflict;
+    // REQUEST STAGE
+    // The column arithmetic and bank selection take most of a cycle, so both ports register
+    // their result before the banks are addressed. A held MD request keeps its stage.
+    reg                fme_s1_en_reg;
+    reg                fme_s1_chroma_reg;
+    reg signed [13:0]  fme_s1_c0_reg;
+    reg [1:0]          fme_s1_t0_reg;
+    reg [6:0]          fme_s1_row_reg;
+    reg [6:0]          fme_s1_wmb_reg;
+    reg [3:0]          fme_s1_bank_reg [0:2];
+    reg                md_s1_valid_reg;
+    reg                md_s1_chroma_reg;
+    reg signed [13:0]  md_s1_c0_reg;
+    reg [1:0]          md_s1_t0_reg;
+    reg [6:0]          md_s1_row_reg;
+    reg [6:0]          md_s1_wmb_reg;
+    reg [3:0]          md_s1_bank_reg [0:2];
+    reg                md_conflict;
+    wire               md_fire;
+    wire               md_take;
 
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            fme_s1_en_reg   <= 1'b0;
+            md_s1_valid_reg <= 1'b0;
+        end else begin
+            fme_s1_en_reg <= fme_en;
+            if (md_ready) begin
+                md_s1_valid_reg <= md_valid;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        fme_s1_chroma_reg <= fme_chroma;
+        fme_s1_c0_reg     <= fme_c0;
+        fme_s1_t0_reg     <= fme_t0;
+        fme_s1_row_reg    <= fme_row;
+        fme_s1_wmb_reg    <= fme_wmb;
+        for (s = 0; s < 3; s = s + 1) begin
+            fme_s1_bank_reg[s] <= fme_bank[s];
+        end
+        if (md_take) begin
+            md_s1_chroma_reg <= md_chroma;
+            md_s1_c0_reg     <= md_c0;
+            md_s1_t0_reg     <= md_t0;
+            md_s1_row_reg    <= md_row;
+            md_s1_wmb_reg    <= md_wmb;
+            for (s = 0; s < 3; s = s + 1) begin
+                md_s1_bank_reg[s] <= md_bank[s];
+            end
+        end
+    end
+
+    // BANK ADDRESS
+    // MD yields whenever FME reads a bank it needs
     always @(*) begin
         md_conflict = 1'b0;
-        for (i = 0; i < 9; i = i + 1) begin
-            if (fme_en && fme_bank[i / 3] == md_bank[i % 3]) begin
+        for (c = 0; c < 9; c = c + 1) begin
+            if (fme_s1_en_reg && fme_s1_bank_reg[c / 3] == md_s1_bank_reg[c % 3]) begin
                 md_conflict = 1'b1;
             end
         end
     end
 
-    assign md_ready = !md_conflict;
-
-    wire md_fire = md_valid && md_ready;
+    assign md_fire  = md_s1_valid_reg && !md_conflict;
+    assign md_ready = !md_s1_valid_reg || !md_conflict;
+    assign md_take  = md_valid && md_ready;
 
     always @(*) begin
         cpy_bank_en = {NBANK{1'b0}};
-        for (i = 0; i < NBANK; i = i + 1) begin
-            cpy_bank_addr[i] = fme_row;
+        for (b = 0; b < NBANK; b = b + 1) begin
+            cpy_bank_addr[b] = fme_s1_row_reg;
         end
-        for (i = 0; i < 3; i = i + 1) begin
+        for (b = 0; b < 3; b = b + 1) begin
             if (md_fire) begin
-                cpy_bank_en[md_bank[i]]   = 1'b1;
-                cpy_bank_addr[md_bank[i]] = md_row;
+                cpy_bank_en[md_s1_bank_reg[b]]   = 1'b1;
+                cpy_bank_addr[md_s1_bank_reg[b]] = md_s1_row_reg;
             end
         end
-        for (i = 0; i < 3; i = i + 1) begin
-            if (fme_en) begin
-                cpy_bank_en[fme_bank[i]]   = 1'b1;
-                cpy_bank_addr[fme_bank[i]] = fme_row;
+        for (b = 0; b < 3; b = b + 1) begin
+            if (fme_s1_en_reg) begin
+                cpy_bank_en[fme_s1_bank_reg[b]]   = 1'b1;
+                cpy_bank_addr[fme_s1_bank_reg[b]] = fme_s1_row_reg;
             end
         end
     end
@@ -258,23 +316,23 @@ module gv_fetch_win (
             fme_en_reg  <= 1'b0;
             md_fire_reg <= 1'b0;
         end else begin
-            fme_en_reg  <= fme_en;
+            fme_en_reg  <= fme_s1_en_reg;
             md_fire_reg <= md_fire;
         end
     end
 
     always @(posedge clk) begin
-        fme_chroma_reg <= fme_chroma;
-        fme_c0_reg     <= fme_c0;
-        fme_t0_reg     <= fme_t0;
-        fme_wmb_reg    <= fme_wmb;
-        md_chroma_reg  <= md_chroma;
-        md_c0_reg      <= md_c0;
-        md_t0_reg      <= md_t0;
-        md_wmb_reg     <= md_wmb;
-        for (i = 0; i < 3; i = i + 1) begin
-            fme_bank_reg[i] <= fme_bank[i];
-            md_bank_reg[i]  <= md_bank[i];
+        fme_chroma_reg <= fme_s1_chroma_reg;
+        fme_c0_reg     <= fme_s1_c0_reg;
+        fme_t0_reg     <= fme_s1_t0_reg;
+        fme_wmb_reg    <= fme_s1_wmb_reg;
+        md_chroma_reg  <= md_s1_chroma_reg;
+        md_c0_reg      <= md_s1_c0_reg;
+        md_t0_reg      <= md_s1_t0_reg;
+        md_wmb_reg     <= md_s1_wmb_reg;
+        for (a = 0; a < 3; a = a + 1) begin
+            fme_bank_reg[a] <= fme_s1_bank_reg[a];
+            md_bank_reg[a]  <= md_s1_bank_reg[a];
         end
     end
 

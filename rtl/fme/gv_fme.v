@@ -289,6 +289,7 @@ module gv_fme (
 
     // WINDOW READS
     wire [4:0]  chroma_job;
+    wire        chroma_busy;
     wire [6:0]  chroma_dy;
     wire [7:0]  chroma_dx;
     wire        chroma_wr_en;
@@ -328,6 +329,7 @@ module gv_fme (
         .req_dx      (chroma_dx),
         .win_rd_data (win_rd_data),
         .job_reg     (chroma_job),
+        .busy        (chroma_busy),
         .wr_en       (chroma_wr_en),
         .wr_geo      (chroma_wr_geo),
         .wr_job      (chroma_wr_job),
@@ -348,7 +350,7 @@ module gv_fme (
     end
 
     // The request leaves from registers because the fetch unit's bank selection takes most of
-    // the cycle. Data is back GV_WIN_RD_LAT + 1 cycles after the issue.
+    // the cycle. Data is back GV_WIN_FME_RD_LAT + 1 cycles after the issue.
     always @(posedge clk) begin
         if (!rst_n || flush) begin
             win_rd_en <= 1'b0;
@@ -679,10 +681,12 @@ module gv_fme (
                         end
                     end
                     ST_WAIT: begin
+                        // At least eight cycles pass, and the last chroma row is written
                         if (final_count_reg == job_count_reg && !copy_busy
                             && chroma_job == job_count_reg) begin
-                            drain_reg <= drain_reg + 4'd1;
-                            if (drain_reg == 4'd7) begin
+                            if (drain_reg != 4'd7) begin
+                                drain_reg <= drain_reg + 4'd1;
+                            end else if (!chroma_busy) begin
                                 win_done  <= 1'b1;
                                 state_reg <= ST_FINISH;
                             end

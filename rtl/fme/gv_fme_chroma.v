@@ -21,6 +21,7 @@ module gv_fme_chroma #(
     output reg  [7:0]            req_dx,
     input  wire [255:0]          win_rd_data,
     output reg  [4:0]            job_reg,
+    output wire                  busy,
 
     // prediction rows
     output wire                  wr_en,
@@ -30,7 +31,7 @@ module gv_fme_chroma #(
     output wire [127:0]          wr_data
 );
 
-    localparam ISSUE_LAT = `GV_WIN_RD_LAT + 1;
+    localparam ISSUE_LAT = `GV_WIN_FME_RD_LAT + 1;
     localparam OUT_LAT   = 4;
 
     integer k;
@@ -150,6 +151,7 @@ module gv_fme_chroma #(
         end
     end
 
+    assign busy   = (tag_valid_reg != {ISSUE_LAT{1'b0}}) || (out_valid_reg != {OUT_LAT{1'b0}});
     assign wr_en  = out_valid_reg[OUT_LAT-1];
     assign wr_job = out_job_reg[OUT_LAT-1];
     assign wr_row = out_row_reg[OUT_LAT-1][2:0];

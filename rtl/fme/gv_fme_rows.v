@@ -23,27 +23,25 @@ module gv_fme_rows (
     output wire [22*8-1:0] row_samples
 );
 
-    localparam ISSUE_LAT = `GV_WIN_RD_LAT + 1;
+    localparam ISSUE_LAT = `GV_WIN_FME_RD_LAT + 1;
 
     integer k;
 
     // REPLAY READ
-    // The copy is read in step with the window, one cycle later for the request register.
-    reg        replay_req_reg;
-    reg  [6:0] replay_req_addr_reg;
-    reg        replay_en_reg;
-    reg  [6:0] replay_addr_reg;
+    // The copy is read in step with the window, so its read waits out the window latency.
+    reg [ISSUE_LAT-2:0] replay_en_reg;
+    reg [6:0]           replay_addr_reg [0:ISSUE_LAT-2];
 
     always @(posedge clk) begin
         if (!rst_n || flush) begin
-            replay_req_reg <= 1'b0;
-            replay_en_reg  <= 1'b0;
+            replay_en_reg <= {(ISSUE_LAT-1){1'b0}};
         end else begin
-            replay_req_reg <= issue && issue_quarter;
-            replay_en_reg  <= replay_req_reg;
+            replay_en_reg <= {replay_en_reg[ISSUE_LAT-3:0], issue && issue_quarter};
         end
-        replay_req_addr_reg <= {issue_job, issue_row + {4'd0, issue_base}};
-        replay_addr_reg     <= replay_req_addr_reg;
+        replay_addr_reg[0] <= {issue_job, issue_row + {4'd0, issue_base}};
+        for (k = 1; k < ISSUE_LAT - 1; k = k + 1) begin
+            replay_addr_reg[k] <= replay_addr_reg[k-1];
+        end
     end
 
     // TAGS OVER THE REQUEST REGISTER AND THE READ LATENCY
@@ -93,8 +91,8 @@ module gv_fme_rows (
         .wr_en   (row_valid && !back_quarter),
         .wr_addr ({job_reg[ISSUE_LAT-1], row_index}),
         .wr_data (win_rd_data),
-        .rd_en   (replay_en_reg),
-        .rd_addr (replay_addr_reg),
+        .rd_en   (replay_en_reg[ISSUE_LAT-2]),
+        .rd_addr (replay_addr_reg[ISSUE_LAT-2]),
         .rd_data (replay_data)
     );
 

@@ -137,7 +137,8 @@
 `define GV_MDI_W           81
 
 // WINDOW AND SOURCE READ LATENCY
-`define GV_WIN_RD_LAT      2
+`define GV_WIN_RD_LAT      2     // IME port
+`define GV_WIN_FME_RD_LAT  3     // FME port, and MD's first data
 `define GV_SRC_RD_LAT      1
 `define GV_BUF_RD_LAT      1
 

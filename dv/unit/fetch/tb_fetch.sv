@@ -547,8 +547,7 @@ module tb_fetch #(
                     fme_win_rd_dx <= dx;
                     @(posedge clk);
                     fme_win_rd_en <= 1'b0;
-                    @(posedge clk);
-                    @(posedge clk);
+                    repeat (`GV_WIN_FME_RD_LAT) @(posedge clk);
                     #0.1;
                     if (!killed(m.slot)) begin
                         for (int i = 0; i < 32; i++) begin

@@ -135,7 +135,8 @@ module tb_fme;
     end
 
     // SOURCE AND WINDOW PORTS
-    reg [255:0] win_stage;
+    // The window answers GV_WIN_FME_RD_LAT cycles after a request, random data in between
+    reg [255:0] win_stage [1:`GV_WIN_FME_RD_LAT-1];
 
     always @(posedge clk) begin
         if (src_rd_en) begin
@@ -155,13 +156,16 @@ module tb_fme;
                 errors++;
             end
             for (int c = 0; c < 32; c++) begin
-                win_stage[c*8 +: 8] <= win_rd_chroma ? fme_ref_c(16 * cur_mbx + dx + c, 8 * cur_mby + dy)
+                win_stage[1][c*8 +: 8] <= win_rd_chroma ? fme_ref_c(16 * cur_mbx + dx + c, 8 * cur_mby + dy)
                                                       : fme_ref_y(16 * cur_mbx + dx + c, 16 * cur_mby + dy);
             end
         end else begin
-            win_stage <= {8{$urandom}};
+            win_stage[1] <= {8{$urandom}};
         end
-        win_rd_data <= win_stage;
+        for (int d = 2; d < `GV_WIN_FME_RD_LAT; d++) begin
+            win_stage[d] <= win_stage[d-1];
+        end
+        win_rd_data <= win_stage[`GV_WIN_FME_RD_LAT-1];
     end
 
     always @(posedge clk) begin
