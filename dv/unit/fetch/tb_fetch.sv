@@ -360,6 +360,7 @@ module tb_fetch #(
     bit  ime_hold = 0;
     int  fme_reads = 40;
     int  md_reads = 16;
+    int  md_yields = 0;
     int  mbs_done = 0;
     int  mbs_handed = 0;
     longint lead_sum = 0;
@@ -378,6 +379,15 @@ module tb_fetch #(
         foreach (md_q[i]) if (md_q[i].slot == slot) return 1;
         return 0;
     endfunction
+
+    // an MD request held in the window's request stage while FME reads one of its banks
+    generate
+        if (INTER != 0) begin : g_yields
+            always @(posedge clk) begin
+                if (rst_n && dut.g_win.u_win.md_s1_valid_reg && !dut.g_win.u_win.md_fire) md_yields++;
+            end
+        end
+    endgenerate
 
     longint valid_since = -1;
     always @(posedge clk) begin
@@ -991,6 +1001,21 @@ module tb_fetch #(
             $error("read bursts per MB over the budget");
             errors++;
         end
+        // bank contention: long MD read runs overlap the FME reads of the next MB
+        ime_time = 100;
+        fme_reads = 40;
+        md_reads = 120;
+        md_yields = 0;
+        setup_frame(0, 96, 48, 1, 11);
+        send_frame(0, 1 << 20);
+        target += 6 * 3;
+        wait_quiet("bank contention", target);
+        $display("bank contention: MD yielded to FME in %0d cycles", md_yields);
+        if (INTER != 0 && md_yields == 0) begin
+            $error("FME and MD never contended for a bank");
+            errors++;
+        end
+
         for (int s = 0; s < NSLOT; s++) begin
             if (s != 2 && err_reports[s] != 0) begin
                 $error("unexpected error report on slot %0d", s);
