@@ -33,7 +33,10 @@ rtl/fme/gv_fme_pick.v
 rtl/fme/gv_fme_result.v
 rtl/fme/gv_fme_rows.v
 rtl/fme/gv_fme_satd.v
+rtl/fme/gv_fme_seq.v
 rtl/fme/gv_fme_setup.v
+rtl/fme/gv_fme_src.v
+rtl/fme/gv_fme_table.v
 rtl/fme/gv_interp_chroma.v
 rtl/fme/gv_interp_luma.v
 rtl/ime/gv_ime.v

@@ -113,70 +113,68 @@ module gv_fme (
         end
     endfunction
 
-    integer b;
     integer j;
 
     // STEP SEQUENCE
-    // Steps are prepared in the order half 0, half 1, half 2, quarter 0, half 3, quarter 1 and so
-    // on, so the half result of a partition is back before its quarter step is prepared.
-    reg [4:0]      seq_index_reg;
-    reg            seq_quarter_reg;
-    reg [4:0]      step_job;
-    reg            step_valid;
-    reg            seq_done;
-    reg [2:0]      prep_tag_reg;             // table entry prepared next
-    reg [2:0]      issue_tag_reg;            // table entry being issued
-    reg [TAGS-1:0] tab_busy_reg;             // prepared and not yet retired
-    reg [TAGS-1:0] tab_ready_reg;            // prepared and not yet issued
-    reg [4:0]      issue_row_reg;
-    reg            quarter_parity_reg;
-    wire           prep_fire;
-    wire           prep_skip;
+    wire [4:0] step_job;
+    wire       seq_quarter;
+    wire       seq_done;
+    wire       seq_idle;
+    wire       prep_fire;
+    wire [2:0] prep_tag;
+    wire       quarter_parity;
+    wire [2:0] issue_tag;
+    wire [4:0] issue_row;
+    wire       issue_luma;
+    reg  [4:0] step_rows;
+    reg        setup_ready;
+    wire       pick_valid;
+    wire [2:0] pick_tag;
+
+    gv_fme_seq #(
+        .TAGS (TAGS)
+    ) u_seq (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .flush          (flush),
+        .clear          (in_take),
+        .run            (state_reg == ST_RUN),
+        .job_count      (job_count_reg),
+        .setup_ready    (setup_ready),
+        .step_job       (step_job),
+        .quarter        (seq_quarter),
+        .done           (seq_done),
+        .prep_fire      (prep_fire),
+        .prep_tag       (prep_tag),
+        .parity         (quarter_parity),
+        .issue_last_row (step_rows),
+        .issue          (issue_luma),
+        .issue_tag      (issue_tag),
+        .issue_row      (issue_row),
+        .pick           (pick_valid),
+        .pick_tag       (pick_tag),
+        .idle           (seq_idle)
+    );
+
+    // PER-JOB RESULTS
+    wire [32*MV_W-1:0]             half_x_all;
+    wire [32*MV_W-1:0]             half_y_all;
+    wire [31:0]                    half_ready_all;
+    wire [31:0]                    half_top_all;
+    wire [32*4-1:0]                half_dx_all;
+    wire [31:0]                    final_ready_all;
+    wire [4:0]                     final_count;
+    wire [`GV_NUM_PART*2*MV_W-1:0] final_flat;
+    wire [4*COST_W-1:0]            cost_flat;
+
+    // The job list is read through a view of 32 entries, for the same reason as the results
+    reg [32*6-1:0] job_part_all;
+    integer        v;
 
     always @(*) begin
-        step_job   = seq_quarter_reg ? seq_index_reg - 5'd2 : seq_index_reg;
-        step_valid = seq_quarter_reg ? (seq_index_reg >= 5'd2) : (seq_index_reg < job_count_reg);
-        seq_done   = (seq_index_reg == job_count_reg + 5'd2);
-    end
-
-    // Per-job results
-    reg signed [MV_W-1:0] half_x_reg   [0:JOBS-1];
-    reg signed [MV_W-1:0] half_y_reg   [0:JOBS-1];
-    reg [JOBS-1:0]        half_ready_reg;
-    reg [JOBS-1:0]        final_ready_reg;
-    reg [JOBS-1:0]        half_top_reg;                // first window row of the half step, bit 0
-    reg [3:0]             half_dx_reg  [0:JOBS-1];     // window column of its reads, low bits
-    reg signed [MV_W-1:0] final_px_reg [0:`GV_NUM_PART-1];
-    reg signed [MV_W-1:0] final_py_reg [0:`GV_NUM_PART-1];
-    reg [4:0]             final_count_reg;
-    reg [COST_W-1:0]      cand_cost_reg [0:3];
-    reg [`GV_NUM_PART*2*MV_W-1:0] final_flat;
-
-    // Padded job tables
-    // A job number runs past the list while no step or chroma job is valid, so the tables are
-    // read through views of 32 entries whose spare entries are zero.
-    reg [32*6-1:0]    job_part_all;
-    reg [32*MV_W-1:0] half_x_all;
-    reg [32*MV_W-1:0] half_y_all;
-    reg [31:0]        half_ready_all;
-    reg [31:0]        half_top_all;
-    reg [32*4-1:0]    half_dx_all;
-    reg [31:0]        final_ready_all;
-    integer           v;
-
-    always @(*) begin
-        job_part_all    = {(32*6){1'b0}};
-        half_x_all      = {(32*MV_W){1'b0}};
-        half_y_all      = {(32*MV_W){1'b0}};
-        half_dx_all     = {(32*4){1'b0}};
-        half_ready_all  = {{(32-JOBS){1'b0}}, half_ready_reg};
-        half_top_all    = {{(32-JOBS){1'b0}}, half_top_reg};
-        final_ready_all = {{(32-JOBS){1'b0}}, final_ready_reg};
+        job_part_all = {(32*6){1'b0}};
         for (v = 0; v < JOBS; v = v + 1) begin
-            job_part_all[v*6 +: 6]       = job_part_reg[v];
-            half_x_all[v*MV_W +: MV_W]   = half_x_reg[v];
-            half_y_all[v*MV_W +: MV_W]   = half_y_reg[v];
-            half_dx_all[v*4 +: 4]        = half_dx_reg[v];
+            job_part_all[v*6 +: 6] = job_part_reg[v];
         end
     end
 
@@ -191,7 +189,6 @@ module gv_fme (
     wire [LANES*MV_W-1:0]  setup_y;
     wire [LANES-1:0]       setup_dx;
     wire [LANES-1:0]       setup_dy;
-    reg                    setup_ready;
 
     wire [64*`GV_IPART_W-1:0] ime_parts;   // padded to 64 partitions
 
@@ -206,18 +203,18 @@ module gv_fme (
     );
 
     always @(*) begin
-        if (seq_quarter_reg) begin
+        if (seq_quarter) begin
             setup_cx = half_x_all[step_job*MV_W +: MV_W];
             setup_cy = half_y_all[step_job*MV_W +: MV_W];
         end else begin
             setup_cx = ime_parts[setup_part*`GV_IPART_W +: MV_W];
             setup_cy = ime_parts[setup_part*`GV_IPART_W + MV_W +: MV_W];
         end
-        setup_ready = !seq_quarter_reg || half_ready_all[step_job];
+        setup_ready = !seq_quarter || half_ready_all[step_job];
     end
 
     gv_fme_setup u_setup (
-        .quarter  (seq_quarter_reg),
+        .quarter  (seq_quarter),
         .position (setup_geo[7:4]),
         .centre_x (setup_cx),
         .centre_y (setup_cy),
@@ -255,34 +252,28 @@ module gv_fme (
         setup_offset = setup_start[3:0] - half_dx_all[step_job*4 +: 4];
     end
 
-    always @(posedge clk) begin
-        if (prep_fire && !seq_quarter_reg) begin
-            half_top_reg[step_job] <= setup_top[0];
-            half_dx_reg[step_job]  <= (setup_start > 10'sd32) ? 4'd0 : setup_start[3:0];
-        end
-    end
 
     always @(posedge clk) begin
         if (prep_fire) begin
-            tab_job[prep_tag_reg]     <= step_job;
-            tab_quarter[prep_tag_reg] <= seq_quarter_reg;
-            tab_parity[prep_tag_reg]  <= quarter_parity_reg;
-            tab_geo[prep_tag_reg]     <= setup_geo;
-            tab_top[prep_tag_reg]     <= setup_top;
-            tab_start[prep_tag_reg]   <= (setup_start > 10'sd32) ? 10'sd32 : setup_start;
-            tab_base[prep_tag_reg]    <= setup_base;
-            if (seq_quarter_reg) begin
-                tab_shift[prep_tag_reg] <= setup_offset;
+            tab_job[prep_tag]     <= step_job;
+            tab_quarter[prep_tag] <= seq_quarter;
+            tab_parity[prep_tag]  <= quarter_parity;
+            tab_geo[prep_tag]     <= setup_geo;
+            tab_top[prep_tag]     <= setup_top;
+            tab_start[prep_tag]   <= (setup_start > 10'sd32) ? 10'sd32 : setup_start;
+            tab_base[prep_tag]    <= setup_base;
+            if (seq_quarter) begin
+                tab_shift[prep_tag] <= setup_offset;
             end else begin
-                tab_shift[prep_tag_reg] <= (setup_start > 10'sd32) ? setup_start[3:0] : 4'd0;
+                tab_shift[prep_tag] <= (setup_start > 10'sd32) ? setup_start[3:0] : 4'd0;
             end
-            tab_dx[prep_tag_reg]      <= setup_dx;
-            tab_dy[prep_tag_reg]      <= setup_dy;
+            tab_dx[prep_tag]      <= setup_dx;
+            tab_dy[prep_tag]      <= setup_dy;
             for (k = 0; k < LANES; k = k + 1) begin
-                tab_fx[prep_tag_reg][2*k +: 2] <= setup_x[k*MV_W +: 2];
-                tab_fy[prep_tag_reg][2*k +: 2] <= setup_y[k*MV_W +: 2];
-                tab_x[prep_tag_reg][k]         <= setup_x[k*MV_W +: MV_W];
-                tab_y[prep_tag_reg][k]         <= setup_y[k*MV_W +: MV_W];
+                tab_fx[prep_tag][2*k +: 2] <= setup_x[k*MV_W +: 2];
+                tab_fy[prep_tag][2*k +: 2] <= setup_y[k*MV_W +: 2];
+                tab_x[prep_tag][k]         <= setup_x[k*MV_W +: MV_W];
+                tab_y[prep_tag][k]         <= setup_y[k*MV_W +: MV_W];
             end
         end
     end
@@ -301,14 +292,11 @@ module gv_fme (
     reg        req_en;
     reg [6:0]  req_dy;
     reg [7:0]  req_dx;
-    reg [4:0]  step_rows;
-    wire       issue_luma;
     wire       issue_window;
     wire       issue_chroma;
 
     // Half steps read the window, quarter steps the copy, and chroma takes the free window cycles
-    assign issue_luma   = (state_reg == ST_RUN) && tab_ready_reg[issue_tag_reg];
-    assign issue_window = issue_luma && !tab_quarter[issue_tag_reg];
+    assign issue_window = issue_luma && !tab_quarter[issue_tag];
     assign final_all    = {{((64-`GV_NUM_PART)*2*MV_W){1'b0}}, final_flat};
 
     gv_fme_chroma #(
@@ -338,14 +326,14 @@ module gv_fme (
     );
 
     always @(*) begin
-        step_rows = {1'b0, tab_geo[issue_tag_reg][1:0], 2'b11} + 5'd6;   // last row H + 5
+        step_rows = {1'b0, tab_geo[issue_tag][1:0], 2'b11} + 5'd6;   // last row H + 5
         req_en    = issue_window || issue_chroma;
         if (issue_chroma) begin
             req_dy = chroma_dy;
             req_dx = chroma_dx;
         end else begin
-            req_dy = tab_top[issue_tag_reg][6:0] + {2'd0, issue_row_reg};
-            req_dx = tab_start[issue_tag_reg][7:0];
+            req_dy = tab_top[issue_tag][6:0] + {2'd0, issue_row};
+            req_dx = tab_start[issue_tag][7:0];
         end
     end
 
@@ -373,12 +361,12 @@ module gv_fme (
         .rst_n         (rst_n),
         .flush         (flush),
         .issue         (issue_luma),
-        .issue_quarter (tab_quarter[issue_tag_reg]),
-        .issue_job     (tab_job[issue_tag_reg][1:0]),
-        .issue_base    (tab_base[issue_tag_reg]),
-        .issue_shift   (tab_shift[issue_tag_reg]),
-        .issue_row     (issue_row_reg),
-        .issue_tag     (issue_tag_reg),
+        .issue_quarter (tab_quarter[issue_tag]),
+        .issue_job     (tab_job[issue_tag][1:0]),
+        .issue_base    (tab_base[issue_tag]),
+        .issue_shift   (tab_shift[issue_tag]),
+        .issue_row     (issue_row),
+        .issue_tag     (issue_tag),
         .win_rd_data   (win_rd_data),
         .row_valid     (a_luma),
         .row_index     (a_row),
@@ -392,7 +380,6 @@ module gv_fme (
     wire [2:0]           o_tag;
     wire [7:0]           o_geo;
     wire [3:0]           o_src_row;
-    reg  [127:0]         src_rows_reg [0:15];
     wire [127:0]         o_src;
     wire [LANES*128-1:0] lane_rows;
     wire [LANES-1:0]     lane_out_valid;
@@ -400,10 +387,7 @@ module gv_fme (
     wire [2:0]           cost_tag;
     reg  [LANES*MV_W-1:0] cost_x;
     reg  [LANES*MV_W-1:0] cost_y;
-    reg  [LB_W-1:0]      odd_reg [0:11];
-    reg  [12*LB_W-1:0]   odd_flat;
-    wire                 pick_valid;
-    wire [2:0]           pick_tag;
+    wire [12*LB_W-1:0]   odd_flat;
     wire [COST_W-1:0]    win_cost;
     wire [3:0]           win_lane;
 
@@ -412,14 +396,38 @@ module gv_fme (
             cost_x[k*MV_W +: MV_W] = tab_x[cost_tag][k];
             cost_y[k*MV_W +: MV_W] = tab_y[cost_tag][k];
         end
-        for (k = 0; k < 12; k = k + 1) begin
-            odd_flat[k*LB_W +: LB_W] = odd_reg[k];
-        end
     end
 
     assign o_geo     = tab_geo[o_tag];
     assign o_src_row = {o_geo[5:4], 2'd0} + o_row;
-    assign o_src     = src_rows_reg[o_src_row] >> {o_geo[7:6], 5'd0};
+
+    // SOURCE ROWS AND LAMBDA
+    wire       src_en;
+    wire [3:0] src_row;
+
+    gv_fme_src #(
+        .LB_W (LB_W)
+    ) u_src (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .start       (in_take),
+        .run         (state_reg == ST_RUN),
+        .qp          (in_qp),
+        .src_rd_en   (src_en),
+        .src_rd_row  (src_row),
+        .src_rd_data (src_rd_data),
+        .row         (o_src_row),
+        .column      (o_geo[7:6]),
+        .row_data    (o_src),
+        .odd         (odd_flat)
+    );
+
+    always @(*) begin
+        src_rd_en     = src_en;
+        src_rd_slot   = src_slot_reg;
+        src_rd_chroma = 1'b0;
+        src_rd_row    = src_row;
+    end
 
     gv_fme_lanes u_lanes (
         .clk            (clk),
@@ -460,7 +468,6 @@ module gv_fme (
     wire signed [MV_W-1:0] w_y;
     wire [1:0]            w_cand;
     wire                  w_quarter;
-    wire [COST_W:0]       w_cand_sum;
 
     assign w_job      = tab_job[pick_tag];
     assign w_part     = job_part_all[w_job*6 +: 6];
@@ -468,31 +475,36 @@ module gv_fme (
     assign w_quarter  = tab_quarter[pick_tag];
     assign w_x        = win_lane[3] ? tab_x[pick_tag][LANES-1] : tab_x[pick_tag][{1'b0, win_lane[2:0]}];
     assign w_y        = win_lane[3] ? tab_y[pick_tag][LANES-1] : tab_y[pick_tag][{1'b0, win_lane[2:0]}];
-    assign w_cand_sum = {1'b0, cand_cost_reg[w_cand]} + {1'b0, win_cost};
 
-
-    always @(posedge clk) begin
-        if (in_take) begin
-            half_ready_reg  <= {JOBS{1'b0}};
-            final_ready_reg <= {JOBS{1'b0}};
-            final_count_reg <= 5'd0;
-            for (k = 0; k < 4; k = k + 1) begin
-                cand_cost_reg[k] <= {COST_W{1'b0}};
-            end
-        end else if (pick_valid) begin
-            if (w_quarter) begin
-                final_ready_reg[w_job] <= 1'b1;
-                final_px_reg[w_part]   <= w_x;
-                final_py_reg[w_part]  <= w_y;
-                final_count_reg       <= final_count_reg + 5'd1;
-                cand_cost_reg[w_cand] <= w_cand_sum[COST_W] ? {COST_W{1'b1}} : w_cand_sum[COST_W-1:0];
-            end else begin
-                half_x_reg[w_job]     <= w_x;
-                half_y_reg[w_job]     <= w_y;
-                half_ready_reg[w_job] <= 1'b1;
-            end
-        end
-    end
+    gv_fme_table #(
+        .MV_W   (MV_W),
+        .JOBS   (JOBS),
+        .COST_W (COST_W)
+    ) u_table (
+        .clk          (clk),
+        .clear        (in_take),
+        .half_wr      (prep_fire && !seq_quarter),
+        .half_wr_job  (step_job),
+        .half_wr_top  (setup_top[0]),
+        .half_wr_dx   ((setup_start > 10'sd32) ? 4'd0 : setup_start[3:0]),
+        .pick         (pick_valid),
+        .pick_quarter (w_quarter),
+        .pick_job     (w_job),
+        .pick_part    (w_part),
+        .pick_cand    (w_cand),
+        .pick_x       (w_x),
+        .pick_y       (w_y),
+        .pick_cost    (win_cost),
+        .half_x       (half_x_all),
+        .half_y       (half_y_all),
+        .half_ready   (half_ready_all),
+        .half_top     (half_top_all),
+        .half_dx      (half_dx_all),
+        .final_ready  (final_ready_all),
+        .final_count  (final_count),
+        .final_mv     (final_flat),
+        .cand_cost    (cost_flat)
+    );
 
     // WINNER COPY INTO THE PREDICTION BUFFER
     wire         copy_busy;
@@ -569,69 +581,8 @@ module gv_fme (
         .rd_data          (pred_rd_data)
     );
 
-    // SOURCE ROWS AND LAMBDA
-    wire [8:0] in_lambda;
-
-    // The quantizer step is not needed here
-    /* verilator lint_off UNUSEDSIGNAL */
-    wire [11:0] in_qstep;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    gv_me_lambda u_lambda (
-        .qp            (in_qp),
-        .lambda_motion (in_lambda),
-        .qstep         (in_qstep)
-    );
-
-    reg [4:0] load_row_reg;
-    reg       load_capture_reg;
-    reg [3:0] load_capture_row_reg;
-    reg [8:0] lambda_reg;
-
-    always @(*) begin
-        src_rd_en     = (state_reg == ST_RUN) && !load_row_reg[4];
-        src_rd_slot   = src_slot_reg;
-        src_rd_chroma = 1'b0;
-        src_rd_row    = load_row_reg[3:0];
-    end
-
-    always @(posedge clk) begin
-        load_capture_reg     <= src_rd_en;
-        load_capture_row_reg <= load_row_reg[3:0];
-        if (load_capture_reg) begin
-            src_rows_reg[load_capture_row_reg] <= src_rd_data;
-        end
-        if (in_take) begin
-            lambda_reg <= in_lambda;
-        end
-    end
-
-    genvar odd;
-
-    generate
-        for (odd = 0; odd < 12; odd = odd + 1) begin : g_odd
-            localparam [LB_W-1:0] LENGTH = 2 * odd + 1;
-
-            always @(posedge clk) begin
-                if (state_reg == ST_RUN) begin
-                    odd_reg[odd] <= {{(LB_W-9){1'b0}}, lambda_reg} * LENGTH;
-                end
-            end
-        end
-    endgenerate
-
     // RESULT
-    wire [`GV_FR_W-1:0]                 result;
-    reg  [4*COST_W-1:0]                 cost_flat;
-
-    always @(*) begin
-        for (b = 0; b < `GV_NUM_PART; b = b + 1) begin
-            final_flat[b*2*MV_W +: 2*MV_W] = {final_py_reg[b], final_px_reg[b]};
-        end
-        for (b = 0; b < 4; b = b + 1) begin
-            cost_flat[b*COST_W +: COST_W] = cand_cost_reg[b];
-        end
-    end
+    wire [`GV_FR_W-1:0] result;
 
     gv_fme_result u_result (
         .final_mv   (final_flat),
@@ -656,7 +607,6 @@ module gv_fme (
     always @(posedge clk) begin
         if (!rst_n) begin
             state_reg          <= ST_IDLE;
-            load_row_reg       <= 5'd0;
             drain_reg          <= 4'd0;
             win_done           <= 1'b0;
         end else begin
@@ -667,22 +617,18 @@ module gv_fme (
                 case (state_reg)
                     ST_IDLE: begin
                         if (in_take) begin
-                            state_reg    <= in_pframe ? ST_RUN : ST_PASS;
-                            load_row_reg <= 5'd0;
+                            state_reg <= in_pframe ? ST_RUN : ST_PASS;
                         end
                     end
                     ST_RUN: begin
-                        if (!load_row_reg[4]) begin
-                            load_row_reg <= load_row_reg + 5'd1;
-                        end
-                        if (seq_done && tab_busy_reg == {TAGS{1'b0}}) begin
+                        if (seq_done && seq_idle) begin
                             drain_reg <= 4'd0;
                             state_reg <= ST_WAIT;
                         end
                     end
                     ST_WAIT: begin
                         // At least eight cycles pass, and the last chroma row is written
-                        if (final_count_reg == job_count_reg && !copy_busy
+                        if (final_count == job_count_reg && !copy_busy
                             && chroma_job == job_count_reg) begin
                             if (drain_reg != 4'd7) begin
                                 drain_reg <= drain_reg + 4'd1;
@@ -704,58 +650,6 @@ module gv_fme (
                         end
                     end
                 endcase
-            end
-        end
-    end
-
-    // Step preparation, issue and retirement
-    assign prep_fire = (state_reg == ST_RUN) && !seq_done && step_valid && setup_ready
-                    && !tab_busy_reg[prep_tag_reg];
-    assign prep_skip = (state_reg == ST_RUN) && !seq_done && !step_valid;
-
-    always @(posedge clk) begin
-        if (!rst_n || flush) begin
-            seq_index_reg      <= 5'd0;
-            seq_quarter_reg    <= 1'b0;
-            prep_tag_reg       <= 3'd0;
-            issue_tag_reg      <= 3'd0;
-            issue_row_reg      <= 5'd0;
-            quarter_parity_reg <= 1'b0;
-            tab_busy_reg       <= {TAGS{1'b0}};
-            tab_ready_reg      <= {TAGS{1'b0}};
-        end else begin
-            if (in_take) begin
-                seq_index_reg      <= 5'd0;
-                seq_quarter_reg    <= 1'b0;
-                prep_tag_reg       <= 3'd0;
-                issue_tag_reg      <= 3'd0;
-                issue_row_reg      <= 5'd0;
-                quarter_parity_reg <= 1'b0;
-            end
-            if (prep_fire || prep_skip) begin
-                seq_quarter_reg <= !seq_quarter_reg;
-                if (seq_quarter_reg) begin
-                    seq_index_reg <= seq_index_reg + 5'd1;
-                end
-            end
-            if (prep_fire) begin
-                prep_tag_reg                <= prep_tag_reg + 3'd1;
-                tab_busy_reg[prep_tag_reg]  <= 1'b1;
-                tab_ready_reg[prep_tag_reg] <= 1'b1;
-                if (seq_quarter_reg) begin
-                    quarter_parity_reg <= !quarter_parity_reg;
-                end
-            end
-            if (issue_luma) begin
-                issue_row_reg <= issue_row_reg + 5'd1;
-                if (issue_row_reg == step_rows) begin
-                    issue_row_reg                <= 5'd0;
-                    issue_tag_reg                <= issue_tag_reg + 3'd1;
-                    tab_ready_reg[issue_tag_reg] <= 1'b0;
-                end
-            end
-            if (pick_valid) begin
-                tab_busy_reg[pick_tag] <= 1'b0;
             end
         end
     end

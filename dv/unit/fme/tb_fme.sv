@@ -174,7 +174,7 @@ module tb_fme;
 
     // Every lane pick retires a step in flight, so none may follow a kill
     always @(posedge clk) begin
-        if (rst_n && u_dut.pick_valid && !u_dut.tab_busy_reg[u_dut.pick_tag]) begin
+        if (rst_n && u_dut.pick_valid && !u_dut.u_seq.busy_reg[u_dut.pick_tag]) begin
             $error("lane pick of step tag %0d, which is not in flight", u_dut.pick_tag);
             errors++;
         end

@@ -6,6 +6,7 @@ rtl/ime/gv_me_lambda.v
 rtl/fme/gv_interp_luma.v
 rtl/fme/gv_interp_chroma.v
 rtl/fme/gv_fme_satd.v
+rtl/fme/gv_fme_seq.v
 rtl/fme/gv_fme_buf.v
 rtl/fme/gv_fme_chroma.v
 rtl/fme/gv_fme_copy.v
@@ -13,6 +14,8 @@ rtl/fme/gv_fme_pick.v
 rtl/fme/gv_fme_geometry.v
 rtl/fme/gv_fme_jobs.v
 rtl/fme/gv_fme_setup.v
+rtl/fme/gv_fme_src.v
+rtl/fme/gv_fme_table.v
 rtl/fme/gv_fme_result.v
 rtl/fme/gv_fme_rows.v
 rtl/fme/gv_fme_lanes.v
