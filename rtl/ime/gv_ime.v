@@ -272,22 +272,17 @@ module gv_ime (
         src_rd_slot   = src_slot_reg;
     end
 
-    // Source rows are read one cycle after the window rows, so both land together.
-    reg       src_pending_reg;
-    reg [3:0] src_row_reg;
-
-    always @(posedge clk) begin
-        if (!rst_n || cur_killed) begin
-            src_pending_reg <= 1'b0;
-        end else begin
-            src_pending_reg <= issue && (issue_dy_reg == 6'd0);
-        end
-        src_row_reg <= issue_row_reg;
-    end
+    // Source rows are read with the window rows and registered, so both land together and the
+    // source buffer's read data does not feed the SAD lanes directly.
+    reg [127:0] src_data_reg;
 
     always @(*) begin
-        src_rd_en  = src_pending_reg;
-        src_rd_row = src_row_reg;
+        src_rd_en  = issue && (issue_dy_reg == 6'd0);
+        src_rd_row = issue_row_reg;
+    end
+
+    always @(posedge clk) begin
+        src_data_reg <= src_rd_data;
     end
 
     // Window data tags, GV_WIN_RD_LAT cycles
@@ -311,12 +306,12 @@ module gv_ime (
     reg [127:0] cur_row;
 
     always @(*) begin
-        cur_row = (tag_dy_reg[1] == 6'd0) ? src_rd_data : cur_rows_reg[tag_row_reg[1]];
+        cur_row = (tag_dy_reg[1] == 6'd0) ? src_data_reg : cur_rows_reg[tag_row_reg[1]];
     end
 
     always @(posedge clk) begin
         if (tag_valid_reg[1] && tag_dy_reg[1] == 6'd0) begin
-            cur_rows_reg[tag_row_reg[1]] <= src_rd_data;
+            cur_rows_reg[tag_row_reg[1]] <= src_data_reg;
         end
     end
 
