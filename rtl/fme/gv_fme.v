@@ -337,8 +337,9 @@ module gv_fme (
         end
     end
 
-    // The request leaves from registers because the fetch unit's bank selection takes most of
-    // the cycle. Data is back GV_WIN_FME_RD_LAT + 1 cycles after the issue.
+    // The request leaves from registers, so the chroma vector selection and the fetch unit's
+    // column arithmetic do not share a cycle. Data is back GV_WIN_FME_RD_LAT + 1 cycles after
+    // the issue.
     always @(posedge clk) begin
         if (!rst_n || flush) begin
             win_rd_en <= 1'b0;
