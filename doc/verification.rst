@@ -620,10 +620,25 @@ reasoning.
 * tp_1080p measures one clip at one QP with early skip off, and times each
   frame from its first source read to the host's pop, so the figure is per
   frame, not steady state.
-* Synthesis of the default build misses the clock by 94 ps by the
-  synthesis estimate (``make synth``), on a path from FME's window request
-  to the fetch unit's bank address. Place and route (``make pnr``) is not
-  built.
+* Synthesis of the default build at the slow corner (``make synth``) gives
+  1,077,502 cells, 205,453 of them registers, and an area of 157,802 um2.
+  It meets the 2.604 ns clock with 94 ps to spare by the synthesis
+  estimate, short of the 260 ps (a tenth of the period) we aim at for
+  layout. The estimate's path report, which ``make synth`` does not print,
+  puts the four worst register paths in rate control and MD:
+
+  - ``u_rc.work_stream_reg`` to ``u_rc.zone_reg``, 94 ps, 45 cells,
+  - ``u_md.u_code.u_tq.u_dc.div_reg`` to ``range_8``, 103 ps, 43 cells,
+  - ``u_md.u_pred.g_skipmc.u_skipmc.luma_row`` to ``u_md.u_pred.skip_ssd_l``,
+    106 ps, 43 cells,
+  - ``u_md.u_code.u_tq.v_reg`` to ``range_6``, 107 ps, 37 cells.
+
+  The estimate shows four paths of each kind, so paths of the front end
+  with less than 260 ps may remain. Timed without the buffers that layout
+  adds to nets of high fan-out, the fetch unit's reader-pointer search
+  (from ``ptr_reg`` to the window fill start in ``u_rd``) is the worst path
+  of the design, so it needs a look after placement. Place and route
+  (``make pnr``) is not built.
 * The control unit's context table and the deblocking working array
   (5,120 bits) are in flops, against the rule that arrays over 4,096 bits
   are macros. ``make synth`` raises the memory limit for the latter.
@@ -647,9 +662,11 @@ reasoning.
   covers it.
 * The writer moves one byte a cycle. A 3,200-bit macroblock with the worst
   emulation prevention takes about 600 cycles by count, not by test.
-* gv_md.v (1,361 lines), gv_ctrl_stream.v and gv_fme.v are over the
-  600-line split guideline. Synthesis lint still warns of 16 reads that can
-  pass the end of arrays whose size is not a power of two in IME and FME.
+* gv_md.v (1,361 lines) and gv_ctrl_stream.v are over the 600-line split
+  guideline, and gv_fme.v has 614 lines of logic after its split.
+  Synthesis lint still warns of reads that can pass the end of arrays whose
+  size is not a power of two in gv_cavlc_len.v, gv_dbf.v and gv_bsw.v (and
+  gv_odma.v in the single-stream build).
 
 Gaps and weaknesses that no test reports as a failure:
 

@@ -92,7 +92,7 @@ Stage cycles per macroblock, measured by the unit tests (`make unit`):
 | --- | --- | --- |
 | Fetch, read bursts per MB | 27 | 27.00 |
 | IME | 600 | 559 |
-| FME | 560 | 536 |
+| FME | 560 | 538 |
 | MD, first decision, worst and mean | 640 | 521 and 440 |
 | DBF, between MB starts | 400 | 320 |
 
@@ -102,10 +102,10 @@ Not yet measured or not met, with the reasons in the known-issues list of
 - The 60-frame rate target has no test, because MB-level rate control is
   not built. The pruning target is measured only by hand with the model.
 - Synthesis of the default build at the slow corner with the RAMs as black
-  boxes (`make synth`): 1,073,405 cells, 205,113 of them registers, area
-  157,571 um2, and the 2.604 ns clock missed by 94 ps by the synthesis
-  estimate. The worst path runs from FME's window request into the fetch
-  unit's bank address.
+  boxes (`make synth`): 1,077,502 cells, 205,453 of them registers, area
+  157,802 um2, and the 2.604 ns clock met with 94 ps to spare by the
+  synthesis estimate, short of the 260 ps aimed at for layout. The worst
+  path runs through rate control's zone selection.
 - The context table of the control unit and the deblocking working array are
   in flops, not RAM macros. Place and route has not been run.
 - MB-level rate control is not built. Line and branch coverage has not been
