@@ -147,9 +147,11 @@ module gv_fme_lanes (
     endgenerate
 
     // Step tag alongside the SATD pipeline
+    // The vector costs are registered one cycle ahead of the SATD, so the tag one stage earlier
+    // selects their vectors.
     reg [2:0] r_tag_reg [0:3];
 
-    assign cost_tag = r_tag_reg[3];
+    assign cost_tag = r_tag_reg[2];
 
     always @(posedge clk) begin
         r_tag_reg[0] <= o_tag;
@@ -170,6 +172,7 @@ module gv_fme_lanes (
             wire signed [11:0] delta_x;
             wire signed [11:0] delta_y;
             wire [LB_W:0]      bits;
+            reg  [LB_W:0]      bits_reg;
 
             assign delta_x = {{2{cost_x[lane*MV_W + MV_W-1]}}, cost_x[lane*MV_W +: MV_W]}
                            - {{2{pred_x[MV_W-1]}}, pred_x};
@@ -182,10 +185,11 @@ module gv_fme_lanes (
             wire [1:0] fraction;
             /* verilator lint_on UNUSEDSIGNAL */
 
-            assign fraction = bits[1:0];
+            assign fraction = bits_reg[1:0];
 
             always @(posedge clk) begin
-                lane_cost_reg[lane] <= satd_value[lane] + {{(COST_W-LB_W+1){1'b0}}, bits[LB_W:2]};
+                bits_reg            <= bits;
+                lane_cost_reg[lane] <= satd_value[lane] + {{(COST_W-LB_W+1){1'b0}}, bits_reg[LB_W:2]};
             end
         end
     endgenerate
