@@ -25,16 +25,23 @@ rtl/fetch/gv_fetch_win_addr.v
 rtl/fetch/gv_fetch_win_align.v
 rtl/fme/gv_fme.v
 rtl/fme/gv_fme_buf.v
+rtl/fme/gv_fme_chroma.v
+rtl/fme/gv_fme_copy.v
 rtl/fme/gv_fme_geometry.v
 rtl/fme/gv_fme_jobs.v
 rtl/fme/gv_fme_lanes.v
 rtl/fme/gv_fme_pick.v
 rtl/fme/gv_fme_result.v
+rtl/fme/gv_fme_rows.v
 rtl/fme/gv_fme_satd.v
+rtl/fme/gv_fme_seq.v
 rtl/fme/gv_fme_setup.v
+rtl/fme/gv_fme_src.v
+rtl/fme/gv_fme_table.v
 rtl/fme/gv_interp_chroma.v
 rtl/fme/gv_interp_luma.v
 rtl/ime/gv_ime.v
+rtl/ime/gv_ime_mcost.v
 rtl/ime/gv_ime_min.v
 rtl/ime/gv_ime_pred.v
 rtl/ime/gv_ime_sad.v

@@ -135,7 +135,8 @@ module tb_fme;
     end
 
     // SOURCE AND WINDOW PORTS
-    reg [255:0] win_stage;
+    // The window answers GV_WIN_FME_RD_LAT cycles after a request, random data in between
+    reg [255:0] win_stage [1:`GV_WIN_FME_RD_LAT-1];
 
     always @(posedge clk) begin
         if (src_rd_en) begin
@@ -145,7 +146,8 @@ module tb_fme;
         end else begin
             src_rd_data <= {4{$urandom}};
         end
-        if (win_rd_en) begin
+        // The request is registered, so its value before the first reset edge is arbitrary
+        if (rst_n && win_rd_en) begin
             automatic int dy = $signed(win_rd_dy);
             automatic int dx = $signed(win_rd_dx);
             if (dx < -48 || dx > 32 || (!win_rd_chroma && (dy < -20 || dy > 35)) ||
@@ -154,13 +156,16 @@ module tb_fme;
                 errors++;
             end
             for (int c = 0; c < 32; c++) begin
-                win_stage[c*8 +: 8] <= win_rd_chroma ? fme_ref_c(16 * cur_mbx + dx + c, 8 * cur_mby + dy)
+                win_stage[1][c*8 +: 8] <= win_rd_chroma ? fme_ref_c(16 * cur_mbx + dx + c, 8 * cur_mby + dy)
                                                       : fme_ref_y(16 * cur_mbx + dx + c, 16 * cur_mby + dy);
             end
         end else begin
-            win_stage <= {8{$urandom}};
+            win_stage[1] <= {8{$urandom}};
         end
-        win_rd_data <= win_stage;
+        for (int d = 2; d < `GV_WIN_FME_RD_LAT; d++) begin
+            win_stage[d] <= win_stage[d-1];
+        end
+        win_rd_data <= win_stage[`GV_WIN_FME_RD_LAT-1];
     end
 
     always @(posedge clk) begin
@@ -169,7 +174,7 @@ module tb_fme;
 
     // Every lane pick retires a step in flight, so none may follow a kill
     always @(posedge clk) begin
-        if (rst_n && u_dut.pick_valid && !u_dut.tab_busy_reg[u_dut.pick_tag]) begin
+        if (rst_n && u_dut.pick_valid && !u_dut.u_seq.busy_reg[u_dut.pick_tag]) begin
             $error("lane pick of step tag %0d, which is not in flight", u_dut.pick_tag);
             errors++;
         end
