@@ -9,6 +9,8 @@ rtl/common/gv_fifo.v
 rtl/common/gv_ram_1r1w.v
 rtl/ctrl/gv_ctrl.v
 rtl/ctrl/gv_ctrl_axil.v
+rtl/ctrl/gv_ctrl_cfg.v
+rtl/ctrl/gv_ctrl_regs.v
 rtl/ctrl/gv_ctrl_seq.v
 rtl/ctrl/gv_ctrl_stream.v
 rtl/dbf/gv_dbf.v

@@ -191,7 +191,7 @@ module gv_ctrl_stream_fv (
             fresh_queued_reg <= 3'd0;
         end else begin
             fresh_queued_reg <= fresh_queued_reg
-                                + {2'd0, wr_en && (wr_offset == 8'h88) && !wr_err && u_dut.commit_pend_reg}
+                                + {2'd0, wr_en && (wr_offset == 8'h88) && !wr_err && u_dut.commit_pend}
                                 - {2'd0, (disp_take || disp_reject) && u_dut.head_job[201]};
         end
     end
@@ -204,10 +204,10 @@ module gv_ctrl_stream_fv (
 `endif
 
     // SNAPSHOT OF THE WATCHED COMMIT
-    wire [CFG_W-1:0] shadow     = u_dut.shadow_reg;
+    wire [CFG_W-1:0] shadow     = u_dut.u_cfg.shadow_reg;
     wire             commit     = u_dut.do_commit;
-    wire [3:0]       chk_result = u_dut.chk_result_reg;
-    wire [7:0]       gen        = u_dut.gen_reg;
+    wire [3:0]       chk_result = u_dut.u_cfg.chk_result_reg;
+    wire [7:0]       gen        = u_dut.u_cfg.gen_reg;
     wire             apply      = u_dut.apply;
     reg  [CFG_W-1:0] snap_reg;
     reg              snap_valid_reg;

@@ -1,4 +1,4 @@
-// Control and context unit: registers, stream contexts, dispatch and completion
+// Control and context unit: stream contexts, scheduler, dispatch and completion
 `include "gv_defs.vh"
 
 module gv_ctrl #(
@@ -90,15 +90,6 @@ module gv_ctrl #(
     localparam SIW  = (NS > 1) ? $clog2(NS) : 1;
     localparam NSP  = 1 << SIW;   // reach of a stream index
 
-    // GLOBAL REGISTERS
-    localparam [7:0]  G_ID         = 8'h00;
-    localparam [7:0]  G_CAPS       = 8'h04;
-    localparam [7:0]  G_IRQ_STATUS = 8'h10;
-    localparam [7:0]  G_IRQ_ENABLE = 8'h14;
-    localparam [31:0] ID_VALUE     = 32'h4756_0100;
-    localparam [4:0]  NS5          = NS[4:0];
-    localparam [31:0] CAPS_VALUE   = {5'd0, 3'd4, 5'd0, 3'd4, 7'd0, (INTER_ENABLE != 0), 3'd0, NS5};
-
     // ENGINE STATES
     localparam [3:0] E_IDLE    = 4'd0;
     localparam [3:0] E_WR_WAIT = 4'd1;
@@ -126,9 +117,9 @@ module gv_ctrl #(
     reg                        wr_ack_err;
     wire                       rd_req;
     wire [`GV_AXIL_ADDR_W-1:0] rd_addr;
-    reg                        rd_ack;
-    reg  [31:0]                rd_ack_data;
-    reg                        rd_ack_err;
+    wire                       rd_ack;
+    wire [31:0]                rd_ack_data;
+    wire                       rd_ack_err;
 
     gv_ctrl_axil u_axil (
         .clk            (clk),
@@ -163,15 +154,12 @@ module gv_ctrl #(
         .rd_ack_err     (rd_ack_err)
     );
 
-    // ADDRESS DECODE
-    wire          wr_global = (wr_addr[15:8] == 8'h00);
-    wire          wr_spage  = (wr_addr[15:12] == 4'h1) && ({1'b0, wr_addr[11:8]} < NS5);
-    wire [7:0]    wr_offset = {wr_addr[7:2], 2'b00};
-    wire          rd_global = (rd_addr[15:8] == 8'h00);
-    wire          rd_spage  = (rd_addr[15:12] == 4'h1) && ({1'b0, rd_addr[11:8]} < NS5);
-    wire [SIW-1:0] wr_sidx  = wr_addr[8 +: SIW];
-    wire [SIW-1:0] rd_sidx  = rd_addr[8 +: SIW];
-    wire [7:0]    rd_offset = {rd_addr[7:2], 2'b00};
+    // REGISTER DECODE AND GLOBAL PAGE
+    wire [7:0]     wr_offset;
+    wire [7:0]     rd_offset;
+    wire           wr_spage;
+    wire [SIW-1:0] wr_sidx;
+    wire           wr_resp_err;
 
     // STREAM CONTEXTS
     reg  [3:0]             eng_state_reg;
@@ -347,15 +335,12 @@ module gv_ctrl #(
     reg  [`GV_SLOT_W-1:0] cpl_slot_reg;
     reg  [19:0]           div_rem_reg;
     reg  [2:0]            div_step_reg;
-    reg  [31:0]           irq_status_reg;
-    reg  [31:0]           irq_enable_reg;
     reg                   seq_start;
 
     // STREAM READ VIEWS
     // Reads by stream index go through copies padded to NSP entries with repeats of the first ones, so
     // that no index of a single-stream build passes the end of an array and no logic is added.
     wire [NSP-1:0]          elig_pad;
-    wire [NSP-1:0]          wr_err_pad;
     wire [NSP-1:0]          job_bad_pad;
     wire [NSP-1:0]          stopping_pad;
     wire [NSP*`GV_D_W-1:0]  desc_next_pad;
@@ -364,7 +349,6 @@ module gv_ctrl #(
     generate
         for (g = 0; g < NSP; g = g + 1) begin : g_pad
             assign elig_pad[g]                         = elig_reg[g % NS];
-            assign wr_err_pad[g]                       = st_wr_err[g % NS];
             assign job_bad_pad[g]                      = st_job_bad[g % NS];
             assign stopping_pad[g]                     = st_stopping[g % NS];
             assign desc_next_pad[g*`GV_D_W +: `GV_D_W] = st_desc_next[(g % NS)*`GV_D_W +: `GV_D_W];
@@ -394,40 +378,6 @@ module gv_ctrl #(
         cpl_oversize = oversize_reg[cpl_slot_reg];
     end
 
-    // Global register write outcome
-    reg        g_wr_err;
-    reg [31:0] g_rd_data;
-    reg        g_rd_err;
-    wire [31:0] strb_mask = {{8{wr_strb[3]}}, {8{wr_strb[2]}}, {8{wr_strb[1]}}, {8{wr_strb[0]}}};
-    wire [31:0] stream_bits;
-
-    generate
-        if (NS < 16) begin : g_bits_narrow
-            assign stream_bits = {{(16-NS){1'b0}}, {NS{1'b1}}, {(16-NS){1'b0}}, {NS{1'b1}}};
-        end else begin : g_bits_full
-            assign stream_bits = 32'hFFFF_FFFF;
-        end
-    endgenerate
-
-    always @(*) begin
-        g_wr_err = 1'b1;
-        if (wr_global) begin
-            case (wr_offset)
-                G_IRQ_STATUS, G_IRQ_ENABLE: g_wr_err = 1'b0;
-                default:                    g_wr_err = 1'b1;
-            endcase
-        end
-        g_rd_err  = 1'b0;
-        g_rd_data = 32'd0;
-        case (rd_offset)
-            G_ID:         g_rd_data = ID_VALUE;
-            G_CAPS:       g_rd_data = CAPS_VALUE;
-            G_IRQ_STATUS: g_rd_data = irq_status_reg;
-            G_IRQ_ENABLE: g_rd_data = irq_enable_reg;
-            default:      g_rd_err  = 1'b1;
-        endcase
-    end
-
     // Stream strobes from the engine state
     always @(*) begin
         st_wr_en       = {NS{1'b0}};
@@ -447,23 +397,6 @@ module gv_ctrl #(
             st_cpl_en[cpl_sidx] = 1'b1;
         end
     end
-
-    wire [15:0] st_evt_cpl_w;
-    wire [15:0] st_evt_err_w;
-    wire [31:0] irq_set = {st_evt_err_w, st_evt_cpl_w};
-
-    generate
-        if (NS < 16) begin : g_evt_narrow
-            assign st_evt_cpl_w = {{(16-NS){1'b0}}, st_evt_cpl};
-            assign st_evt_err_w = {{(16-NS){1'b0}}, st_evt_err};
-        end else begin : g_evt_full
-            assign st_evt_cpl_w = st_evt_cpl;
-            assign st_evt_err_w = st_evt_err;
-        end
-    endgenerate
-
-    reg irq_reg;
-    assign irq = rst_n && irq_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -490,9 +423,6 @@ module gv_ctrl #(
             div_rem_reg    <= 20'd0;
             div_step_reg   <= 3'd0;
             avg_qp_reg     <= 6'd0;
-            irq_status_reg <= 32'd0;
-            irq_enable_reg <= 32'd0;
-            irq_reg        <= 1'b0;
             sel_desc_reg   <= {`GV_D_W{1'b0}};
         end else begin
             wr_ack         <= 1'b0;
@@ -531,7 +461,7 @@ module gv_ctrl #(
 
                 E_WR_EXEC: begin
                     wr_ack        <= 1'b1;
-                    wr_ack_err    <= wr_spage ? wr_err_pad[wr_sidx] : g_wr_err;
+                    wr_ack_err    <= wr_resp_err;
                     eng_state_reg <= E_IDLE;
                 end
 
@@ -597,64 +527,37 @@ module gv_ctrl #(
                     eng_state_reg <= E_IDLE;
                 end
             endcase
-
-            // interrupt status and enable
-            if ((eng_state_reg == E_WR_EXEC) && wr_global && (wr_offset == G_IRQ_ENABLE)) begin
-                irq_enable_reg <= ((irq_enable_reg & ~strb_mask) | (wr_data & strb_mask)) & stream_bits;
-            end
-            if ((eng_state_reg == E_WR_EXEC) && wr_global && (wr_offset == G_IRQ_STATUS)) begin
-                irq_status_reg <= (irq_status_reg & ~(wr_data & strb_mask)) | irq_set;
-            end else begin
-                irq_status_reg <= irq_status_reg | irq_set;
-            end
-            irq_reg <= |(irq_status_reg & irq_enable_reg);
         end
     end
 
-    // READ PIPELINE
-    reg          rd_phase_reg;
-    reg  [NS*32-1:0] rd_cap_reg;
-    reg  [NS-1:0]    rd_cap_err_reg;
-    reg  [31:0]      g_rd_cap_reg;
-    reg              g_rd_cap_err_reg;
-    wire [NSP*32-1:0] rd_cap_pad;
-    wire [NSP-1:0]    rd_cap_err_pad;
-
-    generate
-        for (g = 0; g < NSP; g = g + 1) begin : g_rd_pad
-            assign rd_cap_pad[g*32 +: 32] = rd_cap_reg[(g % NS)*32 +: 32];
-            assign rd_cap_err_pad[g]      = rd_cap_err_reg[g % NS];
-        end
-    endgenerate
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            rd_phase_reg <= 1'b0;
-            rd_ack       <= 1'b0;
-        end else begin
-            rd_ack <= 1'b0;
-            if (rd_req && !rd_ack && !rd_phase_reg) begin
-                rd_phase_reg     <= 1'b1;
-                rd_cap_reg       <= st_rd_data;
-                rd_cap_err_reg   <= st_rd_err;
-                g_rd_cap_reg     <= g_rd_data;
-                g_rd_cap_err_reg <= g_rd_err;
-            end else if (rd_phase_reg) begin
-                rd_phase_reg <= 1'b0;
-                rd_ack       <= 1'b1;
-                if (rd_global) begin
-                    rd_ack_data <= g_rd_cap_reg;
-                    rd_ack_err  <= g_rd_cap_err_reg;
-                end else if (rd_spage) begin
-                    rd_ack_data <= rd_cap_pad[rd_sidx*32 +: 32];
-                    rd_ack_err  <= rd_cap_err_pad[rd_sidx];
-                end else begin
-                    rd_ack_data <= 32'd0;
-                    rd_ack_err  <= 1'b1;
-                end
-            end
-        end
-    end
+    // REGISTER DECODE, GLOBAL PAGE AND READS
+    gv_ctrl_regs #(
+        .NUM_STREAMS  (NS),
+        .INTER_ENABLE (INTER_ENABLE)
+    ) u_regs (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .wr_addr     (wr_addr),
+        .wr_data     (wr_data),
+        .wr_strb     (wr_strb),
+        .wr_exec     (eng_state_reg == E_WR_EXEC),
+        .st_wr_err   (st_wr_err),
+        .wr_spage    (wr_spage),
+        .wr_sidx     (wr_sidx),
+        .wr_offset   (wr_offset),
+        .wr_resp_err (wr_resp_err),
+        .rd_req      (rd_req),
+        .rd_addr     (rd_addr),
+        .st_rd_data  (st_rd_data),
+        .st_rd_err   (st_rd_err),
+        .rd_offset   (rd_offset),
+        .rd_ack      (rd_ack),
+        .rd_ack_data (rd_ack_data),
+        .rd_ack_err  (rd_ack_err),
+        .st_evt_cpl  (st_evt_cpl),
+        .st_evt_err  (st_evt_err),
+        .irq         (irq)
+    );
 
     // SLOT TRACKING
     always @(posedge clk) begin
@@ -773,7 +676,7 @@ module gv_ctrl #(
 
     /* verilator lint_off UNUSEDSIGNAL */
     // AxPROT and the byte address bits carry no meaning for the register file, and only the slot of the MD done token is used
-    wire unused_ok = &{1'b0, s_axil_awprot, s_axil_arprot, wr_addr[1:0], rd_addr[1:0], md_done_tok[`GV_TOK_W-1:`GV_SLOT_W]};
+    wire unused_ok = &{1'b0, s_axil_awprot, s_axil_arprot, md_done_tok[`GV_TOK_W-1:`GV_SLOT_W]};
     /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -1,4 +1,4 @@
-// One stream context: registers, shadow and active configuration, job slots and records
+// One stream context: registers, job slots, records, stop sequencing and frame order
 `include "gv_defs.vh"
 
 module gv_ctrl_stream #(
@@ -59,18 +59,6 @@ module gv_ctrl_stream #(
     localparam [7:0] R_PROGRESS     = 8'h0C;
     localparam [7:0] R_CFG_STATUS   = 8'h10;
     localparam [7:0] R_CFG_SIZE     = 8'h20;
-    localparam [7:0] R_CFG_SEQ      = 8'h24;
-    localparam [7:0] R_CFG_DBF      = 8'h28;
-    localparam [7:0] R_CFG_RC       = 8'h2C;
-    localparam [7:0] R_CFG_RC_LIMIT = 8'h30;
-    localparam [7:0] R_CFG_TARGET   = 8'h34;
-    localparam [7:0] R_CFG_BUCKET   = 8'h38;
-    localparam [7:0] R_CFG_FULLNESS = 8'h3C;
-    localparam [7:0] R_CFG_SLICE    = 8'h40;
-    localparam [7:0] R_CFG_SKIP     = 8'h44;
-    localparam [7:0] R_CFG_IDR_PER  = 8'h48;
-    localparam [7:0] R_CFG_RING_LO  = 8'h4C;
-    localparam [7:0] R_CFG_RING_HI  = 8'h50;
     localparam [7:0] R_CFG_RING_SZ  = 8'h54;
     localparam [7:0] R_JOB_SRC_Y_LO = 8'h60;
     localparam [7:0] R_JOB_SRC_Y_HI = 8'h64;
@@ -96,44 +84,6 @@ module gv_ctrl_stream #(
     localparam [7:0] R_CNT_ERROR    = 8'hC8;
     localparam [7:0] R_CNT_BYTES    = 8'hCC;
     localparam [7:0] R_REF          = 8'hD0;
-
-    // CONFIGURATION VECTOR FIELDS
-    localparam C_WIDTH   = 0;     // 11
-    localparam C_HEIGHT  = 11;    // 11
-    localparam C_LEVEL   = 22;    // 8
-    localparam C_CQP     = 30;    // 5
-    localparam C_IDC     = 35;    // 2
-    localparam C_ALPHA   = 37;    // 4
-    localparam C_BETA    = 41;    // 4
-    localparam C_CBR     = 45;
-    localparam C_MBRC    = 46;
-    localparam C_QP      = 47;    // 6
-    localparam C_QP_MIN  = 53;    // 6
-    localparam C_QP_MAX  = 59;    // 6
-    localparam C_IOFS    = 65;    // 6
-    localparam C_DQP     = 71;    // 3
-    localparam C_TARGET  = 74;    // 24
-    localparam C_BUCKET  = 98;    // 32
-    localparam C_FULL    = 130;   // 32
-    localparam C_SLICE   = 162;   // 16
-    localparam C_EPRES   = 178;   // 8
-    localparam C_SKIP    = 186;   // 16
-    localparam C_IDRP    = 202;   // 16
-    localparam C_RBASE   = 218;   // 40
-    localparam C_RSIZE   = 258;   // 32
-    localparam CFG_W     = 290;
-
-    // CHECK RESULTS
-    localparam [3:0] CHK_OK        = 4'd0;
-    localparam [3:0] CHK_SIZE      = 4'd1;
-    localparam [3:0] CHK_LEVEL     = 4'd2;
-    localparam [3:0] CHK_QP        = 4'd3;
-    localparam [3:0] CHK_RC        = 4'd4;
-    localparam [3:0] CHK_DBF       = 4'd5;
-    localparam [3:0] CHK_CQP       = 4'd6;
-    localparam [3:0] CHK_SLICE     = 4'd7;
-    localparam [3:0] CHK_RING      = 4'd8;
-    localparam [3:0] CHK_RING_BUSY = 4'd9;
 
     // STREAM STATES AS READ
     localparam [1:0] ST_STOPPED  = 2'd0;
@@ -166,8 +116,6 @@ module gv_ctrl_stream #(
     localparam K_REF_TAG = 86;    // 16
     localparam REC_W     = 102;
 
-    localparam [`GV_STREAM_W-1:0] SID = STREAM_ID;
-
     integer i;
 
     // CONTROL STATE
@@ -179,23 +127,18 @@ module gv_ctrl_stream #(
     reg  [15:0]          stop_ref_tag_reg;
 
     // CONFIGURATION
-    reg  [CFG_W-1:0]     shadow_reg;
-    reg  [CFG_W-1:0]     active_reg;
-    reg  [7:0]           gen_reg;
-    reg  [7:0]           active_gen_reg;
-    reg  [3:0]           result_reg;
-    reg                  commit_pend_reg;
-    reg                  commit_taken_reg;   // a job pushed since the pending COMMIT
-    reg                  gen_bad_reg;
-    reg                  active_valid_reg;
-    reg  [`GV_MBX_W-1:0] sh_wmb_reg;
-    reg  [`GV_MBY_W-1:0] sh_hmb_reg;
-    reg  [`GV_MBN_W-1:0] sh_nmb_reg;
-    reg  [`GV_MBX_W-1:0] act_wmb_reg;
-    reg  [`GV_MBY_W-1:0] act_hmb_reg;
-    reg  [`GV_MBN_W-1:0] act_nmb_reg;
-    reg  [9:1]           chk_err_reg;
-    reg  [3:0]           chk_result_reg;
+    wire [7:0]           gen;
+    wire [7:0]           active_gen;
+    wire [3:0]           cfg_result;
+    wire                 commit_pend;
+    wire                 gen_bad;
+    wire                 chk_ok;
+    wire                 push_new_cfg;
+    wire                 apply;
+    wire                 ring_changed;
+    wire                 seq_change;
+    wire [15:0]          idr_period;
+    wire [31:0]          cfg_rd_data;
 
     // SEQUENCE STATE
     reg                  idr_req_reg;
@@ -252,258 +195,16 @@ module gv_ctrl_stream #(
     assign elig        = enable_reg && !stopping_reg && !flight && (queued != 3'd0);
     assign job_bad     = head_job[J_BAD];
 
-    // CONFIGURATION WORD VIEW
-    function [31:0] cfg_word;
-        input [CFG_W-1:0] cfg;
-        input [7:0]       offset;
-        begin
-            cfg_word = 32'd0;
-            case (offset)
-                R_CFG_SIZE:     cfg_word = {5'd0, cfg[C_HEIGHT +: 11], 5'd0, cfg[C_WIDTH +: 11]};
-                R_CFG_SEQ:      cfg_word = {19'd0, cfg[C_CQP +: 5], cfg[C_LEVEL +: 8]};
-                R_CFG_DBF:      cfg_word = {20'd0, cfg[C_BETA +: 4], cfg[C_ALPHA +: 4], 2'd0, cfg[C_IDC +: 2]};
-                R_CFG_RC:       cfg_word = {2'd0, cfg[C_QP_MAX +: 6], 2'd0, cfg[C_QP_MIN +: 6], 2'd0, cfg[C_QP +: 6],
-                                            6'd0, cfg[C_MBRC], cfg[C_CBR]};
-                R_CFG_RC_LIMIT: cfg_word = {21'd0, cfg[C_DQP +: 3], 2'd0, cfg[C_IOFS +: 6]};
-                R_CFG_TARGET:   cfg_word = {8'd0, cfg[C_TARGET +: 24]};
-                R_CFG_BUCKET:   cfg_word = cfg[C_BUCKET +: 32];
-                R_CFG_FULLNESS: cfg_word = cfg[C_FULL +: 32];
-                R_CFG_SLICE:    cfg_word = {8'd0, cfg[C_EPRES +: 8], cfg[C_SLICE +: 16]};
-                R_CFG_SKIP:     cfg_word = {16'd0, cfg[C_SKIP +: 16]};
-                R_CFG_IDR_PER:  cfg_word = {16'd0, cfg[C_IDRP +: 16]};
-                R_CFG_RING_LO:  cfg_word = cfg[C_RBASE +: 32];
-                R_CFG_RING_HI:  cfg_word = {24'd0, cfg[C_RBASE + 32 +: 8]};
-                R_CFG_RING_SZ:  cfg_word = cfg[C_RSIZE +: 32];
-                default:        cfg_word = 32'd0;
-            endcase
-        end
-    endfunction
-
-    function [CFG_W-1:0] cfg_put;
-        input [CFG_W-1:0] cfg;
-        input [7:0]       offset;
-        input [31:0]      word;
-        begin
-            cfg_put = cfg;
-            case (offset)
-                R_CFG_SIZE: begin
-                    cfg_put[C_WIDTH +: 11]  = word[10:0];
-                    cfg_put[C_HEIGHT +: 11] = word[26:16];
-                end
-                R_CFG_SEQ: begin
-                    cfg_put[C_LEVEL +: 8] = word[7:0];
-                    cfg_put[C_CQP +: 5]   = word[12:8];
-                end
-                R_CFG_DBF: begin
-                    cfg_put[C_IDC +: 2]   = word[1:0];
-                    cfg_put[C_ALPHA +: 4] = word[7:4];
-                    cfg_put[C_BETA +: 4]  = word[11:8];
-                end
-                R_CFG_RC: begin
-                    cfg_put[C_CBR]         = word[0];
-                    cfg_put[C_MBRC]        = word[1];
-                    cfg_put[C_QP +: 6]     = word[13:8];
-                    cfg_put[C_QP_MIN +: 6] = word[21:16];
-                    cfg_put[C_QP_MAX +: 6] = word[29:24];
-                end
-                R_CFG_RC_LIMIT: begin
-                    cfg_put[C_IOFS +: 6] = word[5:0];
-                    cfg_put[C_DQP +: 3]  = word[10:8];
-                end
-                R_CFG_TARGET:   cfg_put[C_TARGET +: 24] = word[23:0];
-                R_CFG_BUCKET:   cfg_put[C_BUCKET +: 32] = word;
-                R_CFG_FULLNESS: cfg_put[C_FULL +: 32]   = word;
-                R_CFG_SLICE: begin
-                    cfg_put[C_SLICE +: 16] = word[15:0];
-                    cfg_put[C_EPRES +: 8]  = word[23:16];
-                end
-                R_CFG_SKIP:     cfg_put[C_SKIP +: 16]       = word[15:0];
-                R_CFG_IDR_PER:  cfg_put[C_IDRP +: 16]       = word[15:0];
-                R_CFG_RING_LO:  cfg_put[C_RBASE +: 32]      = word;
-                R_CFG_RING_HI:  cfg_put[C_RBASE + 32 +: 8]  = word[7:0];
-                R_CFG_RING_SZ:  cfg_put[C_RSIZE +: 32]      = word;
-                default:        cfg_put = cfg;
-            endcase
-        end
-    endfunction
-
-    function level_ok;
-        input [7:0] level;
-        begin
-            case (level)
-                8'd10, 8'd11, 8'd12, 8'd13, 8'd20, 8'd21, 8'd22, 8'd30,
-                8'd31, 8'd32, 8'd40, 8'd41, 8'd42, 8'd50, 8'd51, 8'd52: level_ok = 1'b1;
-                default: level_ok = 1'b0;
-            endcase
-        end
-    endfunction
-
-    // Signed range test on a narrow two's complement field
-    function in_range6;
-        input [4:0] value;
-        input [4:0] limit;
-        begin
-            if (value[4]) begin
-                in_range6 = ((~value + 5'd1) <= limit);
-            end else begin
-                in_range6 = (value <= limit);
-            end
-        end
-    endfunction
-
-    // DERIVED SIZES OF THE SHADOW
-    wire [10:0] sh_width  = shadow_reg[C_WIDTH +: 11];
-    wire [10:0] sh_height = shadow_reg[C_HEIGHT +: 11];
-
-    always @(posedge clk) begin
-        sh_wmb_reg <= sh_width[10:4] + {6'd0, |sh_width[3:0]};
-        sh_hmb_reg <= sh_height[10:4] + {6'd0, |sh_height[3:0]};
-        sh_nmb_reg <= sh_wmb_reg * sh_hmb_reg;
-    end
-
-    // CONFIGURATION CHECKS
-    wire [5:0]  sh_qp     = shadow_reg[C_QP +: 6];
-    wire [5:0]  sh_qp_min = shadow_reg[C_QP_MIN +: 6];
-    wire [5:0]  sh_qp_max = shadow_reg[C_QP_MAX +: 6];
-    wire [3:0]  sh_alpha  = shadow_reg[C_ALPHA +: 4];
-    wire [3:0]  sh_beta   = shadow_reg[C_BETA +: 4];
-    wire [4:0]  sh_cqp    = shadow_reg[C_CQP +: 5];
-    wire [16:0] sh_slice_floor = {9'd0, shadow_reg[C_EPRES +: 8]} + 17'd64;
-    wire        sh_ring_changed = (shadow_reg[C_RBASE +: 40] != active_reg[C_RBASE +: 40]) ||
-                                  (shadow_reg[C_RSIZE +: 32] != active_reg[C_RSIZE +: 32]);
+    // FRAME TYPE OF THE NEXT FRAME
     wire        stream_idle = !enable_reg && !stopping_reg && (held == 3'd0);
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            chk_err_reg    <= 9'd0;
-            chk_result_reg <= CHK_OK;
-        end else begin
-            chk_err_reg[CHK_SIZE] <= (sh_width < 11'd16) || (sh_width > 11'd1920) || sh_width[0] ||
-                                     (sh_height < 11'd16) || (sh_height > 11'd1920) || sh_height[0] ||
-                                     (sh_nmb_reg > `GV_MAX_FRAME_MBS);
-            chk_err_reg[CHK_LEVEL] <= !level_ok(shadow_reg[C_LEVEL +: 8]);
-            chk_err_reg[CHK_QP] <= (sh_qp > 6'd51) || (sh_qp_min > 6'd51) || (sh_qp_max > 6'd51) ||
-                                   (sh_qp_min > sh_qp_max);
-            chk_err_reg[CHK_RC] <= shadow_reg[C_CBR] &&
-                                   ((shadow_reg[C_TARGET +: 24] == 24'd0) ||
-                                    (shadow_reg[C_BUCKET +: 32] == 32'd0) ||
-                                    (shadow_reg[C_FULL +: 32] > shadow_reg[C_BUCKET +: 32]));
-            chk_err_reg[CHK_DBF] <= (shadow_reg[C_IDC +: 2] == 2'd3) ||
-                                    !in_range6({sh_alpha[3], sh_alpha}, 5'd6) ||
-                                    !in_range6({sh_beta[3], sh_beta}, 5'd6);
-            chk_err_reg[CHK_CQP] <= !in_range6(sh_cqp, 5'd12);
-            chk_err_reg[CHK_SLICE] <= (shadow_reg[C_SLICE +: 16] != 16'd0) &&
-                                      ({1'b0, shadow_reg[C_SLICE +: 16]} < sh_slice_floor);
-            chk_err_reg[CHK_RING] <= (shadow_reg[C_RBASE +: 6] != 6'd0) ||
-                                     (shadow_reg[C_RSIZE +: 6] != 6'd0) ||
-                                     (shadow_reg[C_RSIZE +: 32] == 32'd0);
-            chk_err_reg[CHK_RING_BUSY] <= sh_ring_changed && !stream_idle;
-
-            if (chk_err_reg[CHK_SIZE]) begin
-                chk_result_reg <= CHK_SIZE;
-            end else if (chk_err_reg[CHK_LEVEL]) begin
-                chk_result_reg <= CHK_LEVEL;
-            end else if (chk_err_reg[CHK_QP]) begin
-                chk_result_reg <= CHK_QP;
-            end else if (chk_err_reg[CHK_RC]) begin
-                chk_result_reg <= CHK_RC;
-            end else if (chk_err_reg[CHK_DBF]) begin
-                chk_result_reg <= CHK_DBF;
-            end else if (chk_err_reg[CHK_CQP]) begin
-                chk_result_reg <= CHK_CQP;
-            end else if (chk_err_reg[CHK_SLICE]) begin
-                chk_result_reg <= CHK_SLICE;
-            end else if (chk_err_reg[CHK_RING]) begin
-                chk_result_reg <= CHK_RING;
-            end else if (chk_err_reg[CHK_RING_BUSY]) begin
-                chk_result_reg <= CHK_RING_BUSY;
-            end else begin
-                chk_result_reg <= CHK_OK;
-            end
-        end
-    end
-
-    // CONFIGURATION OF THE NEXT FRAME
-    wire             apply   = head_job[J_NEWCFG] && commit_pend_reg;
-    wire [CFG_W-1:0] use_cfg = apply ? shadow_reg : active_reg;
-    wire [`GV_MBX_W-1:0] use_wmb = apply ? sh_wmb_reg : act_wmb_reg;
-    wire [`GV_MBY_W-1:0] use_hmb = apply ? sh_hmb_reg : act_hmb_reg;
-    wire [`GV_MBN_W-1:0] use_nmb = apply ? sh_nmb_reg : act_nmb_reg;
-    wire [5:0]       use_wmb4   = {1'b0, use_wmb[6:2]} + {5'd0, |use_wmb[1:0]};
-    wire [15:0]      use_stride = {4'd0, use_wmb4, 6'd0};
-
-    wire seq_change = apply && ((shadow_reg[C_WIDTH +: 11] != active_reg[C_WIDTH +: 11]) ||
-                                (shadow_reg[C_HEIGHT +: 11] != active_reg[C_HEIGHT +: 11]) ||
-                                (shadow_reg[C_LEVEL +: 8] != active_reg[C_LEVEL +: 8]) ||
-                                (shadow_reg[C_CQP +: 5] != active_reg[C_CQP +: 5]));
-    wire period_due = (use_cfg[C_IDRP +: 16] != 16'd0) && (gop_count_reg >= use_cfg[C_IDRP +: 16]);
-    wire next_idr   = idr_req_reg || idr_pend_reg || !ref_valid_reg || seq_change || period_due;
-    wire next_p     = (INTER_ENABLE != 0) && !next_idr;
-    wire [15:0] next_fnum = next_idr ? 16'd0 : frame_num_reg;
-
-    // DESCRIPTOR WITHOUT QP AND TARGET
-    reg [`GV_D_W-1:0] desc_build;
-
-    always @(*) begin
-        desc_build = {`GV_D_W{1'b0}};
-        desc_build[`GV_D_STREAM_LSB +: `GV_STREAM_W]  = SID;
-        desc_build[`GV_D_IDR]                         = next_idr;
-        desc_build[`GV_D_PFRAME]                      = next_p;
-        desc_build[`GV_D_FRAME_NUM_LSB +: 16]         = next_fnum;
-        desc_build[`GV_D_IDR_ID_LSB +: 16]            = idr_id_reg;
-        desc_build[`GV_D_WIDTH_LSB +: 11]             = use_cfg[C_WIDTH +: 11];
-        desc_build[`GV_D_HEIGHT_LSB +: 11]            = use_cfg[C_HEIGHT +: 11];
-        desc_build[`GV_D_WMB_LSB +: `GV_MBX_W]        = use_wmb;
-        desc_build[`GV_D_HMB_LSB +: `GV_MBY_W]        = use_hmb;
-        desc_build[`GV_D_NMB_LSB +: `GV_MBN_W]        = use_nmb;
-        desc_build[`GV_D_SRC_Y_LSB +: `GV_ADDR_W]     = head_job[J_SRC_Y +: 40];
-        desc_build[`GV_D_SRC_UV_LSB +: `GV_ADDR_W]    = head_job[J_SRC_UV +: 40];
-        desc_build[`GV_D_SRC_STR_LSB +: 16]           = head_job[J_SRC_STR +: 16];
-        desc_build[`GV_D_REF_Y_LSB +: `GV_ADDR_W]     = ref_valid_reg ? ref_y_reg : {`GV_ADDR_W{1'b0}};
-        desc_build[`GV_D_REF_UV_LSB +: `GV_ADDR_W]    = ref_valid_reg ? ref_uv_reg : {`GV_ADDR_W{1'b0}};
-        desc_build[`GV_D_REC_Y_LSB +: `GV_ADDR_W]     = head_job[J_REC_Y +: 40];
-        desc_build[`GV_D_REC_UV_LSB +: `GV_ADDR_W]    = head_job[J_REC_UV +: 40];
-        desc_build[`GV_D_REC_STR_LSB +: 16]           = use_stride;
-        desc_build[`GV_D_LEVEL_LSB +: 8]              = use_cfg[C_LEVEL +: 8];
-        desc_build[`GV_D_SLICE_MAX_LSB +: 16]         = use_cfg[C_SLICE +: 16];
-        desc_build[`GV_D_EP_RES_LSB +: 8]             = use_cfg[C_EPRES +: 8];
-        desc_build[`GV_D_SKIP_THR_LSB +: 16]          = use_cfg[C_SKIP +: 16];
-        desc_build[`GV_D_DBF_IDC_LSB +: 2]            = use_cfg[C_IDC +: 2];
-        desc_build[`GV_D_DBF_ALPHA_LSB +: 4]          = use_cfg[C_ALPHA +: 4];
-        desc_build[`GV_D_DBF_BETA_LSB +: 4]           = use_cfg[C_BETA +: 4];
-        desc_build[`GV_D_CQP_OFS_LSB +: 5]            = use_cfg[C_CQP +: 5];
-        desc_build[`GV_D_MB_RC]                       = use_cfg[C_MBRC];
-        desc_build[`GV_D_QP_MIN_LSB +: 6]             = use_cfg[C_QP_MIN +: 6];
-        desc_build[`GV_D_QP_MAX_LSB +: 6]             = use_cfg[C_QP_MAX +: 6];
-        desc_build[`GV_D_DQP_MAX_LSB +: 3]            = use_cfg[C_DQP +: 3];
-        desc_build[`GV_D_GEN_LSB +: 8]                = head_job[J_GEN +: 8];
-    end
-
-    assign desc_next = desc_build;
-
-    // Rate-control request layout, also given in the algorithms note
-    assign rc_cfg = {8'd0,
-                     use_cfg[C_FULL +: 32],
-                     use_cfg[C_BUCKET +: 32],
-                     use_cfg[C_TARGET +: 24],
-                     3'd0,
-                     use_cfg[C_DQP +: 3],
-                     use_cfg[C_MBRC],
-                     use_cfg[C_CBR],
-                     use_cfg[C_IOFS +: 6],
-                     use_cfg[C_QP_MAX +: 6],
-                     use_cfg[C_QP_MIN +: 6],
-                     use_cfg[C_QP +: 6]};
-
-    assign ring_base   = active_reg[C_RBASE +: 40];
-    assign ring_size   = active_reg[C_RSIZE +: 32];
-    assign ring_rd_ptr = rd_ptr_reg;
+    wire        period_due  = (idr_period != 16'd0) && (gop_count_reg >= idr_period);
+    wire        next_idr    = idr_req_reg || idr_pend_reg || !ref_valid_reg || seq_change || period_due;
+    wire        next_p      = (INTER_ENABLE != 0) && !next_idr;
+    wire [15:0] next_fnum   = next_idr ? 16'd0 : frame_num_reg;
 
     // WRITE DECODE
     wire [31:0] strb_mask = {{8{wr_strb[3]}}, {8{wr_strb[2]}}, {8{wr_strb[1]}}, {8{wr_strb[0]}}};
     wire [31:0] wr_bits   = wr_data & strb_mask;
-    wire [31:0] cfg_old   = cfg_word(shadow_reg, wr_offset);
-    wire [31:0] cfg_new   = (cfg_old & ~strb_mask) | wr_bits;
     wire        is_cfg    = (wr_offset >= R_CFG_SIZE) && (wr_offset <= R_CFG_RING_SZ);
     wire        cmd_commit = wr_bits[0];
     wire        cmd_idr    = wr_bits[1];
@@ -523,16 +224,16 @@ module gv_ctrl_stream #(
         wr_err = 1'b0;
         case (wr_offset)
             R_ENABLE:       wr_err = wr_bits[0] && stopping_reg;
-            R_CMD:          wr_err = !cmd_reset && !cmd_abort && cmd_commit && commit_pend_reg;
+            R_CMD:          wr_err = !cmd_reset && !cmd_abort && cmd_commit && commit_pend;
             R_JOB_SRC_Y_LO, R_JOB_SRC_Y_HI, R_JOB_SRC_UV_LO, R_JOB_SRC_UV_HI, R_JOB_SRC_STR,
             R_JOB_REC_Y_LO, R_JOB_REC_Y_HI, R_JOB_REC_UV_LO, R_JOB_REC_UV_HI, R_JOB_TAG:
                             wr_err = 1'b0;
             R_JOB_PUSH:     wr_err = !push_ok;
             R_CPL_POP:      wr_err = (records == 3'd0);
-            R_RING_RD:      wr_err = (rd_ptr_merge >= active_reg[C_RSIZE +: 32]);
+            R_RING_RD:      wr_err = (rd_ptr_merge >= ring_size);
             default: begin
                 if (is_cfg && (wr_offset[1:0] == 2'd0)) begin
-                    wr_err = commit_pend_reg;
+                    wr_err = commit_pend;
                 end else begin
                     wr_err = 1'b1;
                 end
@@ -552,6 +253,57 @@ module gv_ctrl_stream #(
     wire cpl_stop   = cpl_en && (cpl_status == `GV_ST_BUS_ERROR);
     wire stop_start = do_abort || cpl_stop;
     wire finalize   = stopping_reg && !flight && !cpl_en;
+
+    // CONFIGURATION AND DESCRIPTOR
+    gv_ctrl_cfg #(
+        .STREAM_ID (STREAM_ID)
+    ) u_cfg (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .cfg_wr          (do_cfg_wr),
+        .wr_offset       (wr_offset),
+        .wr_data         (wr_data),
+        .wr_strb         (wr_strb),
+        .rd_offset       (rd_offset),
+        .cfg_rd_data     (cfg_rd_data),
+        .do_commit       (do_commit),
+        .do_push         (do_push),
+        .stream_idle     (stream_idle),
+        .finalize        (finalize),
+        .resetting       (resetting_reg),
+        .gen             (gen),
+        .active_gen      (active_gen),
+        .result          (cfg_result),
+        .commit_pend     (commit_pend),
+        .gen_bad         (gen_bad),
+        .chk_ok          (chk_ok),
+        .push_new_cfg    (push_new_cfg),
+        .head_new_cfg    (head_job[J_NEWCFG]),
+        .head_gen        (head_job[J_GEN +: 8]),
+        .disp_take       (disp_take),
+        .apply           (apply),
+        .ring_changed    (ring_changed),
+        .seq_change      (seq_change),
+        .idr_period      (idr_period),
+        .next_idr        (next_idr),
+        .next_p          (next_p),
+        .next_fnum       (next_fnum),
+        .idr_id          (idr_id_reg),
+        .ref_valid       (ref_valid_reg),
+        .ref_y           (ref_y_reg),
+        .ref_uv          (ref_uv_reg),
+        .src_y           (head_job[J_SRC_Y +: 40]),
+        .src_uv          (head_job[J_SRC_UV +: 40]),
+        .src_stride      (head_job[J_SRC_STR +: 16]),
+        .rec_y           (head_job[J_REC_Y +: 40]),
+        .rec_uv          (head_job[J_REC_UV +: 40]),
+        .desc_next       (desc_next),
+        .rc_cfg          (rc_cfg),
+        .ring_base       (ring_base),
+        .ring_size       (ring_size)
+    );
+
+    assign ring_rd_ptr = rd_ptr_reg;
 
     // COMPLETION RECORD OF THE FRAME IN FLIGHT
     wire        cpl_done = (cpl_status == `GV_ST_DONE);
@@ -593,18 +345,6 @@ module gv_ctrl_stream #(
             stop_cause_reg    <= 4'd0;
             stop_ref_pend_reg <= 1'b0;
             stop_ref_tag_reg  <= 16'd0;
-            shadow_reg        <= {CFG_W{1'b0}};
-            active_reg        <= {CFG_W{1'b0}};
-            gen_reg           <= 8'd0;
-            active_gen_reg    <= 8'd0;
-            result_reg        <= 4'd0;
-            commit_pend_reg   <= 1'b0;
-            commit_taken_reg  <= 1'b0;
-            gen_bad_reg       <= 1'b1;
-            active_valid_reg  <= 1'b0;
-            act_wmb_reg       <= {`GV_MBX_W{1'b0}};
-            act_hmb_reg       <= {`GV_MBY_W{1'b0}};
-            act_nmb_reg       <= {`GV_MBN_W{1'b0}};
             idr_req_reg       <= 1'b0;
             idr_pend_reg      <= 1'b1;
             ref_valid_reg     <= 1'b0;
@@ -645,9 +385,6 @@ module gv_ctrl_stream #(
             if (do_wr && (wr_offset == R_ENABLE)) begin
                 enable_reg <= wr_bits[0];
             end
-            if (do_cfg_wr) begin
-                shadow_reg <= cfg_put(shadow_reg, wr_offset, cfg_new);
-            end
             if (do_wr) begin
                 case (wr_offset)
                     R_JOB_SRC_Y_LO:  stg_src_y_reg[31:0]   <= stg_merge_src_y_lo;
@@ -673,33 +410,19 @@ module gv_ctrl_stream #(
             end
 
             // push and pop
-            // Only the first job pushed after a COMMIT carries the apply flag. A later job of the
-            // same generation could otherwise be dispatched after the next COMMIT and take its shadow.
             if (do_push) begin
-                job_mem[push_idx] <= {commit_pend_reg && !commit_taken_reg, gen_bad_reg, gen_reg, stg_tag_reg,
+                job_mem[push_idx] <= {push_new_cfg, gen_bad, gen, stg_tag_reg,
                                       stg_rec_uv_reg, stg_rec_y_reg, stg_src_str_reg,
                                       stg_src_uv_reg, stg_src_y_reg};
                 push_ptr_reg <= push_ptr_reg + 3'd1;
-                if (commit_pend_reg) begin
-                    commit_taken_reg <= 1'b1;
-                end
             end
             if (do_pop) begin
                 pop_ptr_reg <= pop_ptr_reg + 3'd1;
             end
 
             // commit and force IDR
-            if (do_commit) begin
-                gen_reg    <= gen_reg + 8'd1;
-                result_reg <= chk_result_reg;
-                if (chk_result_reg == CHK_OK) begin
-                    commit_pend_reg  <= 1'b1;
-                    commit_taken_reg <= 1'b0;
-                    gen_bad_reg      <= 1'b0;
-                end else begin
-                    gen_bad_reg <= 1'b1;
-                    evt_err     <= 1'b1;
-                end
+            if (do_commit && !chk_ok) begin
+                evt_err <= 1'b1;
             end
             if (do_idr) begin
                 idr_req_reg <= 1'b1;
@@ -716,18 +439,9 @@ module gv_ctrl_stream #(
                 if (next_idr) begin
                     idr_pend_reg <= 1'b1;
                 end
-                if (apply) begin
-                    active_reg       <= shadow_reg;
-                    act_wmb_reg      <= sh_wmb_reg;
-                    act_hmb_reg      <= sh_hmb_reg;
-                    act_nmb_reg      <= sh_nmb_reg;
-                    active_gen_reg   <= head_job[J_GEN +: 8];
-                    active_valid_reg <= 1'b1;
-                    commit_pend_reg  <= 1'b0;
-                    if (sh_ring_changed) begin
-                        ring_clear <= 1'b1;
-                        rd_ptr_reg <= 32'd0;
-                    end
+                if (apply && ring_changed) begin
+                    ring_clear <= 1'b1;
+                    rd_ptr_reg <= 32'd0;
                 end
             end
             if (disp_reject) begin
@@ -807,8 +521,6 @@ module gv_ctrl_stream #(
                 disp_ptr_reg      <= push_ptr_reg;
                 cpl_ptr_reg       <= push_ptr_reg;
                 stopping_reg      <= 1'b0;
-                // The job flagged to apply a pending COMMIT may be cancelled here, so the next push takes the flag.
-                commit_taken_reg  <= 1'b0;
                 resetting_reg     <= 1'b0;
                 stop_ref_pend_reg <= 1'b0;
                 if (resetting_reg) begin
@@ -819,9 +531,6 @@ module gv_ctrl_stream #(
                     rd_ptr_reg       <= 32'd0;
                     ring_clear       <= 1'b1;
                     rc_clr           <= 1'b1;
-                    commit_pend_reg  <= 1'b0;
-                    gen_reg          <= active_gen_reg;
-                    gen_bad_reg      <= !active_valid_reg;
                 end
             end
         end
@@ -841,11 +550,11 @@ module gv_ctrl_stream #(
         rd_data = 32'd0;
         case (rd_offset)
             R_ENABLE:       rd_data = {31'd0, enable_reg};
-            R_CMD:          rd_data = {28'd0, resetting_reg, stopping_reg, idr_req_reg, commit_pend_reg};
+            R_CMD:          rd_data = {28'd0, resetting_reg, stopping_reg, idr_req_reg, commit_pend};
             R_STATUS:       rd_data = {12'd0, stop_cause_reg, 1'b0, records, 1'b0, queued, 1'b0, held,
                                        idr_req_reg || idr_pend_reg, flight, state_code};
             R_PROGRESS:     rd_data = {{(32 - `GV_MBN_W){1'b0}}, progress};
-            R_CFG_STATUS:   rd_data = {10'd0, gen_bad_reg, commit_pend_reg, result_reg, active_gen_reg, gen_reg};
+            R_CFG_STATUS:   rd_data = {10'd0, gen_bad, commit_pend, cfg_result, active_gen, gen};
             R_JOB_SRC_Y_LO: rd_data = stg_src_y_reg[31:0];
             R_JOB_SRC_Y_HI: rd_data = {24'd0, stg_src_y_reg[39:32]};
             R_JOB_SRC_UV_LO: rd_data = stg_src_uv_reg[31:0];
@@ -874,7 +583,7 @@ module gv_ctrl_stream #(
             R_REF:          rd_data = ref_valid_reg ? {15'd0, 1'b1, ref_tag_reg} : 32'd0;
             default: begin
                 if (is_cfg_rd) begin
-                    rd_data = cfg_word(shadow_reg, rd_offset);
+                    rd_data = cfg_rd_data;
                 end else begin
                     rd_err = 1'b1;
                 end
