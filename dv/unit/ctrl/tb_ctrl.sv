@@ -1065,6 +1065,72 @@ module tb_ctrl;
         check_eq(desc_by_tag[16'h95][`GV_D_GEN_LSB +: 8], 13, "next job carries the pending generation");
         rd_check(sreg(0, S_CFG_STATUS), 32'h0000_0D0D);
 
+        // ---- stream reset with a frame in flight, queued jobs and a pending commit
+        if (verbose) $display("%0t section: stream reset with a frame in flight, queued jobs and a pending commit", $time);
+        begin
+            automatic logic [31:0] old_target;
+            automatic int          slot = -1;
+            automatic bit          seen_ring = 0;
+            automatic bit          seen_clr = 0;
+            rd(sreg(0, S_CFG_TARGET), old_target);
+            wr(sreg(0, S_RING_RD), 32'h40);
+            rd(sreg(0, S_CNT_DONE), data);
+            check(data != 0, "frames counted before the reset");
+            rd(sreg(0, S_CNT_BYTES), data);
+            check(data != 0, "bytes counted before the reset");
+            tok_ready_pct = 0;
+            push(0, 16'hA0);
+            wait (desc_by_tag.exists(16'hA0));
+            push(0, 16'hA1);
+            wr(sreg(0, S_CFG_TARGET), 32'd7777);
+            wr(sreg(0, S_CMD), 32'h1);
+            rd_check(sreg(0, S_CFG_STATUS), 32'h0010_0D0E);
+            push(0, 16'hA2);
+            rd_check(sreg(0, S_STATUS), 32'h0000_0235, 32'h0000_0FF7);
+            for (int k = 0; k < NSL; k++) if (dut.slot_used_reg[k]) slot = k;
+            check(slot >= 0, "a frame in flight before the reset");
+            fork
+                begin
+                    repeat (400) begin
+                        @(posedge clk);
+                        if (ring_clear[0]) seen_ring = 1;
+                        if (rc_clr_valid && rc_clr_stream == 0) seen_clr = 1;
+                    end
+                end
+                begin
+                    wr(sreg(0, S_CMD), 32'h8);
+                    rd_check(sreg(0, S_CMD), 32'hD);
+                    check(slot_kill[slot], "kill raised by the reset");
+                    tok_ready_pct = 70;
+                    wait_cycles(5);
+                    if (slot >= 0) frame_busy[slot] = 0;
+                end
+            join
+            check(seen_ring, "ring_clear on a reset with a frame in flight");
+            check(seen_clr, "rc_clr on a reset with a frame in flight");
+            expect_record(0, 16'hA0, `GV_ST_ABORTED, 13, -1, -1, -1, -1, 1);
+            expect_record(0, 16'hA1, `GV_ST_CANCELLED, 13);
+            expect_record(0, 16'hA2, `GV_ST_CANCELLED, 14);
+            rd_check(sreg(0, S_CMD), 0);
+            rd_check(sreg(0, S_ENABLE), 0);
+            rd_check(sreg(0, S_STATUS), {12'd0, 4'd3, 16'h0008});
+            rd_check(sreg(0, S_REF), 0);
+            rd_check(sreg(0, S_CNT_DONE), 0);
+            rd_check(sreg(0, S_CNT_OVERFLOW), 0);
+            rd_check(sreg(0, S_CNT_ERROR), 0);
+            rd_check(sreg(0, S_CNT_BYTES), 0);
+            rd_check(sreg(0, S_RING_RD), 0);
+            rd_check(sreg(0, S_CFG_STATUS), 32'h0000_0D0D);
+            rd_check(sreg(0, S_CFG_TARGET), 32'd7777);
+            wr(sreg(0, S_CFG_TARGET), old_target);
+            wr(sreg(0, S_ENABLE), 1);
+            push(0, 16'hA3);
+            expect_record(0, 16'hA3, `GV_ST_DONE, 13, 1, 0);
+            check_eq(desc_by_tag[16'hA3][`GV_D_TARGET_LSB +: 24], old_target[23:0],
+                     "the active configuration survives a reset that drops a pending commit");
+            check_eq(desc_by_tag[16'hA3][`GV_D_GEN_LSB +: 8], 13, "generation after the reset");
+        end
+
         // ---- reset in the middle of register traffic
         if (verbose) $display("%0t section: reset in the middle of register traffic", $time);
         wr(sreg(SA, S_JOB_TAG), 32'h1234);
