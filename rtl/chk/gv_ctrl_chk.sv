@@ -2,7 +2,8 @@
 `include "gv_defs.vh"
 
 module gv_ctrl_chk #(
-    parameter NUM_STREAMS = 16
+    parameter NUM_STREAMS  = 16,
+    parameter FLIGHT_LIMIT = 120000000 // four frames of 8,704 MBs at 720 cycles, with margin
 ) (
     input wire                             clk,
     input wire                             rst_n,
@@ -29,6 +30,7 @@ module gv_ctrl_chk #(
     input wire [NUM_STREAMS-1:0]           st_disp_reject,
     input wire [NUM_STREAMS-1:0]           st_cpl_en,
     input wire [NUM_STREAMS-1:0]           st_in_flight,
+    input wire [NUM_STREAMS-1:0]           st_rc_clr,
     input wire [NUM_STREAMS-1:0]           elig_reg,
     input wire [3:0]                       eng_state_reg,
     input wire [`GV_SLOT_W-1:0]            disp_slot_reg,
@@ -77,6 +79,26 @@ module gv_ctrl_chk #(
     a_take_elig:  assert property (((st_disp_take | st_disp_reject) & ~elig_reg) == '0);
     a_cpl_flight: assert property ((st_cpl_en & ~st_in_flight) == '0);
 
+    // The rate-control clear carries one stream a cycle
+    a_one_clear:  assert property ($onehot0(st_rc_clr));
+
+    // A DISPATCHED FRAME COMPLETES
+    generate
+        for (g = 0; g < NUM_STREAMS; g = g + 1) begin : g_flight
+            int age;
+
+            always @(posedge clk) begin
+                if (!rst_n || !st_in_flight[g] || st_cpl_en[g]) begin
+                    age <= 0;
+                end else begin
+                    age <= age + 1;
+                end
+            end
+
+            a_flight_progress: assert property (age < FLIGHT_LIMIT);
+        end
+    endgenerate
+
     // ONE RATE-CONTROL REQUEST AT A TIME
     reg rc_open_reg;
 
@@ -123,6 +145,7 @@ bind gv_ctrl gv_ctrl_chk #(
     .st_disp_reject (st_disp_reject),
     .st_cpl_en      (st_cpl_en),
     .st_in_flight   (st_in_flight),
+    .st_rc_clr      (st_rc_clr),
     .elig_reg       (elig_reg),
     .eng_state_reg  (eng_state_reg),
     .disp_slot_reg  (disp_slot_reg),
