@@ -1,12 +1,10 @@
 [tasks]
 stream
-slots
 known
 
 [options]
 mode bmc
 stream: depth 20
-slots: depth 40
 known: depth 24
 aigsmt none
 
@@ -16,7 +14,6 @@ abc bmc3
 [script]
 stream: read_slang -D CHECK_COMMIT -D FV_NO_REUSE -I . gv_defs.vh gv_ctrl_cfg.v gv_ctrl_stream.v gv_ctrl_stream_fv.sv --top gv_ctrl_stream_fv
 known: read_slang -D CHECK_COMMIT -D FV_NARROW -I . gv_defs.vh gv_ctrl_cfg.v gv_ctrl_stream.v gv_ctrl_stream_fv.sv --top gv_ctrl_stream_fv
-slots: read_slang -D CHECK_SLOTS -I . gv_defs.vh gv_ctrl.v gv_ctrl_axil.v gv_ctrl_seq.v gv_ctrl_cfg.v gv_ctrl_stream.v gv_ctrl_fv.sv --top gv_ctrl_fv
 prep
 flatten
 memory_map -formal
@@ -26,10 +23,6 @@ setundef -anyseq
 
 [files]
 ../../rtl/include/gv_defs.vh
-../../rtl/ctrl/gv_ctrl.v
-../../rtl/ctrl/gv_ctrl_axil.v
-../../rtl/ctrl/gv_ctrl_seq.v
 ../../rtl/ctrl/gv_ctrl_cfg.v
 ../../rtl/ctrl/gv_ctrl_stream.v
 gv_ctrl_stream_fv.sv
-gv_ctrl_fv.sv

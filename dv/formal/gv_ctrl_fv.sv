@@ -1,4 +1,4 @@
-// Descriptor slot and progress proof harness around gv_ctrl with free register writes and unit reports
+// Record progress proof harness around gv_ctrl with free register writes and unit reports
 `include "gv_defs.vh"
 
 module gv_ctrl_fv #(
@@ -31,11 +31,7 @@ module gv_ctrl_fv #(
     input wire [3:0]                     odma_done_status,
     input wire                           dbf_done_valid,
     input wire [`GV_SLOT_W-1:0]          dbf_done_slot,
-    input wire [3:0]                     dbf_done_status,
-
-    // WATCHED DESCRIPTOR BIT
-    input wire [8:0]                     watch_bit,
-    input wire [`GV_SLOT_W-1:0]          watch_slot
+    input wire [3:0]                     dbf_done_status
 );
 
     localparam NS  = NUM_STREAMS;
@@ -153,10 +149,8 @@ module gv_ctrl_fv #(
     // INTERNAL STATE USED BY THE PROPERTIES
     wire [3:0]              eng_state  = u_dut.eng_state_reg;
     wire [`GV_SLOT_W-1:0]   disp_slot  = u_dut.disp_slot_reg;
-    wire [`GV_D_W-1:0]      sel_desc   = u_dut.sel_desc_reg;
     wire [NSL-1:0]          slot_used  = u_dut.slot_used_reg;
     wire [NSL-1:0]          slot_dead  = u_dut.slot_kill_reg;
-    wire [NSL-1:0]          seq_held   = u_dut.u_seq.queued_reg;
     wire [3:0]              cpl_status = u_dut.cpl_status;
     wire                    dispatch   = (eng_state == E_D_WRITE);
 
@@ -183,8 +177,6 @@ module gv_ctrl_fv #(
     reg                       wready_q;
     reg [31:0]                wdata_q;
     reg [3:0]                 wstrb_q;
-    reg [8:0]                 watch_bit_q;
-    reg [`GV_SLOT_W-1:0]      watch_slot_q;
     reg                       rc_open_reg;
 
     always @(posedge clk) begin
@@ -195,8 +187,6 @@ module gv_ctrl_fv #(
         wready_q       <= s_axil_wready;
         wdata_q        <= s_axil_wdata;
         wstrb_q        <= s_axil_wstrb;
-        watch_bit_q    <= watch_bit;
-        watch_slot_q   <= watch_slot;
     end
 
     always @(posedge clk) begin
@@ -237,14 +227,11 @@ module gv_ctrl_fv #(
             if (wvalid_q && !wready_q) begin
                 assume (s_axil_wvalid && (s_axil_wdata == wdata_q) && (s_axil_wstrb == wstrb_q));
             end
-            assume (watch_bit == watch_bit_q);
-            assume (watch_slot == watch_slot_q);
         end
 
         // only the stream pages are written
         assume (s_axil_awaddr[15:12] == 4'h1);
         assume ({1'b0, s_axil_awaddr[11:8]} < NS);
-        assume (watch_bit < `GV_D_W);
 
         // the rate control answers one open request
         if (rc_rsp_valid) begin
@@ -268,40 +255,6 @@ module gv_ctrl_fv #(
             assume (slot_used[fetch_err_slot]);
         end
     end
-
-`ifdef CHECK_SLOTS
-    // DESCRIPTOR BIT WATCH
-    reg desc_bit_q;
-    reg used_q;
-
-    always @(posedge clk) begin
-        desc_bit_q <= desc_flat[watch_slot*`GV_D_W + watch_bit];
-        used_q     <= slot_used[watch_slot];
-    end
-
-    // CONFIGURATION COMMITS ATOMICALLY
-    always @(posedge clk) begin
-        if (rst_n && !first_reg) begin
-            // a descriptor slot is written only while no frame holds it
-            if (dispatch) begin
-                a_desc_free: assert (!slot_used[disp_slot] && !seq_held[disp_slot]);
-            end
-            if (used_q && slot_used[watch_slot]) begin
-                a_desc_frozen: assert (desc_flat[watch_slot*`GV_D_W + watch_bit] == desc_bit_q);
-            end
-            if (tok_valid) begin
-                a_tok_live: assert (slot_used[tok_data[`GV_TOK_SLOT_LSB +: `GV_SLOT_W]]);
-            end
-        end
-    end
-
-    always @(posedge clk) begin
-        if (rst_n && !first_reg) begin
-            cover (dispatch && used_q && (disp_slot != watch_slot));
-            cover (tok_valid && tok_ready && tok_data[`GV_TOK_FRM_LAST]);
-        end
-    end
-`endif
 
 `ifdef CHECK_PROGRESS
     // HOST WRITES AWAITING THEIR RESPONSE

@@ -1,0 +1,410 @@
+// Engine proof harness around gv_ctrl with abstract stream contexts and small frames
+`include "gv_defs.vh"
+
+module gv_ctrl_engine_fv #(
+    parameter NUM_STREAMS  = 2,
+    parameter FLIGHT_BOUND = 40    // cycles from a dispatch to its completion
+) (
+    input wire                           clk,
+    input wire                           rst_n,
+
+    // HOST WRITES
+    input wire                           s_axil_awvalid,
+    input wire [`GV_AXIL_ADDR_W-1:0]     s_axil_awaddr,
+    input wire                           s_axil_wvalid,
+    input wire [31:0]                    s_axil_wdata,
+    input wire [3:0]                     s_axil_wstrb,
+    input wire                           s_axil_bready,
+
+    // UNITS
+    input wire [`GV_NUM_SLOTS-1:0]       slot_busy,
+    input wire                           tok_ready,
+    input wire                           rc_rsp_valid,
+    input wire [`GV_QP_W-1:0]            rc_rsp_qp,
+    input wire [23:0]                    rc_rsp_target,
+    input wire                           fetch_err_valid,
+    input wire [`GV_SLOT_W-1:0]          fetch_err_slot,
+    input wire                           bsw_done_valid,
+    input wire [`GV_SLOT_W-1:0]          bsw_done_slot,
+    input wire                           odma_done_valid,
+    input wire [`GV_SLOT_W-1:0]          odma_done_slot,
+    input wire [3:0]                     odma_done_status,
+    input wire                           dbf_done_valid,
+    input wire [`GV_SLOT_W-1:0]          dbf_done_slot,
+    input wire [3:0]                     dbf_done_status
+);
+
+    localparam NS  = NUM_STREAMS;
+    localparam NSL = `GV_NUM_SLOTS;
+
+    // ENGINE STATE OF A DISPATCH
+    localparam [3:0] E_D_WRITE = 4'd8;
+
+    integer k;
+    genvar  g;
+
+    // DUT
+    wire                              s_axil_awready;
+    wire                              s_axil_wready;
+    wire                              s_axil_bvalid;
+    wire [1:0]                        s_axil_bresp;
+    wire                              s_axil_arready;
+    wire                              s_axil_rvalid;
+    wire [31:0]                       s_axil_rdata;
+    wire [1:0]                        s_axil_rresp;
+    wire                              irq;
+    wire [NSL*`GV_D_W-1:0]            desc_flat;
+    wire [NSL-1:0]                    slot_kill;
+    wire                              tok_valid;
+    wire [`GV_TOK_W-1:0]              tok_data;
+    wire                              rc_req_valid;
+    wire [`GV_STREAM_W-1:0]           rc_req_stream;
+    wire                              rc_req_intra;
+    wire [127:0]                      rc_req_cfg;
+    wire                              rc_upd_valid;
+    wire [`GV_STREAM_W-1:0]           rc_upd_stream;
+    wire [31:0]                       rc_upd_bits;
+    wire                              rc_upd_intra;
+    wire                              rc_clr_valid;
+    wire [`GV_STREAM_W-1:0]           rc_clr_stream;
+    wire                              rc_frame_start;
+    wire [`GV_SLOT_W-1:0]             rc_frame_slot;
+    wire [NS*`GV_ADDR_W-1:0]          ring_base_flat;
+    wire [NS*32-1:0]                  ring_size_flat;
+    wire [NS*32-1:0]                  ring_rd_ptr_flat;
+    wire [NS-1:0]                     ring_clear;
+
+    gv_ctrl #(
+        .NUM_STREAMS  (NS),
+        .INTER_ENABLE (1)
+    ) u_dut (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .s_axil_awvalid    (s_axil_awvalid),
+        .s_axil_awready    (s_axil_awready),
+        .s_axil_awaddr     (s_axil_awaddr),
+        .s_axil_awprot     (3'd0),
+        .s_axil_wvalid     (s_axil_wvalid),
+        .s_axil_wready     (s_axil_wready),
+        .s_axil_wdata      (s_axil_wdata),
+        .s_axil_wstrb      (s_axil_wstrb),
+        .s_axil_bvalid     (s_axil_bvalid),
+        .s_axil_bready     (s_axil_bready),
+        .s_axil_bresp      (s_axil_bresp),
+        .s_axil_arvalid    (1'b0),
+        .s_axil_arready    (s_axil_arready),
+        .s_axil_araddr     ({`GV_AXIL_ADDR_W{1'b0}}),
+        .s_axil_arprot     (3'd0),
+        .s_axil_rvalid     (s_axil_rvalid),
+        .s_axil_rready     (1'b1),
+        .s_axil_rdata      (s_axil_rdata),
+        .s_axil_rresp      (s_axil_rresp),
+        .irq               (irq),
+        .desc_flat         (desc_flat),
+        .slot_kill         (slot_kill),
+        .slot_busy         (slot_busy),
+        .tok_valid         (tok_valid),
+        .tok_ready         (tok_ready),
+        .tok_data          (tok_data),
+        .md_done_valid     (1'b0),
+        .md_done_tok       ({`GV_TOK_W{1'b0}}),
+        .rc_req_valid      (rc_req_valid),
+        .rc_req_stream     (rc_req_stream),
+        .rc_req_intra      (rc_req_intra),
+        .rc_req_cfg        (rc_req_cfg),
+        .rc_rsp_valid      (rc_rsp_valid),
+        .rc_rsp_qp         (rc_rsp_qp),
+        .rc_rsp_target     (rc_rsp_target),
+        .rc_upd_valid      (rc_upd_valid),
+        .rc_upd_stream     (rc_upd_stream),
+        .rc_upd_bits       (rc_upd_bits),
+        .rc_upd_intra      (rc_upd_intra),
+        .rc_clr_valid      (rc_clr_valid),
+        .rc_clr_stream     (rc_clr_stream),
+        .rc_frame_start    (rc_frame_start),
+        .rc_frame_slot     (rc_frame_slot),
+        .fetch_err_valid   (fetch_err_valid),
+        .fetch_err_slot    (fetch_err_slot),
+        .bsw_done_valid    (bsw_done_valid),
+        .bsw_done_slot     (bsw_done_slot),
+        .bsw_done_bits     (32'd0),
+        .bsw_done_oversize (8'd0),
+        .bsw_done_qp_sum   (20'd0),
+        .odma_done_valid   (odma_done_valid),
+        .odma_done_slot    (odma_done_slot),
+        .odma_done_status  (odma_done_status),
+        .odma_done_bytes   (32'd0),
+        .odma_done_offset  (32'd0),
+        .dbf_done_valid    (dbf_done_valid),
+        .dbf_done_slot     (dbf_done_slot),
+        .dbf_done_status   (dbf_done_status),
+        .ring_base_flat    (ring_base_flat),
+        .ring_size_flat    (ring_size_flat),
+        .ring_rd_ptr_flat  (ring_rd_ptr_flat),
+        .ring_wr_ptr_flat  ({(NS*32){1'b0}}),
+        .ring_clear        (ring_clear)
+    );
+
+    // INTERNAL STATE USED BY THE PROPERTIES
+    wire [3:0]            eng_state = u_dut.eng_state_reg;
+    wire [`GV_SLOT_W-1:0] disp_slot = u_dut.disp_slot_reg;
+    wire [NSL-1:0]        slot_used = u_dut.slot_used_reg;
+    wire [NSL-1:0]        slot_dead = u_dut.slot_kill_reg;
+    wire [NSL-1:0]        seq_held  = u_dut.u_seq.queued_reg;
+    wire [NSL-1:0]        got_bsw   = u_dut.got_bsw_reg;
+    wire [NSL-1:0]        got_odma  = u_dut.got_odma_reg;
+    wire [NSL-1:0]        got_dbf   = u_dut.got_dbf_reg;
+    wire [NS-1:0]         st_flight = u_dut.st_in_flight;
+    wire [NS-1:0]         st_cpl    = u_dut.st_cpl_en;
+    wire [NS-1:0]         st_stop   = u_dut.st_stopping;
+    wire                  dispatch  = (eng_state == E_D_WRITE);
+
+    // CYCLE ZERO IS RESET
+    reg first_reg = 1'b1;
+
+    always @(posedge clk) begin
+        first_reg <= 1'b0;
+    end
+
+    always @(*) begin
+        if (first_reg) begin
+            assume (!rst_n);
+        end else begin
+            assume (rst_n);
+        end
+    end
+
+    // PREVIOUS CYCLE
+    reg                       awvalid_q;
+    reg                       awready_q;
+    reg [`GV_AXIL_ADDR_W-1:0] awaddr_q;
+    reg                       wvalid_q;
+    reg                       wready_q;
+    reg [31:0]                wdata_q;
+    reg [3:0]                 wstrb_q;
+    reg [NSL-1:0]             busy_q;
+    reg                       rc_open_reg;
+
+    always @(posedge clk) begin
+        awvalid_q    <= s_axil_awvalid;
+        awready_q    <= s_axil_awready;
+        awaddr_q     <= s_axil_awaddr;
+        wvalid_q     <= s_axil_wvalid;
+        wready_q     <= s_axil_wready;
+        wdata_q      <= s_axil_wdata;
+        wstrb_q      <= s_axil_wstrb;
+        busy_q       <= slot_busy;
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            rc_open_reg <= 1'b0;
+        end else if (rc_req_valid) begin
+            rc_open_reg <= 1'b1;
+        end else if (rc_rsp_valid) begin
+            rc_open_reg <= 1'b0;
+        end
+    end
+
+    // LAST TOKEN TAKEN PER SLOT
+    reg [NSL-1:0] toks_done_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            toks_done_reg <= {NSL{1'b0}};
+        end else begin
+            for (k = 0; k < NSL; k = k + 1) begin
+                if (dispatch && (disp_slot == k)) begin
+                    toks_done_reg[k] <= 1'b0;
+                end else if (tok_valid && tok_ready && tok_data[`GV_TOK_FRM_LAST] &&
+                             (tok_data[`GV_TOK_SLOT_LSB +: `GV_SLOT_W] == k)) begin
+                    toks_done_reg[k] <= 1'b1;
+                end
+            end
+        end
+    end
+
+    // REPORTS OWED BY EACH UNIT
+    wire [NSL-1:0] owed     = slot_used & ~slot_dead & toks_done_reg;
+    wire [NSL-1:0] owe_bsw  = owed & ~got_bsw;
+    wire [NSL-1:0] owe_odma = owed & ~got_odma;
+    wire [NSL-1:0] owe_dbf  = owed & ~got_dbf;
+    wire           serve_bsw  = bsw_done_valid && owe_bsw[bsw_done_slot];
+    wire           serve_odma = odma_done_valid && owe_odma[odma_done_slot];
+    wire           serve_dbf  = dbf_done_valid && owe_dbf[dbf_done_slot];
+
+    // ENVIRONMENT RULES
+    always @(*) begin
+        if (rst_n && !first_reg) begin
+            // AXI4-Lite valid and payload hold until ready
+            if (awvalid_q && !awready_q) begin
+                assume (s_axil_awvalid && (s_axil_awaddr == awaddr_q));
+            end
+            if (wvalid_q && !wready_q) begin
+                assume (s_axil_wvalid && (s_axil_wdata == wdata_q) && (s_axil_wstrb == wstrb_q));
+            end
+
+            // a killed slot drops busy for good once it is idle
+            for (k = 0; k < NSL; k = k + 1) begin
+                if (slot_dead[k] && !busy_q[k]) begin
+                    assume (!slot_busy[k]);
+                end
+            end
+        end
+
+        // the rate control answers one open request
+        if (rc_rsp_valid) begin
+            assume (rc_open_reg && !rc_req_valid);
+        end
+
+        // a unit reports a frame once, after it has taken the frame's last token
+        if (bsw_done_valid) begin
+            assume (toks_done_reg[bsw_done_slot] && !got_bsw[bsw_done_slot]);
+        end
+        if (odma_done_valid) begin
+            assume (toks_done_reg[odma_done_slot] && !got_odma[odma_done_slot]);
+            assume ((odma_done_status == `GV_ST_DONE) || (odma_done_status == `GV_ST_OVERFLOW) ||
+                    (odma_done_status == `GV_ST_BUS_ERROR));
+        end
+        if (dbf_done_valid) begin
+            assume (toks_done_reg[dbf_done_slot] && !got_dbf[dbf_done_slot]);
+            assume ((dbf_done_status == `GV_ST_DONE) || (dbf_done_status == `GV_ST_BUS_ERROR));
+        end
+        if (fetch_err_valid) begin
+            assume (slot_used[fetch_err_slot]);
+        end
+    end
+
+`ifdef CHECK_PROGRESS
+    // FAIRNESS OF THE UNITS
+    // Each unit answers within two cycles of being owed a report, in any
+    // slot order, and the rate control, the token consumer and a killed
+    // slot's busy flag likewise.
+    localparam [2:0] FAIR = 3'd2;
+
+    reg [2:0]     rc_age_reg;
+    reg [2:0]     tok_age_reg;
+    reg [2:0]     bsw_age_reg;
+    reg [2:0]     odma_age_reg;
+    reg [2:0]     dbf_age_reg;
+    reg [2:0]     busy_age_reg [0:NSL-1];
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            rc_age_reg   <= 3'd0;
+            tok_age_reg  <= 3'd0;
+            bsw_age_reg  <= 3'd0;
+            odma_age_reg <= 3'd0;
+            dbf_age_reg  <= 3'd0;
+            for (k = 0; k < NSL; k = k + 1) begin
+                busy_age_reg[k] <= 3'd0;
+            end
+        end else begin
+            rc_age_reg   <= (rc_open_reg && !rc_rsp_valid) ? rc_age_reg + 3'd1 : 3'd0;
+            tok_age_reg  <= (tok_valid && !tok_ready) ? tok_age_reg + 3'd1 : 3'd0;
+            bsw_age_reg  <= ((owe_bsw != 0) && !serve_bsw) ? bsw_age_reg + 3'd1 : 3'd0;
+            odma_age_reg <= ((owe_odma != 0) && !serve_odma) ? odma_age_reg + 3'd1 : 3'd0;
+            dbf_age_reg  <= ((owe_dbf != 0) && !serve_dbf) ? dbf_age_reg + 3'd1 : 3'd0;
+            for (k = 0; k < NSL; k = k + 1) begin
+                busy_age_reg[k] <= (slot_dead[k] && slot_busy[k]) ? busy_age_reg[k] + 3'd1 : 3'd0;
+            end
+        end
+    end
+
+    always @(*) begin
+        if (rst_n && !first_reg) begin
+            if (rc_age_reg >= FAIR - 3'd1) begin
+                assume (rc_rsp_valid);
+            end
+            if (tok_age_reg >= FAIR - 3'd1) begin
+                assume (tok_ready);
+            end
+            if (bsw_age_reg >= FAIR - 3'd1) begin
+                assume (serve_bsw);
+            end
+            if (odma_age_reg >= FAIR - 3'd1) begin
+                assume (serve_odma);
+            end
+            if (dbf_age_reg >= FAIR - 3'd1) begin
+                assume (serve_dbf);
+            end
+            for (k = 0; k < NSL; k = k + 1) begin
+                if (busy_age_reg[k] >= FAIR - 3'd1) begin
+                    assume (!slot_busy[k]);
+                end
+            end
+        end
+    end
+
+    // CYCLES IN FLIGHT PER STREAM
+    generate
+        for (g = 0; g < NS; g = g + 1) begin : g_age
+            reg [7:0] age_reg;
+
+            always @(posedge clk) begin
+                if (!rst_n || !st_flight[g] || st_cpl[g]) begin
+                    age_reg <= 8'd0;
+                end else if (age_reg != 8'hFF) begin
+                    age_reg <= age_reg + 8'd1;
+                end
+            end
+
+            always @(posedge clk) begin
+                if (rst_n && !first_reg) begin
+`ifndef FV_REACH
+                    a_flight_progress: assert (age_reg < FLIGHT_BOUND);
+`endif
+                end
+            end
+        end
+    endgenerate
+`endif
+
+`ifdef CHECK_SLOTS
+`ifndef FV_REACH
+    always @(posedge clk) begin
+        if (rst_n && !first_reg) begin
+            // a descriptor slot is written only while no frame holds it
+            if (dispatch) begin
+                a_desc_free: assert (!slot_used[disp_slot] && !seq_held[disp_slot]);
+            end
+            if (tok_valid) begin
+                a_tok_live: assert (slot_used[tok_data[`GV_TOK_SLOT_LSB +: `GV_SLOT_W]]);
+            end
+        end
+    end
+`endif
+`endif
+
+`ifdef FV_REACH
+    // REACHABILITY
+    // Run as a task that must fail. A slot is used again, by a frame of the
+    // second stream, after a frame completed DONE in it and after some frame
+    // completed ABORTED.
+    localparam [3:0] E_CPL_DO = 4'd4;
+
+    reg [NSL-1:0] done_once_reg;   // a frame in the slot completed DONE
+    reg           aborted_reg;     // some frame completed ABORTED
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            done_once_reg <= {NSL{1'b0}};
+            aborted_reg   <= 1'b0;
+        end else if (eng_state == E_CPL_DO) begin
+            if (u_dut.cpl_status == `GV_ST_DONE) begin
+                done_once_reg[u_dut.cpl_slot_reg] <= 1'b1;
+            end
+            if (u_dut.cpl_status == `GV_ST_ABORTED) begin
+                aborted_reg <= 1'b1;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (rst_n && !first_reg) begin
+            assert (!(dispatch && done_once_reg[disp_slot] && aborted_reg && (u_dut.sel_stream_reg == 1)));
+        end
+    end
+`endif
+
+endmodule
