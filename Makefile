@@ -32,19 +32,21 @@ DUT_interp := gv_interp_luma
 DUT_md     := gv_md
 
 # UNIT TEST VARIANTS: the same testbench on the intra-only build
-UNIT_VARIANTS    := fetch_intra md_intra ctrl_single
+UNIT_VARIANTS    := fetch_intra md_intra ctrl_single bsw_worst
 VDIR_fetch_intra := fetch
 VARGS_fetch_intra := -G INTER=0
 VDIR_md_intra    := md
 VARGS_md_intra   := -G INTER_ENABLE=0
 VDIR_ctrl_single := ctrl
 VARGS_ctrl_single := +define+GV_TB_SINGLE
+VDIR_bsw_worst   := bsw
+VARGS_bsw_worst  := +define+GV_TB_WORST
 unit_dir = $(or $(VDIR_$(1)),$(1))
 
 # TOP-LEVEL TESTS
 TOP_TESTS  ?=
 
-.PHONY: all ci lint elab test unit top known model mutants synth throughput formal clean
+.PHONY: all ci lint elab test unit top known model mutants synth throughput reconf_seeds formal clean
 all: lint test elab
 
 # CONTINUOUS INTEGRATION: every check runs, then one summary line
@@ -101,9 +103,19 @@ top:
 known:
 	SIM_RUN='$(SIM_TOP)' python3 dv/scripts/run_top.py --suite known --jobs $(JOBS) --build-dir $(BUILD)/known
 
-# THROUGHPUT: one 1080p IDR and P frame under the throughput memory profile (outside CI)
+# THROUGHPUT: one 1080p IDR and P frame, then P frames of 16 streams at 320x240, under the
+# throughput memory profile (outside CI)
 throughput:
 	SIM_RUN='$(SIM_TOP)' python3 dv/scripts/run_top.py --test tp_1080p --build-dir $(BUILD)/throughput
+	SIM_RUN='$(SIM_TOP)' python3 dv/scripts/run_top.py --test tp_streams16 --build-dir $(BUILD)/throughput
+
+# RANDOM RECONFIGURATION over more seeds than the regression suite holds (outside CI)
+RECONF_SEEDS ?= $(shell seq 1 20)
+reconf_seeds:
+	@rm -f $(BUILD)/reconf/failed ; mkdir -p $(BUILD)/reconf
+	@echo $(RECONF_SEEDS) | tr ' ' '\n' | xargs -P $(JOBS) -I{} sh -c \
+	  "SIM_RUN='$(SIM_TOP)' python3 dv/scripts/run_top.py --test reconf_random --model --seed {} --build-dir $(BUILD)/reconf > $(BUILD)/reconf/seed{}.log 2>&1 && echo 'PASS seed {}' || { echo 'FAIL seed {}, log $(BUILD)/reconf/seed{}.log' ; echo {} >> $(BUILD)/reconf/failed ; }"
+	@f=$$(cat $(BUILD)/reconf/failed 2>/dev/null | wc -l) ; echo "$$(( $(words $(RECONF_SEEDS)) - f )) passed, $$f failed" ; test $$f -eq 0
 
 # FORMAL PROOFS
 formal:

@@ -64,6 +64,7 @@ module gv_ctrl_fv #(
     wire [127:0]                      rc_req_cfg;
     wire                              rc_upd_valid;
     wire [`GV_STREAM_W-1:0]           rc_upd_stream;
+    wire [`GV_SLOT_W-1:0]             rc_upd_slot;
     wire [31:0]                       rc_upd_bits;
     wire                              rc_upd_intra;
     wire                              rc_clr_valid;
@@ -118,6 +119,7 @@ module gv_ctrl_fv #(
         .rc_rsp_target     (rc_rsp_target),
         .rc_upd_valid      (rc_upd_valid),
         .rc_upd_stream     (rc_upd_stream),
+        .rc_upd_slot       (rc_upd_slot),
         .rc_upd_bits       (rc_upd_bits),
         .rc_upd_intra      (rc_upd_intra),
         .rc_clr_valid      (rc_clr_valid),

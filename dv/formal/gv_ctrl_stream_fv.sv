@@ -248,7 +248,7 @@ module gv_ctrl_stream_fv (
         expect_desc[`GV_D_DBF_ALPHA_LSB +: 4]       = snap_reg[C_ALPHA +: 4];
         expect_desc[`GV_D_DBF_BETA_LSB +: 4]        = snap_reg[C_BETA +: 4];
         expect_desc[`GV_D_CQP_OFS_LSB +: 5]         = snap_reg[C_CQP +: 5];
-        expect_desc[`GV_D_MB_RC]                    = snap_reg[C_MBRC];
+        expect_desc[`GV_D_MB_RC]                    = snap_reg[C_MBRC] && snap_reg[C_CBR];
         expect_desc[`GV_D_QP_MIN_LSB +: 6]          = snap_reg[C_QP_MIN +: 6];
         expect_desc[`GV_D_QP_MAX_LSB +: 6]          = snap_reg[C_QP_MAX +: 6];
         expect_desc[`GV_D_DQP_MAX_LSB +: 3]         = snap_reg[C_DQP +: 3];

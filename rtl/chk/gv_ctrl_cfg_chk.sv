@@ -81,7 +81,7 @@ module gv_ctrl_cfg_chk #(
         (desc_next[`GV_D_DBF_ALPHA_LSB +: 4] == cfg[C_ALPHA +: 4]) &&
         (desc_next[`GV_D_DBF_BETA_LSB +: 4] == cfg[C_BETA +: 4]) &&
         (desc_next[`GV_D_CQP_OFS_LSB +: 5] == cfg[C_CQP +: 5]) &&
-        (desc_next[`GV_D_MB_RC] == cfg[C_MBRC]) &&
+        (desc_next[`GV_D_MB_RC] == (cfg[C_MBRC] && cfg[C_CBR])) &&
         (desc_next[`GV_D_QP_MIN_LSB +: 6] == cfg[C_QP_MIN +: 6]) &&
         (desc_next[`GV_D_QP_MAX_LSB +: 6] == cfg[C_QP_MAX +: 6]) &&
         (desc_next[`GV_D_DQP_MAX_LSB +: 3] == cfg[C_DQP +: 3]);
