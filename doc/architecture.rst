@@ -210,8 +210,64 @@ the layout maps each array of more than 4,096 bits to a macro of the PDK.
        parameters, writeback staging
      - 720 x 128, 120 x 107, 256 x 128
 
-The contexts of the control unit (shadow and active configuration, four job
-slots and completion records per stream) are held in flops. The DBF working
-array of one macroblock (5,120 bits) is also in flops. Both break the rule
-that arrays over 4,096 bits are macros, and are listed as known issues in
-doc/verification.rst.
+The DBF working array of one macroblock (5,120 bits) is held in flops. It
+breaks the rule that arrays over 4,096 bits are macros, and is listed as a
+known issue in the verification note.
+
+Control unit context table
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The stream contexts of the control unit are held in flops, which breaks the
+same rule. We counted them by reading gv_ctrl_stream and gv_ctrl_cfg (no
+synthesis report separates them):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part of one stream context
+     - Flops
+   * - shadow and active configuration (290 bits each)
+     - 580
+   * - four job entries (202 bits each)
+     - 808
+   * - four completion records (102 bits each)
+     - 408
+   * - job staging registers
+     - 192
+   * - sequence state (reference, frame_num, idr_pic_id, GOP count, frame in
+       flight)
+     - 167
+   * - counters and ring read pointer
+     - 160
+   * - commit state, derived sizes and check pipeline
+     - 93
+   * - stop state, pointers and event pulses
+     - 40
+   * - total per stream
+     - 2,448
+
+Sixteen streams hold 39,168 flops. The job entries, records and the two
+configuration copies (28,736 bits) are arrays that could sit in RAMs, and
+only about 20 bits per stream (ENABLE, the stop flags, the queue pointers
+and the frame in flight) are read by the scheduler from every stream in the
+same cycle.
+
+We keep the flops in this version, for these reasons:
+
+* The configuration checks read every field of the shadow continuously, so
+  that a COMMIT finds its result ready four cycles after the last write. In
+  a RAM the checks would have to run as a pass over the words at COMMIT
+  time, which changes the COMMIT timing that the commit proof and the unit
+  tests rely on.
+* A dispatch builds the descriptor in one cycle from the head job entry,
+  the active or shadow configuration and the reference. From RAMs it would
+  take three or four reads, which the engine can absorb but which needs a
+  new dispatch sequence and new proofs.
+* The register read path captures all sixteen stream pages at once (512
+  flops), and would become a RAM read with an extra cycle.
+
+The cost is area and clock power, not timing, because the context flops are
+written at most once per register write or dispatch and sit behind enables.
+Their share of the block's area has not been measured. The move to
+gv_ram_1r1w (a 16 x 808 job array, a 16 x 408 record array and a 16 x 580
+configuration array) is left as a known issue.

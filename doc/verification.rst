@@ -760,9 +760,14 @@ above 640.
 Formal proofs
 -------------
 
-``make formal`` runs SymbiYosys on harnesses in ``dv/formal`` at small
-sizes. Every property is also a concurrent assertion of a bound checker, so
-it runs in every simulation as well.
+``make formal`` runs SymbiYosys on harnesses in ``dv/formal``, two tasks at
+a time. Its fifteen tasks took 720 s of processor time in all on the last
+run, so about six minutes on two free cores, of which the narrowed commit
+task takes 195 s. Every property is also a concurrent assertion of a bound checker, so
+it runs in every simulation as well. A bounded task states its depth in
+cycles from reset, and its reach task must fail, which shows one trace
+within that depth where the listed events happen. An undecided or crashed
+task fails the run.
 
 .. list-table::
    :header-rows: 1
@@ -770,33 +775,83 @@ it runs in every simulation as well.
    * - Property
      - Harness
      - Depth
+     - Reach task shows
      - Checker assertion
    * - A dispatched job gets exactly the configuration committed as its
        generation
      - gv_ctrl_stream, one stream
      - 20 cycles
+     - a job that applies the watched commit, then a second job of the
+       same generation that does not (cycle 16)
      - a_commit_atomic
-   * - A descriptor slot is written only while its frame is not in flight
-     - gv_ctrl, one stream
-     - 40 cycles, which reach no dispatch
-     - a_desc_free
+   * - A descriptor slot is written only while no frame holds it, and every
+       token names a slot in use
+     - gv_ctrl, two abstract stream contexts
+     - 40 cycles
+     - a slot used by a frame that completed DONE and then by a frame of
+       the other stream, after an aborted frame completed (cycle 36)
+     - a_desc_free, a_tok_slot
    * - No ring write reaches the host read pointer
-     - gv_odma, one stream, 64-byte ring
-     - 15 cycles, one short frame
+     - gv_odma, one stream, 32-byte ring
+     - 17 cycles
+     - a frame written and reported DONE while the host moves its read
+       pointer (cycle 15)
+     - a_ring_room
+   * - The same, with a prompt bus, 16-byte beats and no kills
+     - gv_odma, one stream, 32-byte ring
+     - 30 cycles
+     - a DONE frame, then a frame that writes across the ring end and is
+       dropped as OVERFLOW while the host moves its read pointer in two
+       cycles running (cycle 27)
      - a_ring_room
    * - Every accepted job gets exactly one record, in push order
      - gv_ctrl_stream
      - unbounded
+     - a CANCELLED pair, a CONFIG_ERROR with three records held, a
+       completion
      - a_no_lost_or_extra, a_record_order
    * - A record follows within 16 live cycles under fair units
      - gv_ctrl, one stream
-     - 40 cycles, CONFIG_ERROR and CANCELLED records only
+     - 40 cycles
+     - a record of an accepted job (CONFIG_ERROR and CANCELLED records
+       only, no dispatch happens within the depth)
      - a_record_progress (as a bound on waiting)
+   * - A dispatched frame completes within 36 cycles under fair units, with
+       an abort allowed in any cycle
+     - gv_ctrl, two abstract stream contexts
+     - 60 cycles
+     - a frame in flight for 35 cycles (cycle 50), so the bound is exact
+     - a_flight_progress (as a bound)
 
-Reachability tasks check that each harness reaches a dispatch, a DONE
-frame and every record type, so that the assumptions do not hide the
-property. The environment of each harness is written as assumptions in its
-file.
+The harnesses leave out the following, and their assumptions are written in
+their files:
+
+* The two gv_ctrl harnesses marked abstract replace gv_ctrl_stream by a
+  model with free eligibility, descriptors and register responses. It keeps
+  what the engine relies on: one frame in flight per stream, from its
+  dispatch to its completion, and a stop that an abort raises in any cycle
+  (or a BUS_ERROR completion) and that holds until nothing is in flight.
+  Frames have one or two macroblocks, in rows of one or two. The real
+  context is covered by the gv_ctrl_stream proofs.
+* Units report a frame once, and only after its last token was taken. In
+  the progress task every unit answers within two cycles of owing a
+  report, the rate control and the token consumer within two cycles, and a
+  killed slot drops busy within two cycles. The bound holds only under
+  these rates.
+* The ring harness has one stream, a ring at one fixed base near the top
+  of the address space, and a host that moves its read pointer only
+  forward and never past RING_WR_PTR, in any cycle. The ring is 32 bytes,
+  half the smallest legal size, so that a wrap fits in the depth. The DMA's
+  logic does not depend on the size being a multiple of 64. The general
+  task stops at 17 cycles, which holds one frame and no wrap, because each
+  further cycle added half or more to its run time. The 30-cycle task narrows the bus and
+  the beats so that the wrap and the overflow are reached.
+* Bounded tasks cover only what happens within their depth from reset, so
+  the progress bound covers frames dispatched up to 36 cycles before the
+  end of the depth.
+* The bound checkers run in every simulation with the limits of the real
+  design (``FLIGHT_LIMIT`` and ``PROGRESS_LIMIT`` of 120,000,000 cycles),
+  not the formal bounds.
 
 Mutants
 -------
@@ -849,16 +904,20 @@ built, and weaknesses found by probes, reviews or reasoning.
   synthesis estimate (``make synth``), on a path from FME's window request
   to the fetch unit's bank address. Place and route (``make pnr``) is not
   built.
-* The control unit's context table and the deblocking working array
-  (5,120 bits) are in flops, against the rule that arrays over 4,096 bits
-  are macros. ``make synth`` raises the memory limit for the latter.
+* The control unit's context table (39,168 flops by reading) and the
+  deblocking working array (5,120 bits) are in flops, against the rule
+  that arrays over 4,096 bits are macros. The architecture note gives the
+  reasons for the context table and its cost. ``make synth`` raises the
+  memory limit for the latter.
 * The RAM wrappers are not mapped to the PDK's macros yet.
 * Line and branch coverage has not been collected. The unit testbenches
   of fetch, deblocking, IME and the interpolators fail under Verilator,
   probably from sampling right after the clock edge.
-* The formal slot task reaches no dispatch, the ring proof covers one
-  short frame, and progress is proved only for records that need no
-  frame.
+* The formal proofs of descriptor slots, ring room and frame progress are
+  bounded (40, 17 or 30, and 60 cycles) and run on abstractions, which Formal
+  proofs lists. No unbounded proof closed on them: abc pdr ran for two to
+  five minutes on each of the three without converging, and no
+  strengthening invariants were written.
 * The aggregate throughput run (tp_streams16, ``make throughput``) has
   not been completed: at the simulator speed seen here its 9,600
   macroblocks take about two hours, and no figure is given yet.

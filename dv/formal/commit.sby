@@ -1,10 +1,12 @@
 [tasks]
 stream
+stream_reach
 known
 
 [options]
 mode bmc
 stream: depth 20
+stream_reach: depth 20
 known: depth 24
 aigsmt none
 
@@ -13,6 +15,7 @@ abc bmc3
 
 [script]
 stream: read_slang -D CHECK_COMMIT -D FV_NO_REUSE -I . gv_defs.vh gv_ctrl_cfg.v gv_ctrl_stream.v gv_ctrl_stream_fv.sv --top gv_ctrl_stream_fv
+stream_reach: read_slang -D CHECK_COMMIT -D FV_NO_REUSE -D FV_REACH -I . gv_defs.vh gv_ctrl_cfg.v gv_ctrl_stream.v gv_ctrl_stream_fv.sv --top gv_ctrl_stream_fv
 known: read_slang -D CHECK_COMMIT -D FV_NARROW -I . gv_defs.vh gv_ctrl_cfg.v gv_ctrl_stream.v gv_ctrl_stream_fv.sv --top gv_ctrl_stream_fv
 prep
 flatten

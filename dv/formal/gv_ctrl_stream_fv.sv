@@ -318,12 +318,18 @@ module gv_ctrl_stream_fv (
     always @(posedge clk) begin
         if (rst_n && !first_reg) begin
 `ifdef CHECK_COMMIT
+`ifdef FV_REACH
+            // must fail: a second job of the watched generation is dispatched after the job that applied it
+            assert (!(disp_take && !apply && (desc_next[`GV_D_GEN_LSB +: 8] == watch_gen) && ring_watch_reg &&
+                      snap_valid_reg));
+`else
             if (disp_take && (desc_next[`GV_D_GEN_LSB +: 8] == watch_gen)) begin
                 a_commit_desc: assert (snap_valid_reg && desc_match && rc_match);
             end
             if (ring_watch_reg) begin
                 a_commit_ring: assert (ring_match);
             end
+`endif
 `endif
 `ifdef CHECK_JOBS
             a_no_extra: assert (unrecorded_reg <= 8'd4);

@@ -4,7 +4,8 @@
 module gv_odma_ring_fv #(
     parameter NUM_STREAMS = 1,
     parameter SIZE0       = 64,
-    parameter SIZE1       = 128
+    parameter SIZE1       = 128,
+    parameter BASE        = 40'h7F_FFFF_FFC0
 ) (
     input wire                              clk,
     input wire                              rst_n,
@@ -14,8 +15,7 @@ module gv_odma_ring_fv #(
     input wire [4:0]                        bs_nbytes,
     input wire                              bs_last,
     input wire [`GV_SLOT_W-1:0]             bs_slot,
-    input wire [NUM_STREAMS*`GV_ADDR_W-1:0] ring_base_flat,
-    input wire [NUM_STREAMS*32-1:0]         ring_rd_ptr_flat,
+    input wire [NUM_STREAMS*8-1:0]          host_rd,
     input wire [NUM_STREAMS-1:0]            ring_clear,
     input wire                              cpl_done_valid,
     input wire [`GV_STREAM_W-1:0]           cpl_done_stream,
@@ -23,12 +23,19 @@ module gv_odma_ring_fv #(
     input wire                              m_awready,
     input wire                              m_wready,
     input wire                              m_bvalid,
-    input wire [1:0]                        m_bresp
+    input wire [1:0]                        m_bresp,
+    input wire [3:0]                        watch_lane
 );
 
     localparam NS = NUM_STREAMS;
 
     integer k;
+
+    // RINGS AND HOST READ POINTERS
+    // Every ring sits at one base near the top of the address space, and a
+    // read pointer has the eight bits a ring of up to 256 bytes needs.
+    wire [NS*`GV_ADDR_W-1:0] ring_base_flat   = {NS{BASE}};
+    wire [NS*32-1:0]         ring_rd_ptr_flat;
 
     // DUT
     wire [`GV_NUM_SLOTS*`GV_D_W-1:0] desc_flat;
@@ -102,7 +109,8 @@ module gv_odma_ring_fv #(
             assign desc_flat[g*`GV_D_W +: `GV_D_W] = `FV_STREAM(g);
         end
         for (g = 0; g < NS; g = g + 1) begin : g_size
-            assign ring_size_flat[g*32 +: 32] = (g == 0) ? SIZE0 : SIZE1;
+            assign ring_size_flat[g*32 +: 32]   = (g == 0) ? SIZE0 : SIZE1;
+            assign ring_rd_ptr_flat[g*32 +: 32] = {24'd0, host_rd[g*8 +: 8]};
         end
     endgenerate
 
@@ -129,7 +137,6 @@ module gv_odma_ring_fv #(
     reg  [`GV_SLOT_W-1:0]     bs_slot_q;
     reg  [`GV_NUM_SLOTS-1:0]  kill_q;
     reg  [`GV_NUM_SLOTS-1:0]  busy_q;
-    reg  [NS*`GV_ADDR_W-1:0]  base_q;
     reg  [NS*32-1:0]          rd_q;
     reg  [NS*32-1:0]          wr_q;
     reg                       bvalid_q;
@@ -144,7 +151,6 @@ module gv_odma_ring_fv #(
         bs_slot_q   <= bs_slot;
         kill_q      <= slot_kill;
         busy_q      <= busy;
-        base_q      <= ring_base_flat;
         rd_q        <= ring_rd_ptr_flat;
         wr_q        <= ring_wr_ptr_flat;
         bvalid_q    <= m_bvalid;
@@ -239,8 +245,7 @@ module gv_odma_ring_fv #(
                 end
             end
 
-            // rings are fixed, and the host read pointer only moves forward up to RING_WR_PTR
-            assume (ring_base_flat == base_q);
+            // the host read pointer only moves forward up to RING_WR_PTR
             for (k = 0; k < NS; k = k + 1) begin
                 if (ring_clear[k]) begin
                     assume (ring_rd_ptr_flat[k*32 +: 32] == 32'd0);
@@ -258,7 +263,6 @@ module gv_odma_ring_fv #(
             assume (ring_rd_ptr_flat == {(NS*32){1'b0}});
         end
         for (k = 0; k < NS; k = k + 1) begin
-            assume (ring_base_flat[k*`GV_ADDR_W +: 6] == 6'd0);
             assume (ring_rd_ptr_flat[k*32 +: 32] < ring_size_flat[k*32 +: 32]);
             // a ring is changed only on a stopped stream
             if (ring_clear[k]) begin
@@ -315,29 +319,96 @@ module gv_odma_ring_fv #(
     wire                  beat_in   = (beat_addr >= cur_base) && (beat_addr - cur_base < cur_size);
     wire [31:0]           free_raw  = `FV_DIST(cur_wr, cur_rd, cur_size) + cur_size - 32'd1;
     wire [31:0]           free_len  = (free_raw >= cur_size) ? free_raw - cur_size : free_raw;
-    wire [15:0]           lane_bad;
 
-    generate
-        for (g = 0; g < 16; g = g + 1) begin : g_lane
-            wire [31:0] offset = beat_ofs + g;
-            assign lane_bad[g] = m_wstrb[g] &&
-                                 (!beat_in || (offset >= cur_size) || (`FV_DIST(cur_wr, offset, cur_size) >= free_len));
-        end
-    endgenerate
+    // One lane chosen freely and held is checked, which covers every lane
+    // and keeps the proof small.
+    reg  [3:0]  watch_lane_q;
+    wire [31:0] offset   = beat_ofs + {28'd0, watch_lane};
+    wire        lane_bad = m_wstrb[watch_lane] &&
+                           (!beat_in || (offset >= cur_size) || (`FV_DIST(cur_wr, offset, cur_size) >= free_len));
 
     always @(posedge clk) begin
-        if (rst_n && !first_reg && m_wvalid && m_wready) begin
-            assert (lane_bad == 16'd0);
+        watch_lane_q <= watch_lane;
+    end
+
+    always @(*) begin
+        if (!first_reg) begin
+            assume (watch_lane == watch_lane_q);
         end
     end
 
+`ifndef FV_REACH
+    always @(posedge clk) begin
+        if (rst_n && !first_reg && m_wvalid && m_wready) begin
+            a_ring_room: assert (!lane_bad);
+        end
+    end
+`endif
+
+`ifdef FV_GUIDE
+    // NARROWED ENVIRONMENT
+    // A prompt bus, full beats and no kills, so that a wrap and an overflow
+    // fit in the depth of a bounded proof.
+    always @(*) begin
+        assume (m_awready && m_wready && (m_bresp == 2'b00));
+        assume (m_bvalid == (wlast_count_reg != 8'd0));
+        assume (slot_kill == {`GV_NUM_SLOTS{1'b0}});
+        if (bs_valid) begin
+            assume (bs_nbytes == 5'd16);
+        end
+    end
+`endif
+
 `ifdef FV_REACH
     // REACHABILITY
-    // Run as a separate task that must fail, which shows that the rules above
-    // leave a frame written and reported DONE.
+    // Run as tasks that must fail. The short one shows a frame written and
+    // reported DONE while the host moves its read pointer. The long one
+    // shows a frame completing DONE, the next frame writing across the ring
+    // end and being dropped as OVERFLOW, and the host moving its read pointer
+    // in two cycles running while that frame is written.
+    reg [1:0] done_count_reg;
+    reg       wrapped_reg;
+    reg       overflow_reg;
+    reg       moved_q;
+    reg       moved_once_reg;
+    reg       moved_twice_reg;
+    wire      moved = (ring_rd_ptr_flat != rd_q) && u_dut.frame_active_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            done_count_reg  <= 2'd0;
+            wrapped_reg     <= 1'b0;
+            overflow_reg    <= 1'b0;
+            moved_q         <= 1'b0;
+            moved_once_reg  <= 1'b0;
+            moved_twice_reg <= 1'b0;
+        end else begin
+            moved_q <= moved;
+            if (moved) begin
+                moved_once_reg <= 1'b1;
+            end
+            if (moved && moved_q) begin
+                moved_twice_reg <= 1'b1;
+            end
+            if ((u_dut.state_reg == 4'd3) && u_dut.chunk_fits && !u_dut.frame_killed && u_dut.wrap) begin
+                wrapped_reg <= 1'b1;
+            end
+            if (done_valid && (done_status == `GV_ST_DONE) && (done_bytes != 32'd0) && (done_count_reg != 2'd3)) begin
+                done_count_reg <= done_count_reg + 2'd1;
+            end
+            if (done_valid && (done_status == `GV_ST_OVERFLOW) && (done_count_reg != 2'd0)) begin
+                overflow_reg <= 1'b1;
+            end
+        end
+    end
+
     always @(posedge clk) begin
         if (rst_n && !first_reg) begin
-            assert (!(done_valid && (done_status == `GV_ST_DONE) && (done_bytes != 32'd0)));
+`ifdef FV_GUIDE
+            assert (!(overflow_reg && wrapped_reg && moved_twice_reg));
+`else
+            assert (!((done_count_reg != 2'd0) && moved_once_reg));
+`endif
         end
     end
 `endif

@@ -1,19 +1,25 @@
 [tasks]
 prove
 reach
+wrap
+wrap_reach
 
 [options]
 mode bmc
-prove: depth 15
-reach: depth 15
+prove: depth 17
+reach: depth 17
+wrap: depth 30
+wrap_reach: depth 30
 aigsmt none
 
 [engines]
 abc bmc3
 
 [script]
-prove: read_slang -I . gv_defs.vh gv_fifo.v gv_odma.v gv_odma_ring_fv.sv --top gv_odma_ring_fv
-reach: read_slang -D FV_REACH -I . gv_defs.vh gv_fifo.v gv_odma.v gv_odma_ring_fv.sv --top gv_odma_ring_fv
+prove: read_slang -I . gv_defs.vh gv_fifo.v gv_odma.v gv_odma_ring_fv.sv -G SIZE0=32 --top gv_odma_ring_fv
+reach: read_slang -D FV_REACH -I . gv_defs.vh gv_fifo.v gv_odma.v gv_odma_ring_fv.sv -G SIZE0=32 --top gv_odma_ring_fv
+wrap: read_slang -D FV_GUIDE -I . gv_defs.vh gv_fifo.v gv_odma.v gv_odma_ring_fv.sv -G SIZE0=32 --top gv_odma_ring_fv
+wrap_reach: read_slang -D FV_GUIDE -D FV_REACH -I . gv_defs.vh gv_fifo.v gv_odma.v gv_odma_ring_fv.sv -G SIZE0=32 --top gv_odma_ring_fv
 prep
 flatten
 memory_map -formal

@@ -3,20 +3,52 @@ set -u
 cd "$(dirname "$0")"
 BUILD=${FORMAL_BUILD:-../../build/formal}
 TIME_LIMIT=${FORMAL_TIME_LIMIT:-600}
+JOBS=${FORMAL_JOBS:-2}
 mkdir -p "$BUILD"
-rm -f "$BUILD/failed"
+
+# ONE TASK: file, task, expected outcome, whether a known issue
+if [ "${1:-}" = "--task" ] ; then
+    file=$2 task=$3 expect=$4 known=$5
+    dir="$BUILD/${file%.sby}_$task"
+    start=$(date +%s)
+    timeout "$TIME_LIMIT" sby -f -d "$dir" "$file" "$task" > "$dir.log" 2>&1
+    result=$(sed -n '1s/^\([A-Z]*\).*/\1/p' "$dir/status" 2>/dev/null)
+    result=${result:-ERROR}
+    took=$(( $(date +%s) - start ))
+    if [ "$known" = "no" ] ; then
+        if [ "$result" = "$expect" ] ; then
+            echo "PASS ${file%.sby} $task ($result as required, $took s)"
+        else
+            echo "FAIL ${file%.sby} $task ($result, $expect required, $took s)"
+        fi
+    else
+        case $result in
+            "$expect") echo "KNOWN ${file%.sby} $task ($result as listed, $took s)" ;;
+            PASS|FAIL) echo "CHANGED ${file%.sby} $task ($result, listed as $expect, $took s)" ;;
+            *)         echo "FAIL ${file%.sby} $task ($result, $took s)" ;;
+        esac
+    fi
+    exit 0
+fi
 
 # PROOF TASKS: file, task, expected outcome
+# A reach task run as a bounded check must fail: its assertion is the negation of the events it shows.
 TASKS="
+engine.sby progress PASS
+engine.sby slots PASS
+ring.sby wrap PASS
+engine.sby progress_reach FAIL
 commit.sby stream PASS
-commit.sby slots PASS
-ring.sby prove PASS
-ring.sby reach FAIL
-jobs.sby records PASS
-jobs.sby records_reach PASS
+commit.sby known PASS
 jobs.sby progress PASS
 jobs.sby progress_reach FAIL
-commit.sby known PASS
+jobs.sby records PASS
+jobs.sby records_reach PASS
+engine.sby slots_reach FAIL
+ring.sby prove PASS
+ring.sby reach FAIL
+ring.sby wrap_reach FAIL
+commit.sby stream_reach FAIL
 "
 
 # KNOWN ISSUES: file, task, outcome while the issue stands
@@ -24,38 +56,21 @@ commit.sby known PASS
 KNOWN="
 "
 
-run_task() {
-    dir="$BUILD/${1%.sby}_$2"
-    start=$(date +%s)
-    timeout "$TIME_LIMIT" sby -f -d "$dir" "$1" "$2" > "$dir.log" 2>&1
-    result=$(sed -n '1s/^\([A-Z]*\).*/\1/p' "$dir/status" 2>/dev/null)
-    echo "${result:-ERROR} $(( $(date +%s) - start ))"
-}
+{
+    echo "$TASKS" | while read -r file task expect ; do
+        [ -n "$file" ] && echo "$file $task $expect no"
+    done
+    echo "$KNOWN" | while read -r file task expect ; do
+        [ -n "$file" ] && echo "$file $task $expect yes"
+    done
+} | xargs -n 4 -P "$JOBS" "./$(basename "$0")" --task > "$BUILD/results"
 
-echo "$TASKS" | while read -r file task expect ; do
-    [ -n "$file" ] || continue
-    set -- $(run_task "$file" "$task")
-    if [ "$1" = "$expect" ] ; then
-        echo "PASS ${file%.sby} $task ($1 as required, $2 s)"
-    else
-        echo "FAIL ${file%.sby} $task ($1, $expect required, $2 s)"
-        echo "$file $task" >> "$BUILD/failed"
-    fi
-done
-
-echo "$KNOWN" | while read -r file task expect ; do
-    [ -n "$file" ] || continue
-    set -- $(run_task "$file" "$task")
-    case $1 in
-        "$expect") echo "KNOWN ${file%.sby} $task ($1 as listed, $2 s)" ;;
-        PASS|FAIL) echo "CHANGED ${file%.sby} $task ($1, listed as $expect, $2 s)" ;;
-        *)         echo "FAIL ${file%.sby} $task ($1, $2 s)" ; echo "$file $task" >> "$BUILD/failed" ;;
-    esac
-done
-
-if [ -s "$BUILD/failed" ] ; then
-    echo "$(wc -l < "$BUILD/failed") proof tasks did not pass"
-    rm -f "$BUILD/failed"
+cat "$BUILD/results"
+wanted=$(echo "$TASKS$KNOWN" | grep -c .)
+reported=$(grep -c . "$BUILD/results")
+failed=$(( $(grep -c "^FAIL" "$BUILD/results") + wanted - reported ))
+if [ "$failed" -ne 0 ] ; then
+    echo "$failed proof tasks did not pass"
     exit 1
 fi
 echo "every proof task passed"
