@@ -3,7 +3,7 @@
 
 module gv_ctrl_engine_fv #(
     parameter NUM_STREAMS  = 2,
-    parameter FLIGHT_BOUND = 40    // cycles from a dispatch to its completion
+    parameter FLIGHT_BOUND = 36    // cycles from a dispatch to its completion
 ) (
     input wire                           clk,
     input wire                           rst_n,
