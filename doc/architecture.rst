@@ -268,6 +268,9 @@ We keep the flops in this version, for these reasons:
 
 The cost is area and clock power, not timing, because the context flops are
 written at most once per register write or dispatch and sit behind enables.
-Their share of the block's area has not been measured. The move to
+Synthesis of the default build (``make synth``) gives 205,132 registers and
+157,727 um2 of standard cells, RAM macros not counted. At the 0.29 um2 of a
+DFFHQNx1, the 39,168 context flops take about 11,400 um2, which is 19% of
+the registers and 7% of that area before their enable multiplexers. The move to
 gv_ram_1r1w (a 16 x 808 job array, a 16 x 408 record array and a 16 x 580
 configuration array) is left as a known issue.
