@@ -191,7 +191,7 @@ module gv_ctrl_stream_fv (
             fresh_queued_reg <= 3'd0;
         end else begin
             fresh_queued_reg <= fresh_queued_reg
-                                + {2'd0, wr_en && (wr_offset == 8'h88) && !wr_err && u_dut.commit_pend_reg}
+                                + {2'd0, wr_en && (wr_offset == 8'h88) && !wr_err && u_dut.commit_pend}
                                 - {2'd0, (disp_take || disp_reject) && u_dut.head_job[201]};
         end
     end
@@ -204,10 +204,10 @@ module gv_ctrl_stream_fv (
 `endif
 
     // SNAPSHOT OF THE WATCHED COMMIT
-    wire [CFG_W-1:0] shadow     = u_dut.shadow_reg;
+    wire [CFG_W-1:0] shadow     = u_dut.u_cfg.shadow_reg;
     wire             commit     = u_dut.do_commit;
-    wire [3:0]       chk_result = u_dut.chk_result_reg;
-    wire [7:0]       gen        = u_dut.gen_reg;
+    wire [3:0]       chk_result = u_dut.u_cfg.chk_result_reg;
+    wire [7:0]       gen        = u_dut.u_cfg.gen_reg;
     wire             apply      = u_dut.apply;
     reg  [CFG_W-1:0] snap_reg;
     reg              snap_valid_reg;
@@ -248,7 +248,7 @@ module gv_ctrl_stream_fv (
         expect_desc[`GV_D_DBF_ALPHA_LSB +: 4]       = snap_reg[C_ALPHA +: 4];
         expect_desc[`GV_D_DBF_BETA_LSB +: 4]        = snap_reg[C_BETA +: 4];
         expect_desc[`GV_D_CQP_OFS_LSB +: 5]         = snap_reg[C_CQP +: 5];
-        expect_desc[`GV_D_MB_RC]                    = snap_reg[C_MBRC];
+        expect_desc[`GV_D_MB_RC]                    = snap_reg[C_MBRC] && snap_reg[C_CBR];
         expect_desc[`GV_D_QP_MIN_LSB +: 6]          = snap_reg[C_QP_MIN +: 6];
         expect_desc[`GV_D_QP_MAX_LSB +: 6]          = snap_reg[C_QP_MAX +: 6];
         expect_desc[`GV_D_DQP_MAX_LSB +: 3]         = snap_reg[C_DQP +: 3];
@@ -318,12 +318,18 @@ module gv_ctrl_stream_fv (
     always @(posedge clk) begin
         if (rst_n && !first_reg) begin
 `ifdef CHECK_COMMIT
+`ifdef FV_REACH
+            // must fail: a second job of the watched generation is dispatched after the job that applied it
+            assert (!(disp_take && !apply && (desc_next[`GV_D_GEN_LSB +: 8] == watch_gen) && ring_watch_reg &&
+                      snap_valid_reg));
+`else
             if (disp_take && (desc_next[`GV_D_GEN_LSB +: 8] == watch_gen)) begin
                 a_commit_desc: assert (snap_valid_reg && desc_match && rc_match);
             end
             if (ring_watch_reg) begin
                 a_commit_ring: assert (ring_match);
             end
+`endif
 `endif
 `ifdef CHECK_JOBS
             a_no_extra: assert (unrecorded_reg <= 8'd4);
