@@ -305,9 +305,146 @@ module tb_rc;
         do_req(5, 0, c, "first request after reset");
         check_eq(rsp_qp, 33, "state cleared by reset");
 
+        mb_qp_law_cases();
+
         if (errors == 0) $display("PASS tb_rc");
         else $display("FAIL tb_rc: %0d errors", errors);
         $finish;
     end
+
+
+    // MACROBLOCK QP LAW OF THE ALGORITHMS NOTE
+    // Frames of up to four slots run at once, and their reports are interleaved at random. Reports of any
+    // slots are 53 to 80 cycles apart, because every MB decision runs through the load and the copy.
+    function automatic int mb_law_qp(input int qpf, input int qp_min, input int qp_max, input longint target,
+                                     input longint count, input longint index, input longint spent);
+        longint excess;
+        longint scale;
+        int z = 0;
+        if (index < 2) return qpf;
+        excess = 32 * (spent * count - target * (index - 1));
+        scale = target * count;
+        for (int k = 1; k <= 12; k++) begin
+            if (excess >= k * scale) z++;
+            if (excess <= -(k * scale)) z--;
+        end
+        return int'(clip3(qp_min, qp_max, qpf + z));
+    endfunction
+
+    int     law_qpf    [NSL];
+    int     law_min    [NSL];
+    int     law_max    [NSL];
+    int     law_target [NSL];
+    int     law_count  [NSL];
+    int     law_index  [NSL];
+    int     law_style  [NSL];
+    bit     law_on     [NSL];
+    longint law_total  [NSL];     // s(i-1)
+    longint law_lagged [NSL];     // s(i-2)
+    int     law_last_report;
+    int     law_moved;
+
+    function automatic int law_expected(input int slot, input int index);
+        if (!law_on[slot]) return law_qpf[slot];
+        return mb_law_qp(law_qpf[slot], law_min[slot], law_max[slot], law_target[slot], law_count[slot], index,
+                         law_lagged[slot]);
+    endfunction
+
+    task automatic law_frame_start(input int slot);
+        int width = $urandom_range(1, 12);
+        int height = $urandom_range(1, 9);
+        law_qpf[slot]    = $urandom_range(0, 51);
+        law_min[slot]    = $urandom_range(0, 51);
+        law_max[slot]    = $urandom_range(law_min[slot], 51);
+        law_count[slot]  = width * height;
+        law_target[slot] = $urandom_range(law_count[slot], 200 * law_count[slot]);
+        law_on[slot]     = $urandom_range(0, 4) != 0;
+        law_style[slot]  = $urandom_range(0, 3);
+        law_index[slot]  = 0;
+        law_total[slot]  = 0;
+        law_lagged[slot] = 0;
+        @(negedge clk);
+        desc_flat[slot*`GV_D_W + `GV_D_QP_LSB +: 6]       = law_qpf[slot];
+        desc_flat[slot*`GV_D_W + `GV_D_QP_MIN_LSB +: 6]   = law_min[slot];
+        desc_flat[slot*`GV_D_W + `GV_D_QP_MAX_LSB +: 6]   = law_max[slot];
+        desc_flat[slot*`GV_D_W + `GV_D_TARGET_LSB +: 24]  = law_target[slot];
+        desc_flat[slot*`GV_D_W + `GV_D_WMB_LSB +: 7]      = width;
+        desc_flat[slot*`GV_D_W + `GV_D_HMB_LSB +: 7]      = height;
+        desc_flat[slot*`GV_D_W + `GV_D_NMB_LSB +: 14]     = law_count[slot];
+        desc_flat[slot*`GV_D_W + `GV_D_MB_RC]             = law_on[slot];
+        frame_start = 1;
+        frame_slot = slot;
+        @(negedge clk);
+        frame_start = 0;
+        check_eq(mb_qp[slot*6 +: 6], law_qpf[slot], "MB law: first MB of the frame takes the frame QP");
+    endtask
+
+    // Spending styles: near the share, far over it, far under it, and bursts
+    function automatic int law_bits(input int slot);
+        int share = law_target[slot] / law_count[slot];
+        int bits;
+        case (law_style[slot])
+            0: bits = $urandom_range(0, 2 * share + 4);
+            1: bits = $urandom_range(share, 6 * share + 40);
+            2: bits = $urandom_range(0, share / 8);
+            default: bits = ($urandom_range(0, 2) == 0) ? $urandom_range(0, 8191) : 0;
+        endcase
+        return (bits > 8191) ? 8191 : bits;
+    endfunction
+
+    task automatic law_report(input int slot);
+        int gap = $urandom_range(53, 80);
+        int bits = law_bits(slot);
+        int index = law_index[slot];
+        while (cycle - law_last_report < gap) @(negedge clk);
+        check_eq(mb_qp[slot*6 +: 6], law_expected(slot, index), $sformatf("MB law: slot %0d MB %0d of %0d QP",
+                 slot, index, law_count[slot]));
+        if (law_expected(slot, index) != law_qpf[slot]) law_moved++;
+        mb_bits_valid = 1;
+        mb_bits_slot = slot;
+        mb_bits = bits;
+        law_last_report = cycle;
+        @(negedge clk);
+        mb_bits_valid = 0;
+        law_lagged[slot] = law_total[slot];
+        law_total[slot] += bits;
+        law_index[slot]++;
+        if (law_index[slot] < law_count[slot])
+            check_eq(mb_qp[slot*6 +: 6], law_expected(slot, law_index[slot]),
+                     $sformatf("MB law: slot %0d MB %0d QP in the cycle after the report", slot, law_index[slot]));
+    endtask
+
+    task automatic mb_qp_law_cases();
+        int frames = 0;
+        int reports = 0;
+        int open = 0;
+        law_moved = 0;
+        law_last_report = cycle;
+        foreach (law_index[k]) begin
+            law_count[k] = 0;
+            law_index[k] = 0;
+        end
+        while (frames < 30 || open != 0) begin
+            automatic int slot = $urandom_range(0, NSL - 1);
+            if (law_index[slot] >= law_count[slot]) begin
+                if (frames < 30 && $urandom_range(0, 1) == 0) begin
+                    law_frame_start(slot);
+                    frames++;
+                end
+            end else begin
+                law_report(slot);
+                reports++;
+            end
+            open = 0;
+            foreach (law_index[k]) if (law_index[k] < law_count[k]) open++;
+        end
+        $display("MB law: %0d frames, %0d MBs, %0d away from the frame QP, cycle %0d", frames, reports, law_moved,
+                 cycle);
+        // the law must have moved the QP, or the checks above say little
+        if (law_moved < 50) begin
+            errors++;
+            $error("MB law: the QP moved away from the frame QP on only %0d MBs", law_moved);
+        end
+    endtask
 
 endmodule
