@@ -805,15 +805,35 @@ file.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 34 deliberate test bugs, one-line faults
-drawn with shuf, half in control logic. The first 30 were drawn from the
-units whose own tests passed when the table was made. Mode decision was
-being rewritten then, and its four rows were drawn once its rewrite passed
-its tests. ``make mutants`` applies each to a copy of the RTL and runs its
-unit test. On the last run 29 were killed by their tests, 3 were proved
-equivalent by eqy (M16, M20 and M21, extra loop passes that only write
-outside their vector), and 2 are waived with their reasons in the table
-(M04 and M19).
+``dv/mutants/mutants.tsv`` holds 41 deliberate test bugs, one-line faults
+drawn with shuf, 21 in control logic and 20 in the data path. The first 30
+were drawn from the units whose own tests passed when the table was made.
+Mode decision was being rewritten then, and its four rows were drawn once
+its rewrite passed its tests. Seven rows (M35 to M41) were drawn later from
+the new code: two control and two data rows from rate control (gv_rc and
+gv_rc_mb), two control rows from the mode decision sequencer and one data
+row from the QP bound. ``make mutants`` applies each to a copy of the RTL
+and runs its unit test.
+
+On the last full run 29 of the first 34 were killed by their tests, 3 were
+proved equivalent by eqy (M16, M20 and M21, extra loop passes that only
+write outside their vector), and 2 are waived with their reasons in the
+table (M04 and M19). The rate control and mode decision rows (M07 and M31
+to M41) were run again after the new draw, and the others were not:
+
+* M35, M36, M39 and M40 were killed by the existing unit tests.
+* M37 and M38, in the macroblock QP engine, survived the rate control unit
+  test, which checked only that the QP holds at the frame QP. Its new
+  case runs 30 frames of random size, QP range and spending in the four
+  slots at once, with reports 53 to 80 cycles apart, and checks the QP of
+  every macroblock against the macroblock law before its report and in the
+  cycle after the report. It kills both.
+* M41 changes the lower clip of the QP bound from ``<`` to ``<=``, which
+  changes the result only when QP_pred is above 51 + DQP_MAX. QP_pred is
+  never above 51, because the commit check rejects a QP, QP_MIN or QP_MAX
+  above 51 and every later QP_pred is a bounded QP. ``eqy/M41.eqy``
+  compares both sides with QP_pred mapped onto 0..51 and proves them equal.
+  That QP_pred stays in range is argued from the RTL and is not proved.
 
 Known issues
 ------------
