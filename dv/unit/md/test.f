@@ -40,6 +40,7 @@ rtl/fme/gv_interp_luma.v
 rtl/fme/gv_interp_chroma.v
 rtl/common/gv_ram_1r1w.v
 rtl/chk/gv_md_chk.sv
+rtl/chk/gv_md_seq_chk.sv
 rtl/chk/gv_intra4_chk.sv
 rtl/chk/gv_intra16_chk.sv
 rtl/chk/gv_tq_chk.sv
