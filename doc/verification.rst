@@ -752,14 +752,46 @@ comparison and the header check.
      - 
      - no figure yet
 
-The bitstream writer's worst case is measured by the unit test bsw_worst
-(``make unit``, the bsw testbench built with ``GV_TB_WORST``). It sends an
-I frame of 99 I_PCM macroblocks of zero samples back to back with the
-output never stalled. Zero samples give one emulation prevention byte for
-every two payload bytes, 579 bytes out per macroblock. The writer takes at
-most 627 cycles from one macroblock's release to the next, 615 on average,
-against the entropy stage's budget of 640 cycles per MB, and the test fails
-above 640.
+The bitstream writer's worst case is measured by three unit test variants
+(``make unit``), each an I frame of 99 worst macroblocks sent back to back
+with the output never stalled. The time from one macroblock's release to
+the next is the writer's own cost of a macroblock, and every variant fails
+above the entropy stage's budget of 640 cycles per MB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Macroblocks
+     - Emulation prevention bytes per MB
+     - Bytes out per MB
+     - Cycles per MB, most / mean
+   * - bsw_worst
+     - I_PCM of zero samples, about 3,090 bits
+     - 192
+     - 579
+     - 590 / 579
+   * - bsw_worst_cavlc
+     - I_NxN at 3,184 to 3,200 bits of luma levels
+     - 103
+     - 502
+     - 549 / 541
+   * - bsw_worst_dense
+     - I_NxN of 2,894 to 2,939 bits, all 384 coefficients coded
+     - 0
+     - 363
+     - 538 / 536
+
+Zero samples give one emulation prevention byte for every two payload
+bytes, the densest case. The CAVLC macroblocks of bsw_worst_cavlc are built
+by the unit model, which picks every level code by a search from the
+macroblock's real bit position for the most emulation prevention at the bit
+limit. Every level code ends its prefix with a one bit, so its zero runs
+are at most 27 bits long (level_prefix 15 and a 12-bit suffix of zeros),
+and CAVLC cannot reach the density of zero I_PCM samples. In bsw_worst_dense
+the writer's time is set by the coefficients, one a cycle, and by the three
+cycles of every block, rather than by the bytes. The decoder check and the
+byte comparison with the unit model pass on all three streams.
 
 Formal proofs
 -------------
@@ -858,11 +890,11 @@ built, and weaknesses found by probes, reviews or reasoning.
 
 * e2e_mbrc does not compare the macroblock QPs with the reference model,
   and the 60-frame rate target has no test.
-* The writer's worst case is measured only on I_PCM macroblocks of about
-  3,090 bits. A CAVLC macroblock of 3,200 bits whose bytes draw the same
-  emulation prevention density is not built as a test. At the measured rate
-  of about 1.08 cycles per output byte it would need about 650 cycles, over
-  the 640-cycle budget, so the writer may have to take two bytes a cycle.
+* The writer's CAVLC worst cases are the best the unit model finds, not a
+  proven maximum. A macroblock that mixes coefficient-bound blocks with
+  byte-bound ones is not built as a test. By reasoning it costs no more per
+  bit than the worse of the two, about 0.19 cycles per bit or 610 cycles at
+  3,200 bits.
 * The pruning target (3% more bits than exhaustive RDO) is measured only
   by hand with the reference model (1.3% at most on three QCIF clips). It
   has no make target.
@@ -898,8 +930,6 @@ built, and weaknesses found by probes, reviews or reasoning.
   MD's bound checkers catch it.
 * A fault in the intra rounding offset at QP 18 to 23 was not caught by the
   transform unit's test: no reachable coefficient lands on that boundary.
-* The writer moves one byte a cycle. A 3,200-bit macroblock with the worst
-  emulation prevention takes about 600 cycles by count, not by test.
 * gv_ctrl_stream.v and gv_fme.v are over the 600-line split guideline.
   Mode decision is split into its sequencer, candidate data path, cost
   comparison and output side, the largest being gv_md_cand.v with 601
