@@ -837,23 +837,24 @@ file.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 41 deliberate test bugs, one-line faults
-drawn with shuf, 21 in control logic and 20 in the data path. The first 30
+``dv/mutants/mutants.tsv`` holds 42 deliberate test bugs, one-line faults
+drawn with shuf, 21 in control logic and 21 in the data path. The first 30
 were drawn from the units whose own tests passed when the table was made.
 Mode decision was being rewritten then, and its four rows were drawn once
-its rewrite passed its tests. Seven rows (M35 to M41) were drawn later from
+its rewrite passed its tests. Eight rows (M35 to M42) were drawn later from
 the new code: two control and two data rows from rate control (gv_rc and
-gv_rc_mb), two control rows from the mode decision sequencer and one data
-row from the QP bound. ``make mutants`` applies each to a copy of the RTL
-and runs its unit test.
+gv_rc_mb), two control rows from the mode decision sequencer, one data row
+from the QP bound and one data row from the writer's NAL stage. ``make
+mutants`` applies each to a copy of the RTL and runs its unit test.
 
 On the last full run 29 of the first 34 were killed by their tests, 3 were
 proved equivalent by eqy (M16, M20 and M21, extra loop passes that only
 write outside their vector), and 2 are waived with their reasons in the
-table (M04 and M19). The rate control and mode decision rows (M07 and M31
-to M41) were run again after the new draw, and the others were not:
+table (M04 and M19). The rows of rate control, mode decision and the writer
+(M07, M15, M29 to M42) were run again after the new draws, and the others
+were not:
 
-* M35, M36, M39 and M40 were killed by the existing unit tests.
+* M35, M36, M39, M40 and M42 were killed by the existing unit tests.
 * M37 and M38, in the macroblock QP engine, survived the rate control unit
   test, which checked only that the QP holds at the frame QP. Its new
   case runs 30 frames of random size, QP range and spending in the four
@@ -865,7 +866,8 @@ to M41) were run again after the new draw, and the others were not:
   never above 51, because the commit check rejects a QP, QP_MIN or QP_MAX
   above 51 and every later QP_pred is a bounded QP. ``eqy/M41.eqy``
   compares both sides with QP_pred mapped onto 0..51 and proves them equal.
-  That QP_pred stays in range is argued from the RTL and is not proved.
+  That QP_pred stays in range is argued from the RTL and not proved.
+  gv_md_seq_chk asserts it in every simulation of mode decision.
 
 Known issues
 ------------
