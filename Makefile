@@ -50,7 +50,7 @@ unit_dir = $(or $(VDIR_$(1)),$(1))
 # TOP-LEVEL TESTS
 TOP_TESTS  ?=
 
-.PHONY: all ci lint elab test unit top known model mutants synth throughput reconf_seeds formal clean
+.PHONY: all ci lint elab test unit top known model mutants synth throughput reconf_seeds formal rate rate-model pruning clean
 all: lint test elab
 
 # CONTINUOUS INTEGRATION: every check runs, then one summary line
@@ -120,6 +120,44 @@ reconf_seeds:
 	@echo $(RECONF_SEEDS) | tr ' ' '\n' | xargs -P $(JOBS) -I{} sh -c \
 	  "SIM_RUN='$(SIM_TOP)' python3 dv/scripts/run_top.py --test reconf_random --model --seed {} --build-dir $(BUILD)/reconf > $(BUILD)/reconf/seed{}.log 2>&1 && echo 'PASS seed {}' || { echo 'FAIL seed {}, log $(BUILD)/reconf/seed{}.log' ; echo {} >> $(BUILD)/reconf/failed ; }"
 	@f=$$(cat $(BUILD)/reconf/failed 2>/dev/null | wc -l) ; echo "$$(( $(words $(RECONF_SEEDS)) - f )) passed, $$f failed" ; test $$f -eq 0
+
+# RATE TARGET: three 60-frame runs compared with the model (outside CI, make -j2 rate)
+RATE_RUNS := rate_180k rate_240k rate_retarget
+rate: $(foreach r,$(RATE_RUNS),$(BUILD)/rate/$(r).ok)
+	python3 dv/scripts/rate_report.py $(foreach r,$(RATE_RUNS),--run $(r)=$(BUILD)/rate/$(r)_s$(SEED))
+
+# The clip is made once, ahead of the runs, so that parallel runs do not race on it
+$(BUILD)/rate/%.ok: $(BUILD)/rate/clips/testsrc2_qcif_60.recipe FORCE
+	@rm -f $@
+	SIM_RUN='$(SIM_TOP)' python3 dv/scripts/run_top.py --test $* --seed $(SEED) --build-dir $(BUILD)/rate
+	@touch $@
+
+$(BUILD)/rate/clips/%.recipe $(BUILD)/pruning/clips/%.recipe: dv/tests/cases/%.json
+	@mkdir -p $(dir $@)
+	python3 dv/scripts/make_clip.py $< $(basename $@).nv12
+	cp $< $@
+
+# The same three runs on the reference model alone
+rate-model: $(BUILD)/gvm/gvm
+	python3 dv/scripts/make_clip.py dv/tests/cases/testsrc2_qcif_60.json $(BUILD)/gvm/testsrc2_qcif_60.nv12
+	python3 dv/scripts/rate_report.py --model $(BUILD)/gvm/gvm --clip $(BUILD)/gvm/testsrc2_qcif_60.nv12
+
+# PRUNING TARGET: pruned against exhaustive RDO on the model, and the RTL
+# against the pruned model on the QCIF clips at the QPs e2e_prune_clips leaves
+# out (outside CI, make -j2 pruning)
+PRUNE_RUNS  := prune_rotation1 prune_rotation2
+PRUNE_CLIPS := testsrc_qcif smptebars_qcif mandelbrot_qcif noise_qcif
+pruning: $(BUILD)/gvm/gvm $(foreach r,$(PRUNE_RUNS),$(BUILD)/pruning/$(r).ok)
+	python3 dv/scripts/pruning.py $(BUILD)/gvm/gvm --build $(BUILD)/pruning --jobs 2
+
+$(BUILD)/pruning/%.ok: $(foreach c,$(PRUNE_CLIPS),$(BUILD)/pruning/clips/$(c).recipe) FORCE
+	@rm -f $@
+	SIM_RUN='$(SIM_TOP)' python3 dv/scripts/run_top.py --test $* --seed $(SEED) --build-dir $(BUILD)/pruning
+	@touch $@
+
+$(BUILD)/gvm/gvm: $(wildcard dv/model/*.c dv/model/*.h)
+	@mkdir -p $(dir $@)
+	gcc -std=c99 -O2 -Wall -Wextra -Werror -o $@ $(filter %.c,$^) -lm
 
 # FORMAL PROOFS
 formal:
