@@ -871,7 +871,10 @@ frames, a frame without its update, MB_RC without CBR and CBR without
 MB_RC, and two and four slots whose reports interleave. Any two reports are
 at least 53 cycles apart (32 on the 1080p frame), as from the one mode
 decision pipeline, and the QP is checked in the cycle after each report and
-again before the next one.
+again before the next one. A last case checks the same law against a model
+in the testbench, written from the algorithms note and independent of the
+reference model, over 30 frames of random size, QP range and spending in
+all four slots at once.
 
 ``make model`` checks the law on its own at the step boundaries (32E equal
 to kD on both sides), the clamps, the lag, the largest frame and target,
@@ -993,11 +996,9 @@ were not:
 
 * M35, M36, M39, M40 and M42 were killed by the existing unit tests.
 * M37 and M38, in the macroblock QP engine, survived the rate control unit
-  test, which checked only that the QP holds at the frame QP. Its new
-  case runs 30 frames of random size, QP range and spending in the four
-  slots at once, with reports 53 to 80 cycles apart, and checks the QP of
-  every macroblock against the macroblock law before its report and in the
-  cycle after the report. It kills both.
+  test as it stood when they were drawn, which checked only that the QP
+  holds at the frame QP. Each of its two macroblock law cases (see Rate
+  control above) now kills both on its own.
 * M41 changes the lower clip of the QP bound from ``<`` to ``<=``, which
   changes the result only when QP_pred is above 51 + DQP_MAX. QP_pred is
   never above 51, because the commit check rejects a QP, QP_MIN or QP_MAX
