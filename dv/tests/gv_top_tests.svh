@@ -694,13 +694,15 @@ task automatic test_tp_1080p();
     gv_stream_cfg cfg = clip_cfg(0, 28);
     gv_stream_state s;
     gv_job jobs[2];
-    longint first_read[string];
+    // static, because Verilator cannot write a captured associative array from the forked monitor
+    static longint first_read[string];
     longint popped[2] = '{-1, -1};
     longint start;
     int mbs = cfg.width_mbs() * cfg.height_mbs();
     real per_mb;
 
     // A 1080p frame takes millions of cycles between records.
+    first_read.delete();
     stall_cycles = 20000000;
     cfg.level_idc = 40;
     cfg.ring_size = 4 * 1024 * 1024;

@@ -44,7 +44,9 @@ module gv_bsw_chk (
         else begin failures++; $error("%m"); end
 
     // RECORD CONSISTENCY
-    a_total_coeff:  assert property (resid_load_state |-> $countones(resid_load_mask) == resid_total)
+    // The block stays in its load state while a block without coefficients waits, and the level data is
+    // only defined in the first cycle, so only that cycle is checked.
+    a_total_coeff:  assert property ($rose(resid_load_state) |-> $countones(resid_load_mask) == resid_total)
         else begin failures++; $error("%m"); end
     a_level_prefix: assert property (resid_escape |-> resid_escape_suffix < 18'd4096)
         else begin failures++; $error("%m"); end

@@ -350,15 +350,19 @@ module tb_dbf;
     // RECONSTRUCTION BUFFERS OF THE MD MODEL
     int buf_mb[2];
 
+    // The row is gathered first and written with one nonblocking assignment, because Verilator loses
+    // writes when two of them in a loop target parts of one vector.
     always @(posedge clk) begin
         if (rec_rd_en) begin
             automatic int mb = buf_mb[rec_rd_buf];
             automatic int x0 = (mb % wmb) * 16;
             automatic int y0 = (mb / wmb) * 16;
+            automatic bit [127:0] row;
             for (int i = 0; i < 16; i++) begin
-                if (rec_rd_chroma) rec_rd_data[i*8 +: 8] <= rec_c[(y0 / 2 + rec_rd_row) * 16 * wmb + x0 + i];
-                else rec_rd_data[i*8 +: 8] <= rec_y[(y0 + rec_rd_row) * 16 * wmb + x0 + i];
+                if (rec_rd_chroma) row[i*8 +: 8] = rec_c[(y0 / 2 + rec_rd_row) * 16 * wmb + x0 + i];
+                else row[i*8 +: 8] = rec_y[(y0 + rec_rd_row) * 16 * wmb + x0 + i];
             end
+            rec_rd_data <= row;
         end
     end
 
@@ -463,8 +467,11 @@ module tb_dbf;
         reference_deblock();
         set_desc(slot);
         mb_start = new[n];
+        // Valid drops at the top of each pass rather than at its end, because Verilator applies two
+        // nonblocking writes of one variable in a loop body in code order.
         for (int mb = 0; mb < n; mb++) begin
             int gap = (mb != 0 && $urandom_range(3) == 0) ? $urandom_range(20) : 0;
+            in_valid <= 1'b0;
             repeat (gap) @(posedge clk);
             while (releases - rel0 < mb - 1) @(posedge clk);
             in_valid <= 1'b1;
@@ -481,8 +488,8 @@ module tb_dbf;
             while (!in_ready) @(posedge clk);
             mb_start[mb] = cycle;
             if (mb > 0 && mb_start[mb] - mb_start[mb - 1] > frame_worst && gap == 0) frame_worst = mb_start[mb] - mb_start[mb - 1];
-            in_valid <= 1'b0;
         end
+        in_valid <= 1'b0;
         t0 = cycle;
         while (!got) begin
             @(posedge clk);
@@ -523,6 +530,7 @@ module tb_dbf;
         longint t0;
         set_desc(slot);
         for (int mb = 0; mb < n; mb++) begin
+            in_valid <= 1'b0;
             while (releases - rel0 < mb - 1 && mb < kill_at) @(posedge clk);
             if (mb == kill_at) begin
                 repeat ($urandom_range(150)) @(posedge clk);
@@ -539,8 +547,8 @@ module tb_dbf;
             in_par <= par_of(mb);
             @(posedge clk);
             while (!in_ready) @(posedge clk);
-            in_valid <= 1'b0;
         end
+        in_valid <= 1'b0;
         t0 = cycle;
         while (busy[slot]) begin
             @(posedge clk);
@@ -574,9 +582,9 @@ module tb_dbf;
             in_par <= par_of(mb);
             @(posedge clk);
             while (!in_ready) @(posedge clk);
-            in_valid <= 1'b0;
             if (b_due.size() + aw_q.size() > 0 && mb > 5) break;
         end
+        in_valid <= 1'b0;
         rst_n <= 1'b0;
         repeat (10) @(posedge clk);
         if (busy != 0) begin

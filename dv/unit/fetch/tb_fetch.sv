@@ -664,9 +664,10 @@ module tb_fetch #(
             tok_data[`GV_TOK_FRM_LAST] <= (mb == n - 1);
             @(posedge clk);
             while (!tok_ready) @(posedge clk);
-            tok_valid <= 1'b0;
             if (killed(slot)) break;
         end
+        // dropped once here, since Verilator applies two nonblocking writes of one variable in a loop body out of order
+        tok_valid <= 1'b0;
     endtask
 
     task automatic wait_quiet(string name, int target);

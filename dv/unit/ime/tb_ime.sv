@@ -395,8 +395,13 @@ module tb_ime;
         set_desc(slot, pframe, qp, level, thr, wmb, hmb);
         @(posedge clk);
 
+        // valid stays high from one token to the next unless a gap is drawn, because Verilator applies
+        // two nonblocking writes of one variable in a loop body in code order
         for (int n = 0; n < total; n++) begin
-            while ($urandom % 5 == 0) @(posedge clk);
+            while ($urandom % 5 == 0) begin
+                in_valid <= 1'b0;
+                @(posedge clk);
+            end
             token = '0;
             token[`GV_TOK_SLOT_LSB +: `GV_SLOT_W] = slot[1:0];
             token[`GV_TOK_MBX_LSB +: `GV_MBX_W]   = 7'(n % wmb);
@@ -410,7 +415,6 @@ module tb_ime;
             in_tok      <= token;
             in_src_slot <= 3'(n % 8);
             wait_transfer();
-            in_valid <= 1'b0;
             accept_cycle.push_back(cycle);
             src_mbx[n % 8]  = n % wmb;
             src_mby[n % 8]  = n / wmb;
@@ -420,6 +424,7 @@ module tb_ime;
             first_read_seen = 1'b0;
             if (n == kill_at) begin
                 // Kill in the middle of the search, then offer the rest of the frame while killed
+                in_valid <= 1'b0;
                 repeat (150 + $urandom % 200) @(posedge clk);
                 slot_kill[slot] <= 1'b1;
                 @(posedge clk);
@@ -460,6 +465,7 @@ module tb_ime;
                 return;
             end
         end
+        in_valid <= 1'b0;
         wait (out_count == total && md_count == total);
         repeat (3) @(posedge clk);
         if (win_done_count != total) begin

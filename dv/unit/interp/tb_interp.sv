@@ -122,8 +122,8 @@ module tb_interp;
     end
 
     // LUMA BLOCKS
-    task automatic luma_block(input int x0, input int y0, input int height, input int fx, input int fy,
-                              input int abort_row);
+    task automatic luma_rows(input int x0, input int y0, input int height, input int fx, input int fy,
+                             input int abort_row);
         reg [127:0] expect_row;
         reg [167:0] row;
         for (int r = 0; r < height + 5; r++) begin
@@ -152,12 +152,17 @@ module tb_interp;
             end
             @(posedge clk);
         end
+    endtask
+
+    task automatic luma_block(input int x0, input int y0, input int height, input int fx, input int fy,
+                              input int abort_row);
+        luma_rows(x0, y0, height, fx, fy, abort_row);
         luma_valid <= 1'b0;
     endtask
 
     // CHROMA BLOCKS
-    task automatic chroma_block(input int x0, input int y0, input int height, input int fx, input int fy,
-                                input int abort_row);
+    task automatic chroma_rows(input int x0, input int y0, input int height, input int fx, input int fy,
+                               input int abort_row);
         reg [127:0] expect_row;
         reg [143:0] row;
         for (int r = 0; r < height + 1; r++) begin
@@ -186,6 +191,11 @@ module tb_interp;
             end
             @(posedge clk);
         end
+    endtask
+
+    task automatic chroma_block(input int x0, input int y0, input int height, input int fx, input int fy,
+                                input int abort_row);
+        chroma_rows(x0, y0, height, fx, fy, abort_row);
         chroma_valid <= 1'b0;
     endtask
 
@@ -195,13 +205,16 @@ module tb_interp;
 
     task automatic luma_sweep(input int blocks);
         int heights[3] = '{4, 8, 16};
-        // Random arguments are drawn first, so every simulator evaluates them once
+        // Random arguments are drawn first, so every simulator evaluates them once. Blocks follow
+        // without a gap and valid drops after the last, because Verilator applies two nonblocking
+        // writes of one variable in a loop body in code order.
         for (int i = 0; i < blocks; i++) begin
             int x0 = $urandom % 44 + 2;
             int y0 = $urandom % 44 + 2;
             int height = heights[$urandom % 3];
-            luma_block(x0, y0, height, i % 4, (i / 4) % 4, -1);
+            luma_rows(x0, y0, height, i % 4, (i / 4) % 4, -1);
         end
+        luma_valid <= 1'b0;
     endtask
 
     task automatic chroma_sweep(input int blocks);
@@ -210,8 +223,9 @@ module tb_interp;
             int x0 = $urandom % 40;
             int y0 = $urandom % 50;
             int height = heights[$urandom % 3];
-            chroma_block(x0, y0, height, i % 8, (i / 8) % 8, -1);
+            chroma_rows(x0, y0, height, i % 8, (i / 8) % 8, -1);
         end
+        chroma_valid <= 1'b0;
     endtask
 
     initial begin
