@@ -640,8 +640,22 @@ reasoning.
   I_PCM against the chosen candidate, but not the whole shortlist. The
   top-level comparison with the model covers the decisions of the tests
   that use it.
-* A fault in the intra rounding offset at QP 18 to 23 was not caught by the
-  transform unit's test: no reachable coefficient lands on that boundary.
+* A fault of one in the intra rounding offset at QP 18 to 23 (qbits 18,
+  ``f = 87381``) cannot be caught by any test, because no reachable
+  coefficient changes its level. A level moves with ``f - k`` only when
+  ``(|c| * MF + f) mod 2^18 < k``, and with ``f + k`` only when it is at
+  least ``2^18 - k``. Over every MF of QP%6 0 to 5 and class, with ``|c|``
+  up to the largest transform output of a residual in -255..255 (4,080 for
+  class 0, 9,180 for class 1 and 6,120 for class 2), the smallest remainder
+  is 5 (class 1, QP 22, ``|c| = 6928``) and the largest is ``2^18 - 7``
+  (class 1, QP 19, ``|c| = 3469``). On the Intra 16x16 DC path (offset
+  ``2f``, qbits 19, ``|T|`` up to 32,640) the nearest remainders are 3
+  (QP 18, ``|T| = 21827``) and ``2^19 - 5`` (QP 18, ``|T| = 21867``), so
+  ``2f - 2`` and ``2f + 2`` change no level either. Chroma uses the same
+  offsets at QPc 18 to 23. The transform unit's test therefore places
+  directed blocks on these nearest boundaries, which catch an offset of
+  ``f - 6`` or ``f + 7`` in the 4x4 path and ``f - 2`` or ``f + 3`` on the
+  DC path.
 * After an abort, up to about 30 cycles of MD blocks in flight land in
   candidate registers before the next macroblock clears them. No assertion
   covers it.

@@ -282,6 +282,27 @@ module tb_tq;
         return pixels;
     endfunction
 
+    // Residual block whose coefficient in row 1 and column 1 equals target (at most 9180): every
+    // sample starts at 255 with the sign of its weight, then the heaviest samples give way first.
+    task automatic class1_block(input int target, output bit [127:0] source, output bit [127:0] pred);
+        int row_weight [4] = '{2, 1, -1, -2};
+        int excess = 9180 - target;
+        source = '0;
+        pred = '0;
+        for (int pass = 4; pass >= 1; pass--) begin
+            for (int k = 0; k < 16; k++) begin
+                int weight = row_weight[k / 4] * row_weight[k % 4];
+                int magnitude = weight < 0 ? -weight : weight;
+                int value;
+                if (magnitude != pass) continue;
+                value = 255 - ((excess / magnitude > 255) ? 255 : excess / magnitude);
+                excess -= (255 - value) * magnitude;
+                if (weight > 0) source[8*k +: 8] = value[7:0];
+                else pred[8*k +: 8] = value[7:0];
+            end
+        end
+    endtask
+
     // TEST SEQUENCE
     bit [127:0] source;
     bit [127:0] pred;
@@ -402,6 +423,27 @@ module tb_tq;
                 end
             end
         end
+
+        // Intra offset at QP 18 to 23 (qbits 18): no reachable term lies within one of a rounding
+        // boundary, so these sit at the nearest ones. Coefficient 6928 of class 1 at QP 22 moves with
+        // f - 6, 3469 at QP 19 with f + 7, and Intra 16x16 DC terms of 21827 and -21867 at QP 18
+        // with f - 2 and f + 3.
+        class1_block(6928, source, pred);
+        put_block(0, 22, 1, 0, source, pred, 0);
+        step();
+        class1_block(3469, source, pred);
+        put_block(0, 19, 1, 0, source, pred, 0);
+        step();
+        coef = '0;
+        for (int k = 0; k < 10; k++) coef[16*k +: 16] = 16'sd4080;
+        coef[160 +: 16] = 16'sd2854;
+        put_dc(0, 18, 1, 0, coef);
+        step();
+        for (int k = 0; k < 10; k++) coef[16*k +: 16] = -16'sd4080;
+        coef[160 +: 16] = -16'sd2934;
+        put_dc(0, 18, 1, 0, coef);
+        step();
+        boundary_cases += 4;
 
         // Intra 16x16 and chroma flows: forward pass, DC path fed from the DC outputs, second pass
         for (int mb = 0; mb < 60; mb++) begin
