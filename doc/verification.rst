@@ -132,8 +132,11 @@ Scoreboard checks
 * A DONE frame starts in the ring where the last DONE frame ended, and every
   byte of it was written. The first DONE frame after a dropped IDR, a stop or
   a reset must be an IDR. Tests also state the expected type per job.
-* A DONE frame's whole MB-aligned reconstruction was written, and its source
-  planes were read at least once in full.
+* A DONE frame's whole MB-aligned reconstruction was written, and every
+  visible byte of its source planes (WIDTH x HEIGHT luma, WIDTH x HEIGHT/2
+  chroma) was covered by at least one read. The memory model keeps one bit
+  per visible byte of each source plane, and the scoreboard names the first
+  unread byte at the DONE record.
 * When a stream is quiet, RING_WR_PTR, CNT_DONE, CNT_BYTES, STATUS and REF
   agree with the scoreboard.
 
@@ -667,8 +670,6 @@ reasoning.
 
 Gaps and weaknesses that no test reports as a failure:
 
-* The source plane check of "read in full" compares the number of bytes
-  read with the plane size. It does not prove that every byte was read.
 * The ring check can miss a late overwrite, as described under Memory
   checks.
 * R2-3 needs the size of every macroblock in the stream. A CAVLC parser is

@@ -33,6 +33,10 @@ class gv_region;
     longint unsigned bytes_read;
     longint unsigned bytes_written;
 
+    // source planes: one bit per visible byte, set by every read that covers it
+    bit              visible_read[];
+    longint unsigned visible_bytes_read;
+
     function new(string name, gv_region_kind_e kind, bit [39:0] base, longint unsigned size,
                  int stream);
         this.name = name;
@@ -52,6 +56,24 @@ class gv_region;
     // part of the last beat.
     function int column_bound();
         return (row_bytes + 15) / 16 * 16;
+    endfunction
+
+    function void mark_read(int row, int column);
+        longint index;
+        if (visible_read.size() == 0 || row >= rows || column >= row_bytes) return;
+        index = longint'(row) * row_bytes + column;
+        if (!visible_read[index]) begin
+            visible_read[index] = 1;
+            visible_bytes_read++;
+        end
+    endfunction
+
+    // first visible byte that no read covered, as row * row_bytes + column, or -1
+    function longint first_unread();
+        if (visible_bytes_read == longint'(row_bytes) * rows) return -1;
+        foreach (visible_read[i])
+            if (!visible_read[i]) return i;
+        return -1;
     endfunction
 endclass
 
@@ -259,6 +281,7 @@ class gv_axi_mem;
         region.row_bytes = row_bytes;
         region.rows = rows;
         region.stride = stride;
+        if (region.kind == REGION_SOURCE) region.visible_read = new[row_bytes * rows];
     endfunction
 
     function gv_region find_region(bit [39:0] first, bit [39:0] last);
@@ -364,6 +387,7 @@ class gv_axi_mem;
                 int column = int'(offset % region.stride);
                 if (row > region.max_row_read) region.max_row_read = row;
                 if (column > region.max_column_read) region.max_column_read = column;
+                region.mark_read(row, column);
                 if (row >= region.rows || column >= region.column_bound()) begin
                     if (!outside)
                         fault($sformatf("read id %0d of %s row %0d byte %0d outside the %0d x %0d plane (columns below %0d)",

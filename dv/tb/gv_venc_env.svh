@@ -396,10 +396,13 @@ class gv_scoreboard;
             foreach (job.regions[i])
                 if (job.regions[i].kind == REGION_SOURCE) begin
                     gv_region region = job.regions[i];
-                    if (region.bytes_read < longint'(region.row_bytes) * region.rows)
-                        fault($sformatf("stream %0d tag %0d: %0d bytes read of source plane %s (%0d x %0d)",
-                                        stream, job.tag, region.bytes_read, region.name,
-                                        region.row_bytes, region.rows));
+                    longint unread = region.first_unread();
+                    if (unread >= 0)
+                        fault($sformatf("stream %0d tag %0d: source plane %s (%0d x %0d) not read in full, %0d bytes read, first unread row %0d byte %0d",
+                                        stream, job.tag, region.name, region.row_bytes, region.rows,
+                                        region.visible_bytes_read, unread / region.row_bytes,
+                                        unread % region.row_bytes));
+                    region.visible_read.delete();
                     region.active = 0;
                 end
             s.reference = job;
