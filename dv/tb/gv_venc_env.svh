@@ -225,8 +225,21 @@ class gv_scoreboard;
             bins first = {0};
             bins other = {[1:15]};
         }
+        cp_stream_each: coverpoint stream {
+            bins stream[] = {[0:15]};
+        }
         x_status_type: cross cp_status, cp_type;
         x_width_type: cross cp_width, cp_type;
+        x_status_stream: cross cp_status, cp_stream_each;
+    endgroup
+
+    // 0: the frame ends inside the ring, 1: exactly at its end, 2: it wraps to the start
+    covergroup cg_ring with function sample(int ending);
+        cp_end: coverpoint ending {
+            bins before_end = {0};
+            bins at_end     = {1};
+            bins wrapping   = {2};
+        }
     endgroup
 
 `ifdef GV_MODEL
@@ -237,6 +250,7 @@ class gv_scoreboard;
         this.mem = mem;
         this.outdir = outdir;
         cg_record = new();
+        cg_ring = new();
 `ifdef GV_MODEL
         model = new(mem);
 `endif
@@ -290,6 +304,7 @@ class gv_scoreboard;
         if (record.bytes <= 0 || record.bytes >= size)
             fault($sformatf("stream %0d tag %0d: %0d bytes in a ring of %0d", s.stream, record.tag,
                             record.bytes, size));
+        cg_ring.sample(record.offset + record.bytes < size ? 0 : record.offset + record.bytes == size ? 1 : 2);
         for (int i = 0; i < record.bytes; i++) begin
             bit [39:0] a = s.ring.base + 40'((record.offset + i) % size);
             if (!mem.written(a)) begin

@@ -53,6 +53,11 @@ module gv_ctrl_stream_chk #(
     // Shadow locked while a commit is pending
     a_shadow_lock: assert property (commit_pend_reg |-> !do_cfg_wr);
 
+    // COMMITS AGAINST THE JOB QUEUE
+    c_commit_idle:   cover property (do_commit && queued == 3'd0 && flight == 3'd0);
+    c_commit_flight: cover property (do_commit && queued == 3'd0 && flight != 3'd0);
+    c_commit_queued: cover property (do_commit && queued != 3'd0);
+
     // COMMITTED SHADOW PER GENERATION
     localparam C_WIDTH  = 0;
     localparam C_HEIGHT = 11;
