@@ -144,8 +144,11 @@ Scoreboard checks
 * A DONE frame starts in the ring where the last DONE frame ended, and every
   byte of it was written. The first DONE frame after a dropped IDR, a stop or
   a reset must be an IDR. Tests also state the expected type per job.
-* A DONE frame's whole MB-aligned reconstruction was written, and its source
-  planes were read at least once in full.
+* A DONE frame's whole MB-aligned reconstruction was written, and every
+  visible byte of its source planes (WIDTH x HEIGHT luma, WIDTH x HEIGHT/2
+  chroma) was covered by at least one read. The memory model keeps one bit
+  per visible byte of each source plane, and the scoreboard names the first
+  unread byte at the DONE record.
 * When a stream is quiet, RING_WR_PTR, CNT_DONE, CNT_BYTES, STATUS and REF
   agree with the scoreboard.
 
@@ -1154,8 +1157,22 @@ built, and weaknesses found by probes, reviews or reasoning.
   missing drain, because late results of the abandoned macroblock land
   before the next one first reads those registers. The drop assertions of
   MD's bound checkers catch it.
-* A fault in the intra rounding offset at QP 18 to 23 was not caught by the
-  transform unit's test: no reachable coefficient lands on that boundary.
+* A fault of one in the intra rounding offset at QP 18 to 23 (qbits 18,
+  ``f = 87381``) cannot be caught by any test, because no reachable
+  coefficient changes its level. A level moves with ``f - k`` only when
+  ``(|c| * MF + f) mod 2^18 < k``, and with ``f + k`` only when it is at
+  least ``2^18 - k``. Over every MF of QP%6 0 to 5 and class, with ``|c|``
+  up to the largest transform output of a residual in -255..255 (4,080 for
+  class 0, 9,180 for class 1 and 6,120 for class 2), the smallest remainder
+  is 5 (class 1, QP 22, ``|c| = 6928``) and the largest is ``2^18 - 7``
+  (class 1, QP 19, ``|c| = 3469``). On the Intra 16x16 DC path (offset
+  ``2f``, qbits 19, ``|T|`` up to 32,640) the nearest remainders are 3
+  (QP 18, ``|T| = 21827``) and ``2^19 - 5`` (QP 18, ``|T| = 21867``), so
+  ``2f - 2`` and ``2f + 2`` change no level either. Chroma uses the same
+  offsets at QPc 18 to 23. The transform unit's test therefore places
+  directed blocks on these nearest boundaries, which catch an offset of
+  ``f - 6`` or ``f + 7`` in the 4x4 path and ``f - 2`` or ``f + 3`` on the
+  DC path.
 * gv_ctrl_stream.v is over the 600-line split guideline, and gv_fme.v has
   614 lines of logic after its split. Mode decision is split into its
   sequencer, candidate data path, cost comparison and output side, the
@@ -1166,8 +1183,6 @@ built, and weaknesses found by probes, reviews or reasoning.
 
 Gaps and weaknesses that no test reports as a failure:
 
-* The source plane check of "read in full" compares the number of bytes
-  read with the plane size. It does not prove that every byte was read.
 * The ring check can miss a late overwrite, as described under Memory
   checks.
 * R2-3 needs the size of every macroblock in the stream. A CAVLC parser is

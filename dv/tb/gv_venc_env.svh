@@ -231,8 +231,21 @@ class gv_scoreboard;
             bins first = {0};
             bins other = {[1:15]};
         }
+        cp_stream_each: coverpoint stream {
+            bins stream[] = {[0:15]};
+        }
         x_status_type: cross cp_status, cp_type;
         x_width_type: cross cp_width, cp_type;
+        x_status_stream: cross cp_status, cp_stream_each;
+    endgroup
+
+    // 0: the frame ends inside the ring, 1: exactly at its end, 2: it wraps to the start
+    covergroup cg_ring with function sample(int ending);
+        cp_end: coverpoint ending {
+            bins before_end = {0};
+            bins at_end     = {1};
+            bins wrapping   = {2};
+        }
     endgroup
 
 `ifdef GV_MODEL
@@ -243,6 +256,7 @@ class gv_scoreboard;
         this.mem = mem;
         this.outdir = outdir;
         cg_record = new();
+        cg_ring = new();
 `ifdef GV_MODEL
         model = new(mem);
 `endif
@@ -298,6 +312,7 @@ class gv_scoreboard;
         if (record.bytes <= 0 || record.bytes >= size)
             fault($sformatf("stream %0d tag %0d: %0d bytes in a ring of %0d", s.stream, record.tag,
                             record.bytes, size));
+        cg_ring.sample(record.offset + record.bytes < size ? 0 : record.offset + record.bytes == size ? 1 : 2);
         for (int i = 0; i < record.bytes; i++) begin
             bit [39:0] a = s.ring.base + 40'((record.offset + i) % size);
             if (!mem.written(a)) begin
@@ -413,10 +428,13 @@ class gv_scoreboard;
             foreach (job.regions[i])
                 if (job.regions[i].kind == REGION_SOURCE) begin
                     gv_region region = job.regions[i];
-                    if (region.bytes_read < longint'(region.row_bytes) * region.rows)
-                        fault($sformatf("stream %0d tag %0d: %0d bytes read of source plane %s (%0d x %0d)",
-                                        stream, job.tag, region.bytes_read, region.name,
-                                        region.row_bytes, region.rows));
+                    longint unread = region.first_unread();
+                    if (unread >= 0)
+                        fault($sformatf("stream %0d tag %0d: source plane %s (%0d x %0d) not read in full, %0d bytes read, first unread row %0d byte %0d",
+                                        stream, job.tag, region.name, region.row_bytes, region.rows,
+                                        region.visible_bytes_read, unread / region.row_bytes,
+                                        unread % region.row_bytes));
+                    region.visible_read.delete();
                     region.active = 0;
                 end
             s.reference = job;

@@ -19,7 +19,8 @@ module gv_ctrl_stream_chk #(
     input wire       wr_err,
     input wire       finalize,
     input wire       enable_reg,
-    input wire       stopping_reg
+    input wire       stopping_reg,
+    input wire       do_commit
 );
 
     default clocking cb @(posedge clk); endclocking
@@ -39,6 +40,11 @@ module gv_ctrl_stream_chk #(
     a_cpl_step:   assert property (cpl_en |=> cpl_ptr_reg == $past(cpl_ptr_reg) + 3'd1);
     a_take_elig:  assert property (disp_take || disp_reject |-> elig);
     a_no_overlap: assert property (!(cpl_en && (disp_take || disp_reject)));
+
+    // COMMITS AGAINST THE JOB QUEUE
+    c_commit_idle:   cover property (do_commit && queued == 3'd0 && flight == 3'd0);
+    c_commit_flight: cover property (do_commit && queued == 3'd0 && flight != 3'd0);
+    c_commit_queued: cover property (do_commit && queued != 3'd0);
 
     // RECORDS AGAINST ACCEPTED JOBS
     // Events are counted where they happen, independently of the pointers.
@@ -91,5 +97,6 @@ bind gv_ctrl_stream gv_ctrl_stream_chk u_gv_ctrl_stream_chk (
     .wr_err          (wr_err),
     .finalize        (finalize),
     .enable_reg      (enable_reg),
-    .stopping_reg    (stopping_reg)
+    .stopping_reg    (stopping_reg),
+    .do_commit       (do_commit)
 );
