@@ -30,15 +30,18 @@ DUT_ime    := gv_ime
 DUT_fme    := gv_fme
 DUT_interp := gv_interp_luma
 DUT_md     := gv_md
+DUT_ram    := gv_ram_1r1w
 
 # UNIT TEST VARIANTS: the same testbench on the intra-only build
-UNIT_VARIANTS    := fetch_intra md_intra ctrl_single
+UNIT_VARIANTS    := fetch_intra md_intra ctrl_single ram_macro
 VDIR_fetch_intra := fetch
 VARGS_fetch_intra := -G INTER=0
 VDIR_md_intra    := md
 VARGS_md_intra   := -G INTER_ENABLE=0
 VDIR_ctrl_single := ctrl
 VARGS_ctrl_single := +define+GV_TB_SINGLE
+VDIR_ram_macro   := ram
+VARGS_ram_macro  := +define+GV_RAM_MACROS
 unit_dir = $(or $(VDIR_$(1)),$(1))
 
 # TOP-LEVEL TESTS

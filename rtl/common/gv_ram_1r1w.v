@@ -10,26 +10,150 @@ module gv_ram_1r1w #(
     input  wire [WIDTH-1:0]  wr_data,
     input  wire              rd_en,
     input  wire [ADDR_W-1:0] rd_addr,
-    output reg  [WIDTH-1:0]  rd_data
+    output wire [WIDTH-1:0]  rd_data
 );
 
-    // BEHAVIOURAL ARRAY
-    // Rounded up to a power of two, so that no address can read past its end
-    localparam ARRAY_DEPTH = 1 << ADDR_W;
+    // Arrays of up to FLOP_BITS stay in registers. Larger ones become a grid of
+    // register-file macros when GV_RAM_MACROS is defined (synthesis and layout).
+`ifdef GV_RAM_MACROS
+    localparam FLOP_BITS = 4096;
+    localparam USE_MACRO = (WIDTH * DEPTH > FLOP_BITS);
+`else
+    localparam USE_MACRO = 0;
+`endif
 
-    reg [WIDTH-1:0] mem [0:ARRAY_DEPTH-1];
+`ifdef GV_RAM_MACROS
+    if (USE_MACRO) begin : g_macro
+        // MACRO GRID
+        // 32x46 for shallow arrays, 64x64 up to 64 words, 128x64 tiles above
+        localparam TILE_DEPTH  = (DEPTH <= 32) ? 32 : (DEPTH <= 64) ? 64 : 128;
+        localparam TILE_WIDTH  = (DEPTH <= 32) ? 46 : 64;
+        localparam TILE_ADDR_W = $clog2(TILE_DEPTH);
+        localparam COLUMNS     = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+        localparam ROWS        = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+        localparam ROW_W       = (ROWS > 1) ? $clog2(ROWS) : 1;
+        localparam PAD_WIDTH   = COLUMNS * TILE_WIDTH;
 
-    always @(posedge clk) begin
-        if (wr_en) begin
-            mem[wr_addr] <= wr_data;
+        wire [TILE_ADDR_W-1:0]    wr_word = wr_addr[TILE_ADDR_W-1:0];
+        wire [TILE_ADDR_W-1:0]    rd_word = rd_addr[TILE_ADDR_W-1:0];
+        wire [ROW_W-1:0]          wr_row;
+        wire [ROW_W-1:0]          rd_row;
+        wire [PAD_WIDTH-1:0]      wr_pad;
+        wire [ROWS*PAD_WIDTH-1:0] tile_out;
+        reg  [ROW_W-1:0]          rd_row_reg;
+
+        if (ROWS > 1) begin : g_rows
+            assign wr_row = wr_addr[ADDR_W-1:TILE_ADDR_W];
+            assign rd_row = rd_addr[ADDR_W-1:TILE_ADDR_W];
+        end else begin : g_one_row
+            assign wr_row = 1'b0;
+            assign rd_row = 1'b0;
+        end
+
+        if (PAD_WIDTH > WIDTH) begin : g_pad
+            assign wr_pad = {{(PAD_WIDTH - WIDTH){1'b0}}, wr_data};
+        end else begin : g_no_pad
+            assign wr_pad = wr_data;
+        end
+
+        // Keeps the tile row of the last read, so that rd_data holds between reads
+        always @(posedge clk) begin
+            if (rd_en) begin
+                rd_row_reg <= rd_row;
+            end
+        end
+
+        assign rd_data = tile_out[rd_row_reg*PAD_WIDTH +: WIDTH];
+
+        genvar row;
+        genvar column;
+        for (row = 0; row < ROWS; row = row + 1) begin : g_row
+            wire row_wr = wr_en && (wr_row == row);
+            wire row_rd = rd_en && (rd_row == row);
+
+            for (column = 0; column < COLUMNS; column = column + 1) begin : g_column
+                wire [TILE_WIDTH-1:0] tile_wdata = wr_pad[column*TILE_WIDTH +: TILE_WIDTH];
+                wire [TILE_WIDTH-1:0] tile_rdata;
+
+                if (TILE_DEPTH == 32) begin : g_32x46
+                    fakeregfile_32x46 u_tile (
+                        .rclk      (clk),
+                        .wclk      (clk),
+                        .ren_in    (row_rd),
+                        .raddr_in  (rd_word),
+                        .rdata_out (tile_rdata),
+                        .wen_in    (row_wr),
+                        .waddr_in  (wr_word),
+                        .wdata_in  (tile_wdata),
+                        .wmask_in  ({TILE_WIDTH{1'b1}})
+                    );
+                end else if (TILE_DEPTH == 64) begin : g_64x64
+                    fakeregfile_64x64 u_tile (
+                        .rclk      (clk),
+                        .wclk      (clk),
+                        .ren_in    (row_rd),
+                        .raddr_in  (rd_word),
+                        .rdata_out (tile_rdata),
+                        .wen_in    (row_wr),
+                        .waddr_in  (wr_word),
+                        .wdata_in  (tile_wdata),
+                        .wmask_in  ({TILE_WIDTH{1'b1}})
+                    );
+                end else begin : g_128x64
+                    fakeregfile_128x64 u_tile (
+                        .rclk      (clk),
+                        .wclk      (clk),
+                        .ren_in    (row_rd),
+                        .raddr_in  (rd_word),
+                        .rdata_out (tile_rdata),
+                        .wen_in    (row_wr),
+                        .waddr_in  (wr_word),
+                        .wdata_in  (tile_wdata),
+                        .wmask_in  ({TILE_WIDTH{1'b1}})
+                    );
+                end
+
+                assign tile_out[(row*PAD_WIDTH + column*TILE_WIDTH) +: TILE_WIDTH] = tile_rdata;
+            end
         end
     end
+`endif
 
-    // A read of the address being written returns the old word
-    always @(posedge clk) begin
-        if (rd_en) begin
-            rd_data <= mem[rd_addr];
+    if (!USE_MACRO) begin : g_flops
+        // BEHAVIOURAL ARRAY
+        // A depth short of a power of two drops writes past the end and reads
+        // them as zero, so that no register is built for words that are never used.
+        localparam FULL = (DEPTH == (1 << ADDR_W));
+        localparam [31:0]       LAST_WORD = DEPTH - 1;
+        localparam [ADDR_W-1:0] LAST = LAST_WORD[ADDR_W-1:0];
+
+        reg [WIDTH-1:0] mem [0:DEPTH-1];
+        reg [WIDTH-1:0] rd_data_reg;
+        wire            wr_in_range;
+        wire            rd_in_range;
+
+        if (FULL) begin : g_full
+            assign wr_in_range = 1'b1;
+            assign rd_in_range = 1'b1;
+        end else begin : g_short
+            assign wr_in_range = (wr_addr <= LAST);
+            assign rd_in_range = (rd_addr <= LAST);
         end
+
+        always @(posedge clk) begin
+            if (wr_en && wr_in_range) begin
+                mem[wr_addr] <= wr_data;
+            end
+        end
+
+        // A read of the address being written returns the old word
+        always @(posedge clk) begin
+            if (rd_en) begin
+                rd_data_reg <= rd_in_range ? mem[rd_addr] : {WIDTH{1'b0}};
+            end
+        end
+
+        assign rd_data = rd_data_reg;
     end
 
 endmodule

@@ -1,0 +1,24 @@
+// Simulation model of the platform's 32-word one-port RAM macro
+module fakeram_32x46 (
+    input  wire          clk,
+    input  wire          ce_in,
+    input  wire          we_in,
+    input  wire [4:0]    addr_in,
+    input  wire [45:0]   wd_in,
+    output reg  [45:0]   rd_out
+);
+
+    reg [45:0] mem [0:31];
+
+    // A write leaves the read data as it was
+    always @(posedge clk) begin
+        if (ce_in) begin
+            if (we_in) begin
+                mem[addr_in] <= wd_in;
+            end else begin
+                rd_out <= mem[addr_in];
+            end
+        end
+    end
+
+endmodule
