@@ -16,6 +16,7 @@ rtl/dbf/gv_dbf_cqp.v
 rtl/dbf/gv_dbf_filter.v
 rtl/dbf/gv_dbf_tab.v
 rtl/dbf/gv_dbf_wb.v
+rtl/dbf/gv_dbf_work.v
 rtl/fetch/gv_fetch.v
 rtl/fetch/gv_fetch_q.v
 rtl/fetch/gv_fetch_rd.v

@@ -18,7 +18,9 @@ module gv_dbf_chk (
     input wire                     done_valid,
     input wire [3:0]               done_status,
     input wire                     in_ready,
-    input wire                     in_release
+    input wire                     in_release,
+    input wire [2:0]               work_writers,   // loads, line-buffer rows, filtered lines
+    input wire [1:0]               work_readers    // filter, output
 );
 
     default clocking cb @(posedge clk); endclocking
@@ -43,6 +45,11 @@ module gv_dbf_chk (
     a_status:     assert property (done_valid |-> done_status == `GV_ST_DONE || done_status == `GV_ST_BUS_ERROR);
     a_release:    assert property (in_release |-> !in_ready);
 
+    // LUMA WORKING ARRAY
+    // Each bank has one write and one read port
+    a_work_write: assert property ($onehot0(work_writers));
+    a_work_read:  assert property ($onehot0(work_readers));
+
 endmodule
 
 bind gv_dbf gv_dbf_chk u_gv_dbf_chk (
@@ -61,6 +68,8 @@ bind gv_dbf gv_dbf_chk u_gv_dbf_chk (
     .m_bready    (m_bready),
     .done_valid  (done_valid),
     .done_status (done_status),
-    .in_ready    (in_ready),
-    .in_release  (in_release)
+    .in_ready     (in_ready),
+    .in_release   (in_release),
+    .work_writers ({ld_luma, lb_luma, f_luma}),
+    .work_readers ({filt_rd, out_rd})
 );

@@ -56,7 +56,7 @@ module gv_dbf (
     integer b;
 
     // WORKING ARRAYS
-    reg [7:0] luma_reg   [0:20*COLS-1];   // rows -4..15, indexed {row, column}
+    // Luma rows -4..15 sit in gv_dbf_work, addressed by row and column
     reg [7:0] chroma_reg [0:16*COLS-1];   // interleaved rows -2..7, indexed {row, byte}
 
     // MACROBLOCK STATE
@@ -237,9 +237,12 @@ module gv_dbf (
     reg [7:0]  f_alpha_reg;
     reg [4:0]  f_beta_reg;
     reg [4:0]  f_tc0_reg;
-    reg [63:0] f_line_reg;
+    reg [63:0] f_chroma_line_reg;
+    reg        f_vert_reg;
     reg [9:0]  f_pos_reg [0:7];
     wire [63:0] f_line_out;
+    wire [127:0] work_rd_data;
+    wire [63:0] f_line = f_chroma_reg ? f_chroma_line_reg : work_rd_data[63:0];
     wire       op_fire = (state_reg == S_FILTER) && (count_reg < NOPS);
 
     always @(posedge clk) begin
@@ -256,10 +259,10 @@ module gv_dbf (
         f_alpha_reg  <= tab_alpha;
         f_beta_reg   <= tab_beta;
         f_tc0_reg    <= (op_bs == 3'd1) ? tab_tc1 : (op_bs == 3'd2) ? tab_tc2 : tab_tc3;
+        f_vert_reg   <= op_horiz;
         for (i = 0; i < 8; i = i + 1) begin
-            f_pos_reg[i]        <= pos[i];
-            f_line_reg[i*8 +: 8] <= op_chroma ? chroma_reg[{pos[i][8:5], pos[i][4:0]}]
-                                              : luma_reg[pos[i]];
+            f_pos_reg[i]                <= pos[i];
+            f_chroma_line_reg[i*8 +: 8] <= chroma_reg[{pos[i][8:5], pos[i][4:0]}];
         end
     end
 
@@ -269,7 +272,7 @@ module gv_dbf (
         .alpha    (f_alpha_reg),
         .beta     (f_beta_reg),
         .tc0      (f_tc0_reg),
-        .line_in  (f_line_reg),
+        .line_in  (f_line),
         .line_out (f_line_out)
     );
 
@@ -279,7 +282,9 @@ module gv_dbf (
     reg        lb_valid_reg;
     reg [2:0]  lb_row_reg;
     wire       ld_issue  = (state_reg == S_LOAD) && (count_reg < 8'd24);
-    wire       lb_issue  = (state_reg == S_LOAD) && (count_reg < 8'd6) && (y_reg != 7'd0);
+    // The line buffer is read after the luma rows are in, so that only one
+    // client writes the luma array in any cycle.
+    wire       lb_issue  = (state_reg == S_LOAD) && (count_reg >= 8'd16) && (count_reg < 8'd22) && (y_reg != 7'd0);
     wire [9:0] x_times6  = {1'b0, x_reg, 2'b00} + {2'b00, x_reg, 1'b0};
 
     assign rec_rd_en     = ld_issue;
@@ -312,19 +317,37 @@ module gv_dbf (
     wire [2:0] lb_slot   = (out_line < 5'd16) ? {1'b0, out_line[1:0]} : {2'b10, out_line[0]};
     wire [9:0] lb_base   = region_a ? x_times6 - 10'd6 : x_times6;
     wire [4:0] stage_line = out_line;
-    reg [127:0] out_data;
+    wire       out_fire   = (state_reg == S_OUT) && (count_reg < NSTEPS);
 
-    always @(*) begin
-        for (b = 0; b < 16; b = b + 1) begin
-            if (is_luma) begin
-                out_data[b*8 +: 8] = luma_reg[{src_row, src_col + b[4:0]}];
-            end else begin
-                out_data[b*8 +: 8] = chroma_reg[{src_row[3:0], src_col + b[4:0]}];
-            end
+    // OUTPUT PIPELINE
+    // Luma rows come from the working array a cycle after the step, so every
+    // write of the step is taken one cycle later.
+    reg         o_luma_reg;
+    reg         o_line_wr_reg;
+    reg [9:0]   o_line_addr_reg;
+    reg         o_stage_wr_reg;
+    reg [7:0]   o_stage_addr_reg;
+    reg [127:0] o_chroma_reg;
+    wire [127:0] out_data = o_luma_reg ? work_rd_data : o_chroma_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            o_line_wr_reg  <= 1'b0;
+            o_stage_wr_reg <= 1'b0;
+        end else begin
+            o_line_wr_reg  <= out_fire && lb_step;
+            o_stage_wr_reg <= out_fire && step_on && !killed;
         end
     end
 
-    wire out_fire = (state_reg == S_OUT);
+    always @(posedge clk) begin
+        o_luma_reg       <= is_luma;
+        o_line_addr_reg  <= lb_base + {7'd0, lb_slot};
+        o_stage_addr_reg <= {out_mbx[2], stage_line, out_mbx[1:0]};
+        for (b = 0; b < 16; b = b + 1) begin
+            o_chroma_reg[b*8 +: 8] <= chroma_reg[{src_row[3:0], src_col + b[4:0]}];
+        end
+    end
     wire [1:0] half_busy;
     wire [4:0] prev_group = x_reg[6:2] - {4'd0, x_reg[1:0] == 2'b00};
     wire       half_prev = prev_group[0];
@@ -336,8 +359,8 @@ module gv_dbf (
         .DEPTH (6*`GV_MAX_WIDTH_MBS)
     ) u_line (
         .clk     (clk),
-        .wr_en   (out_fire && lb_step),
-        .wr_addr (lb_base + {7'd0, lb_slot}),
+        .wr_en   (o_line_wr_reg),
+        .wr_addr (o_line_addr_reg),
         .wr_data (out_data),
         .rd_en   (lb_issue),
         .rd_addr (x_times6 + {7'd0, count_reg[2:0]}),
@@ -420,7 +443,7 @@ module gv_dbf (
                     end
                     S_OUT: begin
                         count_reg <= count_reg + 8'd1;
-                        if (count_reg == NSTEPS - 1) begin
+                        if (count_reg == NSTEPS) begin
                             count_reg <= 8'd0;
                             state_reg <= S_ISSUE;
                         end
@@ -458,43 +481,53 @@ module gv_dbf (
         end
     end
 
-    // ARRAY WRITES
+    // LUMA ARRAY
+    // Loads, line-buffer rows and filtered lines never meet in one cycle
+    wire         ld_luma  = ld_valid_reg && (ld_row_reg < 5'd16);
+    wire         lb_luma  = lb_valid_reg && (lb_row_reg < 3'd4);
+    wire         f_luma   = f_valid_reg && !f_chroma_reg;
+    wire         filt_rd  = op_fire && !op_chroma;
+    wire         out_rd   = out_fire && is_luma;
+    wire [4:0]   work_wr_row = ld_luma ? ld_row_reg + 5'd4 : lb_luma ? {2'b00, lb_row_reg} : f_pos_reg[0][9:5];
+    wire [4:0]   work_wr_col = (ld_luma || lb_luma) ? 5'd16 : f_pos_reg[0][4:0];
+    wire [15:0]  work_wr_lanes = (ld_luma || lb_luma) ? 16'hffff : 16'h007e;
+    wire [127:0] work_wr_data = ld_luma ? rec_rd_data : lb_luma ? lb_rd_data : {64'd0, f_line_out};
+
+    gv_dbf_work u_work (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .swap     (state_reg == S_SHIFT),
+        .rd_en    (filt_rd || out_rd),
+        .rd_vert  (filt_rd && op_horiz),
+        .rd_row   (filt_rd ? pos[0][9:5] : src_row),
+        .rd_col   (filt_rd ? pos[0][4:0] : src_col),
+        .rd_data  (work_rd_data),
+        .wr_en    (ld_luma || lb_luma || f_luma),
+        .wr_vert  (f_luma && f_vert_reg),
+        .wr_row   (work_wr_row),
+        .wr_col   (work_wr_col),
+        .wr_lanes (work_wr_lanes),
+        .wr_data  (work_wr_data)
+    );
+
+    // CHROMA ARRAY
     always @(posedge clk) begin
-        if (ld_valid_reg) begin
+        if (ld_valid_reg && ld_row_reg >= 5'd16) begin
             for (b = 0; b < 16; b = b + 1) begin
-                if (ld_row_reg < 5'd16) begin
-                    luma_reg[{ld_row_reg + 5'd4, 5'd16 + b[4:0]}] <= rec_rd_data[b*8 +: 8];
-                end else begin
-                    chroma_reg[{{1'b0, ld_row_reg[2:0]} + 4'd2, 5'd16 + b[4:0]}] <= rec_rd_data[b*8 +: 8];
-                end
+                chroma_reg[{{1'b0, ld_row_reg[2:0]} + 4'd2, 5'd16 + b[4:0]}] <= rec_rd_data[b*8 +: 8];
             end
         end
-        if (lb_valid_reg) begin
+        if (lb_valid_reg && lb_row_reg >= 3'd4) begin
             for (b = 0; b < 16; b = b + 1) begin
-                if (lb_row_reg < 3'd4) begin
-                    luma_reg[{2'b00, lb_row_reg, 5'd16 + b[4:0]}] <= lb_rd_data[b*8 +: 8];
-                end else begin
-                    chroma_reg[{3'd0, lb_row_reg[0], 5'd16 + b[4:0]}] <= lb_rd_data[b*8 +: 8];
-                end
+                chroma_reg[{3'd0, lb_row_reg[0], 5'd16 + b[4:0]}] <= lb_rd_data[b*8 +: 8];
             end
         end
-        if (f_valid_reg) begin
-            for (i = 0; i < 8; i = i + 1) begin
-                if (f_chroma_reg) begin
-                    if (i == 3 || i == 4) begin
-                        chroma_reg[{f_pos_reg[i][8:5], f_pos_reg[i][4:0]}] <= f_line_out[i*8 +: 8];
-                    end
-                end else if (i > 0 && i < 7) begin
-                    luma_reg[f_pos_reg[i]] <= f_line_out[i*8 +: 8];
-                end
+        if (f_valid_reg && f_chroma_reg) begin
+            for (i = 3; i < 5; i = i + 1) begin
+                chroma_reg[{f_pos_reg[i][8:5], f_pos_reg[i][4:0]}] <= f_line_out[i*8 +: 8];
             end
         end
         if (state_reg == S_SHIFT) begin
-            for (i = 0; i < 20; i = i + 1) begin
-                for (b = 0; b < 16; b = b + 1) begin
-                    luma_reg[{i[4:0], b[4:0]}] <= luma_reg[{i[4:0], 5'd16 + b[4:0]}];
-                end
-            end
             for (i = 0; i < 10; i = i + 1) begin
                 for (b = 0; b < 16; b = b + 1) begin
                     chroma_reg[{i[3:0], b[4:0]}] <= chroma_reg[{i[3:0], 5'd16 + b[4:0]}];
@@ -517,8 +550,8 @@ module gv_dbf (
         .desc_flat      (desc_flat),
         .slot_kill      (slot_kill),
         .busy           (wb_busy),
-        .stage_wr_en    (out_fire && step_on && !killed),
-        .stage_wr_addr  ({out_mbx[2], stage_line, out_mbx[1:0]}),
+        .stage_wr_en    (o_stage_wr_reg && !killed),
+        .stage_wr_addr  (o_stage_addr_reg),
         .stage_wr_data  (out_data),
         .half_busy      (half_busy),
         .grp_valid      (grp_valid),

@@ -2,6 +2,7 @@
 dv/unit/dbf/tb_dbf.sv
 rtl/dbf/gv_dbf.v
 rtl/dbf/gv_dbf_wb.v
+rtl/dbf/gv_dbf_work.v
 rtl/dbf/gv_dbf_filter.v
 rtl/dbf/gv_dbf_tab.v
 rtl/dbf/gv_dbf_cqp.v
