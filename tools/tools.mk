@@ -16,9 +16,24 @@ SYNTH_VERSION := $(shell gatesyn --version 2>/dev/null | head -1)
 # TOP-LEVEL SIMULATION TEMPLATE (fields filled in by the test runner)
 SIM_TOP := poppy sim -f {filelist} --top {top} --seed {seed} --two-state=random:{seed} --two-state-module gv_venc_top {plusargs}
 
-# SYNTHESIS OF THE WHOLE DESIGN AT THE SLOW CORNER
-# RAM wrappers stay black boxes: the memories are macros in the layout.
+# SYNTHESIS AT THE SLOW CORNER
+# The RAM wrappers build their macro grids under GV_RAM_MACROS. The macro models
+# are read after the cells, because the first Liberty file sets the time unit.
 ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 ASAP7_SLOW    := $(addprefix $(ASAP7_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
-# synth_run(filelist, parameters, netlist, stat, log)
-synth_run = gatesyn --top gv_venc_top $(addprefix --lib ,$(ASAP7_SLOW)) --sdc syn/constraints.sdc --same-polarity --threads $(JOBS) --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --blackbox gv_ram_1p --blackbox gv_ram_1r1w $(2) -f $(1) -o $(3) --stat $(4) > $(5) 2>&1
+SYNTH_LIBS     = $(ASAP7_SLOW) $(addprefix $(ASAP7_LIB_DIR)/,$(addsuffix .lib,$(RAM_MACROS)))
+# synth_run(filelist, top, parameters, netlist, stat, log, extra)
+synth_run = gatesyn --top $(2) $(addprefix --lib ,$(SYNTH_LIBS)) --sdc syn/constraints.sdc --same-polarity --threads $(JOBS) --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' -D GV_RAM_MACROS $(7) $(3) -f $(1) -o $(4) --stat $(5) > $(6) 2>&1
+# synth_summary(log): the cell count, area and slack, and the worst path
+synth_summary = grep -E "FLOW-040|FLOW-046" $(1)
+
+# GATE-LEVEL SIMULATION
+# Cell models run without their timing. gls_run starts the netlist from unknown
+# values; the test template draws a random start, as the RTL tests do.
+# gls_run(filelist, top, log)
+gls_run = poppy sim -f $(1) --top $(2) -nospecify > $(3) 2>&1
+GLS_TOP := poppy sim -f {filelist} --top {top} --seed {seed} --two-state=random:{seed} --two-state-module gv_venc_top -nospecify {plusargs}
+
+# LAYOUT OF ONE UNIT: synthesis, the router under OpenROAD-flow-scripts, equivalence
+# pnr_run(unit, top, filelist, build dir, utilization, parameters, log)
+pnr_run = NUM_CORES=2 tools/pnr_unit.sh $(1) $(2) $(3) $(4) $(5) $(6) > $(7) 2>&1
