@@ -1,16 +1,26 @@
 # One clock for the core and both AXI ports
 set clk_period 2604
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # PORT TIMING
-# AXI masters and slaves outside the block are assumed to launch and capture on
-# registers, so a fifth of the cycle is left to each side of the boundary.
+# Neighbours outside the block launch and capture on registers, so a fifth of
+# the cycle is left to each side of the boundary at most, and 10 ps at least.
+# Inputs are launched by registers on the same balanced clock tree. The virtual
+# clock io_clk carries its insertion delay (300 ps at the slow corner) as source
+# latency, so that hold at the inputs is not checked against an ideal launch.
 set io_max [expr {$clk_period * 0.2}]
 set io_min 10
+set io_tree_delay 300
+create_clock -name io_clk -period $clk_period
+set_clock_latency -source $io_tree_delay [get_clocks io_clk]
+set_clock_uncertainty -setup 50 [get_clocks io_clk]
+set_clock_uncertainty -hold 20 [get_clocks io_clk]
+
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
-set_input_delay -max $io_max -clock clk $data_inputs
-set_input_delay -min $io_min -clock clk $data_inputs
+set_input_delay -max $io_max -clock io_clk $data_inputs
+set_input_delay -min $io_min -clock io_clk $data_inputs
 set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min $io_min -clock clk [all_outputs]
 

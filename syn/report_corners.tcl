@@ -1,0 +1,34 @@
+# Slack at each corner and the routing state, for the report check
+set report_file [file join $::env(REPORTS_DIR) corners.rpt]
+set out [open $report_file w]
+
+# TIMING
+foreach corner_name $::env(CORNERS) {
+  set scene [sta::find_scene $corner_name]
+  foreach {check min_max} {setup max hold min} {
+    set worst [sta::time_sta_ui [sta::worst_slack_scene $scene $min_max]]
+    set total [sta::time_sta_ui [sta::total_negative_slack_scene_cmd $scene $min_max]]
+    puts $out [format "slack %s %s worst %.2f total %.2f" $corner_name $check $worst $total]
+  }
+}
+
+# ROUTING
+set block [ord::get_db_block]
+set unrouted 0
+set signal_nets 0
+foreach net [$block getNets] {
+  if { [$net getSigType] == "POWER" || [$net getSigType] == "GROUND" } {
+    continue
+  }
+  if { [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } {
+    continue
+  }
+  incr signal_nets
+  if { [$net getWire] == "NULL" } {
+    incr unrouted
+  }
+}
+puts $out "nets signal $signal_nets unrouted $unrouted"
+puts $out "routed [design_is_routed]"
+
+close $out
