@@ -1,5 +1,6 @@
 # Guapore-VENC build and test entry points
 include tools/tools.mk
+include syn/macros.mk
 
 BUILD      := build
 SEED       ?= 1
@@ -47,7 +48,7 @@ unit_dir = $(or $(VDIR_$(1)),$(1))
 # TOP-LEVEL TESTS
 TOP_TESTS  ?=
 
-.PHONY: all ci lint elab test unit top known model mutants synth throughput formal clean
+.PHONY: all ci lint elab test unit top known model mutants synth gls pnr throughput formal clean
 all: lint test elab
 
 # CONTINUOUS INTEGRATION: every check runs, then one summary line
@@ -124,8 +125,49 @@ mutants:
 # SYNTHESIS OF THE DEFAULT BUILD AT THE SLOW CORNER (outside CI)
 synth:
 	@mkdir -p $(BUILD)/synth
-	$(call synth_run,rtl/gv_venc.f,--mem-max-bits 8192,$(BUILD)/synth/gv_venc_top.v,$(BUILD)/synth/stat.txt,$(BUILD)/synth/synth.log) || (tail -20 $(BUILD)/synth/synth.log; exit 1)
-	@grep -E "FLOW-040|FLOW-046" $(BUILD)/synth/synth.log
+	$(call synth_run,rtl/gv_venc.f,gv_venc_top,,$(BUILD)/synth/gv_venc_top.v,$(BUILD)/synth/stat.txt,$(BUILD)/synth/synth.log) || (tail -20 $(BUILD)/synth/synth.log; exit 1)
+	@$(call synth_summary,$(BUILD)/synth/synth.log)
+
+$(BUILD)/synth/gv_venc_top.v:
+	$(MAKE) --no-print-directory synth
+
+# GATE-LEVEL SIMULATION OF THE SYNTHESIZED DEFAULT BUILD (outside CI)
+# Reset from unknown values, then one top-level test
+ASAP7_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
+                    $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GLS_TEST ?= reg_basic
+
+gls: $(BUILD)/synth/gv_venc_top.v
+	@mkdir -p $(BUILD)/gls
+	@printf "%s\n" +incdir+rtl/include $(BUILD)/synth/gv_venc_top.v $(ASAP7_CELL_MODELS) $(addprefix dv/gls/,$(addsuffix .v,$(RAM_MACROS))) > $(BUILD)/gls/netlist.f
+	@printf "%s\n" "-f $(BUILD)/gls/netlist.f" dv/gls/tb_gls_reset.sv > $(BUILD)/gls/reset.f
+	@$(call gls_run,$(BUILD)/gls/reset.f,tb_gls_reset,$(BUILD)/gls/reset.log) ; rc=$$? ; \
+	if [ $$rc -eq 0 ] && grep -q "^PASS tb_gls_reset" $(BUILD)/gls/reset.log ; then echo "PASS gls reset from unknown values" ; \
+	else echo "FAIL gls reset (exit $$rc, log $(BUILD)/gls/reset.log)" ; tail -20 $(BUILD)/gls/reset.log ; exit 1 ; fi
+	SIM_RUN='$(GLS_TOP)' python3 dv/scripts/run_top.py --test $(GLS_TEST) --rtl-list $(BUILD)/gls/netlist.f --netlist --build-dir $(BUILD)/gls
+
+# LAYOUT, UNIT BY UNIT (outside CI): top module, core utilization in percent, parameters
+PNR_UNITS     ?= dbf ctrl rc odma bsw ime fetch fme md
+PNR_TOP_dbf   := gv_dbf
+PNR_TOP_ctrl  := gv_ctrl
+PNR_TOP_rc    := gv_rc
+PNR_TOP_odma  := gv_odma
+PNR_TOP_bsw   := gv_bsw
+PNR_TOP_ime   := gv_ime
+PNR_TOP_fetch := gv_fetch
+PNR_TOP_fme   := gv_fme
+PNR_TOP_md    := gv_md
+PNR_UTIL_default := 40
+
+pnr: $(foreach u,$(PNR_UNITS),$(BUILD)/pnr/$(u).ok)
+	@cat $(foreach u,$(PNR_UNITS),$(BUILD)/pnr/$(u)/summary.txt)
+
+$(BUILD)/pnr/%.ok: FORCE
+	@mkdir -p $(BUILD)/pnr
+	@rm -f $@
+	@$(call pnr_run,$*,$(PNR_TOP_$*),rtl/gv_venc.f,$(BUILD)/pnr/$*,$(or $(PNR_UTIL_$*),$(PNR_UTIL_default)),$(PNR_PARAMS_$*),$(BUILD)/pnr/$*.log) ; rc=$$? ; \
+	if [ $$rc -eq 0 ] ; then echo "PASS pnr $*" ; touch $@ ; \
+	else echo "FAIL pnr $* (exit $$rc, log $(BUILD)/pnr/$*.log)" ; tail -20 $(BUILD)/pnr/$*.log ; exit 1 ; fi
 
 FORCE:
 

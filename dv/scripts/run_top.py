@@ -148,8 +148,9 @@ def run(args):
 
     filelist = build / "run.f"
     tb_list = TB_MODEL_LIST if (args.model or test.get("model")) else TB_LIST
-    # every bound checker goes in, so that the run has the design's assertions on
-    checkers = sorted((ROOT / "rtl" / "chk").glob("gv_*_chk.sv"))
+    # every bound checker goes in, so that the run has the design's assertions on;
+    # a netlist has no modules to bind them to
+    checkers = [] if args.netlist else sorted((ROOT / "rtl" / "chk").glob("gv_*_chk.sv"))
     filelist.write_text(f"-f {rtl_list.relative_to(ROOT)}\n"
                         + "".join(f"{path.relative_to(ROOT)}\n" for path in checkers)
                         + f"-f {tb_list.relative_to(ROOT)}\n")
@@ -247,6 +248,8 @@ def main():
     parser.add_argument("--sim-cmd", help="simulator command template, else $SIM_RUN; fields "
                         "{filelist}, {top}, {seed} and {plusargs}")
     parser.add_argument("--rtl-list", default="rtl/gv_venc.f")
+    parser.add_argument("--netlist", action="store_true",
+                        help="the list names a synthesized netlist: no bound checkers")
     parser.add_argument("--model", action="store_true",
                         help="compare every DONE frame with the reference model")
     parser.add_argument("--build-dir", default="build/top")

@@ -1,0 +1,131 @@
+`timescale 1ns / 1ps
+`include "gv_defs.vh"
+
+// The synthesized netlist starts from unknown values, is reset with every input
+// idle, and must then drive every control output to a known level
+module tb_gls_reset;
+
+    localparam RESET_CYCLES = 16;
+    localparam WATCH_CYCLES = 2000;
+
+    reg clk = 1'b0;
+    reg rst_n = 1'b0;
+    always #1.302 clk = !clk;
+
+    wire                       s_axil_awready;
+    wire                       s_axil_wready;
+    wire                       s_axil_bvalid;
+    wire [1:0]                 s_axil_bresp;
+    wire                       s_axil_arready;
+    wire                       s_axil_rvalid;
+    wire [31:0]                s_axil_rdata;
+    wire [1:0]                 s_axil_rresp;
+    wire                       m_axi_awvalid;
+    wire [`GV_AXI_ID_W-1:0]    m_axi_awid;
+    wire [`GV_ADDR_W-1:0]      m_axi_awaddr;
+    wire [7:0]                 m_axi_awlen;
+    wire [2:0]                 m_axi_awsize;
+    wire [1:0]                 m_axi_awburst;
+    wire                       m_axi_wvalid;
+    wire [`GV_AXI_DATA_W-1:0]  m_axi_wdata;
+    wire [`GV_AXI_STRB_W-1:0]  m_axi_wstrb;
+    wire                       m_axi_wlast;
+    wire                       m_axi_bready;
+    wire                       m_axi_arvalid;
+    wire [`GV_AXI_ID_W-1:0]    m_axi_arid;
+    wire [`GV_ADDR_W-1:0]      m_axi_araddr;
+    wire [7:0]                 m_axi_arlen;
+    wire [2:0]                 m_axi_arsize;
+    wire [1:0]                 m_axi_arburst;
+    wire                       m_axi_rready;
+    wire                       irq;
+
+    gv_venc_top u_dut (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .s_axil_awvalid (1'b0),
+        .s_axil_awready (s_axil_awready),
+        .s_axil_awaddr  ({`GV_AXIL_ADDR_W{1'b0}}),
+        .s_axil_awprot  (3'd0),
+        .s_axil_wvalid  (1'b0),
+        .s_axil_wready  (s_axil_wready),
+        .s_axil_wdata   (32'd0),
+        .s_axil_wstrb   (4'd0),
+        .s_axil_bvalid  (s_axil_bvalid),
+        .s_axil_bready  (1'b1),
+        .s_axil_bresp   (s_axil_bresp),
+        .s_axil_arvalid (1'b0),
+        .s_axil_arready (s_axil_arready),
+        .s_axil_araddr  ({`GV_AXIL_ADDR_W{1'b0}}),
+        .s_axil_arprot  (3'd0),
+        .s_axil_rvalid  (s_axil_rvalid),
+        .s_axil_rready  (1'b1),
+        .s_axil_rdata   (s_axil_rdata),
+        .s_axil_rresp   (s_axil_rresp),
+        .m_axi_awvalid  (m_axi_awvalid),
+        .m_axi_awready  (1'b0),
+        .m_axi_awid     (m_axi_awid),
+        .m_axi_awaddr   (m_axi_awaddr),
+        .m_axi_awlen    (m_axi_awlen),
+        .m_axi_awsize   (m_axi_awsize),
+        .m_axi_awburst  (m_axi_awburst),
+        .m_axi_wvalid   (m_axi_wvalid),
+        .m_axi_wready   (1'b0),
+        .m_axi_wdata    (m_axi_wdata),
+        .m_axi_wstrb    (m_axi_wstrb),
+        .m_axi_wlast    (m_axi_wlast),
+        .m_axi_bvalid   (1'b0),
+        .m_axi_bready   (m_axi_bready),
+        .m_axi_bid      ({`GV_AXI_ID_W{1'b0}}),
+        .m_axi_bresp    (2'd0),
+        .m_axi_arvalid  (m_axi_arvalid),
+        .m_axi_arready  (1'b0),
+        .m_axi_arid     (m_axi_arid),
+        .m_axi_araddr   (m_axi_araddr),
+        .m_axi_arlen    (m_axi_arlen),
+        .m_axi_arsize   (m_axi_arsize),
+        .m_axi_arburst  (m_axi_arburst),
+        .m_axi_rvalid   (1'b0),
+        .m_axi_rready   (m_axi_rready),
+        .m_axi_rid      ({`GV_AXI_ID_W{1'b0}}),
+        .m_axi_rdata    ({`GV_AXI_DATA_W{1'b0}}),
+        .m_axi_rresp    (2'd0),
+        .m_axi_rlast    (1'b0),
+        .irq            (irq)
+    );
+
+    // CONTROL OUTPUTS
+    wire [11:0] control = {s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready, s_axil_rvalid,
+                           m_axi_awvalid, m_axi_wvalid, m_axi_bready, m_axi_arvalid, m_axi_rready,
+                           irq, 1'b0};
+
+    int unknown_cycles;
+
+    initial begin
+        unknown_cycles = 0;
+        repeat (RESET_CYCLES) @(posedge clk);
+        #0.5 rst_n = 1'b1;
+        for (int cycle = 0; cycle < WATCH_CYCLES; cycle++) begin
+            @(negedge clk);
+            if ($isunknown(control)) begin
+                unknown_cycles++;
+                if (unknown_cycles <= 5) begin
+                    $error("cycle %0d after reset: control outputs %b", cycle, control);
+                end
+            end
+            if (m_axi_awvalid === 1'b1 || m_axi_wvalid === 1'b1 || m_axi_arvalid === 1'b1
+                || s_axil_bvalid === 1'b1 || s_axil_rvalid === 1'b1 || irq === 1'b1) begin
+                $error("cycle %0d after reset: a request or interrupt without any access", cycle);
+                unknown_cycles++;
+            end
+        end
+        if (unknown_cycles == 0) begin
+            $display("PASS tb_gls_reset: control outputs known and idle for %0d cycles after reset",
+                     WATCH_CYCLES);
+        end else begin
+            $display("FAIL tb_gls_reset: %0d bad cycles", unknown_cycles);
+        end
+        $finish;
+    end
+
+endmodule
