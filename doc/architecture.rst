@@ -169,42 +169,172 @@ Rate control
 Memories
 --------
 
-Every RAM sits behind gv_ram_1p or gv_ram_1r1w. The wrappers hold a
-behavioural array for simulation. Synthesis keeps them as black boxes, and
-the layout maps each array of more than 4,096 bits to a macro of the PDK.
+Every RAM sits behind gv_ram_1p (one port) or gv_ram_1r1w (one read and one
+write port). Both read with one cycle of latency and hold their read data
+until the next read. A read of the word being written in the same cycle
+returns the old word. A depth that is not a power of two drops writes past
+its end and reads them as zero.
+
+An array of 4,096 bits or less is built from flops. A larger one becomes a
+grid of the platform's memory macros when ``GV_RAM_MACROS`` is defined, which
+synthesis and layout do. Simulation leaves the define off and runs the
+wrapper's own behavioural array, and the platform's models are not used.
+
+* gv_ram_1r1w takes register-file macros, which have separate read and write
+  ports: fakeregfile_32x46 up to 32 words, fakeregfile_64x64 up to 64 words
+  and fakeregfile_128x64 above, tiled in width and then in depth. The write
+  mask of the macro is tied high. The upper address bits pick the tile row
+  for a write and, through a register, the row whose output is returned.
+* gv_ram_1p takes one-port RAM macros, which have no write mask:
+  fakeram_32x46, fakeram7_64x28, fakeram7_128x64 and fakeram_256x64 by
+  depth, tiled the same way. No instance uses it yet.
+
+The wrappers never need a write mask or a second write port, so no
+read-modify-write is built. The macros only carry timing, and their
+simulation models in ``dv/gls`` are written to the wrapper's rules (old data
+on a read during a write of the same word, output held between reads). The
+ram unit test checks each tile size on both builds of the wrappers.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Memory
+     - Instance
+     - Copies
      - Words x bits
+     - Bits each
+     - Built as (each copy)
    * - gv_fetch
-     - source buffer, one copy for each of IME, FME and MD (8 slots of 24
-       rows)
-     - 3 x 256 x 128
-   * - gv_fetch
-     - window banks, 16 strips of luma for IME, 16 strips of luma and
-       chroma for FME and MD
-     - 16 x 56 x 128 and 16 x 84 x 128
+     - source buffer for IME, FME and MD (``u_src_ime``, ``u_src_fme``,
+       ``u_src_md``), 8 slots of 24 rows
+     - 3
+     - 256 x 128
+     - 32,768
+     - 2 x 2 fakeregfile_128x64
+   * - gv_fetch_win
+     - IME window strips (``u_ime_bank``)
+     - 16
+     - 56 x 128
+     - 7,168
+     - 1 x 2 fakeregfile_64x64
+   * - gv_fetch_win
+     - FME and MD window strips, luma and chroma (``u_cpy_bank``)
+     - 16
+     - 84 x 128
+     - 10,752
+     - 1 x 2 fakeregfile_128x64
    * - gv_ime
-     - row-above vectors from MD
+     - row-above vectors from MD (``u_nbr_ram``)
+     - 1
      - 256 x 41
+     - 10,496
+     - 2 x 1 fakeregfile_128x64
    * - gv_fme
-     - prediction ping-pong (luma and chroma banks), quarter-step replay
-       rows, interpolation scratch
-     - banks of 128 x 32 and 64 x 32, 128 x 256, 32 x 1152
-   * - gv_md
-     - row-above pixels and neighbour information, level work RAMs, output
-       ping-pong of levels and reconstruction
-     - 128 x 256, 128 x 137, 128 x 256, 16 x 256, 64 x 256, 64 x 128
+     - quarter-step replay rows (``u_replay``)
+     - 1
+     - 128 x 256
+     - 32,768
+     - 1 x 4 fakeregfile_128x64
+   * - gv_fme
+     - interpolation scratch (``u_scratch``)
+     - 1
+     - 32 x 1152
+     - 36,864
+     - 1 x 26 fakeregfile_32x46
+   * - gv_fme_buf
+     - prediction ping-pong, luma (``u_luma``)
+     - 4
+     - 128 x 32
+     - 4,096
+     - flops
+   * - gv_fme_buf
+     - prediction ping-pong, chroma (``u_chroma``)
+     - 4
+     - 64 x 32
+     - 2,048
+     - flops
+   * - gv_md_ctx
+     - row-above pixels (``u_line_pix``)
+     - 1
+     - 128 x 256
+     - 32,768
+     - 1 x 4 fakeregfile_128x64
+   * - gv_md_ctx
+     - row-above neighbour information (``u_line_info``)
+     - 1
+     - 128 x 137
+     - 17,536
+     - 1 x 3 fakeregfile_128x64
+   * - gv_md_i4
+     - 4x4 levels (``u_levels``)
+     - 1
+     - 16 x 256
+     - 4,096
+     - flops
+   * - gv_md_code
+     - level work RAM (``u_work_lvl``)
+     - 1
+     - 128 x 256
+     - 32,768
+     - 1 x 4 fakeregfile_128x64
+   * - gv_md_out
+     - output ping-pong of levels (``u_lvl_ram``)
+     - 1
+     - 64 x 256
+     - 16,384
+     - 1 x 4 fakeregfile_64x64
+   * - gv_md_out
+     - output ping-pong of the reconstruction (``u_rec_ram``)
+     - 1
+     - 64 x 128
+     - 8,192
+     - 1 x 2 fakeregfile_64x64
    * - gv_dbf
-     - line buffer of the rows the next MB row still filters, top
-       parameters, writeback staging
-     - 720 x 128, 120 x 107, 256 x 128
+     - line buffer of the rows that the next MB row still filters
+       (``u_line``)
+     - 1
+     - 720 x 128
+     - 92,160
+     - 6 x 2 fakeregfile_128x64
+   * - gv_dbf
+     - top parameters (``u_top``)
+     - 1
+     - 120 x 106
+     - 12,720
+     - 1 x 2 fakeregfile_128x64
+   * - gv_dbf_wb
+     - writeback staging (``u_stage``)
+     - 1
+     - 256 x 128
+     - 32,768
+     - 2 x 2 fakeregfile_128x64
+   * - gv_dbf_work
+     - luma working array, one bank a byte lane (``u_bank``)
+     - 16
+     - 40 x 8
+     - 320
+     - flops
+
+The grids are given as tile rows by tile columns. The default build holds 79
+fakeregfile_128x64, 38 fakeregfile_64x64 and 26 fakeregfile_32x46.
+
+Deblocking working array
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The luma working array of the deblocking filter (rows -4 to 15 of the
+previous and the current macroblock, 5,120 bits) is read eight bytes down a
+column or along a row for each filter line, and sixteen bytes along a row for
+each output row. It is split into sixteen byte-wide banks of 40 words. Byte
+(row, column) is placed in bank (row + column) mod 16 at word {row, column
+bit 4}, so any run of up to sixteen bytes along a row or down a column takes
+one word of each bank, and lane i of a run starting at bank s is bank
+(s + i) mod 16. At the end of a macroblock the two halves swap roles by
+inverting column bit 4, where the flops used to copy the current macroblock
+into the previous one. The loads, the line-buffer rows and the filtered lines
+each write in their own cycles, which the checker asserts. The chroma array
+(4,096 bits) stays in flops.
 
 The contexts of the control unit (shadow and active configuration, four job
-slots and completion records per stream) are held in flops. The DBF working
-array of one macroblock (5,120 bits) is also in flops. Both break the rule
-that arrays over 4,096 bits are macros, and are listed as known issues in
-doc/verification.rst.
+slots and completion records per stream) are held in flops, against the rule
+that arrays over 4,096 bits are macros. This is listed among the known
+issues of the verification note.
