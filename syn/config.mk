@@ -12,7 +12,7 @@ export SDC_FILE            = $(SYN_DIR)/constraints.sdc
 # MEMORY MACROS
 export ADDITIONAL_LEFS  = $(foreach m,$(RAM_MACROS),$(wildcard $(FLOW_HOME)/platforms/asap7/lef/$(m).lef))
 export ADDITIONAL_LIBS  = $(foreach m,$(RAM_MACROS),$(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib))
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = 10 10
 export GDS_ALLOW_EMPTY  = fake.*
 
 # CORNERS
