@@ -48,7 +48,7 @@ unit_dir = $(or $(VDIR_$(1)),$(1))
 # TOP-LEVEL TESTS
 TOP_TESTS  ?=
 
-.PHONY: all ci lint elab test unit top known model mutants synth gls pnr throughput formal clean
+.PHONY: all ci lint elab test unit top known model mutants synth gls gls_reset pnr throughput formal clean
 all: lint test elab
 
 # CONTINUOUS INTEGRATION: every check runs, then one summary line
@@ -137,14 +137,16 @@ ASAP7_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdce
                     $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GLS_TEST ?= reg_basic
 
-gls: $(BUILD)/synth/gv_venc_top.v
+gls: gls_reset
+	SIM_RUN='$(GLS_TOP)' python3 dv/scripts/run_top.py --test $(GLS_TEST) --rtl-list $(BUILD)/gls/netlist.f --netlist --build-dir $(BUILD)/gls
+
+gls_reset: $(BUILD)/synth/gv_venc_top.v
 	@mkdir -p $(BUILD)/gls
 	@printf "%s\n" +incdir+rtl/include $(BUILD)/synth/gv_venc_top.v $(ASAP7_CELL_MODELS) $(addprefix dv/gls/,$(addsuffix .v,$(RAM_MACROS))) > $(BUILD)/gls/netlist.f
 	@printf "%s\n" "-f $(BUILD)/gls/netlist.f" dv/gls/tb_gls_reset.sv > $(BUILD)/gls/reset.f
 	@$(call gls_run,$(BUILD)/gls/reset.f,tb_gls_reset,$(BUILD)/gls/reset.log) ; rc=$$? ; \
 	if [ $$rc -eq 0 ] && grep -q "^PASS tb_gls_reset" $(BUILD)/gls/reset.log ; then echo "PASS gls reset from unknown values" ; \
 	else echo "FAIL gls reset (exit $$rc, log $(BUILD)/gls/reset.log)" ; tail -20 $(BUILD)/gls/reset.log ; exit 1 ; fi
-	SIM_RUN='$(GLS_TOP)' python3 dv/scripts/run_top.py --test $(GLS_TEST) --rtl-list $(BUILD)/gls/netlist.f --netlist --build-dir $(BUILD)/gls
 
 # LAYOUT, UNIT BY UNIT (outside CI): top module, core utilization in percent, parameters
 PNR_UNITS     ?= dbf ctrl rc odma bsw ime fetch fme md
@@ -158,6 +160,10 @@ PNR_TOP_fetch := gv_fetch
 PNR_TOP_fme   := gv_fme
 PNR_TOP_md    := gv_md
 PNR_UTIL_default := 40
+PNR_UTIL_odma    := 15
+PNR_UTIL_bsw     := 20
+PNR_UTIL_ctrl    := 20
+PNR_PARAMS_ctrl  := -GNUM_STREAMS=4
 
 pnr: $(foreach u,$(PNR_UNITS),$(BUILD)/pnr/$(u).ok)
 	@cat $(foreach u,$(PNR_UNITS),$(BUILD)/pnr/$(u)/summary.txt)

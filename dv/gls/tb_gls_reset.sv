@@ -2,11 +2,13 @@
 `include "gv_defs.vh"
 
 // The synthesized netlist starts from unknown values, is reset with every input
-// idle, and must then drive every control output to a known level
+// idle, and must then drive every control output to a known level and answer
+// register reads
 module tb_gls_reset;
 
     localparam RESET_CYCLES = 16;
     localparam WATCH_CYCLES = 2000;
+    localparam [31:0] ID_VALUE = 32'h4756_0100;   // GV_ID_VALUE of the register header
 
     reg clk = 1'b0;
     reg rst_n = 1'b0;
@@ -39,6 +41,8 @@ module tb_gls_reset;
     wire [1:0]                 m_axi_arburst;
     wire                       m_axi_rready;
     wire                       irq;
+    reg                        arvalid = 1'b0;
+    reg [`GV_AXIL_ADDR_W-1:0]  araddr = {`GV_AXIL_ADDR_W{1'b0}};
 
     gv_venc_top u_dut (
         .clk            (clk),
@@ -54,9 +58,9 @@ module tb_gls_reset;
         .s_axil_bvalid  (s_axil_bvalid),
         .s_axil_bready  (1'b1),
         .s_axil_bresp   (s_axil_bresp),
-        .s_axil_arvalid (1'b0),
+        .s_axil_arvalid (arvalid),
         .s_axil_arready (s_axil_arready),
-        .s_axil_araddr  ({`GV_AXIL_ADDR_W{1'b0}}),
+        .s_axil_araddr  (araddr),
         .s_axil_arprot  (3'd0),
         .s_axil_rvalid  (s_axil_rvalid),
         .s_axil_rready  (1'b1),
@@ -100,6 +104,29 @@ module tb_gls_reset;
                            irq, 1'b0};
 
     int unknown_cycles;
+    reg [31:0] read_data;
+
+    // REGISTER READ
+    task automatic read_register(input [`GV_AXIL_ADDR_W-1:0] address, output [31:0] data);
+        int wait_cycles;
+        @(negedge clk);
+        araddr  = address;
+        arvalid = 1'b1;
+        wait_cycles = 0;
+        do begin
+            @(posedge clk);
+            wait_cycles++;
+        end while (s_axil_arready !== 1'b1 && wait_cycles < 100);
+        @(negedge clk);
+        arvalid = 1'b0;
+        wait_cycles = 0;
+        while (s_axil_rvalid !== 1'b1 && wait_cycles < 100) begin
+            @(negedge clk);
+            wait_cycles++;
+        end
+        data = (s_axil_rvalid === 1'b1) ? s_axil_rdata : 32'hxxxx_xxxx;
+        @(posedge clk);
+    endtask
 
     initial begin
         unknown_cycles = 0;
@@ -119,8 +146,18 @@ module tb_gls_reset;
                 unknown_cycles++;
             end
         end
+        read_register(`GV_AXIL_ADDR_W'h000, read_data);
+        if (read_data !== ID_VALUE) begin
+            $error("ID register read %h, expected %h", read_data, ID_VALUE);
+            unknown_cycles++;
+        end
+        read_register(`GV_AXIL_ADDR_W'h004, read_data);
+        if ($isunknown(read_data) || read_data[4:0] != 5'd16 || !read_data[8]) begin
+            $error("CAPS register read %h, expected 16 streams with the inter path", read_data);
+            unknown_cycles++;
+        end
         if (unknown_cycles == 0) begin
-            $display("PASS tb_gls_reset: control outputs known and idle for %0d cycles after reset",
+            $display("PASS tb_gls_reset: control outputs known and idle for %0d cycles after reset, ID and CAPS read back",
                      WATCH_CYCLES);
         end else begin
             $display("FAIL tb_gls_reset: %0d bad cycles", unknown_cycles);
