@@ -159,11 +159,14 @@ PNR_TOP_ime   := gv_ime
 PNR_TOP_fetch := gv_fetch
 PNR_TOP_fme   := gv_fme
 PNR_TOP_md    := gv_md
+PNR_TOP_ctrl16 := gv_ctrl
 PNR_UTIL_default := 40
+PNR_UTIL_dbf     := 30
 PNR_UTIL_odma    := 15
 PNR_UTIL_bsw     := 20
 PNR_UTIL_ctrl    := 20
 PNR_PARAMS_ctrl  := -GNUM_STREAMS=4
+PNR_UTIL_ctrl16  := 20
 
 pnr: $(foreach u,$(PNR_UNITS),$(BUILD)/pnr/$(u).ok)
 	@cat $(foreach u,$(PNR_UNITS),$(BUILD)/pnr/$(u)/summary.txt)

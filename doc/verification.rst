@@ -605,6 +605,96 @@ equivalent by eqy (M16, M20 and M21, extra loop passes that only write
 outside their vector), and 2 are waived with their reasons in the table
 (M04 and M19).
 
+Synthesis and layout
+--------------------
+
+``make synth`` synthesizes the default build at the slow corner with the RAM
+wrappers built as macro grids, under the default memory limit of the
+synthesis tool. ``make gls_reset`` runs the synthesized netlist in the
+simulator with the kit's cell models, without their timing, and simulation
+models of the memory macros (``dv/gls``). It resets the netlist from unknown
+values with every input idle, requires every valid, ready and interrupt
+output to be known and idle for 2,000 cycles after reset, and then reads the
+ID and CAPS registers back (``tb_gls_reset``). ``make gls`` adds one
+top-level test on the netlist from a random initial state, reg_basic unless
+``GLS_TEST`` names another.
+
+``make pnr`` lays out one unit at a time from the same configuration and
+constraints in ``syn/``: synthesis, placement, clock tree, routing and the
+final report at the slow (WC) and fast (BC) corners, then an equivalence
+check of the routed netlist against the unit's RTL, with the macros
+compared at their pins. ``syn/check_pnr.py`` then fails the unit on any
+unrouted net, any violation left by the router, negative worst or total
+slack, setup or hold, at either corner, an equivalence result other than a
+pass, or a report that is missing or holds a line it cannot parse. The
+clock is 2,604 ps. Ports are timed with a fifth of the cycle at most and
+10 ps at least outside the unit, and inputs are launched from a virtual clock
+with 300 ps of source latency, which stands for the clock tree of the
+launching register.
+
+Cells are the standard cells of the routed layout without fillers, and the
+area is that of the cells and macros. Each unit is laid out alone, so the
+writer and the output DMA, and the control unit and rate control, are
+separate layouts. The control unit is laid out at four streams
+(``NUM_STREAMS=4``), because at 16 streams its contexts in flops give
+177,451 cells by synthesis, more than this flow can place and route in the
+time available on the shared machine. The utilization is 40% of the core,
+and less for units whose ports need a longer die edge (15% for the output
+DMA, 20% for the writer and the control unit, 30% for deblocking). Fetch, IME, FME and MD have
+not been laid out, see Known issues.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (top)
+     - Cells, macros
+     - Area (um2)
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
+     - Router violations
+     - Equivalence
+     - Make target
+   * - Deblocking (gv_dbf)
+     - 57,148 by synthesis, 18
+     - not reached
+     - not reached
+     - not reached
+     - 2,993, with unrouted nets
+     - not run
+     - ``make build/pnr/dbf.ok``
+   * - Rate control (gv_rc)
+     - 9,439, none
+     - 1,291
+     - 301.7 / 1,459.6
+     - 30.9 / 19.4
+     - 0
+     - pass
+     - ``make build/pnr/rc.ok``
+   * - Output DMA (gv_odma)
+     - 19,090, none
+     - 2,318
+     - 511.5 / 1,042.8
+     - 51.3 / 19.7
+     - 0
+     - pass
+     - ``make build/pnr/odma.ok``
+   * - Writer (gv_bsw)
+     - 14,950, none
+     - 1,747
+     - 490.9 / 980.4
+     - 50.6 / 18.5
+     - 0
+     - pass
+     - ``make build/pnr/bsw.ok``
+   * - Control (gv_ctrl, 4 streams)
+     - 62,903, none
+     - 8,235
+     - 549.8 / 1,339.6
+     - 64.3 / 18.6
+     - 0
+     - pass
+     - ``make build/pnr/ctrl.ok``
+
 Known issues
 ------------
 
@@ -620,14 +710,39 @@ reasoning.
 * tp_1080p measures one clip at one QP with early skip off, and times each
   frame from its first source read to the host's pop, so the figure is per
   frame, not steady state.
-* Synthesis of the default build misses the clock by 94 ps by the
-  synthesis estimate (``make synth``), on a path from FME's window request
-  to the fetch unit's bank address. Place and route (``make pnr``) is not
-  built.
-* The control unit's context table and the deblocking working array
-  (5,120 bits) are in flops, against the rule that arrays over 4,096 bits
-  are macros. ``make synth`` raises the memory limit for the latter.
-* The RAM wrappers are not mapped to the PDK's macros yet.
+* reg_basic on the synthesized netlist (``make gls``) did not finish. The
+  run was stopped by hand after 52 minutes, 33 of them on the processor,
+  at 10 GB of memory, on a machine shared with other jobs. The simulator
+  runs the random start as a trial beside a four-state run, which doubles
+  the work on a netlist of 1.17 million cells. Only the reset check and
+  the two register reads have passed on the netlist (``make gls_reset``).
+* The control unit's context table is in flops, against the rule that
+  arrays over 4,096 bits are macros.
+* The deblocking unit does not close in layout (``make
+  build/pnr/dbf.ok``). The router leaves violations at the pins of the
+  register-file macros, nearly all spacing faults on M4 where a pin at the
+  macro's left edge lies next to the end of one of its power stripes. At
+  40% utilization and a 2 um macro halo, 2,993 violations and unrouted
+  nets remained after six rounds. At 30% and a 10 um halo the count was
+  2,173 after five rounds, when the run was stopped by hand. Both runs met
+  setup and hold after global routing (worst 274 ps setup and 20 ps hold
+  on the first). Timing after routing and equivalence were not reached.
+* Fetch, IME, FME and MD have not been laid out. Each holds register-file
+  macros, which show the pin fault above, and each is far larger than the
+  units that were laid out. None has a parameter that shrinks it without
+  changing its function.
+* The control unit is laid out at four streams, not at the 16 of the
+  default build.
+* The memory macros of the platform carry timing only. Their simulation
+  models in ``dv/gls`` follow the wrapper's rules (old data on a read of
+  the word being written, output held between reads), which is an
+  assumption about the macros, not a fact taken from them.
+* The port constraints assume that every input is launched by a register
+  whose clock arrives 300 ps late at the slow corner, as a tree like the
+  unit's own would give. A neighbour with a shorter tree would see less
+  hold margin than the layout reports.
+* gv_ram_1p has no instance in the design. Its macro grid is exercised only
+  by the ram unit test.
 * Line and branch coverage has not been collected. The unit testbenches
   of fetch, deblocking, IME and the interpolators fail under Verilator,
   probably from sampling right after the clock edge.

@@ -57,13 +57,20 @@ latches, loops, undriven and multiply driven nets), `make unit`,
 `make known` (self-checking top-level tests from random initial state with
 assertions on), `make mutants` and `make formal`, and ends with one
 `N passed, N failed` line. It took 14.5 minutes on 8 cores. It needs ffmpeg
-and NumPy, which `.ci/run` installs. `make throughput` and `make synth` run
-outside CI.
+and NumPy, which `.ci/run` installs. `make throughput`, `make synth`,
+`make gls` and `make pnr` run outside CI.
 
 ## Status
 
 What works, each figure with the make target that measured it:
 
+- Synthesis of the default build at the slow corner, with every array over
+  4,096 bits built from the platform's memory macros (`make synth`):
+  1,165,770 cells, 235,255 of them registers, 143 register-file macros, area
+  203,909 um2, and the 2.604 ns clock met with 48 ps to spare by the
+  synthesis estimate. The synthesized netlist leaves reset from unknown
+  values with every control output known and reads its ID and CAPS
+  registers back (`make gls_reset`).
 - One stream and several streams encode I and P frames end to end through
   the top level. Every stream that the top-level tests produce is decoded by
   ffmpeg equal to the reconstruction the encoder wrote, and ffprobe reports
@@ -101,13 +108,14 @@ Not yet measured or not met, with the reasons in the known-issues list of
 
 - The 60-frame rate target has no test, because MB-level rate control is
   not built. The pruning target is measured only by hand with the model.
-- Synthesis of the default build at the slow corner with the RAMs as black
-  boxes (`make synth`): 1,073,405 cells, 205,113 of them registers, area
-  157,571 um2, and the 2.604 ns clock missed by 94 ps by the synthesis
-  estimate. The worst path runs from FME's window request into the fetch
-  unit's bank address.
-- The context table of the control unit and the deblocking working array are
-  in flops, not RAM macros. Place and route has not been run.
+- The context table of the control unit is in flops, not RAM macros.
+- Layout: rate control, output DMA, writer and control (at four streams)
+  route clean and meet setup and hold at both corners, and their routed
+  netlists are proved equal to the RTL. Deblocking does not close at the
+  register-file macro pins, and fetch, IME, FME and MD have not been laid
+  out. The table is in the synthesis and layout section of
+  `doc/verification.rst` (`make pnr`).
+- A run of reg_basic on the synthesized netlist did not finish (`make gls`).
 - MB-level rate control is not built. Line and branch coverage has not been
   collected.
 
