@@ -348,6 +348,7 @@ module gv_dbf (
             o_chroma_reg[b*8 +: 8] <= chroma_reg[{src_row[3:0], src_col + b[4:0]}];
         end
     end
+
     wire [1:0] half_busy;
     wire [4:0] prev_group = x_reg[6:2] - {4'd0, x_reg[1:0] == 2'b00};
     wire       half_prev = prev_group[0];
