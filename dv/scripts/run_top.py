@@ -170,11 +170,11 @@ def run(args):
     filelist = build / "run.f"
     tb_list = TB_MODEL_LIST if (args.model or test.get("model")) else TB_LIST
     # every bound checker of a module in the build goes in, so that the run has
-    # the design's assertions on
+    # the design's assertions on; a netlist has no modules to bind them to
     modules = {pathlib.Path(line.strip()).stem for line in rtl_list.read_text().splitlines()
                if line.strip().endswith(".v")}
-    checkers = [path for path in sorted((ROOT / "rtl" / "chk").glob("gv_*_chk.sv"))
-                if bound_module(path) in modules]
+    checkers = [] if args.netlist else [path for path in sorted((ROOT / "rtl" / "chk").glob("gv_*_chk.sv"))
+                                        if bound_module(path) in modules]
     filelist.write_text((f"+define+{build_define}\n" if build_define else "")
                         + f"-f {rtl_list.relative_to(ROOT)}\n"
                         + "".join(f"{path.relative_to(ROOT)}\n" for path in checkers)
@@ -279,6 +279,8 @@ def main():
     parser.add_argument("--sim-cmd", help="simulator command template, else $SIM_RUN; fields "
                         "{filelist}, {top}, {seed} and {plusargs}")
     parser.add_argument("--rtl-list", help="RTL file list, else the one of the test's build")
+    parser.add_argument("--netlist", action="store_true",
+                        help="the list names a synthesized netlist: no bound checkers")
     parser.add_argument("--model", action="store_true",
                         help="compare every DONE frame with the reference model")
     parser.add_argument("--build-dir", default="build/top")
