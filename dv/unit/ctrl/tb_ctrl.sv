@@ -1168,6 +1168,8 @@ module tb_ctrl;
         check_reset_page(0);
         rd_check(G_IRQ_STATUS, 0);
 
+        qp_range_cases();
+
         if (errors == 0) begin
             $display("PASS tb_ctrl");
         end else begin
@@ -1175,5 +1177,49 @@ module tb_ctrl;
         end
         $finish;
     end
+
+    // QP RANGE CHECK OF THE COMMIT
+    // Stream 0 starts from reset. Every other shadow field is legal, so a failed commit can only be the QP
+    // check (RESULT 3), and each case has exactly one QP field wrong.
+    task automatic qp_range_commit(input int qp, input int qp_min, input int qp_max, input bit legal,
+                                   inout int generation);
+        logic [31:0] data;
+        wr(sreg(0, S_CFG_RC), {2'd0, 6'(qp_max), 2'd0, 6'(qp_min), 2'd0, 6'(qp), 8'd0});
+        wr(sreg(0, S_CMD), 32'h1);
+        generation = (generation + 1) % 256;
+        rd(sreg(0, S_CFG_STATUS), data);
+        check_eq(data[7:0], generation, $sformatf("QP %0d range %0d..%0d: GEN", qp, qp_min, qp_max));
+        check_eq(data[19:16], legal ? 0 : 3, $sformatf("QP %0d range %0d..%0d: RESULT", qp, qp_min, qp_max));
+        check_eq(data[20], legal, $sformatf("QP %0d range %0d..%0d: COMMIT_PENDING", qp, qp_min, qp_max));
+        check_eq(data[21], !legal, $sformatf("QP %0d range %0d..%0d: GEN_REJECTED", qp, qp_min, qp_max));
+    endtask
+
+    task automatic qp_range_cases();
+        logic [31:0] data;
+        int generation;
+        rd(sreg(0, S_CFG_STATUS), data);
+        generation = data[7:0];
+        wr(sreg(0, S_CFG_SIZE), {5'd0, 11'd32, 5'd0, 11'd32});
+        wr(sreg(0, S_CFG_SEQ), 32'd30);
+        wr(sreg(0, S_CFG_DBF), 32'd0);
+        wr(sreg(0, S_CFG_RC_LIMIT), 32'd0);
+        wr(sreg(0, S_CFG_TARGET), 32'd10000);
+        wr(sreg(0, S_CFG_BUCKET), 32'd50000);
+        wr(sreg(0, S_CFG_FULLNESS), 32'd25000);
+        wr(sreg(0, S_CFG_RING_LO), 32'h0);
+        wr(sreg(0, S_CFG_RING_HI), 32'h10);
+        wr(sreg(0, S_CFG_RING_SIZE), 32'h8000);
+
+        qp_range_commit(52, 0, 51, 0, generation);
+        qp_range_commit(63, 20, 40, 0, generation);
+        qp_range_commit(30, 52, 52, 0, generation);
+        qp_range_commit(30, 0, 52, 0, generation);
+        qp_range_commit(30, 0, 63, 0, generation);
+        qp_range_commit(30, 41, 40, 0, generation);
+        qp_range_commit(30, 51, 0, 0, generation);
+
+        // QP outside QP_MIN..QP_MAX is legal: the frame law clips it
+        qp_range_commit(10, 20, 40, 1, generation);
+    endtask
 
 endmodule
