@@ -1045,28 +1045,39 @@ their files:
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 42 deliberate test bugs, one-line faults
-drawn with shuf, 21 in control logic and 21 in the data path. The first 30
+``dv/mutants/mutants.tsv`` holds 44 deliberate test bugs, one-line faults
+drawn with shuf, 23 in control logic and 21 in the data path. The first 30
 were drawn from the units whose own tests passed when the table was made.
 Mode decision was being rewritten then, and its four rows were drawn once
-its rewrite passed its tests. Eight rows (M35 to M42) were drawn later from
-the new code: two control and two data rows from rate control (gv_rc and
-gv_rc_mb), two control rows from the mode decision sequencer, one data row
-from the QP bound and one data row from the writer's NAL stage. ``make
-mutants`` applies each to a copy of the RTL and runs its unit test.
+its rewrite passed its tests. Ten rows (M35 to M44) were drawn later from
+the new code:
 
+* rate control (gv_rc and gv_rc_mb), two control and two data rows,
+* the mode decision sequencer, two control rows, and the QP bound, one
+  data row,
+* the writer's NAL stage, one data row,
+* the control unit's configuration and register files (gv_ctrl_cfg and
+  gv_ctrl_regs), two control rows.
+
+``make mutants`` applies each to a copy of the RTL and runs its unit test.
 On the last full run 29 of the first 34 were killed by their tests, 3 were
 proved equivalent by eqy (M16, M20 and M21, extra loop passes that only
 write outside their vector), and 2 are waived with their reasons in the
-table (M04 and M19). The rows of rate control, mode decision and the writer
-(M07, M15, M29 to M42) were run again after the new draws, and the others
-were not:
+table (M04 and M19). After the new draws the rows of the control unit, rate
+control, mode decision and the writer (M01 to M07, M15 and M29 to M44)
+were run again. All were killed but M04 (waived) and M41 (proved
+equivalent), and the other units' rows were not run again. Of the new rows:
 
-* M35, M36, M39, M40 and M42 were killed by the existing unit tests.
+* M35, M36, M39, M40, M42 and M43 were killed by the existing unit tests.
 * M37 and M38, in the macroblock QP engine, survived the rate control unit
   test as it stood when they were drawn, which checked only that the QP
   holds at the frame QP. Each of its two macroblock law cases (see Rate
   control above) now kills both on its own.
+* M44 lets a QP above 51 through the commit check when QP_MIN is legal.
+  The control unit test now commits one wrong QP field at a time (QP 52 or
+  63, QP_MIN 52, QP_MAX 52 or 63, QP_MIN above QP_MAX) and expects RESULT 3
+  with GEN_REJECTED, then a legal commit whose QP lies outside
+  QP_MIN..QP_MAX. It kills M44.
 * M41 changes the lower clip of the QP bound from ``<`` to ``<=``, which
   changes the result only when QP_pred is above 51 + DQP_MAX. QP_pred is
   never above 51, because the commit check rejects a QP, QP_MIN or QP_MAX
