@@ -1074,9 +1074,9 @@ equivalent), and the other units' rows were not run again. Of the new rows:
   holds at the frame QP. Each of its two macroblock law cases (see Rate
   control above) now kills both on its own.
 * M44 lets a QP above 51 through the commit check when QP_MIN is legal.
-  The control unit test now commits one wrong QP field at a time (QP 52 or
-  63, QP_MIN 52, QP_MAX 52 or 63, QP_MIN above QP_MAX) and expects RESULT 3
-  with GEN_REJECTED, then a legal commit whose QP lies outside
+  The control unit test now commits QP fields that fail the check (QP 52 or
+  63 alone, QP_MAX 52 or 63 alone, QP_MIN and QP_MAX 52, QP_MIN above
+  QP_MAX) and expects RESULT 3 with GEN_REJECTED, then a legal commit whose QP lies outside
   QP_MIN..QP_MAX. It kills M44.
 * M41 changes the lower clip of the QP bound from ``<`` to ``<=``, which
   changes the result only when QP_pred is above 51 + DQP_MAX. QP_pred is

@@ -1180,7 +1180,7 @@ module tb_ctrl;
 
     // QP RANGE CHECK OF THE COMMIT
     // Stream 0 starts from reset. Every other shadow field is legal, so a failed commit can only be the QP
-    // check (RESULT 3), and each case has exactly one QP field wrong.
+    // check (RESULT 3).
     task automatic qp_range_commit(input int qp, input int qp_min, input int qp_max, input bit legal,
                                    inout int generation);
         logic [31:0] data;
