@@ -621,20 +621,23 @@ reasoning.
   frame from its first source read to the host's pop, so the figure is per
   frame, not steady state.
 * Synthesis of the default build at the slow corner (``make synth``) gives
-  1,077,502 cells, 205,453 of them registers, and an area of 157,802 um2.
-  It meets the 2.604 ns clock with 94 ps to spare by the synthesis
+  1,079,013 cells, 205,561 of them registers, and an area of 157,892 um2.
+  It meets the 2.604 ns clock with 48 ps to spare by the synthesis
   estimate, short of the 260 ps (a tenth of the period) we aim at for
   layout. The estimate's path report, which ``make synth`` does not print,
-  puts the four worst register paths in rate control and MD:
+  puts the four worst register paths in the control unit and MD:
 
-  - ``u_rc.work_stream_reg`` to ``u_rc.zone_reg``, 94 ps, 45 cells,
-  - ``u_md.u_code.u_tq.u_dc.div_reg`` to ``range_8``, 103 ps, 43 cells,
-  - ``u_md.u_pred.g_skipmc.u_skipmc.luma_row`` to ``u_md.u_pred.skip_ssd_l``,
-    106 ps, 43 cells,
-  - ``u_md.u_code.u_tq.v_reg`` to ``range_6``, 107 ps, 37 cells.
+  - ``u_ctrl.cpl_slot_reg`` to ``cnt_bytes_reg`` of stream 8, 48 ps,
+    38 cells,
+  - ``u_ctrl.cpl_slot_reg`` to ``cnt_bytes_reg`` of stream 6, 73 ps,
+    38 cells,
+  - ``u_md.u_code.u_tq.u_dc.div_reg`` to ``range_8``, 74 ps, 40 cells,
+  - ``u_ctrl.cpl_slot_reg`` to another bit of the same counter, 98 ps.
 
-  The estimate shows four paths of each kind, so paths of the front end
-  with less than 260 ps may remain. Timed without the buffers that layout
+  These move by some 50 ps from one synthesis to the next when unrelated
+  text changes, and rate control's zone selection and MD's skip SSD have
+  also been among them. The estimate shows four paths of each kind, so
+  paths of the front end with less than 260 ps may remain. Timed without the buffers that layout
   adds to nets of high fan-out, the fetch unit's reader-pointer search
   (from ``ptr_reg`` to the window fill start in ``u_rd``) is the worst path
   of the design, so it needs a look after placement. Place and route

@@ -102,10 +102,11 @@ Not yet measured or not met, with the reasons in the known-issues list of
 - The 60-frame rate target has no test, because MB-level rate control is
   not built. The pruning target is measured only by hand with the model.
 - Synthesis of the default build at the slow corner with the RAMs as black
-  boxes (`make synth`): 1,077,502 cells, 205,453 of them registers, area
-  157,802 um2, and the 2.604 ns clock met with 94 ps to spare by the
+  boxes (`make synth`): 1,079,013 cells, 205,561 of them registers, area
+  157,892 um2, and the 2.604 ns clock met with 48 ps to spare by the
   synthesis estimate, short of the 260 ps aimed at for layout. The worst
-  path runs through rate control's zone selection.
+  path runs from the control unit's completion slot into a stream's byte
+  counter.
 - The context table of the control unit and the deblocking working array are
   in flops, not RAM macros. Place and route has not been run.
 - MB-level rate control is not built. Line and branch coverage has not been
