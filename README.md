@@ -123,10 +123,11 @@ Not yet measured or not met, with the reasons in the known-issues list of
   (+6.05% over exhaustive RDO, `make pruning`). The RTL's streams equal the
   model's pruned streams on the four QCIF clips at the three QPs.
 - Synthesis of the default build at the slow corner with the RAMs as black
-  boxes (`make synth`): 1,077,502 cells, 205,453 of them registers, area
-  157,802 um2, and the 2.604 ns clock met with 94 ps to spare by the
+  boxes (`make synth`): 1,079,013 cells, 205,561 of them registers, area
+  157,892 um2, and the 2.604 ns clock met with 48 ps to spare by the
   synthesis estimate, short of the 260 ps aimed at for layout. The worst
-  path runs through rate control's zone selection.
+  path runs from the control unit's completion slot into a stream's byte
+  counter.
 - The context table of the control unit is in flops, not RAM macros.
 - Layout: rate control, output DMA, writer and control (at four streams)
   route clean and meet setup and hold at both corners, and their routed
