@@ -149,7 +149,7 @@ gls_reset: $(BUILD)/synth/gv_venc_top.v
 	else echo "FAIL gls reset (exit $$rc, log $(BUILD)/gls/reset.log)" ; tail -20 $(BUILD)/gls/reset.log ; exit 1 ; fi
 
 # LAYOUT, UNIT BY UNIT (outside CI): top module, core utilization in percent, parameters
-PNR_UNITS     ?= dbf ctrl rc odma bsw ime fetch fme md
+PNR_UNITS     ?= dbf ctrl ctrl16 rc odma bsw ime fetch fme md
 PNR_TOP_dbf   := gv_dbf
 PNR_TOP_ctrl  := gv_ctrl
 PNR_TOP_rc    := gv_rc

@@ -635,13 +635,11 @@ launching register.
 Cells are the standard cells of the routed layout without fillers, and the
 area is that of the cells and macros. Each unit is laid out alone, so the
 writer and the output DMA, and the control unit and rate control, are
-separate layouts. The control unit is laid out at four streams
-(``NUM_STREAMS=4``), because at 16 streams its contexts in flops give
-177,451 cells by synthesis, more than this flow can place and route in the
-time available on the shared machine. The utilization is 40% of the core,
-and less for units whose ports need a longer die edge (15% for the output
-DMA, 20% for the writer and the control unit, 30% for deblocking). Fetch, IME, FME and MD have
-not been laid out, see Known issues.
+separate layouts. The control unit is laid out at the default 16 streams
+and also at four streams (``NUM_STREAMS=4``). The utilization is 40% of the
+core, and less for units whose ports need a longer die edge (15% for the
+output DMA, 20% for the writer and the control unit, 30% for deblocking).
+Fetch, IME, FME and MD have not been laid out, see Known issues.
 
 .. list-table::
    :header-rows: 1
@@ -694,6 +692,14 @@ not been laid out, see Known issues.
      - 0
      - pass
      - ``make build/pnr/ctrl.ok``
+   * - Control (gv_ctrl, 16 streams)
+     - 215,199, none
+     - 28,002
+     - 518.3 / 1,327.5
+     - 60.5 / 18.5
+     - 0
+     - pass
+     - ``make build/pnr/ctrl16.ok``
 
 Known issues
 ------------
@@ -727,12 +733,9 @@ reasoning.
   2,173 after five rounds, when the run was stopped by hand. Both runs met
   setup and hold after global routing (worst 274 ps setup and 20 ps hold
   on the first). Timing after routing and equivalence were not reached.
-* Fetch, IME, FME and MD have not been laid out. Each holds register-file
-  macros, which show the pin fault above, and each is far larger than the
-  units that were laid out. None has a parameter that shrinks it without
-  changing its function.
-* The control unit is laid out at four streams, not at the 16 of the
-  default build.
+* Fetch, IME, FME and MD have not been laid out, and no run was tried.
+  Each holds register-file macros, which show the pin fault above, so the
+  fault comes first.
 * The memory macros of the platform carry timing only. Their simulation
   models in ``dv/gls`` follow the wrapper's rules (old data on a read of
   the word being written, output held between reads), which is an

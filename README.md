@@ -109,11 +109,11 @@ Not yet measured or not met, with the reasons in the known-issues list of
 - The 60-frame rate target has no test, because MB-level rate control is
   not built. The pruning target is measured only by hand with the model.
 - The context table of the control unit is in flops, not RAM macros.
-- Layout: rate control, output DMA, writer and control (at four streams)
-  route clean and meet setup and hold at both corners, and their routed
-  netlists are proved equal to the RTL. Deblocking does not close at the
-  register-file macro pins, and fetch, IME, FME and MD have not been laid
-  out. The table is in the synthesis and layout section of
+- Layout: rate control, output DMA, writer and control (at 16 and at four
+  streams) route clean and meet setup and hold at both corners, and their
+  routed netlists are proved equal to the RTL. Deblocking does not close at
+  the register-file macro pins, and fetch, IME, FME and MD have not been
+  laid out. The table is in the synthesis and layout section of
   `doc/verification.rst` (`make pnr`).
 - A run of reg_basic on the synthesized netlist did not finish (`make gls`).
 - MB-level rate control is not built. Line and branch coverage has not been
