@@ -129,11 +129,11 @@ Not yet measured or not met, with the reasons in the known-issues list of
   path runs from the control unit's completion slot into a stream's byte
   counter.
 - The context table of the control unit is in flops, not RAM macros.
-- Layout: rate control, output DMA, writer and control (at four streams)
-  route clean and meet setup and hold at both corners, and their routed
-  netlists are proved equal to the RTL. Deblocking does not close at the
-  register-file macro pins, and fetch, IME, FME and MD have not been laid
-  out. The table is in the synthesis and layout section of
+- Layout: rate control, output DMA, writer and control (at 16 and at four
+  streams) route clean and meet setup and hold at both corners, and their
+  routed netlists are proved equal to the RTL. Deblocking does not close at
+  the register-file macro pins, and fetch, IME, FME and MD have not been
+  laid out. The table is in the synthesis and layout section of
   `doc/verification.rst` (`make pnr`).
 - A run of reg_basic on the synthesized netlist did not finish (`make gls`).
 - Line and branch coverage has not been collected.
