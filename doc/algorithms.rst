@@ -623,7 +623,7 @@ Shortlist sizes are design parameters with the values below.
 * Candidates: P_Skip (P frames), the four FME candidates, Intra 16x16,
   Intra 4x4 and I_PCM, each predicted intra candidate with its chroma
   mode.
-* Shortlists: the ``K_INTER = 2`` FME candidates of lowest FME cost (ties
+* Shortlists: the ``K_INTER = 3`` FME candidates of lowest FME cost (ties
   to 16x16, 16x8, 8x16, 8x8 in that order), the ``K_I16 = 2`` available
   Intra 16x16 modes of lowest SATD (ties to the lower mode number), and the
   ``K_C = 2`` available chroma modes of lowest Cb plus Cr SATD (ties to the
@@ -687,7 +687,7 @@ above.
 
 #. P_Skip (P frames): the exact P_Skip vector of clause 8.4.1.1 from the
    final neighbour vectors, luma and chroma prediction from the window.
-#. The two shortlisted FME candidates, the lower candidate index first.
+#. The three shortlisted FME candidates, in candidate index order.
 #. The four Intra 16x16 modes are ranked by luma SATD, and the two of the
    shortlist are coded in mode order with the kept chroma.
 #. Intra 4x4, block by block in decoding order with the kept chroma. Each
@@ -707,7 +707,7 @@ are coded in mode order. The chroma result with the lower
 
 Early skip is honoured when the FME flag is set and the exact P_Skip
 vector equals FME's estimated skip vector. MD then codes P_Skip and the
-two FME candidates only, and neither the chroma modes nor the Intra 4x4
+three FME candidates only, and neither the chroma modes nor the Intra 4x4
 candidate are started. I_PCM is still compared, as at every evaluation.
 
 The work itself runs in another order, so that the window reads of P_Skip
@@ -720,11 +720,11 @@ window reads of the P_Skip compensation take several times 30 cycles.
   comparison waits for it.
 * The prediction of the first FME candidate is read during the load,
   beside the source.
-* In P frames the two chroma modes are coded first, then the first FME
-  candidate, then the second. The chroma modes overwrite the chroma
-  prediction, so the first FME candidate's 8 chroma rows are read again
-  once the last chroma block has been sent. The second FME candidate is
-  read once the first has sent its last block, while the first drains and
+* In P frames the two chroma modes are coded first, then the three FME
+  candidates. The chroma modes overwrite the chroma prediction, so the
+  first FME candidate's 8 chroma rows are read again once the last chroma
+  block has been sent. The second and third FME candidates are each read
+  once the one before has sent its last block, while that one drains and
   is compared.
 * The Intra 16x16 candidates and Intra 4x4 follow as in I frames, where the
   order is chroma modes, Intra 16x16, Intra 4x4.

@@ -4,7 +4,7 @@
 #include "gv_model.h"
 
 /* Shortlist sizes of the pruned mode decision */
-#define GVM_K_INTER 2
+#define GVM_K_INTER 3
 #define GVM_K_I16   2
 #define GVM_K_C     2
 #define GVM_K_I4    3

@@ -29,6 +29,9 @@ module gv_md_chk #(
     input wire [4:0]                   state_reg,
     input wire                         skip_pend_reg,
     input wire [5:0]                   cnt_reg,
+    input wire                         pframe,
+    input wire [1:0]                   cand_idx,
+    input wire [1:0]                   inter_step_reg,
     input wire                         skip_luma_valid,
     input wire [3:0]                   skip_luma_row,
     input wire                         skip_chroma_valid,
@@ -45,6 +48,7 @@ module gv_md_chk #(
 
     localparam [4:0] S_IDLE  = 5'd0;
     localparam [4:0] S_LOAD  = 5'd1;
+    localparam [4:0] S_PRED_RD = 5'd4;
     localparam [4:0] S_EVAL  = 5'd10;
     localparam [4:0] S_FINAL = 5'd19;
     localparam [4:0] S_ABORT = 5'd23;
@@ -86,6 +90,11 @@ module gv_md_chk #(
 
     // P_Skip holds the best cost before any comparison
     a_skip_first: assert property (state_reg == S_EVAL |-> !skip_pend_reg);
+
+    // Every P macroblock codes its three shortlisted FME candidates in rising index order
+    a_inter_order: assert property (state_reg == S_EVAL ##1 state_reg == S_PRED_RD |-> cand_idx > $past(cand_idx));
+    a_inter_steps: assert property (inter_step_reg <= 2'd2);
+    a_inter_three: assert property (state_reg == S_FINAL && pframe |-> inter_step_reg == 2'd2);
 
     // A P_Skip row is compared with a source row that is already loaded
     a_skip_src_y: assert property (state_reg == S_LOAD && skip_luma_valid |-> cnt_reg >= {2'd0, skip_luma_row} + 6'd2);
@@ -145,6 +154,9 @@ bind gv_md gv_md_chk #(
     .state_reg         (u_seq.state_reg),
     .skip_pend_reg     (u_seq.skip_pend_reg),
     .cnt_reg           (u_seq.cnt_reg),
+    .pframe            (u_seq.pframe),
+    .cand_idx          (u_seq.cand_idx),
+    .inter_step_reg    (u_seq.inter_step_reg),
     .skip_luma_valid   (u_cand.skip_luma_valid),
     .skip_luma_row     (u_cand.skip_luma_row),
     .skip_chroma_valid (u_cand.skip_chroma_valid),

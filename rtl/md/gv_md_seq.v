@@ -87,15 +87,18 @@ module gv_md_seq #(
     // The P_Skip vector is known once the neighbours are loaded. Its first row needs at least six window
     // reads, so it always arrives after the source row it is compared with.
     localparam [5:0] SKIP_START = 6'd4;
+    localparam [1:0] INTER_LAST = 2'd2;  // K_INTER - 1
 
     // TOKEN AND CANDIDATE STATE
-    reg                      sub_reg;            // second candidate of a shortlist
+    reg                      sub_reg;            // second Intra 16x16 or chroma mode
+    reg [1:0]                inter_step_reg;     // FME candidates already coded
     reg [`GV_SRC_SLOT_W-1:0] src_slot_reg;
     /* verilator lint_off UNUSEDSIGNAL */
     reg [`GV_FR_W-1:0]       res_reg;            // FME's estimated predictor is replaced by the exact one
     /* verilator lint_on UNUSEDSIGNAL */
     reg                      buf_reg;
     reg [1:0]                inter_second;
+    reg [1:0]                inter_third;
     reg [3:0]                cmode_mask;
     reg [3:0]                lmode_mask;
     reg                      skip_honoured;
@@ -138,7 +141,7 @@ module gv_md_seq #(
     assign src_rd_row     = cnt_reg[3:0];
 
     // The first FME candidate is read beside the source, and its chroma rows again once the intra chroma
-    // modes have sent their last block. The second is read once the first has sent its last block.
+    // modes have sent their last block. Each later one is read once the one before has sent its last block.
     reg        next_active_reg;
     reg        next_done_reg;
     reg  [4:0] next_row_reg;
@@ -152,15 +155,15 @@ module gv_md_seq #(
     assign pred_rd_chroma = pred_row[4];
     assign pred_rd_row    = pred_row[3:0];
 
-    // Two lowest costs of four, ties to the lower index
-    function [3:0] two_best;
+    // Three lowest costs of four, ties to the lower index
+    function [3:0] three_best;
         input [3:0]  ok;
         input [75:0] cost;
         integer m;
         integer n;
         integer rank;
         begin
-            two_best = 4'd0;
+            three_best = 4'd0;
             for (m = 0; m < 4; m = m + 1) begin
                 rank = 0;
                 for (n = 0; n < 4; n = n + 1) begin
@@ -169,8 +172,8 @@ module gv_md_seq #(
                         rank = rank + 1;
                     end
                 end
-                if (ok[m] && rank < 2) begin
-                    two_best[m] = 1'b1;
+                if (ok[m] && rank < 3) begin
+                    three_best[m] = 1'b1;
                 end
             end
         end
@@ -185,10 +188,14 @@ module gv_md_seq #(
 
     // Shortlist of FME candidates by cost, ties to the lower index
     /* verilator lint_off UNUSEDSIGNAL */
-    wire [3:0] inter_mask = two_best(4'hF, {fc[3][`GV_FC_COST_LSB +: 18], 1'b0, fc[2][`GV_FC_COST_LSB +: 18], 1'b0,
-                                            fc[1][`GV_FC_COST_LSB +: 18], 1'b0, fc[0][`GV_FC_COST_LSB +: 18], 1'b0});
+    wire [3:0] inter_mask = three_best(4'hF, {fc[3][`GV_FC_COST_LSB +: 18], 1'b0, fc[2][`GV_FC_COST_LSB +: 18], 1'b0,
+                                              fc[1][`GV_FC_COST_LSB +: 18], 1'b0, fc[0][`GV_FC_COST_LSB +: 18], 1'b0});
     /* verilator lint_on UNUSEDSIGNAL */
-    wire [2:0] inter_rest = inter_mask[2:0] & ~(3'd1 << lowest_set(inter_mask[2:0]));
+
+    // The shortlist leaves out exactly one of the four, so each place is a single mux in FME order
+    wire [1:0] inter_first_idx  = inter_mask[0] ? 2'd0 : 2'd1;
+    wire [1:0] inter_second_idx = (inter_mask[0] && inter_mask[1]) ? 2'd1 : 2'd2;
+    wire [1:0] inter_third_idx  = inter_mask[3] ? 2'd3 : 2'd2;
 
     // ACCEPTANCE
     wire accept = (state_reg == S_IDLE) && smc_idle && in_valid;
@@ -219,6 +226,7 @@ module gv_md_seq #(
             phase_reg       <= PH_SKIP;
             cnt_reg         <= 6'd0;
             sub_reg         <= 1'b0;
+            inter_step_reg  <= 2'd0;
             skip_pend_reg   <= 1'b0;
         end else begin
             // P_Skip compensation
@@ -244,7 +252,7 @@ module gv_md_seq #(
                     S_LOAD: begin
                         cnt_reg <= cnt_reg + 6'd1;
                         if (cnt_reg == 6'd0) begin
-                            cand_idx <= lowest_set(inter_mask[2:0]);
+                            cand_idx <= inter_first_idx;
                         end
                         if (cnt_reg == 6'd24) begin
                             state_reg <= S_PREP;
@@ -257,7 +265,8 @@ module gv_md_seq #(
                         if (pframe) begin
                             // P_Skip is the first candidate. The chroma modes and the first FME candidate are
                             // coded while its compensation runs.
-                            sub_reg       <= 1'b0;
+                            sub_reg        <= 1'b0;
+                            inter_step_reg <= 2'd0;
                             if (eskip_now) begin
                                 phase_reg <= PH_INTER;
                                 state_reg <= S_MVD;
@@ -349,10 +358,10 @@ module gv_md_seq #(
                         cnt_reg <= 6'd0;
 
                         // Next candidate
-                        if (phase_reg == PH_INTER && !sub_reg) begin
-                            sub_reg   <= 1'b1;
-                            cand_idx  <= inter_second;
-                            state_reg <= S_PRED_RD;
+                        if (phase_reg == PH_INTER && inter_step_reg != INTER_LAST) begin
+                            inter_step_reg <= inter_step_reg + 2'd1;
+                            cand_idx       <= (inter_step_reg == 2'd0) ? inter_second : inter_third;
+                            state_reg      <= S_PRED_RD;
                         end else if (phase_reg == PH_INTER) begin
                             if (skip_honoured) begin
                                 state_reg <= S_FINAL;
@@ -405,10 +414,11 @@ module gv_md_seq #(
                             cnt_reg <= 6'd1;
                             state_reg <= S_CSET;
                         end else if (pframe) begin
-                            phase_reg <= PH_INTER;
-                            state_reg <= S_PRED_RD;
-                            cnt_reg   <= 6'd0;
-                            sub_reg   <= 1'b0;
+                            phase_reg      <= PH_INTER;
+                            state_reg      <= S_PRED_RD;
+                            cnt_reg        <= 6'd0;
+                            sub_reg        <= 1'b0;
+                            inter_step_reg <= 2'd0;
                         end else begin
                             phase_reg <= PH_I16;
                             state_reg <= S_LSATD;
@@ -493,7 +503,7 @@ module gv_md_seq #(
     // FME PREDICTION AFTER THE LOAD
     wire last_issue   = (state_reg == S_CBLK) && pass_reg && main_issue && (cnt_reg == 6'd7) && !killed;
     wire next_chroma  = last_issue && pframe && (phase_reg == PH_CHROMA) && (sub_reg || cmode_mask == 4'd0);
-    wire next_start   = next_chroma || (last_issue && (phase_reg == PH_INTER) && !sub_reg);
+    wire next_start   = next_chroma || (last_issue && (phase_reg == PH_INTER) && inter_step_reg != INTER_LAST);
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -508,7 +518,7 @@ module gv_md_seq #(
                 next_active_reg <= 1'b1;
                 next_done_reg   <= 1'b0;
                 next_row_reg    <= next_chroma ? 5'd16 : 5'd0;
-                next_cand_reg   <= next_chroma ? cand_idx : inter_second;
+                next_cand_reg   <= next_chroma ? cand_idx : (inter_step_reg == 2'd0) ? inter_second : inter_third;
             end else if (state_reg == S_ABORT) begin
                 next_active_reg <= 1'b0;
             end else if (next_active_reg) begin
@@ -538,7 +548,8 @@ module gv_md_seq #(
 
         // Shortlist of FME candidates
         if (state_reg == S_LOAD && cnt_reg == 6'd0) begin
-            inter_second <= lowest_set(inter_rest[2:0]);
+            inter_second <= inter_second_idx;
+            inter_third  <= inter_third_idx;
         end
     end
 
