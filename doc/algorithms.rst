@@ -793,8 +793,8 @@ about 420 cycles from the load. Its J is formed once the earlier
 candidates are compared, with the kept chroma.
 
 Measured cost of this schedule (unit test ``tb_md`` under the make target
-``unit``, 199 macroblocks of I and P frames from 3x2 to 8x2 macroblocks in
-the default build, and the 80 macroblocks of its I frames in the build
+``unit``, 235 macroblocks of I and P frames from 3x2 to 8x2 macroblocks in
+the default build, and the 108 macroblocks of its I frames in the build
 without the inter path). The testbench holds the window port for FME in
 bursts of 2 to 31 cycles, which leaves MD about one cycle in four.
 
@@ -806,14 +806,14 @@ bursts of 2 to 31 cycles, which leaves MD about one cycle in four.
      - Measured
    * - First decision, token acceptance to the final record
      - 640
-     - 521 largest and 440 mean (466 and 465 without the inter path)
+     - 603 largest and 492 mean (466 and 465 without the inter path)
    * - One Intra 4x4 block, search to choice
      - 36
      - 26 largest
 
 Bound assertions hold both budgets in every run. A macroblock that is
 decided again for slice fit takes a second pass, which the budget does not
-cover (1,013 cycles largest with the output waits of the test).
+cover (1,096 cycles largest with the output waits of the test).
 
 Slice fit
 ---------

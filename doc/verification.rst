@@ -527,7 +527,7 @@ Design review cases
      - passes
    * - DR-2
      - tp_1080p (``make throughput``)
-     - passes: 559.3 cycles per MB on a 1080p P frame under the throughput
+     - passes: 625.6 cycles per MB on a 1080p P frame under the throughput
        profile, against 720
    * - DR-3
      - e2e_abort, e2e_abort_slices, e2e_abort_md, e2e_stream_reset, the
@@ -587,7 +587,10 @@ frame with the reference model, and their rows are from runs with that
 comparison. The rows from e2e_streams16 on come from single runs of
 ``run_top.py`` at each test's own seed, two at a time on a shared machine,
 not from a whole ``make top``, and every one of them ran with the model
-comparison and the header check.
+comparison and the header check. The rows of e2e_qcif, e2e_slices,
+e2e_prune_clips, tp_1080p and e2e_abort_md were run again in the same way
+once the inter shortlist grew to three candidates. The other rows with P
+frames predate that change.
 
 .. list-table::
    :header-rows: 1
@@ -613,8 +616,8 @@ comparison and the header check.
    * - e2e_qcif
      - top
      - 9
-     - 513,513
-     - 42.19 / 42.47
+     - 566,500
+     - 42.15 / 42.48
      - pass
    * - e2e_crop
      - top
@@ -685,8 +688,8 @@ comparison and the header check.
    * - e2e_slices
      - top
      - 6
-     - 246,328
-     - 42.09 / 61.31 (noise stream 99.00)
+     - 268,526
+     - 42.09 / 61.30 (noise stream 99.00)
      - pass
    * - e2e_force_idr
      - top
@@ -739,15 +742,15 @@ comparison and the header check.
    * - e2e_prune_clips (model)
      - top
      - 12
-     - 641,919
-     - 35.20 / 44.05
+     - 695,391
+     - 35.20 / 44.03
      - pass, 12 frames equal to the model
    * - tp_1080p
      - throughput
      - 2
-     - 8,620,502
-     - 47.05 / 47.48
-     - pass, P frame 559.3 cycles per MB against 720, IDR 497.1
+     - 9,161,704
+     - 46.91 / 47.41
+     - pass, P frame 625.6 cycles per MB against 720, IDR 497.1
    * - e2e_streams16 (model)
      - top
      - 48
@@ -769,9 +772,9 @@ comparison and the header check.
    * - e2e_abort_md (model)
      - top
      - 34
-     - 133,788
+     - 138,383
      - 39.57 / 76.53
-     - pass, drains of 194 to 225 cycles
+     - pass, drains of 206 to 225 cycles
    * - reconf_random_1 (model)
      - top
      - 90
@@ -927,9 +930,11 @@ codes both inter shortlists in full (all four partition shapes), every
 sub-macroblock type of each 8x8 (within the vector limit of level_idc 31
 and up, each partition refined as FME refines it), every Intra 16x16,
 Intra 4x4 and chroma mode, and every chroma mode with every intra luma
-candidate. 41 of the 42 pairs stay within 3% (worst +2.51%, testsrc2 at
-640x360 and QP 34). smptebars at 352x288 and QP 22 takes 6.05% more bits
-(7,576 against 7,144 over three frames). e2e_prune_clips (``make top``) and
+candidate. With three inter candidates 40 of the 42 pairs stay within 3%
+(worst +2.08%, testsrc2 at 640x360 and QP 34). Two pairs miss the target.
+smptebars at 352x288 and QP 22 takes 6.05% more bits (7,576 against 7,144
+over three frames), as it did with two, and testsrc2 at 352x288 and QP 28
+takes 3.03% more (76,512 against 74,264). e2e_prune_clips (``make top``) and
 prune_rotation1 and prune_rotation2 (``make pruning``) show that the RTL's
 streams equal the model's pruned streams on testsrc2, smptebars, mandelbrot
 and noise at QCIF, each at QP 22, 28 and 34, three frames each. The larger
@@ -1004,8 +1009,14 @@ built, and weaknesses found by probes, reviews or reasoning.
   the target only, so a frame QP 5 steps off leaves the frame about 15%
   off. After the retarget the frame QP stays at 33 for 15 frames while the
   macroblocks average 28.
-* The pruning target is missed on one of 42 pairs (``make pruning``):
-  smptebars at 352x288 and QP 22 takes 6.05% more bits than exhaustive RDO.
+* The pruning target is missed on two of 42 pairs (``make pruning``):
+  smptebars at 352x288 and QP 22 takes 6.05% more bits than exhaustive RDO,
+  and testsrc2 at 352x288 and QP 28 takes 3.03% more. The second pair was
+  within 3% (+2.51% worst) with two inter candidates, so a longer
+  shortlist alone does not lower every pair.
+* The first decision of mode decision now takes up to 603 cycles in the
+  unit test against its budget of 640, with the FME window traffic of that
+  testbench. Heavier window traffic than the test draws has not been tried.
 * The exhaustive mode still decides each 8x8's sub-macroblock vectors by
   FME's refinement, and the Intra 4x4 blocks one by one, so it is not a
   search over every vector or every combination of 4x4 modes.

@@ -85,7 +85,7 @@ What works, each figure with the make target that measured it:
   the three shipped builds (`make lint`), synthesis lint (`make elab`), and
   the mutant table (`make mutants`).
 
-A 1080p P frame takes 559.3 cycles per macroblock under the throughput
+A 1080p P frame takes 625.6 cycles per macroblock under the throughput
 memory profile (read latency 20 to 120 cycles, 10% ready backpressure),
 against the target of 720 (`make throughput`, one clip at QP 28, timed from
 the frame's first source read to the host's pop of its record).
@@ -102,7 +102,7 @@ Stage cycles per macroblock, measured by the unit tests (`make unit`):
 | Fetch, read bursts per MB | 27 | 27.00 |
 | IME | 600 | 559 |
 | FME | 560 | 536 |
-| MD, first decision, worst and mean | 640 | 521 and 440 |
+| MD, first decision, worst and mean | 640 | 603 and 492 |
 | DBF, between MB starts | 400 | 320 |
 
 Not yet measured or not met, with the reasons in the known-issues list of
@@ -111,9 +111,10 @@ Not yet measured or not met, with the reasons in the known-issues list of
 - The 60-frame rate target is missed: worst frame 10.7% off its target at
   180 kbit/s, 12.0% at 240 kbit/s and 17.4% after a retarget, mean within
   1.3%, every frame equal to the reference model (`make rate`).
-- The pruning target is met on 41 of 42 clip and QP pairs from QCIF to
-  720p (worst +2.51%) and missed on smptebars at 352x288 and QP 22
-  (+6.05% over exhaustive RDO, `make pruning`). The RTL's streams equal the
+- The pruning target is met on 40 of 42 clip and QP pairs from QCIF to
+  720p (worst +2.08%) and missed on smptebars at 352x288 and QP 22
+  (+6.05% over exhaustive RDO) and testsrc2 at 352x288 and QP 28 (+3.03%,
+  `make pruning`). The RTL's streams equal the
   model's pruned streams on the four QCIF clips at the three QPs.
 - Synthesis of the default build at the slow corner with the RAMs as black
   boxes (`make synth`): 1,073,405 cells, 205,113 of them registers, area
