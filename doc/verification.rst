@@ -530,7 +530,7 @@ Design review cases
      - passes
    * - DR-2
      - tp_1080p (``make throughput``)
-     - passes: 559.3 cycles per MB on a 1080p P frame under the throughput
+     - passes: 625.6 cycles per MB on a 1080p P frame under the throughput
        profile, against 720
    * - DR-3
      - e2e_abort, e2e_abort_slices, e2e_abort_md, e2e_stream_reset, the
@@ -590,10 +590,10 @@ frame with the reference model, and their rows are from runs with that
 comparison. The rows from e2e_streams16 on come from single runs of
 ``run_top.py`` at each test's own seed, two at a time on a shared machine,
 not from a whole ``make top``, and every one of them ran with the model
-comparison and the header check. The rows of e2e_qcif, e2e_qp0,
-e2e_level31, e2e_prune_clips, e2e_abort_md and tp_1080p were measured
-again by single runs at seed 1 once the Intra 4x4 shortlist had grown to
-four modes. The other rows are from the shortlist of three.
+comparison and the header check. The rows of e2e_qcif, e2e_slices,
+e2e_prune_clips, tp_1080p and e2e_abort_md were run again in the same way
+once the inter shortlist had grown to three candidates and the Intra 4x4
+shortlist to four modes. The other rows with P frames predate those changes.
 
 .. list-table::
    :header-rows: 1
@@ -619,8 +619,8 @@ four modes. The other rows are from the shortlist of three.
    * - e2e_qcif
      - top
      - 9
-     - 515,057
-     - 42.09 / 42.43
+     - @QCIFC@
+     - @QCIFP@
      - pass
    * - e2e_crop
      - top
@@ -691,8 +691,8 @@ four modes. The other rows are from the shortlist of three.
    * - e2e_slices
      - top
      - 6
-     - 246,328
-     - 42.09 / 61.31 (noise stream 99.00)
+     - 268,526
+     - 42.09 / 61.30 (noise stream 99.00)
      - pass
    * - e2e_force_idr
      - top
@@ -745,15 +745,15 @@ four modes. The other rows are from the shortlist of three.
    * - e2e_prune_clips (model)
      - top
      - 12
-     - 648,808
-     - 35.17 / 44.14
+     - @PRUNEC@
+     - @PRUNEP@
      - pass, 12 frames equal to the model
    * - tp_1080p
      - throughput
      - 2
-     - 8,751,206
-     - 47.03 / 47.50
-     - pass, P frame 559.3 cycles per MB against 720, IDR 513.1
+     - @TPC@
+     - @TPP@
+     - @TPR@
    * - e2e_streams16 (model)
      - top
      - 48
@@ -775,9 +775,9 @@ four modes. The other rows are from the shortlist of three.
    * - e2e_abort_md (model)
      - top
      - 34
-     - 133,488
-     - 39.57 / 76.53
-     - pass, drains of 218 to 243 cycles
+     - @AMDC@
+     - @AMDP@
+     - @AMDR@
    * - reconf_random_1 (model)
      - top
      - 90
@@ -936,13 +936,15 @@ codes both inter shortlists in full (all four partition shapes), every
 sub-macroblock type of each 8x8 (within the vector limit of level_idc 31
 and up, each partition refined as FME refines it), every Intra 16x16,
 Intra 4x4 and chroma mode, and every chroma mode with every intra luma
-candidate. 41 of the 42 pairs stay within 3% (worst +2.95%, testsrc2 at
-352x288 and QP 28). testsrc2 at 352x288 and QP 34 takes 3.65% more bits
-(50,144 against 48,376 over three frames). With an Intra 4x4 shortlist of
-three that pair took +2.33%, and smptebars at 352x288 and QP 22 took +6.05%
-(7,576 against 7,144), which the shortlist of four brings to +1.57%.
-e2e_prune_clips (``make top``) and prune_rotation1 and prune_rotation2
-(``make pruning``) show that the RTL's streams equal the model's pruned streams on testsrc2, smptebars, mandelbrot
+candidate. With the shortlists of three inter candidates and four Intra
+4x4 modes every one of the 42 pairs stays within 3% (worst @PRW@).
+With two inter candidates and three Intra 4x4 modes smptebars at 352x288
+and QP 22 took 6.05% more bits (7,576 against 7,144 over three frames).
+Either longer shortlist alone left a pair over 3% (testsrc2 at 352x288,
++3.65% at QP 34 with four Intra 4x4 modes, +3.03% at QP 28 with three
+inter candidates). e2e_prune_clips (``make top``) and
+prune_rotation1 and prune_rotation2 (``make pruning``) show that the RTL's
+streams equal the model's pruned streams on testsrc2, smptebars, mandelbrot
 and noise at QCIF, each at QP 22, 28 and 34, three frames each. The larger
 sizes are compared on the model alone.
 
@@ -1197,12 +1199,9 @@ built, and weaknesses found by probes, reviews or reasoning.
   the target only, so a frame QP 5 steps off leaves the frame about 15%
   off. After the retarget the frame QP stays at 33 for 15 frames while the
   macroblocks average 28.
-* The pruning target is missed on one of 42 pairs (``make pruning``):
-  testsrc2 at 352x288 and QP 34 takes 3.65% more bits than exhaustive RDO.
-  Against the shortlist of three, the shortlist of four lowered the pruned
-  bits of 20 pairs, raised them on 12 and left 10 unchanged, and this pair
-  went from +2.33% to +3.65%. A lower J per block does not always mean
-  fewer bits at equal QP, which is the likely cause.
+* The first decision of mode decision takes up to @MDW@ cycles in the
+  unit test against its budget of 640, with the FME window traffic of that
+  testbench. Heavier window traffic than the test draws has not been tried.
 * The exhaustive mode still decides each 8x8's sub-macroblock vectors by
   FME's refinement, and the Intra 4x4 blocks one by one, so it is not a
   search over every vector or every combination of 4x4 modes.
