@@ -806,7 +806,7 @@ FME in bursts of 2 to 31 cycles, which leaves MD about one cycle in four.
      - Measured
    * - First decision, token acceptance to the final record
      - 640
-     - @MDW@ largest and @MDM@ mean (@MDIW@ and @MDIM@ without the inter path)
+     - 610 largest and 497 mean (482 and 479 without the inter path)
    * - One Intra 4x4 block, search to choice
      - 36
      - 27 largest

@@ -619,8 +619,8 @@ shortlist to four modes. The other rows with P frames predate those changes.
    * - e2e_qcif
      - top
      - 9
-     - @QCIFC@
-     - @QCIFP@
+     - 563,240
+     - 42.04 / 42.38
      - pass
    * - e2e_crop
      - top
@@ -745,15 +745,15 @@ shortlist to four modes. The other rows with P frames predate those changes.
    * - e2e_prune_clips (model)
      - top
      - 12
-     - @PRUNEC@
-     - @PRUNEP@
+     - 696,610
+     - 35.16 / 44.14
      - pass, 12 frames equal to the model
    * - tp_1080p
      - throughput
      - 2
-     - @TPC@
-     - @TPP@
-     - @TPR@
+     - 9,242,247
+     - 46.99 / 47.48
+     - pass, P frame 619.5 cycles per MB against 720, IDR 513.1
    * - e2e_streams16 (model)
      - top
      - 48
@@ -775,9 +775,9 @@ shortlist to four modes. The other rows with P frames predate those changes.
    * - e2e_abort_md (model)
      - top
      - 34
-     - @AMDC@
-     - @AMDP@
-     - @AMDR@
+     - 138,407
+     - 39.57 / 76.53
+     - pass, drains of 225 to 240 cycles
    * - reconf_random_1 (model)
      - top
      - 90
@@ -925,6 +925,16 @@ initial QPs of 24 to 36 and targets of 5,000 to 20,000 bits on the model.
 The best worst-frame figure was 10.5%, so the runs above keep a bucket of
 ten targets, half full, at QP 30.
 
+A second frame law was built and measured in the RTL and the model, and
+is not kept. After a DONE frame under MB_RC it restarted the base QP from
+the frame's AVG_QP (less I_QP_OFFSET for an I frame) plus the bucket step.
+The RTL matched the model on every frame, but the worst frames came out
+21.1%, 25.6% and 18.4% off, with means of 7.5%, 10.0% and 10.3%. On
+testsrc2 most of a P frame's bits fall in its second half, so the
+macroblock law lowers the QP early and AVG_QP ends below the QP the frame
+needed, and the restart carries that offset into the next frame. The
+first law is the better of the two and is the one in the design.
+
 Pruning
 ~~~~~~~
 
@@ -937,7 +947,7 @@ sub-macroblock type of each 8x8 (within the vector limit of level_idc 31
 and up, each partition refined as FME refines it), every Intra 16x16,
 Intra 4x4 and chroma mode, and every chroma mode with every intra luma
 candidate. With the shortlists of three inter candidates and four Intra
-4x4 modes every one of the 42 pairs stays within 3% (worst @PRW@).
+4x4 modes every one of the 42 pairs stays within 3% (worst +2.40%, testsrc2 at 352x288 and QP 34).
 With two inter candidates and three Intra 4x4 modes smptebars at 352x288
 and QP 22 took 6.05% more bits (7,576 against 7,144 over three frames).
 Either longer shortlist alone left a pair over 3% (testsrc2 at 352x288,
@@ -1198,8 +1208,9 @@ built, and weaknesses found by probes, reviews or reasoning.
   bucket zones, and the macroblock law moves the QP by one step per 1/32 of
   the target only, so a frame QP 5 steps off leaves the frame about 15%
   off. After the retarget the frame QP stays at 33 for 15 frames while the
-  macroblocks average 28.
-* The first decision of mode decision takes up to @MDW@ cycles in the
+  macroblocks average 28. This is the better of two laws measured (see
+  Rate control above), and the miss stands as the result of both attempts.
+* The first decision of mode decision takes up to 610 cycles in the
   unit test against its budget of 640, with the FME window traffic of that
   testbench. Heavier window traffic than the test draws has not been tried.
 * The exhaustive mode still decides each 8x8's sub-macroblock vectors by

@@ -109,7 +109,7 @@ Stage cycles per macroblock, measured by the unit tests (`make unit`):
 | Fetch, read bursts per MB | 27 | 27.00 |
 | IME | 600 | 559 |
 | FME | 560 | 538 |
-| MD, first decision, worst and mean | 640 | @MDW@ and @MDM@ |
+| MD, first decision, worst and mean | 640 | 610 and 497 |
 | DBF, between MB starts | 400 | 320 |
 
 Not yet measured or not met, with the reasons in the known-issues list of
