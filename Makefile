@@ -44,13 +44,13 @@ unit_dir = $(or $(VDIR_$(1)),$(1))
 # TOP-LEVEL TESTS
 TOP_TESTS  ?=
 
-.PHONY: all ci lint elab test unit top known model mutants synth throughput formal clean
+.PHONY: all ci lint elab test unit top known model mutants synth throughput formal coverage clean
 all: lint test elab
 
 # CONTINUOUS INTEGRATION: every check runs, then one summary line
 ci:
 	@rm -rf $(BUILD)/ci ; mkdir -p $(BUILD)/ci
-	@for t in lint elab unit model top known mutants formal ; do \
+	@for t in lint elab unit model top known mutants formal coverage ; do \
 	  if $(MAKE) --no-print-directory $$t > $(BUILD)/ci/$$t.log 2>&1 ; then echo "PASS $$t" ; echo $$t >> $(BUILD)/ci/passed ; \
 	  else echo "FAIL $$t" ; tail -40 $(BUILD)/ci/$$t.log ; echo $$t >> $(BUILD)/ci/failed ; fi ; \
 	done
@@ -117,6 +117,42 @@ model:
 MUTANT_UNITS ?= ctrl rc odma wrarb fetch dbf bsw tq rate intra ime fme interp md
 mutants:
 	SIM_RUN="$(SIM_RUN_CMD)" python3 dv/mutants/run.py --build $(BUILD)/mutants --units "$(MUTANT_UNITS)"
+
+# COVERAGE: unit tests and the regression suite again in Verilator, from random state with assertions on.
+# The reference model is compiled into every top-level test, so that one build serves them all.
+COV        := $(BUILD)/coverage
+VL_SIM     := python3 dv/scripts/vl_sim.py --build-dir $(COV)/verilator
+VL_TOP     := $(VL_SIM) --build-jobs $(JOBS) --filelist {filelist} --top {top} --seed {seed} --coverage-by-outdir -- {plusargs}
+VLARGS_fetch_intra := --vflag=-GINTER=0
+VLARGS_md_intra    := --vflag=-GINTER_ENABLE=0
+VLARGS_ctrl_single := --vflag=+define+GV_TB_SINGLE
+COV_TOP_TESTS = $(shell python3 dv/scripts/run_top.py --list regression)
+COV_TOP_DATA  = $(foreach t,$(COV_TOP_TESTS),$(COV)/top/$(t)_s$(SEED)/coverage.dat)
+comma := ,
+cov_units = $(subst $(eval) ,$(comma),$(foreach u,$(1),$(COV)/unit/$(u).dat))
+# The control unit's testbench hangs in Verilator (a known issue), so it and its single-stream
+# variant stay out, and with them the only run of the single-stream build.
+COV_UNIT_KNOWN    := ctrl ctrl_single
+COV_UNIT_RUNS     := $(filter-out $(COV_UNIT_KNOWN),$(UNIT_RUNS))
+# unit runs per build: the intra-only build takes the intra variants and has no top-level test yet, so
+# its figures are printed without failing the run while the control unit has no data
+COV_UNITS_default := $(filter-out $(COV_UNIT_KNOWN),$(UNIT_TESTS))
+COV_UNITS_intra   := $(filter-out fetch md ime fme interp $(COV_UNIT_KNOWN),$(UNIT_TESTS)) fetch_intra md_intra
+
+coverage: $(foreach u,$(COV_UNIT_RUNS),$(COV)/unit/$(u).dat)
+	SIM_RUN='$(VL_TOP)' python3 dv/scripts/run_top.py --suite regression --model-build --jobs $(JOBS) --build-dir $(COV)/top
+	python3 dv/scripts/coverage.py --out $(COV)/report \
+	  --build 'default=$(FLIST_default)=$(call cov_units,$(COV_UNITS_default)),$(subst $(eval) ,$(comma),$(COV_TOP_DATA))' \
+	  --build 'intra=$(FLIST_intra)=$(call cov_units,$(COV_UNITS_intra))' --report-only intra \
+	  --cover-data $(COV_TOP_DATA)
+
+$(COV)/unit/%.dat: FORCE
+	@mkdir -p $(COV)/unit
+	@rm -f $@
+	@$(VL_SIM) --filelist dv/unit/$(call unit_dir,$*)/test.f --top tb_$(call unit_dir,$*) --seed $(SEED) \
+	  --coverage $@ $(VLARGS_$*) -- +seed=$(SEED) > $(COV)/unit/$*.log 2>&1 ; rc=$$? ; \
+	if [ $$rc -eq 0 ] && grep -q "^PASS tb_$(call unit_dir,$*)" $(COV)/unit/$*.log && [ -f $@ ] ; then echo "PASS unit $* (Verilator)" ; \
+	else echo "FAIL unit $* in Verilator (exit $$rc, log $(COV)/unit/$*.log)" ; tail -20 $(COV)/unit/$*.log ; rm -f $@ ; exit 1 ; fi
 
 # SYNTHESIS OF THE DEFAULT BUILD AT THE SLOW CORNER (outside CI)
 synth:

@@ -147,7 +147,8 @@ def run(args):
     clips = make_clips(test, ROOT / args.build_dir / "clips")
 
     filelist = build / "run.f"
-    tb_list = TB_MODEL_LIST if (args.model or test.get("model")) else TB_LIST
+    compare = args.model or test.get("model")
+    tb_list = TB_MODEL_LIST if (compare or args.model_build) else TB_LIST
     # every bound checker goes in, so that the run has the design's assertions on
     checkers = sorted((ROOT / "rtl" / "chk").glob("gv_*_chk.sv"))
     filelist.write_text(f"-f {rtl_list.relative_to(ROOT)}\n"
@@ -158,6 +159,8 @@ def run(args):
                 f"+max_cycles={test.get('max_cycles', 6000000)}"]
     if "profile" in test:
         plusargs.append(f"+profile={test['profile']}")
+    if args.model_build and not compare:
+        plusargs.append("+no_model")
     for stream, (path, width, height, frames) in enumerate(clips):
         plusargs += [f"+clip{stream}={path.relative_to(ROOT)}", f"+clip{stream}_w={width}",
                      f"+clip{stream}_h={height}", f"+clip{stream}_frames={frames}"]
@@ -249,6 +252,9 @@ def main():
     parser.add_argument("--rtl-list", default="rtl/gv_venc.f")
     parser.add_argument("--model", action="store_true",
                         help="compare every DONE frame with the reference model")
+    parser.add_argument("--model-build", action="store_true",
+                        help="compile the reference model into every test, comparing only where a "
+                        "test or --model asks, so that one build serves the whole suite")
     parser.add_argument("--build-dir", default="build/top")
     parser.add_argument("--timeout", type=int, default=3600, help="seconds")
     parser.add_argument("--suite", choices=["regression", "known"],

@@ -244,6 +244,7 @@ class gv_scoreboard;
 
 `ifdef GV_MODEL
     gv_model_check model;
+    bit            model_compare = 1;
 `endif
 
     function new(gv_axi_mem mem, string outdir);
@@ -429,7 +430,7 @@ class gv_scoreboard;
             extract_bitstream(s, record, bytes);
             dump_recon(s, job);
 `ifdef GV_MODEL
-            if (job.cfg != null) model.check_frame(job, record, bytes);
+            if (job.cfg != null && model_compare) model.check_frame(job, record, bytes);
 `endif
             $fwrite(manifest_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", stream,
                     job.tag, job.frame, job.width, job.height, record.idr, record.p_frame,

@@ -167,6 +167,10 @@ module tb_top;
         master = new(axil);
         mem = new(axi, gv_mem_profile::make(profile_name));
         board = new(mem, outdir);
+`ifdef GV_MODEL
+        // one build with the model serves every test, and a test that does not ask for it leaves it out
+        if ($test$plusargs("no_model")) board.model_compare = 0;
+`endif
         host = new(master, mem, board);
         board.open();
         for (int s = 0; s < 16; s++) begin

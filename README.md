@@ -55,8 +55,11 @@ and single-stream builds), `make elab` (synthesis lint of each build for
 latches, loops, undriven and multiply driven nets), `make unit`,
 `make model` (the reference model's self-tests), `make top` and
 `make known` (self-checking top-level tests from random initial state with
-assertions on), `make mutants` and `make formal`, and ends with one
-`N passed, N failed` line. It took 14.5 minutes on 8 cores. It needs ffmpeg
+assertions on), `make mutants`, `make formal` and `make coverage` (the
+unit tests and the regression suite again in Verilator, with line, branch
+and cover-point counts checked against a 90% floor), and ends with one
+`N passed, N failed` line. It took 14.5 minutes on 8 cores before
+`make coverage` joined it. It needs ffmpeg
 and NumPy, which `.ci/run` installs. `make throughput` and `make synth` run
 outside CI.
 
