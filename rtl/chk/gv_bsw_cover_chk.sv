@@ -23,10 +23,13 @@ module gv_bsw_cover_chk (
     wire        pcm       = in_hdr[`GV_R_PCM];
     wire        i16       = in_hdr[`GV_R_INTRA] && in_hdr[`GV_R_I16] && !pcm;
     wire        luma_ac   = in_hdr[`GV_R_CBP_LSB +: 4] != 4'd0;
-    wire        slice_end = in_hdr[`GV_R_SLICE_END];
     wire [13:0] end_run   = in_hdr[`GV_R_END_RUN_LSB +: 14];
-    wire        row_last  = in_tok[`GV_TOK_ROW_LAST];
+    wire        row_first = in_tok[`GV_TOK_ROW_FIRST];
     wire        frm_last  = in_tok[`GV_TOK_FRM_LAST];
+
+    // The writer closes a slice when the first record of the next one arrives, and that record
+    // carries the closing skip run of the slice before it.
+    wire        next_slice = in_hdr[`GV_R_SLICE_START] && !in_tok[`GV_TOK_FRM_FIRST];
 
     // nC RANGES OF THE LUMA AC BLOCKS
     // One flag per coeff_token table, over the 16 blocks of the record
@@ -50,10 +53,10 @@ module gv_bsw_cover_chk (
     c_pcm_in_p:         cover property (take && pcm && pframe);
 
     // SLICE ENDS
-    c_slice_end_mid_row: cover property (take && slice_end && !row_last);
-    c_slice_end_row_end: cover property (take && slice_end && row_last && !frm_last);
-    c_skip_run_closes:   cover property (take && slice_end && end_run != 14'd0);
-    c_skip_run_mid_frame: cover property (take && slice_end && end_run != 14'd0 && !frm_last);
+    c_slice_end_mid_row:  cover property (take && next_slice && !row_first);
+    c_slice_end_row_end:  cover property (take && next_slice && row_first);
+    c_skip_run_closes:    cover property (take && next_slice && end_run != 14'd0);
+    c_skip_run_frame_end: cover property (take && frm_last && in_hdr[`GV_R_SLICE_END] && end_run != 14'd0);
 
     // INTRA 16x16 AC nC
     c_i16_ac_nc_0:      cover property (take && i16 && luma_ac && nc_range[0]);
