@@ -350,8 +350,8 @@ module tb_dbf;
     // RECONSTRUCTION BUFFERS OF THE MD MODEL
     int buf_mb[2];
 
-    // The row is gathered first and written with one nonblocking assignment, because Verilator loses
-    // writes when two of them in a loop target parts of one vector.
+    // The sample index goes through an int, because Verilator 5.052 read the chroma plane at a wrong
+    // index from the same expression written inside the array select.
     always @(posedge clk) begin
         if (rec_rd_en) begin
             automatic int mb = buf_mb[rec_rd_buf];
@@ -359,8 +359,9 @@ module tb_dbf;
             automatic int y0 = (mb / wmb) * 16;
             automatic bit [127:0] row;
             for (int i = 0; i < 16; i++) begin
-                if (rec_rd_chroma) row[i*8 +: 8] = rec_c[(y0 / 2 + rec_rd_row) * 16 * wmb + x0 + i];
-                else row[i*8 +: 8] = rec_y[(y0 + rec_rd_row) * 16 * wmb + x0 + i];
+                automatic int line = rec_rd_chroma ? y0 / 2 + rec_rd_row : y0 + rec_rd_row;
+                automatic int index = line * 16 * wmb + x0 + i;
+                row[i*8 +: 8] = rec_rd_chroma ? rec_c[index] : rec_y[index];
             end
             rec_rd_data <= row;
         end
