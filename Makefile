@@ -30,6 +30,7 @@ DUT_ime    := gv_ime
 DUT_fme    := gv_fme
 DUT_interp := gv_interp_luma
 DUT_md     := gv_md
+DUT_tables := gv_dbf_tab
 
 # UNIT TEST VARIANTS: the same testbench on the intra-only build
 UNIT_VARIANTS    := fetch_intra md_intra ctrl_single
