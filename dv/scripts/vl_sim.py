@@ -3,7 +3,6 @@
 import argparse
 import fcntl
 import hashlib
-import os
 import pathlib
 import shlex
 import subprocess
