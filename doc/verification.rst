@@ -187,6 +187,28 @@ each macroblock's size and vector count from the model and checks the
 consecutive macroblocks. The model's own frame-type decision is not
 compared.
 
+Every testbench, unit and top level, also runs in Verilator 5.052 (``make
+coverage``). ``dv/scripts/vl_sim.py`` takes the same file list and fields
+as the command template, builds the testbench once per set of sources with
+``--binary --timing --assert`` and ``--x-assign unique --x-initial unique``,
+and runs it with ``+verilator+rand+reset+2`` and the test's seed, so the
+design starts from a random state there as well. The testbenches hold no
+code for one simulator or the other. They drive inputs with nonblocking
+assignments after the clock edge or at the falling edge, and read outputs
+at the falling edge or right after the edge, before the design's own
+updates. Verilator 5.052 applies two nonblocking writes of one variable
+that a loop body makes in the same time step in the order of the code, not
+of execution. A driving loop therefore drops a valid at the top of a pass
+or after the loop, never at the end of a pass that the next one raises
+again. The deblocking testbench computes an array index into a variable
+first, because Verilator 5.052 read the chroma plane at a wrong index from
+the same expression written inside the select.
+
+For ``make coverage`` the runner gets ``--model-build``: every top-level
+test is compiled with the reference model, and a test that does not ask
+for the comparison passes ``+no_model``, so one Verilator build serves the
+whole suite and each test checks exactly what it checks in ``make top``.
+
 The testbench infrastructure has a self-test of its own,
 ``dv/tb/selftest.f`` with top ``tb_selftest``. It runs the register master
 against a behavioural register slave written only for this purpose
@@ -294,9 +316,12 @@ Tests
 Cover points
 ------------
 
-The covergroups are sampled in the classes named below. Their results are
-read from the coverage database of the Verilator build, which has not been
-collected yet.
+The covergroups are sampled in the classes named below, and the cover
+properties sit in bound checkers in ``rtl/chk``, so they see what the ports
+do not. ``make coverage`` reads both from the coverage data of the Verilator
+runs of the regression suite and prints every bin and property with its hit
+count. Verilator's own ``get_coverage()`` returns 0, so the figures come
+from the data files only.
 
 .. list-table::
    :header-rows: 1
@@ -317,7 +342,157 @@ collected yet.
        page, other
    * - ``gv_scoreboard.cg_record``
      - each status crossed with IDR, P and no type; width one MB, two MBs,
-       up to 64, wider and cropped, crossed with type; stream 0 and others
+       up to 64, wider and cropped, crossed with type; stream 0 and others;
+       each status crossed with each of the 16 streams
+   * - ``gv_scoreboard.cg_ring``
+     - a DONE frame that ends before the ring's end, exactly at it, or
+       wraps to its start
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Cover properties
+   * - ``gv_venc_top_chk``
+     - an abort that starts while the killed slot is busy in fetch, IME,
+       FME, MD, the writer, deblocking or the output DMA, one property each
+   * - ``gv_ctrl_stream_chk``
+     - a commit with no job held, with a job in flight only, and with jobs
+       queued
+   * - ``gv_bsw_cover_chk``
+     - I_PCM in an I and in a P frame; a slice that ends in the middle of a
+       macroblock row and one at a row end; a skip run that closes a slice,
+       at the frame end and before it; an Intra 16x16 macroblock with coded
+       AC blocks whose nC falls in each coeff_token table (0 to 1, 2 to 3,
+       4 to 7, 8 and up); an escape-coded level (level_prefix 15)
+   * - ``gv_md_ctx_chk``
+     - the left neighbour lost at the picture edge and at a slice boundary,
+       the top neighbour lost at the picture edge and at a slice boundary,
+       and both inside the slice, as nC and the predictors see them
+
+Line and branch coverage
+------------------------
+
+``make coverage`` runs the unit tests, the unit-test variants and the
+regression suite (the self-test, then every top-level test without a known
+issue) again in Verilator with ``--coverage-line --coverage-user``. The
+self-test's data is not counted, since it drives no encoder.
+``dv/scripts/coverage.py`` merges the data of each build with
+``verilator_coverage``, writes annotated sources into
+``build/coverage/report``, prints a table per file and every cover point
+with its hit count, and fails when a build is below 90% of lines or of
+branches, when a data file is missing, or when a file with a procedural
+block has no points at all.
+
+A point counts as hit when any instance of its source location reached it,
+so the figures are per line of source, not per instance. A line is a
+statement line of a block that Verilator counts. A branch is an arm of an
+``if``, ``else`` or ``case`` item, the implicit arm of an ``if`` without
+``else``, or an operand of ``?:``. Continuous assignments carry no point in
+Verilator, so files made only of assignments and instances
+(``gv_intra.v``, ``gv_intra4_avail.v``, ``gv_rate.v`` and
+``gv_venc_top.v``) are named in the report and not counted. Code in a
+generate branch that a build does not elaborate has no points in that
+build. Testbench and checker sources are left out by
+``dv/scripts/coverage.vlt``, which keeps their covergroups and cover
+properties.
+
+.. list-table:: Coverage per build (``make coverage``, seed 1)
+   :header-rows: 1
+
+   * - Build
+     - Runs
+     - Lines
+     - Branches
+     - Result
+   * - default (``rtl/gv_venc.f``, 16 streams, inter path)
+     - 14 unit tests (all but the control unit's) and the 19 top-level
+       tests of the regression suite
+     - 4,684 of 4,739 (98.8%)
+     - 4,102 of 4,175 (98.3%)
+     - passes the 90% floor
+   * - intra-only (``rtl/gv_venc_intra.f``, ``INTER_ENABLE`` 0)
+     - 11 unit runs, fetch and MD in their intra variants. No top-level
+       test of this build exists yet
+     - 3,411 of 3,517 (97.0%)
+     - 3,004 of 3,155 (95.2%)
+     - printed, not gated: the four control-unit files have no data, and
+       the figures cover the other files only
+   * - single-stream (``NUM_STREAMS`` 1)
+     - none
+     - not measured
+     - not measured
+     - its only own run, the control unit's single-stream variant, hangs
+       in Verilator, and no top-level test of this build exists yet
+
+In the default build the files below 95% are ``gv_axi_wr_arb.v`` (4 of 6
+lines), ``gv_ctrl_stream.v`` (90.6% of lines, 87.8% of branches, with no
+unit data), ``gv_odma.v`` (89.5% and 89.0%), ``gv_md_isrch.v`` (17 of 19
+branches) and ``gv_dbf_filter.v`` (22 of 24 branches). The annotated
+sources in ``build/coverage/report`` show each missed line.
+
+The figures were taken from the steps of ``make coverage`` run one by one
+on a loaded machine, not from one ``make coverage`` call, and the time of a
+whole run on 8 free cores was not measured. The top-level build took 5 to
+16 minutes at three compile jobs there, depending on the load, each unit
+build 1 to 4 minutes, and each top-level test 10 seconds to 3 minutes.
+
+.. list-table:: Exclusions
+   :header-rows: 1
+
+   * - Code
+     - Reason
+   * - ``default`` arms of the case tables in ``gv_dbf_tab.v``,
+       ``gv_dbf_cqp.v``, ``gv_me_lambda.v`` and ``gv_md_qp.v`` (10 arms)
+     - the selector is a QP or an index clipped to 0..51, so 52 to 63 never
+       occur. ``tb_tables`` checks every entry from 0 to 51 against the
+       algorithm note and ITU-T H.264 Tables 8-15 to 8-17
+
+Cover-point results
+~~~~~~~~~~~~~~~~~~~
+
+From ``make coverage`` at seed 1, summed over the 19 top-level tests of the
+regression suite, 115 of the 234 covergroup bins and cover properties were
+hit. Every cover property but one was hit: I_PCM in I and P frames (18 and
+18), slice ends in mid-row (114) and at a row end (16), skip runs closing a
+slice before (11) and at (30) the frame end, Intra 16x16 AC nC of 0 to 1,
+2 to 3 and 8 and up (11, 3 and 2), escape-coded levels (628), commits with
+no job held (30), with a job in flight (5) and with jobs queued (3), every
+lost-neighbour case, and an abort in each of the seven stages (4 each).
+The bins and properties never hit, with the test that should hit them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Should be hit by
+   * - ``c_i16_ac_nc_4`` (Intra 16x16 AC blocks with nC 4 to 7)
+     - e2e_qp0, or a smooth clip at a low QP, where Intra 16x16 keeps many
+       AC coefficients. No test does yet
+   * - ``cg_ring``: a DONE frame ending exactly at the ring's end, and one
+       wrapping to its start
+     - a long stream on a small ring. No regression test has one. Only
+       the self-test's fixture wraps, and the self-test is not in the
+       cover data
+   * - ``cg_record.cp_stream_each`` streams 3 to 15, and 85 of the 96 bins
+       of status crossed with stream
+     - a test with all 16 streams. The suite uses streams 0 to 2, and
+       every status other than DONE occurs on stream 0 only
+   * - ``cg_event.reset_busy``
+     - e2e_reset, whose resets find no transaction pending in the memory
+       model
+   * - ``cg_record.x_width_type``: one MB, two MBs and cropped widths
+       without a frame type
+     - e2e_narrow or e2e_crop with a cancelled job. None has one
+   * - ``cg_record.x_status_type``: ABORTED and BUS_ERROR with an IDR
+     - e2e_abort and e2e_bus_error, whose stops land on P frames only
+   * - ``cg_record.x_status_type``: DONE, OVERFLOW, BUS_ERROR and ABORTED
+       without a type, CANCELLED and CONFIG_ERROR with one
+     - none: the record rules give the first four a type and the last two
+       none
+   * - ``cg_write.x_id_partial``, reconstruction writes with a partial
+       strobe
+     - none: reconstruction rows are whole multiples of 16 bytes
 
 Requirements
 ------------
@@ -631,9 +806,20 @@ reasoning.
   (5,120 bits) are in flops, against the rule that arrays over 4,096 bits
   are macros. ``make synth`` raises the memory limit for the latter.
 * The RAM wrappers are not mapped to the PDK's macros yet.
-* Line and branch coverage has not been collected. The unit testbenches
-  of fetch, deblocking, IME and the interpolators fail under Verilator,
-  probably from sampling right after the clock edge.
+* The control unit's testbench (``tb_ctrl`` and its single-stream variant)
+  hangs in Verilator. Its watchdog fires at cycle 400,001, in the section
+  with several streams at once, after the tokens of a stream-0 frame stop.
+  The cause was not found. Its rate-control responder forks one process per
+  request, and all of them drive ``rc_rsp_valid``, which races when two
+  requests are outstanding. ``make coverage`` leaves both runs out, so the
+  single-stream build, whose only own run this variant is, has no coverage
+  figure until its top-level tests exist.
+* e2e_reset, run in Verilator with the model comparison (``--model``),
+  fails it: byte 29 of the IDR after the block reset differs from the
+  model. The test does not ask for the comparison, so ``make top`` and
+  ``make coverage`` leave it out. It was not run with the comparison in the
+  simulator, and whether the model or the encoder is at fault was not
+  examined.
 * The formal slot task reaches no dispatch, the ring proof covers one
   short frame, and progress is proved only for records that need no
   frame.
@@ -681,4 +867,10 @@ Gaps and weaknesses that no test reports as a failure:
   it inside the pipeline, which the ports do not show.
 * The random schedules of abort, reconfiguration, force-IDR and reset are
   not built.
-* Covergroup results have not been collected.
+* No top-level test of the regression suite has a DONE frame that wraps
+  around its ring or ends at its end (cover point ``cg_ring``).
+* Every abort of the suite found the killed slot busy in all seven stages
+  at once, so the per-stage abort cover points do not show that an abort
+  met a frame held by one stage alone.
+* The ring-wrap, status-per-stream and other never-hit cover points are
+  listed under Cover-point results.

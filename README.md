@@ -84,6 +84,11 @@ What works, each figure with the make target that measured it:
   the three shipped builds (`make lint`), synthesis lint (`make elab`), and
   the mutant table (`make mutants`).
 
+Line and branch coverage of the default build is 98.8% of lines and 98.3% of
+branches, from the unit tests and the regression suite in Verilator
+(`make coverage`, floor 90%). The intra-only build reaches 97.0% and 95.2%
+from its unit runs, without the control unit, and is not gated.
+
 A 1080p P frame takes 559.3 cycles per macroblock under the throughput
 memory profile (read latency 20 to 120 cycles, 10% ready backpressure),
 against the target of 720 (`make throughput`, one clip at QP 28, timed from
@@ -111,7 +116,7 @@ Not yet measured or not met, with the reasons in the known-issues list of
   unit's bank address.
 - The context table of the control unit and the deblocking working array are
   in flops, not RAM macros. Place and route has not been run.
-- MB-level rate control is not built. Line and branch coverage has not been
-  collected.
+- MB-level rate control is not built. The control unit's testbench hangs in
+  Verilator, so the single-stream build has no coverage figure.
 
 Tools: `tools/README.rst` names the tool that runs each step.
