@@ -431,11 +431,12 @@ unit data), ``gv_odma.v`` (89.5% and 89.0%), ``gv_md_isrch.v`` (17 of 19
 branches) and ``gv_dbf_filter.v`` (22 of 24 branches). The annotated
 sources in ``build/coverage/report`` show each missed line.
 
-The figures were taken from the steps of ``make coverage`` run one by one
-on a loaded machine, not from one ``make coverage`` call, and the time of a
-whole run on 8 free cores was not measured. The top-level build took 5 to
-16 minutes at three compile jobs there, depending on the load, each unit
-build 1 to 4 minutes, and each top-level test 10 seconds to 3 minutes.
+``make coverage SEED=1 JOBS=2`` gave these figures and passed in 453
+seconds with every Verilator build already made, on a machine shared with
+other jobs. The builds themselves were made step by step beforehand: the
+top-level build took 5 to 16 minutes at three compile jobs, depending on
+the load, and each unit build 1 to 4 minutes. A whole run from a clean
+tree on 8 free cores was not timed.
 
 .. list-table:: Exclusions
    :header-rows: 1
