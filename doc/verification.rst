@@ -845,7 +845,9 @@ reasoning.
   offsets at QPc 18 to 23. The transform unit's test therefore places
   directed blocks on these nearest boundaries, which catch an offset of
   ``f - 6`` or ``f + 7`` in the 4x4 path and ``f - 2`` or ``f + 3`` on the
-  DC path.
+  DC path. Planted on a copy of the RTL (deliberate test bugs, seed 1),
+  ``f - 1`` passed the unit test, ``f - 2`` failed it on one DC set only
+  and ``f - 6`` failed it on random blocks as well.
 * After an abort, up to about 30 cycles of MD blocks in flight land in
   candidate registers before the next macroblock clears them. No assertion
   covers it.
