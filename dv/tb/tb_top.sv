@@ -187,6 +187,10 @@ module tb_top;
         master = new(axil);
         mem = new(axi, gv_mem_profile::make(profile_name));
         board = new(mem, outdir);
+`ifdef GV_MODEL
+        // one build with the model serves every test, and a test that does not ask for it leaves it out
+        if ($test$plusargs("no_model")) board.model_compare = 0;
+`endif
         host = new(master, mem, board);
         board.inter_enable = BuildInter;
 `ifdef GV_MODEL

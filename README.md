@@ -55,11 +55,13 @@ and single-stream builds), `make elab` (synthesis lint of each build for
 latches, loops, undriven and multiply driven nets), `make unit`,
 `make model` (the reference model's self-tests), `make top` and
 `make known` (self-checking top-level tests from random initial state with
-assertions on), `make mutants` and `make formal`, and ends with one
-`N passed, N failed` line. It took 14.5 minutes on 8 cores. It needs ffmpeg
-and NumPy, which `.ci/run` installs. `make throughput`, `make synth`,
-`make gls`, `make pnr`, `make rate` (`make rate-model` on the model alone)
-and `make pruning` run outside CI.
+assertions on), `make mutants`, `make formal` and `make coverage` (the
+unit tests and the regression suite again in Verilator, with line, branch
+and cover-point counts checked against a 90% floor), and ends with one
+`N passed, N failed` line. It needs ffmpeg and NumPy, which `.ci/run`
+installs. `make throughput`, `make synth`, `make gls`, `make pnr`,
+`make rate` (`make rate-model` on the model alone) and `make pruning` run
+outside CI.
 
 ## Status
 
@@ -91,6 +93,11 @@ What works, each figure with the make target that measured it:
   self-tests with ffmpeg decodes (`make model`), Verilator -Wall and slang on
   the three shipped builds (`make lint`), synthesis lint (`make elab`), and
   the mutant table (`make mutants`).
+
+Line and branch coverage of the default build is 98.8% of lines and 98.3% of
+branches, from the unit tests and the regression suite in Verilator
+(`make coverage`, floor 90%). The intra-only build reaches 97.0% and 95.2%
+from its unit runs, without the control unit, and is not gated.
 
 A 1080p P frame takes 625.6 cycles per macroblock under the throughput
 memory profile (read latency 20 to 120 cycles, 10% ready backpressure),
@@ -137,6 +144,7 @@ Not yet measured or not met, with the reasons in the known-issues list of
   laid out. The table is in the synthesis and layout section of
   `doc/verification.rst` (`make pnr`).
 - A run of reg_basic on the synthesized netlist did not finish (`make gls`).
-- Line and branch coverage has not been collected.
+- The control unit's testbench hangs in Verilator, so the single-stream
+  build has no coverage figure.
 
 Tools: `tools/README.rst` names the tool that runs each step.
