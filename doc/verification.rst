@@ -718,10 +718,10 @@ reasoning.
   frame, not steady state.
 * reg_basic on the synthesized netlist (``make gls``) did not finish. The
   run was stopped by hand after 52 minutes, 33 of them on the processor,
-  at 10 GB of memory, on a machine shared with other jobs. The simulator
-  runs the random start as a trial beside a four-state run, which doubles
-  the work on a netlist of 1.17 million cells. Only the reset check and
-  the two register reads have passed on the netlist (``make gls_reset``).
+  at 10 GB of memory, on a machine shared with other jobs. A second run
+  with the simulator's fast forms of the random start was stopped after
+  45 minutes, also without a result. Only the reset check and the two
+  register reads have passed on the netlist (``make gls_reset``).
 * The control unit's context table is in flops, against the rule that
   arrays over 4,096 bits are macros.
 * The deblocking unit does not close in layout (``make
