@@ -997,10 +997,11 @@ shortlist to four modes. The other rows with P frames predate those changes.
        cycles
    * - tp_streams16
      - throughput
-     - not run to the end
-     - 
-     - 
-     - no figure yet
+     - 32
+     - 5,440,773
+     - 44.87 / 45.59
+     - pass, 4,800 P macroblocks over 16 streams in 2,973,768 cycles, 619.5
+       cycles per MB against 720
 
 The bitstream writer's worst case is measured by three unit test variants
 (``make unit``), each an I frame of 99 worst macroblocks sent back to back
