@@ -1084,17 +1084,21 @@ every frame, and ffmpeg decoded it equal to the reconstruction.
      - Mean deviation
      - Result
    * - rate_180k (TARGET 6,000)
-     - 10.7%
-     - 1.1%
+     - 13.6%
+     - 1.4%
      - misses 10%
    * - rate_240k (TARGET 8,000)
-     - 12.0%
-     - 1.3%
+     - 17.4%
+     - 0.5%
      - misses 10%
    * - rate_retarget (6,000, then 8,000 from frame 30)
-     - 17.4%
-     - 0.8%
+     - 12.8%
+     - 1.5%
      - misses 10%
+
+These figures are from the design with three inter candidates and four
+Intra 4x4 modes in the shortlists. With two and three the same runs gave
+10.7%, 12.0% and 17.4% at the worst frame.
 
 ``make rate-model`` gives the same figures from the model alone in under a
 minute. We tried bucket sizes of 4 to 80 targets, DQP_MAX 2, 4 and 7,
@@ -1380,8 +1384,8 @@ The items below are targets not yet measured or not met, features not
 built, and weaknesses found by probes, reviews or reasoning.
 
 * The 60-frame rate target is missed (``make rate``): the worst frame is
-  10.7% off its target at 180 kbit/s, 12.0% at 240 kbit/s and 17.4% after a
-  retarget, while the mean stays within 1.3%. The frame QP swings with the
+  13.6% off its target at 180 kbit/s, 17.4% at 240 kbit/s and 12.8% after a
+  retarget, while the mean stays within 1.5%. The frame QP swings with the
   bucket zones, and the macroblock law moves the QP by one step per 1/32 of
   the target only, so a frame QP 5 steps off leaves the frame about 15%
   off. After the retarget the frame QP stays at 33 for 15 frames while the

@@ -122,9 +122,10 @@ Stage cycles per macroblock, measured by the unit tests (`make unit`):
 Not yet measured or not met, with the reasons in the known-issues list of
 `doc/verification.rst`:
 
-- The 60-frame rate target is missed: worst frame 10.7% off its target at
-  180 kbit/s, 12.0% at 240 kbit/s and 17.4% after a retarget, mean within
-  1.3%, every frame equal to the reference model (`make rate`).
+- The 60-frame rate target is missed after two control laws were built and
+  measured: worst frame 13.6% off its target at 180 kbit/s, 17.4% at
+  240 kbit/s and 12.8% after a retarget, mean within 1.5%, every frame
+  equal to the reference model (`make rate`).
 - The pruning target is met on 40 of 42 clip and QP pairs from QCIF to
   720p (worst +2.08%) and missed on smptebars at 352x288 and QP 22
   (+6.05% over exhaustive RDO) and testsrc2 at 352x288 and QP 28 (+3.03%,
