@@ -189,9 +189,8 @@ COV_TOP_TESTS = $(shell python3 dv/scripts/run_top.py --list regression)
 COV_TOP_DATA  = $(foreach t,$(COV_TOP_TESTS),$(COV)/top/$(t)_s$(SEED)/coverage.dat)
 comma := ,
 cov_units = $(subst $(eval) ,$(comma),$(foreach u,$(1),$(COV)/unit/$(u).dat))
-# The control unit's testbench hangs in Verilator (a known issue), so it and its single-stream
-# variant stay out, and with them the only run of the single-stream build.
-COV_UNIT_KNOWN    := ctrl ctrl_single
+# unit runs known to fail in Verilator, left out of coverage (none at present)
+COV_UNIT_KNOWN    :=
 COV_UNIT_RUNS     := $(filter-out $(COV_UNIT_KNOWN),$(UNIT_RUNS))
 # unit runs per build: the intra-only build takes the intra variants and has no top-level test yet, so
 # its figures are printed without failing the run while the control unit has no data

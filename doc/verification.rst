@@ -1462,14 +1462,11 @@ built, and weaknesses found by probes, reviews or reasoning.
   proofs lists. No unbounded proof closed on them: abc pdr ran for two to
   five minutes on each of the three without converging, and no
   strengthening invariants were written.
-* The control unit's testbench (``tb_ctrl`` and its single-stream variant)
-  hangs in Verilator. Its watchdog fires at cycle 400,001, in the section
-  with several streams at once, after the tokens of a stream-0 frame stop.
-  The cause was not found. Its rate-control responder forks one process per
-  request, and all of them drive ``rc_rsp_valid``, which races when two
-  requests are outstanding. ``make coverage`` leaves both runs out, so the
-  single-stream build, whose only own run this variant is, has no coverage
-  figure until its top-level tests exist.
+* The coverage figures above were measured while the control unit's
+  testbench and its single-stream variant were left out of ``make
+  coverage``. Both now run in it, and the figures have not been measured
+  again. The single-stream run is made but its data goes into no report,
+  because ``make coverage`` reports only the default and intra-only builds.
 * e2e_reset, run in Verilator with the model comparison (``--model``),
   fails it: byte 29 of the IDR after the block reset differs from the
   model. The test does not ask for the comparison, so ``make top`` and

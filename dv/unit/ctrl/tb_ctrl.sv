@@ -307,6 +307,9 @@ module tb_ctrl;
         desc_of = desc_flat[slot*`GV_D_W +: `GV_D_W];
     endfunction
 
+    // Dispatch and tokens: raster order, flags, one frame after another
+    // Dispatch is handled here, ahead of the token, because the first token can come in the cycle of
+    // rc_frame_start. In a separate process it could be counted first and then cleared, by simulator order.
     always @(posedge clk) begin
         if (rst_n && rc_frame_start) begin
             automatic int slot = rc_frame_slot;
@@ -319,10 +322,7 @@ module tb_ctrl;
             tokens_seen[slot] = 0;
             frame_busy[slot] = 1;
         end
-    end
 
-    // Tokens: raster order, flags, one frame after another
-    always @(posedge clk) begin
         if (rst_n && tok_valid && tok_ready) begin
             automatic int slot = tok_data[`GV_TOK_SLOT_LSB +: 2];
             automatic logic [`GV_D_W-1:0] d = desc_of(slot);
@@ -563,6 +563,8 @@ module tb_ctrl;
             plan_status[k] = `GV_ST_DONE;
             busy_force[k] = 0;
             frame_busy[k] = 0;
+            tok_next_n[k] = 0;
+            tokens_seen[k] = 0;
         end
         for (int s = 0; s < NS; s++) begin
             dispatch_count[s] = 0;

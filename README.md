@@ -144,7 +144,8 @@ Not yet measured or not met, with the reasons in the known-issues list of
   laid out. The table is in the synthesis and layout section of
   `doc/verification.rst` (`make pnr`).
 - A run of reg_basic on the synthesized netlist did not finish (`make gls`).
-- The control unit's testbench hangs in Verilator, so the single-stream
-  build has no coverage figure.
+- The coverage figures predate the control unit's runs in Verilator and
+  were not measured again, and the single-stream build has no coverage
+  report.
 
 Tools: `tools/README.rst` names the tool that runs each step.
