@@ -1467,6 +1467,12 @@ built, and weaknesses found by probes, reviews or reasoning.
   coverage``. Both now run in it, and the figures have not been measured
   again. The single-stream run is made but its data goes into no report,
   because ``make coverage`` reports only the default and intra-only builds.
+* In the control unit's testbench, ``frame_busy`` is set and cleared by
+  blocking writes at the clock edge, and ``slot_busy`` follows it
+  combinationally. Whether the control unit samples a slot as busy in the
+  dispatch cycle or one cycle later therefore depends on the order in which
+  the simulator runs the processes, and the two simulators can exercise
+  different timings. The test passes in both.
 * e2e_reset, run in Verilator with the model comparison (``--model``),
   fails it: byte 29 of the IDR after the block reset differs from the
   model. The test does not ask for the comparison, so ``make top`` and
