@@ -574,8 +574,9 @@ properties.
      - none
      - not measured
      - not measured
-     - its only own run, the control unit's single-stream variant, hangs
-       in Verilator, and no top-level test of this build exists yet
+     - its only own run, the control unit's single-stream variant, passes
+       in Verilator, but ``make coverage`` builds no report of this build,
+       and no top-level test of it exists yet
 
 In the default build the files below 95% are ``gv_axi_wr_arb.v`` (4 of 6
 lines), ``gv_ctrl_stream.v`` (90.6% of lines, 87.8% of branches, with no
