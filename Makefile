@@ -193,7 +193,7 @@ cov_units = $(subst $(eval) ,$(comma),$(foreach u,$(1),$(COV)/unit/$(u).dat))
 COV_UNIT_KNOWN    :=
 COV_UNIT_RUNS     := $(filter-out $(COV_UNIT_KNOWN),$(UNIT_RUNS))
 # unit runs per build: the intra-only build takes the intra variants and has no top-level test yet, so
-# its figures are printed without failing the run while the control unit has no data
+# its figures are printed without failing the run
 COV_UNITS_default := $(filter-out $(COV_UNIT_KNOWN),$(UNIT_TESTS))
 COV_UNITS_intra   := $(filter-out fetch md ime fme interp $(COV_UNIT_KNOWN),$(UNIT_TESTS)) fetch_intra md_intra
 
