@@ -34,7 +34,9 @@ module gv_ctrl_chk #(
     input wire [NUM_STREAMS-1:0]           elig_reg,
     input wire [3:0]                       eng_state_reg,
     input wire [`GV_SLOT_W-1:0]            disp_slot_reg,
-    input wire [`GV_NUM_SLOTS-1:0]         seq_busy
+    input wire [`GV_NUM_SLOTS-1:0]         seq_busy,
+    input wire [72+`GV_STREAM_W-1:0]       cpl_fields_reg,
+    input wire [72+`GV_STREAM_W-1:0]       cpl_fields_live
 );
 
     default clocking cb @(posedge clk); endclocking
@@ -78,6 +80,11 @@ module gv_ctrl_chk #(
     a_take_idle:  assert property (((st_disp_take | st_disp_reject) & st_in_flight) == '0);
     a_take_elig:  assert property (((st_disp_take | st_disp_reject) & ~elig_reg) == '0);
     a_cpl_flight: assert property ((st_cpl_en & ~st_in_flight) == '0);
+
+    // Completion fields taken during the division still match the slot
+    localparam [3:0] E_CPL_DO = 4'd4;
+
+    a_cpl_fields: assert property (eng_state_reg == E_CPL_DO |-> cpl_fields_reg == cpl_fields_live);
 
     // The rate-control clear carries one stream a cycle
     a_one_clear:  assert property ($onehot0(st_rc_clr));
@@ -149,5 +156,8 @@ bind gv_ctrl gv_ctrl_chk #(
     .elig_reg       (elig_reg),
     .eng_state_reg  (eng_state_reg),
     .disp_slot_reg  (disp_slot_reg),
-    .seq_busy       (seq_busy)
+    .seq_busy       (seq_busy),
+    .cpl_fields_reg ({cpl_bytes_reg, cpl_offset_reg, cpl_oversize_reg, cpl_stream_reg}),
+    .cpl_fields_live({bytes_reg[cpl_slot_reg], offset_reg[cpl_slot_reg], oversize_reg[cpl_slot_reg],
+                      slot_stream_reg[cpl_slot_reg]})
 );

@@ -169,9 +169,10 @@ module gv_ctrl #(
     reg  [NS-1:0]          st_disp_reject;
     reg  [NS-1:0]          st_cpl_en;
     reg  [3:0]             cpl_status;
-    reg  [31:0]            cpl_bytes;
-    reg  [31:0]            cpl_offset;
-    reg  [7:0]             cpl_oversize;
+    reg  [31:0]            cpl_bytes_reg;
+    reg  [31:0]            cpl_offset_reg;
+    reg  [7:0]             cpl_oversize_reg;
+    reg  [SW-1:0]          cpl_stream_reg;
     reg  [`GV_SLOT_W-1:0]  disp_slot_reg;
 
     wire [NS-1:0]          st_wr_err;
@@ -215,10 +216,10 @@ module gv_ctrl #(
                 .disp_reject  (st_disp_reject[g]),
                 .cpl_en       (st_cpl_en[g]),
                 .cpl_status   (cpl_status),
-                .cpl_bytes    (cpl_bytes),
-                .cpl_offset   (cpl_offset),
+                .cpl_bytes    (cpl_bytes_reg),
+                .cpl_offset   (cpl_offset_reg),
                 .cpl_avg_qp   (avg_qp_reg),
-                .cpl_oversize (cpl_oversize),
+                .cpl_oversize (cpl_oversize_reg),
                 .in_flight    (st_in_flight[g]),
                 .flight_slot  (st_flight_slot[g*`GV_SLOT_W +: `GV_SLOT_W]),
                 .stopping     (st_stopping[g]),
@@ -357,8 +358,7 @@ module gv_ctrl #(
         end
     endgenerate
 
-    wire [SW-1:0]         cpl_stream = slot_stream_reg[cpl_slot_reg];
-    wire [SIW-1:0]        cpl_sidx   = cpl_stream[SIW-1:0];
+    wire [SIW-1:0]        cpl_sidx   = cpl_stream_reg[SIW-1:0];
     wire [SIW-1:0]        sel_sidx   = sel_stream_reg[SIW-1:0];
     wire [`GV_MBN_W-1:0]  cpl_nmb    = desc_reg[cpl_slot_reg][`GV_D_NMB_LSB +: `GV_MBN_W];
     wire [19:0]           div_sub    = {6'd0, cpl_nmb} << div_step_reg;
@@ -374,9 +374,24 @@ module gv_ctrl #(
         end else begin
             cpl_status = `GV_ST_DONE;
         end
-        cpl_bytes    = bytes_reg[cpl_slot_reg];
-        cpl_offset   = offset_reg[cpl_slot_reg];
-        cpl_oversize = oversize_reg[cpl_slot_reg];
+    end
+
+    // Completion record fields
+    // The fields are taken during the division, a cycle ahead of E_CPL_DO, to keep the slot select out of
+    // the byte counter's adder. A picked slot's fields no longer change, because its reports are all in
+    // or it is killed.
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            cpl_bytes_reg    <= 32'd0;
+            cpl_offset_reg   <= 32'd0;
+            cpl_oversize_reg <= 8'd0;
+            cpl_stream_reg   <= {SW{1'b0}};
+        end else if (eng_state_reg == E_CPL_DIV) begin
+            cpl_bytes_reg    <= bytes_reg[cpl_slot_reg];
+            cpl_offset_reg   <= offset_reg[cpl_slot_reg];
+            cpl_oversize_reg <= oversize_reg[cpl_slot_reg];
+            cpl_stream_reg   <= slot_stream_reg[cpl_slot_reg];
+        end
     end
 
     // Stream strobes from the engine state
@@ -482,7 +497,7 @@ module gv_ctrl #(
                 E_CPL_DO: begin
                     if (cpl_status == `GV_ST_DONE) begin
                         rc_upd_valid  <= 1'b1;
-                        rc_upd_stream <= cpl_stream;
+                        rc_upd_stream <= cpl_stream_reg;
                         rc_upd_slot   <= cpl_slot_reg;
                         rc_upd_bits   <= bsw_bits_reg[cpl_slot_reg];
                         rc_upd_intra  <= !desc_reg[cpl_slot_reg][`GV_D_PFRAME];
