@@ -162,9 +162,9 @@ module gv_tq #(
     reg signed [15:0] rowt_2 [0:15];
     reg        [7:0]  pred_2 [0:15];
     reg        [7:0]  src_2 [0:15];
-    reg        [3:0]  div_reg [2:6];
+    reg        [3:0]  div_reg [2:4];
     reg        [13:0] mf_2 [0:2];
-    reg        [4:0]  v_reg [2:5][0:2];
+    reg        [4:0]  v_reg [2:4][0:2];
     reg        [21:0] offset_reg [2:4];
 
     always @(posedge clk) begin
@@ -181,10 +181,10 @@ module gv_tq #(
         v_reg[2][1]   <= param_v_odd;
         v_reg[2][2]   <= param_v_mixed;
         offset_reg[2] <= param_offset;
-        for (k = 3; k <= 6; k = k + 1) begin
+        for (k = 3; k <= 4; k = k + 1) begin
             div_reg[k] <= div_reg[k-1];
         end
-        for (k = 3; k <= 5; k = k + 1) begin
+        for (k = 3; k <= 4; k = k + 1) begin
             v_reg[k][0] <= v_reg[k-1][0];
             v_reg[k][1] <= v_reg[k-1][1];
             v_reg[k][2] <= v_reg[k-1][2];
@@ -274,14 +274,19 @@ module gv_tq #(
         end
     end
 
+    // The dequantization scales carry their shift by QP / 6, which is at most 8
     reg signed [15:0] level_5 [0:15];
     reg signed [15:0] dc_coef_5;
+    reg        [12:0] scale_5 [0:2];
 
     always @(posedge clk) begin
         for (k = 0; k < 16; k = k + 1) begin
             level_5[k] <= level_next[k];
         end
         dc_coef_5 <= dc_coef_4;
+        for (k = 0; k < 3; k = k + 1) begin
+            scale_5[k] <= {8'd0, v_reg[4][k]} << div_reg[4];
+        end
     end
 
     // STAGE 6 SCAN AND COUNT
@@ -314,24 +319,25 @@ module gv_tq #(
 
     // STAGE 6 DEQUANTIZE
     reg signed [17:0] deq_next [0:15];
-    reg               deq_range_next;
+    reg        [15:0] deq_range_next;
     reg signed [28:0] scaled;
 
     always @(*) begin
-        deq_range_next = 1'b0;
+        deq_range_next = 16'd0;
         for (k = 0; k < 16; k = k + 1) begin
-            scaled = (level_5[k] * $signed({1'b0, v_reg[5][position_class(k[2], k[0])]})) <<< div_reg[5];
+            scaled = level_5[k] * $signed({1'b0, scale_5[position_class(k[2], k[0])]});
             if (k == 0 && kind_reg[5] != KIND_LUMA4X4) begin
                 deq_next[k] = {{2{dc_in_reg[5][15]}}, dc_in_reg[5]};
             end else begin
-                deq_next[k]    = {{2{scaled[15]}}, scaled[15:0]};
-                deq_range_next = deq_range_next | out_of_range(scaled);
+                deq_next[k]       = {{2{scaled[15]}}, scaled[15:0]};
+                deq_range_next[k] = out_of_range(scaled);
             end
         end
     end
 
+    // Range flags are kept per coefficient and joined in the next stage
     reg signed [17:0] deq_6 [0:15];
-    reg               range_6;
+    reg        [15:0] range_6;
 
     always @(posedge clk) begin
         for (k = 0; k < 16; k = k + 1) begin
@@ -347,7 +353,7 @@ module gv_tq #(
     reg signed [17:0] inv_f [0:3];
 
     always @(*) begin
-        irow_range_next = range_6;
+        irow_range_next = |range_6;
         for (row = 0; row < 4; row = row + 1) begin
             inv_e[0] = deq_6[4*row] + deq_6[4*row+2];
             inv_e[1] = deq_6[4*row] - deq_6[4*row+2];

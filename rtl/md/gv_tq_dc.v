@@ -116,9 +116,9 @@ module gv_tq_dc #(
     end
 
     reg signed [19:0] pass_2 [0:15];
-    reg        [3:0]  div_reg [2:7];
+    reg        [3:0]  div_reg [2:4];
     reg        [13:0] mf_reg [2:3];
-    reg        [4:0]  v_reg [2:5];
+    reg        [4:0]  v_reg [2:4];
     reg        [21:0] offset_reg [2:4];
 
     always @(posedge clk) begin
@@ -129,11 +129,11 @@ module gv_tq_dc #(
         mf_reg[2]     <= param_mf;
         v_reg[2]      <= param_v;
         offset_reg[2] <= param_offset;
-        for (k = 3; k <= 7; k = k + 1) begin
+        for (k = 3; k <= 4; k = k + 1) begin
             div_reg[k] <= div_reg[k-1];
         end
         mf_reg[3] <= mf_reg[2];
-        for (k = 3; k <= 5; k = k + 1) begin
+        for (k = 3; k <= 4; k = k + 1) begin
             v_reg[k] <= v_reg[k-1];
         end
         for (k = 3; k <= 4; k = k + 1) begin
@@ -214,29 +214,33 @@ module gv_tq_dc #(
         end
     end
 
+    // The scale already holds the factor 2^(QP / 6) of the dequantization. It passes through the linear inverse
+    // transform, so the last stage shifts by a constant, and QP / 6 is at most 8, so the scale fits 17 bits.
     reg signed [15:0] level_5 [0:15];
+    reg        [16:0] scale_5;
 
     always @(posedge clk) begin
         for (k = 0; k < 16; k = k + 1) begin
             level_5[k] <= level_next[k];
         end
+        scale_5 <= {8'd0, v_reg[4], 4'd0} << div_reg[4];
     end
 
     // STAGE 6 PRESCALE AND SCAN
-    reg signed [35:0] scaled_next [0:15];
+    reg signed [37:0] scaled_next [0:15];
     reg [16*16-1:0]   levels_next;
     reg [4:0]         count_next;
 
     always @(*) begin
         count_next = 5'd0;
         for (k = 0; k < 16; k = k + 1) begin
-            scaled_next[k] = level_5[k] * $signed({1'b0, v_reg[5], 4'd0});
+            scaled_next[k] = level_5[k] * $signed({1'b0, scale_5});
             levels_next[16*k +: 16] = chroma_reg[5] ? level_5[k] : level_5[zigzag(k)];
             count_next = count_next + {4'd0, level_5[k] != 16'sd0};
         end
     end
 
-    reg signed [35:0] scaled_6 [0:15];
+    reg signed [37:0] scaled_6 [0:15];
     reg [16*16-1:0]   levels_6;
     reg [4:0]         total_6;
 
@@ -249,8 +253,8 @@ module gv_tq_dc #(
     end
 
     // STAGE 7 INVERSE FIRST PASS
-    reg signed [35:0] inv_next [0:15];
-    reg signed [35:0] inv [0:3];
+    reg signed [37:0] inv_next [0:15];
+    reg signed [37:0] inv [0:3];
 
     always @(*) begin
         for (row = 0; row < 4; row = row + 1) begin
@@ -271,7 +275,7 @@ module gv_tq_dc #(
         end
     end
 
-    reg signed [35:0] inv_7 [0:15];
+    reg signed [37:0] inv_7 [0:15];
     reg [16*16-1:0]   levels_7;
     reg [4:0]         total_7;
 
@@ -284,9 +288,9 @@ module gv_tq_dc #(
     end
 
     // STAGE 8 INVERSE SECOND PASS AND SHIFT
-    reg signed [35:0] product [0:15];
-    reg signed [35:0] result;
-    reg signed [35:0] invc [0:3];
+    reg signed [37:0] product [0:15];
+    reg signed [37:0] result;
+    reg signed [37:0] invc [0:3];
     reg [16*16-1:0]   deq_next;
     reg               range_next;
 
@@ -303,21 +307,19 @@ module gv_tq_dc #(
         end
         if (chroma_reg[7]) begin
             for (k = 0; k < 16; k = k + 1) begin
-                product[k] = (k < 4) ? inv_7[k] : 36'sd0;
+                product[k] = (k < 4) ? inv_7[k] : 38'sd0;
             end
         end
 
         range_next = 1'b0;
         for (k = 0; k < 16; k = k + 1) begin
             if (chroma_reg[7]) begin
-                result = (product[k] <<< div_reg[7]) >>> 5;
-            end else if (div_reg[7] >= 4'd6) begin
-                result = product[k] <<< (div_reg[7] - 4'd6);
+                result = product[k] >>> 5;
             end else begin
-                result = (product[k] + (36'sd1 <<< (4'd5 - div_reg[7]))) >>> (4'd6 - div_reg[7]);
+                result = (product[k] + 38'sd32) >>> 6;
             end
             deq_next[16*k +: 16] = result[15:0];
-            range_next = range_next | (result > 36'sd32767) | (result < -36'sd32768);
+            range_next = range_next | (result > 38'sd32767) | (result < -38'sd32768);
         end
     end
 
