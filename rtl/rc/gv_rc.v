@@ -56,6 +56,7 @@ module gv_rc #(
     localparam [2:0] S_UPD1 = 3'd2;
     localparam [2:0] S_UPD2 = 3'd3;
     localparam [2:0] S_UPD3 = 3'd4;
+    localparam [2:0] S_UPD4 = 3'd5;
 
     localparam [5:0] QP_TOP = 6'd51;
 
@@ -93,6 +94,8 @@ module gv_rc #(
     reg             work_intra_reg;
     reg  [2:0]      state_reg;
     reg  [31:0]     new_full_reg;
+    reg  [31:0]     bucket_reg;
+    reg  [6:0]      zone_ge_reg;
     reg  [2:0]      zone_reg;
 
     function [7:0] clip3;
@@ -164,13 +167,18 @@ module gv_rc #(
     wire        up_neg    = up_sum[34];
     wire        up_over   = !up_neg && (up_sum[33:0] > {2'd0, up_bucket});
 
+    // BUCKET ZONE
+    // The fullness is compared with the eighths of the bucket in one state and counted in the next
     wire [34:0] f8 = {new_full_reg, 3'd0};
-    wire [34:0] b1 = {3'd0, up_bucket};
-    wire [34:0] b2 = {2'd0, up_bucket, 1'b0};
-    wire [34:0] b4 = {1'd0, up_bucket, 2'd0};
-    wire [34:0] b8 = {up_bucket, 3'd0};
-    wire [2:0]  zone = {2'd0, f8 >= b1} + {2'd0, f8 >= b2} + {2'd0, f8 >= (b2 + b1)} + {2'd0, f8 >= b4} +
-                       {2'd0, f8 >= (b4 + b1)} + {2'd0, f8 >= (b4 + b2)} + {2'd0, f8 >= (b8 - b1)};
+    wire [34:0] b1 = {3'd0, bucket_reg};
+    wire [34:0] b2 = {2'd0, bucket_reg, 1'b0};
+    wire [34:0] b4 = {1'd0, bucket_reg, 2'd0};
+    wire [34:0] b8 = {bucket_reg, 3'd0};
+    wire [6:0]  zone_ge = {f8 >= (b8 - b1), f8 >= (b4 + b2), f8 >= (b4 + b1), f8 >= b4,
+                           f8 >= (b2 + b1), f8 >= b2, f8 >= b1};
+    wire [2:0]  zone = {2'd0, zone_ge_reg[0]} + {2'd0, zone_ge_reg[1]} + {2'd0, zone_ge_reg[2]} +
+                       {2'd0, zone_ge_reg[3]} + {2'd0, zone_ge_reg[4]} + {2'd0, zone_ge_reg[5]} +
+                       {2'd0, zone_ge_reg[6]};
 
     reg  [7:0] delta;
 
@@ -256,15 +264,21 @@ module gv_rc #(
                     end else begin
                         new_full_reg <= up_sum[31:0];
                     end
-                    state_reg <= S_UPD2;
+                    bucket_reg <= up_bucket;
+                    state_reg  <= S_UPD2;
                 end
 
                 S_UPD2: begin
-                    zone_reg  <= zone;
-                    state_reg <= S_UPD3;
+                    zone_ge_reg <= zone_ge;
+                    state_reg   <= S_UPD3;
                 end
 
                 S_UPD3: begin
+                    zone_reg  <= zone;
+                    state_reg <= S_UPD4;
+                end
+
+                S_UPD4: begin
                     if (slot_cbr_reg[work_slot_reg] && init_pad[upd_idx]) begin
                         full_reg[upd_idx] <= new_full_reg;
                         base_reg[upd_idx] <= new_base;
