@@ -108,23 +108,50 @@ module gv_md_pred #(
     assign skip_chroma_row   = smc_chroma_row;
     assign skip_chroma_data  = smc_chroma_data;
 
-    // Distortion of skip rows as they arrive
+    // SKIP DISTORTION
+    // The absolute differences of a row are registered, and their squares are summed in the next cycle. The
+    // sums are final in the cycle that skip_done is asserted, which comes two cycles after the last row.
+    reg [127:0] row_diff_l;
+    reg [127:0] row_diff_c;
+    reg [127:0] diff_l_reg;
+    reg [127:0] diff_c_reg;
+    reg         diff_l_valid_reg;
+    reg         diff_c_valid_reg;
+    reg [8:0]   row_diff;
+
+    always @* begin
+        for (k = 0; k < 16; k = k + 1) begin
+            row_diff = {1'b0, src_y[8*(16*smc_luma_row + k) +: 8]} - {1'b0, smc_luma_data[8*k +: 8]};
+            row_diff_l[8*k +: 8] = row_diff[8] ? -row_diff[7:0] : row_diff[7:0];
+            row_diff = {1'b0, src_c[512*k[0] + 8*(8*smc_chroma_row + k/2) +: 8]} - {1'b0, smc_chroma_data[8*k +: 8]};
+            row_diff_c[8*k +: 8] = row_diff[8] ? -row_diff[7:0] : row_diff[7:0];
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            diff_l_valid_reg <= 1'b0;
+            diff_c_valid_reg <= 1'b0;
+        end else begin
+            diff_l_valid_reg <= skip_luma_valid;
+            diff_c_valid_reg <= skip_chroma_valid;
+        end
+        diff_l_reg <= row_diff_l;
+        diff_c_reg <= row_diff_c;
+    end
+
     reg [19:0] row_ssd_l;
     reg [19:0] row_ssd_c;
-    reg signed [9:0] row_diff;
-    reg signed [19:0] row_square;     // the square must be formed signed, then summed as unsigned
+    reg [15:0] row_square;
 
     always @* begin
         row_ssd_l = 20'd0;
         row_ssd_c = 20'd0;
         for (k = 0; k < 16; k = k + 1) begin
-            row_diff = $signed({2'd0, src_y[8*(16*smc_luma_row + k) +: 8]}) - $signed({2'd0, smc_luma_data[8*k +: 8]});
-            row_square = row_diff * row_diff;
-            row_ssd_l = row_ssd_l + row_square;
-            row_diff = $signed({2'd0, src_c[512*k[0] + 8*(8*smc_chroma_row + k/2) +: 8]}) -
-                       $signed({2'd0, smc_chroma_data[8*k +: 8]});
-            row_square = row_diff * row_diff;
-            row_ssd_c = row_ssd_c + row_square;
+            row_square = diff_l_reg[8*k +: 8] * diff_l_reg[8*k +: 8];
+            row_ssd_l  = row_ssd_l + {4'd0, row_square};
+            row_square = diff_c_reg[8*k +: 8] * diff_c_reg[8*k +: 8];
+            row_ssd_c  = row_ssd_c + {4'd0, row_square};
         end
     end
 
@@ -142,10 +169,10 @@ module gv_md_pred #(
             skip_ssd_l <= 25'd0;
             skip_ssd_c <= 24'd0;
         end
-        if (skip_luma_valid) begin
+        if (diff_l_valid_reg) begin
             skip_ssd_l <= skip_ssd_l + {5'd0, row_ssd_l};
         end
-        if (skip_chroma_valid) begin
+        if (diff_c_valid_reg) begin
             skip_ssd_c <= skip_ssd_c + {4'd0, row_ssd_c};
         end
 
