@@ -267,6 +267,12 @@ module gv_tq_dc #(
             inv_next[4*row+2] = inv[2] - inv[3];
             inv_next[4*row+3] = inv[2] + inv[3];
         end
+
+        // The rounding of the last stage is added to the first row, which enters every output with a plus sign
+        for (k = 0; k < 4; k = k + 1) begin
+            inv_next[k] = inv_next[k] + 38'sd32;
+        end
+
         if (chroma_reg[6]) begin
             inv_next[0] = scaled_6[0] + scaled_6[1] + scaled_6[2] + scaled_6[3];
             inv_next[1] = scaled_6[0] - scaled_6[1] + scaled_6[2] - scaled_6[3];
@@ -316,7 +322,7 @@ module gv_tq_dc #(
             if (chroma_reg[7]) begin
                 result = product[k] >>> 5;
             end else begin
-                result = (product[k] + 38'sd32) >>> 6;
+                result = product[k] >>> 6;
             end
             deq_next[16*k +: 16] = result[15:0];
             range_next = range_next | (result > 38'sd32767) | (result < -38'sd32768);
