@@ -312,11 +312,13 @@ module gv_intra16 (
         end
     end
 
-    // Rows 0 to 2 of each band wait here for the fourth
-    reg [16*9-1:0] diff_buf [0:2][0:3];
+    // The rows of a band are registered, and the band enters the SATD a cycle after its fourth row, to keep
+    // the prediction and the difference out of the transform's first stage. The next band's first row is
+    // written a cycle later, so the buffer still holds the band then.
+    reg [16*9-1:0] diff_buf [0:3][0:3];
 
     always @(posedge clk) begin
-        if (row_fire && row_reg[1:0] != 2'd3) begin
+        if (row_fire) begin
             for (m = 0; m < 4; m = m + 1) begin
                 diff_buf[row_reg[1:0]][m] <= diff_now[m];
             end
@@ -331,10 +333,9 @@ module gv_intra16 (
     always @(*) begin
         for (m = 0; m < 4; m = m + 1) begin
             for (n = 0; n < 4; n = n + 1) begin
-                for (k = 0; k < 3; k = k + 1) begin
+                for (k = 0; k < 4; k = k + 1) begin
                     block_diff[4*m+n][36*k +: 36] = diff_buf[k][m][36*n +: 36];
                 end
-                block_diff[4*m+n][108 +: 36] = diff_now[m][36*n +: 36];
             end
         end
     end
@@ -349,16 +350,16 @@ module gv_intra16 (
         end
     endgenerate
 
-    reg [3:1] band_valid_reg;
-    reg [3:1] band_chroma_reg;
+    reg [4:1] band_valid_reg;
+    reg [4:1] band_chroma_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            band_valid_reg <= 3'd0;
+            band_valid_reg <= 4'd0;
         end else begin
-            band_valid_reg <= {band_valid_reg[2:1], band_fire};
+            band_valid_reg <= {band_valid_reg[3:1], band_fire};
         end
-        band_chroma_reg <= {band_chroma_reg[2:1], row_chroma};
+        band_chroma_reg <= {band_chroma_reg[3:1], row_chroma};
     end
 
     // ACCUMULATION
@@ -378,9 +379,9 @@ module gv_intra16 (
             if (state_reg == ST_SETUP1) begin
                 luma_sum_reg[m]   <= 19'd0;
                 chroma_sum_reg[m] <= 19'd0;
-            end else if (band_valid_reg[3] && band_chroma_reg[3]) begin
+            end else if (band_valid_reg[4] && band_chroma_reg[4]) begin
                 chroma_sum_reg[m] <= chroma_sum_reg[m] + band_sum[m];
-            end else if (band_valid_reg[3]) begin
+            end else if (band_valid_reg[4]) begin
                 luma_sum_reg[m] <= luma_sum_reg[m] + band_sum[m];
             end
         end
