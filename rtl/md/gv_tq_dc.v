@@ -238,6 +238,11 @@ module gv_tq_dc #(
             levels_next[16*k +: 16] = chroma_reg[5] ? level_5[k] : level_5[zigzag(k)];
             count_next = count_next + {4'd0, level_5[k] != 16'sd0};
         end
+
+        // The luma rounding of the last stage rides on the first term, which enters every output with a plus sign
+        if (!chroma_reg[5]) begin
+            scaled_next[0] = scaled_next[0] + 38'sd32;
+        end
     end
 
     reg signed [37:0] scaled_6 [0:15];
@@ -252,9 +257,12 @@ module gv_tq_dc #(
         total_6  <= count_next;
     end
 
-    // STAGE 7 INVERSE FIRST PASS
+    // STAGE 7 INVERSE FIRST PASS AND FIRST COLUMN LEVEL
+    // Entries 4 * col to 4 * col + 3 hold the sums and differences of rows 0 and 1 and of rows 2 and 3.
+    // In chroma mode entry 4 * k holds output k.
     reg signed [37:0] inv_next [0:15];
     reg signed [37:0] inv [0:3];
+    reg signed [37:0] row_out [0:15];
 
     always @(*) begin
         for (row = 0; row < 4; row = row + 1) begin
@@ -262,22 +270,27 @@ module gv_tq_dc #(
             inv[1] = scaled_6[4*row+2] + scaled_6[4*row+3];
             inv[2] = scaled_6[4*row] - scaled_6[4*row+1];
             inv[3] = scaled_6[4*row+2] - scaled_6[4*row+3];
-            inv_next[4*row]   = inv[0] + inv[1];
-            inv_next[4*row+1] = inv[0] - inv[1];
-            inv_next[4*row+2] = inv[2] - inv[3];
-            inv_next[4*row+3] = inv[2] + inv[3];
+            row_out[4*row]   = inv[0] + inv[1];
+            row_out[4*row+1] = inv[0] - inv[1];
+            row_out[4*row+2] = inv[2] - inv[3];
+            row_out[4*row+3] = inv[2] + inv[3];
         end
 
-        // The rounding of the last stage is added to the first row, which enters every output with a plus sign
-        for (k = 0; k < 4; k = k + 1) begin
-            inv_next[k] = inv_next[k] + 38'sd32;
+        for (col = 0; col < 4; col = col + 1) begin
+            inv_next[4*col]   = row_out[col] + row_out[col+4];
+            inv_next[4*col+1] = row_out[col+8] + row_out[col+12];
+            inv_next[4*col+2] = row_out[col] - row_out[col+4];
+            inv_next[4*col+3] = row_out[col+8] - row_out[col+12];
         end
 
         if (chroma_reg[6]) begin
-            inv_next[0] = scaled_6[0] + scaled_6[1] + scaled_6[2] + scaled_6[3];
-            inv_next[1] = scaled_6[0] - scaled_6[1] + scaled_6[2] - scaled_6[3];
-            inv_next[2] = scaled_6[0] + scaled_6[1] - scaled_6[2] - scaled_6[3];
-            inv_next[3] = scaled_6[0] - scaled_6[1] - scaled_6[2] + scaled_6[3];
+            for (k = 0; k < 16; k = k + 1) begin
+                inv_next[k] = 38'sd0;
+            end
+            inv_next[0]  = scaled_6[0] + scaled_6[1] + scaled_6[2] + scaled_6[3];
+            inv_next[4]  = scaled_6[0] - scaled_6[1] + scaled_6[2] - scaled_6[3];
+            inv_next[8]  = scaled_6[0] + scaled_6[1] - scaled_6[2] - scaled_6[3];
+            inv_next[12] = scaled_6[0] - scaled_6[1] - scaled_6[2] + scaled_6[3];
         end
     end
 
@@ -293,28 +306,27 @@ module gv_tq_dc #(
         total_7  <= total_6;
     end
 
-    // STAGE 8 INVERSE SECOND PASS AND SHIFT
+    // STAGE 8 SECOND COLUMN LEVEL AND SHIFT
     reg signed [37:0] product [0:15];
     reg signed [37:0] result;
-    reg signed [37:0] invc [0:3];
     reg [16*16-1:0]   deq_next;
     reg               range_next;
 
     always @(*) begin
         for (col = 0; col < 4; col = col + 1) begin
-            invc[0] = inv_7[col] + inv_7[col+4];
-            invc[1] = inv_7[col+8] + inv_7[col+12];
-            invc[2] = inv_7[col] - inv_7[col+4];
-            invc[3] = inv_7[col+8] - inv_7[col+12];
-            product[col]    = invc[0] + invc[1];
-            product[col+4]  = invc[0] - invc[1];
-            product[col+8]  = invc[2] - invc[3];
-            product[col+12] = invc[2] + invc[3];
+            product[col]    = inv_7[4*col] + inv_7[4*col+1];
+            product[col+4]  = inv_7[4*col] - inv_7[4*col+1];
+            product[col+8]  = inv_7[4*col+2] - inv_7[4*col+3];
+            product[col+12] = inv_7[4*col+2] + inv_7[4*col+3];
         end
         if (chroma_reg[7]) begin
             for (k = 0; k < 16; k = k + 1) begin
-                product[k] = (k < 4) ? inv_7[k] : 38'sd0;
+                product[k] = 38'sd0;
             end
+            product[0] = inv_7[0];
+            product[1] = inv_7[4];
+            product[2] = inv_7[8];
+            product[3] = inv_7[12];
         end
 
         range_next = 1'b0;
