@@ -1219,27 +1219,30 @@ built, and weaknesses found by probes, reviews or reasoning.
   frame from its first source read to the host's pop, so the figure is per
   frame, not steady state.
 * Synthesis of the default build at the slow corner (``make synth``) gives
-  1,079,013 cells, 205,561 of them registers, and an area of 157,892 um2.
-  It meets the 2.604 ns clock with 48 ps to spare by the synthesis
-  estimate, short of the 260 ps (a tenth of the period) we aim at for
-  layout. The estimate's path report, which ``make synth`` does not print,
-  puts the four worst register paths in the control unit and MD:
+  1,161,833 cells, 236,968 of them registers, and an area of 204,194 um2.
+  It misses the 2.604 ns clock by 55 ps by the synthesis estimate, against
+  the 260 ps (a tenth of the period) we aim at for layout. The timing of the
+  whole design puts the worst path in MD's CAVLC length estimate, from
+  ``level_4`` to ``lower_sum_5`` in ``u_rate.g_lane[1].u_len``, where the
+  lower half of the suffixLength chain over eight levels takes one cycle.
+  The estimate's path report, which ``make synth`` does not print, lists
+  these register paths as the four worst:
 
-  - ``u_ctrl.cpl_slot_reg`` to ``cnt_bytes_reg`` of stream 8, 48 ps,
-    38 cells,
-  - ``u_ctrl.cpl_slot_reg`` to ``cnt_bytes_reg`` of stream 6, 73 ps,
-    38 cells,
-  - ``u_md.u_code.u_tq.u_dc.div_reg`` to ``range_8``, 74 ps, 40 cells,
-  - ``u_ctrl.cpl_slot_reg`` to another bit of the same counter, 98 ps.
+  - ``u_ctrl.cpl_bytes_reg`` to ``cnt_bytes_reg`` of stream 8, 3 ps,
+  - ``u_ctrl.cpl_bytes_reg`` to ``cnt_bytes_reg`` of stream 13, 6 ps,
+  - ``g_inter.u_ime.frame_qp`` to ``early_skip_reg``, 9 ps,
+  - ``u_md.u_code.u_tq.u_dc.chroma_reg`` to ``inv_7``, 12 ps.
 
-  These move by some 50 ps from one synthesis to the next when unrelated
-  text changes, and rate control's zone selection and MD's skip SSD have
-  also been among them. The estimate shows four paths of each kind, so
-  paths of the front end with less than 260 ps may remain. Timed without the buffers that layout
-  adds to nets of high fan-out, the fetch unit's reader-pointer search
-  (from ``ptr_reg`` to the window fill start in ``u_rd``) is the worst path
-  of the design, so it needs a look after placement. Place and route
-  (``make pnr``) is not built.
+  Synthesis spends the time that a path has to spare on area, so a small
+  slack marks a path that was built just fast enough, not a deep one. The
+  byte counter's path, for example, starts at a register and holds a
+  32-bit ripple adder. The figures move by some 50 ps from one synthesis
+  to the next when unrelated text changes. The estimate shows four paths
+  of each kind, so other paths with less than 260 ps remain. Timed without
+  the buffers that layout adds to nets of high fan-out, the fetch unit's
+  reader-pointer search (from ``ptr_reg`` to the window fill start in
+  ``u_rd``) is the worst path of the design, so it needs a look after
+  placement. Place and route (``make pnr``) is not built.
 * reg_basic on the synthesized netlist (``make gls``) did not finish. The
   run was stopped by hand after 52 minutes, 33 of them on the processor,
   at 10 GB of memory, on a machine shared with other jobs. The simulator

@@ -65,13 +65,10 @@ and `make pruning` run outside CI.
 
 What works, each figure with the make target that measured it:
 
-- Synthesis of the default build at the slow corner, with every array over
-  4,096 bits built from the platform's memory macros (`make synth`):
-  1,165,770 cells, 235,255 of them registers, 143 register-file macros, area
-  203,909 um2, and the 2.604 ns clock met with 48 ps to spare by the
-  synthesis estimate. The synthesized netlist leaves reset from unknown
-  values with every control output known and reads its ID and CAPS
-  registers back (`make gls_reset`).
+- Synthesis of the default build at the slow corner builds every array over
+  4,096 bits from the platform's memory macros (`make synth`). The
+  synthesized netlist leaves reset from unknown values with every control
+  output known and reads its ID and CAPS registers back (`make gls_reset`).
 - One stream and several streams encode I and P frames end to end through
   the top level. Every stream that the top-level tests produce is decoded by
   ffmpeg equal to the reconstruction the encoder wrote, and ffprobe reports
@@ -122,12 +119,12 @@ Not yet measured or not met, with the reasons in the known-issues list of
   720p (worst +2.51%) and missed on smptebars at 352x288 and QP 22
   (+6.05% over exhaustive RDO, `make pruning`). The RTL's streams equal the
   model's pruned streams on the four QCIF clips at the three QPs.
-- Synthesis of the default build at the slow corner with the RAMs as black
-  boxes (`make synth`): 1,079,013 cells, 205,561 of them registers, area
-  157,892 um2, and the 2.604 ns clock met with 48 ps to spare by the
-  synthesis estimate, short of the 260 ps aimed at for layout. The worst
-  path runs from the control unit's completion slot into a stream's byte
-  counter.
+- Synthesis of the default build at the slow corner with the RAMs as
+  macros (`make synth`): 1,161,833 cells, 236,968 of them registers, 143
+  register-file macros, area 204,194 um2, and the 2.604 ns clock missed by
+  55 ps by the synthesis estimate, against the 260 ps of margin aimed at for
+  layout. The worst path runs through the lower half of the suffixLength
+  chain in MD's CAVLC length estimate.
 - The context table of the control unit is in flops, not RAM macros.
 - Layout: rate control, output DMA, writer and control (at 16 and at four
   streams) route clean and meet setup and hold at both corners, and their
