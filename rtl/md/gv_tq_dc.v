@@ -116,9 +116,9 @@ module gv_tq_dc #(
     end
 
     reg signed [19:0] pass_2 [0:15];
-    reg        [3:0]  div_reg [2:7];
+    reg        [3:0]  div_reg [2:4];
     reg        [13:0] mf_reg [2:3];
-    reg        [4:0]  v_reg [2:5];
+    reg        [4:0]  v_reg [2:4];
     reg        [21:0] offset_reg [2:4];
 
     always @(posedge clk) begin
@@ -129,11 +129,11 @@ module gv_tq_dc #(
         mf_reg[2]     <= param_mf;
         v_reg[2]      <= param_v;
         offset_reg[2] <= param_offset;
-        for (k = 3; k <= 7; k = k + 1) begin
+        for (k = 3; k <= 4; k = k + 1) begin
             div_reg[k] <= div_reg[k-1];
         end
         mf_reg[3] <= mf_reg[2];
-        for (k = 3; k <= 5; k = k + 1) begin
+        for (k = 3; k <= 4; k = k + 1) begin
             v_reg[k] <= v_reg[k-1];
         end
         for (k = 3; k <= 4; k = k + 1) begin
@@ -214,29 +214,38 @@ module gv_tq_dc #(
         end
     end
 
+    // The scale already holds the factor 2^(QP / 6) of the dequantization. It passes through the linear inverse
+    // transform, so the last stage shifts by a constant, and QP / 6 is at most 8, so the scale fits 17 bits.
     reg signed [15:0] level_5 [0:15];
+    reg        [16:0] scale_5;
 
     always @(posedge clk) begin
         for (k = 0; k < 16; k = k + 1) begin
             level_5[k] <= level_next[k];
         end
+        scale_5 <= {8'd0, v_reg[4], 4'd0} << div_reg[4];
     end
 
     // STAGE 6 PRESCALE AND SCAN
-    reg signed [35:0] scaled_next [0:15];
+    reg signed [37:0] scaled_next [0:15];
     reg [16*16-1:0]   levels_next;
     reg [4:0]         count_next;
 
     always @(*) begin
         count_next = 5'd0;
         for (k = 0; k < 16; k = k + 1) begin
-            scaled_next[k] = level_5[k] * $signed({1'b0, v_reg[5], 4'd0});
+            scaled_next[k] = level_5[k] * $signed({1'b0, scale_5});
             levels_next[16*k +: 16] = chroma_reg[5] ? level_5[k] : level_5[zigzag(k)];
             count_next = count_next + {4'd0, level_5[k] != 16'sd0};
         end
+
+        // The luma rounding of the last stage rides on the first term, which enters every output with a plus sign
+        if (!chroma_reg[5]) begin
+            scaled_next[0] = scaled_next[0] + 38'sd32;
+        end
     end
 
-    reg signed [35:0] scaled_6 [0:15];
+    reg signed [37:0] scaled_6 [0:15];
     reg [16*16-1:0]   levels_6;
     reg [4:0]         total_6;
 
@@ -248,9 +257,12 @@ module gv_tq_dc #(
         total_6  <= count_next;
     end
 
-    // STAGE 7 INVERSE FIRST PASS
-    reg signed [35:0] inv_next [0:15];
-    reg signed [35:0] inv [0:3];
+    // STAGE 7 INVERSE FIRST PASS AND FIRST COLUMN LEVEL
+    // Entries 4 * col to 4 * col + 3 hold the sums and differences of rows 0 and 1 and of rows 2 and 3.
+    // In chroma mode entry 4 * k holds output k.
+    reg signed [37:0] inv_next [0:15];
+    reg signed [37:0] inv [0:3];
+    reg signed [37:0] row_out [0:15];
 
     always @(*) begin
         for (row = 0; row < 4; row = row + 1) begin
@@ -258,20 +270,31 @@ module gv_tq_dc #(
             inv[1] = scaled_6[4*row+2] + scaled_6[4*row+3];
             inv[2] = scaled_6[4*row] - scaled_6[4*row+1];
             inv[3] = scaled_6[4*row+2] - scaled_6[4*row+3];
-            inv_next[4*row]   = inv[0] + inv[1];
-            inv_next[4*row+1] = inv[0] - inv[1];
-            inv_next[4*row+2] = inv[2] - inv[3];
-            inv_next[4*row+3] = inv[2] + inv[3];
+            row_out[4*row]   = inv[0] + inv[1];
+            row_out[4*row+1] = inv[0] - inv[1];
+            row_out[4*row+2] = inv[2] - inv[3];
+            row_out[4*row+3] = inv[2] + inv[3];
         end
+
+        for (col = 0; col < 4; col = col + 1) begin
+            inv_next[4*col]   = row_out[col] + row_out[col+4];
+            inv_next[4*col+1] = row_out[col+8] + row_out[col+12];
+            inv_next[4*col+2] = row_out[col] - row_out[col+4];
+            inv_next[4*col+3] = row_out[col+8] - row_out[col+12];
+        end
+
         if (chroma_reg[6]) begin
-            inv_next[0] = scaled_6[0] + scaled_6[1] + scaled_6[2] + scaled_6[3];
-            inv_next[1] = scaled_6[0] - scaled_6[1] + scaled_6[2] - scaled_6[3];
-            inv_next[2] = scaled_6[0] + scaled_6[1] - scaled_6[2] - scaled_6[3];
-            inv_next[3] = scaled_6[0] - scaled_6[1] - scaled_6[2] + scaled_6[3];
+            for (k = 0; k < 16; k = k + 1) begin
+                inv_next[k] = 38'sd0;
+            end
+            inv_next[0]  = scaled_6[0] + scaled_6[1] + scaled_6[2] + scaled_6[3];
+            inv_next[4]  = scaled_6[0] - scaled_6[1] + scaled_6[2] - scaled_6[3];
+            inv_next[8]  = scaled_6[0] + scaled_6[1] - scaled_6[2] - scaled_6[3];
+            inv_next[12] = scaled_6[0] - scaled_6[1] - scaled_6[2] + scaled_6[3];
         end
     end
 
-    reg signed [35:0] inv_7 [0:15];
+    reg signed [37:0] inv_7 [0:15];
     reg [16*16-1:0]   levels_7;
     reg [4:0]         total_7;
 
@@ -283,41 +306,38 @@ module gv_tq_dc #(
         total_7  <= total_6;
     end
 
-    // STAGE 8 INVERSE SECOND PASS AND SHIFT
-    reg signed [35:0] product [0:15];
-    reg signed [35:0] result;
-    reg signed [35:0] invc [0:3];
+    // STAGE 8 SECOND COLUMN LEVEL AND SHIFT
+    reg signed [37:0] product [0:15];
+    reg signed [37:0] result;
     reg [16*16-1:0]   deq_next;
     reg               range_next;
 
     always @(*) begin
         for (col = 0; col < 4; col = col + 1) begin
-            invc[0] = inv_7[col] + inv_7[col+4];
-            invc[1] = inv_7[col+8] + inv_7[col+12];
-            invc[2] = inv_7[col] - inv_7[col+4];
-            invc[3] = inv_7[col+8] - inv_7[col+12];
-            product[col]    = invc[0] + invc[1];
-            product[col+4]  = invc[0] - invc[1];
-            product[col+8]  = invc[2] - invc[3];
-            product[col+12] = invc[2] + invc[3];
+            product[col]    = inv_7[4*col] + inv_7[4*col+1];
+            product[col+4]  = inv_7[4*col] - inv_7[4*col+1];
+            product[col+8]  = inv_7[4*col+2] - inv_7[4*col+3];
+            product[col+12] = inv_7[4*col+2] + inv_7[4*col+3];
         end
         if (chroma_reg[7]) begin
             for (k = 0; k < 16; k = k + 1) begin
-                product[k] = (k < 4) ? inv_7[k] : 36'sd0;
+                product[k] = 38'sd0;
             end
+            product[0] = inv_7[0];
+            product[1] = inv_7[4];
+            product[2] = inv_7[8];
+            product[3] = inv_7[12];
         end
 
         range_next = 1'b0;
         for (k = 0; k < 16; k = k + 1) begin
             if (chroma_reg[7]) begin
-                result = (product[k] <<< div_reg[7]) >>> 5;
-            end else if (div_reg[7] >= 4'd6) begin
-                result = product[k] <<< (div_reg[7] - 4'd6);
+                result = product[k] >>> 5;
             end else begin
-                result = (product[k] + (36'sd1 <<< (4'd5 - div_reg[7]))) >>> (4'd6 - div_reg[7]);
+                result = product[k] >>> 6;
             end
             deq_next[16*k +: 16] = result[15:0];
-            range_next = range_next | (result > 36'sd32767) | (result < -36'sd32768);
+            range_next = range_next | (result > 38'sd32767) | (result < -38'sd32768);
         end
     end
 
