@@ -185,24 +185,27 @@ VL_TOP     := $(VL_SIM) --build-jobs $(JOBS) --filelist {filelist} --top {top} -
 VLARGS_fetch_intra := --vflag=-GINTER=0
 VLARGS_md_intra    := --vflag=-GINTER_ENABLE=0
 VLARGS_ctrl_single := --vflag=+define+GV_TB_SINGLE
-COV_TOP_TESTS = $(shell python3 dv/scripts/run_top.py --list regression)
-COV_TOP_DATA  = $(foreach t,$(COV_TOP_TESTS),$(COV)/top/$(t)_s$(SEED)/coverage.dat)
+COV_BUILDS    := default intra single
+cov_top_tests = $(shell python3 dv/scripts/run_top.py --list regression --list-build $(1))
+cov_top_data  = $(foreach t,$(call cov_top_tests,$(1)),$(COV)/top/$(t)_s$(SEED)/coverage.dat)
+COV_TOP_DATA  = $(foreach b,$(COV_BUILDS),$(call cov_top_data,$(b)))
 comma := ,
-cov_units = $(subst $(eval) ,$(comma),$(foreach u,$(1),$(COV)/unit/$(u).dat))
+cov_list = $(subst $(eval) ,$(comma),$(strip $(1)))
 # The control unit's testbench hangs in Verilator (a known issue), so it and its single-stream
-# variant stay out, and with them the only run of the single-stream build.
+# variant stay out.
 COV_UNIT_KNOWN    := ctrl ctrl_single
 COV_UNIT_RUNS     := $(filter-out $(COV_UNIT_KNOWN),$(UNIT_RUNS))
-# unit runs per build: the intra-only build takes the intra variants and has no top-level test yet, so
-# its figures are printed without failing the run while the control unit has no data
+# unit runs per build: the intra-only build takes the intra variants, and the single-stream build
+# only the units without a stream-count parameter, since ODMA and RC run with their own count
 COV_UNITS_default := $(filter-out $(COV_UNIT_KNOWN),$(UNIT_TESTS))
 COV_UNITS_intra   := $(filter-out fetch md ime fme interp $(COV_UNIT_KNOWN),$(UNIT_TESTS)) fetch_intra md_intra
+COV_UNITS_single  := $(filter-out odma rc $(COV_UNIT_KNOWN),$(UNIT_TESTS))
+cov_build = '$(1)=$(FLIST_$(1))=$(call cov_list,$(foreach u,$(COV_UNITS_$(1)),$(COV)/unit/$(u).dat) $(call cov_top_data,$(1)))'
 
 coverage: $(foreach u,$(COV_UNIT_RUNS),$(COV)/unit/$(u).dat)
 	SIM_RUN='$(VL_TOP)' python3 dv/scripts/run_top.py --suite regression --model-build --jobs $(JOBS) --build-dir $(COV)/top
 	python3 dv/scripts/coverage.py --out $(COV)/report \
-	  --build 'default=$(FLIST_default)=$(call cov_units,$(COV_UNITS_default)),$(subst $(eval) ,$(comma),$(COV_TOP_DATA))' \
-	  --build 'intra=$(FLIST_intra)=$(call cov_units,$(COV_UNITS_intra))' --report-only intra \
+	  $(foreach b,$(COV_BUILDS),--build $(call cov_build,$(b))) \
 	  --cover-data $(COV_TOP_DATA)
 
 $(COV)/unit/%.dat: FORCE

@@ -296,10 +296,14 @@ def main():
     parser.add_argument("--jobs", type=int, default=1, help="tests run side by side")
     parser.add_argument("--list", choices=["all", "regression", "known"],
                         help="print test names and exit")
+    parser.add_argument("--list-build", choices=sorted(BUILDS),
+                        help="with --list, only the tests of this build")
     args = parser.parse_args()
     if args.list:
         for name, test in load_tests().items():
             known = "known_issue" in test
+            if args.list_build and test.get("build", "default") != args.list_build:
+                continue
             if args.list == "all" or ("suite" not in test and (args.list == "known") == known):
                 print(name)
         return 0
