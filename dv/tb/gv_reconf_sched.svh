@@ -29,7 +29,7 @@ class gv_reconf_sched;
     int           drain_min[int];
     int           drain_max[int];
     int           gap_max[int];
-    semaphore     lock[int];
+    std::semaphore lock[int];
     gv_stream_cfg cfg[int];
     gv_job        jobs[int][$];        // every job pushed, push order
 

@@ -558,7 +558,7 @@ class gv_venc_host;
     bit [1:0] error_next_source;  // response planted on the next job's source reads
     bit [1:0] error_next_recon;   // response planted on the next job's reconstruction writes
     event record_seen;
-    semaphore service;            // held while one record is read and popped
+    std::semaphore service;            // held while one record is read and popped
 
     // clips, one per stream
     string clip_path[int];
