@@ -22,8 +22,10 @@ SIM_TOP := poppy sim -f {filelist} --top {top} --seed {seed} --two-state=random:
 ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 ASAP7_SLOW    := $(addprefix $(ASAP7_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
 SYNTH_LIBS     = $(ASAP7_SLOW) $(addprefix $(ASAP7_LIB_DIR)/,$(addsuffix .lib,$(RAM_MACROS)))
+# Synthesis aims at 0.9 of the clock period and reports slack against the full period. Without an aim
+# the tool spends any spare time on area, which leaves no margin for layout.
 # synth_run(filelist, top, parameters, netlist, stat, log, extra)
-synth_run = gatesyn --top $(2) $(addprefix --lib ,$(SYNTH_LIBS)) --sdc syn/constraints.sdc --same-polarity --threads $(JOBS) --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' -D GV_RAM_MACROS $(7) $(3) -f $(1) -o $(4) --stat $(5) > $(6) 2>&1
+synth_run = gatesyn --top $(2) $(addprefix --lib ,$(SYNTH_LIBS)) --sdc syn/constraints.sdc --same-polarity --figures 'aim 0.9' --threads $(JOBS) --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' -D GV_RAM_MACROS $(7) $(3) -f $(1) -o $(4) --stat $(5) > $(6) 2>&1
 # synth_summary(log): the cell count, area and slack, and the worst path
 synth_summary = grep -E "FLOW-040|FLOW-046" $(1)
 
