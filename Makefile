@@ -186,7 +186,10 @@ VLARGS_fetch_intra := --vflag=-GINTER=0
 VLARGS_md_intra    := --vflag=-GINTER_ENABLE=0
 VLARGS_ctrl_single := --vflag=+define+GV_TB_SINGLE
 COV_BUILDS    := default intra single
-cov_top_tests = $(shell python3 dv/scripts/run_top.py --list regression --list-build $(1))
+# The reduced builds' own top-level tests run the random schedule, which Verilator cannot run, so
+# their figures come from unit runs alone and are printed without gating
+COV_REPORT_ONLY := intra single
+cov_top_tests = $(shell python3 dv/scripts/run_top.py --list regression --coverage --list-build $(1))
 cov_top_data  = $(foreach t,$(call cov_top_tests,$(1)),$(COV)/top/$(t)_s$(SEED)/coverage.dat)
 COV_TOP_DATA  = $(foreach b,$(COV_BUILDS),$(call cov_top_data,$(b)))
 comma := ,
@@ -203,9 +206,10 @@ COV_UNITS_single  := $(filter-out odma rc ctrl $(COV_UNIT_KNOWN),$(UNIT_TESTS)) 
 cov_build = '$(1)=$(FLIST_$(1))=$(call cov_list,$(foreach u,$(COV_UNITS_$(1)),$(COV)/unit/$(u).dat) $(call cov_top_data,$(1)))'
 
 coverage: $(foreach u,$(COV_UNIT_RUNS),$(COV)/unit/$(u).dat)
-	SIM_RUN='$(VL_TOP)' python3 dv/scripts/run_top.py --suite regression --model-build --jobs $(JOBS) --build-dir $(COV)/top
+	SIM_RUN='$(VL_TOP)' python3 dv/scripts/run_top.py --suite regression --coverage --model-build --jobs $(JOBS) --build-dir $(COV)/top
 	python3 dv/scripts/coverage.py --out $(COV)/report \
 	  $(foreach b,$(COV_BUILDS),--build $(call cov_build,$(b))) \
+	  $(foreach b,$(COV_REPORT_ONLY),--report-only $(b)) \
 	  --cover-data $(COV_TOP_DATA)
 
 $(COV)/unit/%.dat: FORCE

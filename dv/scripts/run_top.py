@@ -237,7 +237,8 @@ def run_quiet(function, args):
 def run_suite(args):
     tests = load_tests()
     names = [name for name, test in tests.items()
-             if "suite" not in test and ("known_issue" in test) == (args.suite == "known")]
+             if "suite" not in test and ("known_issue" in test) == (args.suite == "known")
+             and not (args.coverage and "no_coverage" in test)]
     make_clips({"clips": [SELFTEST_CLIP]}, ROOT / args.build_dir / "clips")
     for name in names:
         make_clips(tests[name], ROOT / args.build_dir / "clips")
@@ -296,6 +297,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=1, help="tests run side by side")
     parser.add_argument("--list", choices=["all", "regression", "known"],
                         help="print test names and exit")
+    parser.add_argument("--coverage", action="store_true",
+                        help="leave out the tests marked no_coverage, which Verilator cannot run")
     parser.add_argument("--list-build", choices=sorted(BUILDS),
                         help="with --list, only the tests of this build")
     args = parser.parse_args()
@@ -303,6 +306,8 @@ def main():
         for name, test in load_tests().items():
             known = "known_issue" in test
             if args.list_build and test.get("build", "default") != args.list_build:
+                continue
+            if args.coverage and "no_coverage" in test:
                 continue
             if args.list == "all" or ("suite" not in test and (args.list == "known") == known):
                 print(name)
