@@ -220,6 +220,11 @@ class gv_reconf_sched;
         if (!clear || stopped[stream]) return;
         lock[stream].get();
         if (gv_rng::percent(50)) wait_mid_frame(stream, 4000);
+        // Only a change of a sequence-level field makes the frame an IDR, so a resize that draws the
+        // same size and offsets does not
+        sequence_change = next.width != cfg[stream].width || next.height != cfg[stream].height ||
+                          next.level_idc != cfg[stream].level_idc ||
+                          next.cqp_offset != cfg[stream].cqp_offset;
         host.commit(stream, next, result, 0);
         cfg[stream] = next;
         if (sequence_change) idr_due[stream] = 1;
