@@ -218,7 +218,7 @@ module tb_md #(
             end
         end
         if (pred_rd_en) begin
-            if (pred_rd_buf !== in_buf && !slot_kill[frame_slot]) begin
+            if (rst_n && pred_rd_buf !== in_buf && !slot_kill[frame_slot]) begin
                 $error("prediction read from buffer %0d, token came with %0d", pred_rd_buf, in_buf);
                 errors++;
             end
