@@ -549,6 +549,21 @@ build. Testbench and checker sources are left out by
 ``dv/scripts/coverage.vlt``, which keeps their covergroups and cover
 properties.
 
+Each top-level test counts toward the build it names in
+``dv/tests/top_tests.json`` and toward no other. A unit run counts toward a
+build when the unit is elaborated there with the parameters of the run:
+
+* the default build takes every unit test except the control unit's, and
+  the default-build tests of the regression suite,
+* the intra-only build takes the unit tests of the units it contains, with
+  fetch and MD in their intra variants, and reconf_intra and
+  reconf_intra_2,
+* the single-stream build takes the unit tests of the units without a
+  stream-count parameter (all but ODMA, RC and the control unit, whose
+  testbenches set their own count), and reconf_single.
+
+Every build is gated at 90% of lines and of branches.
+
 .. list-table:: Coverage per build (``make coverage``, seed 1)
    :header-rows: 1
 
@@ -559,23 +574,22 @@ properties.
      - Result
    * - default (``rtl/gv_venc.f``, 16 streams, inter path)
      - 14 unit tests (all but the control unit's) and the 19 top-level
-       tests of the regression suite
+       tests, as the regression suite stood when it was measured
      - 4,684 of 4,739 (98.8%)
      - 4,102 of 4,175 (98.3%)
-     - passes the 90% floor
+     - passed the 90% floor. Not measured with the current suite of 31
+       default-build tests, see the open issues
    * - intra-only (``rtl/gv_venc_intra.f``, ``INTER_ENABLE`` 0)
-     - 11 unit runs, fetch and MD in their intra variants. No top-level
-       test of this build exists yet
-     - 3,411 of 3,517 (97.0%)
-     - 3,004 of 3,155 (95.2%)
-     - printed, not gated: the four control-unit files have no data, and
-       the figures cover the other files only
+     - 12 unit runs, fetch and MD in their intra variants, reconf_intra
+       and reconf_intra_2
+     - not measured
+     - not measured
+     - fails: its top-level tests crash in Verilator, see the open issues
    * - single-stream (``NUM_STREAMS`` 1)
-     - none
+     - 13 unit tests and reconf_single
      - not measured
      - not measured
-     - its only own run, the control unit's single-stream variant, hangs
-       in Verilator, and no top-level test of this build exists yet
+     - fails: reconf_single crashes in Verilator and the MD unit test fails there, see the open issues
 
 In the default build the files below 95% are ``gv_axi_wr_arb.v`` (4 of 6
 lines), ``gv_ctrl_stream.v`` (90.6% of lines, 87.8% of branches, with no
@@ -588,7 +602,10 @@ seconds with every Verilator build already made, on a machine shared with
 other jobs. The builds themselves were made step by step beforehand: the
 top-level build took 5 to 16 minutes at three compile jobs, depending on
 the load, and each unit build 1 to 4 minutes. A whole run from a clean
-tree on 8 free cores was not timed.
+tree on 8 free cores was not timed. With the current sources ``make
+coverage JOBS=5`` from a clean tree stopped after 812 seconds at the MD unit
+test, the eighth unit run, on a machine shared with other jobs. The unit
+builds run one after another, and each builds with two compile jobs.
 
 .. list-table:: Exclusions
    :header-rows: 1
@@ -1467,9 +1484,20 @@ built, and weaknesses found by probes, reviews or reasoning.
   with several streams at once, after the tokens of a stream-0 frame stop.
   The cause was not found. Its rate-control responder forks one process per
   request, and all of them drive ``rc_rsp_valid``, which races when two
-  requests are outstanding. ``make coverage`` leaves both runs out, so the
-  single-stream build, whose only own run this variant is, has no coverage
-  figure until its top-level tests exist.
+  requests are outstanding. ``make coverage`` leaves both runs out.
+* The MD unit test fails in Verilator (``make coverage``) with "prediction
+  read from buffer 1, token came with 0" at ``tb_md.sv`` line 222, since
+  MD codes three FME candidates in full. The cause was not examined. The
+  run is not left out, so ``make coverage`` fails at it, and the default
+  and single-stream builds have no figure from the current sources.
+* reconf_intra, reconf_intra_2 and reconf_single build in Verilator but
+  crash there (``free(): invalid size`` or a segmentation fault) in the
+  schedule's stop task, right after the first stream RESET has drained
+  (cycle 245,889 of reconf_intra, 21,509 of reconf_single). Declaring the
+  task's string array at task level did not help, and the cause was not
+  found. The runs leave no coverage data, so the reduced builds have no
+  figure. reconf_random_1 to _3 use the same task on the default build and
+  were not run in Verilator with the current sources.
 * e2e_reset, run in Verilator with the model comparison (``--model``),
   fails it: byte 29 of the IDR after the block reset differs from the
   model. The test does not ask for the comparison, so ``make top`` and

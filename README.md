@@ -94,10 +94,11 @@ What works, each figure with the make target that measured it:
   the three shipped builds (`make lint`), synthesis lint (`make elab`), and
   the mutant table (`make mutants`).
 
-Line and branch coverage of the default build is 98.8% of lines and 98.3% of
-branches, from the unit tests and the regression suite in Verilator
-(`make coverage`, floor 90%). The intra-only build reaches 97.0% and 95.2%
-from its unit runs, without the control unit, and is not gated.
+Line and branch coverage is gated at 90% for each of the three builds, every
+top-level test counting toward the build it names (`make coverage`). The
+default build reached 98.8% of lines and 98.3% of branches with the 19
+top-level tests of the suite at the time. The reduced builds have no figure yet, because their top-level tests crash in
+Verilator.
 
 A 1080p P frame takes 625.6 cycles per macroblock under the throughput
 memory profile (read latency 20 to 120 cycles, 10% ready backpressure),
@@ -144,7 +145,7 @@ Not yet measured or not met, with the reasons in the known-issues list of
   laid out. The table is in the synthesis and layout section of
   `doc/verification.rst` (`make pnr`).
 - A run of reg_basic on the synthesized netlist did not finish (`make gls`).
-- The control unit's testbench hangs in Verilator, so the single-stream
-  build has no coverage figure.
+- The control unit's testbench hangs in Verilator, and the MD unit test
+  fails there, so `make coverage` fails.
 
 Tools: `tools/README.rst` names the tool that runs each step.
