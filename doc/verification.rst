@@ -549,6 +549,21 @@ build. Testbench and checker sources are left out by
 ``dv/scripts/coverage.vlt``, which keeps their covergroups and cover
 properties.
 
+Each top-level test counts toward the build it names in
+``dv/tests/top_tests.json`` and toward no other. A unit run counts toward a
+build when the unit is elaborated there with the parameters of the run:
+
+* the default build takes every unit test except the control unit's, and
+  the default-build tests of the regression suite,
+* the intra-only build takes the unit tests of the units it contains, with
+  fetch and MD in their intra variants, and reconf_intra and
+  reconf_intra_2,
+* the single-stream build takes the unit tests of the units without a
+  stream-count parameter (all but ODMA, RC and the control unit, whose
+  testbenches set their own count), and reconf_single.
+
+Every build is gated at 90% of lines and of branches.
+
 .. list-table:: Coverage per build (``make coverage``, seed 1)
    :header-rows: 1
 
@@ -559,24 +574,24 @@ properties.
      - Result
    * - default (``rtl/gv_venc.f``, 16 streams, inter path)
      - 14 unit tests (all but the control unit's) and the 19 top-level
-       tests of the regression suite
+       tests, as the regression suite stood when it was measured
      - 4,684 of 4,739 (98.8%)
      - 4,102 of 4,175 (98.3%)
-     - passes the 90% floor
+     - passed the 90% floor. Not measured with the current suite of 31
+       default-build tests, see the open issues
    * - intra-only (``rtl/gv_venc_intra.f``, ``INTER_ENABLE`` 0)
-     - 11 unit runs, fetch and MD in their intra variants. No top-level
-       test of this build exists yet
-     - 3,411 of 3,517 (97.0%)
-     - 3,004 of 3,155 (95.2%)
-     - printed, not gated: the four control-unit files have no data, and
-       the figures cover the other files only
+     - 12 unit runs, fetch and MD in their intra variants, reconf_intra
+       and reconf_intra_2
+     - not measured
+     - not measured
+     - fails: its top-level tests crash in Verilator, see the open issues
    * - single-stream (``NUM_STREAMS`` 1)
-     - none
+     - 13 unit tests and reconf_single
      - not measured
      - not measured
-     - its only own run, the control unit's single-stream variant, passes
-       in Verilator, but ``make coverage`` builds no report of this build,
-       and no top-level test of it exists yet
+     - from the unit runs alone (the control unit's single-stream variant
+       and the units without a stream count), printed without gating,
+       because reconf_single crashes in Verilator
 
 In the default build the files below 95% are ``gv_axi_wr_arb.v`` (4 of 6
 lines), ``gv_ctrl_stream.v`` (90.6% of lines, 87.8% of branches, with no
@@ -589,7 +604,10 @@ seconds with every Verilator build already made, on a machine shared with
 other jobs. The builds themselves were made step by step beforehand: the
 top-level build took 5 to 16 minutes at three compile jobs, depending on
 the load, and each unit build 1 to 4 minutes. A whole run from a clean
-tree on 8 free cores was not timed.
+tree on 8 free cores was not timed. With the current sources ``make
+coverage JOBS=5`` from a clean tree stopped after 812 seconds at the MD unit
+test, the eighth unit run, on a machine shared with other jobs. The unit
+builds run one after another, and each builds with two compile jobs.
 
 .. list-table:: Exclusions
    :header-rows: 1
@@ -1471,17 +1489,23 @@ built, and weaknesses found by probes, reviews or reasoning.
   proofs lists. No unbounded proof closed on them: abc pdr ran for two to
   five minutes on each of the three without converging, and no
   strengthening invariants were written.
-* The coverage figures above were measured while the control unit's
-  testbench and its single-stream variant were left out of ``make
-  coverage``. Both now run in it, and the figures have not been measured
-  again. The single-stream run is made but its data goes into no report,
-  because ``make coverage`` reports only the default and intra-only builds.
 * In the control unit's testbench, ``frame_busy`` is set and cleared by
   blocking writes at the clock edge, and ``slot_busy`` follows it
   combinationally. Whether the control unit samples a slot as busy in the
   dispatch cycle or one cycle later therefore depends on the order in which
   the simulator runs the processes, and the two simulators can exercise
   different timings. The test passes in both.
+* reconf_intra, reconf_intra_2 and reconf_single build in Verilator but
+  crash there (``free(): invalid size`` or a segmentation fault) in the
+  schedule's stop task, right after the first stream RESET has drained
+  (cycle 245,889 of reconf_intra, 21,509 of reconf_single). Declaring the
+  task's string array at task level did not help, and the cause was not
+  found. Every test of the random schedule (reconf_random_1 to _3,
+  reconf_intra, reconf_intra_2 and reconf_single) is marked
+  ``no_coverage`` in the test list and left out of ``make coverage``. It
+  still runs in the simulator in ``make top``. The reduced builds' figures
+  therefore come from their unit runs alone and are printed without
+  gating, so the 90% floor is not shown for them.
 * e2e_reset, run in Verilator with the model comparison (``--model``),
   fails it: byte 29 of the IDR after the block reset differs from the
   model. The test does not ask for the comparison, so ``make top`` and
