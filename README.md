@@ -32,6 +32,23 @@ interrupt line.
                                                +-------------------------+
 ```
 
+## Features
+
+- Constrained Baseline streams (I and P slices, one reference frame, 4:2:0)
+  with SPS and PPS before every IDR, frame cropping and a slice byte limit.
+- Full search over +/-32 by +/-16 integer positions, half and quarter-pel
+  refinement, and exact-rate RDO on CAVLC bit counts over a shortlist of
+  three inter candidates, two Intra 16x16 modes, four Intra 4x4 modes per
+  block, two chroma modes, P_Skip and I_PCM.
+- In-loop deblocking with reference writeback, frame-level leaky-bucket
+  rate control and macroblock-level QP control with mb_qp_delta.
+- Sixteen streams with their own configuration, four job slots, completion
+  records and output ring. Configuration commits atomically at frame
+  boundaries, and a stream can be added, retargeted, forced to IDR, reset or
+  aborted while the others keep encoding.
+- Build options for an intra-only encoder (`INTER_ENABLE = 0`) and a
+  single-stream encoder (`NUM_STREAMS = 1`).
+
 ## Documents
 
 - `doc/interface.rst`: ports, registers, jobs, rings, AXI behaviour, reset.
@@ -67,45 +84,45 @@ outside CI.
 
 What works, each figure with the make target that measured it:
 
-- Synthesis of the default build at the slow corner builds every array over
-  4,096 bits from the platform's memory macros (`make synth`). The
-  synthesized netlist leaves reset from unknown values with every control
-  output known and reads its ID and CAPS registers back (`make gls_reset`).
-- One stream and several streams encode I and P frames end to end through
-  the top level. Every stream that the top-level tests produce is decoded by
-  ffmpeg equal to the reconstruction the encoder wrote, and ffprobe reports
-  Constrained Baseline (`make top`, 19 tests and the testbench self-test;
-  list and PSNR figures in `doc/verification.rst`).
-- The top-level tests e2e_qcif (an IDR and eight P frames), e2e_reconfig,
-  e2e_level31, e2e_cbr, e2e_mbrc_model, e2e_mbrc_slices and
-  e2e_prune_clips compare every
-  frame with the bit-exact reference model, bytes, reconstruction and frame
-  QP, and find no difference (`make top`). The model runs its own frame and
-  macroblock rate control alongside.
-- Reconfiguration with queued jobs, rejected configurations, ring changes,
-  ring overflow, bus errors, abort and reset under traffic at the top level
-  (`make top`). Abort drains took 234 to 314 cycles against the 4,000-cycle
-  target (`make top`, e2e_abort and e2e_abort_slices).
-- Unit testbenches of every unit (`make unit`), the reference model's own
-  self-tests with ffmpeg decodes (`make model`), Verilator -Wall and slang on
-  the three shipped builds (`make lint`), synthesis lint (`make elab`), and
-  the mutant table (`make mutants`).
-
-Line and branch coverage is gated at 90% for each of the three builds, every
-top-level test counting toward the build it names (`make coverage`). The
-default build reached 98.8% of lines and 98.3% of branches with the 19
-top-level tests of the suite at the time. The reduced builds have no figure yet, because their top-level tests crash in
-Verilator.
-
-A 1080p P frame takes 625.6 cycles per macroblock under the throughput
-memory profile (read latency 20 to 120 cycles, 10% ready backpressure),
-against the target of 720 (`make throughput`, one clip at QP 28, timed from
-the frame's first source read to the host's pop of its record).
-
-Sixteen streams of 320x240 P frames take 619.5 cycles per macroblock in
-aggregate, timed from the first source read of their P frames to the last
-record, against 720 (`make throughput`, tp_streams16). At 384 MHz that is
-about 620,000 macroblocks a second against the 489,600 required.
+- One stream and up to sixteen encode I and P frames end to end through the
+  top level, in the default, intra-only and single-stream builds. Every
+  stream the regression suite produces is decoded by ffmpeg equal to the
+  reconstruction the encoder wrote, ffprobe reports Constrained Baseline,
+  and every slice header carries its own job's configuration (`make top`,
+  34 tests and the testbench self-test; list and PSNR figures in
+  `doc/verification.rst`).
+- Seventeen of those tests compare every frame with the bit-exact reference
+  model (bytes, reconstruction, frame QP and the macroblock QPs of rate
+  control) and find no difference, among them three random schedules of
+  adds, retargets, resizes, forced IDRs, aborts, stream resets and block
+  resets over up to sixteen streams (`make top`; more seeds with
+  `make reconf_seeds`).
+- Aborts and stream resets drained within 561 cycles at the most against
+  the 4,000-cycle bound, with the other streams losing no frame (`make top`).
+- A 1080p P frame takes 619.5 cycles per macroblock, and sixteen 320x240
+  streams take 619.5 cycles per macroblock in aggregate (about 620,000
+  macroblocks a second against the 489,600 required), both against 720,
+  under the throughput memory profile of 20 to 120 cycles read latency and
+  10% ready backpressure (`make throughput`).
+- Candidate pruning costs at most 2.40% more bits than the model's
+  exhaustive RDO at equal QP, over 42 clip and QP pairs from QCIF to 720p
+  and noise, and the RTL's streams equal the model's pruned streams on the
+  QCIF clips (`make pruning`).
+- Unit testbenches of every unit (`make unit`), the model's self-tests
+  (`make model`), Verilator -Wall and slang on the three builds
+  (`make lint`), synthesis lint (`make elab`), 44 mutants of which 42 are
+  killed or proved equivalent and 2 waived (`make mutants`), and bounded
+  proofs of commit atomicity, ring room and frame progress (`make formal`).
+- Line and branch coverage in Verilator: @COVD@ (`make coverage`, floor 90%).
+- Synthesis of the default build at the slow corner with every array over
+  4,096 bits built from the platform's memory macros: @SYNTH@ (`make synth`).
+  The synthesized netlist leaves reset from unknown values with every
+  control output known and reads its ID and CAPS registers back
+  (`make gls_reset`, run on the netlist before the last timing changes).
+- Rate control, output DMA, writer and control (at 16 and at four streams)
+  are laid out on their own, route clean, meet setup and hold at both
+  corners at 384 MHz, and their routed netlists are proved equal to the RTL
+  (`make pnr`, table in `doc/verification.rst`).
 
 Stage cycles per macroblock, measured by the unit tests (`make unit`):
 
@@ -115,35 +132,22 @@ Stage cycles per macroblock, measured by the unit tests (`make unit`):
 | IME | 600 | 559 |
 | FME | 560 | 538 |
 | MD, first decision, worst and mean | 640 | 610 and 497 |
+| Writer, worst macroblock (I_PCM) | 640 | 590 |
 | DBF, between MB starts | 400 | 320 |
 
-Not yet measured or not met, with the reasons in the known-issues list of
+Not met or not built, with the reasons in the known-issues list of
 `doc/verification.rst`:
 
 - The 60-frame rate target is missed after two control laws were built and
   measured: worst frame 13.6% off its target at 180 kbit/s, 17.4% at
   240 kbit/s and 12.8% after a retarget, mean within 1.5%, every frame
   equal to the reference model (`make rate`).
-- The pruning target is met on 40 of 42 clip and QP pairs from QCIF to
-  720p (worst +2.08%) and missed on smptebars at 352x288 and QP 22
-  (+6.05% over exhaustive RDO) and testsrc2 at 352x288 and QP 28 (+3.03%,
-  `make pruning`). The RTL's streams equal the
-  model's pruned streams on the four QCIF clips at the three QPs.
-- Synthesis of the default build at the slow corner with the RAMs as
-  macros (`make synth`): 1,161,833 cells, 236,968 of them registers, 143
-  register-file macros, area 204,194 um2, and the 2.604 ns clock missed by
-  55 ps by the synthesis estimate, against the 260 ps of margin aimed at for
-  layout. The worst path runs through the lower half of the suffixLength
-  chain in MD's CAVLC length estimate.
-- The context table of the control unit is in flops, not RAM macros.
-- Layout: rate control, output DMA, writer and control (at 16 and at four
-  streams) route clean and meet setup and hold at both corners, and their
-  routed netlists are proved equal to the RTL. Deblocking does not close at
-  the register-file macro pins, and fetch, IME, FME and MD have not been
-  laid out. The table is in the synthesis and layout section of
-  `doc/verification.rst` (`make pnr`).
-- A run of reg_basic on the synthesized netlist did not finish (`make gls`).
+- Deblocking does not close in layout at the register-file macro pins after
+  two attempts, and fetch, IME, FME and MD have not been laid out.
+- reg_basic on the whole synthesized netlist did not finish (`make gls`).
 - The random reconfiguration tests crash Verilator, so the reduced builds
   get coverage figures from their unit runs only, printed without gating.
+- The control unit's context table is in flops, with the reasons and cost
+  in `doc/architecture.rst`.
 
 Tools: `tools/README.rst` names the tool that runs each step.
