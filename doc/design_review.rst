@@ -46,7 +46,10 @@ the known-issues list there.
        killed MB at the next 4x4 block boundary.
      - Abort tests measuring the drain against 4,000 cycles, one behind a
        small-slice stream and one during reference writeback (e2e_abort,
-       e2e_abort_slices). A random abort schedule is not built yet.
+       e2e_abort_slices), an abort with the stream's macroblock in mode
+       decision (e2e_abort_md), and the random schedules of aborts and
+       stream resets (reconf_random_1 to _3, reconf_intra, reconf_intra_2,
+       reconf_single). MD unit test with kills while blocks are in flight.
    * - DR-4
      - high
      - A dropped IDR left the next frame a P frame without a valid
@@ -88,7 +91,10 @@ the known-issues list there.
      - Every field that affects encoding is per-stream configuration
        committed at frame boundaries.
      - Reconfiguration test changing the threshold and the deblocking
-       offsets between pushes, compared against the model (e2e_reconfig).
+       offsets between pushes, compared against the model (e2e_reconfig),
+       and the random schedules, which commit retargets at random times,
+       mid-frame included, with every frame compared against the model and
+       every slice header checked against its own job's generation.
    * - R2-1
      - high
      - A rejected configuration let jobs pushed after it run at the old

@@ -97,8 +97,9 @@ What works, each figure with the make target that measured it:
   adds, retargets, resizes, forced IDRs, aborts, stream resets and block
   resets over up to sixteen streams (`make top`; more seeds with
   `make reconf_seeds`).
-- Aborts and stream resets drained within 561 cycles at the most against
-  the 4,000-cycle bound, with the other streams losing no frame (`make top`).
+- Every abort and stream reset of the suite drains within the 4,000-cycle
+  bound, which the tests check, and the other streams lose no frame
+  (`make top`; the longest drain measured was 561 cycles).
 - A 1080p P frame takes 619.5 cycles per macroblock, and sixteen 320x240
   streams take 619.5 cycles per macroblock in aggregate (about 620,000
   macroblocks a second against the 489,600 required), both against 720,
