@@ -1429,30 +1429,19 @@ built, and weaknesses found by probes, reviews or reasoning.
   frame from its first source read to the host's pop, so the figure is per
   frame, not steady state.
 * Synthesis of the default build at the slow corner (``make synth``) gives
-  1,161,833 cells, 236,968 of them registers, and an area of 204,194 um2.
-  It misses the 2.604 ns clock by 55 ps by the synthesis estimate, against
-  the 260 ps (a tenth of the period) we aim at for layout. The timing of the
-  whole design puts the worst path in MD's CAVLC length estimate, from
-  ``level_4`` to ``lower_sum_5`` in ``u_rate.g_lane[1].u_len``, where the
-  lower half of the suffixLength chain over eight levels takes one cycle.
-  The estimate's path report, which ``make synth`` does not print, lists
-  these register paths as the four worst:
-
-  - ``u_ctrl.cpl_bytes_reg`` to ``cnt_bytes_reg`` of stream 8, 3 ps,
-  - ``u_ctrl.cpl_bytes_reg`` to ``cnt_bytes_reg`` of stream 13, 6 ps,
-  - ``g_inter.u_ime.frame_qp`` to ``early_skip_reg``, 9 ps,
-  - ``u_md.u_code.u_tq.u_dc.chroma_reg`` to ``inv_7``, 12 ps.
-
-  Synthesis spends the time that a path has to spare on area, so a small
-  slack marks a path that was built just fast enough, not a deep one. The
-  byte counter's path, for example, starts at a register and holds a
-  32-bit ripple adder. The figures move by some 50 ps from one synthesis
-  to the next when unrelated text changes. The estimate shows four paths
-  of each kind, so other paths with less than 260 ps remain. Timed without
-  the buffers that layout adds to nets of high fan-out, the fetch unit's
+  1,170,369 cells, 236,970 of them registers, and an area of 204,887 um2,
+  and meets the 2.604 ns clock with 252 ps to spare by the synthesis
+  estimate, 8 ps short of the 260 ps (a tenth of the period) we aim at for
+  layout. Synthesis aims at 0.9 of the period, because without an aim it
+  spends any time a path has to spare on area and left 48 ps at best. The
+  latest path runs from the completion's byte count in the control unit
+  into a stream's byte counter. The figures move by some 50 ps from one
+  synthesis to the next when unrelated text changes. Timed without the
+  buffers that layout adds to nets of high fan-out, the fetch unit's
   reader-pointer search (from ``ptr_reg`` to the window fill start in
   ``u_rd``) is the worst path of the design, so it needs a look after
-  placement. Place and route (``make pnr``) is not built.
+  placement. The unit layouts in the table above were synthesized before
+  the aim was set.
 * reg_basic on the synthesized netlist (``make gls``) did not finish. The
   run was stopped by hand after 52 minutes, 33 of them on the processor,
   at 10 GB of memory, on a machine shared with other jobs. A second run
