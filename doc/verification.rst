@@ -1489,8 +1489,10 @@ built, and weaknesses found by probes, reviews or reasoning.
   schedule's stop task, right after the first stream RESET has drained
   (cycle 245,889 of reconf_intra, 21,509 of reconf_single). Declaring the
   task's string array at task level did not help, and the cause was not
-  found. Every test of the random schedule (reconf_random_1 to _3,
-  reconf_intra, reconf_intra_2 and reconf_single) is marked
+  found. e2e_stream_reset crashes there in the same way (a segmentation
+  fault after its stream reset, with nothing written to its log). Every
+  test of the random schedule (reconf_random_1 to _3, reconf_intra,
+  reconf_intra_2 and reconf_single) and e2e_stream_reset are marked
   ``no_coverage`` in the test list and left out of ``make coverage``. It
   still runs in the simulator in ``make top``. The reduced builds' figures
   therefore come from their unit runs alone and are printed without
