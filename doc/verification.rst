@@ -560,9 +560,13 @@ build when the unit is elaborated there with the parameters of the run:
   reconf_intra_2,
 * the single-stream build takes the unit tests of the units without a
   stream-count parameter (all but ODMA, RC and the control unit, whose
-  testbenches set their own count), and reconf_single.
+  testbenches set their own count), the control unit's single-stream
+  variant, and reconf_single.
 
-Every build is gated at 90% of lines and of branches.
+The tests marked ``no_coverage`` in the test list (the random schedules and
+e2e_stream_reset, which crash Verilator) are left out, so the reduced
+builds have no top-level data. The default build is gated at 90% of lines
+and of branches. The two reduced builds are printed without gating.
 
 .. list-table:: Coverage per build (``make coverage``, seed 1)
    :header-rows: 1
