@@ -777,9 +777,10 @@ Results
 The figures below come from ``make top`` (regression suite) and ``make
 throughput`` at seed 1, in the simulator from random initial
 state with assertions on (every bound checker in ``rtl/chk``), against the
-RTL tree as it stood when this note was written. ``make top`` ran the
-self-test and 19 tests on 8 jobs in about 5 minutes of wall-clock time,
-while other jobs shared the same 8 cores. A pass means that the simulation
+RTL tree as it stood when each row was measured. The last whole
+``make top``, run by ``.ci/run`` from a clean clone, passed the self-test
+and all 34 tests of the regression suite. The per-test rows below come
+from the runs named in this paragraph, not from that one. A pass means that the simulation
 ended without an error and that the stream check passed, so ffmpeg decoded
 every frame without a message, equal to the reconstruction, and ffprobe
 reported Constrained Baseline. PSNR is luma against the source over the
