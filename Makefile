@@ -185,6 +185,10 @@ VL_TOP     := $(VL_SIM) --build-jobs $(JOBS) --filelist {filelist} --top {top} -
 VLARGS_fetch_intra := --vflag=-GINTER=0
 VLARGS_md_intra    := --vflag=-GINTER_ENABLE=0
 VLARGS_ctrl_single := --vflag=+define+GV_TB_SINGLE
+VLARGS_bsw_worst       := --vflag=+define+GV_TB_WORST
+VLARGS_bsw_worst_cavlc := --vflag=+define+GV_TB_WORST --vflag=+define+GV_TB_WORST_CAVLC
+VLARGS_bsw_worst_dense := --vflag=+define+GV_TB_WORST --vflag=+define+GV_TB_WORST_DENSE
+VLARGS_ram_macro       := --vflag=+define+GV_RAM_MACROS
 COV_BUILDS    := default intra single
 # The reduced builds' own top-level tests run the random schedule, which Verilator cannot run, so
 # their figures come from unit runs alone and are printed without gating
