@@ -577,41 +577,33 @@ and of branches. The two reduced builds are printed without gating.
      - Branches
      - Result
    * - default (``rtl/gv_venc.f``, 16 streams, inter path)
-     - 14 unit tests (all but the control unit's) and the 19 top-level
-       tests, as the regression suite stood when it was measured
-     - 4,684 of 4,739 (98.8%)
-     - 4,102 of 4,175 (98.3%)
-     - passed the 90% floor. Not measured with the current suite of 31
-       default-build tests, see the open issues
+     - every unit test and the 27 default-build tests of the regression
+       suite that Verilator runs
+     - 4,763 of 4,806 (99.1%)
+     - 4,198 of 4,260 (98.5%)
+     - passes the 90% floor
    * - intra-only (``rtl/gv_venc_intra.f``, ``INTER_ENABLE`` 0)
-     - 12 unit runs, fetch and MD in their intra variants, reconf_intra
-       and reconf_intra_2
-     - not measured
-     - not measured
-     - fails: its top-level tests crash in Verilator, see the open issues
+     - unit runs of the units it contains, fetch and MD in their intra
+       variants
+     - 3,862 of 3,975 (97.2%)
+     - 3,501 of 3,675 (95.3%)
+     - printed, not gated
    * - single-stream (``NUM_STREAMS`` 1)
-     - 13 unit tests and reconf_single
-     - not measured
-     - not measured
-     - from the unit runs alone (the control unit's single-stream variant
-       and the units without a stream count), printed without gating,
-       because reconf_single crashes in Verilator
+     - unit runs without a stream count and the control unit's
+       single-stream variant
+     - 4,563 of 4,601 (99.2%)
+     - 3,994 of 4,061 (98.4%)
+     - printed, not gated. ODMA and RC have no points in this build
+
+These figures and 144 of the 235 cover points hit come from the
+``make coverage`` step of the last ``.ci/run`` from a clean clone, which
+took 31 minutes in all on 8 cores.
 
 In the default build the files below 95% are ``gv_axi_wr_arb.v`` (4 of 6
-lines), ``gv_ctrl_stream.v`` (90.6% of lines, 87.8% of branches, with no
-unit data), ``gv_odma.v`` (89.5% and 89.0%), ``gv_md_isrch.v`` (17 of 19
-branches) and ``gv_dbf_filter.v`` (22 of 24 branches). The annotated
-sources in ``build/coverage/report`` show each missed line.
-
-``make coverage SEED=1 JOBS=2`` gave these figures and passed in 453
-seconds with every Verilator build already made, on a machine shared with
-other jobs. The builds themselves were made step by step beforehand: the
-top-level build took 5 to 16 minutes at three compile jobs, depending on
-the load, and each unit build 1 to 4 minutes. A whole run from a clean
-tree on 8 free cores was not timed. With the current sources ``make
-coverage JOBS=5`` from a clean tree stopped after 812 seconds at the MD unit
-test, the eighth unit run, on a machine shared with other jobs. The unit
-builds run one after another, and each builds with two compile jobs.
+lines), ``gv_ctrl_cfg.v`` (94.2% of lines, 94.6% of branches),
+``gv_ctrl_stream.v`` (93.5% of branches), ``gv_odma.v`` (89.5% and 89.0%)
+and ``gv_dbf_filter.v`` (22 of 24 branches). The annotated sources in
+``build/coverage/report`` show each missed line.
 
 .. list-table:: Exclusions
    :header-rows: 1
@@ -627,9 +619,12 @@ builds run one after another, and each builds with two compile jobs.
 Cover-point results
 ~~~~~~~~~~~~~~~~~~~
 
-From ``make coverage`` at seed 1, summed over the 19 top-level tests of the
-regression suite, 115 of the 234 covergroup bins and cover properties were
-hit. Every cover property but one was hit: I_PCM in I and P frames (18 and
+From ``make coverage`` at seed 1, summed over the 27 top-level tests of the
+regression suite that Verilator runs, 144 of the 235 covergroup bins and
+cover properties were hit. The hit counts below are from an earlier run
+over 19 tests, and the list of points never hit was drawn from that run
+and not checked again against the last one. Every cover property but one
+was hit there: I_PCM in I and P frames (18 and
 18), slice ends in mid-row (114) and at a row end (16), skip runs closing a
 slice before (11) and at (30) the frame end, Intra 16x16 AC nC of 0 to 1,
 2 to 3 and 8 and up (11, 3 and 2), escape-coded levels (628), commits with

@@ -75,8 +75,8 @@ latches, loops, undriven and multiply driven nets), `make unit`,
 assertions on), `make mutants`, `make formal` and `make coverage` (the
 unit tests and the regression suite again in Verilator, with line, branch
 and cover-point counts checked against a 90% floor), and ends with one
-`N passed, N failed` line. It needs ffmpeg and NumPy, which `.ci/run`
-installs. `make throughput`, `make synth`, `make gls`, `make pnr`,
+`N passed, N failed` line. It took 31 minutes on 8 cores from a clean
+clone. It needs ffmpeg and NumPy, which `.ci/run` installs. `make throughput`, `make synth`, `make gls`, `make pnr`,
 `make rate` (`make rate-model` on the model alone) and `make pruning` run
 outside CI.
 
@@ -114,7 +114,9 @@ What works, each figure with the make target that measured it:
   (`make lint`), synthesis lint (`make elab`), 44 mutants of which 42 are
   killed or proved equivalent and 2 waived (`make mutants`), and bounded
   proofs of commit atomicity, ring room and frame progress (`make formal`).
-- Line and branch coverage in Verilator: @COVD@ (`make coverage`, floor 90%).
+- Line and branch coverage in Verilator of the default build: 99.1% of
+  lines and 98.5% of branches, and 144 of 235 cover points hit
+  (`make coverage`, floor 90%).
 - Synthesis of the default build at the slow corner with every array over
   4,096 bits built from the platform's memory macros: 1,170,369 cells,
   236,970 of them registers, 143 register-file macros, area 204,887 um2, and
@@ -148,8 +150,10 @@ Not met or not built, with the reasons in the known-issues list of
 - Deblocking does not close in layout at the register-file macro pins after
   two attempts, and fetch, IME, FME and MD have not been laid out.
 - reg_basic on the whole synthesized netlist did not finish (`make gls`).
-- The random reconfiguration tests crash Verilator, so the reduced builds
-  get coverage figures from their unit runs only, printed without gating.
+- The random reconfiguration tests and e2e_stream_reset crash Verilator,
+  so the reduced builds get coverage figures from their unit runs only,
+  printed without gating (intra-only 97.2% of lines and 95.3% of branches,
+  single-stream 99.2% and 98.4%, `make coverage`).
 - The control unit's context table is in flops, with the reasons and cost
   in `doc/architecture.rst`.
 
