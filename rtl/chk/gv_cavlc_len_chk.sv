@@ -10,7 +10,11 @@ module gv_cavlc_len_chk #(
     input wire signed [5:0] in_nc,
     input wire             out_valid,
     input wire [TAG_W-1:0] out_tag,
-    input wire [4:0]       out_total_coeff
+    input wire [4:0]       out_total_coeff,
+    input wire [6:1]       valid_reg,
+    input wire [2:0]       start_3,
+    input wire [2:0]       suffix_4,
+    input wire [2:0]       suffix_lower
 );
 
     default clocking cb @(posedge clk); endclocking
@@ -23,6 +27,13 @@ module gv_cavlc_len_chk #(
     a_total:     assert property (out_valid |-> out_total_coeff <= 5'd16);
     a_ac_total:  assert property (in_valid && in_kind == 2'd1 |-> ##6 out_total_coeff <= 5'd15);
     a_cdc_total: assert property (in_valid && in_kind == 2'd2 |-> ##6 out_total_coeff <= 5'd4);
+
+    // SUFFIXLENGTH RANGE
+    // The chain never lowers suffixLength, so a start of 0 or 1 and a last
+    // value of at most 6 in each half keep every table read inside entries 0 to 6.
+    a_suffix_start: assert property (valid_reg[3] |-> start_3 <= 3'd1);
+    a_suffix_upper: assert property (valid_reg[4] |-> suffix_4 <= 3'd6);
+    a_suffix_lower: assert property (valid_reg[4] |-> suffix_lower <= 3'd6);
 
 endmodule
 
@@ -37,5 +48,9 @@ bind gv_cavlc_len gv_cavlc_len_chk #(
     .in_nc           (in_nc),
     .out_valid       (out_valid),
     .out_tag         (out_tag),
-    .out_total_coeff (out_total_coeff)
+    .out_total_coeff (out_total_coeff),
+    .valid_reg       (valid_reg),
+    .start_3         (start_3),
+    .suffix_4        (suffix_4),
+    .suffix_lower    (suffix_lower)
 );

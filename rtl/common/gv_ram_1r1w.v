@@ -32,15 +32,16 @@ module gv_ram_1r1w #(
         localparam COLUMNS     = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
         localparam ROWS        = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
         localparam ROW_W       = (ROWS > 1) ? $clog2(ROWS) : 1;
+        localparam ROW_SPAN    = 1 << ROW_W;
         localparam PAD_WIDTH   = COLUMNS * TILE_WIDTH;
 
-        wire [TILE_ADDR_W-1:0]    wr_word = wr_addr[TILE_ADDR_W-1:0];
-        wire [TILE_ADDR_W-1:0]    rd_word = rd_addr[TILE_ADDR_W-1:0];
-        wire [ROW_W-1:0]          wr_row;
-        wire [ROW_W-1:0]          rd_row;
-        wire [PAD_WIDTH-1:0]      wr_pad;
-        wire [ROWS*PAD_WIDTH-1:0] tile_out;
-        reg  [ROW_W-1:0]          rd_row_reg;
+        wire [TILE_ADDR_W-1:0]        wr_word = wr_addr[TILE_ADDR_W-1:0];
+        wire [TILE_ADDR_W-1:0]        rd_word = rd_addr[TILE_ADDR_W-1:0];
+        wire [ROW_W-1:0]              wr_row;
+        wire [ROW_W-1:0]              rd_row;
+        wire [PAD_WIDTH-1:0]          wr_pad;
+        wire [ROW_SPAN*PAD_WIDTH-1:0] tile_out;  // rows past ROWS read as zero
+        reg  [ROW_W-1:0]              rd_row_reg;
 
         if (ROWS > 1) begin : g_rows
             assign wr_row = wr_addr[ADDR_W-1:TILE_ADDR_W];
@@ -116,6 +117,10 @@ module gv_ram_1r1w #(
                 assign tile_out[(row*PAD_WIDTH + column*TILE_WIDTH) +: TILE_WIDTH] = tile_rdata;
             end
         end
+
+        if (ROW_SPAN > ROWS) begin : g_row_pad
+            assign tile_out[ROW_SPAN*PAD_WIDTH-1:ROWS*PAD_WIDTH] = {((ROW_SPAN - ROWS)*PAD_WIDTH){1'b0}};
+        end
     end
 `endif
 
@@ -123,21 +128,31 @@ module gv_ram_1r1w #(
         // BEHAVIOURAL ARRAY
         // A depth short of a power of two drops writes past the end and reads
         // them as zero, so that no register is built for words that are never used.
-        localparam FULL = (DEPTH == (1 << ADDR_W));
+        // Reads go through a view of every address, so that no index passes the
+        // end of the array.
+        localparam SPAN = 1 << ADDR_W;
+        localparam FULL = (DEPTH == SPAN);
         localparam [31:0]       LAST_WORD = DEPTH - 1;
         localparam [ADDR_W-1:0] LAST = LAST_WORD[ADDR_W-1:0];
 
-        reg [WIDTH-1:0] mem [0:DEPTH-1];
-        reg [WIDTH-1:0] rd_data_reg;
-        wire            wr_in_range;
-        wire            rd_in_range;
+        reg  [WIDTH-1:0] mem [0:DEPTH-1];
+        wire [WIDTH-1:0] word [0:SPAN-1];
+        reg  [WIDTH-1:0] rd_data_reg;
+        wire             wr_in_range;
 
         if (FULL) begin : g_full
             assign wr_in_range = 1'b1;
-            assign rd_in_range = 1'b1;
         end else begin : g_short
             assign wr_in_range = (wr_addr <= LAST);
-            assign rd_in_range = (rd_addr <= LAST);
+        end
+
+        genvar address;
+        for (address = 0; address < SPAN; address = address + 1) begin : g_word
+            if (address < DEPTH) begin : g_stored
+                assign word[address] = mem[address];
+            end else begin : g_unused
+                assign word[address] = {WIDTH{1'b0}};
+            end
         end
 
         always @(posedge clk) begin
@@ -149,7 +164,7 @@ module gv_ram_1r1w #(
         // A read of the address being written returns the old word
         always @(posedge clk) begin
             if (rd_en) begin
-                rd_data_reg <= rd_in_range ? mem[rd_addr] : {WIDTH{1'b0}};
+                rd_data_reg <= word[rd_addr];
             end
         end
 

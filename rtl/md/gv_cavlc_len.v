@@ -262,19 +262,30 @@ module gv_cavlc_len #(
     end
 
     // STAGE 4 UPPER HALF OF THE SUFFIXLENGTH CHAIN
+    // suffixLength stops at 6, so each coefficient's lengths are read through a
+    // row of eight whose last entry is zero. The 3-bit index then never passes
+    // the end of an array, and the checker asserts that entry 7 is never chosen.
     reg [2:0] suffix_upper;
     reg [8:0] upper_sum_next;
     reg       upper_bad_next;
     reg [7:0] run_sum_next;
+    reg [4:0] upper_length [0:7];
+    reg [7:0] upper_bad;
 
     always @(*) begin
         suffix_upper   = start_3;
         upper_sum_next = 9'd0;
         upper_bad_next = 1'b0;
         for (i = 15; i >= 8; i = i - 1) begin
+            for (s = 0; s < 7; s = s + 1) begin
+                upper_length[s] = length_3[i][s];
+            end
+            upper_length[7] = 5'd0;
+            upper_bad       = {1'b0, bad_3[i]};
+
             if (level_3[i]) begin
-                upper_sum_next = upper_sum_next + {4'd0, length_3[i][suffix_upper]};
-                upper_bad_next = upper_bad_next | bad_3[i][suffix_upper];
+                upper_sum_next = upper_sum_next + {4'd0, upper_length[suffix_upper]};
+                upper_bad_next = upper_bad_next | upper_bad[suffix_upper];
                 suffix_upper   = next_suffix(suffix_upper, grow_3[i]);
             end
         end
@@ -317,15 +328,23 @@ module gv_cavlc_len #(
     reg [2:0] suffix_lower;
     reg [8:0] lower_sum_next;
     reg       lower_bad_next;
+    reg [4:0] lower_length [0:7];
+    reg [7:0] lower_bad;
 
     always @(*) begin
         suffix_lower   = suffix_4;
         lower_sum_next = 9'd0;
         lower_bad_next = 1'b0;
         for (i = 7; i >= 0; i = i - 1) begin
+            for (s = 0; s < 7; s = s + 1) begin
+                lower_length[s] = length_4[i][s];
+            end
+            lower_length[7] = 5'd0;
+            lower_bad       = {1'b0, bad_4[i]};
+
             if (level_4[i]) begin
-                lower_sum_next = lower_sum_next + {4'd0, length_4[i][suffix_lower]};
-                lower_bad_next = lower_bad_next | bad_4[i][suffix_lower];
+                lower_sum_next = lower_sum_next + {4'd0, lower_length[suffix_lower]};
+                lower_bad_next = lower_bad_next | lower_bad[suffix_lower];
                 suffix_lower   = next_suffix(suffix_lower, grow_4[i]);
             end
         end
@@ -367,9 +386,11 @@ module gv_cavlc_len #(
         input [2:0] current;
         input [5:1] grow;
         reg   [2:0] raised;
+        reg   [7:0] grow_row;               // grow at indexes 1 to 5
         begin
-            raised = (current == 3'd0) ? 3'd1 : current;
-            if (raised < 3'd6 && grow[raised]) begin
+            grow_row = {2'b00, grow, 1'b0};
+            raised   = (current == 3'd0) ? 3'd1 : current;
+            if (raised < 3'd6 && grow_row[raised]) begin
                 next_suffix = raised + 3'd1;
             end else begin
                 next_suffix = raised;

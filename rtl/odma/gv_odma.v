@@ -45,7 +45,8 @@ module gv_odma #(
     output reg  [31:0]                       done_offset
 );
 
-    localparam STREAM_W = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
+    localparam STREAM_W   = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
+    localparam ONE_STREAM = (NUM_STREAMS == 1);
 
     localparam [3:0] ST_IDLE    = 4'd0;
     localparam [3:0] ST_START   = 4'd1;
@@ -116,8 +117,10 @@ module gv_odma #(
     reg  [31:0]           ring_rd;          // read pointer of the frame's stream, one cycle old
     wire [STREAM_W-1:0]   rd_stream = (state_reg == ST_START) ? new_stream : frame_stream_reg;
 
+    // The single-stream build reads entry 0 outright at every stream lookup,
+    // because its one-bit stream index could otherwise address a second entry.
     always @(posedge clk) begin
-        ring_rd <= ring_rd_ptr_flat[rd_stream*32 +: 32];
+        ring_rd <= ONE_STREAM ? ring_rd_ptr_flat[31:0] : ring_rd_ptr_flat[rd_stream*32 +: 32];
     end
 
     // CHUNK SIZE AND ROOM
@@ -231,13 +234,13 @@ module gv_odma #(
                 ST_START: begin
                     if (slot_kill[frame_slot_reg]) begin
                         state_reg <= ST_IDLE;
-                    end else if (!pending_reg[new_stream]) begin
+                    end else if (!(ONE_STREAM ? pending_reg[0] : pending_reg[new_stream])) begin
                         frame_active_reg <= 1'b1;
                         frame_stream_reg <= new_stream;
                         overflow_reg     <= 1'b0;
                         killed_reg       <= 1'b0;
                         bytes_reg        <= 32'd0;
-                        offset_reg       <= wr_ptr_reg[new_stream];
+                        offset_reg       <= ONE_STREAM ? wr_ptr_reg[0] : wr_ptr_reg[new_stream];
                         word_strb_reg    <= 16'd0;
                         state_reg        <= ST_CALC;
                     end
@@ -362,9 +365,10 @@ module gv_odma #(
 
     always @(posedge clk) begin
         if (state_reg == ST_START) begin
-            frame_base_reg  <= ring_base_flat[new_stream*`GV_ADDR_W +: `GV_ADDR_W];
-            frame_size_reg  <= ring_size_flat[new_stream*32 +: 32];
-            frame_start_reg <= wr_ptr_reg[new_stream];
+            frame_base_reg  <= ONE_STREAM ? ring_base_flat[`GV_ADDR_W-1:0]
+                                          : ring_base_flat[new_stream*`GV_ADDR_W +: `GV_ADDR_W];
+            frame_size_reg  <= ONE_STREAM ? ring_size_flat[31:0] : ring_size_flat[new_stream*32 +: 32];
+            frame_start_reg <= ONE_STREAM ? wr_ptr_reg[0] : wr_ptr_reg[new_stream];
         end
     end
 
