@@ -205,25 +205,29 @@ module tb_md #(
     end
 
     // SOURCE AND PREDICTION READ PORTS
+    // The monitors below sample the DUT only out of reset, because it starts
+    // from a random state and its outputs mean nothing before the reset.
     always @(posedge clk) begin
-        if (src_rd_en) begin
-            for (int j = 0; j < 16; j++) begin
-                if (!src_rd_chroma) begin
-                    src_rd_data[8*j +: 8] <= md_c_src(0, 16*slot_mbx[src_rd_slot] + j,
-                                                      16*slot_mby[src_rd_slot] + src_rd_row);
-                end else begin
-                    src_rd_data[8*j +: 8] <= md_c_src(1 + (j % 2), 8*slot_mbx[src_rd_slot] + j/2,
-                                                      8*slot_mby[src_rd_slot] + src_rd_row);
+        if (rst_n) begin
+            if (src_rd_en) begin
+                for (int j = 0; j < 16; j++) begin
+                    if (!src_rd_chroma) begin
+                        src_rd_data[8*j +: 8] <= md_c_src(0, 16*slot_mbx[src_rd_slot] + j,
+                                                          16*slot_mby[src_rd_slot] + src_rd_row);
+                    end else begin
+                        src_rd_data[8*j +: 8] <= md_c_src(1 + (j % 2), 8*slot_mbx[src_rd_slot] + j/2,
+                                                          8*slot_mby[src_rd_slot] + src_rd_row);
+                    end
                 end
             end
-        end
-        if (pred_rd_en) begin
-            if (rst_n && pred_rd_buf !== in_buf && !slot_kill[frame_slot]) begin
-                $error("prediction read from buffer %0d, token came with %0d", pred_rd_buf, in_buf);
-                errors++;
-            end
-            for (int j = 0; j < 16; j++) begin
-                pred_rd_data[8*j +: 8] <= md_c_fc_pred(pred_rd_cand, pred_rd_chroma, pred_rd_row, j);
+            if (pred_rd_en) begin
+                if (pred_rd_buf !== in_buf && !slot_kill[frame_slot]) begin
+                    $error("prediction read from buffer %0d, token came with %0d", pred_rd_buf, in_buf);
+                    errors++;
+                end
+                for (int j = 0; j < 16; j++) begin
+                    pred_rd_data[8*j +: 8] <= md_c_fc_pred(pred_rd_cand, pred_rd_chroma, pred_rd_row, j);
+                end
             end
         end
     end
@@ -247,8 +251,8 @@ module tb_md #(
             fme_free_left = 1 + $urandom % 3;
             win_rd_ready <= 1'b0;
         end
-        win_pipe_v[0] <= win_rd_valid && win_rd_ready;
-        if (win_rd_valid && win_rd_ready) begin
+        win_pipe_v[0] <= rst_n && win_rd_valid && win_rd_ready;
+        if (rst_n && win_rd_valid && win_rd_ready) begin
             for (int j = 0; j < 32; j++) begin
                 win_pipe_d[0][8*j +: 8] <= md_c_win(win_rd_chroma, feed_mbx, feed_mby, $signed(win_rd_dy),
                                                     $signed(win_rd_dx), j);
@@ -262,57 +266,61 @@ module tb_md #(
 
     // DONE AND BITS MONITORS
     always @(posedge clk) begin
-        if (done_valid) begin
-            last_progress <= cycle;
-            done_q.push_back(done_info);
-            md_cycles_sum += cycle - accept_cycle;
-            if (cycle - accept_cycle > md_cycles_max) begin
-                md_cycles_max = cycle - accept_cycle;
+        if (rst_n) begin
+            if (done_valid) begin
+                last_progress <= cycle;
+                done_q.push_back(done_info);
+                md_cycles_sum += cycle - accept_cycle;
+                if (cycle - accept_cycle > md_cycles_max) begin
+                    md_cycles_max = cycle - accept_cycle;
+                end
+                timed_mbs++;
+                if (slot_kill[done_tok[1:0]]) begin
+                    $error("done broadcast for a killed slot");
+                    errors++;
+                end
             end
-            timed_mbs++;
-            if (slot_kill[done_tok[1:0]]) begin
-                $error("done broadcast for a killed slot");
+            if (mb_bits_valid) begin
+                expect_bits.push_back(mb_bits);
+                if (mb_bits_slot != frame_slot) begin
+                    $error("mb_bits slot %0d", mb_bits_slot);
+                    errors++;
+                end
+            end
+            if (in_valid && in_ready) begin
+                accept_cycle <= cycle;
+                decide_open  <= 1'b1;
+            end
+
+            // Intra 4x4 blocks, from the search state (1) to the choice (4) of the candidate unit
+            i4_state_last <= dut.u_cand.u_i4.state_reg;
+            if (dut.u_cand.u_i4.state_reg == 3'd1 && i4_state_last != 3'd1) begin
+                block_start <= cycle;
+            end
+            if (dut.u_cand.u_i4.state_reg == 3'd4 && i4_state_last != 3'd4) begin
+                if (cycle - block_start > block_max) begin
+                    block_max = cycle - block_start;
+                end
+                if (block_min == 0 || cycle - block_start < block_min) begin
+                    block_min = cycle - block_start;
+                end
+            end
+
+            // First decision, before any second pass for slice fit; S_FINAL is state 19 of the DUT
+            if (decide_open && dut.u_seq.state_reg == 5'd19) begin
+                decide_open <= 1'b0;
+                decide_sum += cycle - accept_cycle;
+                decide_count++;
+                if (cycle - accept_cycle > decide_max) begin
+                    decide_max = cycle - accept_cycle;
+                end
+            end
+            if ((src_release || pred_release) && slot_kill[frame_slot]) begin
+                $error("release for a killed slot");
                 errors++;
             end
-        end
-        if (mb_bits_valid) begin
-            expect_bits.push_back(mb_bits);
-            if (mb_bits_slot != frame_slot) begin
-                $error("mb_bits slot %0d", mb_bits_slot);
-                errors++;
-            end
-        end
-        if (in_valid && in_ready) begin
-            accept_cycle <= cycle;
-            decide_open  <= 1'b1;
-        end
-
-        // Intra 4x4 blocks, from the search state (1) to the choice (4) of the candidate unit
-        i4_state_last <= dut.u_cand.u_i4.state_reg;
-        if (dut.u_cand.u_i4.state_reg == 3'd1 && i4_state_last != 3'd1) begin
-            block_start <= cycle;
-        end
-        if (dut.u_cand.u_i4.state_reg == 3'd4 && i4_state_last != 3'd4) begin
-            if (cycle - block_start > block_max) begin
-                block_max = cycle - block_start;
-            end
-            if (block_min == 0 || cycle - block_start < block_min) begin
-                block_min = cycle - block_start;
-            end
-        end
-
-        // First decision, before any second pass for slice fit; S_FINAL is state 19 of the DUT
-        if (decide_open && dut.u_seq.state_reg == 5'd19) begin
-            decide_open <= 1'b0;
-            decide_sum += cycle - accept_cycle;
-            decide_count++;
-            if (cycle - accept_cycle > decide_max) begin
-                decide_max = cycle - accept_cycle;
-            end
-        end
-        if ((src_release || pred_release) && slot_kill[frame_slot]) begin
-            $error("release for a killed slot");
-            errors++;
+        end else begin
+            i4_state_last <= 3'd0;
         end
     end
 
