@@ -39,6 +39,7 @@ rtl/fme/gv_fme_rows.v
 rtl/fme/gv_fme_satd.v
 rtl/fme/gv_fme_seq.v
 rtl/fme/gv_fme_setup.v
+rtl/fme/gv_fme_steps.v
 rtl/fme/gv_fme_src.v
 rtl/fme/gv_fme_table.v
 rtl/fme/gv_interp_chroma.v

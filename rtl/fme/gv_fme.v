@@ -127,7 +127,7 @@ module gv_fme (
     wire [4:0] issue_row;
     wire       issue_luma;
     reg  [4:0] step_rows;
-    reg        setup_ready;
+    wire       setup_ready;
     wire       pick_valid;
     wire [2:0] pick_tag;
 
@@ -178,105 +178,86 @@ module gv_fme (
         end
     end
 
-    // STEP SETUP
-    wire [7:0]             setup_geo;
-    wire [5:0]             setup_part;
-    reg signed [MV_W-1:0]  setup_cx;
-    reg signed [MV_W-1:0]  setup_cy;
-    wire signed [MV_W-1:0] setup_start;
-    wire signed [MV_W-1:0] setup_top;
-    wire [LANES*MV_W-1:0]  setup_x;
-    wire [LANES*MV_W-1:0]  setup_y;
-    wire [LANES-1:0]       setup_dx;
-    wire [LANES-1:0]       setup_dy;
+    // STEP SETUP AND TABLE
+    wire                          setup_top;
+    wire [3:0]                    setup_dx;
+    wire                          issue_quarter;
+    wire [1:0]                    issue_job;
+    wire                          issue_base;
+    wire [3:0]                    issue_shift;
+    wire [1:0]                    issue_height;
+    wire [6:0]                    issue_top;
+    wire [7:0]                    issue_start;
+    wire [2:0]                    a_tag;
+    wire [LANES-1:0]              a_dx;
+    wire [LANES-1:0]              a_dy;
+    wire [2*LANES-1:0]            a_fx;
+    wire [2*LANES-1:0]            a_fy;
+    wire [2:0]                    o_tag;
+    wire [7:0]                    o_geo;
+    wire                          o_quarter;
+    wire                          o_parity;
+    wire [2:0]                    cost_tag;
+    wire [LANES*MV_W-1:0]         cost_x;
+    wire [LANES*MV_W-1:0]         cost_y;
+    wire [3:0]                    win_lane;
+    wire [4:0]                    w_job;
+    wire                          w_quarter;
+    wire                          w_parity;
+    wire [7:0]                    w_geo;
+    wire signed [MV_W-1:0]        w_x;
+    wire signed [MV_W-1:0]        w_y;
 
-    wire [64*`GV_IPART_W-1:0] ime_parts;   // padded to 64 partitions
-
-    integer k;
-
-    assign ime_parts  = {{((64-`GV_NUM_PART)*`GV_IPART_W){1'b0}}, ime_reg[`GV_IR_PART_LSB +: `GV_NUM_PART*`GV_IPART_W]};
-    assign setup_part = job_part_all[step_job*6 +: 6];
-
-    gv_fme_geometry u_setup_geometry (
-        .part     (setup_part),
-        .geometry (setup_geo)
+    gv_fme_steps #(
+        .MV_W  (MV_W),
+        .LANES (LANES),
+        .TAGS  (TAGS)
+    ) u_steps (
+        .clk           (clk),
+        .step_job      (step_job),
+        .step_quarter  (seq_quarter),
+        .step_parity   (quarter_parity),
+        .job_parts     (job_part_all),
+        .ime_parts     (ime_reg[`GV_IR_PART_LSB +: `GV_NUM_PART*`GV_IPART_W]),
+        .half_x        (half_x_all),
+        .half_y        (half_y_all),
+        .half_ready    (half_ready_all),
+        .half_top      (half_top_all),
+        .half_dx       (half_dx_all),
+        .setup_ready   (setup_ready),
+        .setup_top     (setup_top),
+        .setup_dx      (setup_dx),
+        .prep_fire     (prep_fire),
+        .prep_tag      (prep_tag),
+        .issue_tag     (issue_tag),
+        .issue_quarter (issue_quarter),
+        .issue_job     (issue_job),
+        .issue_base    (issue_base),
+        .issue_shift   (issue_shift),
+        .issue_height  (issue_height),
+        .issue_top     (issue_top),
+        .issue_start   (issue_start),
+        .row_tag       (a_tag),
+        .row_dx        (a_dx),
+        .row_dy        (a_dy),
+        .row_fx        (a_fx),
+        .row_fy        (a_fy),
+        .out_tag       (o_tag),
+        .out_geo       (o_geo),
+        .out_quarter   (o_quarter),
+        .out_parity    (o_parity),
+        .cost_tag      (cost_tag),
+        .cost_x        (cost_x),
+        .cost_y        (cost_y),
+        .pick_tag      (pick_tag),
+        .pick_lane     (win_lane),
+        .pick_job      (w_job),
+        .pick_quarter  (w_quarter),
+        .pick_parity   (w_parity),
+        .pick_geo      (w_geo),
+        .pick_x        (w_x),
+        .pick_y        (w_y)
     );
-
-    always @(*) begin
-        if (seq_quarter) begin
-            setup_cx = half_x_all[step_job*MV_W +: MV_W];
-            setup_cy = half_y_all[step_job*MV_W +: MV_W];
-        end else begin
-            setup_cx = ime_parts[setup_part*`GV_IPART_W +: MV_W];
-            setup_cy = ime_parts[setup_part*`GV_IPART_W + MV_W +: MV_W];
-        end
-        setup_ready = !seq_quarter || half_ready_all[step_job];
-    end
-
-    gv_fme_setup u_setup (
-        .quarter  (seq_quarter),
-        .position (setup_geo[7:4]),
-        .centre_x (setup_cx),
-        .centre_y (setup_cy),
-        .start    (setup_start),
-        .top      (setup_top),
-        .lane_x   (setup_x),
-        .lane_y   (setup_y),
-        .lane_dx  (setup_dx),
-        .lane_dy  (setup_dy)
-    );
-
-    // Step table
-    reg [4:0]             tab_job     [0:TAGS-1];
-    reg                   tab_base    [0:TAGS-1];      // quarter rows start one row lower
-    reg                   tab_quarter [0:TAGS-1];
-    reg                   tab_parity  [0:TAGS-1];
-    reg [7:0]             tab_geo     [0:TAGS-1];
-    reg signed [MV_W-1:0] tab_top     [0:TAGS-1];
-    reg signed [MV_W-1:0] tab_start   [0:TAGS-1];
-    reg [3:0]             tab_shift   [0:TAGS-1];
-    reg [LANES-1:0]       tab_dx      [0:TAGS-1];
-    reg [LANES-1:0]       tab_dy      [0:TAGS-1];
-    reg [2*LANES-1:0]     tab_fx      [0:TAGS-1];
-    reg [2*LANES-1:0]     tab_fy      [0:TAGS-1];
-    reg signed [MV_W-1:0] tab_x       [0:TAGS-1][0:LANES-1];
-    reg signed [MV_W-1:0] tab_y       [0:TAGS-1][0:LANES-1];
-
-    // Quarter rows lie inside the rows of the half step, so they are replayed from a copy
-    reg       setup_base;
-    reg [3:0] setup_offset;
-
-    // The row difference is 0 or 1 and the column difference 0 to 10, so low bits suffice
-    always @(*) begin
-        setup_base   = setup_top[0] ^ half_top_all[step_job];
-        setup_offset = setup_start[3:0] - half_dx_all[step_job*4 +: 4];
-    end
-
-
-    always @(posedge clk) begin
-        if (prep_fire) begin
-            tab_job[prep_tag]     <= step_job;
-            tab_quarter[prep_tag] <= seq_quarter;
-            tab_parity[prep_tag]  <= quarter_parity;
-            tab_geo[prep_tag]     <= setup_geo;
-            tab_top[prep_tag]     <= setup_top;
-            tab_start[prep_tag]   <= (setup_start > 10'sd32) ? 10'sd32 : setup_start;
-            tab_base[prep_tag]    <= setup_base;
-            if (seq_quarter) begin
-                tab_shift[prep_tag] <= setup_offset;
-            end else begin
-                tab_shift[prep_tag] <= (setup_start > 10'sd32) ? setup_start[3:0] : 4'd0;
-            end
-            tab_dx[prep_tag]      <= setup_dx;
-            tab_dy[prep_tag]      <= setup_dy;
-            for (k = 0; k < LANES; k = k + 1) begin
-                tab_fx[prep_tag][2*k +: 2] <= setup_x[k*MV_W +: 2];
-                tab_fy[prep_tag][2*k +: 2] <= setup_y[k*MV_W +: 2];
-                tab_x[prep_tag][k]         <= setup_x[k*MV_W +: MV_W];
-                tab_y[prep_tag][k]         <= setup_y[k*MV_W +: MV_W];
-            end
-        end
-    end
 
     // WINDOW READS
     wire [4:0]  chroma_job;
@@ -296,7 +277,7 @@ module gv_fme (
     wire       issue_chroma;
 
     // Half steps read the window, quarter steps the copy, and chroma takes the free window cycles
-    assign issue_window = issue_luma && !tab_quarter[issue_tag];
+    assign issue_window = issue_luma && !issue_quarter;
     assign final_all    = {{((64-`GV_NUM_PART)*2*MV_W){1'b0}}, final_flat};
 
     gv_fme_chroma #(
@@ -326,14 +307,14 @@ module gv_fme (
     );
 
     always @(*) begin
-        step_rows = {1'b0, tab_geo[issue_tag][1:0], 2'b11} + 5'd6;   // last row H + 5
+        step_rows = {1'b0, issue_height, 2'b11} + 5'd6;   // last row H + 5
         req_en    = issue_window || issue_chroma;
         if (issue_chroma) begin
             req_dy = chroma_dy;
             req_dx = chroma_dx;
         end else begin
-            req_dy = tab_top[issue_tag][6:0] + {2'd0, issue_row};
-            req_dx = tab_start[issue_tag][7:0];
+            req_dy = issue_top + {2'd0, issue_row};
+            req_dx = issue_start;
         end
     end
 
@@ -354,7 +335,6 @@ module gv_fme (
     // LUMA ROWS
     wire                 a_luma;
     wire [4:0]           a_row;
-    wire [2:0]           a_tag;
     wire [22*8-1:0]      row_now;
 
     gv_fme_rows u_rows (
@@ -362,10 +342,10 @@ module gv_fme (
         .rst_n         (rst_n),
         .flush         (flush),
         .issue         (issue_luma),
-        .issue_quarter (tab_quarter[issue_tag]),
-        .issue_job     (tab_job[issue_tag][1:0]),
-        .issue_base    (tab_base[issue_tag]),
-        .issue_shift   (tab_shift[issue_tag]),
+        .issue_quarter (issue_quarter),
+        .issue_job     (issue_job),
+        .issue_base    (issue_base),
+        .issue_shift   (issue_shift),
         .issue_row     (issue_row),
         .issue_tag     (issue_tag),
         .win_rd_data   (win_rd_data),
@@ -378,28 +358,14 @@ module gv_fme (
     // LANES
     wire                 o_valid;
     wire [3:0]           o_row;
-    wire [2:0]           o_tag;
-    wire [7:0]           o_geo;
     wire [3:0]           o_src_row;
     wire [127:0]         o_src;
     wire [LANES*128-1:0] lane_rows;
     wire [LANES-1:0]     lane_out_valid;
     wire [LANES-1:0]     satd_valid;
-    wire [2:0]           cost_tag;
-    reg  [LANES*MV_W-1:0] cost_x;
-    reg  [LANES*MV_W-1:0] cost_y;
     wire [12*LB_W-1:0]   odd_flat;
     wire [COST_W-1:0]    win_cost;
-    wire [3:0]           win_lane;
 
-    always @(*) begin
-        for (k = 0; k < LANES; k = k + 1) begin
-            cost_x[k*MV_W +: MV_W] = tab_x[cost_tag][k];
-            cost_y[k*MV_W +: MV_W] = tab_y[cost_tag][k];
-        end
-    end
-
-    assign o_geo     = tab_geo[o_tag];
     assign o_src_row = {o_geo[5:4], 2'd0} + o_row;
 
     // SOURCE ROWS AND LAMBDA
@@ -438,10 +404,10 @@ module gv_fme (
         .in_row         (a_row),
         .in_tag         (a_tag),
         .in_samples     (row_now),
-        .in_dx          (tab_dx[a_tag]),
-        .in_dy          (tab_dy[a_tag]),
-        .in_fx          (tab_fx[a_tag]),
-        .in_fy          (tab_fy[a_tag]),
+        .in_dx          (a_dx),
+        .in_dy          (a_dy),
+        .in_fx          (a_fx),
+        .in_fy          (a_fy),
         .o_valid        (o_valid),
         .o_row          (o_row),
         .o_tag          (o_tag),
@@ -463,19 +429,11 @@ module gv_fme (
     );
 
     // STEP RESULTS
-    wire [4:0]            w_job;
-    wire [5:0]            w_part;
-    wire signed [MV_W-1:0] w_x;
-    wire signed [MV_W-1:0] w_y;
-    wire [1:0]            w_cand;
-    wire                  w_quarter;
+    wire [5:0] w_part;
+    wire [1:0] w_cand;
 
-    assign w_job      = tab_job[pick_tag];
-    assign w_part     = job_part_all[w_job*6 +: 6];
-    assign w_cand     = cand_of(w_job);
-    assign w_quarter  = tab_quarter[pick_tag];
-    assign w_x        = win_lane[3] ? tab_x[pick_tag][LANES-1] : tab_x[pick_tag][{1'b0, win_lane[2:0]}];
-    assign w_y        = win_lane[3] ? tab_y[pick_tag][LANES-1] : tab_y[pick_tag][{1'b0, win_lane[2:0]}];
+    assign w_part = job_part_all[w_job*6 +: 6];
+    assign w_cand = cand_of(w_job);
 
     gv_fme_table #(
         .MV_W   (MV_W),
@@ -486,8 +444,8 @@ module gv_fme (
         .clear        (in_take),
         .half_wr      (prep_fire && !seq_quarter),
         .half_wr_job  (step_job),
-        .half_wr_top  (setup_top[0]),
-        .half_wr_dx   ((setup_start > 10'sd32) ? 4'd0 : setup_start[3:0]),
+        .half_wr_top  (setup_top),
+        .half_wr_dx   (setup_dx),
         .pick         (pick_valid),
         .pick_quarter (w_quarter),
         .pick_job     (w_job),
@@ -521,14 +479,14 @@ module gv_fme (
         .clk          (clk),
         .rst_n        (rst_n),
         .flush        (flush),
-        .row_en       (o_valid && tab_quarter[o_tag]),
-        .row_parity   (tab_parity[o_tag]),
+        .row_en       (o_valid && o_quarter),
+        .row_parity   (o_parity),
         .row_index    (o_row),
         .row_data     (lane_rows),
         .start        (pick_valid && w_quarter),
         .start_lane   (win_lane),
-        .start_parity (tab_parity[pick_tag]),
-        .start_geo    (tab_geo[pick_tag]),
+        .start_parity (w_parity),
+        .start_geo    (w_geo),
         .start_cand   (w_cand),
         .busy         (copy_busy),
         .wr_en        (copy_wr_en),

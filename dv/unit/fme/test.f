@@ -14,6 +14,7 @@ rtl/fme/gv_fme_pick.v
 rtl/fme/gv_fme_geometry.v
 rtl/fme/gv_fme_jobs.v
 rtl/fme/gv_fme_setup.v
+rtl/fme/gv_fme_steps.v
 rtl/fme/gv_fme_src.v
 rtl/fme/gv_fme_table.v
 rtl/fme/gv_fme_result.v
