@@ -196,8 +196,7 @@ write port). Both read with one cycle of latency and hold their read data
 until the next read. A read of the word being written in the same cycle
 returns the old word. In flops, a depth that is not a power of two drops
 writes past its end and reads them as zero. A macro grid keeps the spare
-words of its last tile row, and an address past that row reads an unknown
-value.
+words of its last tile row, and an address past that row reads as zero.
 
 An array of 4,096 bits or less is built from flops. A larger one becomes a
 grid of the platform's memory macros when ``GV_RAM_MACROS`` is defined, which

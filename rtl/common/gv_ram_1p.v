@@ -31,13 +31,14 @@ module gv_ram_1p #(
         localparam COLUMNS     = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
         localparam ROWS        = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
         localparam ROW_W       = (ROWS > 1) ? $clog2(ROWS) : 1;
+        localparam ROW_SPAN    = 1 << ROW_W;
         localparam PAD_WIDTH   = COLUMNS * TILE_WIDTH;
 
-        wire [TILE_ADDR_W-1:0]    word = addr[TILE_ADDR_W-1:0];
-        wire [ROW_W-1:0]          row_sel;
-        wire [PAD_WIDTH-1:0]      wr_pad;
-        wire [ROWS*PAD_WIDTH-1:0] tile_out;
-        reg  [ROW_W-1:0]          rd_row_reg;
+        wire [TILE_ADDR_W-1:0]        word = addr[TILE_ADDR_W-1:0];
+        wire [ROW_W-1:0]              row_sel;
+        wire [PAD_WIDTH-1:0]          wr_pad;
+        wire [ROW_SPAN*PAD_WIDTH-1:0] tile_out;  // rows past ROWS read as zero
+        reg  [ROW_W-1:0]              rd_row_reg;
 
         if (ROWS > 1) begin : g_rows
             assign row_sel = addr[ADDR_W-1:TILE_ADDR_W];
@@ -109,6 +110,10 @@ module gv_ram_1p #(
                 assign tile_out[(row*PAD_WIDTH + column*TILE_WIDTH) +: TILE_WIDTH] = tile_rdata;
             end
         end
+
+        if (ROW_SPAN > ROWS) begin : g_row_pad
+            assign tile_out[ROW_SPAN*PAD_WIDTH-1:ROWS*PAD_WIDTH] = {((ROW_SPAN - ROWS)*PAD_WIDTH){1'b0}};
+        end
     end
 `endif
 
@@ -116,18 +121,31 @@ module gv_ram_1p #(
         // BEHAVIOURAL ARRAY
         // A depth short of a power of two drops writes past the end and reads
         // them as zero, so that no register is built for words that are never used.
-        localparam FULL = (DEPTH == (1 << ADDR_W));
+        // Reads go through a view of every address, so that no index passes the
+        // end of the array.
+        localparam SPAN = 1 << ADDR_W;
+        localparam FULL = (DEPTH == SPAN);
         localparam [31:0]       LAST_WORD = DEPTH - 1;
         localparam [ADDR_W-1:0] LAST = LAST_WORD[ADDR_W-1:0];
 
-        reg [WIDTH-1:0] mem [0:DEPTH-1];
-        reg [WIDTH-1:0] rdata_reg;
-        wire            in_range;
+        reg  [WIDTH-1:0] mem [0:DEPTH-1];
+        wire [WIDTH-1:0] stored [0:SPAN-1];
+        reg  [WIDTH-1:0] rdata_reg;
+        wire             in_range;
 
         if (FULL) begin : g_full
             assign in_range = 1'b1;
         end else begin : g_short
             assign in_range = (addr <= LAST);
+        end
+
+        genvar address;
+        for (address = 0; address < SPAN; address = address + 1) begin : g_word
+            if (address < DEPTH) begin : g_stored
+                assign stored[address] = mem[address];
+            end else begin : g_unused
+                assign stored[address] = {WIDTH{1'b0}};
+            end
         end
 
         always @(posedge clk) begin
@@ -137,7 +155,7 @@ module gv_ram_1p #(
                         mem[addr] <= wdata;
                     end
                 end else begin
-                    rdata_reg <= in_range ? mem[addr] : {WIDTH{1'b0}};
+                    rdata_reg <= stored[addr];
                 end
             end
         end

@@ -136,7 +136,7 @@ module gv_ram_1r1w #(
         localparam [ADDR_W-1:0] LAST = LAST_WORD[ADDR_W-1:0];
 
         reg  [WIDTH-1:0] mem [0:DEPTH-1];
-        wire [WIDTH-1:0] word [0:SPAN-1];
+        wire [WIDTH-1:0] stored [0:SPAN-1];
         reg  [WIDTH-1:0] rd_data_reg;
         wire             wr_in_range;
 
@@ -149,9 +149,9 @@ module gv_ram_1r1w #(
         genvar address;
         for (address = 0; address < SPAN; address = address + 1) begin : g_word
             if (address < DEPTH) begin : g_stored
-                assign word[address] = mem[address];
+                assign stored[address] = mem[address];
             end else begin : g_unused
-                assign word[address] = {WIDTH{1'b0}};
+                assign stored[address] = {WIDTH{1'b0}};
             end
         end
 
@@ -164,7 +164,7 @@ module gv_ram_1r1w #(
         // A read of the address being written returns the old word
         always @(posedge clk) begin
             if (rd_en) begin
-                rd_data_reg <= word[rd_addr];
+                rd_data_reg <= stored[rd_addr];
             end
         end
 
