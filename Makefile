@@ -83,12 +83,22 @@ $(BUILD)/lint/%.slang: FORCE
 	@touch $@
 
 # SYNTHESIS LINT OF EACH BUILD
-elab: $(foreach b,$(BUILDS),$(BUILD)/elab/$(b).ok)
+elab: $(foreach b,$(BUILDS),$(BUILD)/elab/$(b).ok) $(BUILD)/elab/macros.ok
 
 $(BUILD)/elab/%.ok: FORCE
 	@mkdir -p $(dir $@)
 	$(call elab_run,$(FLIST_$*),gv_venc_top,$(subst -G,-G ,$(PARAMS_$*)),$(BUILD)/elab/$*.log) || (cat $(BUILD)/elab/$*.log; exit 1)
 	@touch $@
+
+# The default build with its RAM wrappers built as macro grids, the macros taken from their
+# simulation models
+FLIST_macros  := $(BUILD)/elab/macros.f
+PARAMS_macros := $(PARAMS_default)
+$(BUILD)/elab/macros.f: FORCE
+	@mkdir -p $(dir $@)
+	@printf "%s\n" +define+GV_RAM_MACROS "-f rtl/gv_venc.f" $(addprefix dv/gls/,$(addsuffix .v,$(RAM_MACROS))) > $@
+
+$(BUILD)/elab/macros.ok: $(BUILD)/elab/macros.f
 
 # TESTS
 test: unit top

@@ -1529,15 +1529,6 @@ built, and weaknesses found by probes, reviews or reasoning.
   directed blocks on these nearest boundaries, which catch an offset of
   ``f - 6`` or ``f + 7`` in the 4x4 path and ``f - 2`` or ``f + 3`` on the
   DC path.
-* gv_ctrl_stream.v is over the 600-line split guideline. Mode decision is
-  split into its sequencer, candidate data path, cost comparison and output
-  side, the largest being gv_md_cand.v with 601 lines, most of them unit
-  connections.
-* ``make elab`` leaves ``GV_RAM_MACROS`` undefined, so it lints the RAM
-  wrappers' flop arrays but not their macro grids. The default build with
-  the macro grids and the memory macros' simulation models was linted once
-  by hand with the same rules, without a warning, and no make target
-  repeats that check.
 
 Gaps and weaknesses that no test reports as a failure:
 

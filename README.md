@@ -68,8 +68,9 @@ make -j$(nproc) ci
 ```
 
 It runs `make lint` (Verilator -Wall and slang on the default, intra-only
-and single-stream builds), `make elab` (synthesis lint of each build for
-latches, loops, undriven and multiply driven nets), `make unit`,
+and single-stream builds), `make elab` (synthesis lint of each build, and of the default build
+with its RAMs built as macro grids, for latches, loops, undriven and
+multiply driven nets), `make unit`,
 `make model` (the reference model's self-tests), `make top` and
 `make known` (self-checking top-level tests from random initial state with
 assertions on), `make mutants`, `make formal` and `make coverage` (the
