@@ -1,10 +1,12 @@
 +incdir+rtl/include
 rtl/axi/gv_axi_wr_arb.v
 rtl/bsw/gv_bsw.v
+rtl/bsw/gv_bsw_cbp.v
 rtl/bsw/gv_bsw_elem.v
 rtl/bsw/gv_bsw_nal.v
 rtl/bsw/gv_bsw_pack.v
 rtl/bsw/gv_bsw_resid.v
+rtl/bsw/gv_bsw_token.v
 rtl/bsw/gv_bsw_vlc.v
 rtl/common/gv_fifo.v
 rtl/common/gv_ram_1r1w.v

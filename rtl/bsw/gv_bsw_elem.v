@@ -335,25 +335,10 @@ module gv_bsw_elem (
         endcase
     end
 
-    wire [20:0] unused_token_code;
-    wire [12:0] unused_zeros_code;
-    wire [14:0] unused_run_code;
-
-    gv_bsw_vlc u_cbp_map (
-        .token_class     (3'd0),
-        .token_total     (5'd0),
-        .token_ones      (2'd0),
-        .token_code      (unused_token_code),
-        .zeros_chroma_dc (1'b0),
-        .zeros_index     (4'd0),
-        .zeros_total     (4'd0),
-        .zeros_code      (unused_zeros_code),
-        .run_left        (4'd0),
-        .run_value       (4'd0),
-        .run_code        (unused_run_code),
-        .cbp_intra       (is_i4),
-        .cbp_value       (r_cbp),
-        .cbp_code_num    (cbp_code_num)
+    gv_bsw_cbp u_cbp_map (
+        .cbp_intra    (is_i4),
+        .cbp_value    (r_cbp),
+        .cbp_code_num (cbp_code_num)
     );
 
 endmodule

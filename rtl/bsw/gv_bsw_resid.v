@@ -109,23 +109,22 @@ module gv_bsw_resid (
     wire [20:0] token_code;
     wire [12:0] zeros_code;
     wire [14:0] run_code;
-    wire [5:0]  unused_cbp;
+
+    gv_bsw_token u_token (
+        .token_class (class_reg),
+        .token_total (total_reg),
+        .token_ones  (token_ones),
+        .token_code  (token_code)
+    );
 
     gv_bsw_vlc u_vlc (
-        .token_class     (class_reg),
-        .token_total     (total_reg),
-        .token_ones      (token_ones),
-        .token_code      (token_code),
         .zeros_chroma_dc (chroma_dc_reg),
         .zeros_index     (total_reg[3:0]),
         .zeros_total     (zeros_reg),
         .zeros_code      (zeros_code),
         .run_left        (left_now),
         .run_value       (run_now),
-        .run_code        (run_code),
-        .cbp_intra       (1'b0),
-        .cbp_value       (6'd0),
-        .cbp_code_num    (unused_cbp)
+        .run_code        (run_code)
     );
 
     wire [4:0]  token_len  = token_code[20:16];

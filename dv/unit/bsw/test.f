@@ -6,6 +6,8 @@ rtl/bsw/gv_bsw_elem.v
 rtl/bsw/gv_bsw_resid.v
 rtl/bsw/gv_bsw_pack.v
 rtl/bsw/gv_bsw_nal.v
+rtl/bsw/gv_bsw_cbp.v
+rtl/bsw/gv_bsw_token.v
 rtl/bsw/gv_bsw_vlc.v
 rtl/common/gv_fifo.v
 rtl/chk/gv_fifo_chk.sv
