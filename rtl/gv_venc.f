@@ -15,6 +15,7 @@ rtl/ctrl/gv_ctrl_axil.v
 rtl/ctrl/gv_ctrl_cfg.v
 rtl/ctrl/gv_ctrl_regs.v
 rtl/ctrl/gv_ctrl_seq.v
+rtl/ctrl/gv_ctrl_slots.v
 rtl/ctrl/gv_ctrl_stream.v
 rtl/dbf/gv_dbf.v
 rtl/dbf/gv_dbf_cqp.v

@@ -150,12 +150,12 @@ module gv_ctrl_engine_fv #(
     // INTERNAL STATE USED BY THE PROPERTIES
     wire [3:0]            eng_state = u_dut.eng_state_reg;
     wire [`GV_SLOT_W-1:0] disp_slot = u_dut.disp_slot_reg;
-    wire [NSL-1:0]        slot_used = u_dut.slot_used_reg;
-    wire [NSL-1:0]        slot_dead = u_dut.slot_kill_reg;
+    wire [NSL-1:0]        slot_used = u_dut.u_slots.slot_used_reg;
+    wire [NSL-1:0]        slot_dead = u_dut.u_slots.slot_kill_reg;
     wire [NSL-1:0]        seq_held  = u_dut.u_seq.queued_reg;
-    wire [NSL-1:0]        got_bsw   = u_dut.got_bsw_reg;
-    wire [NSL-1:0]        got_odma  = u_dut.got_odma_reg;
-    wire [NSL-1:0]        got_dbf   = u_dut.got_dbf_reg;
+    wire [NSL-1:0]        got_bsw   = u_dut.u_slots.got_bsw_reg;
+    wire [NSL-1:0]        got_odma  = u_dut.u_slots.got_odma_reg;
+    wire [NSL-1:0]        got_dbf   = u_dut.u_slots.got_dbf_reg;
     wire [NS-1:0]         st_flight = u_dut.st_in_flight;
     wire [NS-1:0]         st_cpl    = u_dut.st_cpl_en;
     wire [NS-1:0]         st_stop   = u_dut.st_stopping;
@@ -394,7 +394,7 @@ module gv_ctrl_engine_fv #(
             aborted_reg   <= 1'b0;
         end else if (eng_state == E_CPL_DO) begin
             if (u_dut.cpl_status == `GV_ST_DONE) begin
-                done_once_reg[u_dut.cpl_slot_reg] <= 1'b1;
+                done_once_reg[u_dut.u_slots.cpl_slot_reg] <= 1'b1;
             end
             if (u_dut.cpl_status == `GV_ST_ABORTED) begin
                 aborted_reg <= 1'b1;

@@ -151,8 +151,8 @@ module gv_ctrl_fv #(
     // INTERNAL STATE USED BY THE PROPERTIES
     wire [3:0]              eng_state  = u_dut.eng_state_reg;
     wire [`GV_SLOT_W-1:0]   disp_slot  = u_dut.disp_slot_reg;
-    wire [NSL-1:0]          slot_used  = u_dut.slot_used_reg;
-    wire [NSL-1:0]          slot_dead  = u_dut.slot_kill_reg;
+    wire [NSL-1:0]          slot_used  = u_dut.u_slots.slot_used_reg;
+    wire [NSL-1:0]          slot_dead  = u_dut.u_slots.slot_kill_reg;
     wire [3:0]              cpl_status = u_dut.cpl_status;
     wire                    dispatch   = (eng_state == E_D_WRITE);
 
@@ -322,13 +322,13 @@ module gv_ctrl_fv #(
             for (k = 0; k < NSL; k = k + 1) begin
                 // with one stream at most one slot waits for its reports
                 if (report_age_reg[k] >= 3'd3) begin
-                    if (!u_dut.got_bsw_reg[k]) begin
+                    if (!u_dut.u_slots.got_bsw_reg[k]) begin
                         assume (bsw_done_valid && (bsw_done_slot == k));
                     end
-                    if (!u_dut.got_odma_reg[k]) begin
+                    if (!u_dut.u_slots.got_odma_reg[k]) begin
                         assume (odma_done_valid && (odma_done_slot == k));
                     end
-                    if (!u_dut.got_dbf_reg[k]) begin
+                    if (!u_dut.u_slots.got_dbf_reg[k]) begin
                         assume (dbf_done_valid && (dbf_done_slot == k));
                     end
                 end

@@ -141,7 +141,7 @@ bind gv_ctrl gv_ctrl_chk #(
     .s_axil_rresp   (s_axil_rresp),
     .irq            (irq),
     .desc_flat      (desc_flat),
-    .slot_used_reg  (slot_used_reg),
+    .slot_used_reg  (slot_used),
     .slot_kill      (slot_kill),
     .tok_valid      (tok_valid),
     .tok_ready      (tok_ready),
@@ -158,6 +158,5 @@ bind gv_ctrl gv_ctrl_chk #(
     .disp_slot_reg  (disp_slot_reg),
     .seq_busy       (seq_busy),
     .cpl_fields_reg ({cpl_bytes_reg, cpl_offset_reg, cpl_oversize_reg, cpl_stream_reg}),
-    .cpl_fields_live({bytes_reg[cpl_slot_reg], offset_reg[cpl_slot_reg], oversize_reg[cpl_slot_reg],
-                      slot_stream_reg[cpl_slot_reg]})
+    .cpl_fields_live({cpl_bytes, cpl_offset, cpl_oversize, cpl_stream})
 );

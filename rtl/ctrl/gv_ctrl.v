@@ -168,7 +168,7 @@ module gv_ctrl #(
     reg  [NS-1:0]          st_disp_take;
     reg  [NS-1:0]          st_disp_reject;
     reg  [NS-1:0]          st_cpl_en;
-    reg  [3:0]             cpl_status;
+    wire [3:0]             cpl_status;
     reg  [31:0]            cpl_bytes_reg;
     reg  [31:0]            cpl_offset_reg;
     reg  [7:0]             cpl_oversize_reg;
@@ -236,65 +236,11 @@ module gv_ctrl #(
         end
     endgenerate
 
-    // FRAME SLOT STATE
-    reg  [NSL-1:0]          slot_used_reg;
-    reg  [SW-1:0]           slot_stream_reg [0:NSL-1];
-    reg  [NSL-1:0]          slot_kill_reg;
-    reg  [NSL-1:0]          slot_err_reg;
-    reg  [NSL-1:0]          got_bsw_reg;
-    reg  [NSL-1:0]          got_odma_reg;
-    reg  [NSL-1:0]          got_dbf_reg;
-    reg  [31:0]             bsw_bits_reg  [0:NSL-1];
-    reg  [7:0]              oversize_reg  [0:NSL-1];
-    reg  [19:0]             qp_sum_reg    [0:NSL-1];
-    reg  [3:0]              odma_stat_reg [0:NSL-1];
-    reg  [31:0]             bytes_reg     [0:NSL-1];
-    reg  [31:0]             offset_reg    [0:NSL-1];
-    reg  [1:0]              drain_reg     [0:NSL-1];
-    reg  [`GV_MBN_W-1:0]    mbs_reg       [0:NSL-1];
-    reg  [`GV_D_W-1:0]      desc_reg      [0:NSL-1];
-    wire [NSL-1:0]          seq_busy;
-    wire [SIW-1:0]          slot_sidx     [0:NSL-1];
-
-    generate
-        for (g = 0; g < NSL; g = g + 1) begin : g_desc
-            assign desc_flat[g*`GV_D_W +: `GV_D_W] = desc_reg[g];
-            assign slot_sidx[g] = slot_stream_reg[g][SIW-1:0];
-        end
-    endgenerate
-
-    assign slot_kill = slot_kill_reg & slot_used_reg;
-
-    // completion readiness
-    reg [NSL-1:0] slot_ready;
-
-    always @(*) begin
-        for (k = 0; k < NSL; k = k + 1) begin
-            slot_ready[k] = slot_used_reg[k] &&
-                            (slot_kill_reg[k] ? (drain_reg[k] == 2'd2) :
-                                                (got_bsw_reg[k] && got_odma_reg[k] && got_dbf_reg[k]));
-        end
-    end
-
-    // progress of each stream
-    always @(*) begin
-        st_progress = {(NS*`GV_MBN_W){1'b0}};
-        for (k = 0; k < NS; k = k + 1) begin
-            if (st_in_flight[k]) begin
-                st_progress[k*`GV_MBN_W +: `GV_MBN_W] = mbs_reg[st_flight_slot[k*`GV_SLOT_W +: `GV_SLOT_W]];
-            end
-        end
-    end
-
     // SCHEDULER
     reg  [NS-1:0] elig_reg;
     reg  [SW-1:0] rr_last_reg;
     reg  [SW-1:0] pick_stream;
     reg           pick_found;
-    reg  [`GV_SLOT_W-1:0] free_slot;
-    reg           free_found;
-    reg  [`GV_SLOT_W-1:0] cpl_pick;
-    reg           cpl_found;
 
     always @(*) begin
         pick_stream = {SW{1'b0}};
@@ -313,38 +259,99 @@ module gv_ctrl #(
                 end
             end
         end
-
-        free_slot  = {`GV_SLOT_W{1'b0}};
-        free_found = 1'b0;
-        cpl_pick   = {`GV_SLOT_W{1'b0}};
-        cpl_found  = 1'b0;
-        for (k = NSL - 1; k >= 0; k = k - 1) begin
-            if (!slot_used_reg[k]) begin
-                free_slot  = k[`GV_SLOT_W-1:0];
-                free_found = 1'b1;
-            end
-            if (slot_ready[k]) begin
-                cpl_pick  = k[`GV_SLOT_W-1:0];
-                cpl_found = 1'b1;
-            end
-        end
     end
 
     // ENGINE
     reg  [2:0]            wait_reg;
     reg  [SW-1:0]         sel_stream_reg;
     reg  [`GV_D_W-1:0]    sel_desc_reg;
-    reg  [`GV_SLOT_W-1:0] cpl_slot_reg;
     reg  [19:0]           div_rem_reg;
     reg  [2:0]            div_step_reg;
     reg                   seq_start;
+
+    // FRAME SLOTS
+    wire [NSL-1:0]           slot_used;
+    wire [NSL-1:0]           seq_busy;
+    wire [NSL*`GV_MBN_W-1:0] slot_mbs;
+    wire [`GV_SLOT_W-1:0]    free_slot;
+    wire                     free_found;
+    wire                     cpl_found;
+    wire [19:0]              cpl_pick_qp_sum;
+    wire [`GV_SLOT_W-1:0]    cpl_slot;
+    wire [SW-1:0]            cpl_stream;
+    wire                     cpl_intra;
+    wire [`GV_MBN_W-1:0]     cpl_nmb;
+    wire [31:0]              cpl_bits;
+    wire [31:0]              cpl_bytes;
+    wire [31:0]              cpl_offset;
+    wire [7:0]               cpl_oversize;
+
+    gv_ctrl_slots #(
+        .NUM_STREAMS (NS)
+    ) u_slots (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .fetch_err_valid   (fetch_err_valid),
+        .fetch_err_slot    (fetch_err_slot),
+        .bsw_done_valid    (bsw_done_valid),
+        .bsw_done_slot     (bsw_done_slot),
+        .bsw_done_bits     (bsw_done_bits),
+        .bsw_done_oversize (bsw_done_oversize),
+        .bsw_done_qp_sum   (bsw_done_qp_sum),
+        .odma_done_valid   (odma_done_valid),
+        .odma_done_slot    (odma_done_slot),
+        .odma_done_status  (odma_done_status),
+        .odma_done_bytes   (odma_done_bytes),
+        .odma_done_offset  (odma_done_offset),
+        .dbf_done_valid    (dbf_done_valid),
+        .dbf_done_slot     (dbf_done_slot),
+        .dbf_done_status   (dbf_done_status),
+        .md_done_valid     (md_done_valid),
+        .md_done_slot      (md_done_tok[`GV_TOK_SLOT_LSB +: `GV_SLOT_W]),
+        .slot_busy         (slot_busy),
+        .seq_busy          (seq_busy),
+        .stream_stopping   (st_stopping),
+        .free_slot         (free_slot),
+        .free_found        (free_found),
+        .disp_write        (eng_state_reg == E_D_WRITE),
+        .disp_slot         (disp_slot_reg),
+        .disp_stream       (sel_stream_reg),
+        .disp_desc         (sel_desc_reg),
+        .slot_used         (slot_used),
+        .slot_kill         (slot_kill),
+        .desc_flat         (desc_flat),
+        .slot_mbs          (slot_mbs),
+        .cpl_found         (cpl_found),
+        .cpl_pick_qp_sum   (cpl_pick_qp_sum),
+        .cpl_start         ((eng_state_reg == E_IDLE) && cpl_found),
+        .cpl_free          (eng_state_reg == E_CPL_DO),
+        .cpl_slot          (cpl_slot),
+        .cpl_status        (cpl_status),
+        .cpl_stream        (cpl_stream),
+        .cpl_intra         (cpl_intra),
+        .cpl_nmb           (cpl_nmb),
+        .cpl_bits          (cpl_bits),
+        .cpl_bytes         (cpl_bytes),
+        .cpl_offset        (cpl_offset),
+        .cpl_oversize      (cpl_oversize)
+    );
+
+    // progress of each stream
+    always @(*) begin
+        st_progress = {(NS*`GV_MBN_W){1'b0}};
+        for (k = 0; k < NS; k = k + 1) begin
+            if (st_in_flight[k]) begin
+                st_progress[k*`GV_MBN_W +: `GV_MBN_W] =
+                    slot_mbs[st_flight_slot[k*`GV_SLOT_W +: `GV_SLOT_W]*`GV_MBN_W +: `GV_MBN_W];
+            end
+        end
+    end
 
     // STREAM READ VIEWS
     // Reads by stream index go through copies padded to NSP entries with repeats of the first ones, so
     // that no index of a single-stream build passes the end of an array and no logic is added.
     wire [NSP-1:0]          elig_pad;
     wire [NSP-1:0]          job_bad_pad;
-    wire [NSP-1:0]          stopping_pad;
     wire [NSP*`GV_D_W-1:0]  desc_next_pad;
     wire [NSP*128-1:0]      rc_cfg_pad;
 
@@ -352,7 +359,6 @@ module gv_ctrl #(
         for (g = 0; g < NSP; g = g + 1) begin : g_pad
             assign elig_pad[g]                         = elig_reg[g % NS];
             assign job_bad_pad[g]                      = st_job_bad[g % NS];
-            assign stopping_pad[g]                     = st_stopping[g % NS];
             assign desc_next_pad[g*`GV_D_W +: `GV_D_W] = st_desc_next[(g % NS)*`GV_D_W +: `GV_D_W];
             assign rc_cfg_pad[g*128 +: 128]            = st_rc_cfg[(g % NS)*128 +: 128];
         end
@@ -360,21 +366,9 @@ module gv_ctrl #(
 
     wire [SIW-1:0]        cpl_sidx   = cpl_stream_reg[SIW-1:0];
     wire [SIW-1:0]        sel_sidx   = sel_stream_reg[SIW-1:0];
-    wire [`GV_MBN_W-1:0]  cpl_nmb    = desc_reg[cpl_slot_reg][`GV_D_NMB_LSB +: `GV_MBN_W];
     wire [19:0]           div_sub    = {6'd0, cpl_nmb} << div_step_reg;
     wire                  div_fit    = (div_rem_reg >= div_sub);
     wire [`GV_D_W-1:0]    pick_desc  = desc_next_pad[sel_sidx*`GV_D_W +: `GV_D_W];
-
-    // Status of the slot being completed, bus error first
-    always @(*) begin
-        if (slot_kill_reg[cpl_slot_reg]) begin
-            cpl_status = slot_err_reg[cpl_slot_reg] ? `GV_ST_BUS_ERROR : `GV_ST_ABORTED;
-        end else if (odma_stat_reg[cpl_slot_reg] == `GV_ST_OVERFLOW) begin
-            cpl_status = `GV_ST_OVERFLOW;
-        end else begin
-            cpl_status = `GV_ST_DONE;
-        end
-    end
 
     // Completion record fields
     // The fields are taken during the division, a cycle ahead of E_CPL_DO, to keep the slot select out of
@@ -387,10 +381,10 @@ module gv_ctrl #(
             cpl_oversize_reg <= 8'd0;
             cpl_stream_reg   <= {SW{1'b0}};
         end else if (eng_state_reg == E_CPL_DIV) begin
-            cpl_bytes_reg    <= bytes_reg[cpl_slot_reg];
-            cpl_offset_reg   <= offset_reg[cpl_slot_reg];
-            cpl_oversize_reg <= oversize_reg[cpl_slot_reg];
-            cpl_stream_reg   <= slot_stream_reg[cpl_slot_reg];
+            cpl_bytes_reg    <= cpl_bytes;
+            cpl_offset_reg   <= cpl_offset;
+            cpl_oversize_reg <= cpl_oversize;
+            cpl_stream_reg   <= cpl_stream;
         end
     end
 
@@ -419,7 +413,6 @@ module gv_ctrl #(
             eng_state_reg  <= E_IDLE;
             wait_reg       <= 3'd0;
             sel_stream_reg <= {SW{1'b0}};
-            cpl_slot_reg   <= {`GV_SLOT_W{1'b0}};
             disp_slot_reg  <= {`GV_SLOT_W{1'b0}};
             rr_last_reg    <= {SW{1'b0}};
             elig_reg       <= {NS{1'b0}};
@@ -453,8 +446,7 @@ module gv_ctrl #(
             case (eng_state_reg)
                 E_IDLE: begin
                     if (cpl_found) begin
-                        cpl_slot_reg  <= cpl_pick;
-                        div_rem_reg   <= qp_sum_reg[cpl_pick];
+                        div_rem_reg   <= cpl_pick_qp_sum;
                         div_step_reg  <= 3'd5;
                         avg_qp_reg    <= 6'd0;
                         eng_state_reg <= E_CPL_DIV;
@@ -498,16 +490,16 @@ module gv_ctrl #(
                     if (cpl_status == `GV_ST_DONE) begin
                         rc_upd_valid  <= 1'b1;
                         rc_upd_stream <= cpl_stream_reg;
-                        rc_upd_slot   <= cpl_slot_reg;
-                        rc_upd_bits   <= bsw_bits_reg[cpl_slot_reg];
-                        rc_upd_intra  <= !desc_reg[cpl_slot_reg][`GV_D_PFRAME];
+                        rc_upd_slot   <= cpl_slot;
+                        rc_upd_bits   <= cpl_bits;
+                        rc_upd_intra  <= cpl_intra;
                     end
                     eng_state_reg <= E_IDLE;
                 end
 
                 E_D_SEL: begin
                     sel_desc_reg <= pick_desc;
-                    if (!elig_pad[sel_sidx] || slot_used_reg[disp_slot_reg]) begin
+                    if (!elig_pad[sel_sidx] || slot_used[disp_slot_reg]) begin
                         eng_state_reg <= E_IDLE;
                     end else if (job_bad_pad[sel_sidx]) begin
                         eng_state_reg <= E_D_REJ;
@@ -576,92 +568,6 @@ module gv_ctrl #(
         .st_evt_err  (st_evt_err),
         .irq         (irq)
     );
-
-    // SLOT TRACKING
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            slot_used_reg <= {NSL{1'b0}};
-            slot_kill_reg <= {NSL{1'b0}};
-            slot_err_reg  <= {NSL{1'b0}};
-            got_bsw_reg   <= {NSL{1'b0}};
-            got_odma_reg  <= {NSL{1'b0}};
-            got_dbf_reg   <= {NSL{1'b0}};
-            for (k = 0; k < NSL; k = k + 1) begin
-                slot_stream_reg[k] <= {SW{1'b0}};
-                drain_reg[k]       <= 2'd0;
-                mbs_reg[k]         <= {`GV_MBN_W{1'b0}};
-                desc_reg[k]        <= {`GV_D_W{1'b0}};
-                odma_stat_reg[k]   <= 4'd0;
-            end
-        end else begin
-            for (k = 0; k < NSL; k = k + 1) begin
-                // reports of live slots
-                if (bsw_done_valid && (bsw_done_slot == k[`GV_SLOT_W-1:0]) && slot_used_reg[k] && !slot_kill_reg[k]) begin
-                    got_bsw_reg[k]  <= 1'b1;
-                    bsw_bits_reg[k] <= bsw_done_bits;
-                    oversize_reg[k] <= bsw_done_oversize;
-                    qp_sum_reg[k]   <= bsw_done_qp_sum;
-                end
-                if (odma_done_valid && (odma_done_slot == k[`GV_SLOT_W-1:0]) && slot_used_reg[k] && !slot_kill_reg[k]) begin
-                    got_odma_reg[k]  <= 1'b1;
-                    odma_stat_reg[k] <= odma_done_status;
-                    bytes_reg[k]     <= odma_done_bytes;
-                    offset_reg[k]    <= odma_done_offset;
-                end
-                if (dbf_done_valid && (dbf_done_slot == k[`GV_SLOT_W-1:0]) && slot_used_reg[k] && !slot_kill_reg[k]) begin
-                    got_dbf_reg[k] <= 1'b1;
-                end
-
-                // kill on bus error or stream stop
-                if (slot_used_reg[k] &&
-                    ((fetch_err_valid && (fetch_err_slot == k[`GV_SLOT_W-1:0])) ||
-                     (odma_done_valid && (odma_done_slot == k[`GV_SLOT_W-1:0]) && (odma_done_status == `GV_ST_BUS_ERROR)) ||
-                     (dbf_done_valid && (dbf_done_slot == k[`GV_SLOT_W-1:0]) && (dbf_done_status == `GV_ST_BUS_ERROR)))) begin
-                    slot_kill_reg[k] <= 1'b1;
-                    slot_err_reg[k]  <= 1'b1;
-                end
-                if (slot_used_reg[k] && stopping_pad[slot_sidx[k]]) begin
-                    slot_kill_reg[k] <= 1'b1;
-                end
-
-                // drain count of killed slots
-                if (!slot_kill_reg[k] || slot_busy[k] || seq_busy[k]) begin
-                    drain_reg[k] <= 2'd0;
-                end else if (drain_reg[k] != 2'd2) begin
-                    drain_reg[k] <= drain_reg[k] + 2'd1;
-                end
-
-                // MD progress
-                if (md_done_valid && (md_done_tok[`GV_TOK_SLOT_LSB +: `GV_SLOT_W] == k[`GV_SLOT_W-1:0])) begin
-                    mbs_reg[k] <= mbs_reg[k] + 1'b1;
-                end
-            end
-
-            // dispatch into a free slot
-            if (eng_state_reg == E_D_WRITE) begin
-                slot_used_reg[disp_slot_reg]   <= 1'b1;
-                slot_kill_reg[disp_slot_reg]   <= 1'b0;
-                slot_err_reg[disp_slot_reg]    <= 1'b0;
-                got_bsw_reg[disp_slot_reg]     <= 1'b0;
-                got_odma_reg[disp_slot_reg]    <= 1'b0;
-                got_dbf_reg[disp_slot_reg]     <= 1'b0;
-                slot_stream_reg[disp_slot_reg] <= sel_stream_reg;
-                drain_reg[disp_slot_reg]       <= 2'd0;
-                mbs_reg[disp_slot_reg]         <= {`GV_MBN_W{1'b0}};
-                desc_reg[disp_slot_reg]        <= sel_desc_reg;
-            end
-
-            // completion frees the slot
-            if (eng_state_reg == E_CPL_DO) begin
-                slot_used_reg[cpl_slot_reg] <= 1'b0;
-                slot_kill_reg[cpl_slot_reg] <= 1'b0;
-                slot_err_reg[cpl_slot_reg]  <= 1'b0;
-                got_bsw_reg[cpl_slot_reg]   <= 1'b0;
-                got_odma_reg[cpl_slot_reg]  <= 1'b0;
-                got_dbf_reg[cpl_slot_reg]   <= 1'b0;
-            end
-        end
-    end
 
     // TOKEN SEQUENCER
     gv_ctrl_seq u_seq (

@@ -819,12 +819,12 @@ module tb_ctrl;
         push(0, 16'h40);
         push(0, 16'h41);
         push(0, 16'h42);
-        wait (dut.slot_used_reg != 0);
+        wait (dut.u_slots.slot_used_reg != 0);
         wait_cycles(10);
         begin
             automatic int slot = -1;
             int held_cycles;
-            for (int k = 0; k < NSL; k++) if (dut.slot_used_reg[k]) slot = k;
+            for (int k = 0; k < NSL; k++) if (dut.u_slots.slot_used_reg[k]) slot = k;
             check(slot >= 0, "a frame in flight before the abort");
             busy_force[slot] = 1;
             wr(sreg(0, S_CMD), 32'h4);
@@ -861,11 +861,11 @@ module tb_ctrl;
         auto_complete = 0;
         push(0, 16'h50);
         push(0, 16'h51);
-        wait (dut.slot_used_reg != 0);
+        wait (dut.u_slots.slot_used_reg != 0);
         wait_cycles(3);
         begin
             automatic int slot = -1;
-            for (int k = 0; k < NSL; k++) if (dut.slot_used_reg[k]) slot = k;
+            for (int k = 0; k < NSL; k++) if (dut.u_slots.slot_used_reg[k]) slot = k;
             @(posedge clk);
             fetch_err_valid <= 1; fetch_err_slot <= slot;
             @(posedge clk);
@@ -994,7 +994,7 @@ module tb_ctrl;
         begin
             automatic int slot = -1;
             wait (desc_by_tag.exists(16'h8F));
-            for (int k = 0; k < NSL; k++) if (dut.slot_used_reg[k]) slot = k;
+            for (int k = 0; k < NSL; k++) if (dut.u_slots.slot_used_reg[k]) slot = k;
             check(slot >= 0, "a frame in flight before the first commit");
             wr(sreg(0, S_CFG_SIZE), {5'd0, 11'd48, 5'd0, 11'd64});
             wr(sreg(0, S_CMD), 32'h1);
@@ -1016,7 +1016,7 @@ module tb_ctrl;
             check(!desc_by_tag.exists(16'h91), "second job still queued at the second commit");
             push(0, 16'h92);
             slot = -1;
-            for (int k = 0; k < NSL; k++) if (dut.slot_used_reg[k]) slot = k;
+            for (int k = 0; k < NSL; k++) if (dut.u_slots.slot_used_reg[k]) slot = k;
             check(slot >= 0, "first job in flight at the second commit");
             if (slot >= 0) begin
                 while (tokens_seen[slot] < desc_of(slot)[`GV_D_NMB_LSB +: 14]) @(posedge clk);
@@ -1050,7 +1050,7 @@ module tb_ctrl;
         push(0, 16'h94);
         begin
             automatic int slot = -1;
-            for (int k = 0; k < NSL; k++) if (dut.slot_used_reg[k]) slot = k;
+            for (int k = 0; k < NSL; k++) if (dut.u_slots.slot_used_reg[k]) slot = k;
             check(slot >= 0, "a frame in flight before the abort");
             wr(sreg(0, S_CMD), 32'h4);
             tok_ready_pct = 70;
@@ -1089,7 +1089,7 @@ module tb_ctrl;
             rd_check(sreg(0, S_CFG_STATUS), 32'h0010_0D0E);
             push(0, 16'hA2);
             rd_check(sreg(0, S_STATUS), 32'h0000_0235, 32'h0000_0FF7);
-            for (int k = 0; k < NSL; k++) if (dut.slot_used_reg[k]) slot = k;
+            for (int k = 0; k < NSL; k++) if (dut.u_slots.slot_used_reg[k]) slot = k;
             check(slot >= 0, "a frame in flight before the reset");
             fork
                 begin
