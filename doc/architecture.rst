@@ -158,11 +158,21 @@ Mode decision outputs
 Bitstream and completion
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
+* BSW writes the syntax elements of the headers and macroblock layers in
+  gv_bsw_elem and codes the residual blocks in gv_bsw_resid. Their CAVLC
+  codes come from three constant tables, which ``rtl/bsw/gen_gv_bsw_vlc.py``
+  writes from the tables of the standard: gv_bsw_token (coeff_token) and
+  gv_bsw_vlc (total_zeros and run_before) in the residual coder, and
+  gv_bsw_cbp (the coded_block_pattern to codeNum map) in the element coder.
 * BSW sends Annex B bytes to the output DMA in beats of up to 16 bytes
   (``bs_nbytes``, the first byte in the low bits) with the frame slot. The
   beat with ``bs_last`` ends the frame and may carry no bytes.
 * BSW, the output DMA and DBF each report a frame done with its slot. The
   control unit completes a frame when all three have reported.
+* The control unit's slot table (gv_ctrl_slots) holds the reports, kill
+  flags, drain counts and descriptor of each slot. It offers the free slot
+  for the next dispatch and the finished slot for the next completion, and
+  the engine in gv_ctrl sequences both.
 * The output DMA holds the end offset of a frame it has reported, and moves
   the stream's write pointer only when the control unit completes that frame
   DONE (the same pulse that updates rate control). A frame that ends
