@@ -177,6 +177,7 @@ def run(args):
     checkers = [] if args.netlist else [path for path in sorted((ROOT / "rtl" / "chk").glob("gv_*_chk.sv"))
                                         if bound_module(path) in modules]
     filelist.write_text((f"+define+{build_define}\n" if build_define else "")
+                        + ("+define+GV_NETLIST\n" if args.netlist else "")
                         + f"-f {rtl_list.relative_to(ROOT)}\n"
                         + "".join(f"{path.relative_to(ROOT)}\n" for path in checkers)
                         + f"-f {tb_list.relative_to(ROOT)}\n")

@@ -532,6 +532,16 @@ class gv_axi_mem;
         vif.wready <= 0;
         vif.rvalid <= 0;
         vif.bvalid <= 0;
+
+        // Response payloads start at zero rather than unknown, as a real slave
+        // drives them. The encoder steers BREADY by BID even while BVALID is low,
+        // so an unknown BID shows as an unknown BREADY in the netlist.
+        vif.bid <= 0;
+        vif.bresp <= 0;
+        vif.rid <= 0;
+        vif.rresp <= 0;
+        vif.rlast <= 0;
+        vif.rdata <= 0;
         forever begin
             @(posedge vif.clk);
             cycle++;

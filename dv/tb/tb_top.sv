@@ -32,10 +32,15 @@ module tb_top;
         .rst_n (rst_n)
     );
 
+`ifdef GV_NETLIST
+    // The synthesized netlist has its parameters built in.
+    gv_venc_top u_dut (
+`else
     gv_venc_top #(
         .NUM_STREAMS  (BuildStreams),
         .INTER_ENABLE (BuildInter)
     ) u_dut (
+`endif
         .clk            (clk),
         .rst_n          (rst_n),
         .s_axil_awvalid (axil.awvalid),

@@ -18,6 +18,10 @@ task automatic test_e2e_mbrc();
     cfg.bucket_bits = 40000;
     cfg.fullness_bits = 20000;
 
+`ifdef GV_NETLIST
+    // A flattened netlist has no mode decision unit to probe.
+    $fatal(1, "e2e_mbrc watches the mode decision unit and runs on the RTL only");
+`else
     fork
         forever begin
             @(posedge clk);
@@ -30,6 +34,7 @@ task automatic test_e2e_mbrc();
             end
         end
     join_none
+`endif
 
     start_services();
     start_stream(0, cfg);
