@@ -30,11 +30,14 @@ synth_run = gatesyn --top $(2) $(addprefix --lib ,$(SYNTH_LIBS)) --sdc syn/const
 synth_summary = grep -E "FLOW-040|FLOW-046" $(1)
 
 # GATE-LEVEL SIMULATION
-# Cell models run without their timing. gls_run starts the netlist from unknown
-# values; the test template draws a random start, as the RTL tests do.
+# Cell models run without their timing, and both runs start the netlist from
+# unknown values. GLS_TOP_RANDOM starts every flop of the cell models from a
+# value drawn from the seed instead. The two-state trial is not used on the
+# netlist, because it had not started the testbench after 8 minutes.
 # gls_run(filelist, top, log)
 gls_run = poppy sim -f $(1) --top $(2) -nospecify > $(3) 2>&1
-GLS_TOP := poppy sim -f {filelist} --top {top} --seed {seed} --two-state=random:{seed} --two-state-module gv_venc_top -nospecify {plusargs}
+GLS_TOP        := poppy sim -f {filelist} --top {top} --seed {seed} -nospecify {plusargs}
+GLS_TOP_RANDOM := poppy sim -f {filelist} --top {top} --seed {seed} -initreg random:{seed} -nospecify {plusargs}
 
 # LAYOUT OF ONE UNIT: synthesis, the router under OpenROAD-flow-scripts, equivalence
 # pnr_run(unit, top, filelist, build dir, utilization, parameters, log)
