@@ -234,13 +234,20 @@ $(BUILD)/synth/gv_venc_top.v:
 	$(MAKE) --no-print-directory synth
 
 # GATE-LEVEL SIMULATION OF THE SYNTHESIZED DEFAULT BUILD (outside CI)
-# Reset from unknown values, then one top-level test
+# Reset from unknown values, then one top-level test, whose output must equal the RTL's
 ASAP7_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
                     $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-GLS_TEST ?= reg_basic
+GLS_TEST  ?= reg_basic
+GLS_START ?= unknown
+GLS_SIM_unknown = $(GLS_TOP)
+GLS_SIM_random  = $(GLS_TOP_RANDOM)
 
 gls: gls_reset
-	SIM_RUN='$(GLS_TOP)' python3 dv/scripts/run_top.py --test $(GLS_TEST) --rtl-list $(BUILD)/gls/netlist.f --netlist --build-dir $(BUILD)/gls
+	SIM_RUN='$(GLS_SIM_$(GLS_START))' python3 dv/scripts/run_top.py --test $(GLS_TEST) --seed $(SEED) --rtl-list $(BUILD)/gls/netlist.f --netlist --build-dir $(BUILD)/gls/$(GLS_START)
+	SIM_RUN='$(SIM_TOP)' python3 dv/scripts/run_top.py --test $(GLS_TEST) --seed $(SEED) --build-dir $(BUILD)/gls/rtl
+	@diff -r $(BUILD)/gls/rtl/$(GLS_TEST)_s$(SEED)/out $(BUILD)/gls/$(GLS_START)/$(GLS_TEST)_s$(SEED)/out > /dev/null && \
+	echo "PASS gls $(GLS_TEST): the netlist wrote the streams, reconstruction and records of the RTL" || \
+	{ echo "FAIL gls $(GLS_TEST): the netlist's output differs from the RTL's" ; exit 1 ; }
 
 gls_reset: $(BUILD)/synth/gv_venc_top.v
 	@mkdir -p $(BUILD)/gls
