@@ -1308,9 +1308,48 @@ simulator with the kit's cell models, without their timing, and simulation
 models of the memory macros (``dv/gls``). It resets the netlist from unknown
 values with every input idle, requires every valid, ready and interrupt
 output to be known and idle for 2,000 cycles after reset, and then reads the
-ID and CAPS registers back (``tb_gls_reset``). ``make gls`` adds one
-top-level test on the netlist from a random initial state, reg_basic unless
-``GLS_TEST`` names another.
+ID and CAPS registers back (``tb_gls_reset``). ``make gls`` then runs one
+top-level test on the netlist, reg_basic unless ``GLS_TEST`` names another,
+with the testbench, stream check and header check of the RTL runs. The
+netlist starts from unknown values, or, with ``GLS_START=random``, with every
+flop of the cell models drawn from the seed (the macro models still start
+unknown). The same test then runs on the RTL, and the netlist must have
+written the same streams, reconstruction and frame records. For a netlist
+the testbench is built with ``GV_NETLIST``, which drops the parameter
+override, and e2e_mbrc stops with an error there because it watches the mode
+decision unit from inside.
+
+.. list-table:: Top-level tests on the synthesized default build (``make gls``)
+   :header-rows: 1
+
+   * - Test
+     - Start
+     - Cycles
+     - Simulation
+     - Result
+   * - reg_basic
+     - unknown
+     - 22,311
+     - 240 s and 264 s
+     - pass, output equal to the RTL's
+   * - reg_basic
+     - random (``GLS_START=random``)
+     - 22,311
+     - 172 s
+     - pass, output equal to the RTL's
+   * - e2e_qp0
+     - unknown
+     - 15,484
+     - 205 s
+     - pass, output equal to the RTL's
+
+Compiling the 1,170,369 cells takes about 20 s, and the netlist then runs at
+about 100 cycles a second from unknown values and 150 from a random start,
+on one core with 2.4 GB of memory, on a machine shared with other jobs.
+``make gls`` with reg_basic took 5 to 6 minutes, the reset check and the RTL
+run included. The netlist is
+not rebuilt when the RTL changes, so ``make synth`` must be run again before
+``make gls`` after a change to the RTL.
 
 ``make pnr`` lays out one unit at a time from the same configuration and
 constraints in ``syn/``: synthesis, placement, clock tree, routing and the
@@ -1442,12 +1481,19 @@ built, and weaknesses found by probes, reviews or reasoning.
   ``u_rd``) is the worst path of the design, so it needs a look after
   placement. The unit layouts in the table above were synthesized before
   the aim was set.
-* reg_basic on the synthesized netlist (``make gls``) did not finish. The
-  run was stopped by hand after 52 minutes, 33 of them on the processor,
-  at 10 GB of memory, on a machine shared with other jobs. A second run
-  with the simulator's fast forms of the random start was stopped after
-  45 minutes, also without a result. Only the reset check and the two
-  register reads have passed on the netlist (``make gls_reset``).
+* Only reg_basic and e2e_qp0 have run on the synthesized netlist (``make
+  gls``), each with seed 1. The other top-level tests, and the intra-only
+  and single-stream builds, have not been simulated as netlists.
+* The write arbiter steers BREADY by BID even while BVALID is low. In RTL
+  simulation the conditional operator merges an unknown BID away, but in
+  the netlist an unknown BID gives an unknown BREADY out of reset, so the
+  testbench's memory model now drives its response payloads to zero from
+  the start. A bus that leaves BID undriven between responses would see
+  the same unknown BREADY.
+* The netlist runs do not use the simulator's checked two-state random
+  start of the RTL tests, which had not started the testbench after 8
+  minutes on the netlist. The random start of ``GLS_START=random`` sets the
+  flops alone and leaves the memory macro models unknown.
 * The control unit's context table (39,168 flops by reading) is in flops,
   against the rule that arrays over 4,096 bits are macros. The
   architecture note gives the reasons and the cost.
