@@ -1342,6 +1342,11 @@ decision unit from inside.
      - 15,484
      - 205 s
      - pass, output equal to the RTL's
+   * - e2e_narrow (three streams)
+     - unknown
+     - 39,641
+     - 569 s
+     - pass, output equal to the RTL's
 
 Compiling the 1,170,369 cells takes about 20 s, and the netlist then runs at
 about 100 cycles a second from unknown values and 150 from a random start,
@@ -1481,9 +1486,9 @@ built, and weaknesses found by probes, reviews or reasoning.
   ``u_rd``) is the worst path of the design, so it needs a look after
   placement. The unit layouts in the table above were synthesized before
   the aim was set.
-* Only reg_basic and e2e_qp0 have run on the synthesized netlist (``make
-  gls``), each with seed 1. The other top-level tests, and the intra-only
-  and single-stream builds, have not been simulated as netlists.
+* Only the tests in the table above have run on the synthesized netlist
+  (``make gls``), each with seed 1. The other top-level tests, and the
+  intra-only and single-stream builds, have not been simulated as netlists.
 * The write arbiter steers BREADY by BID even while BVALID is low. In RTL
   simulation the conditional operator merges an unknown BID away, but in
   the netlist an unknown BID gives an unknown BREADY out of reset, so the
