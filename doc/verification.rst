@@ -1347,6 +1347,11 @@ decision unit from inside.
      - 39,641
      - 569 s
      - pass, output equal to the RTL's
+   * - e2e_bus_error
+     - unknown
+     - 47,401
+     - 704 s
+     - pass, output equal to the RTL's
 
 Compiling the 1,170,369 cells takes about 20 s, and the netlist then runs at
 about 100 cycles a second from unknown values and 150 from a random start,
