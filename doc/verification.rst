@@ -1352,14 +1352,19 @@ decision unit from inside.
      - 47,401
      - 704 s
      - pass, output equal to the RTL's
+   * - e2e_badcfg
+     - unknown
+     - 19,134
+     - 238 s
+     - pass, output equal to the RTL's
 
-Compiling the 1,170,369 cells takes about 20 s, and the netlist then runs at
-about 100 cycles a second from unknown values and 150 from a random start,
-on one core with 2.4 GB of memory, on a machine shared with other jobs.
-``make gls`` with reg_basic took 5 to 6 minutes, the reset check and the RTL
-run included. The netlist is
-not rebuilt when the RTL changes, so ``make synth`` must be run again before
-``make gls`` after a change to the RTL.
+Compiling the 1,170,369 cells takes about 20 s. The netlist then runs at 65
+to 100 cycles a second from unknown values (about 150 for reg_basic from a
+random start) on one core with 2.4 GB of memory, on a machine shared with
+other jobs. ``make gls`` with reg_basic took 5 to 6 minutes, the reset check
+and the RTL run included. The netlist is not rebuilt when the RTL changes,
+so ``make synth`` must be run again before ``make gls`` after a change to
+the RTL.
 
 ``make pnr`` lays out one unit at a time from the same configuration and
 constraints in ``syn/``: synthesis, placement, clock tree, routing and the
