@@ -123,9 +123,9 @@ What works, each figure with the make target that measured it:
   the 2.604 ns clock met with 252 ps to spare by the synthesis estimate (`make synth`).
   The synthesized netlist leaves reset from unknown values with every
   control output known and reads its ID and CAPS registers back
-  (`make gls_reset`), and passes five top-level tests (reg_basic, e2e_qp0,
-  e2e_narrow, e2e_bus_error and e2e_badcfg) from unknown values in 4 to 12
-  minutes each, writing the same streams as the RTL (`make gls`).
+  (`make gls_reset`), and passes six top-level tests (reg_basic, e2e_qp0,
+  e2e_narrow, e2e_bus_error, e2e_badcfg and e2e_resize) from unknown values
+  in 4 to 12 minutes each, writing the same streams as the RTL (`make gls`).
 - Rate control, output DMA, writer and control (at 16 and at four streams)
   are laid out on their own, route clean, meet setup and hold at both
   corners at 384 MHz, and their routed netlists are proved equal to the RTL
@@ -151,7 +151,7 @@ Not met or not built, with the reasons in the known-issues list of
   equal to the reference model (`make rate`).
 - Deblocking does not close in layout at the register-file macro pins after
   two attempts, and fetch, IME, FME and MD have not been laid out.
-- Only five top-level tests have run on the whole synthesized netlist (`make gls`).
+- Only six top-level tests have run on the whole synthesized netlist (`make gls`).
 - The random reconfiguration tests and e2e_stream_reset crash Verilator,
   so the reduced builds get coverage figures from their unit runs only,
   printed without gating (intra-only 97.2% of lines and 95.3% of branches,
