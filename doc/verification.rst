@@ -1363,8 +1363,8 @@ decision unit from inside.
      - 647 s
      - pass, output equal to the RTL's
 
-Compiling the 1,170,369 cells takes about 20 s. The netlist then runs at 65
-to 90 cycles a second from unknown values (about 150 for reg_basic from a
+Compiling the 1,170,369 cells takes about 20 s. The netlist then runs at 70
+to 100 cycles a second from unknown values (about 150 for reg_basic from a
 random start) on one core with 2.4 GB of memory, on a machine shared with
 other jobs. ``make gls`` with reg_basic took 5 to 6 minutes, the reset check
 and the RTL run included. The netlist is not rebuilt when the RTL changes,
