@@ -1504,12 +1504,6 @@ built, and weaknesses found by probes, reviews or reasoning.
 * Only the tests in the table above have run on the synthesized netlist
   (``make gls``), each with seed 1. The other top-level tests, and the
   intra-only and single-stream builds, have not been simulated as netlists.
-* The write arbiter steers BREADY by BID even while BVALID is low. In RTL
-  simulation the conditional operator merges an unknown BID away, but in
-  the netlist an unknown BID gives an unknown BREADY out of reset, so the
-  testbench's memory model now drives its response payloads to zero from
-  the start. A bus that leaves BID undriven between responses would see
-  the same unknown BREADY.
 * The netlist runs do not use the simulator's checked two-state random
   start of the RTL tests, which had not started the testbench after 8
   minutes on the netlist. The random start of ``GLS_START=random`` sets the

@@ -117,7 +117,9 @@ module gv_axi_wr_arb (
 
     // RESPONSE CHANNEL
     // A response with an ID of neither client is accepted and dropped so the
-    // bus cannot hang; the bound checker flags it.
+    // bus cannot hang; the bound checker flags it. BREADY is held high while
+    // BVALID is low, so that it never depends on a BID that the bus leaves
+    // undriven between responses.
     wire to_c0 = (m_axi_bid == `GV_AWID_DBF);
     wire to_c1 = (m_axi_bid == `GV_AWID_ODMA);
 
@@ -125,6 +127,6 @@ module gv_axi_wr_arb (
     assign c1_bvalid    = m_axi_bvalid && to_c1;
     assign c0_bresp     = m_axi_bresp;
     assign c1_bresp     = m_axi_bresp;
-    assign m_axi_bready = rst_n && (to_c0 ? c0_bready : (to_c1 ? c1_bready : 1'b1));
+    assign m_axi_bready = rst_n && (!m_axi_bvalid || (to_c0 ? c0_bready : (to_c1 ? c1_bready : 1'b1)));
 
 endmodule
