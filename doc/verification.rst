@@ -1332,7 +1332,8 @@ separate layouts. The control unit is laid out at the default 16 streams
 and also at four streams (``NUM_STREAMS=4``). The utilization is 40% of the
 core, and less for units whose ports need a longer die edge (15% for the
 output DMA, 20% for the writer and the control unit, 30% for deblocking).
-Fetch, IME, FME and MD have not been laid out, see Known issues.
+Fetch, FME and MD have not been laid out, see Known issues. IME is laid out
+at its full size, the 65 by 33 search with all 41 partitions.
 
 .. list-table::
    :header-rows: 1
@@ -1393,6 +1394,14 @@ Fetch, IME, FME and MD have not been laid out, see Known issues.
      - 0
      - pass
      - ``make build/pnr/ctrl16.ok``
+   * - IME (gv_ime)
+     - 249,972, 2
+     - 33,975
+     - 310.1 / 1,020.8
+     - 47.3 / 17.3
+     - 0
+     - pass
+     - ``make build/pnr/ime.ok``
 
 Known issues
 ------------
@@ -1460,7 +1469,7 @@ built, and weaknesses found by probes, reviews or reasoning.
   2,173 after five rounds, when the run was stopped by hand. Both runs met
   setup and hold after global routing (worst 274 ps setup and 20 ps hold
   on the first). Timing after routing and equivalence were not reached.
-* Fetch, IME, FME and MD have not been laid out, and no run was tried.
+* Fetch, FME and MD have not been laid out, and no run was tried.
   Each holds register-file macros, which show the pin fault above, so the
   fault comes first.
 * The memory macros of the platform carry timing only. Their simulation
