@@ -269,6 +269,7 @@ PNR_UTIL_bsw     := 20
 PNR_UTIL_ctrl    := 20
 PNR_PARAMS_ctrl  := -GNUM_STREAMS=4
 PNR_UTIL_ctrl16  := 20
+PNR_UTIL_fme     := 35
 
 pnr: $(foreach u,$(PNR_UNITS),$(BUILD)/pnr/$(u).ok)
 	@cat $(foreach u,$(PNR_UNITS),$(BUILD)/pnr/$(u)/summary.txt)

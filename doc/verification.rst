@@ -1332,8 +1332,10 @@ separate layouts. The control unit is laid out at the default 16 streams
 and also at four streams (``NUM_STREAMS=4``). The utilization is 40% of the
 core, and less for units whose ports need a longer die edge (15% for the
 output DMA, 20% for the writer and the control unit, 30% for deblocking).
-Fetch, FME and MD have not been laid out, see Known issues. IME is laid out
-at its full size, the 65 by 33 search with all 41 partitions.
+Fetch and MD have not been laid out, see Known issues. IME and FME are laid
+out at full size, since neither has a parameter that shrinks it. FME is
+placed at 35% to leave the router room around its 30 macros. That figure
+was set before its only run, and 40% was not tried.
 
 .. list-table::
    :header-rows: 1
@@ -1402,6 +1404,14 @@ at its full size, the 65 by 33 search with all 41 partitions.
      - 0
      - pass
      - ``make build/pnr/ime.ok``
+   * - FME (gv_fme)
+     - 407,360, 30
+     - 59,754
+     - 191.0 / 1,045.4
+     - 36.1 / 11.7
+     - 0
+     - pass
+     - ``make build/pnr/fme.ok``
 
 Known issues
 ------------
@@ -1469,9 +1479,15 @@ built, and weaknesses found by probes, reviews or reasoning.
   2,173 after five rounds, when the run was stopped by hand. Both runs met
   setup and hold after global routing (worst 274 ps setup and 20 ps hold
   on the first). Timing after routing and equivalence were not reached.
-* Fetch, FME and MD have not been laid out, and no run was tried.
+* Fetch and MD have not been laid out, and no run was tried.
   Each holds register-file macros, which show the pin fault above, so the
   fault comes first.
+* Hold repair inserts many buffers: 10,018 in the IME layout and 17,267 in
+  the FME layout, about 4% of their cells. In FME the worst setup path at
+  the slow corner starts at an input (``in_res``) and passes a chain of
+  them before reaching ``job_part_reg``. It still meets with 191 ps to
+  spare, but it was 3.9 ps after clock tree synthesis, before the repair
+  after global routing (``make build/pnr/fme.ok``).
 * The memory macros of the platform carry timing only. Their simulation
   models in ``dv/gls`` follow the wrapper's rules (old data on a read of
   the word being written, output held between reads), which is an
