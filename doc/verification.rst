@@ -1335,7 +1335,9 @@ output DMA, 20% for the writer and the control unit, 30% for deblocking).
 Fetch and MD have not been laid out, see Known issues. IME and FME are laid
 out at full size, since neither has a parameter that shrinks it. FME is
 placed at 35% to leave the router room around its 30 macros. That figure
-was set before its only run, and 40% was not tried.
+was set before its only run, and 40% was not tried. IME is synthesized
+with the aim of 0.9 of the period. FME was synthesized before the aim was
+set and has not been laid out again.
 
 .. list-table::
    :header-rows: 1
@@ -1397,10 +1399,10 @@ was set before its only run, and 40% was not tried.
      - pass
      - ``make build/pnr/ctrl16.ok``
    * - IME (gv_ime)
-     - 249,972, 2
-     - 33,975
-     - 310.1 / 1,020.8
-     - 47.3 / 17.3
+     - 251,312, 2
+     - 34,015
+     - 426.9 / 1,072.4
+     - 53.0 / 19.2
      - 0
      - pass
      - ``make build/pnr/ime.ok``
@@ -1459,8 +1461,8 @@ built, and weaknesses found by probes, reviews or reasoning.
   buffers that layout adds to nets of high fan-out, the fetch unit's
   reader-pointer search (from ``ptr_reg`` to the window fill start in
   ``u_rd``) is the worst path of the design, so it needs a look after
-  placement. The unit layouts in the table above were synthesized before
-  the aim was set.
+  placement. The unit layouts in the table above, except IME, were
+  synthesized before the aim was set.
 * reg_basic on the synthesized netlist (``make gls``) did not finish. The
   run was stopped by hand after 52 minutes, 33 of them on the processor,
   at 10 GB of memory, on a machine shared with other jobs. A second run
@@ -1482,7 +1484,7 @@ built, and weaknesses found by probes, reviews or reasoning.
 * Fetch and MD have not been laid out, and no run was tried.
   Each holds register-file macros, which show the pin fault above, so the
   fault comes first.
-* Hold repair inserts many buffers: 10,018 in the IME layout and 17,267 in
+* Hold repair inserts many buffers: 9,005 in the IME layout and 17,267 in
   the FME layout, about 4% of their cells. In FME the worst setup path at
   the slow corner starts at an input (``in_res``) and passes a chain of
   them before reaching ``job_part_reg``. It still meets with 191 ps to
