@@ -1391,7 +1391,12 @@ separate layouts. The control unit is laid out at the default 16 streams
 and also at four streams (``NUM_STREAMS=4``). The utilization is 40% of the
 core, and less for units whose ports need a longer die edge (15% for the
 output DMA, 20% for the writer and the control unit, 30% for deblocking).
-Fetch, IME, FME and MD have not been laid out, see Known issues.
+Fetch and MD have not been laid out, see Known issues. IME and FME are laid
+out at full size, since neither has a parameter that shrinks it. FME is
+placed at 35% to leave the router room around its 30 macros. That figure
+was set before its only run, and 40% was not tried. IME is synthesized
+with the aim of 0.9 of the period. FME was synthesized before the aim was
+set and has not been laid out again.
 
 .. list-table::
    :header-rows: 1
@@ -1452,6 +1457,22 @@ Fetch, IME, FME and MD have not been laid out, see Known issues.
      - 0
      - pass
      - ``make build/pnr/ctrl16.ok``
+   * - IME (gv_ime)
+     - 251,312, 2
+     - 34,015
+     - 426.9 / 1,072.4
+     - 53.0 / 19.2
+     - 0
+     - pass
+     - ``make build/pnr/ime.ok``
+   * - FME (gv_fme)
+     - 407,360, 30
+     - 59,754
+     - 191.0 / 1,045.4
+     - 36.1 / 11.7
+     - 0
+     - pass
+     - ``make build/pnr/fme.ok``
 
 Known issues
 ------------
@@ -1499,8 +1520,8 @@ built, and weaknesses found by probes, reviews or reasoning.
   buffers that layout adds to nets of high fan-out, the fetch unit's
   reader-pointer search (from ``ptr_reg`` to the window fill start in
   ``u_rd``) is the worst path of the design, so it needs a look after
-  placement. The unit layouts in the table above were synthesized before
-  the aim was set.
+  placement. The unit layouts in the table above, except IME, were
+  synthesized before the aim was set.
 * Only the tests in the table above have run on the synthesized netlist
   (``make gls``), each with seed 1. The other top-level tests, and the
   intra-only and single-stream builds, have not been simulated as netlists.
@@ -1520,9 +1541,15 @@ built, and weaknesses found by probes, reviews or reasoning.
   2,173 after five rounds, when the run was stopped by hand. Both runs met
   setup and hold after global routing (worst 274 ps setup and 20 ps hold
   on the first). Timing after routing and equivalence were not reached.
-* Fetch, IME, FME and MD have not been laid out, and no run was tried.
+* Fetch and MD have not been laid out, and no run was tried.
   Each holds register-file macros, which show the pin fault above, so the
   fault comes first.
+* Hold repair inserts many buffers: 9,005 in the IME layout and 17,267 in
+  the FME layout, about 4% of their cells. In FME the worst setup path at
+  the slow corner starts at an input (``in_res``) and passes a chain of
+  them before reaching ``job_part_reg``. It still meets with 191 ps to
+  spare, but it was 3.9 ps after clock tree synthesis, before the repair
+  after global routing (``make build/pnr/fme.ok``).
 * The memory macros of the platform carry timing only. Their simulation
   models in ``dv/gls`` follow the wrapper's rules (old data on a read of
   the word being written, output held between reads), which is an

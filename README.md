@@ -127,10 +127,10 @@ What works, each figure with the make target that measured it:
   (`make gls_reset`), and passes six top-level tests (reg_basic, e2e_qp0,
   e2e_narrow, e2e_bus_error, e2e_badcfg and e2e_resize) from unknown values
   in 4 to 12 minutes each, writing the same streams as the RTL (`make gls`).
-- Rate control, output DMA, writer and control (at 16 and at four streams)
-  are laid out on their own, route clean, meet setup and hold at both
-  corners at 384 MHz, and their routed netlists are proved equal to the RTL
-  (`make pnr`, table in `doc/verification.rst`).
+- Rate control, output DMA, writer, control (at 16 and at four streams),
+  IME and FME (both at full size) are laid out on their own, route clean,
+  meet setup and hold at both corners at 384 MHz, and their routed netlists
+  are proved equal to the RTL (`make pnr`, table in `doc/verification.rst`).
 
 Stage cycles per macroblock, measured by the unit tests (`make unit`):
 
@@ -151,7 +151,7 @@ Not met or not built, with the reasons in the known-issues list of
   240 kbit/s and 12.8% after a retarget, mean within 1.5%, every frame
   equal to the reference model (`make rate`).
 - Deblocking does not close in layout at the register-file macro pins after
-  two attempts, and fetch, IME, FME and MD have not been laid out.
+  two attempts, and fetch and MD have not been laid out.
 - Only six top-level tests have run on the whole synthesized netlist (`make gls`).
 - The random reconfiguration tests and e2e_stream_reset crash Verilator,
   so the reduced builds get coverage figures from their unit runs only,
