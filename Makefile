@@ -251,7 +251,7 @@ gls_reset: $(BUILD)/synth/gv_venc_top.v
 	else echo "FAIL gls reset (exit $$rc, log $(BUILD)/gls/reset.log)" ; tail -20 $(BUILD)/gls/reset.log ; exit 1 ; fi
 
 # LAYOUT, UNIT BY UNIT (outside CI): top module, core utilization in percent, parameters
-PNR_UNITS     ?= dbf ctrl ctrl16 rc odma bsw ime fetch fme md
+PNR_UNITS     ?= dbf ctrl ctrl16 rc odma bsw ime fetch fme md ram
 PNR_TOP_dbf   := gv_dbf
 PNR_TOP_ctrl  := gv_ctrl
 PNR_TOP_rc    := gv_rc
@@ -262,6 +262,7 @@ PNR_TOP_fetch := gv_fetch
 PNR_TOP_fme   := gv_fme
 PNR_TOP_md    := gv_md
 PNR_TOP_ctrl16 := gv_ctrl
+PNR_TOP_ram   := gv_ram_1r1w
 PNR_UTIL_default := 40
 PNR_UTIL_dbf     := 30
 PNR_UTIL_odma    := 15
@@ -269,6 +270,8 @@ PNR_UTIL_bsw     := 20
 PNR_UTIL_ctrl    := 20
 PNR_PARAMS_ctrl  := -GNUM_STREAMS=4
 PNR_UTIL_ctrl16  := 20
+PNR_UTIL_ram     := 30
+PNR_PARAMS_ram   := -GWIDTH=128 -GDEPTH=256
 
 pnr: $(foreach u,$(PNR_UNITS),$(BUILD)/pnr/$(u).ok)
 	@cat $(foreach u,$(PNR_UNITS),$(BUILD)/pnr/$(u)/summary.txt)
