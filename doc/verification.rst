@@ -1332,7 +1332,25 @@ separate layouts. The control unit is laid out at the default 16 streams
 and also at four streams (``NUM_STREAMS=4``). The utilization is 40% of the
 core, and less for units whose ports need a longer die edge (15% for the
 output DMA, 20% for the writer and the control unit, 30% for deblocking).
-Fetch, IME, FME and MD have not been laid out, see Known issues.
+Fetch is laid out at 30%, because its 76 register-file macros need room for
+their halos. IME, FME and MD have not been laid out, see Known issues.
+
+Each register-file macro has its signal pins on M4 at one edge, 0.024 um
+square, and its own M4 power stripes start 0.024 um (128x64) or 0.072 um
+(64x64 and 32x46) beyond that edge. The stripes are 0.096 um wide, so the
+wide-metal spacing of 0.072 um applies to them. Left to itself, the router
+drops a via onto such a pin and adds an M4 patch for the minimum area, and
+both come too close to the stripe or to the macro's M4 obstruction. To avoid
+this, ``syn/macro_pins.tcl`` runs before global routing and places an M5
+routing obstruction over the pin edge of every macro, 0.024 um wider than
+the pins on each side, so that each pin is reached by an M4 wire from
+outside the macro. The flow's final report deletes routing obstructions, so
+they are not part of the finished layout. The macros' power pins are joined
+by the platform's default power grid, which places its macro grid (M4 to
+M5) on every macro. The unit ``ram`` (one gv_ram_1r1w of 128 bits by 256
+words, four fakeregfile_128x64 macros) is kept for trying such settings in a
+few minutes. Without the obstruction it left 530 violations at the macro
+pins, and with it none (``make build/pnr/ram.ok`` before and after the hook).
 
 .. list-table::
    :header-rows: 1
@@ -1353,19 +1371,27 @@ Fetch, IME, FME and MD have not been laid out, see Known issues.
      - 2,993, with unrouted nets
      - not run
      - ``make build/pnr/dbf.ok``
+   * - Fetch (gv_fetch)
+     - 89,192, 76
+     - 28,285
+     - 236.7 / 753.8
+     - 63.4 / 15.7
+     - 0
+     - pass
+     - ``make build/pnr/fetch.ok``
    * - Rate control (gv_rc)
-     - 9,439, none
-     - 1,291
-     - 301.7 / 1,459.6
-     - 30.9 / 19.4
+     - 9,202, none
+     - 1,210
+     - 351.5 / 1,275.5
+     - 36.6 / 20.0
      - 0
      - pass
      - ``make build/pnr/rc.ok``
    * - Output DMA (gv_odma)
-     - 19,090, none
-     - 2,318
-     - 511.5 / 1,042.8
-     - 51.3 / 19.7
+     - 18,908, none
+     - 2,331
+     - 543.1 / 1,015.4
+     - 53.6 / 20.1
      - 0
      - pass
      - ``make build/pnr/odma.ok``
@@ -1393,6 +1419,14 @@ Fetch, IME, FME and MD have not been laid out, see Known issues.
      - 0
      - pass
      - ``make build/pnr/ctrl16.ok``
+   * - One RAM wrapper (gv_ram_1r1w, 128 bits by 256 words)
+     - 1,328, 4
+     - 1,195
+     - 1,433.3 / 1,674.2
+     - 123.4 / 119.6
+     - 0
+     - pass
+     - ``make build/pnr/ram.ok``
 
 Known issues
 ------------
@@ -1439,9 +1473,14 @@ built, and weaknesses found by probes, reviews or reasoning.
   synthesis to the next when unrelated text changes. Timed without the
   buffers that layout adds to nets of high fan-out, the fetch unit's
   reader-pointer search (from ``ptr_reg`` to the window fill start in
-  ``u_rd``) is the worst path of the design, so it needs a look after
-  placement. The unit layouts in the table above were synthesized before
-  the aim was set.
+  ``u_rd``) is the worst path of the design. In the routed fetch layout
+  (``make build/pnr/fetch.ok``) it is not: its worst path, from
+  ``ptr_reg`` to ``u_rd.win_go_reg`` through 39 cells, has 632 ps of slack
+  at the slow corner with the extracted wires, read by a timing query on
+  the final layout. The worst path of that unit runs from the port
+  ``tok_data`` to the port ``tok_ready``, with 237 ps. The layouts of rate
+  control, the output DMA, the writer and the control unit in the table
+  above were synthesized before the aim was set.
 * reg_basic on the synthesized netlist (``make gls``) did not finish. The
   run was stopped by hand after 52 minutes, 33 of them on the processor,
   at 10 GB of memory, on a machine shared with other jobs. A second run
@@ -1460,9 +1499,7 @@ built, and weaknesses found by probes, reviews or reasoning.
   2,173 after five rounds, when the run was stopped by hand. Both runs met
   setup and hold after global routing (worst 274 ps setup and 20 ps hold
   on the first). Timing after routing and equivalence were not reached.
-* Fetch, IME, FME and MD have not been laid out, and no run was tried.
-  Each holds register-file macros, which show the pin fault above, so the
-  fault comes first.
+* IME, FME and MD have not been laid out.
 * The memory macros of the platform carry timing only. Their simulation
   models in ``dv/gls`` follow the wrapper's rules (old data on a read of
   the word being written, output held between reads), which is an
