@@ -1396,18 +1396,18 @@ pins, and with it none (``make build/pnr/ram.ok`` before and after the hook).
      - pass
      - ``make build/pnr/odma.ok``
    * - Writer (gv_bsw)
-     - 14,950, none
-     - 1,747
-     - 490.9 / 980.4
-     - 50.6 / 18.5
+     - 15,140, none
+     - 1,765
+     - 560.4 / 977.6
+     - 45.5 / 19.9
      - 0
      - pass
      - ``make build/pnr/bsw.ok``
    * - Control (gv_ctrl, 4 streams)
-     - 62,903, none
-     - 8,235
-     - 549.8 / 1,339.6
-     - 64.3 / 18.6
+     - 62,882, none
+     - 8,243
+     - 569.7 / 1,314.2
+     - 56.8 / 19.6
      - 0
      - pass
      - ``make build/pnr/ctrl.ok``
@@ -1478,9 +1478,9 @@ built, and weaknesses found by probes, reviews or reasoning.
   ``ptr_reg`` to ``u_rd.win_go_reg`` through 39 cells, has 632 ps of slack
   at the slow corner with the extracted wires, read by a timing query on
   the final layout. The worst path of that unit runs from the port
-  ``tok_data`` to the port ``tok_ready``, with 237 ps. The layouts of rate
-  control, the output DMA, the writer and the control unit in the table
-  above were synthesized before the aim was set.
+  ``tok_data`` to the port ``tok_ready``, with 237 ps. Every unit layout in
+  the table above is synthesized with the same aim, except the control unit
+  at 16 streams, which was laid out before the aim was set and not again.
 * reg_basic on the synthesized netlist (``make gls``) did not finish. The
   run was stopped by hand after 52 minutes, 33 of them on the processor,
   at 10 GB of memory, on a machine shared with other jobs. A second run
