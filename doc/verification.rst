@@ -1364,12 +1364,12 @@ pins, and with it none (``make build/pnr/ram.ok`` before and after the hook).
      - Equivalence
      - Make target
    * - Deblocking (gv_dbf)
-     - 57,148 by synthesis, 18
-     - not reached
-     - not reached
-     - not reached
-     - 2,993, with unrouted nets
-     - not run
+     - 69,757, 18
+     - 13,577
+     - 396.8 / 1,007.5
+     - 67.0 / 15.6
+     - 0
+     - no answer (exit 2)
      - ``make build/pnr/dbf.ok``
    * - Fetch (gv_fetch)
      - 89,192, 76
@@ -1490,15 +1490,25 @@ built, and weaknesses found by probes, reviews or reasoning.
 * The control unit's context table (39,168 flops by reading) is in flops,
   against the rule that arrays over 4,096 bits are macros. The
   architecture note gives the reasons and the cost.
-* The deblocking unit does not close in layout (``make
-  build/pnr/dbf.ok``). The router leaves violations at the pins of the
-  register-file macros, nearly all spacing faults on M4 where a pin at the
-  macro's left edge lies next to the end of one of its power stripes. At
-  40% utilization and a 2 um macro halo, 2,993 violations and unrouted
-  nets remained after six rounds. At 30% and a 10 um halo the count was
-  2,173 after five rounds, when the run was stopped by hand. Both runs met
-  setup and hold after global routing (worst 274 ps setup and 20 ps hold
-  on the first). Timing after routing and equivalence were not reached.
+* The deblocking layout (``make build/pnr/dbf.ok``, its third run and the
+  first with the pin obstruction) routes with no violation and meets setup
+  and hold at both corners, but the equivalence check of its routed netlist
+  ended without an answer (exit 2) after 40 minutes. It found no relation
+  for 328 registers of the RTL (merged, constant or unobserved), and it
+  suggests naming the reset. The unit does not pass until the check does.
+  The two runs before the obstruction left 2,993 and 2,173 router
+  violations at the macro pins.
+* The macro pin fault is avoided by keeping M5 off the pin edges, not by
+  changing the macros' abstracts, which stay as the platform gives them. On
+  fakeregfile_128x64 the 0.096 um power stripes start 0.024 um beyond the
+  pin edge, and 131 of the pins lie level with a stripe or within 0.072 um
+  of one, closer than the wide-metal spacing. The router's check does not
+  count that against the pin, nor against a wire that ends on the pin's
+  edge. The layouts are checked by that check alone, and no separate DRC of
+  the merged GDS has been run. The hook takes one strip per macro over the
+  span of its signal pins, which suits macros with pins on one edge, as
+  every macro of the design has. A macro with pins on two opposite edges
+  would lose M5 over its whole width.
 * IME, FME and MD have not been laid out.
 * The memory macros of the platform carry timing only. Their simulation
   models in ``dv/gls`` follow the wrapper's rules (old data on a read of

@@ -124,10 +124,13 @@ What works, each figure with the make target that measured it:
   The synthesized netlist leaves reset from unknown values with every
   control output known and reads its ID and CAPS registers back
   (`make gls_reset`, run on the netlist before the last timing changes).
-- Rate control, output DMA, writer and control (at 16 and at four streams)
-  are laid out on their own, route clean, meet setup and hold at both
-  corners at 384 MHz, and their routed netlists are proved equal to the RTL
-  (`make pnr`, table in `doc/verification.rst`).
+- Rate control, output DMA, writer, control (at 16 and at four streams)
+  and fetch are laid out on their own at the default build's sizes, route
+  clean, meet setup and hold at both corners at 384 MHz, and their routed
+  netlists are proved equal to the RTL (`make pnr`, table in
+  `doc/verification.rst`). Deblocking, also at full size, routes clean and
+  meets timing, but the equivalence check of its routed netlist gives no
+  answer.
 
 Stage cycles per macroblock, measured by the unit tests (`make unit`):
 
@@ -147,8 +150,8 @@ Not met or not built, with the reasons in the known-issues list of
   measured: worst frame 13.6% off its target at 180 kbit/s, 17.4% at
   240 kbit/s and 12.8% after a retarget, mean within 1.5%, every frame
   equal to the reference model (`make rate`).
-- Deblocking does not close in layout at the register-file macro pins after
-  two attempts, and fetch, IME, FME and MD have not been laid out.
+- The equivalence check of the routed deblocking netlist ends without an
+  answer, and IME, FME and MD have not been laid out.
 - reg_basic on the whole synthesized netlist did not finish (`make gls`).
 - The random reconfiguration tests and e2e_stream_reset crash Verilator,
   so the reduced builds get coverage figures from their unit runs only,
