@@ -1332,8 +1332,8 @@ separate layouts. The control unit is laid out at the default 16 streams
 and also at four streams (``NUM_STREAMS=4``). The utilization is 40% of the
 core, and less for units whose ports need a longer die edge (15% for the
 output DMA, 20% for the writer and the control unit, 30% for deblocking).
-Fetch is laid out at 30%, because its 76 register-file macros need room for
-their halos. IME, FME and MD have not been laid out, see Known issues.
+Fetch is laid out at 30%, chosen to leave room for the halos of its 76
+register-file macros, and 40% was not tried. IME, FME and MD have not been laid out, see Known issues.
 
 Each register-file macro has its signal pins on M4 at one edge, 0.024 um
 square, and its own M4 power stripes start 0.024 um (128x64) or 0.072 um
