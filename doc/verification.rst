@@ -1391,12 +1391,29 @@ separate layouts. The control unit is laid out at the default 16 streams
 and also at four streams (``NUM_STREAMS=4``). The utilization is 40% of the
 core, and less for units whose ports need a longer die edge (15% for the
 output DMA, 20% for the writer and the control unit, 30% for deblocking).
-Fetch and MD have not been laid out, see Known issues. IME and FME are laid
-out at full size, since neither has a parameter that shrinks it. FME is
-placed at 35% to leave the router room around its 30 macros. That figure
-was set before its only run, and 40% was not tried. IME is synthesized
-with the aim of 0.9 of the period. FME was synthesized before the aim was
-set and has not been laid out again.
+Fetch is laid out at 30%, chosen to leave room for the halos of its 76
+register-file macros, and 40% was not tried. IME and FME are laid out at
+full size, since neither has a parameter that shrinks it. FME is placed at
+35% to leave the router room around its 30 macros. That figure was set
+before its only run, and 40% was not tried. MD has not been laid out, see
+Known issues.
+
+Each register-file macro has its signal pins on M4 at one edge, 0.024 um
+square, and its own M4 power stripes start 0.024 um (128x64) or 0.072 um
+(64x64 and 32x46) beyond that edge. The stripes are 0.096 um wide, so the
+wide-metal spacing of 0.072 um applies to them. Left to itself, the router
+drops a via onto such a pin and adds an M4 patch for the minimum area, and
+both come too close to the stripe or to the macro's M4 obstruction. To avoid
+this, ``syn/macro_pins.tcl`` runs before global routing and places an M5
+routing obstruction over the pin edge of every macro, 0.024 um wider than
+the pins on each side, so that each pin is reached by an M4 wire from
+outside the macro. The flow's final report deletes routing obstructions, so
+they are not part of the finished layout. The macros' power pins are joined
+by the platform's default power grid, which places its macro grid (M4 to
+M5) on every macro. The unit ``ram`` (one gv_ram_1r1w of 128 bits by 256
+words, four fakeregfile_128x64 macros) is kept for trying such settings in a
+few minutes. Without the obstruction it left 530 violations at the macro
+pins, and with it none (``make build/pnr/ram.ok`` before and after the hook).
 
 .. list-table::
    :header-rows: 1
@@ -1410,42 +1427,50 @@ set and has not been laid out again.
      - Equivalence
      - Make target
    * - Deblocking (gv_dbf)
-     - 57,148 by synthesis, 18
-     - not reached
-     - not reached
-     - not reached
-     - 2,993, with unrouted nets
-     - not run
+     - 69,757, 18
+     - 13,577
+     - 396.8 / 1,007.5
+     - 67.0 / 15.6
+     - 0
+     - no answer (exit 2)
      - ``make build/pnr/dbf.ok``
+   * - Fetch (gv_fetch)
+     - 89,192, 76
+     - 28,285
+     - 236.7 / 753.8
+     - 63.4 / 15.7
+     - 0
+     - pass
+     - ``make build/pnr/fetch.ok``
    * - Rate control (gv_rc)
-     - 9,439, none
-     - 1,291
-     - 301.7 / 1,459.6
-     - 30.9 / 19.4
+     - 9,202, none
+     - 1,210
+     - 351.5 / 1,275.5
+     - 36.6 / 20.0
      - 0
      - pass
      - ``make build/pnr/rc.ok``
    * - Output DMA (gv_odma)
-     - 19,090, none
-     - 2,318
-     - 511.5 / 1,042.8
-     - 51.3 / 19.7
+     - 18,908, none
+     - 2,331
+     - 543.1 / 1,015.4
+     - 53.6 / 20.1
      - 0
      - pass
      - ``make build/pnr/odma.ok``
    * - Writer (gv_bsw)
-     - 14,950, none
-     - 1,747
-     - 490.9 / 980.4
-     - 50.6 / 18.5
+     - 15,140, none
+     - 1,765
+     - 560.4 / 977.6
+     - 45.5 / 19.9
      - 0
      - pass
      - ``make build/pnr/bsw.ok``
    * - Control (gv_ctrl, 4 streams)
-     - 62,903, none
-     - 8,235
-     - 549.8 / 1,339.6
-     - 64.3 / 18.6
+     - 62,882, none
+     - 8,243
+     - 569.7 / 1,314.2
+     - 56.8 / 19.6
      - 0
      - pass
      - ``make build/pnr/ctrl.ok``
@@ -1473,6 +1498,14 @@ set and has not been laid out again.
      - 0
      - pass
      - ``make build/pnr/fme.ok``
+   * - One RAM wrapper (gv_ram_1r1w, 128 bits by 256 words)
+     - 1,328, 4
+     - 1,195
+     - 1,433.3 / 1,674.2
+     - 123.4 / 119.6
+     - 0
+     - pass
+     - ``make build/pnr/ram.ok``
 
 Known issues
 ------------
@@ -1519,9 +1552,15 @@ built, and weaknesses found by probes, reviews or reasoning.
   synthesis to the next when unrelated text changes. Timed without the
   buffers that layout adds to nets of high fan-out, the fetch unit's
   reader-pointer search (from ``ptr_reg`` to the window fill start in
-  ``u_rd``) is the worst path of the design, so it needs a look after
-  placement. The unit layouts in the table above, except IME, were
-  synthesized before the aim was set.
+  ``u_rd``) is the worst path of the design. In the routed fetch layout
+  (``make build/pnr/fetch.ok``) it is not: its worst path, from
+  ``ptr_reg`` to ``u_rd.win_go_reg`` through 39 cells, has 632 ps of slack
+  at the slow corner with the extracted wires, read by a timing query on
+  the final layout. The worst path of that unit runs from the port
+  ``tok_data`` to the port ``tok_ready``, with 237 ps. Every unit layout in
+  the table above is synthesized with the same aim, except FME and the
+  control unit at 16 streams, which were laid out before the aim was set
+  and not again.
 * Only the tests in the table above have run on the synthesized netlist
   (``make gls``), each with seed 1. The other top-level tests, and the
   intra-only and single-stream builds, have not been simulated as netlists.
@@ -1532,18 +1571,26 @@ built, and weaknesses found by probes, reviews or reasoning.
 * The control unit's context table (39,168 flops by reading) is in flops,
   against the rule that arrays over 4,096 bits are macros. The
   architecture note gives the reasons and the cost.
-* The deblocking unit does not close in layout (``make
-  build/pnr/dbf.ok``). The router leaves violations at the pins of the
-  register-file macros, nearly all spacing faults on M4 where a pin at the
-  macro's left edge lies next to the end of one of its power stripes. At
-  40% utilization and a 2 um macro halo, 2,993 violations and unrouted
-  nets remained after six rounds. At 30% and a 10 um halo the count was
-  2,173 after five rounds, when the run was stopped by hand. Both runs met
-  setup and hold after global routing (worst 274 ps setup and 20 ps hold
-  on the first). Timing after routing and equivalence were not reached.
-* Fetch and MD have not been laid out, and no run was tried.
-  Each holds register-file macros, which show the pin fault above, so the
-  fault comes first.
+* The deblocking layout (``make build/pnr/dbf.ok``, its third run and the
+  first with the pin obstruction) routes with no violation and meets setup
+  and hold at both corners, but the equivalence check of its routed netlist
+  ended without an answer (exit 2) after 40 minutes. It found no relation
+  for 328 registers of the RTL (merged, constant or unobserved), and it
+  suggests naming the reset. The unit does not pass until the check does.
+  The two runs before the obstruction left 2,993 and 2,173 router
+  violations at the macro pins.
+* The macro pin fault is avoided by keeping M5 off the pin edges, not by
+  changing the macros' abstracts, which stay as the platform gives them. On
+  fakeregfile_128x64 the 0.096 um power stripes start 0.024 um beyond the
+  pin edge, and 131 of the pins lie level with a stripe or within 0.072 um
+  of one, closer than the wide-metal spacing. The router's check does not
+  count that against the pin, nor against a wire that ends on the pin's
+  edge. The layouts are checked by that check alone, and no separate DRC of
+  the merged GDS has been run. The hook takes one strip per macro over the
+  span of its signal pins, which suits macros with pins on one edge, as
+  every macro of the design has. A macro with pins on two opposite edges
+  would lose M5 over its whole width.
+* MD has not been laid out.
 * Hold repair inserts many buffers: 9,005 in the IME layout and 17,267 in
   the FME layout, about 4% of their cells. In FME the worst setup path at
   the slow corner starts at an input (``in_res``) and passes a chain of

@@ -128,9 +128,12 @@ What works, each figure with the make target that measured it:
   e2e_narrow, e2e_bus_error, e2e_badcfg and e2e_resize) from unknown values
   in 4 to 12 minutes each, writing the same streams as the RTL (`make gls`).
 - Rate control, output DMA, writer, control (at 16 and at four streams),
-  IME and FME (both at full size) are laid out on their own, route clean,
-  meet setup and hold at both corners at 384 MHz, and their routed netlists
-  are proved equal to the RTL (`make pnr`, table in `doc/verification.rst`).
+  fetch, IME and FME are laid out on their own at the default build's
+  sizes, route clean, meet setup and hold at both corners at 384 MHz, and
+  their routed netlists are proved equal to the RTL (`make pnr`, table in
+  `doc/verification.rst`). Deblocking, also at full size, routes clean and
+  meets timing, but the equivalence check of its routed netlist gives no
+  answer.
 
 Stage cycles per macroblock, measured by the unit tests (`make unit`):
 
@@ -150,8 +153,8 @@ Not met or not built, with the reasons in the known-issues list of
   measured: worst frame 13.6% off its target at 180 kbit/s, 17.4% at
   240 kbit/s and 12.8% after a retarget, mean within 1.5%, every frame
   equal to the reference model (`make rate`).
-- Deblocking does not close in layout at the register-file macro pins after
-  two attempts, and fetch and MD have not been laid out.
+- The equivalence check of the routed deblocking netlist ends without an
+  answer, and MD has not been laid out.
 - Only six top-level tests have run on the whole synthesized netlist (`make gls`).
 - The random reconfiguration tests and e2e_stream_reset crash Verilator,
   so the reduced builds get coverage figures from their unit runs only,
