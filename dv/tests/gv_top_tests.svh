@@ -753,6 +753,7 @@ endtask
 `include "gv_top_mbrc_tests.svh"
 `include "gv_reconf_tests.svh"
 `include "gv_rc_tests.svh"
+`include "gv_cover_tests.svh"
 
 task automatic run_test(string name);
     case (name)
@@ -794,6 +795,10 @@ task automatic run_test(string name);
         "rate_180k":      test_rate_180k();
         "rate_240k":      test_rate_240k();
         "rate_retarget":  test_rate_retarget();
+        "e2e_status16":   test_e2e_status16();
+        "e2e_ring_end":   test_e2e_ring_end();
+        "e2e_reset_busy": test_e2e_reset_busy();
+        "e2e_intra16_nc": test_e2e_intra16_nc();
         default: $fatal(1, "unknown test %s", name);
     endcase
 endtask

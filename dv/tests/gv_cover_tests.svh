@@ -1,0 +1,333 @@
+// EVERY RECORD STATUS ON EVERY STREAM
+// Each stream goes through OVERFLOW, BUS_ERROR, CANCELLED, CONFIG_ERROR,
+// ABORTED and DONE in that order, with the sixteen streams running side by
+// side. The sizes cycle through one MB, two MBs, three MBs and a cropped size
+// so that the records without a frame type come in every width class.
+function automatic int status_count(int stream, int status);
+    gv_stream_state s = board.state(stream);
+    return s.status_count.exists(status) ? s.status_count[status] : 0;
+endfunction
+
+task automatic expect_stop(int stream, int cause, string label);
+    int unsigned value;
+    host.sread(stream, "GV_S_STATUS", value);
+    check(gv_regs_state(value) == 0 && gv_regs_stop_cause(value) == cause,
+          $sformatf("stream %0d: STATUS %h after the %s, expected stopped with cause %0d", stream,
+                    value, label, cause));
+    host.sread(stream, "GV_S_REF", value);
+    check((value & reg_const("GV_REF_VALID")) == 0,
+          $sformatf("stream %0d: reference kept after the %s", stream, label));
+endtask
+
+// Waits for the first source read of a job, so that the frame is in flight.
+task automatic wait_first_read(gv_job job, int limit = 20000);
+    int waited = 0;
+    while (waited < limit) begin
+        @(posedge clk);
+        waited++;
+        if (axi.arvalid === 1'b1 && axi.arready === 1'b1 && axi.araddr >= job.src_y &&
+            axi.araddr < job.src_y + 40'(job.src_stride * job.height))
+            return;
+    end
+    check(0, $sformatf("stream %0d tag %0d: no source read within %0d cycles", job.stream, job.tag,
+                       limit));
+endtask
+
+task automatic status_walk(int stream);
+    int sizes[4][2] = '{'{16, 16}, '{32, 32}, '{48, 32}, '{40, 24}};
+    gv_stream_cfg small_ring = clip_cfg(stream, 24, sizes[stream % 4][0], sizes[stream % 4][1]);
+    gv_stream_cfg cfg;
+    gv_stream_cfg bad;
+    gv_job dropped;
+    gv_job job;
+    gv_job queued;
+    int result;
+    int frame = 0;
+
+    // OVERFLOW: the first IDR cannot fit a ring of 64 bytes. The two jobs
+    // behind it are pushed while it is in flight, so the second one is still
+    // queued when the first of them stops the stream with BUS_ERROR.
+    small_ring.ring_size = 64;
+    start_stream(stream, small_ring);
+    host.push(stream, frame++, dropped);
+    dropped.expect_status = 1;
+    host.error_next_source = RESP_SLVERR;
+    host.push(stream, frame++, job);
+    job.expect_status = 2;
+    host.push(stream, frame++, queued);
+    queued.expect_status = 4;
+    host.wait_idle(stream);
+    check(dropped.was_idr && job.was_idr,
+          $sformatf("stream %0d: IDR %0d and %0d for the first frame and the one after its drop",
+                    stream, dropped.was_idr, job.was_idr));
+    expect_stop(stream, 2, "bus error");
+
+    // CONFIG_ERROR under a rejected commit
+    bad = small_ring.copy();
+    bad.width = 33;
+    host.commit(stream, bad, result, 1);
+    host.enable(stream);
+    push_frame(stream, frame++, -1, 5);
+    host.wait_idle(stream);
+
+    // a ring change on the stopped stream, then ABORTED with the next job
+    // CANCELLED, tried again if the frame finishes first
+    host.enable(stream, 0);
+    cfg = small_ring.copy();
+    cfg.ring_base = 0;
+    cfg.ring_size = 16 * 1024;
+    host.commit(stream, cfg, result, 0);
+    for (int attempt = 0; attempt < 4 && status_count(stream, 3) == 0; attempt++) begin
+        host.enable(stream);
+        host.push(stream, frame++, job);
+        job.allow[0] = 1;
+        job.allow[3] = 1;
+        host.push(stream, frame++, queued);
+        queued.allow[0] = 1;
+        queued.allow[3] = 1;
+        queued.allow[4] = 1;
+        wait_first_read(job);
+        repeat (20) @(posedge clk);
+        host.swrite(stream, "GV_S_CMD", reg_const("GV_CMD_ABORT"));
+        host.wait_idle(stream);
+        expect_stop(stream, 3, "abort");
+    end
+    check(status_count(stream, 3) > 0, $sformatf("stream %0d: no abort caught a frame in flight",
+                                                 stream));
+
+    // DONE
+    host.enable(stream);
+    push_frame(stream, frame++, 1);
+    push_frame(stream, frame++, 0);
+    host.wait_idle(stream);
+endtask
+
+// Four streams at a time, so that a push is not held up long behind the
+// register accesses of the others.
+task automatic test_e2e_status16();
+    static int finished;
+    int unsigned value;
+
+    start_services();
+    for (int group = 0; group < 4; group++) begin
+        finished = 0;
+        for (int s = 4 * group; s < 4 * group + 4; s++)
+            fork
+                automatic int stream = s;
+                begin
+                    status_walk(stream);
+                    finished++;
+                end
+            join_none
+        repeat (10) @(posedge clk);
+        while (finished < 4) @(posedge clk);
+    end
+    finish_streams();
+    for (int s = 0; s < 16; s++) begin
+        for (int status = 0; status < 6; status++)
+            check(status_count(s, status) > 0,
+                  $sformatf("stream %0d: no %s record", s, status_name(status)));
+        host.sread(s, "GV_S_CNT_OVERFLOW", value);
+        check(value == status_count(s, 1), $sformatf("stream %0d: CNT_OVERFLOW %0d, expected %0d", s,
+                                                     value, status_count(s, 1)));
+        host.sread(s, "GV_S_CNT_ERROR", value);
+        check(value == status_count(s, 2) + status_count(s, 3),
+              $sformatf("stream %0d: CNT_ERROR %0d, expected %0d", s, value,
+                        status_count(s, 2) + status_count(s, 3)));
+    end
+endtask
+
+// A FRAME THAT ENDS EXACTLY AT THE RING END
+// The first pass codes the same 32x32 sequence at three QPs on large rings
+// and notes every frame size. The replay on a fourth stream codes one of
+// them again, with a ring change after frame J to a ring of exactly the
+// bytes of frames J to K - 1, so frame K - 1 ends at the ring end and a
+// later frame wraps to the start. The replayed frames must have the sizes of
+// the first pass.
+localparam int RingCandidates = 3;
+localparam int RingFrames = 12;
+
+task automatic test_e2e_ring_end();
+    static int sizes[RingCandidates][RingFrames];
+    static int finished;
+    int replay = RingCandidates;
+    int pick = -1;
+    int first = 0;
+    int last = 0;
+    int ring = 0;
+    int position;
+    int wraps = 0;
+    int result;
+    int unsigned value;
+    gv_stream_cfg cfg;
+    gv_stream_cfg resized;
+    gv_stream_state s;
+
+    finished = 0;
+    start_services();
+    for (int c = 0; c < RingCandidates; c++) start_stream(c, clip_cfg(c, 20 + 6 * c, 32, 32));
+    for (int c = 0; c < RingCandidates; c++)
+        fork
+            automatic int stream = c;
+            begin
+                gv_stream_state cs = board.state(stream);
+                longint bytes_before;
+                for (int f = 0; f < RingFrames; f++) begin
+                    bytes_before = cs.bytes_since_reset;
+                    push_frame(stream, f, f == 0);
+                    host.wait_idle(stream);
+                    sizes[stream][f] = int'(cs.bytes_since_reset - bytes_before);
+                end
+                finished++;
+            end
+        join_none
+    repeat (10) @(posedge clk);
+    while (finished < RingCandidates) @(posedge clk);
+
+    // window J..K-1 whose bytes are a multiple of 64, with room for any two
+    // neighbouring frames and enough frames after it to wrap
+    for (int c = 0; c < RingCandidates && pick < 0; c++)
+        for (int j = 0; j < RingFrames && pick < 0; j++)
+            for (int k = j + 2; k < RingFrames && pick < 0; k++) begin
+                int total = 0;
+                int after = 0;
+                bit roomy = 1;
+                for (int i = j; i < k; i++) total += sizes[c][i];
+                for (int i = k; i < RingFrames; i++) after += sizes[c][i];
+                for (int i = j + 1; i < RingFrames; i++)
+                    if (sizes[c][i - 1] + sizes[c][i] + 64 > total) roomy = 0;
+                if (total % 64 == 0 && roomy && after > total) begin
+                    pick = c;
+                    first = j;
+                    last = k;
+                    ring = total;
+                end
+            end
+    if (pick < 0) begin
+        check(0, "no run of frames in the first pass sums to a multiple of 64 bytes");
+        return;
+    end
+    $display("e2e_ring_end: QP %0d, frames %0d to %0d in a ring of %0d bytes", 20 + 6 * pick, first,
+             last - 1, ring);
+
+    // replay
+    cfg = clip_cfg(replay, 20 + 6 * pick, 32, 32);
+    if (first == 0) cfg.ring_size = ring;
+    start_stream(replay, cfg);
+    s = board.state(replay);
+    for (int f = 0; f < RingFrames; f++) begin
+        longint bytes_before = s.bytes_since_reset;
+
+        // the ring change keeps the reference, so the frame after it is a P frame
+        if (f == first && f > 0) begin
+            host.enable(replay, 0);
+            while (s.ring_rd != s.ring_wr) @(posedge clk);
+            resized = cfg.copy();
+            resized.ring_base = 0;
+            resized.ring_size = ring;
+            host.commit(replay, resized, result, 0);
+            host.enable(replay);
+        end
+        push_frame(replay, f, f == 0);
+        host.wait_idle(replay);
+        check(s.bytes_since_reset - bytes_before == sizes[pick][f],
+              $sformatf("replayed frame %0d has %0d bytes, %0d in the first pass", f,
+                        s.bytes_since_reset - bytes_before, sizes[pick][f]));
+
+        if (f == first) position = 0;
+        if (f >= first) begin
+            if (position + sizes[pick][f] > ring) wraps++;
+            position = (position + sizes[pick][f]) % ring;
+        end
+        if (f == last - 1) begin
+            host.sread(replay, "GV_S_RING_WR_PTR", value);
+            check(value == 0 && s.ring_wr == 0,
+                  $sformatf("frame %0d should end at the ring end: RING_WR_PTR %0d, scoreboard %0d", f,
+                            value, s.ring_wr));
+        end
+    end
+    check(wraps > 0, "no replayed frame wrapped to the start of the ring");
+    finish_streams();
+endtask
+
+// RESET WITH MEMORY TRANSACTIONS OUTSTANDING
+// The block is reset while reads and writes of two streams are still
+// outstanding in the memory model. No response of them is given after the
+// reset, and both streams must start again with an IDR that decodes.
+task automatic test_e2e_reset_busy();
+    gv_stream_cfg cfg0 = clip_cfg(0);
+    gv_stream_cfg cfg1 = clip_cfg(1, 30, 64, 48);
+    int reads;
+    int writes;
+    int waited = 0;
+    int result;
+    int unsigned value;
+    string names[$] = '{"GV_S_ENABLE", "GV_S_RING_WR_PTR", "GV_S_CNT_DONE", "GV_S_CNT_BYTES",
+                         "GV_S_REF", "GV_S_CPL_HEAD", "GV_S_PROGRESS"};
+
+    // The rings are large enough for every frame of the test, so the host
+    // never moves the read pointer and no pointer write can meet the reset.
+    start_services();
+    host.commit(0, cfg0, result, 0);
+    host.commit(1, cfg1, result, 0);
+    host.enable(0);
+    host.enable(1);
+    for (int f = 0; f < 3; f++) begin
+        push_frame(0, f, f == 0);
+        push_frame(1, f, f == 0);
+    end
+    while (board.state(0).done_frames < 1) @(posedge clk);
+
+    // reset with the register bus held idle, once reads and writes are pending
+    host.epoch++;
+    host.service.get();
+    master.bus.get();
+    while (!(mem.reads.size() > 0 && mem.writes.size() + mem.responses.size() > 0) && waited < 20000) begin
+        @(posedge clk);
+        waited++;
+    end
+    reads = mem.reads.size();
+    writes = mem.writes.size() + mem.responses.size();
+    check(reads > 0 && writes > 0, $sformatf("%0d reads and %0d writes pending at the reset", reads,
+                                             writes));
+    $display("e2e_reset_busy: reset at cycle %0d with %0d reads and %0d writes pending", cycle, reads,
+             writes);
+    rst_n <= 0;
+    repeat (8) @(posedge clk);
+    board.reset_all();
+    rst_n <= 1;
+    master.bus.put();
+    host.service.put();
+
+    for (int s = 0; s < 2; s++) begin
+        host.sread(s, "GV_S_STATUS", value);
+        check(value == reg_const("GV_STATUS_IDR_PENDING"),
+              $sformatf("stream %0d STATUS %h after reset", s, value));
+        foreach (names[i]) begin
+            host.sread(s, names[i], value);
+            check(value == 0, $sformatf("stream %0d %s = %h after reset", s, names[i], value));
+        end
+    end
+
+    // both streams again, each from an IDR
+    host.enable_irq(32'hffff_ffff);
+    host.commit(0, cfg0, result, 0);
+    host.commit(1, cfg1, result, 0);
+    host.enable(0);
+    host.enable(1);
+    for (int f = 3; f < 5; f++) begin
+        push_frame(0, f, f == 3);
+        push_frame(1, f, f == 3);
+    end
+    finish_streams();
+endtask
+
+// INTRA 16x16 AC BLOCKS WITH nC FROM 4 TO 7
+// The top left of the mandelbrot clip at QP 6 gives Intra 16x16 macroblocks
+// with coded AC blocks next to busier ones.
+task automatic test_e2e_intra16_nc();
+    start_services();
+    start_stream(0, clip_cfg(0, 6, 96, 48));
+    for (int f = 0; f < 3; f++) push_frame(0, f, f == 0);
+    finish_streams();
+endtask
