@@ -331,3 +331,80 @@ task automatic test_e2e_intra16_nc();
     for (int f = 0; f < 3; f++) push_frame(0, f, f == 0);
     finish_streams();
 endtask
+
+// RECORDS OF I FRAMES IN THE INTRA-ONLY BUILD
+// A frame that is neither IDR nor P exists only in the intra-only build. It
+// ends DONE, OVERFLOW (in a ring of 64 bytes), BUS_ERROR and ABORTED here,
+// each record with both type bits 0.
+task automatic test_e2e_intra_status();
+    gv_stream_cfg cfg = clip_cfg(0, 24, 48, 32);
+    gv_stream_cfg tiny;
+    gv_stream_state s;
+    gv_job job;
+    gv_job queued;
+    int result;
+    int frame = 0;
+
+    start_services();
+    start_stream(0, cfg);
+    s = board.state(0);
+    push_frame(0, frame++, 1);
+    push_frame(0, frame++, 0);
+    host.wait_idle(0);
+
+    // OVERFLOW
+    host.enable(0, 0);
+    while (s.ring_rd != s.ring_wr) @(posedge clk);
+    tiny = cfg.copy();
+    tiny.ring_base = 0;
+    tiny.ring_size = 64;
+    host.commit(0, tiny, result, 0);
+    host.enable(0);
+    host.push(0, frame++, job);
+    job.expect_status = 1;
+    host.wait_idle(0);
+    check(!job.was_idr, "the I frame dropped as OVERFLOW is reported as an IDR");
+
+    // BUS_ERROR with the next job CANCELLED
+    host.enable(0, 0);
+    cfg = cfg.copy();
+    cfg.ring_base = 0;
+    host.commit(0, cfg, result, 0);
+    host.enable(0);
+    host.error_next_source = RESP_SLVERR;
+    host.push(0, frame++, job);
+    job.expect_status = 2;
+    host.push(0, frame++, queued);
+    queued.expect_status = 4;
+    host.wait_idle(0);
+    check(!job.was_idr, "the I frame ended by BUS_ERROR is reported as an IDR");
+    expect_stop(0, 2, "bus error");
+
+    // ABORTED, each try behind an IDR so that the killed frame is an I frame
+    for (int attempt = 0; attempt < 4 && status_count(0, 3) == 0; attempt++) begin
+        host.enable(0);
+        push_frame(0, frame++, 1);
+        host.wait_idle(0);
+        host.push(0, frame++, job);
+        job.allow[0] = 1;
+        job.allow[3] = 1;
+        host.push(0, frame++, queued);
+        queued.allow[0] = 1;
+        queued.allow[3] = 1;
+        queued.allow[4] = 1;
+        wait_first_read(job);
+        repeat (20) @(posedge clk);
+        host.swrite(0, "GV_S_CMD", reg_const("GV_CMD_ABORT"));
+        host.wait_idle(0);
+        check(!job.was_idr && !queued.was_idr, "a frame behind a DONE IDR is reported as an IDR");
+        expect_stop(0, 3, "abort");
+    end
+    check(status_count(0, 3) > 0, "no abort caught a frame in flight");
+
+    host.enable(0);
+    push_frame(0, frame++, 1);
+    push_frame(0, frame++, 0);
+    finish_streams();
+    for (int status = 0; status < 5; status++)
+        check(status_count(0, status) > 0, $sformatf("no %s record", status_name(status)));
+endtask

@@ -799,6 +799,7 @@ task automatic run_test(string name);
         "e2e_ring_end":   test_e2e_ring_end();
         "e2e_reset_busy": test_e2e_reset_busy();
         "e2e_intra16_nc": test_e2e_intra16_nc();
+        "e2e_intra_status": test_e2e_intra_status();
         default: $fatal(1, "unknown test %s", name);
     endcase
 endtask
