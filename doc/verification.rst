@@ -464,6 +464,35 @@ Tests
        over all streams from the first source read to the pop of the last
        record. It fails over 720 cycles per MB. It runs in ``make
        throughput``, outside the regression suite
+   * - e2e_status16
+     - all sixteen streams, four at a time, at 16x16, 32x32, 48x32 and
+       40x24. Each stream has an IDR dropped as OVERFLOW in a ring of 64
+       bytes, an IDR ended BUS_ERROR by an error on its last source row
+       with the job behind it CANCELLED, a CONFIG_ERROR job under a
+       rejected commit, a ring change, an IDR aborted after its first source
+       read with the job behind it CANCELLED, and two DONE frames compared
+       with the model. STATUS, REF, CNT_OVERFLOW and CNT_ERROR are checked
+       after each step or at the end
+   * - e2e_ring_end
+     - a 32x32 sequence of twelve frames at QP 20, 26 and 32 on large
+       rings, then a replay on a fourth stream with a ring change after
+       frame J to a ring of exactly the bytes of frames J to K - 1 (a
+       multiple of 64 found in the first pass). Frame K - 1 must end at the
+       ring end with RING_WR_PTR 0, a later frame must wrap, the frame after
+       the ring change must be a P frame, and every replayed frame must have
+       the size it had in the first pass
+   * - e2e_reset_busy
+     - block reset while reads and writes of two streams are outstanding in
+       the memory model, then reset values of both streams and an IDR and a
+       P frame on each, compared with the model
+   * - e2e_intra16_nc
+     - the top left 96x48 of mandelbrot at QP 6, an IDR and two P frames
+       compared with the model. The IDR holds Intra 16x16 macroblocks with
+       coded AC blocks at nC 4 to 7
+   * - e2e_intra_status
+     - the intra-only build: I frames (neither IDR nor P) that end DONE,
+       OVERFLOW in a ring of 64 bytes, BUS_ERROR and ABORTED, each record
+       with both type bits 0, and the CANCELLED jobs behind the stops
 
 Cover points
 ------------
@@ -556,16 +585,17 @@ build when the unit is elaborated there with the parameters of the run:
 * the default build takes every unit test except the control unit's, and
   the default-build tests of the regression suite,
 * the intra-only build takes the unit tests of the units it contains, with
-  fetch and MD in their intra variants, and reconf_intra and
-  reconf_intra_2,
+  fetch and MD in their intra variants, and reconf_intra,
+  reconf_intra_2 and e2e_intra_status,
 * the single-stream build takes the unit tests of the units without a
   stream-count parameter (all but ODMA, RC and the control unit, whose
   testbenches set their own count), the control unit's single-stream
   variant, and reconf_single.
 
 The tests marked ``no_coverage`` in the test list (the random schedules and
-e2e_stream_reset, which crash Verilator) are left out, so the reduced
-builds have no top-level data. The default build is gated at 90% of lines
+e2e_stream_reset, which crash Verilator) are left out, so the
+single-stream build has no top-level data and the intra-only build only
+that of e2e_intra_status. The default build is gated at 90% of lines
 and of branches. The two reduced builds are printed without gating.
 
 .. list-table:: Coverage per build (``make coverage``, seed 1)
@@ -619,51 +649,59 @@ and ``gv_dbf_filter.v`` (22 of 24 branches). The annotated sources in
 Cover-point results
 ~~~~~~~~~~~~~~~~~~~
 
-From ``make coverage`` at seed 1, summed over the 27 top-level tests of the
-regression suite that Verilator runs, 144 of the 235 covergroup bins and
-cover properties were hit. The hit counts below are from an earlier run
-over 19 tests, and the list of points never hit was drawn from that run
-and not checked again against the last one. Every cover property but one
-was hit there: I_PCM in I and P frames (18 and
-18), slice ends in mid-row (114) and at a row end (16), skip runs closing a
-slice before (11) and at (30) the frame end, Intra 16x16 AC nC of 0 to 1,
-2 to 3 and 8 and up (11, 3 and 2), escape-coded levels (628), commits with
-no job held (30), with a job in flight (5) and with jobs queued (3), every
-lost-neighbour case, and an abort in each of the seven stages (4 each).
-The bins and properties never hit, with the test that should hit them:
+The figures below come from one run of the regression suite in Verilator
+at seed 1, with the runner called as ``make coverage`` calls it but without
+the unit runs, and from the cover data of its top-level tests merged by
+``dv/scripts/coverage.py``. The self-test's data is not counted. The 27
+tests that were in the suite before e2e_status16, e2e_ring_end,
+e2e_reset_busy, e2e_intra16_nc and e2e_intra_status hit 144 of the 235
+covergroup bins and cover properties, and all 32 tests hit 230 of them.
+Every cover property was hit, the abort in each of the seven stages
+included. The tests marked ``no_coverage`` are in neither figure. Their
+simulator runs print no cover counts, so what they would add is not known.
+
+Points that only the five newer tests hit:
 
 .. list-table::
    :header-rows: 1
 
    * - Point
-     - Should be hit by
-   * - ``c_i16_ac_nc_4`` (Intra 16x16 AC blocks with nC 4 to 7)
-     - e2e_qp0, or a smooth clip at a low QP, where Intra 16x16 keeps many
-       AC coefficients. No test does yet
-   * - ``cg_ring``: a DONE frame ending exactly at the ring's end, and one
-       wrapping to its start
-     - a long stream on a small ring. No regression test has one. Only
-       the self-test's fixture wraps, and the self-test is not in the
-       cover data
-   * - ``cg_record.cp_stream_each`` streams 3 to 15, and 85 of the 96 bins
-       of status crossed with stream
-     - a test with all 16 streams. The suite uses streams 0 to 2, and
-       every status other than DONE occurs on stream 0 only
-   * - ``cg_event.reset_busy``
-     - e2e_reset, whose resets find no transaction pending in the memory
-       model
-   * - ``cg_record.x_width_type``: one MB, two MBs and cropped widths
-       without a frame type
-     - e2e_narrow or e2e_crop with a cancelled job. None has one
+     - Hit by
+   * - ``cg_record.x_status_stream``: OVERFLOW, BUS_ERROR, ABORTED, CANCELLED
+       and CONFIG_ERROR on streams 1 to 15 (75 bins)
+     - e2e_status16
    * - ``cg_record.x_status_type``: ABORTED and BUS_ERROR with an IDR
-     - e2e_abort and e2e_bus_error, whose stops land on P frames only
+     - e2e_status16
+   * - ``cg_record.x_width_type``: two MBs and cropped widths without a
+       frame type
+     - e2e_status16
    * - ``cg_record.x_status_type``: DONE, OVERFLOW, BUS_ERROR and ABORTED
-       without a type, CANCELLED and CONFIG_ERROR with one
-     - none: the record rules give the first four a type and the last two
-       none
-   * - ``cg_write.x_id_partial``, reconstruction writes with a partial
-       strobe
-     - none: reconstruction rows are whole multiples of 16 bytes
+       without a frame type
+     - e2e_intra_status. Only the intra-only build codes frames that are
+       neither IDR nor P
+   * - ``cg_ring``: a DONE frame ending exactly at the ring end, and one
+       wrapping to its start
+     - e2e_ring_end
+   * - ``cg_event.reset_busy``
+     - e2e_reset_busy
+
+``c_i16_ac_nc_4`` was hit once by e2e_prune_clips and twice by
+e2e_intra16_nc. The points never hit cannot be reached under the
+interface note:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Reason
+   * - ``cg_record.x_status_type``: CANCELLED and CONFIG_ERROR with an IDR
+       or a P type (four bins)
+     - P_FRAME and IDR are 0 for CANCELLED and CONFIG_ERROR (interface
+       note, section Completion record)
+   * - ``cg_write.x_id_partial``: a reconstruction write (AWID 2) with a
+       partial strobe
+     - the reconstruction is written with full strobes (interface note,
+       section AXI master)
 
 Requirements
 ------------
@@ -1425,6 +1463,23 @@ built, and weaknesses found by probes, reviews or reasoning.
   byte-bound ones is not built as a test. By reasoning it costs no more per
   bit than the worse of the two, about 0.19 cycles per bit or 610 cycles at
   3,200 bits.
+* The host's ring drain checks the reset count before it takes a ring
+  offset, not after its register write waits for the bus. A drain that
+  takes an offset just before a block reset writes RING_RD_PTR after it,
+  which answers SLVERR (ring size 0) and fails the test as a host fault.
+  e2e_reset leaves that window open for a few cycles. e2e_reset_busy holds
+  the bus for up to thousands of cycles before its reset, so its streams
+  are never drained.
+* A push behind a frame that a bus error will stop can meet the stop and
+  answer SLVERR, which the host takes as a fault. e2e_bus_error pushes its
+  CANCELLED job that way and passes on its timing. e2e_status16 and
+  e2e_intra_status take their CANCELLED records from the abort, where the
+  jobs are pushed before the abort write.
+* e2e_ring_end looks for a run of frames whose bytes sum to a multiple of
+  64 in its first pass, and fails if it finds none. A change in the coded
+  sizes can therefore fail it without a fault in the design.
+* ``cg_access`` crosses the direction with the response only, so SLVERR
+  is not counted per register page.
 * tp_1080p measures one clip at one QP with early skip off, and times each
   frame from its first source read to the host's pop, so the figure is per
   frame, not steady state.
