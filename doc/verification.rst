@@ -467,12 +467,11 @@ Tests
    * - e2e_status16
      - all sixteen streams, four at a time, at 16x16, 32x32, 48x32 and
        40x24. Each stream has an IDR dropped as OVERFLOW in a ring of 64
-       bytes, an IDR ended BUS_ERROR by an error on its last source row
-       with the job behind it CANCELLED, a CONFIG_ERROR job under a
-       rejected commit, a ring change, an IDR aborted after its first source
-       read with the job behind it CANCELLED, and two DONE frames compared
-       with the model. STATUS, REF, CNT_OVERFLOW and CNT_ERROR are checked
-       after each step or at the end
+       bytes, a ring change, the IDR again ended BUS_ERROR by an error on
+       its last source row, a CONFIG_ERROR job under a rejected commit, an
+       IDR aborted after its first source read with the job behind it
+       CANCELLED, and two DONE frames compared with the model. STATUS, REF,
+       CNT_OVERFLOW and CNT_ERROR are checked after each step or at the end
    * - e2e_ring_end
      - a 32x32 sequence of twelve frames at QP 20, 26 and 32 on large
        rings, then a replay on a fourth stream with a ring change after
@@ -492,7 +491,7 @@ Tests
    * - e2e_intra_status
      - the intra-only build: I frames (neither IDR nor P) that end DONE,
        OVERFLOW in a ring of 64 bytes, BUS_ERROR and ABORTED, each record
-       with both type bits 0, and the CANCELLED jobs behind the stops
+       with both type bits 0, and a job behind the abort CANCELLED
 
 Cover points
 ------------
