@@ -33,9 +33,14 @@ task automatic wait_first_read(gv_job job, int limit = 20000);
                        limit));
 endtask
 
-task automatic status_walk(int stream);
+function automatic gv_stream_cfg status_cfg(int stream);
     int sizes[4][2] = '{'{16, 16}, '{32, 32}, '{48, 32}, '{40, 24}};
-    gv_stream_cfg small_ring = clip_cfg(stream, 24, sizes[stream % 4][0], sizes[stream % 4][1]);
+    gv_stream_cfg cfg = clip_cfg(stream, 24, sizes[stream % 4][0], sizes[stream % 4][1]);
+    cfg.ring_size = 64;
+    return cfg;
+endfunction
+
+task automatic status_walk(int stream, gv_stream_cfg small_ring);
     gv_stream_cfg cfg;
     gv_stream_cfg bad;
     gv_job job;
@@ -44,8 +49,6 @@ task automatic status_walk(int stream);
     int frame = 0;
 
     // OVERFLOW: the first IDR cannot fit a ring of 64 bytes
-    small_ring.ring_size = 64;
-    start_stream(stream, small_ring);
     host.push(stream, frame++, job);
     job.expect_status = 1;
     host.wait_idle(stream);
@@ -101,8 +104,9 @@ task automatic status_walk(int stream);
     host.wait_idle(stream);
 endtask
 
-// Four streams at a time, so that a push is not held up long behind the
-// register accesses of the others.
+// Four streams at a time. Each group is started from this thread, because
+// Verilator 5.052 shared the stream argument of start_stream, whose body
+// forks, between the calls of forked threads.
 task automatic test_e2e_status16();
     static int finished;
     int unsigned value;
@@ -110,11 +114,12 @@ task automatic test_e2e_status16();
     start_services();
     for (int group = 0; group < 4; group++) begin
         finished = 0;
+        for (int s = 4 * group; s < 4 * group + 4; s++) start_stream(s, status_cfg(s));
         for (int s = 4 * group; s < 4 * group + 4; s++)
             fork
                 automatic int stream = s;
                 begin
-                    status_walk(stream);
+                    status_walk(stream, board.state(stream).cfg);
                     finished++;
                 end
             join_none
