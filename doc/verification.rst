@@ -284,7 +284,10 @@ of execution. A driving loop therefore drops a valid at the top of a pass
 or after the loop, never at the end of a pass that the next one raises
 again. The deblocking testbench computes an array index into a variable
 first, because Verilator 5.052 read the chroma plane at a wrong index from
-the same expression written inside the select.
+the same expression written inside the select. Verilator 5.052 also shared the
+arguments of a task whose body forks (``start_stream``) between calls made
+at the same time from forked threads, so that every call wrote the stream
+page of the last one. Such tasks are called from one thread only.
 
 For ``make coverage`` the runner gets ``--model-build``: every top-level
 test is compiled with the reference model, and a test that does not ask
