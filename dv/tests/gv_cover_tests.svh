@@ -105,8 +105,8 @@ task automatic status_walk(int stream, gv_stream_cfg small_ring);
 endtask
 
 // Four streams at a time. Each group is started from this thread, because
-// Verilator 5.052 shared the stream argument of start_stream, whose body
-// forks, between the calls of forked threads.
+// the stream argument of start_stream, whose body forks, was shared between
+// calls from forked threads in Verilator 5.052.
 task automatic test_e2e_status16();
     static int finished;
     int unsigned value;
