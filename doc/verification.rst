@@ -655,8 +655,8 @@ The figures below come from a run of the regression suite in Verilator at
 seed 1, with the runner called as ``make coverage`` calls it but without
 the unit runs, and e2e_status16 and e2e_intra_status run again by name in
 the same way after their last changes. The cover data of the top-level
-tests was merged by ``dv/scripts/coverage.py``. The self-test's data is not counted. The 27
-tests that were in the suite before e2e_status16, e2e_ring_end,
+tests was merged by ``dv/scripts/coverage.py``, without the self-test's.
+The 27 tests that were in the suite before e2e_status16, e2e_ring_end,
 e2e_reset_busy, e2e_intra16_nc and e2e_intra_status hit 144 of the 235
 covergroup bins and cover properties, and all 32 tests hit 230 of them.
 Every cover property was hit, the abort in each of the seven stages
