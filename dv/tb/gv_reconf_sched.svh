@@ -332,10 +332,12 @@ class gv_reconf_sched;
         if (reset) begin
             string names[6] = '{"GV_S_CNT_DONE", "GV_S_CNT_OVERFLOW", "GV_S_CNT_ERROR",
                                 "GV_S_CNT_BYTES", "GV_S_RING_WR_PTR", "GV_S_RING_RD_PTR"};
+            // The name is copied out of the array before the call. Verilator passes an indexed string
+            // through a bound check, and the compiler's coroutine code then frees that temporary twice.
             foreach (names[i]) begin
-                host.sread(stream, names[i], value);
-                if (value != 0) fault($sformatf("stream %0d: %s %0d after reset", stream,
-                                                names[i], value));
+                string name = names[i];
+                host.sread(stream, name, value);
+                if (value != 0) fault($sformatf("stream %0d: %s %0d after reset", stream, name, value));
             end
             host.sread(stream, "GV_S_CFG_STATUS", value);
             if (gv_regs_cfg_gen(value) != gv_regs_cfg_active_gen(value) ||

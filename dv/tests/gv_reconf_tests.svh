@@ -189,9 +189,11 @@ task automatic test_e2e_stream_reset();
           $sformatf("STATUS %h after the reset", value));
     host.sread(0, "GV_S_CMD", value);
     check(value == 0, $sformatf("CMD %h after the reset drained", value));
+    // copied out first, as in the schedule's stop task
     foreach (names[i]) begin
-        host.sread(0, names[i], value);
-        check(value == 0, $sformatf("%s %0d after the reset", names[i], value));
+        string name = names[i];
+        host.sread(0, name, value);
+        check(value == 0, $sformatf("%s %0d after the reset", name, value));
     end
     host.sread(0, "GV_S_REF", value);
     check(value == 0, $sformatf("REF %h after the reset", value));
