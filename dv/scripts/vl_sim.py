@@ -4,6 +4,7 @@ import argparse
 import fcntl
 import hashlib
 import pathlib
+import re
 import shlex
 import subprocess
 import sys
@@ -63,6 +64,21 @@ def expand(filelist):
     return tokens
 
 
+# An awaited call whose argument picks a string with ?: (Verilator's bound check of an indexed string
+# array) compiles to a coroutine that frees the chosen temporary twice and crashes the run later.
+AWAIT = re.compile(r"co_await[^;]*;")
+
+
+def awaited_string_choices(folder):
+    found = []
+    for path in sorted(folder.glob("*.cpp")):
+        text = path.read_text(errors="replace")
+        for match in AWAIT.finditer(text):
+            if "?" in match.group(0) and ': ""s' in match.group(0):
+                found.append(f"{path.name}:{text.count(chr(10), 0, match.start()) + 1}")
+    return found
+
+
 def build(args, extra):
     filelist = ROOT / args.filelist
     digest = hashlib.sha256()
@@ -98,6 +114,13 @@ def build(args, extra):
         if result.returncode != 0 or not binary.exists():
             print((folder / "build.log").read_text()[-4000:])
             print(f"vl_sim: build of {args.top} failed, log in {folder / 'build.log'}")
+            return None
+        hazards = awaited_string_choices(folder)
+        if hazards:
+            binary.unlink()
+            for place in hazards:
+                print(f"vl_sim: {place}: an indexed string is passed to a task that waits, which "
+                      "the compiled coroutine frees twice. Copy it into a variable first.")
             return None
     return binary
 
