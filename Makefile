@@ -189,10 +189,10 @@ VLARGS_bsw_worst       := --vflag=+define+GV_TB_WORST
 VLARGS_bsw_worst_cavlc := --vflag=+define+GV_TB_WORST --vflag=+define+GV_TB_WORST_CAVLC
 VLARGS_bsw_worst_dense := --vflag=+define+GV_TB_WORST --vflag=+define+GV_TB_WORST_DENSE
 VLARGS_ram_macro       := --vflag=+define+GV_RAM_MACROS
-COV_BUILDS    := default intra single
-# The reduced builds' own top-level tests run the random schedule, which Verilator cannot run, so
-# their figures come from unit runs alone and are printed without gating
-COV_REPORT_ONLY := intra single
+# COV_BUILDS="intra single" measures the reduced builds alone
+COV_BUILDS    ?= default intra single
+# builds whose figures are printed without gating (none at present)
+COV_REPORT_ONLY :=
 cov_top_tests = $(shell python3 dv/scripts/run_top.py --list regression --coverage --list-build $(1))
 cov_top_data  = $(foreach t,$(call cov_top_tests,$(1)),$(COV)/top/$(t)_s$(SEED)/coverage.dat)
 COV_TOP_DATA  = $(foreach b,$(COV_BUILDS),$(call cov_top_data,$(b)))
@@ -210,7 +210,8 @@ COV_UNITS_single  := $(filter-out odma rc ctrl $(COV_UNIT_KNOWN),$(UNIT_TESTS)) 
 cov_build = '$(1)=$(FLIST_$(1))=$(call cov_list,$(foreach u,$(COV_UNITS_$(1)),$(COV)/unit/$(u).dat) $(call cov_top_data,$(1)))'
 
 coverage: $(foreach u,$(COV_UNIT_RUNS),$(COV)/unit/$(u).dat)
-	SIM_RUN='$(VL_TOP)' python3 dv/scripts/run_top.py --suite regression --coverage --model-build --jobs $(JOBS) --build-dir $(COV)/top
+	SIM_RUN='$(VL_TOP)' python3 dv/scripts/run_top.py --suite regression --coverage --model-build --jobs $(JOBS) --build-dir $(COV)/top \
+	  $(foreach b,$(COV_BUILDS),--list-build $(b))
 	python3 dv/scripts/coverage.py --out $(COV)/report \
 	  $(foreach b,$(COV_BUILDS),--build $(call cov_build,$(b))) \
 	  $(foreach b,$(COV_REPORT_ONLY),--report-only $(b)) \

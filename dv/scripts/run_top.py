@@ -238,7 +238,8 @@ def run_suite(args):
     tests = load_tests()
     names = [name for name, test in tests.items()
              if "suite" not in test and ("known_issue" in test) == (args.suite == "known")
-             and not (args.coverage and "no_coverage" in test)]
+             and not (args.coverage and "no_coverage" in test)
+             and not (args.list_build and test.get("build", "default") not in args.list_build)]
     make_clips({"clips": [SELFTEST_CLIP]}, ROOT / args.build_dir / "clips")
     for name in names:
         make_clips(tests[name], ROOT / args.build_dir / "clips")
@@ -299,13 +300,13 @@ def main():
                         help="print test names and exit")
     parser.add_argument("--coverage", action="store_true",
                         help="leave out the tests marked no_coverage, which Verilator cannot run")
-    parser.add_argument("--list-build", choices=sorted(BUILDS),
-                        help="with --list, only the tests of this build")
+    parser.add_argument("--list-build", choices=sorted(BUILDS), action="append",
+                        help="with --list or --suite, only the tests of this build (repeatable)")
     args = parser.parse_args()
     if args.list:
         for name, test in load_tests().items():
             known = "known_issue" in test
-            if args.list_build and test.get("build", "default") != args.list_build:
+            if args.list_build and test.get("build", "default") not in args.list_build:
                 continue
             if args.coverage and "no_coverage" in test:
                 continue
