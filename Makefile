@@ -193,8 +193,9 @@ VLARGS_ram_macro       := --vflag=+define+GV_RAM_MACROS
 COV_BUILDS    ?= default intra single
 # builds whose figures are printed without gating (none at present)
 COV_REPORT_ONLY :=
-cov_top_tests = $(shell python3 dv/scripts/run_top.py --list regression --coverage --list-build $(1))
-cov_top_data  = $(foreach t,$(call cov_top_tests,$(1)),$(COV)/top/$(t)_s$(SEED)/coverage.dat)
+# a test with a seed of its own runs in a folder named after that seed
+cov_top_runs  = $(shell python3 dv/scripts/run_top.py --list regression --coverage --list-runs --seed $(SEED) --list-build $(1))
+cov_top_data  = $(foreach r,$(call cov_top_runs,$(1)),$(COV)/top/$(r)/coverage.dat)
 COV_TOP_DATA  = $(foreach b,$(COV_BUILDS),$(call cov_top_data,$(b)))
 comma := ,
 cov_list = $(subst $(eval) ,$(comma),$(strip $(1)))

@@ -300,6 +300,8 @@ def main():
                         help="print test names and exit")
     parser.add_argument("--coverage", action="store_true",
                         help="leave out the tests marked no_coverage, which Verilator cannot run")
+    parser.add_argument("--list-runs", action="store_true",
+                        help="with --list, print each run's folder name (test and seed)")
     parser.add_argument("--list-build", choices=sorted(BUILDS), action="append",
                         help="with --list or --suite, only the tests of this build (repeatable)")
     args = parser.parse_args()
@@ -311,7 +313,7 @@ def main():
             if args.coverage and "no_coverage" in test:
                 continue
             if args.list == "all" or ("suite" not in test and (args.list == "known") == known):
-                print(name)
+                print(f"{name}_s{test.get('seed', args.seed)}" if args.list_runs else name)
         return 0
     if args.suite:
         return run_suite(args)
