@@ -284,7 +284,12 @@ of execution. A driving loop therefore drops a valid at the top of a pass
 or after the loop, never at the end of a pass that the next one raises
 again. The deblocking testbench computes an array index into a variable
 first, because Verilator 5.052 read the chroma plane at a wrong index from
-the same expression written inside the select.
+the same expression written inside the select. A string taken from an
+array by index is copied into a variable before it is passed to a task
+that waits. Verilator wraps the indexed read in a bound check, and the
+C++ compiler's coroutine code (g++ 12) frees that temporary twice, which
+crashed the random schedule and e2e_stream_reset after their first stream
+reset. ``vl_sim.py`` fails a build whose generated code holds such a call.
 
 For ``make coverage`` the runner gets ``--model-build``: every top-level
 test is compiled with the reference model, and a test that does not ask
@@ -563,10 +568,9 @@ build when the unit is elaborated there with the parameters of the run:
   testbenches set their own count), the control unit's single-stream
   variant, and reconf_single.
 
-The tests marked ``no_coverage`` in the test list (the random schedules and
-e2e_stream_reset, which crash Verilator) are left out, so the reduced
-builds have no top-level data. The default build is gated at 90% of lines
-and of branches. The two reduced builds are printed without gating.
+Every build is gated at 90% of lines and of branches. ``make coverage
+COV_BUILDS="intra single"`` measures the two reduced builds alone, with
+the unit runs and the top-level tests that count toward them.
 
 .. list-table:: Coverage per build (``make coverage``, seed 1)
    :header-rows: 1
@@ -584,20 +588,32 @@ and of branches. The two reduced builds are printed without gating.
      - passes the 90% floor
    * - intra-only (``rtl/gv_venc_intra.f``, ``INTER_ENABLE`` 0)
      - unit runs of the units it contains, fetch and MD in their intra
-       variants
-     - 3,862 of 3,975 (97.2%)
-     - 3,501 of 3,675 (95.3%)
-     - printed, not gated
+       variants, reconf_intra and reconf_intra_2
+     - 3,881 of 3,975 (97.6%)
+     - 3,524 of 3,675 (95.9%)
+     - passes the 90% floor
    * - single-stream (``NUM_STREAMS`` 1)
-     - unit runs without a stream count and the control unit's
-       single-stream variant
-     - 4,563 of 4,601 (99.2%)
-     - 3,994 of 4,061 (98.4%)
-     - printed, not gated. ODMA and RC have no points in this build
+     - unit runs without a stream count, the control unit's single-stream
+       variant and reconf_single
+     - 4,721 of 4,806 (98.2%)
+     - 4,145 of 4,260 (97.3%)
+     - passes the 90% floor
 
-These figures and 144 of the 235 cover points hit come from the
-``make coverage`` step of the last ``.ci/run`` from a clean clone, which
-took 31 minutes in all on 8 cores.
+The default build's figures and 144 of the 235 cover points hit come from
+the ``make coverage`` step of the last ``.ci/run`` from a clean clone,
+which took 31 minutes in all on 8 cores, before e2e_stream_reset joined
+the coverage runs. The reduced builds' figures come from the steps of
+``make coverage COV_BUILDS="intra single"`` at seed 1 (each unit run, the
+three schedule tests and ``dv/scripts/coverage.py``), run one by one
+rather than in a single call of the target.
+
+In the single-stream build ODMA (80.0% of lines, 78.0% of branches) and
+rate control (``gv_rc.v`` 74.6% and 74.5%, ``gv_rc_mb.v`` 63.8% and
+56.2%) are reached by reconf_single alone, since their unit tests set a
+stream count of their own. In the intra-only build the inter-path
+statements of MD that no generate branch removes count as missed
+(``gv_md_mvd.v`` 54.2% and ``gv_md_seq.v`` 73.5% of branches, for
+example).
 
 In the default build the files below 95% are ``gv_axi_wr_arb.v`` (4 of 6
 lines), ``gv_ctrl_cfg.v`` (94.2% of lines, 94.6% of branches),
@@ -1484,25 +1500,17 @@ built, and weaknesses found by probes, reviews or reasoning.
   dispatch cycle or one cycle later therefore depends on the order in which
   the simulator runs the processes, and the two simulators can exercise
   different timings. The test passes in both.
-* reconf_intra, reconf_intra_2 and reconf_single build in Verilator but
-  crash there (``free(): invalid size`` or a segmentation fault) in the
-  schedule's stop task, right after the first stream RESET has drained
-  (cycle 245,889 of reconf_intra, 21,509 of reconf_single). Declaring the
-  task's string array at task level did not help, and the cause was not
-  found. e2e_stream_reset crashes there in the same way (a segmentation
-  fault after its stream reset, with nothing written to its log). Every
-  test of the random schedule (reconf_random_1 to _3, reconf_intra,
-  reconf_intra_2 and reconf_single) and e2e_stream_reset are marked
-  ``no_coverage`` in the test list and left out of ``make coverage``. It
-  still runs in the simulator in ``make top``. The reduced builds' figures
-  therefore come from their unit runs alone and are printed without
-  gating, so the 90% floor is not shown for them.
-* e2e_reset, run in Verilator with the model comparison (``--model``),
-  fails it: byte 29 of the IDR after the block reset differs from the
-  model. The test does not ask for the comparison, so ``make top`` and
-  ``make coverage`` leave it out. It was not run with the comparison in the
-  simulator, and whether the model or the encoder is at fault was not
-  examined.
+* reconf_random_1 to _3 on the default build have not yet been run in
+  Verilator since the stop task's crash was removed, so they keep their
+  ``no_coverage`` marks and the default build's figures leave them out.
+  The same task runs in Verilator in reconf_intra, reconf_intra_2 and
+  reconf_single, which pass there.
+* e2e_reset once differed from the model in Verilator in byte 29 of the
+  IDR after the block reset, which lies in the slice header. With the
+  current sources it matches the model in Verilator at seeds 1 to 3 and in
+  the simulator at seed 1, with the same bytes in both, so the test now asks
+  for the comparison. The change that removed the difference was not
+  identified.
 * The MD unit test checks every record and reconstruction, P_Skip and
   I_PCM against the chosen candidate, but not the whole shortlist. The
   top-level comparison with the model covers the decisions of the tests

@@ -150,10 +150,11 @@ Not met or not built, with the reasons in the known-issues list of
 - Deblocking does not close in layout at the register-file macro pins after
   two attempts, and fetch, IME, FME and MD have not been laid out.
 - reg_basic on the whole synthesized netlist did not finish (`make gls`).
-- The random reconfiguration tests and e2e_stream_reset crash Verilator,
-  so the reduced builds get coverage figures from their unit runs only,
-  printed without gating (intra-only 97.2% of lines and 95.3% of branches,
-  single-stream 99.2% and 98.4%, `make coverage`).
+- The default build's random reconfiguration tests are not yet part of the
+  coverage runs (see Known issues in Verification). The reduced builds
+  are gated with their own schedule tests (intra-only 97.6% of lines and
+  95.9% of branches, single-stream 98.2% and 97.3%,
+  `make coverage COV_BUILDS="intra single"`).
 - The control unit's context table is in flops, with the reasons and cost
   in `doc/architecture.rst`.
 
