@@ -581,8 +581,8 @@ the unit runs and the top-level tests that count toward them.
      - Branches
      - Result
    * - default (``rtl/gv_venc.f``, 16 streams, inter path)
-     - every unit test and the 27 default-build tests of the regression
-       suite that Verilator runs
+     - every unit test and 27 of the 31 default-build tests of the
+       regression suite
      - 4,763 of 4,806 (99.1%)
      - 4,198 of 4,260 (98.5%)
      - passes the 90% floor
@@ -601,8 +601,8 @@ the unit runs and the top-level tests that count toward them.
 
 The default build's figures and 144 of the 235 cover points hit come from
 the ``make coverage`` step of the last ``.ci/run`` from a clean clone,
-which took 31 minutes in all on 8 cores, before e2e_stream_reset joined
-the coverage runs. The reduced builds' figures come from the steps of
+which took 31 minutes in all on 8 cores, before e2e_stream_reset and
+reconf_random_1 to _3 joined the coverage runs. The reduced builds' figures come from the steps of
 ``make coverage COV_BUILDS="intra single"`` at seed 1 (each unit run, the
 three schedule tests and ``dv/scripts/coverage.py``), run one by one
 rather than in a single call of the target.
@@ -1500,11 +1500,10 @@ built, and weaknesses found by probes, reviews or reasoning.
   dispatch cycle or one cycle later therefore depends on the order in which
   the simulator runs the processes, and the two simulators can exercise
   different timings. The test passes in both.
-* reconf_random_1 to _3 on the default build have not yet been run in
-  Verilator since the stop task's crash was removed, so they keep their
-  ``no_coverage`` marks and the default build's figures leave them out.
-  The same task runs in Verilator in reconf_intra, reconf_intra_2 and
-  reconf_single, which pass there.
+* The default build's coverage figures predate the four tests that
+  Verilator now runs (reconf_random_1 to _3 and e2e_stream_reset). Each of
+  them passed in Verilator with coverage on, but ``make coverage`` was not
+  run again over the whole default build with them.
 * e2e_reset once differed from the model in Verilator in byte 29 of the
   IDR after the block reset, which lies in the slice header. With the
   current sources it matches the model in Verilator at seeds 1 to 3 and in

@@ -150,10 +150,10 @@ Not met or not built, with the reasons in the known-issues list of
 - Deblocking does not close in layout at the register-file macro pins after
   two attempts, and fetch, IME, FME and MD have not been laid out.
 - reg_basic on the whole synthesized netlist did not finish (`make gls`).
-- The default build's random reconfiguration tests are not yet part of the
-  coverage runs (see Known issues in Verification). The reduced builds
-  are gated with their own schedule tests (intra-only 97.6% of lines and
-  95.9% of branches, single-stream 98.2% and 97.3%,
+- The default build's coverage figures predate four tests that Verilator
+  now runs (see Known issues in Verification). The reduced builds are gated
+  with their own schedule tests (intra-only 97.6% of lines and 95.9% of
+  branches, single-stream 98.2% and 97.3%,
   `make coverage COV_BUILDS="intra single"`).
 - The control unit's context table is in flops, with the reasons and cost
   in `doc/architecture.rst`.
