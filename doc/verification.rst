@@ -602,10 +602,11 @@ the unit runs and the top-level tests that count toward them.
 The default build's figures and 144 of the 235 cover points hit come from
 the ``make coverage`` step of the last ``.ci/run`` from a clean clone,
 which took 31 minutes in all on 8 cores, before e2e_stream_reset and
-reconf_random_1 to _3 joined the coverage runs. The reduced builds' figures come from the steps of
-``make coverage COV_BUILDS="intra single"`` at seed 1 (each unit run, the
-three schedule tests and ``dv/scripts/coverage.py``), run one by one
-rather than in a single call of the target.
+reconf_random_1 to _3 joined the coverage runs. The reduced builds'
+figures come from the steps of ``make coverage COV_BUILDS="intra single"``
+at seed 1 (each unit run, the three schedule tests and
+``dv/scripts/coverage.py``), run one by one rather than in a single call
+of the target.
 
 In the single-stream build ODMA (80.0% of lines, 78.0% of branches) and
 rate control (``gv_rc.v`` 74.6% and 74.5%, ``gv_rc_mb.v`` 63.8% and
