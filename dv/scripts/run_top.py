@@ -239,7 +239,8 @@ def run_suite(args):
     tests = load_tests()
     names = [name for name, test in tests.items()
              if "suite" not in test and ("known_issue" in test) == (args.suite == "known")
-             and not (args.coverage and "no_coverage" in test)]
+             and not (args.coverage and "no_coverage" in test)
+             and not (args.list_build and test.get("build", "default") not in args.list_build)]
     make_clips({"clips": [SELFTEST_CLIP]}, ROOT / args.build_dir / "clips")
     for name in names:
         make_clips(tests[name], ROOT / args.build_dir / "clips")
@@ -300,18 +301,20 @@ def main():
                         help="print test names and exit")
     parser.add_argument("--coverage", action="store_true",
                         help="leave out the tests marked no_coverage, which Verilator cannot run")
-    parser.add_argument("--list-build", choices=sorted(BUILDS),
-                        help="with --list, only the tests of this build")
+    parser.add_argument("--list-runs", action="store_true",
+                        help="with --list, print each run's folder name (test and seed)")
+    parser.add_argument("--list-build", choices=sorted(BUILDS), action="append",
+                        help="with --list or --suite, only the tests of this build (repeatable)")
     args = parser.parse_args()
     if args.list:
         for name, test in load_tests().items():
             known = "known_issue" in test
-            if args.list_build and test.get("build", "default") != args.list_build:
+            if args.list_build and test.get("build", "default") not in args.list_build:
                 continue
             if args.coverage and "no_coverage" in test:
                 continue
             if args.list == "all" or ("suite" not in test and (args.list == "known") == known):
-                print(name)
+                print(f"{name}_s{test.get('seed', args.seed)}" if args.list_runs else name)
         return 0
     if args.suite:
         return run_suite(args)
