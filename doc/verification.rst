@@ -1377,6 +1377,14 @@ the testbench is built with ``GV_NETLIST``, which drops the parameter
 override, and e2e_mbrc stops with an error there because it watches the mode
 decision unit from inside.
 
+The netlist of the last ``make synth`` (1,176,240 cells) passed reg_basic
+in 175 s and e2e_qp0 in 138 s of simulation, both from unknown values. The
+other rows of the table below ran on the netlist of the synthesis before
+it (1,170,369 cells), made before the array reads were bounded, the FME
+steps and the control slot table were split out, the writer's tables were
+split by user and the write arbiter's BREADY was held high without BVALID.
+They have not been run on the last netlist.
+
 .. list-table:: Top-level tests on the synthesized default build (``make gls``)
    :header-rows: 1
 
@@ -1421,7 +1429,7 @@ decision unit from inside.
      - 647 s
      - pass, output equal to the RTL's
 
-Compiling the 1,170,369 cells takes about 20 s. The netlist then runs at 70
+Compiling the netlist takes about 20 s. The netlist then runs at 70
 to 100 cycles a second from unknown values (about 150 for reg_basic from a
 random start) on one core with 2.4 GB of memory, on a machine shared with
 other jobs. ``make gls`` with reg_basic took 5 to 6 minutes, the reset check
@@ -1617,9 +1625,9 @@ built, and weaknesses found by probes, reviews or reasoning.
   frame from its first source read to the host's pop, so the figure is per
   frame, not steady state.
 * Synthesis of the default build at the slow corner (``make synth``) gives
-  1,170,369 cells, 236,970 of them registers, and an area of 204,887 um2,
-  and meets the 2.604 ns clock with 252 ps to spare by the synthesis
-  estimate, 8 ps short of the 260 ps (a tenth of the period) we aim at for
+  1,176,240 cells, 236,968 of them registers, and an area of 205,520 um2,
+  and meets the 2.604 ns clock with 216 ps to spare by the synthesis
+  estimate, 44 ps short of the 260 ps (a tenth of the period) we aim at for
   layout. Synthesis aims at 0.9 of the period, because without an aim it
   spends any time a path has to spare on area and left 48 ps at best. The
   latest path runs from the completion's byte count in the control unit

@@ -119,14 +119,16 @@ What works, each figure with the make target that measured it:
   lines and 98.5% of branches, and 144 of 235 cover points hit
   (`make coverage`, floor 90%).
 - Synthesis of the default build at the slow corner with every array over
-  4,096 bits built from the platform's memory macros: 1,170,369 cells,
-  236,970 of them registers, 143 register-file macros, area 204,887 um2, and
-  the 2.604 ns clock met with 252 ps to spare by the synthesis estimate (`make synth`).
+  4,096 bits built from the platform's memory macros: 1,176,240 cells,
+  236,968 of them registers, 143 register-file macros, area 205,520 um2,
+  and the 2.604 ns clock met with 216 ps to spare by the synthesis estimate
+  (`make synth`).
   The synthesized netlist leaves reset from unknown values with every
   control output known and reads its ID and CAPS registers back
-  (`make gls_reset`), and passes six top-level tests (reg_basic, e2e_qp0,
-  e2e_narrow, e2e_bus_error, e2e_badcfg and e2e_resize) from unknown values
-  in 4 to 12 minutes each, writing the same streams as the RTL (`make gls`).
+  (`make gls_reset`). It passes reg_basic and e2e_qp0 from unknown values,
+  writing the same streams as the RTL (`make gls`). e2e_narrow,
+  e2e_bus_error, e2e_badcfg and e2e_resize passed the same way on the
+  netlist of the synthesis before it.
 - Rate control, output DMA, writer, control (at 16 and at four streams),
   fetch, IME and FME are laid out on their own at the default build's
   sizes, route clean, meet setup and hold at both corners at 384 MHz, and
