@@ -35,7 +35,7 @@ mkdir -p "$dir/synth" "$dir/eq/in"
 # SYNTHESIS
 if [ ! -s "$dir/synth/$top.v" ]; then
     rm -rf "$dir/eq/in/st"
-    gatesyn --top "$top" "${libs[@]}" --sdc syn/constraints.sdc --same-polarity --threads "$jobs" \
+    gatesyn --top "$top" "${libs[@]}" --sdc syn/constraints.sdc --same-polarity --figures 'aim 0.9' --threads "$jobs" \
         --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' -D GV_RAM_MACROS "${params[@]}" -f "$filelist" \
         --stages "$dir/eq/in/st" --stat "$dir/synth/stat.txt" -o "$dir/synth/$top.v.part" > "$dir/synth/synth.log" 2>&1 \
         || { tail -20 "$dir/synth/synth.log"; exit 1; }
