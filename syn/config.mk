@@ -15,6 +15,9 @@ export ADDITIONAL_LIBS  = $(foreach m,$(RAM_MACROS),$(wildcard $(FLOW_HOME)/plat
 export MACRO_PLACE_HALO = 10 10
 export GDS_ALLOW_EMPTY  = fake.*
 
+# M5 is kept off the macros' pin edges, see the hook
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/macro_pins.tcl
+
 # CORNERS
 export CORNER       = WC
 export CORNERS      = WC BC
