@@ -1332,7 +1332,9 @@ separate layouts. The control unit is laid out at the default 16 streams
 and also at four streams (``NUM_STREAMS=4``). The utilization is 40% of the
 core, and less for units whose ports need a longer die edge (15% for the
 output DMA, 20% for the writer and the control unit, 30% for deblocking).
-Fetch, IME, FME and MD have not been laid out, see Known issues.
+Mode decision is laid out whole in the default build, with its transform,
+rate estimator, intra search and 17 register-file macros. Fetch, IME and
+FME have not been laid out, see Known issues.
 
 .. list-table::
    :header-rows: 1
@@ -1393,6 +1395,14 @@ Fetch, IME, FME and MD have not been laid out, see Known issues.
      - 0
      - pass
      - ``make build/pnr/ctrl16.ok``
+   * - Mode decision (gv_md)
+     - 383,711, 17
+     - 56,417
+     - 313.0 / 849.0
+     - 22.4 / 12.1
+     - 0
+     - no answer in 1 h
+     - ``make build/pnr/md.ok``
 
 Known issues
 ------------
@@ -1441,7 +1451,7 @@ built, and weaknesses found by probes, reviews or reasoning.
   reader-pointer search (from ``ptr_reg`` to the window fill start in
   ``u_rd``) is the worst path of the design, so it needs a look after
   placement. The unit layouts in the table above were synthesized before
-  the aim was set.
+  the aim was set, except mode decision.
 * reg_basic on the synthesized netlist (``make gls``) did not finish. The
   run was stopped by hand after 52 minutes, 33 of them on the processor,
   at 10 GB of memory, on a machine shared with other jobs. A second run
@@ -1460,9 +1470,25 @@ built, and weaknesses found by probes, reviews or reasoning.
   2,173 after five rounds, when the run was stopped by hand. Both runs met
   setup and hold after global routing (worst 274 ps setup and 20 ps hold
   on the first). Timing after routing and equivalence were not reached.
-* Fetch, IME, FME and MD have not been laid out, and no run was tried.
+* Fetch, IME and FME have not been laid out, and no run was tried.
   Each holds register-file macros, which show the pin fault above, so the
   fault comes first.
+* Mode decision routes clean and meets setup and hold at both corners, but
+  the equivalence check of its routed netlist ended with no answer when
+  its one-hour budget ran out (exit 2), so ``make build/pnr/md.ok`` fails.
+  The reference holds 68,006 registers and the routed netlist 63,113, so
+  registers are matched freely, not one to one. The control unit at 16
+  streams, with 215,199 cells, was proved in minutes, and mode decision,
+  with 383,711 cells and 43,854 full adders after synthesis, may need to be
+  checked submodule by submodule.
+* The M5 keep-outs that the layout places over the macro pin edges stay in
+  the final database, though not in the DEF that the GDS is made from. In
+  mode decision a VDD stripe of one macro's power grid runs 16 nm into one
+  of them, which the router reports as a short among fixed shapes and
+  leaves out of its count (``make build/pnr/md.ok``). The router's DRC
+  check of the final database with the keep-outs deleted and fixed shapes
+  included finds no violation. That check was run by hand and is not part
+  of ``make pnr``.
 * The memory macros of the platform carry timing only. Their simulation
   models in ``dv/gls`` follow the wrapper's rules (old data on a read of
   the word being written, output held between reads), which is an

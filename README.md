@@ -148,7 +148,11 @@ Not met or not built, with the reasons in the known-issues list of
   240 kbit/s and 12.8% after a retarget, mean within 1.5%, every frame
   equal to the reference model (`make rate`).
 - Deblocking does not close in layout at the register-file macro pins after
-  two attempts, and fetch, IME, FME and MD have not been laid out.
+  two attempts, and fetch, IME and FME have not been laid out.
+- Mode decision, laid out whole in the default build, routes clean and
+  meets setup and hold at both corners, but the equivalence check of its
+  routed netlist gave no answer within its one-hour budget
+  (`make build/pnr/md.ok` fails).
 - reg_basic on the whole synthesized netlist did not finish (`make gls`).
 - The random reconfiguration tests and e2e_stream_reset crash Verilator,
   so the reduced builds get coverage figures from their unit runs only,
