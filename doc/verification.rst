@@ -1479,7 +1479,7 @@ built, and weaknesses found by probes, reviews or reasoning.
   The reference holds 68,006 registers and the routed netlist 63,113, so
   registers are matched freely, not one to one. The control unit at 16
   streams, with 215,199 cells, was proved in minutes, and mode decision,
-  with 383,711 cells and 43,854 full adders after synthesis, may need to be
+  with 383,711 cells and 43,379 full adders after synthesis, may need to be
   checked submodule by submodule.
 * The M5 keep-outs that the layout places over the macro pin edges stay in
   the final database, though not in the DEF that the GDS is made from. In
