@@ -1476,6 +1476,8 @@ built, and weaknesses found by probes, reviews or reasoning.
 * Mode decision routes clean and meets setup and hold at both corners, but
   the equivalence check of its routed netlist ended with no answer when
   its one-hour budget ran out (exit 2), so ``make build/pnr/md.ok`` fails.
+  A second run by hand, with two threads and 30 minutes, also ended with
+  no answer.
   The reference holds 68,006 registers and the routed netlist 63,113, so
   registers are matched freely, not one to one. The control unit at 16
   streams, with 215,199 cells, was proved in minutes, and mode decision,
