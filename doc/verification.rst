@@ -1461,8 +1461,9 @@ Fetch is laid out at 30%, chosen to leave room for the halos of its 76
 register-file macros, and 40% was not tried. IME and FME are laid out at
 full size, since neither has a parameter that shrinks it. FME is placed at
 35% to leave the router room around its 30 macros. That figure was set
-before its only run, and 40% was not tried. MD has not been laid out, see
-Known issues.
+before its only run, and 40% was not tried. Mode decision is laid out
+whole in the default build, with its transform, rate estimator, intra
+search and 17 register-file macros.
 
 Each register-file macro has its signal pins on M4 at one edge, 0.024 um
 square, and its own M4 power stripes start 0.024 um (128x64) or 0.072 um
@@ -1572,6 +1573,14 @@ pins, and with it none (``make build/pnr/ram.ok`` before and after the hook).
      - 0
      - pass
      - ``make build/pnr/ram.ok``
+   * - Mode decision (gv_md)
+     - 383,711, 17
+     - 56,417
+     - 313.0 / 849.0
+     - 22.4 / 12.1
+     - 0
+     - no answer in 1 h
+     - ``make build/pnr/md.ok``
 
 Known issues
 ------------
@@ -1643,7 +1652,10 @@ built, and weaknesses found by probes, reviews or reasoning.
   ``tok_data`` to the port ``tok_ready``, with 237 ps. Every unit layout in
   the table above is synthesized with the same aim, except FME and the
   control unit at 16 streams, which were laid out before the aim was set
-  and not again.
+  and not again. Every unit layout was synthesized from the RTL before the
+  array reads were bounded and before the writer's tables, the FME steps
+  and the control slot table were split out, and has not been redone
+  since.
 * Only the tests in the table above have run on the synthesized netlist
   (``make gls``), each with seed 1. The other top-level tests, and the
   intra-only and single-stream builds, have not been simulated as netlists.
@@ -1673,7 +1685,24 @@ built, and weaknesses found by probes, reviews or reasoning.
   span of its signal pins, which suits macros with pins on one edge, as
   every macro of the design has. A macro with pins on two opposite edges
   would lose M5 over its whole width.
-* MD has not been laid out.
+* Mode decision routes clean and meets setup and hold at both corners, but
+  the equivalence check of its routed netlist ended with no answer when
+  its one-hour budget ran out (exit 2), so ``make build/pnr/md.ok`` fails.
+  A second run by hand, with two threads and 30 minutes, also ended with
+  no answer.
+  The reference holds 68,006 registers and the routed netlist 63,113, so
+  registers are matched freely, not one to one. The control unit at 16
+  streams, with 215,199 cells, was proved in minutes, and mode decision,
+  with 383,711 cells and 43,379 full adders after synthesis, may need to be
+  checked submodule by submodule.
+* The M5 keep-outs that the layout places over the macro pin edges stay in
+  the final database, though not in the DEF that the GDS is made from. In
+  mode decision a VDD stripe of one macro's power grid runs 16 nm into one
+  of them, which the router reports as a short among fixed shapes and
+  leaves out of its count (``make build/pnr/md.ok``). The router's DRC
+  check of the final database with the keep-outs deleted and fixed shapes
+  included finds no violation. That check was run by hand and is not part
+  of ``make pnr``.
 * Hold repair inserts many buffers: 9,005 in the IME layout and 17,267 in
   the FME layout, about 4% of their cells. In FME the worst setup path at
   the slow corner starts at an input (``in_res``) and passes a chain of

@@ -155,9 +155,12 @@ Not met or not built, with the reasons in the known-issues list of
   measured: worst frame 13.6% off its target at 180 kbit/s, 17.4% at
   240 kbit/s and 12.8% after a retarget, mean within 1.5%, every frame
   equal to the reference model (`make rate`).
-- The equivalence check of the routed deblocking netlist ends without an
-  answer, and MD has not been laid out.
-- Only six top-level tests have run on the whole synthesized netlist (`make gls`).
+- The equivalence checks of the routed deblocking and mode decision
+  netlists end without an answer. Both layouts route clean and meet setup
+  and hold at both corners (`make build/pnr/dbf.ok`,
+  `make build/pnr/md.ok`).
+- Only two top-level tests have run on the netlist of the last synthesis,
+  and four more on the one before it (`make gls`).
 - The default build's coverage figures predate four tests that Verilator
   now runs (see Known issues in Verification). The reduced builds are gated
   with their own schedule tests (intra-only 97.6% of lines and 95.9% of
