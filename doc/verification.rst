@@ -1494,12 +1494,12 @@ pins, and with it none (``make build/pnr/ram.ok`` before and after the hook).
      - Equivalence
      - Make target
    * - Deblocking (gv_dbf)
-     - 69,757, 18
-     - 13,577
-     - 396.8 / 1,007.5
-     - 67.0 / 15.6
+     - 69,259, 18
+     - 13,511
+     - 452.5 / 1,074.8
+     - 66.3 / 14.8
      - 0
-     - no answer (exit 2)
+     - pass
      - ``make build/pnr/dbf.ok``
    * - Fetch (gv_fetch)
      - 89,192, 76
@@ -1652,10 +1652,10 @@ built, and weaknesses found by probes, reviews or reasoning.
   ``tok_data`` to the port ``tok_ready``, with 237 ps. Every unit layout in
   the table above is synthesized with the same aim, except FME and the
   control unit at 16 streams, which were laid out before the aim was set
-  and not again. Every unit layout was synthesized from the RTL before the
-  array reads were bounded and before the writer's tables, the FME steps
-  and the control slot table were split out, and has not been redone
-  since.
+  and not again. Every unit layout but deblocking was synthesized from the
+  RTL before the array reads were bounded and before the writer's tables,
+  the FME steps and the control slot table were split out, and has not
+  been redone since.
 * Only the tests in the table above have run on the synthesized netlist
   (``make gls``), each with seed 1. The other top-level tests, and the
   intra-only and single-stream builds, have not been simulated as netlists.
@@ -1666,14 +1666,15 @@ built, and weaknesses found by probes, reviews or reasoning.
 * The control unit's context table (39,168 flops by reading) is in flops,
   against the rule that arrays over 4,096 bits are macros. The
   architecture note gives the reasons and the cost.
-* The deblocking layout (``make build/pnr/dbf.ok``, its third run and the
-  first with the pin obstruction) routes with no violation and meets setup
-  and hold at both corners, but the equivalence check of its routed netlist
-  ended without an answer (exit 2) after 40 minutes. It found no relation
-  for 328 registers of the RTL (merged, constant or unobserved), and it
-  suggests naming the reset. The unit does not pass until the check does.
-  The two runs before the obstruction left 2,993 and 2,173 router
-  violations at the macro pins.
+* The deblocking layout passes on its fourth run (``make
+  build/pnr/dbf.ok``), the only unit layout made from the RTL with the
+  array reads bounded. The run before it, from the earlier RTL, routed
+  clean and met timing, but its equivalence check ended without an answer
+  after 40 minutes, with 328 registers of the RTL left without a partner.
+  The read of a RAM wrapper's macro grid past its last row, arbitrary in
+  the netlist and zero in the RTL, is the likely cause, but that was not
+  shown. The two runs before the pin obstruction left 2,993 and 2,173
+  router violations at the macro pins.
 * The macro pin fault is avoided by keeping M5 off the pin edges, not by
   changing the macros' abstracts, which stay as the platform gives them. On
   fakeregfile_128x64 the 0.096 um power stripes start 0.024 um beyond the

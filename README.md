@@ -133,9 +133,7 @@ What works, each figure with the make target that measured it:
   fetch, IME and FME are laid out on their own at the default build's
   sizes, route clean, meet setup and hold at both corners at 384 MHz, and
   their routed netlists are proved equal to the RTL (`make pnr`, table in
-  `doc/verification.rst`). Deblocking, also at full size, routes clean and
-  meets timing, but the equivalence check of its routed netlist gives no
-  answer.
+  `doc/verification.rst`). So does deblocking, also at full size.
 
 Stage cycles per macroblock, measured by the unit tests (`make unit`):
 
@@ -155,10 +153,9 @@ Not met or not built, with the reasons in the known-issues list of
   measured: worst frame 13.6% off its target at 180 kbit/s, 17.4% at
   240 kbit/s and 12.8% after a retarget, mean within 1.5%, every frame
   equal to the reference model (`make rate`).
-- The equivalence checks of the routed deblocking and mode decision
-  netlists end without an answer. Both layouts route clean and meet setup
-  and hold at both corners (`make build/pnr/dbf.ok`,
-  `make build/pnr/md.ok`).
+- The equivalence check of the routed mode decision netlist ends without
+  an answer. The layout routes clean and meets setup and hold at both
+  corners (`make build/pnr/md.ok`).
 - Only two top-level tests have run on the netlist of the last synthesis,
   and four more on the one before it (`make gls`).
 - The default build's coverage figures predate four tests that Verilator
