@@ -130,10 +130,10 @@ What works, each figure with the make target that measured it:
   e2e_bus_error, e2e_badcfg and e2e_resize passed the same way on the
   netlist of the synthesis before it.
 - Rate control, output DMA, writer, control (at 16 and at four streams),
-  fetch, IME and FME are laid out on their own at the default build's
-  sizes, route clean, meet setup and hold at both corners at 384 MHz, and
-  their routed netlists are proved equal to the RTL (`make pnr`, table in
-  `doc/verification.rst`). So does deblocking, also at full size.
+  fetch, IME, FME and deblocking are laid out on their own at the default
+  build's sizes, route clean, meet setup and hold at both corners at
+  384 MHz, and their routed netlists are proved equal to the RTL
+  (`make pnr`, table in `doc/verification.rst`).
 
 Stage cycles per macroblock, measured by the unit tests (`make unit`):
 
