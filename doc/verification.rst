@@ -613,45 +613,41 @@ the unit runs and the top-level tests that count toward them.
      - Branches
      - Result
    * - default (``rtl/gv_venc.f``, 16 streams, inter path)
-     - every unit test and 27 of the 31 default-build tests of the
-       regression suite
-     - 4,763 of 4,806 (99.1%)
-     - 4,198 of 4,260 (98.5%)
+     - every unit test and the 35 default-build tests of the regression
+       suite
+     - 4,784 of 4,819 (99.3%)
+     - 4,213 of 4,273 (98.6%)
      - passes the 90% floor
    * - intra-only (``rtl/gv_venc_intra.f``, ``INTER_ENABLE`` 0)
      - unit runs of the units it contains, fetch and MD in their intra
-       variants, reconf_intra and reconf_intra_2
-     - 3,881 of 3,975 (97.6%)
-     - 3,524 of 3,675 (95.9%)
+       variants, reconf_intra, reconf_intra_2 and e2e_intra_status
+     - 3,898 of 3,988 (97.7%)
+     - 3,533 of 3,686 (95.8%)
      - passes the 90% floor
    * - single-stream (``NUM_STREAMS`` 1)
      - unit runs without a stream count, the control unit's single-stream
        variant and reconf_single
-     - 4,721 of 4,806 (98.2%)
-     - 4,145 of 4,260 (97.3%)
+     - 4,726 of 4,819 (98.1%)
+     - 4,154 of 4,273 (97.2%)
      - passes the 90% floor
 
-The default build's figures and 144 of the 235 cover points hit come from
-the ``make coverage`` step of the last ``.ci/run`` from a clean clone,
-which took 31 minutes in all on 8 cores, before e2e_stream_reset and
-reconf_random_1 to _3 joined the coverage runs. The reduced builds'
-figures come from the steps of ``make coverage COV_BUILDS="intra single"``
-at seed 1 (each unit run, the three schedule tests and
-``dv/scripts/coverage.py``), run one by one rather than in a single call
-of the target.
+These figures and 230 of the 235 cover points hit come from the
+``make coverage`` step of the last ``.ci/run`` from a clean clone, which
+took 50 minutes in all on 8 cores, with 39 regression tests and the
+self-test.
 
-In the single-stream build ODMA (80.0% of lines, 78.0% of branches) and
-rate control (``gv_rc.v`` 74.6% and 74.5%, ``gv_rc_mb.v`` 63.8% and
-56.2%) are reached by reconf_single alone, since their unit tests set a
+In the single-stream build ODMA (80.0% of lines, 75.5% of branches) and
+rate control (``gv_rc.v`` 74.6% and 74.5%, ``gv_rc_mb.v`` 46.8% and
+58.3%) are reached by reconf_single alone, since their unit tests set a
 stream count of their own. In the intra-only build the inter-path
 statements of MD that no generate branch removes count as missed
 (``gv_md_mvd.v`` 54.2% and ``gv_md_seq.v`` 73.5% of branches, for
 example).
 
 In the default build the files below 95% are ``gv_axi_wr_arb.v`` (4 of 6
-lines), ``gv_ctrl_cfg.v`` (94.2% of lines, 94.6% of branches),
-``gv_ctrl_stream.v`` (93.5% of branches), ``gv_odma.v`` (89.5% and 89.0%)
-and ``gv_dbf_filter.v`` (22 of 24 branches). The annotated sources in
+lines), ``gv_ctrl_stream.v`` (93.5% of branches), ``gv_odma.v`` (92.6% and
+86.4%), ``gv_dbf_filter.v`` (22 of 24 branches) and ``gv_fme_table.v`` (8
+of 9 branches). The annotated sources in
 ``build/coverage/report`` show each missed line.
 
 .. list-table:: Exclusions
@@ -677,8 +673,8 @@ The 27 tests that were in the suite before e2e_status16, e2e_ring_end,
 e2e_reset_busy, e2e_intra16_nc and e2e_intra_status hit 144 of the 235
 covergroup bins and cover properties, and all 32 tests hit 230 of them.
 Every cover property was hit, the abort in each of the seven stages
-included. The tests marked ``no_coverage`` are in neither figure. Their
-simulator runs print no cover counts, so what they would add is not known.
+included. The last ``.ci/run``, whose coverage step also runs the random
+schedules and e2e_stream_reset, hit the same 230.
 
 Points that only the five newer tests hit:
 
@@ -1731,10 +1727,6 @@ built, and weaknesses found by probes, reviews or reasoning.
   dispatch cycle or one cycle later therefore depends on the order in which
   the simulator runs the processes, and the two simulators can exercise
   different timings. The test passes in both.
-* The default build's coverage figures predate the four tests that
-  Verilator now runs (reconf_random_1 to _3 and e2e_stream_reset). Each of
-  them passed in Verilator with coverage on, but ``make coverage`` was not
-  run again over the whole default build with them.
 * e2e_reset once differed from the model in Verilator in byte 29 of the
   IDR after the block reset, which lies in the slice header. With the
   current sources it matches the model in Verilator at seeds 1 to 3 and in

@@ -76,7 +76,7 @@ multiply driven nets), `make unit`,
 assertions on), `make mutants`, `make formal` and `make coverage` (the
 unit tests and the regression suite again in Verilator, with line, branch
 and cover-point counts checked against a 90% floor), and ends with one
-`N passed, N failed` line. It took 31 minutes on 8 cores from a clean
+`N passed, N failed` line. It took 50 minutes on 8 cores from a clean
 clone. It needs ffmpeg and NumPy, which `.ci/run` installs. `make throughput`, `make synth`, `make gls`, `make pnr`,
 `make rate` (`make rate-model` on the model alone) and `make pruning` run
 outside CI.
@@ -115,9 +115,11 @@ What works, each figure with the make target that measured it:
   (`make lint`), synthesis lint (`make elab`), 44 mutants of which 42 are
   killed or proved equivalent and 2 waived (`make mutants`), and bounded
   proofs of commit atomicity, ring room and frame progress (`make formal`).
-- Line and branch coverage in Verilator of the default build: 99.1% of
-  lines and 98.5% of branches, and 144 of 235 cover points hit
-  (`make coverage`, floor 90%).
+- Line and branch coverage in Verilator: 99.3% of lines and 98.6% of
+  branches in the default build, 97.7% and 95.8% in the intra-only build
+  and 98.1% and 97.2% in the single-stream build, each from its own unit
+  and top-level runs, and 230 of 235 cover points hit, the other five
+  unreachable (`make coverage`, floor 90%).
 - Synthesis of the default build at the slow corner with every array over
   4,096 bits built from the platform's memory macros: 1,176,240 cells,
   236,968 of them registers, 143 register-file macros, area 205,520 um2,
@@ -158,11 +160,6 @@ Not met or not built, with the reasons in the known-issues list of
   corners (`make build/pnr/md.ok`).
 - Only two top-level tests have run on the netlist of the last synthesis,
   and four more on the one before it (`make gls`).
-- The default build's coverage figures predate four tests that Verilator
-  now runs (see Known issues in Verification). The reduced builds are gated
-  with their own schedule tests (intra-only 97.6% of lines and 95.9% of
-  branches, single-stream 98.2% and 97.3%,
-  `make coverage COV_BUILDS="intra single"`).
 - The control unit's context table is in flops, with the reasons and cost
   in `doc/architecture.rst`.
 
