@@ -1570,12 +1570,12 @@ pins, and with it none (``make build/pnr/ram.ok`` before and after the hook).
      - pass
      - ``make build/pnr/ram.ok``
    * - Mode decision (gv_md)
-     - 383,711, 17
-     - 56,417
-     - 313.0 / 849.0
-     - 22.4 / 12.1
+     - 388,859, 17
+     - 56,602
+     - 293.4 / 836.4
+     - 44.0 / 13.4
      - 0
-     - no answer in 1 h
+     - pass
      - ``make build/pnr/md.ok``
 
 Known issues
@@ -1648,10 +1648,10 @@ built, and weaknesses found by probes, reviews or reasoning.
   ``tok_data`` to the port ``tok_ready``, with 237 ps. Every unit layout in
   the table above is synthesized with the same aim, except FME and the
   control unit at 16 streams, which were laid out before the aim was set
-  and not again. Every unit layout but deblocking was synthesized from the
-  RTL before the array reads were bounded and before the writer's tables,
-  the FME steps and the control slot table were split out, and has not
-  been redone since.
+  and not again. Every unit layout but deblocking and mode decision was
+  synthesized from the RTL before the array reads were bounded and before
+  the writer's tables, the FME steps and the control slot table were split
+  out, and has not been redone since.
 * Only the tests in the table above have run on the synthesized netlist
   (``make gls``), each with seed 1. The other top-level tests, and the
   intra-only and single-stream builds, have not been simulated as netlists.
@@ -1663,8 +1663,7 @@ built, and weaknesses found by probes, reviews or reasoning.
   against the rule that arrays over 4,096 bits are macros. The
   architecture note gives the reasons and the cost.
 * The deblocking layout passes on its fourth run (``make
-  build/pnr/dbf.ok``), the only unit layout made from the RTL with the
-  array reads bounded. The run before it, from the earlier RTL, routed
+  build/pnr/dbf.ok``), made from the RTL with the array reads bounded. The run before it, from the earlier RTL, routed
   clean and met timing, but its equivalence check ended without an answer
   after 40 minutes, with 328 registers of the RTL left without a partner.
   The read of a RAM wrapper's macro grid past its last row, arbitrary in
@@ -1682,20 +1681,16 @@ built, and weaknesses found by probes, reviews or reasoning.
   span of its signal pins, which suits macros with pins on one edge, as
   every macro of the design has. A macro with pins on two opposite edges
   would lose M5 over its whole width.
-* Mode decision routes clean and meets setup and hold at both corners, but
-  the equivalence check of its routed netlist ended with no answer when
-  its one-hour budget ran out (exit 2), so ``make build/pnr/md.ok`` fails.
-  A second run by hand, with two threads and 30 minutes, also ended with
-  no answer.
-  The reference holds 68,006 registers and the routed netlist 63,113, so
-  registers are matched freely, not one to one. The control unit at 16
-  streams, with 215,199 cells, was proved in minutes, and mode decision,
-  with 383,711 cells and 43,379 full adders after synthesis, may need to be
-  checked submodule by submodule.
+* Mode decision passes on its second layout (``make build/pnr/md.ok``),
+  made from the RTL with the array reads bounded, and its equivalence
+  check closed in a few minutes. The first layout, from the earlier RTL,
+  routed clean and met timing, but its equivalence check ended without an
+  answer when its one-hour budget ran out, and a second check by hand
+  with two threads and 30 minutes did too.
 * The M5 keep-outs that the layout places over the macro pin edges stay in
   the final database, though not in the DEF that the GDS is made from. In
-  mode decision a VDD stripe of one macro's power grid runs 16 nm into one
-  of them, which the router reports as a short among fixed shapes and
+  the first mode decision layout a VDD stripe of one macro's power grid
+  runs 16 nm into one of them, which the router reports as a short among fixed shapes and
   leaves out of its count (``make build/pnr/md.ok``). The router's DRC
   check of the final database with the keep-outs deleted and fixed shapes
   included finds no violation. That check was run by hand and is not part

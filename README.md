@@ -132,8 +132,8 @@ What works, each figure with the make target that measured it:
   e2e_bus_error, e2e_badcfg and e2e_resize passed the same way on the
   netlist of the synthesis before it.
 - Rate control, output DMA, writer, control (at 16 and at four streams),
-  fetch, IME, FME and deblocking are laid out on their own at the default
-  build's sizes, route clean, meet setup and hold at both corners at
+  fetch, IME, FME, mode decision and deblocking are laid out on their own
+  at the default build's sizes, route clean, meet setup and hold at both corners at
   384 MHz, and their routed netlists are proved equal to the RTL
   (`make pnr`, table in `doc/verification.rst`).
 
@@ -155,9 +155,6 @@ Not met or not built, with the reasons in the known-issues list of
   measured: worst frame 13.6% off its target at 180 kbit/s, 17.4% at
   240 kbit/s and 12.8% after a retarget, mean within 1.5%, every frame
   equal to the reference model (`make rate`).
-- The equivalence check of the routed mode decision netlist ends without
-  an answer. The layout routes clean and meets setup and hold at both
-  corners (`make build/pnr/md.ok`).
 - Only two top-level tests have run on the netlist of the last synthesis,
   and four more on the one before it (`make gls`).
 - The control unit's context table is in flops, with the reasons and cost
