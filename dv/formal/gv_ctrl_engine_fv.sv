@@ -6,7 +6,7 @@ module gv_ctrl_engine_fv #(
     parameter FLIGHT_BOUND = 36    // cycles from a dispatch to its completion
 ) (
     input wire                           clk,
-    input wire                           rst_n,
+    input wire                           rst_in_n,
 
     // HOST WRITES
     input wire                           s_axil_awvalid,
@@ -33,6 +33,13 @@ module gv_ctrl_engine_fv #(
     input wire [`GV_SLOT_W-1:0]          dbf_done_slot,
     input wire [3:0]                     dbf_done_status
 );
+
+    // The unit registers its reset, so the harness follows the registered copy
+    reg rst_n = 1'b0;
+
+    always @(posedge clk) begin
+        rst_n <= rst_in_n;
+    end
 
     localparam NS  = NUM_STREAMS;
     localparam NSL = `GV_NUM_SLOTS;
@@ -80,7 +87,8 @@ module gv_ctrl_engine_fv #(
         .INTER_ENABLE (1)
     ) u_dut (
         .clk               (clk),
-        .rst_n             (rst_n),
+        .rst_in_n          (rst_in_n),
+        .init_done         (),
         .s_axil_awvalid    (s_axil_awvalid),
         .s_axil_awready    (s_axil_awready),
         .s_axil_awaddr     (s_axil_awaddr),
@@ -170,9 +178,9 @@ module gv_ctrl_engine_fv #(
 
     always @(*) begin
         if (first_reg) begin
-            assume (!rst_n);
+            assume (!rst_in_n);
         end else begin
-            assume (rst_n);
+            assume (rst_in_n);
         end
     end
 

@@ -8,7 +8,7 @@ module gv_odma_ring_fv #(
     parameter BASE        = 40'h7F_FFFF_FFC0
 ) (
     input wire                              clk,
-    input wire                              rst_n,
+    input wire                              rst_in_n,
     input wire [`GV_NUM_SLOTS-1:0]          slot_kill,
     input wire                              bs_valid,
     input wire [127:0]                      bs_data,
@@ -26,6 +26,13 @@ module gv_odma_ring_fv #(
     input wire [1:0]                        m_bresp,
     input wire [3:0]                        watch_lane
 );
+
+    // The unit registers its reset, so the harness follows the registered copy
+    reg rst_n = 1'b0;
+
+    always @(posedge clk) begin
+        rst_n <= rst_in_n;
+    end
 
     localparam NS = NUM_STREAMS;
 
@@ -61,7 +68,7 @@ module gv_odma_ring_fv #(
         .NUM_STREAMS (NS)
     ) u_dut (
         .clk              (clk),
-        .rst_n            (rst_n),
+        .rst_in_n         (rst_in_n),
         .desc_flat        (desc_flat),
         .slot_kill        (slot_kill),
         .busy             (busy),
@@ -123,9 +130,9 @@ module gv_odma_ring_fv #(
 
     always @(*) begin
         if (first_reg) begin
-            assume (!rst_n);
+            assume (!rst_in_n);
         end else begin
-            assume (rst_n);
+            assume (rst_in_n);
         end
     end
 

@@ -9,9 +9,9 @@ records: mode prove
 records_reach: mode cover
 records_reach: depth 18
 progress: mode bmc
-progress: depth 40
+progress: depth 41
 progress_reach: mode bmc
-progress_reach: depth 40
+progress_reach: depth 41
 progress_reach: aigsmt none
 
 [engines]
@@ -23,8 +23,8 @@ progress_reach: abc bmc3
 [script]
 records: read_slang -D CHECK_JOBS -I . gv_defs.vh gv_ctrl_cfg.v gv_ctrl_stream.v gv_ctrl_stream_fv.sv --top gv_ctrl_stream_fv
 records_reach: read_slang -D CHECK_JOBS -I . gv_defs.vh gv_ctrl_cfg.v gv_ctrl_stream.v gv_ctrl_stream_fv.sv --top gv_ctrl_stream_fv
-progress: read_slang -D CHECK_PROGRESS -G WAIT_BOUND=16 -I . gv_defs.vh gv_ctrl.v gv_ctrl_axil.v gv_ctrl_regs.v gv_ctrl_seq.v gv_ctrl_slots.v gv_ctrl_cfg.v gv_ctrl_stream.v gv_ctrl_fv.sv --top gv_ctrl_fv
-progress_reach: read_slang -D CHECK_PROGRESS -D FV_REACH -G WAIT_BOUND=16 -I . gv_defs.vh gv_ctrl.v gv_ctrl_axil.v gv_ctrl_regs.v gv_ctrl_seq.v gv_ctrl_slots.v gv_ctrl_cfg.v gv_ctrl_stream.v gv_ctrl_fv.sv --top gv_ctrl_fv
+progress: read_slang -D CHECK_PROGRESS -G WAIT_BOUND=16 -I . gv_defs.vh gv_rst_pipe.v gv_ctrl.v gv_ctrl_axil.v gv_ctrl_regs.v gv_ctrl_seq.v gv_ctrl_slots.v gv_ctrl_cfg.v gv_ctrl_stream.v gv_ctrl_fv.sv --top gv_ctrl_fv
+progress_reach: read_slang -D CHECK_PROGRESS -D FV_REACH -G WAIT_BOUND=16 -I . gv_defs.vh gv_rst_pipe.v gv_ctrl.v gv_ctrl_axil.v gv_ctrl_regs.v gv_ctrl_seq.v gv_ctrl_slots.v gv_ctrl_cfg.v gv_ctrl_stream.v gv_ctrl_fv.sv --top gv_ctrl_fv
 prep
 flatten
 memory_map -formal
@@ -34,6 +34,7 @@ setundef -anyseq
 
 [files]
 ../../rtl/include/gv_defs.vh
+../../rtl/common/gv_rst_pipe.v
 ../../rtl/ctrl/gv_ctrl.v
 ../../rtl/ctrl/gv_ctrl_axil.v
 ../../rtl/ctrl/gv_ctrl_regs.v

@@ -3,7 +3,7 @@
 
 module gv_axi_wr_arb (
     input  wire                        clk,
-    input  wire                        rst_n,
+    input  wire                        rst_in_n,
 
     // CLIENT 0, DEBLOCKING WRITEBACK
     input  wire                        c0_awvalid,
@@ -51,6 +51,15 @@ module gv_axi_wr_arb (
     input  wire [`GV_AXI_ID_W-1:0]     m_axi_bid,
     input  wire [1:0]                  m_axi_bresp
 );
+
+    // UNIT RESET
+    wire rst_n;
+
+    gv_rst_pipe u_rst_pipe (
+        .clk       (clk),
+        .rst_in_n  (rst_in_n),
+        .rst_out_n (rst_n)
+    );
 
     localparam [1:0] ST_IDLE = 2'd0;
     localparam [1:0] ST_ADDR = 2'd1;

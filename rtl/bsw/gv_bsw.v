@@ -3,7 +3,7 @@
 
 module gv_bsw (
     input  wire                             clk,
-    input  wire                             rst_n,
+    input  wire                             rst_in_n,
     input  wire [`GV_NUM_SLOTS*`GV_D_W-1:0] desc_flat,
     input  wire [`GV_NUM_SLOTS-1:0]         slot_kill,
     output wire [`GV_NUM_SLOTS-1:0]         busy,
@@ -35,6 +35,15 @@ module gv_bsw (
     output wire [7:0]                       done_oversize,
     output wire [19:0]                      done_qp_sum
 );
+
+    // UNIT RESET
+    wire rst_n;
+
+    gv_rst_pipe u_rst_pipe (
+        .clk       (clk),
+        .rst_in_n  (rst_in_n),
+        .rst_out_n (rst_n)
+    );
 
     `include "gv_bsw_states.vh"
 

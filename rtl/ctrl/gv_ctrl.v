@@ -6,7 +6,8 @@ module gv_ctrl #(
     parameter INTER_ENABLE = 1
 ) (
     input  wire                                clk,
-    input  wire                                rst_n,
+    input  wire                                rst_in_n,
+    output reg                                 init_done,
 
     // AXI4-LITE SLAVE
     input  wire                                s_axil_awvalid,
@@ -84,6 +85,23 @@ module gv_ctrl #(
     input  wire [NUM_STREAMS*32-1:0]           ring_wr_ptr_flat,
     output wire [NUM_STREAMS-1:0]              ring_clear
 );
+
+    // UNIT RESET
+    wire rst_n;
+
+    gv_rst_pipe u_rst_pipe (
+        .clk       (clk),
+        .rst_in_n  (rst_in_n),
+        .rst_out_n (rst_n)
+    );
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            init_done <= 1'b0;
+        end else begin
+            init_done <= 1'b1;
+        end
+    end
 
     localparam NS   = NUM_STREAMS;
     localparam NSL  = `GV_NUM_SLOTS;

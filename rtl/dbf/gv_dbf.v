@@ -3,7 +3,7 @@
 
 module gv_dbf (
     input  wire                              clk,
-    input  wire                              rst_n,
+    input  wire                              rst_in_n,
     input  wire [`GV_NUM_SLOTS*`GV_D_W-1:0]  desc_flat,
     input  wire [`GV_NUM_SLOTS-1:0]          slot_kill,
     output wire [`GV_NUM_SLOTS-1:0]          busy,
@@ -37,6 +37,15 @@ module gv_dbf (
     output wire [`GV_SLOT_W-1:0]             done_slot,
     output wire [3:0]                        done_status
 );
+
+    // UNIT RESET
+    wire rst_n;
+
+    gv_rst_pipe u_rst_pipe (
+        .clk       (clk),
+        .rst_in_n  (rst_in_n),
+        .rst_out_n (rst_n)
+    );
 
     localparam NSLOT   = `GV_NUM_SLOTS;
     localparam COLS    = 32;              // previous MB in columns 0..15, current MB in 16..31

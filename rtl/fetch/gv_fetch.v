@@ -5,7 +5,7 @@ module gv_fetch #(
     parameter INTER_ENABLE = 1
 ) (
     input  wire                              clk,
-    input  wire                              rst_n,
+    input  wire                              rst_in_n,
     input  wire [`GV_NUM_SLOTS*`GV_D_W-1:0]  desc_flat,
     input  wire [`GV_NUM_SLOTS-1:0]          slot_kill,
     output wire [`GV_NUM_SLOTS-1:0]          busy,
@@ -71,6 +71,15 @@ module gv_fetch #(
     output wire [255:0]                      md_win_rd_data,
     input  wire                              md_win_done
 );
+
+    // UNIT RESET
+    wire rst_n;
+
+    gv_rst_pipe u_rst_pipe (
+        .clk       (clk),
+        .rst_in_n  (rst_in_n),
+        .rst_out_n (rst_n)
+    );
 
     localparam NSLOT     = `GV_NUM_SLOTS;
     localparam NSRC      = 8;

@@ -3,7 +3,7 @@
 
 module gv_fme (
     input  wire                                clk,
-    input  wire                                rst_n,
+    input  wire                                rst_in_n,
     input  wire [`GV_NUM_SLOTS*`GV_D_W-1:0]    desc_flat,
     input  wire [`GV_NUM_SLOTS-1:0]            slot_kill,
     output reg  [`GV_NUM_SLOTS-1:0]            busy,
@@ -37,6 +37,15 @@ module gv_fme (
     output wire [127:0]                        pred_rd_data,
     input  wire                                pred_release
 );
+
+    // UNIT RESET
+    wire rst_n;
+
+    gv_rst_pipe u_rst_pipe (
+        .clk       (clk),
+        .rst_in_n  (rst_in_n),
+        .rst_out_n (rst_n)
+    );
 
     localparam MV_W    = `GV_MV_W;
     localparam LANES   = 9;

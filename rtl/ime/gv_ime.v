@@ -3,7 +3,7 @@
 
 module gv_ime (
     input  wire                                clk,
-    input  wire                                rst_n,
+    input  wire                                rst_in_n,
     input  wire [`GV_NUM_SLOTS*`GV_D_W-1:0]    desc_flat,
     input  wire [`GV_NUM_SLOTS-1:0]            slot_kill,
     output reg  [`GV_NUM_SLOTS-1:0]            busy,
@@ -29,6 +29,15 @@ module gv_ime (
     output reg  [`GV_SRC_SLOT_W-1:0]           out_src_slot,
     output reg  [`GV_IR_W-1:0]                 out_res
 );
+
+    // UNIT RESET
+    wire rst_n;
+
+    gv_rst_pipe u_rst_pipe (
+        .clk       (clk),
+        .rst_in_n  (rst_in_n),
+        .rst_out_n (rst_n)
+    );
 
     localparam LANES       = 65;
     localparam MV_W        = `GV_MV_W;

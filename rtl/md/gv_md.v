@@ -5,7 +5,7 @@ module gv_md #(
     parameter INTER_ENABLE = 1
 ) (
     input  wire                                clk,
-    input  wire                                rst_n,
+    input  wire                                rst_in_n,
     input  wire [`GV_NUM_SLOTS*`GV_D_W-1:0]    desc_flat,
     input  wire [`GV_NUM_SLOTS-1:0]            slot_kill,
     output wire [`GV_NUM_SLOTS-1:0]            busy,
@@ -81,6 +81,15 @@ module gv_md #(
     output wire [127:0]                        rec_rd_data,
     input  wire                                dbf_release
 );
+
+    // UNIT RESET
+    wire rst_n;
+
+    gv_rst_pipe u_rst_pipe (
+        .clk       (clk),
+        .rst_in_n  (rst_in_n),
+        .rst_out_n (rst_n)
+    );
 
     // SEQUENCE
     wire [4:0]           state;

@@ -5,7 +5,7 @@ module gv_odma #(
     parameter NUM_STREAMS = 16
 ) (
     input  wire                              clk,
-    input  wire                              rst_n,
+    input  wire                              rst_in_n,
     input  wire [`GV_NUM_SLOTS*`GV_D_W-1:0]  desc_flat,
     input  wire [`GV_NUM_SLOTS-1:0]          slot_kill,
     output wire [`GV_NUM_SLOTS-1:0]          busy,
@@ -44,6 +44,15 @@ module gv_odma #(
     output reg  [31:0]                       done_bytes,
     output reg  [31:0]                       done_offset
 );
+
+    // UNIT RESET
+    wire rst_n;
+
+    gv_rst_pipe u_rst_pipe (
+        .clk       (clk),
+        .rst_in_n  (rst_in_n),
+        .rst_out_n (rst_n)
+    );
 
     localparam STREAM_W   = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
     localparam ONE_STREAM = (NUM_STREAMS == 1);

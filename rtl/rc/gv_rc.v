@@ -5,7 +5,7 @@ module gv_rc #(
     parameter NUM_STREAMS = 16
 ) (
     input  wire                                clk,
-    input  wire                                rst_n,
+    input  wire                                rst_in_n,
     input  wire [`GV_NUM_SLOTS*`GV_D_W-1:0]    desc_flat,
     input  wire [`GV_NUM_SLOTS-1:0]            slot_kill,
 
@@ -35,6 +35,15 @@ module gv_rc #(
     input  wire [12:0]                         mb_bits,
     output wire [`GV_NUM_SLOTS*`GV_QP_W-1:0]   mb_qp
 );
+
+    // UNIT RESET
+    wire rst_n;
+
+    gv_rst_pipe u_rst_pipe (
+        .clk       (clk),
+        .rst_in_n  (rst_in_n),
+        .rst_out_n (rst_n)
+    );
 
     localparam NS = NUM_STREAMS;
     localparam SIW = (NS > 1) ? $clog2(NS) : 1;

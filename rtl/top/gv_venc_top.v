@@ -65,6 +65,70 @@ module gv_venc_top #(
 
     localparam NS = NUM_STREAMS;
 
+    // RESET AND PORT GATING
+    // Every handshake signal at the ports is gated by the pin itself, so that
+    // the ports go quiet in the first cycle of a reset, ahead of the registered
+    // resets of the units. They open one cycle after the control unit reports
+    // that its initialization is done.
+    wire core_rst_n;
+    wire init_done;
+    reg  ports_open_reg;
+    wire ports_open;
+
+    gv_rst_pipe u_rst_pipe (
+        .clk       (clk),
+        .rst_in_n  (rst_n),
+        .rst_out_n (core_rst_n)
+    );
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            ports_open_reg <= 1'b0;
+        end else if (init_done) begin
+            ports_open_reg <= 1'b1;
+        end
+    end
+
+    assign ports_open = rst_n && ports_open_reg;
+
+    // AXI4-LITE HANDSHAKES BEHIND THE GATE
+    wire ctrl_awvalid = s_axil_awvalid && ports_open;
+    wire ctrl_awready;
+    wire ctrl_wvalid  = s_axil_wvalid && ports_open;
+    wire ctrl_wready;
+    wire ctrl_bvalid;
+    wire ctrl_bready  = s_axil_bready && ports_open;
+    wire ctrl_arvalid = s_axil_arvalid && ports_open;
+    wire ctrl_arready;
+    wire ctrl_rvalid;
+    wire ctrl_rready  = s_axil_rready && ports_open;
+    wire ctrl_irq;
+
+    assign s_axil_awready = ctrl_awready && ports_open;
+    assign s_axil_wready  = ctrl_wready && ports_open;
+    assign s_axil_bvalid  = ctrl_bvalid && ports_open;
+    assign s_axil_arready = ctrl_arready && ports_open;
+    assign s_axil_rvalid  = ctrl_rvalid && ports_open;
+    assign irq            = ctrl_irq && ports_open;
+
+    // AXI4 MASTER HANDSHAKES BEHIND THE GATE
+    wire fetch_arvalid;
+    wire fetch_arready = m_axi_arready && ports_open;
+    wire fetch_rvalid  = m_axi_rvalid && ports_open;
+    wire fetch_rready;
+    wire arb_awvalid;
+    wire arb_awready   = m_axi_awready && ports_open;
+    wire arb_wvalid;
+    wire arb_wready    = m_axi_wready && ports_open;
+    wire arb_bvalid    = m_axi_bvalid && ports_open;
+    wire arb_bready;
+
+    assign m_axi_arvalid = fetch_arvalid && ports_open;
+    assign m_axi_rready  = fetch_rready && ports_open;
+    assign m_axi_awvalid = arb_awvalid && ports_open;
+    assign m_axi_wvalid  = arb_wvalid && ports_open;
+    assign m_axi_bready  = arb_bready && ports_open;
+
     // DESCRIPTORS AND SLOT STATE
     wire [`GV_NUM_SLOTS*`GV_D_W-1:0] desc_flat;
     wire [`GV_NUM_SLOTS-1:0]         slot_kill;
@@ -261,27 +325,28 @@ module gv_venc_top #(
         .INTER_ENABLE (INTER_ENABLE)
     ) u_ctrl (
         .clk               (clk),
-        .rst_n             (rst_n),
-        .s_axil_awvalid    (s_axil_awvalid),
-        .s_axil_awready    (s_axil_awready),
+        .rst_in_n          (core_rst_n),
+        .init_done         (init_done),
+        .s_axil_awvalid    (ctrl_awvalid),
+        .s_axil_awready    (ctrl_awready),
         .s_axil_awaddr     (s_axil_awaddr),
         .s_axil_awprot     (s_axil_awprot),
-        .s_axil_wvalid     (s_axil_wvalid),
-        .s_axil_wready     (s_axil_wready),
+        .s_axil_wvalid     (ctrl_wvalid),
+        .s_axil_wready     (ctrl_wready),
         .s_axil_wdata      (s_axil_wdata),
         .s_axil_wstrb      (s_axil_wstrb),
-        .s_axil_bvalid     (s_axil_bvalid),
-        .s_axil_bready     (s_axil_bready),
+        .s_axil_bvalid     (ctrl_bvalid),
+        .s_axil_bready     (ctrl_bready),
         .s_axil_bresp      (s_axil_bresp),
-        .s_axil_arvalid    (s_axil_arvalid),
-        .s_axil_arready    (s_axil_arready),
+        .s_axil_arvalid    (ctrl_arvalid),
+        .s_axil_arready    (ctrl_arready),
         .s_axil_araddr     (s_axil_araddr),
         .s_axil_arprot     (s_axil_arprot),
-        .s_axil_rvalid     (s_axil_rvalid),
-        .s_axil_rready     (s_axil_rready),
+        .s_axil_rvalid     (ctrl_rvalid),
+        .s_axil_rready     (ctrl_rready),
         .s_axil_rdata      (s_axil_rdata),
         .s_axil_rresp      (s_axil_rresp),
-        .irq               (irq),
+        .irq               (ctrl_irq),
         .desc_flat         (desc_flat),
         .slot_kill         (slot_kill),
         .slot_busy         (slot_busy),
@@ -333,7 +398,7 @@ module gv_venc_top #(
         .NUM_STREAMS (NUM_STREAMS)
     ) u_rc (
         .clk            (clk),
-        .rst_n          (rst_n),
+        .rst_in_n       (core_rst_n),
         .desc_flat      (desc_flat),
         .slot_kill      (slot_kill),
         .req_valid      (rc_req_valid),
@@ -363,7 +428,7 @@ module gv_venc_top #(
         .INTER_ENABLE (INTER_ENABLE)
     ) u_fetch (
         .clk               (clk),
-        .rst_n             (rst_n),
+        .rst_in_n          (core_rst_n),
         .desc_flat         (desc_flat),
         .slot_kill         (slot_kill),
         .busy              (fetch_busy),
@@ -372,15 +437,15 @@ module gv_venc_top #(
         .tok_valid         (seq_tok_valid),
         .tok_ready         (seq_tok_ready),
         .tok_data          (seq_tok_data),
-        .m_axi_arvalid     (m_axi_arvalid),
-        .m_axi_arready     (m_axi_arready),
+        .m_axi_arvalid     (fetch_arvalid),
+        .m_axi_arready     (fetch_arready),
         .m_axi_arid        (m_axi_arid),
         .m_axi_araddr      (m_axi_araddr),
         .m_axi_arlen       (m_axi_arlen),
         .m_axi_arsize      (m_axi_arsize),
         .m_axi_arburst     (m_axi_arburst),
-        .m_axi_rvalid      (m_axi_rvalid),
-        .m_axi_rready      (m_axi_rready),
+        .m_axi_rvalid      (fetch_rvalid),
+        .m_axi_rready      (fetch_rready),
         .m_axi_rid         (m_axi_rid),
         .m_axi_rdata       (m_axi_rdata),
         .m_axi_rresp       (m_axi_rresp),
@@ -437,7 +502,7 @@ module gv_venc_top #(
 
             gv_ime u_ime (
                 .clk           (clk),
-                .rst_n         (rst_n),
+                .rst_in_n      (core_rst_n),
                 .desc_flat     (desc_flat),
                 .slot_kill     (slot_kill),
                 .busy          (ime_busy),
@@ -466,7 +531,7 @@ module gv_venc_top #(
 
             gv_fme u_fme (
                 .clk            (clk),
-                .rst_n          (rst_n),
+                .rst_in_n       (core_rst_n),
                 .desc_flat      (desc_flat),
                 .slot_kill      (slot_kill),
                 .busy           (fme_busy),
@@ -542,7 +607,7 @@ module gv_venc_top #(
         .INTER_ENABLE (INTER_ENABLE)
     ) u_md (
         .clk              (clk),
-        .rst_n            (rst_n),
+        .rst_in_n         (core_rst_n),
         .desc_flat        (desc_flat),
         .slot_kill        (slot_kill),
         .busy             (md_busy),
@@ -606,7 +671,7 @@ module gv_venc_top #(
     // BITSTREAM WRITER
     gv_bsw u_bsw (
         .clk           (clk),
-        .rst_n         (rst_n),
+        .rst_in_n      (core_rst_n),
         .desc_flat     (desc_flat),
         .slot_kill     (slot_kill),
         .busy          (bsw_busy),
@@ -636,7 +701,7 @@ module gv_venc_top #(
     // DEBLOCKING AND REFERENCE WRITEBACK
     gv_dbf u_dbf (
         .clk           (clk),
-        .rst_n         (rst_n),
+        .rst_in_n      (core_rst_n),
         .desc_flat     (desc_flat),
         .slot_kill     (slot_kill),
         .busy          (dbf_busy),
@@ -673,7 +738,7 @@ module gv_venc_top #(
         .NUM_STREAMS (NUM_STREAMS)
     ) u_odma (
         .clk              (clk),
-        .rst_n            (rst_n),
+        .rst_in_n         (core_rst_n),
         .desc_flat        (desc_flat),
         .slot_kill        (slot_kill),
         .busy             (odma_busy),
@@ -712,7 +777,7 @@ module gv_venc_top #(
     // AXI WRITE ARBITER
     gv_axi_wr_arb u_wr_arb (
         .clk           (clk),
-        .rst_n         (rst_n),
+        .rst_in_n      (core_rst_n),
         .c0_awvalid    (dbf_awvalid),
         .c0_awready    (dbf_awready),
         .c0_awaddr     (dbf_awaddr),
@@ -737,20 +802,20 @@ module gv_venc_top #(
         .c1_bvalid     (odma_bvalid),
         .c1_bready     (odma_bready),
         .c1_bresp      (odma_bresp),
-        .m_axi_awvalid (m_axi_awvalid),
-        .m_axi_awready (m_axi_awready),
+        .m_axi_awvalid (arb_awvalid),
+        .m_axi_awready (arb_awready),
         .m_axi_awid    (m_axi_awid),
         .m_axi_awaddr  (m_axi_awaddr),
         .m_axi_awlen   (m_axi_awlen),
         .m_axi_awsize  (m_axi_awsize),
         .m_axi_awburst (m_axi_awburst),
-        .m_axi_wvalid  (m_axi_wvalid),
-        .m_axi_wready  (m_axi_wready),
+        .m_axi_wvalid  (arb_wvalid),
+        .m_axi_wready  (arb_wready),
         .m_axi_wdata   (m_axi_wdata),
         .m_axi_wstrb   (m_axi_wstrb),
         .m_axi_wlast   (m_axi_wlast),
-        .m_axi_bvalid  (m_axi_bvalid),
-        .m_axi_bready  (m_axi_bready),
+        .m_axi_bvalid  (arb_bvalid),
+        .m_axi_bready  (arb_bready),
         .m_axi_bid     (m_axi_bid),
         .m_axi_bresp   (m_axi_bresp)
     );

@@ -12,3 +12,4 @@ rtl/bsw/gv_bsw_vlc.v
 rtl/common/gv_fifo.v
 rtl/chk/gv_fifo_chk.sv
 rtl/chk/gv_bsw_chk.sv
+rtl/common/gv_rst_pipe.v

@@ -101,13 +101,15 @@ module tb_ctrl;
     wire [NS*32-1:0]             ring_rd_ptr_flat;
     reg  [NS*32-1:0]             ring_wr_ptr_flat = 0;
     wire [NS-1:0]                ring_clear;
+    wire                         init_done;
 
     gv_ctrl #(
         .NUM_STREAMS  (NS),
         .INTER_ENABLE (INTER)
     ) dut (
         .clk               (clk),
-        .rst_n             (rst_n),
+        .rst_in_n          (rst_n),
+        .init_done         (init_done),
         .s_axil_awvalid    (s_axil_awvalid),
         .s_axil_awready    (s_axil_awready),
         .s_axil_awaddr     (s_axil_awaddr),
@@ -182,6 +184,20 @@ module tb_ctrl;
         if (cycle > WATCHDOG) begin
             $fatal(1, "watchdog: test hung at cycle %0d", cycle);
         end
+    end
+
+    // INIT DONE
+    // init_done follows rst_n two cycles late, one cycle for the unit's reset
+    // stage and one for the flag. It is checked in every cycle once the stage
+    // has been filled from rst_n.
+    logic [1:0] rst_history = 2'b00;
+
+    always @(posedge clk) begin
+        if (cycle >= 3 && init_done !== rst_history[1]) begin
+            errors++;
+            $error("init_done %b at cycle %0d, expected %b", init_done, cycle, rst_history[1]);
+        end
+        rst_history <= {rst_history[0], rst_n};
     end
 
     task automatic check(input bit cond, input string what);
@@ -580,12 +596,16 @@ module tb_ctrl;
         s_axil_wvalid  <= 1;
         s_axil_wdata   <= 32'h0000_0003;
         s_axil_wstrb   <= 4'hF;
+        // The unit registers its reset, so it enters and leaves reset one cycle
+        // after the testbench's rst_n.
+        @(posedge clk);
         repeat (5) begin
             @(negedge clk);
             check(!s_axil_arready && !s_axil_awready && !s_axil_wready, "ready during reset");
         end
         @(posedge clk);
         rst_n <= 1;
+        @(posedge clk);
         @(negedge clk);
         check(s_axil_arready && s_axil_awready && s_axil_wready, "ready in the first cycle after reset");
         @(posedge clk);
@@ -1146,6 +1166,7 @@ module tb_ctrl;
             end
         join
         rst_n <= 0;
+        @(posedge clk);
         repeat (4) begin
             @(negedge clk);
             check(!s_axil_awready && !s_axil_wready && !s_axil_arready, "ready low in reset");
@@ -1155,6 +1176,7 @@ module tb_ctrl;
         s_axil_araddr  <= sreg(0, S_CFG_STATUS);
         @(posedge clk);
         rst_n <= 1;
+        @(posedge clk);
         @(negedge clk);
         check(s_axil_arready, "read accepted in the first cycle after a reset in traffic");
         check(!s_axil_bvalid, "no response for a write split by reset");

@@ -11,3 +11,4 @@ rtl/ctrl/gv_ctrl.v
 rtl/chk/gv_ctrl_cfg_chk.sv
 rtl/chk/gv_ctrl_chk.sv
 rtl/chk/gv_ctrl_stream_chk.sv
+rtl/common/gv_rst_pipe.v

@@ -45,7 +45,7 @@ module tb_dbf;
 
     gv_dbf dut (
         .clk           (clk),
-        .rst_n         (rst_n),
+        .rst_in_n      (rst_n),
         .desc_flat     (desc_flat),
         .slot_kill     (slot_kill),
         .busy          (busy),
@@ -694,6 +694,8 @@ module tb_dbf;
         run_reset(2);
         make_frame(5, 4, 2, 5, 25, 45, 30);
         rst_n <= 1'b1;
+        // the unit leaves its registered reset one cycle later
+        @(posedge clk);
         run_frame("5x4 after reset", 3, `GV_ST_DONE);
 
         // error response on one burst

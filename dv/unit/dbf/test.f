@@ -10,3 +10,4 @@ rtl/common/gv_fifo.v
 rtl/common/gv_ram_1r1w.v
 rtl/chk/gv_fifo_chk.sv
 rtl/chk/gv_dbf_chk.sv
+rtl/common/gv_rst_pipe.v

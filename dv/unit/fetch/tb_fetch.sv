@@ -82,7 +82,7 @@ module tb_fetch #(
         .INTER_ENABLE (INTER)
     ) dut (
         .clk               (clk),
-        .rst_n             (rst_n),
+        .rst_in_n          (rst_n),
         .desc_flat         (desc_flat),
         .slot_kill         (slot_kill),
         .busy              (busy),
@@ -742,13 +742,11 @@ module tb_fetch #(
         tok_valid <= 1'b0;
         repeat (10) @(posedge clk);
         setup_frame(1, 48, 40, 0, 9);
-        fork
-            send_frame(1, 1 << 20);
-            begin
-                rst_n <= 1'b1;
-                ime_hold = 0;
-            end
-        join
+        rst_n <= 1'b1;
+        ime_hold = 0;
+        // the unit leaves its registered reset one cycle later
+        @(posedge clk);
+        send_frame(1, 1 << 20);
         target += 3 * 3;
         wait_quiet("after reset", target);
         for (int s = 0; s < NSLOT; s++) begin
@@ -970,13 +968,11 @@ module tb_fetch #(
             errors++;
         end
         setup_frame(1, 48, 40, 1, 9);
-        fork
-            send_frame(1, 1 << 20);
-            begin
-                rst_n <= 1'b1;
-                ime_hold = 0;
-            end
-        join
+        rst_n <= 1'b1;
+        ime_hold = 0;
+        // the unit leaves its registered reset one cycle later
+        @(posedge clk);
+        send_frame(1, 1 << 20);
         target += 3 * 3;
         wait_quiet("after reset", target);
         $display("frame after a reset in mid-traffic: done");

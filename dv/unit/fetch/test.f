@@ -11,3 +11,4 @@ rtl/common/gv_ram_1r1w.v
 rtl/chk/gv_fifo_chk.sv
 rtl/chk/gv_fetch_chk.sv
 rtl/chk/gv_fetch_win_chk.sv
+rtl/common/gv_rst_pipe.v

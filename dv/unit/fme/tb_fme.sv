@@ -59,7 +59,7 @@ module tb_fme;
 
     gv_fme u_dut (
         .clk            (clk),
-        .rst_n          (rst_n),
+        .rst_in_n       (rst_n),
         .desc_flat      (desc_flat),
         .slot_kill      (slot_kill),
         .busy           (busy),

@@ -22,3 +22,4 @@ rtl/fme/gv_fme_rows.v
 rtl/fme/gv_fme_lanes.v
 rtl/fme/gv_fme.v
 rtl/chk/gv_fme_chk.sv
+rtl/common/gv_rst_pipe.v

@@ -10,3 +10,4 @@ rtl/ime/gv_ime_subtype.v
 rtl/ime/gv_ime_pred.v
 rtl/ime/gv_ime.v
 rtl/chk/gv_ime_chk.sv
+rtl/common/gv_rst_pipe.v

@@ -97,7 +97,7 @@ module tb_md #(
         .INTER_ENABLE (INTER_ENABLE)
     ) dut (
         .clk            (clk),
-        .rst_n          (rst_n),
+        .rst_in_n       (rst_n),
         .desc_flat      (desc_flat),
         .slot_kill      (slot_kill),
         .busy           (busy),

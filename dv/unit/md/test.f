@@ -49,3 +49,4 @@ rtl/chk/gv_md_code_chk.sv
 rtl/chk/gv_md_drop_chk.sv
 rtl/chk/gv_md_i4_chk.sv
 rtl/chk/gv_md_out_chk.sv
+rtl/common/gv_rst_pipe.v

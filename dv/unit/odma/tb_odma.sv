@@ -49,7 +49,7 @@ module tb_odma;
         .NUM_STREAMS (NS)
     ) dut (
         .clk              (clk),
-        .rst_n            (rst_n),
+        .rst_in_n         (rst_n),
         .desc_flat        (desc_flat),
         .slot_kill        (slot_kill),
         .busy             (busy),

@@ -39,7 +39,7 @@ module tb_rc;
         .NUM_STREAMS (NS)
     ) dut (
         .clk           (clk),
-        .rst_n         (rst_n),
+        .rst_in_n      (rst_n),
         .desc_flat     (desc_flat),
         .slot_kill     ({NSL{1'b0}}),
         .req_valid     (req_valid),

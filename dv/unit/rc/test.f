@@ -10,3 +10,4 @@ dv/unit/rc/tb_rc.sv
 rtl/rc/gv_rc.v
 rtl/rc/gv_rc_mb.v
 rtl/chk/gv_rc_chk.sv
+rtl/common/gv_rst_pipe.v

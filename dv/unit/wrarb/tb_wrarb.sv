@@ -43,7 +43,7 @@ module tb_wrarb;
 
     gv_axi_wr_arb dut (
         .clk           (clk),
-        .rst_n         (rst_n),
+        .rst_in_n      (rst_n),
         .c0_awvalid    (awvalid[0]),
         .c0_awready    (awready[0]),
         .c0_awaddr     (awaddr[0]),
