@@ -29,7 +29,7 @@ its rising edge.
    * - ``rst_n``
      - in
      - 1
-     - synchronous reset, active low
+     - synchronous reset, active low, also ARESETn of both AXI ports
    * - ``s_axil_aw*``
      - in/out
      - valid, ready, addr 16, prot 3
@@ -82,25 +82,62 @@ CAPS register.
 Reset
 -----
 
-``rst_n`` is the only reset. While it is low, and in the cycle it is first
-sampled low, the block behaves as follows:
+``rst_n`` is the only reset, and it is the ARESETn of both AXI ports, so the
+interconnect, the memory and the host must reset with it. It is sampled on
+the rising edge of ``clk`` and must stay low for at least three cycles. The
+block registers it twice before it reaches the logic of a unit, so the units
+enter and leave reset two cycles after the pin.
+
+The ports do not wait for those registers. In every cycle in which
+``rst_n`` is low, and from then until the ports open, every VALID and READY
+of both ports is low and ``irq`` is low:
 
 * ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low, so
   no register access is accepted. ``s_axil_bvalid`` and ``s_axil_rvalid``
   are low, and a response still owed when reset came is never given.
-* ``m_axi_awvalid``, ``m_axi_wvalid`` and ``m_axi_arvalid`` are low.
-  ``m_axi_bready`` and ``m_axi_rready`` are low. The interconnect and memory
-  must be reset with the block, because a response to a transaction issued
-  before the reset is not expected afterwards.
-* ``irq`` is low.
-* Every register takes the reset value given in the register map. Every
-  stream is disabled, holds no job and no completion record, has no
-  reference and no pending commit, and its configuration generation is 0
-  (marked rejected, see Configuration). Ring pointers and counters are 0.
-  The rate-control state of every stream is cleared.
+* ``m_axi_awvalid``, ``m_axi_wvalid`` and ``m_axi_arvalid`` are low, and
+  ``m_axi_bready`` and ``m_axi_rready`` are low. A burst cut by the reset
+  is forgotten by the block, and a response to a transaction issued before
+  the reset is not expected afterwards.
+* VALID and READY inputs are ignored, so no unit sees a transfer.
 
-In the first cycle with ``rst_n`` high the slave accepts register accesses
-normally, and it answers them as for any later cycle.
+After reset every register holds the reset value given in the register map.
+Every stream is disabled, holds no job and no completion record, has no
+reference and no pending commit, and its configuration generation is 0
+(marked rejected, see Configuration). Ring pointers and counters are 0. The
+rate-control state of every stream is cleared.
+
+The ports open once the last unit has left reset and the control unit has
+finished its initialization. Counting the first cycle with ``rst_n`` high
+as cycle 1, the sequence is as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Block
+     - Ports
+   * - 1 and 2
+     - units still in reset
+     - closed
+   * - 3
+     - units out of reset, control initialization runs
+     - closed
+   * - 4
+     - initialization done
+     - closed
+   * - 5
+     - running
+     - open
+
+An access presented on the AXI4-Lite slave in cycle 1 or later is accepted
+in cycle 5 at the earliest, and then carried out as in any later cycle. The
+master issues no address and takes no response before cycle 5, and in
+practice its first transfer follows the first job the host pushes.
+
+A pulse shorter than three cycles is not supported. The control unit would
+then still report its initialization as done from before the reset when
+the pin rises, and the ports could open while the units are in reset.
 
 Registers
 ---------
@@ -761,7 +798,8 @@ stream state with them, and the outcome of each meeting is as follows.
      - order free: the host must wait for the write response before reading
        its effect
    * - a register access in the first cycle after reset
-     - accepted and carried out as in any later cycle
+     - held until the ports open in cycle 5 (see Reset), then carried out
+       as in any later cycle
 
 AXI master
 ----------
