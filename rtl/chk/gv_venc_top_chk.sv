@@ -1,9 +1,45 @@
-// Cover points of aborts against the pipeline stage that holds the killed frame
+// Port gating around reset, and aborts against the stage that holds the killed frame
 `include "gv_defs.vh"
 
 module gv_venc_top_chk (
     input wire                      clk,
     input wire                      rst_n,
+    input wire                      ports_open_reg,
+    input wire                      ctrl_rst_n,
+    input wire                      rc_rst_n,
+    input wire                      fetch_rst_n,
+    input wire                      md_rst_n,
+    input wire                      bsw_rst_n,
+    input wire                      dbf_rst_n,
+    input wire                      odma_rst_n,
+    input wire                      arb_rst_n,
+    input wire                      init_done,
+
+    // PORT HANDSHAKES
+    input wire                      s_axil_awready,
+    input wire                      s_axil_wready,
+    input wire                      s_axil_bvalid,
+    input wire                      s_axil_arready,
+    input wire                      s_axil_rvalid,
+    input wire                      m_axi_awvalid,
+    input wire                      m_axi_wvalid,
+    input wire                      m_axi_bready,
+    input wire                      m_axi_arvalid,
+    input wire                      m_axi_rready,
+    input wire                      irq,
+
+    // HANDSHAKES SEEN BY THE UNITS
+    input wire                      ctrl_awvalid,
+    input wire                      ctrl_wvalid,
+    input wire                      ctrl_arvalid,
+    input wire                      ctrl_bready,
+    input wire                      ctrl_rready,
+    input wire                      fetch_arready,
+    input wire                      fetch_rvalid,
+    input wire                      arb_awready,
+    input wire                      arb_wready,
+    input wire                      arb_bvalid,
+
     input wire [`GV_NUM_SLOTS-1:0]  slot_kill,
     input wire [`GV_NUM_SLOTS-1:0]  fetch_busy,
     input wire [`GV_NUM_SLOTS-1:0]  ime_busy,
@@ -17,6 +53,27 @@ module gv_venc_top_chk (
     default clocking cb @(posedge clk); endclocking
     default disable iff (!rst_n);
 
+    // PORT GATING
+    // These hold in reset as well, so each one turns the default disable off.
+    wire closed     = !rst_n || !ports_open_reg;
+    wire slave_out  = s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid || s_axil_rvalid;
+    wire read_out   = m_axi_arvalid || m_axi_rready;
+    wire write_out  = m_axi_awvalid || m_axi_wvalid || m_axi_bready;
+    wire slave_in   = ctrl_awvalid || ctrl_wvalid || ctrl_arvalid || ctrl_bready || ctrl_rready;
+    wire master_in  = fetch_arready || fetch_rvalid || arb_awready || arb_wready || arb_bvalid;
+    wire units_run  = ctrl_rst_n && rc_rst_n && fetch_rst_n && md_rst_n && bsw_rst_n && dbf_rst_n &&
+                      odma_rst_n && arb_rst_n;
+
+    a_slave_closed:    assert property (disable iff (1'b0) closed |-> !slave_out);
+    a_master_closed:   assert property (disable iff (1'b0) closed |-> !read_out && !write_out);
+    a_irq_closed:      assert property (disable iff (1'b0) closed |-> !irq);
+    a_inputs_masked:   assert property (disable iff (1'b0) closed |-> !slave_in && !master_in);
+    a_slave_reset:     assert property (disable iff (1'b0) !ctrl_rst_n |-> !slave_out);
+    a_read_reset:      assert property (disable iff (1'b0) !fetch_rst_n |-> !read_out);
+    a_write_reset:     assert property (disable iff (1'b0) !(arb_rst_n && dbf_rst_n && odma_rst_n) |-> !write_out);
+    a_open_after_init: assert property (disable iff (1'b0) rst_n && ports_open_reg |-> units_run && init_done);
+
+    // ABORT PER STAGE
     reg [`GV_NUM_SLOTS-1:0] kill_prev_reg;
 
     always @(posedge clk) begin
@@ -29,7 +86,6 @@ module gv_venc_top_chk (
 
     wire [`GV_NUM_SLOTS-1:0] kill_start = slot_kill & ~kill_prev_reg;
 
-    // ABORT PER STAGE
     c_abort_fetch: cover property (|(kill_start & fetch_busy));
     c_abort_ime:   cover property (|(kill_start & ime_busy));
     c_abort_fme:   cover property (|(kill_start & fme_busy));
@@ -41,14 +97,45 @@ module gv_venc_top_chk (
 endmodule
 
 bind gv_venc_top gv_venc_top_chk u_gv_venc_top_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .slot_kill  (slot_kill),
-    .fetch_busy (fetch_busy),
-    .ime_busy   (ime_busy),
-    .fme_busy   (fme_busy),
-    .md_busy    (md_busy),
-    .bsw_busy   (bsw_busy),
-    .dbf_busy   (dbf_busy),
-    .odma_busy  (odma_busy)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .ports_open_reg (ports_open_reg),
+    .ctrl_rst_n     (u_ctrl.rst_n),
+    .rc_rst_n       (u_rc.rst_n),
+    .fetch_rst_n    (u_fetch.rst_n),
+    .md_rst_n       (u_md.rst_n),
+    .bsw_rst_n      (u_bsw.rst_n),
+    .dbf_rst_n      (u_dbf.rst_n),
+    .odma_rst_n     (u_odma.rst_n),
+    .arb_rst_n      (u_wr_arb.rst_n),
+    .init_done      (init_done),
+    .s_axil_awready (s_axil_awready),
+    .s_axil_wready  (s_axil_wready),
+    .s_axil_bvalid  (s_axil_bvalid),
+    .s_axil_arready (s_axil_arready),
+    .s_axil_rvalid  (s_axil_rvalid),
+    .m_axi_awvalid  (m_axi_awvalid),
+    .m_axi_wvalid   (m_axi_wvalid),
+    .m_axi_bready   (m_axi_bready),
+    .m_axi_arvalid  (m_axi_arvalid),
+    .m_axi_rready   (m_axi_rready),
+    .irq            (irq),
+    .ctrl_awvalid   (ctrl_awvalid),
+    .ctrl_wvalid    (ctrl_wvalid),
+    .ctrl_arvalid   (ctrl_arvalid),
+    .ctrl_bready    (ctrl_bready),
+    .ctrl_rready    (ctrl_rready),
+    .fetch_arready  (fetch_arready),
+    .fetch_rvalid   (fetch_rvalid),
+    .arb_awready    (arb_awready),
+    .arb_wready     (arb_wready),
+    .arb_bvalid     (arb_bvalid),
+    .slot_kill      (slot_kill),
+    .fetch_busy     (fetch_busy),
+    .ime_busy       (ime_busy),
+    .fme_busy       (fme_busy),
+    .md_busy        (md_busy),
+    .bsw_busy       (bsw_busy),
+    .dbf_busy       (dbf_busy),
+    .odma_busy      (odma_busy)
 );
