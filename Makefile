@@ -55,7 +55,7 @@ unit_dir = $(or $(VDIR_$(1)),$(1))
 # TOP-LEVEL TESTS
 TOP_TESTS  ?=
 
-.PHONY: all ci lint elab test unit top known model mutants synth gls gls_reset pnr throughput reconf_seeds formal coverage rate rate-model pruning clean
+.PHONY: all ci lint elab test unit top known model mutants synth gls gls_reset gls_reset_rtl pnr throughput reconf_seeds formal coverage rate rate-model pruning clean
 all: lint test elab
 
 # CONTINUOUS INTEGRATION: every check runs, then one summary line
@@ -268,6 +268,14 @@ gls_reset: $(BUILD)/synth/gv_venc_top.v
 	@$(call gls_run,$(BUILD)/gls/reset.f,tb_gls_reset,$(BUILD)/gls/reset.log) ; rc=$$? ; \
 	if [ $$rc -eq 0 ] && grep -q "^PASS tb_gls_reset" $(BUILD)/gls/reset.log ; then echo "PASS gls reset from unknown values" ; \
 	else echo "FAIL gls reset (exit $$rc, log $(BUILD)/gls/reset.log)" ; tail -20 $(BUILD)/gls/reset.log ; exit 1 ; fi
+
+# The same reset check on the RTL, from unknown values
+gls_reset_rtl:
+	@mkdir -p $(BUILD)/gls_rtl
+	@printf "%s\n" "-f rtl/gv_venc.f" dv/gls/tb_gls_reset.sv > $(BUILD)/gls_rtl/reset.f
+	@$(call gls_run,$(BUILD)/gls_rtl/reset.f,tb_gls_reset,$(BUILD)/gls_rtl/reset.log) ; rc=$$? ; \
+	if [ $$rc -eq 0 ] && grep -q "^PASS tb_gls_reset" $(BUILD)/gls_rtl/reset.log ; then echo "PASS reset check on the RTL from unknown values" ; \
+	else echo "FAIL reset check on the RTL (exit $$rc, log $(BUILD)/gls_rtl/reset.log)" ; tail -20 $(BUILD)/gls_rtl/reset.log ; exit 1 ; fi
 
 # LAYOUT, UNIT BY UNIT (outside CI): top module, core utilization in percent, parameters
 PNR_UNITS     ?= dbf ctrl ctrl16 rc odma bsw ime fetch fme md ram

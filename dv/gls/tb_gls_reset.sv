@@ -1,12 +1,15 @@
 `timescale 1ns / 1ps
 `include "gv_defs.vh"
 
-// The synthesized netlist starts from unknown values, is reset with every input
-// idle, and must then drive every control output to a known level and answer
-// register reads
+// The synthesized netlist starts from unknown values and is reset with a
+// pulse of the minimum width, then again in mid-run. Every control output
+// must be low from the first cycle of each reset, a register read presented
+// in the first cycle after each reset must be taken exactly when the ports
+// open, and the control outputs must then stay known
 module tb_gls_reset;
 
-    localparam RESET_CYCLES = 16;
+    localparam RESET_CYCLES = 3;       // minimum width of rst_n
+    localparam OPEN_CYCLE   = 5;       // first cycle with rst_n high in which the ports take a transfer
     localparam WATCH_CYCLES = 2000;
     localparam [31:0] ID_VALUE = 32'h4756_0100;   // GV_ID_VALUE of the register header
 
@@ -103,8 +106,78 @@ module tb_gls_reset;
                            m_axi_awvalid, m_axi_wvalid, m_axi_bready, m_axi_arvalid, m_axi_rready,
                            irq, 1'b0};
 
-    int unknown_cycles;
+    int bad_cycles;
     reg [31:0] read_data;
+
+    task automatic fault(input string what);
+        bad_cycles++;
+        if (bad_cycles <= 10) $error("%s", what);
+    endtask
+
+    // RESET PULSE
+    // rst_n falls and rises just after a rising edge, and every output is
+    // checked at the falling edge of each cycle in between.
+    task automatic reset_pulse(input string name);
+        @(posedge clk);
+        #0.5 rst_n = 1'b0;
+        for (int cycle = 1; cycle <= RESET_CYCLES; cycle++) begin
+            @(negedge clk);
+            if (control !== 12'd0) begin
+                fault($sformatf("%s, cycle %0d of reset: control outputs %b", name, cycle, control));
+            end
+            if (cycle < RESET_CYCLES) @(posedge clk);
+        end
+        @(posedge clk);
+        #0.5 rst_n = 1'b1;
+    endtask
+
+    // READ IN THE FIRST CYCLE AFTER RESET
+    // The read is presented with rst_n rising. Its address must be taken in
+    // the cycle the ports open, and nothing else may be driven before then.
+    task automatic first_cycle_read(input string name);
+        int cycle;
+        araddr  = `GV_AXIL_ADDR_W'h000;
+        arvalid = 1'b1;
+        cycle = 1;
+        @(negedge clk);
+        while (s_axil_arready !== 1'b1 && cycle < OPEN_CYCLE + 100) begin
+            if (control !== 12'd0) begin
+                fault($sformatf("%s, cycle %0d after reset: control outputs %b before the ports open", name,
+                                cycle, control));
+            end
+            @(negedge clk);
+            cycle++;
+        end
+        if (cycle != OPEN_CYCLE) begin
+            fault($sformatf("%s: read taken in cycle %0d after reset, expected %0d", name, cycle, OPEN_CYCLE));
+        end
+        @(posedge clk);
+        #0.5 arvalid = 1'b0;
+        cycle = 0;
+        @(negedge clk);
+        while (s_axil_rvalid !== 1'b1 && cycle < 100) begin
+            @(negedge clk);
+            cycle++;
+        end
+        if (s_axil_rvalid !== 1'b1 || s_axil_rdata !== ID_VALUE) begin
+            fault($sformatf("%s: ID read in the first cycle after reset returned %h", name, s_axil_rdata));
+        end
+        @(posedge clk);
+    endtask
+
+    // IDLE WATCH
+    task automatic watch(input string name);
+        for (int cycle = 0; cycle < WATCH_CYCLES; cycle++) begin
+            @(negedge clk);
+            if ($isunknown(control)) begin
+                fault($sformatf("%s, cycle %0d: control outputs %b", name, cycle, control));
+            end
+            if (m_axi_awvalid === 1'b1 || m_axi_wvalid === 1'b1 || m_axi_arvalid === 1'b1
+                || s_axil_bvalid === 1'b1 || s_axil_rvalid === 1'b1 || irq === 1'b1) begin
+                fault($sformatf("%s, cycle %0d: a request or interrupt without any access", name, cycle));
+            end
+        end
+    endtask
 
     // REGISTER READ
     task automatic read_register(input [`GV_AXIL_ADDR_W-1:0] address, output [31:0] data);
@@ -129,38 +202,35 @@ module tb_gls_reset;
     endtask
 
     initial begin
-        unknown_cycles = 0;
-        repeat (RESET_CYCLES) @(posedge clk);
-        #0.5 rst_n = 1'b1;
-        for (int cycle = 0; cycle < WATCH_CYCLES; cycle++) begin
+        bad_cycles = 0;
+
+        // FROM UNKNOWN VALUES
+        for (int cycle = 1; cycle <= RESET_CYCLES; cycle++) begin
             @(negedge clk);
-            if ($isunknown(control)) begin
-                unknown_cycles++;
-                if (unknown_cycles <= 5) begin
-                    $error("cycle %0d after reset: control outputs %b", cycle, control);
-                end
-            end
-            if (m_axi_awvalid === 1'b1 || m_axi_wvalid === 1'b1 || m_axi_arvalid === 1'b1
-                || s_axil_bvalid === 1'b1 || s_axil_rvalid === 1'b1 || irq === 1'b1) begin
-                $error("cycle %0d after reset: a request or interrupt without any access", cycle);
-                unknown_cycles++;
-            end
+            if (control !== 12'd0) fault($sformatf("power-on, cycle %0d of reset: control outputs %b", cycle, control));
         end
-        read_register(`GV_AXIL_ADDR_W'h000, read_data);
-        if (read_data !== ID_VALUE) begin
-            $error("ID register read %h, expected %h", read_data, ID_VALUE);
-            unknown_cycles++;
-        end
+        @(posedge clk);
+        #0.5 rst_n = 1'b1;
+        first_cycle_read("power-on");
+        watch("after power-on");
         read_register(`GV_AXIL_ADDR_W'h004, read_data);
         if ($isunknown(read_data) || read_data[4:0] != 5'd16 || !read_data[8]) begin
-            $error("CAPS register read %h, expected 16 streams with the inter path", read_data);
-            unknown_cycles++;
+            fault($sformatf("CAPS register read %h, expected 16 streams with the inter path", read_data));
         end
-        if (unknown_cycles == 0) begin
-            $display("PASS tb_gls_reset: control outputs known and idle for %0d cycles after reset, ID and CAPS read back",
-                     WATCH_CYCLES);
+
+        // IN MID-RUN, WITH A READ PRESENTED THROUGHOUT
+        @(negedge clk);
+        araddr  = `GV_AXIL_ADDR_W'h000;
+        arvalid = 1'b1;
+        reset_pulse("mid-run");
+        first_cycle_read("mid-run");
+        watch("after the mid-run reset");
+
+        if (bad_cycles == 0) begin
+            $display("PASS tb_gls_reset: outputs low through two %0d-cycle resets, first-cycle reads taken in cycle %0d, control outputs known for %0d cycles after each",
+                     RESET_CYCLES, OPEN_CYCLE, WATCH_CYCLES);
         end else begin
-            $display("FAIL tb_gls_reset: %0d bad cycles", unknown_cycles);
+            $display("FAIL tb_gls_reset: %0d faults", bad_cycles);
         end
         $finish;
     end
