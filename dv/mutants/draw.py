@@ -26,10 +26,12 @@ OPERATORS = [
 SKIP = re.compile(r"^\s*(//|`|for \(|module|endmodule|input|output|parameter|localparam|wire|reg|integer|genvar|end|begin|case|default|assign\s+\w+\s*=\s*\w+;)")
 
 
-def candidates(path):
+def candidates(path, first=1, last=None):
     rows = []
     with open(path) as handle:
         for number, text in enumerate(handle, 1):
+            if number < first or (last is not None and number > last):
+                continue
             if SKIP.match(text):
                 continue
             for pattern, replacement in OPERATORS:
@@ -45,12 +47,17 @@ def main():
     parser.add_argument("--kind", required=True, choices=["control", "data"])
     parser.add_argument("--test", required=True)
     parser.add_argument("--count", type=int, required=True)
+    parser.add_argument("--lines", help="FIRST-LAST: draw only from these lines of each file, for new code")
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
 
+    first, last = 1, None
+    if args.lines:
+        first, last = (int(bound) for bound in args.lines.split("-"))
+
     pool = []
     for path in args.files:
-        for number, text, pattern, replacement in candidates(path):
+        for number, text, pattern, replacement in candidates(path, first, last):
             pool.append((path, number, text, pattern, replacement))
     listing = "\n".join(str(index) for index in range(len(pool))) + "\n"
     drawn = subprocess.run(["shuf", "-n", str(args.count)], input=listing, capture_output=True,
