@@ -11,6 +11,7 @@ CHECKS = ("setup", "hold")
 
 SLACK_LINE = re.compile(r"^slack (\w+) (setup|hold) worst (-?[\d.]+(?:e[-+]?\d+)?) "
                         r"total (-?[\d.]+(?:e[-+]?\d+)?)$")
+RESET_LINE = re.compile(r"^reset (\w+) (setup|hold) worst (-?[\d.]+(?:e[-+]?\d+)?)$")
 NETS_LINE = re.compile(r"^nets signal (\d+) unrouted (\d+)$")
 ROUTED_LINE = re.compile(r"^routed ([01])$")
 EQ_LINE = re.compile(r"^equivalence exit (\d+)$")
@@ -24,6 +25,7 @@ def read_corners(path):
     if not path.is_file():
         raise ReportError(f"missing {path.name}")
     slacks = {}
+    resets = {}
     nets = None
     routed = None
     for number, line in enumerate(path.read_text().splitlines(), 1):
@@ -34,6 +36,11 @@ def read_corners(path):
         if match:
             corner, check, worst, total = match.groups()
             slacks[(corner, check)] = (float(worst), float(total))
+            continue
+        match = RESET_LINE.match(line)
+        if match:
+            corner, check, worst = match.groups()
+            resets[(corner, check)] = float(worst)
             continue
         match = NETS_LINE.match(line)
         if match:
@@ -48,9 +55,11 @@ def read_corners(path):
         for check in CHECKS:
             if (corner, check) not in slacks:
                 raise ReportError(f"{path.name}: no {check} slack at corner {corner}")
+            if (corner, check) not in resets:
+                raise ReportError(f"{path.name}: no timed reset path for {check} at corner {corner}")
     if nets is None or routed is None:
         raise ReportError(f"{path.name}: no routing section")
-    return slacks, nets, routed
+    return slacks, resets, nets, routed
 
 
 def count_drc(path):
@@ -98,7 +107,7 @@ def main():
     logs = flow / "logs" / "asap7" / args.unit / "base"
     faults = []
     try:
-        slacks, (signal_nets, unrouted), routed = read_corners(reports / "corners.rpt")
+        slacks, resets, (signal_nets, unrouted), routed = read_corners(reports / "corners.rpt")
         drc = count_drc(reports / "5_route_drc.rpt")
         route = read_metrics(logs / "5_2_route.json", ["detailedroute__route__drc_errors"])
         finish = read_metrics(logs / "6_report.json",
@@ -120,6 +129,9 @@ def main():
     for (corner, check), (worst, total) in sorted(slacks.items()):
         if worst < 0 or total < 0:
             faults.append(f"{check} at {corner}: worst {worst:.1f} ps, total {total:.1f} ps")
+    for (corner, check), worst in sorted(resets.items()):
+        if worst < 0:
+            faults.append(f"reset {check} at {corner}: worst {worst:.1f} ps")
     if eq_status != 0:
         faults.append(f"equivalence exit {eq_status}")
 
@@ -128,6 +140,8 @@ def main():
             f"area {finish['finish__design__instance__area']:.0f} um2, "
             + ", ".join(f"{check} {corner} {slacks[(corner, check)][0]:.1f} ps"
                         for corner in CORNERS for check in CHECKS)
+            + ", reset " + ", ".join(f"{check} {corner} {resets[(corner, check)]:.1f} ps"
+                                     for corner in CORNERS for check in CHECKS)
             + f", DRC {drc}, unrouted {unrouted}, equivalence exit {eq_status}")
     Path(args.summary).write_text(line + "\n")
     print(line)

@@ -18,6 +18,9 @@ export GDS_ALLOW_EMPTY  = fake.*
 # M5 is kept off the macros' pin edges, see the hook
 export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/macro_pins.tcl
 
+# Reset paths are timed from the clock tree on, see the hook and the SDC
+export PRE_CTS_TCL = $(SYN_DIR)/reset_timing.tcl
+
 # CORNERS
 export CORNER       = WC
 export CORNERS      = WC BC

@@ -24,5 +24,13 @@ set_input_delay -min $io_min -clock io_clk $data_inputs
 set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min $io_min -clock clk [all_outputs]
 
-# The reset tree is built after placement, so its fan-out is not timed before then.
-set_false_path -from [get_ports rst_n]
+# RESET
+# The registered reset of each unit drives every flop of the unit through one
+# net, which stays unbuffered until placement. Paths from the reset stages are
+# left out of synthesis and placement for that reason, and the layout removes
+# this exception before the clock tree (reset_timing.tcl), so that every
+# later step times and repairs them at both corners.
+set reset_stages [get_cells -hierarchical -quiet *u_rst_pipe*stage_reg*]
+if {[llength $reset_stages] > 0} {
+  set_false_path -from $reset_stages
+}

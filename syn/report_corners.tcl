@@ -12,6 +12,23 @@ foreach corner_name $::env(CORNERS) {
   }
 }
 
+# RESET PATHS
+# The worst path from the unit's reset stage at each corner. A layout with no
+# reset stage, or no timed path from it, has no reset line and fails the check.
+set reset_stages [get_cells -hierarchical -quiet *u_rst_pipe*stage_reg*]
+if {[llength $reset_stages] > 0} {
+  foreach corner_name $::env(CORNERS) {
+    foreach {check min_max} {setup max hold min} {
+      set path_ends [find_timing_paths -from $reset_stages -path_delay $min_max -scenes $corner_name \
+                       -group_path_count 1 -sort_by_slack]
+      if {[llength $path_ends] > 0} {
+        set worst [sta::time_sta_ui [[lindex $path_ends 0] slack]]
+        puts $out [format "reset %s %s worst %.2f" $corner_name $check $worst]
+      }
+    }
+  }
+}
+
 # ROUTING
 set block [ord::get_db_block]
 set unrouted 0
