@@ -1216,13 +1216,19 @@ Formal proofs
 -------------
 
 ``make formal`` runs SymbiYosys on harnesses in ``dv/formal``, two tasks at
-a time. Its fifteen tasks took 720 s of processor time in all on the last
+a time. Its fifteen tasks took 710 s of processor time in all on the last
 run, so about six minutes on two free cores, of which the narrowed commit
-task takes 195 s. Every property is also a concurrent assertion of a bound checker, so
+task takes 184 s. Every property is also a concurrent assertion of a bound checker, so
 it runs in every simulation as well. A bounded task states its depth in
 cycles from reset, and its reach task must fail, which shows one trace
 within that depth where the listed events happen. An undecided or crashed
 task fails the run.
+
+The gv_ctrl and gv_odma harnesses hold the unit's reset input low in the
+first cycle and follow the unit's registered reset, one cycle behind it.
+Their depths therefore count one cycle more than the unit's run after
+reset, which is what the depths below held before the units registered
+their reset.
 
 .. list-table::
    :header-rows: 1
@@ -1242,22 +1248,22 @@ task fails the run.
    * - A descriptor slot is written only while no frame holds it, and every
        token names a slot in use
      - gv_ctrl, two abstract stream contexts
-     - 40 cycles
+     - 41 cycles
      - a slot used by a frame that completed DONE and then by a frame of
-       the other stream, after an aborted frame completed (cycle 36)
+       the other stream, after an aborted frame completed (cycle 37)
      - a_desc_free, a_tok_slot
    * - No ring write reaches the host read pointer
      - gv_odma, one stream, 32-byte ring
-     - 17 cycles
+     - 18 cycles
      - a frame written and reported DONE while the host moves its read
-       pointer (cycle 15)
+       pointer (cycle 16)
      - a_ring_room
    * - The same, with a prompt bus, 16-byte beats and no kills
      - gv_odma, one stream, 32-byte ring
-     - 30 cycles
+     - 31 cycles
      - a DONE frame, then a frame that writes across the ring end and is
        dropped as OVERFLOW while the host moves its read pointer in two
-       cycles running (cycle 27)
+       cycles running (cycle 28)
      - a_ring_room
    * - Every accepted job gets exactly one record, in push order
      - gv_ctrl_stream
@@ -1267,15 +1273,15 @@ task fails the run.
      - a_no_lost_or_extra, a_record_order
    * - A record follows within 16 live cycles under fair units
      - gv_ctrl, one stream
-     - 40 cycles
+     - 41 cycles
      - a record of an accepted job (CONFIG_ERROR and CANCELLED records
        only, no dispatch happens within the depth)
      - a_record_progress (as a bound on waiting)
    * - A dispatched frame completes within 36 cycles under fair units, with
        an abort allowed in any cycle
      - gv_ctrl, two abstract stream contexts
-     - 60 cycles
-     - a frame in flight for 35 cycles (cycle 50), so the bound is exact
+     - 61 cycles
+     - a frame in flight for 35 cycles (cycle 51), so the bound is exact
      - a_flight_progress (as a bound)
 
 The harnesses leave out the following, and their assumptions are written in
@@ -1298,8 +1304,8 @@ their files:
   forward and never past RING_WR_PTR, in any cycle. The ring is 32 bytes,
   half the smallest legal size, so that a wrap fits in the depth. The DMA's
   logic does not depend on the size being a multiple of 64. The general
-  task stops at 17 cycles, which holds one frame and no wrap, because each
-  further cycle added half or more to its run time. The 30-cycle task narrows the bus and
+  task stops at 18 cycles, which holds one frame and no wrap, because each
+  further cycle added half or more to its run time. The 31-cycle task narrows the bus and
   the beats so that the wrap and the overflow are reached.
 * Bounded tasks cover only what happens within their depth from reset, so
   the progress bound covers frames dispatched up to 36 cycles before the
@@ -1311,8 +1317,8 @@ their files:
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 44 deliberate test bugs, one-line faults
-drawn with shuf, 23 in control logic and 21 in the data path. The first 30
+``dv/mutants/mutants.tsv`` holds 46 deliberate test bugs, one-line faults
+drawn with shuf, 25 in control logic and 21 in the data path. The first 30
 were drawn from the units whose own tests passed when the table was made.
 Mode decision was being rewritten then, and its four rows were drawn once
 its rewrite passed its tests. Ten rows (M35 to M44) were drawn later from
@@ -1352,6 +1358,14 @@ equivalent), and the other units' rows were not run again. Of the new rows:
   That QP_pred stays in range is argued from the RTL and not proved.
   gv_md_seq_chk asserts it in every simulation of mode decision.
 
+Two rows (M45 and M46) were drawn from the control unit's ``init_done``
+flag, the only new unit code with a line that the operator list can change
+(``draw.py --lines``). The reset stage ``gv_rst_pipe`` has no such line, and
+the port gate sits in the top level, which has no unit test. Both rows were
+run on their own and were killed by the control unit test, which checks
+``init_done`` against ``rst_n`` in every cycle. The rest of the table was
+not run again.
+
 Synthesis and layout
 --------------------
 
@@ -1359,10 +1373,15 @@ Synthesis and layout
 wrappers built as macro grids, under the default memory limit of the
 synthesis tool. ``make gls_reset`` runs the synthesized netlist in the
 simulator with the kit's cell models, without their timing, and simulation
-models of the memory macros (``dv/gls``). It resets the netlist from unknown
-values with every input idle, requires every valid, ready and interrupt
-output to be known and idle for 2,000 cycles after reset, and then reads the
-ID and CAPS registers back (``tb_gls_reset``). ``make gls`` then runs one
+models of the memory macros (``dv/gls``). The testbench (``tb_gls_reset``)
+resets the netlist from unknown values with a pulse of the minimum width,
+then again in mid-run after a read has been taken. In every cycle of each
+reset every valid, ready and interrupt output must be low. A read of the ID
+register presented in the first cycle after each reset must be taken in
+cycle 5 after reset and no earlier, with every output low until then, and
+must return the ID. Every valid, ready and interrupt output must then be
+known and idle for 2,000 cycles, and CAPS is read back once.
+``make gls_reset_rtl`` runs the same testbench on the RTL. ``make gls`` then runs one
 top-level test on the netlist, reg_basic unless ``GLS_TEST`` names another,
 with the testbench, stream check and header check of the RTL runs. The
 netlist starts from unknown values, or, with ``GLS_START=random``, with every
@@ -1440,7 +1459,12 @@ check of the routed netlist against the unit's RTL, with the macros
 compared at their pins. ``syn/check_pnr.py`` then fails the unit on any
 unrouted net, any violation left by the router, negative worst or total
 slack, setup or hold, at either corner, an equivalence result other than a
-pass, or a report that is missing or holds a line it cannot parse. The
+pass, or a report that is missing or holds a line it cannot parse. It also
+fails a unit whose report has no timed path from the unit's reset stage, or
+a negative one, for setup or hold at either corner. The constraints leave
+those paths out of synthesis and placement, and ``syn/reset_timing.tcl``
+removes that exception before the clock tree (architecture note, section
+Reset), so they are repaired and reported like data paths. The
 clock is 2,604 ps. Ports are timed with a fifth of the cycle at most and
 10 ps at least outside the unit, and inputs are launched from a virtual clock
 with 300 ps of source latency, which stands for the clock tree of the
@@ -1506,18 +1530,18 @@ pins, and with it none (``make build/pnr/ram.ok`` before and after the hook).
      - pass
      - ``make build/pnr/fetch.ok``
    * - Rate control (gv_rc)
-     - 9,202, none
-     - 1,210
-     - 351.5 / 1,275.5
-     - 36.6 / 20.0
+     - 9,234, none
+     - 1,217
+     - 384.6 / 1,259.0
+     - 32.5 / 20.7
      - 0
      - pass
      - ``make build/pnr/rc.ok``
    * - Output DMA (gv_odma)
-     - 18,908, none
-     - 2,331
-     - 543.1 / 1,015.4
-     - 53.6 / 20.1
+     - 19,382, none
+     - 2,351
+     - 540.0 / 1,022.5
+     - 54.3 / 19.0
      - 0
      - pass
      - ``make build/pnr/odma.ok``
@@ -1577,6 +1601,28 @@ pins, and with it none (``make build/pnr/ram.ok`` before and after the hook).
      - 0
      - pass
      - ``make build/pnr/md.ok``
+
+The rate control and output DMA rows come from layouts made since the units
+register their reset. The table below gives their worst reset paths, from
+the unit's reset stage after routing. The other rows come from the RTL
+before that change, laid out with a false path on ``rst_n``, so their reset
+nets were not timed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (top)
+     - Reset setup WC / BC (ps)
+     - Reset hold WC / BC (ps)
+     - Make target
+   * - Rate control (gv_rc)
+     - 1,575.2 / 2,077.4
+     - 120.0 / 46.7
+     - ``make build/pnr/rc.ok``
+   * - Output DMA (gv_odma)
+     - 1,471.1 / 2,032.4
+     - 106.0 / 39.2
+     - ``make build/pnr/odma.ok``
 
 Known issues
 ------------
@@ -1652,6 +1698,27 @@ built, and weaknesses found by probes, reviews or reasoning.
   synthesized from the RTL before the array reads were bounded and before
   the writer's tables, the FME steps and the control slot table were split
   out, and has not been redone since.
+* ``make synth`` has not been run since the units register their reset, so
+  the synthesis figures above and every netlist run, ``make gls_reset``
+  included, are from the RTL before that change. The reset check of the
+  registered reset passes on the RTL from unknown values
+  (``make gls_reset_rtl``) and has not run on a netlist.
+* Synthesis leaves the paths from the reset stages out of timing, because
+  their nets stay unbuffered until placement, so the synthesis estimate of
+  the whole block says nothing about them. Only the unit layouts time them,
+  and only rate control and output DMA have been laid out since the change.
+* The reset stages carry a ``keep`` attribute so that synthesis does not
+  join the ten equal unit stages into one. Whether the whole-block synthesis
+  keeps them apart has not been checked, because it was not run.
+* The top checker's assertions on the units behind the ports name gv_ctrl,
+  gv_fetch, gv_dbf, gv_odma and gv_axi_wr_arb, and the ports-open check adds
+  gv_rc, gv_md and gv_bsw. gv_ime and gv_fme are left out because the
+  intra-only build has no such instances. They leave reset in the same
+  cycle as the others.
+* The port gate sits in the top level, which has no unit test, so no mutant
+  row covers it. The top checker and ``tb_gls_reset`` check it.
+* A reset pulse shorter than the three cycles that the interface requires is
+  not detected. The ports can then open while the units are still in reset.
 * Only the tests in the table above have run on the synthesized netlist
   (``make gls``), each with seed 1. The other top-level tests, and the
   intra-only and single-stream builds, have not been simulated as netlists.

@@ -130,12 +130,21 @@ What works, each figure with the make target that measured it:
   (`make gls_reset`). It passes reg_basic and e2e_qp0 from unknown values,
   writing the same streams as the RTL (`make gls`). e2e_narrow,
   e2e_bus_error, e2e_badcfg and e2e_resize passed the same way on the
-  netlist of the synthesis before it.
+  netlist of the synthesis before it. These figures and netlists are from
+  the RTL before the units registered their reset.
+- The reset is registered at the top and again in every unit, and no port
+  drives or accepts a transfer from the first cycle of reset until the
+  ports open in the fifth cycle with `rst_n` high. The reset check passes
+  on the RTL from unknown values, with pulses of the minimum width at
+  power-on and in mid-run (`make gls_reset_rtl`).
 - Rate control, output DMA, writer, control (at 16 and at four streams),
   fetch, IME, FME, mode decision and deblocking are laid out on their own
   at the default build's sizes, route clean, meet setup and hold at both corners at
   384 MHz, and their routed netlists are proved equal to the RTL
-  (`make pnr`, table in `doc/verification.rst`).
+  (`make pnr`, table in `doc/verification.rst`). Rate control and output
+  DMA have been laid out again with the registered reset, whose nets are
+  now timed after the clock tree, and meet setup and hold on them at both
+  corners.
 
 Stage cycles per macroblock, measured by the unit tests (`make unit`):
 
@@ -157,6 +166,9 @@ Not met or not built, with the reasons in the known-issues list of
   equal to the reference model (`make rate`).
 - Only two top-level tests have run on the netlist of the last synthesis,
   and four more on the one before it (`make gls`).
+- The registered reset has not been through `make synth` or a netlist run,
+  and of the unit layouts only rate control and output DMA have been made
+  with it.
 - The control unit's context table is in flops, with the reasons and cost
   in `doc/architecture.rst`.
 
