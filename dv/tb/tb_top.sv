@@ -94,6 +94,17 @@ module tb_top;
         .irq            (axil.irq)
     );
 
+    // CHECKERS AT POWER-ON
+    // The reset is registered at the top and again in each unit, so for the
+    // first two edges the units' checkers would see the random start state.
+    // They are held off until the reset has reached every unit.
+    initial begin
+        $assertoff(0, u_dut);
+        repeat (2) @(posedge clk);
+        @(negedge clk);
+        $asserton(0, u_dut);
+    end
+
     // ENVIRONMENT
     gv_axil_master master;
     gv_axi_mem     mem;

@@ -86,6 +86,16 @@ module tb_bsw;
         .done_qp_sum   (done_qp_sum)
     );
 
+    // CHECKERS AT POWER-ON
+    // The unit registers its reset, so at the first edge its checkers would
+    // see the random start state. They are held off until the reset reaches it.
+    initial begin
+        $assertoff(0, dut);
+        @(posedge clk);
+        @(negedge clk);
+        $asserton(0, dut);
+    end
+
     // FRAME DATA PER SLOT
     reg [255:0]        levels   [0:`GV_NUM_SLOTS-1][0:MAX_MB-1][0:26];
     reg [`GV_R_W-1:0]  records  [0:`GV_NUM_SLOTS-1][0:MAX_MB-1];

@@ -175,6 +175,16 @@ module tb_ctrl;
         .ring_clear        (ring_clear)
     );
 
+    // CHECKERS AT POWER-ON
+    // The unit registers its reset, so at the first edge its checkers would
+    // see the random start state. They are held off until the reset reaches it.
+    initial begin
+        $assertoff(0, dut);
+        @(posedge clk);
+        @(negedge clk);
+        $asserton(0, dut);
+    end
+
     // ERROR COUNT AND WATCHDOG
     int errors = 0;
     int cycle  = 0;

@@ -77,6 +77,16 @@ module tb_dbf;
         .done_status   (done_status)
     );
 
+    // CHECKERS AT POWER-ON
+    // The unit registers its reset, so at the first edge its checkers would
+    // see the random start state. They are held off until the reset reaches it.
+    initial begin
+        $assertoff(0, dut);
+        @(posedge clk);
+        @(negedge clk);
+        $asserton(0, dut);
+    end
+
     // FRAME UNDER TEST
     int wmb;
     int hmb;

@@ -144,6 +144,16 @@ module tb_fetch #(
         .md_win_done       (md_win_done)
     );
 
+    // CHECKERS AT POWER-ON
+    // The unit registers its reset, so at the first edge its checkers would
+    // see the random start state. They are held off until the reset reaches it.
+    initial begin
+        $assertoff(0, dut);
+        @(posedge clk);
+        @(negedge clk);
+        $asserton(0, dut);
+    end
+
     // FRAME SETUP PER SLOT
     typedef struct {
         int     w;

@@ -94,6 +94,16 @@ module tb_fme;
         .pred_release   (pred_release)
     );
 
+    // CHECKERS AT POWER-ON
+    // The unit registers its reset, so at the first edge its checkers would
+    // see the random start state. They are held off until the reset reaches it.
+    initial begin
+        $assertoff(0, u_dut);
+        @(posedge clk);
+        @(negedge clk);
+        $asserton(0, u_dut);
+    end
+
     initial clk = 1'b0;
     always #1 clk = ~clk;
 

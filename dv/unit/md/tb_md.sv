@@ -158,6 +158,16 @@ module tb_md #(
         .dbf_release    (dbf_release)
     );
 
+    // CHECKERS AT POWER-ON
+    // The unit registers its reset, so at the first edge its checkers would
+    // see the random start state. They are held off until the reset reaches it.
+    initial begin
+        $assertoff(0, dut);
+        @(posedge clk);
+        @(negedge clk);
+        $asserton(0, dut);
+    end
+
     // TEST STATE
     int      errors = 0;
     int      cycle = 0;

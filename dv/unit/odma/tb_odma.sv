@@ -85,6 +85,16 @@ module tb_odma;
         .done_offset      (done_offset)
     );
 
+    // CHECKERS AT POWER-ON
+    // The unit registers its reset, so at the first edge its checkers would
+    // see the random start state. They are held off until the reset reaches it.
+    initial begin
+        $assertoff(0, dut);
+        @(posedge clk);
+        @(negedge clk);
+        $asserton(0, dut);
+    end
+
     int errors = 0;
     int cycle = 0;
     int last_progress = 0;

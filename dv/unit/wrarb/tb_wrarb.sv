@@ -86,6 +86,16 @@ module tb_wrarb;
         .m_axi_bresp   (m_bresp)
     );
 
+    // CHECKERS AT POWER-ON
+    // The unit registers its reset, so at the first edge its checkers would
+    // see the random start state. They are held off until the reset reaches it.
+    initial begin
+        $assertoff(0, dut);
+        @(posedge clk);
+        @(negedge clk);
+        $asserton(0, dut);
+    end
+
     int errors = 0;
     int cycle = 0;
     int last_progress = 0;
