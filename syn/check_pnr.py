@@ -11,6 +11,7 @@ CHECKS = ("setup", "hold")
 
 SLACK_LINE = re.compile(r"^slack (\w+) (setup|hold) worst (-?[\d.]+(?:e[-+]?\d+)?) "
                         r"total (-?[\d.]+(?:e[-+]?\d+)?)$")
+STAGES_LINE = re.compile(r"^reset stages (\d+)$")
 RESET_LINE = re.compile(r"^reset (\w+) (setup|hold) worst (-?[\d.]+(?:e[-+]?\d+)?)$")
 NETS_LINE = re.compile(r"^nets signal (\d+) unrouted (\d+)$")
 ROUTED_LINE = re.compile(r"^routed ([01])$")
@@ -26,6 +27,7 @@ def read_corners(path):
         raise ReportError(f"missing {path.name}")
     slacks = {}
     resets = {}
+    stages = None
     nets = None
     routed = None
     for number, line in enumerate(path.read_text().splitlines(), 1):
@@ -36,6 +38,10 @@ def read_corners(path):
         if match:
             corner, check, worst, total = match.groups()
             slacks[(corner, check)] = (float(worst), float(total))
+            continue
+        match = STAGES_LINE.match(line)
+        if match:
+            stages = int(match.group(1))
             continue
         match = RESET_LINE.match(line)
         if match:
@@ -55,8 +61,10 @@ def read_corners(path):
         for check in CHECKS:
             if (corner, check) not in slacks:
                 raise ReportError(f"{path.name}: no {check} slack at corner {corner}")
-            if (corner, check) not in resets:
+            if stages and (corner, check) not in resets:
                 raise ReportError(f"{path.name}: no timed reset path for {check} at corner {corner}")
+    if stages is None:
+        raise ReportError(f"{path.name}: no reset section")
     if nets is None or routed is None:
         raise ReportError(f"{path.name}: no routing section")
     return slacks, resets, nets, routed
@@ -140,8 +148,8 @@ def main():
             f"area {finish['finish__design__instance__area']:.0f} um2, "
             + ", ".join(f"{check} {corner} {slacks[(corner, check)][0]:.1f} ps"
                         for corner in CORNERS for check in CHECKS)
-            + ", reset " + ", ".join(f"{check} {corner} {resets[(corner, check)]:.1f} ps"
-                                     for corner in CORNERS for check in CHECKS)
+            + (", reset " + ", ".join(f"{check} {corner} {resets[(corner, check)]:.1f} ps"
+                                      for corner in CORNERS for check in CHECKS) if resets else ", no reset stage")
             + f", DRC {drc}, unrouted {unrouted}, equivalence exit {eq_status}")
     Path(args.summary).write_text(line + "\n")
     print(line)

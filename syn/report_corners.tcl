@@ -13,9 +13,10 @@ foreach corner_name $::env(CORNERS) {
 }
 
 # RESET PATHS
-# The worst path from the unit's reset stage at each corner. A layout with no
-# reset stage, or no timed path from it, has no reset line and fails the check.
+# The worst path from the unit's reset stage at each corner. A unit with a
+# stage but no timed path from it has no reset line and fails the check.
 set reset_stages [get_cells -hierarchical -quiet *u_rst_pipe*stage_reg*]
+puts $out "reset stages [llength $reset_stages]"
 if {[llength $reset_stages] > 0} {
   foreach corner_name $::env(CORNERS) {
     foreach {check min_max} {setup max hold min} {
