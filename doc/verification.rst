@@ -1461,7 +1461,8 @@ unrouted net, any violation left by the router, negative worst or total
 slack, setup or hold, at either corner, an equivalence result other than a
 pass, or a report that is missing or holds a line it cannot parse. It also
 fails a unit whose report has no timed path from the unit's reset stage, or
-a negative one, for setup or hold at either corner. The constraints leave
+a negative one, for setup or hold at either corner. The report counts the
+reset stages, and a unit without one (the RAM wrapper) has no reset path. The constraints leave
 those paths out of synthesis and placement, and ``syn/reset_timing.tcl``
 removes that exception before the clock tree (architecture note, section
 Reset), so they are repaired and reported like data paths. The
@@ -1546,18 +1547,18 @@ pins, and with it none (``make build/pnr/ram.ok`` before and after the hook).
      - pass
      - ``make build/pnr/odma.ok``
    * - Writer (gv_bsw)
-     - 15,140, none
-     - 1,765
-     - 560.4 / 977.6
-     - 45.5 / 19.9
+     - 15,937, none
+     - 1,808
+     - 634.0 / 986.9
+     - 43.4 / 19.6
      - 0
      - pass
      - ``make build/pnr/bsw.ok``
    * - Control (gv_ctrl, 4 streams)
-     - 62,882, none
-     - 8,243
-     - 569.7 / 1,314.2
-     - 56.8 / 19.6
+     - 65,209, none
+     - 8,457
+     - 680.2 / 1,374.4
+     - 47.7 / 19.8
      - 0
      - pass
      - ``make build/pnr/ctrl.ok``
@@ -1602,8 +1603,8 @@ pins, and with it none (``make build/pnr/ram.ok`` before and after the hook).
      - pass
      - ``make build/pnr/md.ok``
 
-The rate control and output DMA rows come from layouts made since the units
-register their reset. The table below gives their worst reset paths, from
+The rows of rate control, output DMA, the writer and the control unit at
+four streams come from layouts made since the units register their reset. The table below gives their worst reset paths, from
 the unit's reset stage after routing. The other rows come from the RTL
 before that change, laid out with a false path on ``rst_n``, so their reset
 nets were not timed.
@@ -1623,6 +1624,14 @@ nets were not timed.
      - 1,471.1 / 2,032.4
      - 106.0 / 39.2
      - ``make build/pnr/odma.ok``
+   * - Writer (gv_bsw)
+     - 1,677.6 / 2,127.6
+     - 132.3 / 58.0
+     - ``make build/pnr/bsw.ok``
+   * - Control (gv_ctrl, 4 streams)
+     - 1,066.2 / 1,595.9
+     - 150.6 / 59.3
+     - ``make build/pnr/ctrl.ok``
 
 Known issues
 ------------
@@ -1706,7 +1715,8 @@ built, and weaknesses found by probes, reviews or reasoning.
 * Synthesis leaves the paths from the reset stages out of timing, because
   their nets stay unbuffered until placement, so the synthesis estimate of
   the whole block says nothing about them. Only the unit layouts time them,
-  and only rate control and output DMA have been laid out since the change.
+  and only rate control, output DMA, the writer and the control unit at
+  four streams have been laid out since the change.
 * The reset stages carry a ``keep`` attribute so that synthesis does not
   join the ten equal unit stages into one. Whether the whole-block synthesis
   keeps them apart has not been checked, because it was not run.
@@ -1823,6 +1833,11 @@ built, and weaknesses found by probes, reviews or reasoning.
   DC path.
 
 Gaps and weaknesses that no test reports as a failure:
+
+* The bound checkers are held off for the first edge after power-on in the
+  unit tests and for the first two in the top-level tests, because the
+  reset stages still hold their random start values then. A fault in those
+  edges is not seen by them.
 
 * The ring check can miss a late overwrite, as described under Memory
   checks.

@@ -141,10 +141,10 @@ What works, each figure with the make target that measured it:
   fetch, IME, FME, mode decision and deblocking are laid out on their own
   at the default build's sizes, route clean, meet setup and hold at both corners at
   384 MHz, and their routed netlists are proved equal to the RTL
-  (`make pnr`, table in `doc/verification.rst`). Rate control and output
-  DMA have been laid out again with the registered reset, whose nets are
-  now timed after the clock tree, and meet setup and hold on them at both
-  corners.
+  (`make pnr`, table in `doc/verification.rst`). Rate control, output DMA,
+  the writer and control at four streams have been laid out again with the
+  registered reset, whose nets are now timed after the clock tree, and meet
+  setup and hold on them at both corners.
 
 Stage cycles per macroblock, measured by the unit tests (`make unit`):
 
@@ -167,8 +167,8 @@ Not met or not built, with the reasons in the known-issues list of
 - Only two top-level tests have run on the netlist of the last synthesis,
   and four more on the one before it (`make gls`).
 - The registered reset has not been through `make synth` or a netlist run,
-  and of the unit layouts only rate control and output DMA have been made
-  with it.
+  and of the unit layouts only rate control, output DMA, the writer and
+  control at four streams have been made with it.
 - The control unit's context table is in flops, with the reasons and cost
   in `doc/architecture.rst`.
 
