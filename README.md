@@ -77,7 +77,7 @@ assertions on), `make mutants`, `make formal` and `make coverage` (the
 unit tests and the regression suite again in Verilator, with line, branch
 and cover-point counts checked against a 90% floor), and ends with one
 `N passed, N failed` line. It took 50 minutes on 8 cores from a clean
-clone. It needs ffmpeg and NumPy, which `.ci/run` installs. `make throughput`, `make synth`, `make gls`, `make pnr`,
+clone. It needs ffmpeg and NumPy, which `.ci/run` installs. `make throughput`, `make synth`, `make gls`, `make gls_reset_rtl`, `make pnr`,
 `make rate` (`make rate-model` on the model alone) and `make pruning` run
 outside CI.
 
