@@ -59,7 +59,7 @@ module tb_bsw;
 
     gv_bsw dut (
         .clk           (clk),
-        .rst_n         (rst_n),
+        .rst_in_n      (rst_n),
         .desc_flat     (desc_flat),
         .slot_kill     (slot_kill),
         .busy          (busy),
@@ -85,6 +85,16 @@ module tb_bsw;
         .done_oversize (done_oversize),
         .done_qp_sum   (done_qp_sum)
     );
+
+    // CHECKERS AT POWER-ON
+    // The unit registers its reset, so at the first edge its checkers would
+    // see the random start state. They are held off until the reset reaches it.
+    initial begin
+        $assertoff(0, dut);
+        @(posedge clk);
+        @(negedge clk);
+        $asserton(0, dut);
+    end
 
     // FRAME DATA PER SLOT
     reg [255:0]        levels   [0:`GV_NUM_SLOTS-1][0:MAX_MB-1][0:26];

@@ -45,7 +45,7 @@ module tb_dbf;
 
     gv_dbf dut (
         .clk           (clk),
-        .rst_n         (rst_n),
+        .rst_in_n      (rst_n),
         .desc_flat     (desc_flat),
         .slot_kill     (slot_kill),
         .busy          (busy),
@@ -76,6 +76,16 @@ module tb_dbf;
         .done_slot     (done_slot),
         .done_status   (done_status)
     );
+
+    // CHECKERS AT POWER-ON
+    // The unit registers its reset, so at the first edge its checkers would
+    // see the random start state. They are held off until the reset reaches it.
+    initial begin
+        $assertoff(0, dut);
+        @(posedge clk);
+        @(negedge clk);
+        $asserton(0, dut);
+    end
 
     // FRAME UNDER TEST
     int wmb;
@@ -694,6 +704,8 @@ module tb_dbf;
         run_reset(2);
         make_frame(5, 4, 2, 5, 25, 45, 30);
         rst_n <= 1'b1;
+        // the unit leaves its registered reset one cycle later
+        @(posedge clk);
         run_frame("5x4 after reset", 3, `GV_ST_DONE);
 
         // error response on one burst
