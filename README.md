@@ -90,7 +90,7 @@ What works, each figure with the make target that measured it:
   stream the regression suite produces is decoded by ffmpeg equal to the
   reconstruction the encoder wrote, ffprobe reports Constrained Baseline,
   and every slice header carries its own job's configuration (`make top`,
-  34 tests and the testbench self-test; list and PSNR figures in
+  34 tests and the testbench self-test; the test list is in
   `doc/verification.rst`).
 - Seventeen of those tests compare every frame with the bit-exact reference
   model (bytes, reconstruction, frame QP and the macroblock QPs of rate
