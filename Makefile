@@ -55,7 +55,7 @@ unit_dir = $(or $(VDIR_$(1)),$(1))
 # TOP-LEVEL TESTS
 TOP_TESTS  ?=
 
-.PHONY: all ci lint elab test unit top known model mutants synth gls gls_reset pnr throughput reconf_seeds formal coverage rate rate-model pruning clean
+.PHONY: all ci lint elab test unit top known model mutants synth gls gls_reset pnr throughput reconf_seeds reset_seeds formal coverage rate rate-model pruning clean
 all: lint test elab
 
 # CONTINUOUS INTEGRATION: every check runs, then one summary line
@@ -135,6 +135,24 @@ reconf_seeds:
 	@echo $(RECONF_SEEDS) | tr ' ' '\n' | xargs -P $(JOBS) -I{} sh -c \
 	  "SIM_RUN='$(SIM_TOP)' python3 dv/scripts/run_top.py --test reconf_random --model --seed {} --build-dir $(BUILD)/reconf > $(BUILD)/reconf/seed{}.log 2>&1 && echo 'PASS seed {}' || { echo 'FAIL seed {}, log $(BUILD)/reconf/seed{}.log' ; echo {} >> $(BUILD)/reconf/failed ; }"
 	@f=$$(cat $(BUILD)/reconf/failed 2>/dev/null | wc -l) ; echo "$$(( $(words $(RECONF_SEEDS)) - f )) passed, $$f failed" ; test $$f -eq 0
+
+# BLOCK RESETS over more seeds, in both simulators (outside CI). reconf_reset is the random
+# schedule with one block reset in every run. The two simulators run side by side.
+RESET_SEEDS ?= $(shell seq 1 20)
+RESET_TESTS ?= e2e_reset e2e_reset_busy reconf_reset
+RESET_DIR   := $(BUILD)/reset_seeds
+VL_RUN      := python3 dv/scripts/vl_sim.py --build-dir $(RESET_DIR)/build --build-jobs 2 --filelist {filelist} --top {top} --seed {seed} -- {plusargs}
+seed_runs = for s in $(RESET_SEEDS) ; do for t in $(RESET_TESTS) ; do \
+	  if SIM_RUN='$(2)' python3 dv/scripts/run_top.py --test $$t --seed $$s --build-dir $(RESET_DIR)/$(1) \
+	    > $(RESET_DIR)/$(1)/$${t}_s$$s.log 2>&1 ; then echo "PASS $(1) $$t seed $$s" ; \
+	  else echo "FAIL $(1) $$t seed $$s, log $(RESET_DIR)/$(1)/$${t}_s$$s.log" ; echo "$(1) $$t $$s" >> $(RESET_DIR)/failed ; fi ; \
+	done ; done
+
+reset_seeds:
+	@rm -f $(RESET_DIR)/failed ; mkdir -p $(RESET_DIR)/sim $(RESET_DIR)/verilator
+	@$(call seed_runs,sim,$(SIM_TOP)) & $(call seed_runs,verilator,$(VL_RUN)) & wait
+	@f=$$(cat $(RESET_DIR)/failed 2>/dev/null | wc -l) ; \
+	echo "$$(( 2 * $(words $(RESET_SEEDS)) * $(words $(RESET_TESTS)) - f )) passed, $$f failed" ; test $$f -eq 0
 
 # RATE TARGET: three 60-frame runs compared with the model (outside CI, make -j2 rate)
 RATE_RUNS := rate_180k rate_240k rate_retarget

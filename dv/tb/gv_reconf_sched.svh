@@ -391,6 +391,11 @@ class gv_reconf_sched;
             int stream;
             int choice;
             tick(gv_rng::range(300, 6000));
+            if (block_reset_percent >= 100 && block_reset_left > 0 && n == max_actions / 2) begin
+                block_reset_left--;
+                do_block_reset();
+                continue;
+            end
             choice = gv_rng::range(0, 99);
             stream = pick_stream(choice < 55 || (choice >= 87 && choice < 95));
             if (choice < 20 && started.size() < max_streams) begin

@@ -39,8 +39,9 @@ task automatic serve_block_reset(gv_reconf_sched sched);
 endtask
 
 // RANDOM RECONFIGURATION
-task automatic test_reconf_random();
+task automatic test_reconf_random(int block_reset_percent = 30);
     gv_reconf_sched sched = new(host, board, mem, axi);
+    sched.block_reset_percent = block_reset_percent;
     sched.num_streams = BuildStreams;
     sched.max_streams = BuildStreams;
     sched.inter_enable = BuildInter;

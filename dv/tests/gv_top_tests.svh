@@ -760,6 +760,7 @@ task automatic run_test(string name);
         "reconf_random", "reconf_random_1", "reconf_random_2", "reconf_random_3", "reconf_intra", "reconf_intra_2",
         "reconf_single":
             test_reconf_random();
+        "reconf_reset":   test_reconf_random(100);
         "e2e_streams16":  test_e2e_streams16();
         "e2e_idr_resize_midframe": test_e2e_idr_resize_midframe();
         "e2e_stream_reset": test_e2e_stream_reset();
