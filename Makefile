@@ -58,15 +58,28 @@ TOP_TESTS  ?=
 .PHONY: all ci lint elab test unit top known model mutants synth gls gls_reset pnr throughput reconf_seeds reset_seeds formal coverage rate rate-model pruning clean
 all: lint test elab
 
-# CONTINUOUS INTEGRATION: every check runs, then one summary line
+# CONTINUOUS INTEGRATION: every check runs, then each step's result and time, and one summary line.
+# The steps run side by side and share make's job slots, the longest first.
+CI_STEPS := lint elab unit model top known mutants formal coverage
+CI_ORDER := coverage top mutants formal model unit lint elab known
 ci:
-	@rm -rf $(BUILD)/ci ; mkdir -p $(BUILD)/ci
-	@for t in lint elab unit model top known mutants formal coverage ; do \
-	  if $(MAKE) --no-print-directory $$t > $(BUILD)/ci/$$t.log 2>&1 ; then echo "PASS $$t" ; echo $$t >> $(BUILD)/ci/passed ; \
-	  else echo "FAIL $$t" ; tail -40 $(BUILD)/ci/$$t.log ; echo $$t >> $(BUILD)/ci/failed ; fi ; \
-	done
-	@p=$$(cat $(BUILD)/ci/passed 2>/dev/null | wc -l) ; f=$$(cat $(BUILD)/ci/failed 2>/dev/null | wc -l) ; \
+	@rm -rf $(BUILD)/ci ; mkdir -p $(BUILD)/ci ; date +%s > $(BUILD)/ci/start
+	@$(MAKE) --no-print-directory -k $(foreach t,$(CI_ORDER),$(BUILD)/ci/$(t).step) ; true
+	@for t in $(CI_STEPS) ; do grep -qx $$t $(BUILD)/ci/passed 2>/dev/null || { echo "FAIL $$t" ; tail -40 $(BUILD)/ci/$$t.log ; } ; done
+	@echo "Step times, side by side (wall and processor seconds):" ; \
+	for t in $(CI_STEPS) ; do printf "  %-9s %s\n" $$t "$$(sed -n "s/^$$t //p" $(BUILD)/ci/times)" ; done ; \
+	echo "  all       $$(( $$(date +%s) - $$(cat $(BUILD)/ci/start) ))"
+	@p=$$(for t in $(CI_STEPS) ; do grep -x $$t $(BUILD)/ci/passed ; done 2>/dev/null | wc -l) ; f=$$(( $(words $(CI_STEPS)) - p )) ; \
 	echo "$$p passed, $$f failed" ; test $$f -eq 0
+
+# A step that does not finish with its make target passing is a failure, whatever the reason.
+# The shell's times builtin gives the processor time of everything the step ran.
+$(BUILD)/ci/%.step: FORCE
+	@start=$$(date +%s) ; \
+	if $(MAKE) --no-print-directory -S $* > $(BUILD)/ci/$*.log 2>&1 ; then echo $* >> $(BUILD)/ci/passed ; r=PASS ; else r=FAIL ; fi ; \
+	times > $(BUILD)/ci/$*.cpu ; wall=$$(( $$(date +%s) - start )) ; \
+	cpu=$$(awk 'END { split($$1, u, "m") ; split($$2, s, "m") ; printf "%d", u[1] * 60 + u[2] + s[1] * 60 + s[2] }' $(BUILD)/ci/$*.cpu) ; \
+	printf "%6d %7d\n" $$wall $$cpu | sed "s/^/$* /" >> $(BUILD)/ci/times ; echo "$$r $* ($$wall s)"
 
 # LINT
 lint: $(foreach b,$(BUILDS),$(BUILD)/lint/$(b).verilator $(BUILD)/lint/$(b).slang)
@@ -209,7 +222,8 @@ mutants:
 # The reference model is compiled into every top-level test, so that one build serves them all.
 COV        := $(BUILD)/coverage
 VL_SIM     := python3 dv/scripts/vl_sim.py --build-dir $(COV)/verilator
-VL_TOP     := $(VL_SIM) --build-jobs $(JOBS) --filelist {filelist} --top {top} --seed {seed} --coverage-by-outdir -- {plusargs}
+# The three top-level builds start together, so each compiles with four jobs to fit in memory.
+VL_TOP     := $(VL_SIM) --build-jobs 4 --filelist {filelist} --top {top} --seed {seed} --coverage-by-outdir -- {plusargs}
 VLARGS_fetch_intra := --vflag=-GINTER=0
 VLARGS_md_intra    := --vflag=-GINTER_ENABLE=0
 VLARGS_ctrl_single := --vflag=+define+GV_TB_SINGLE
@@ -238,13 +252,18 @@ COV_UNITS_intra   := $(filter-out fetch md ime fme interp $(COV_UNIT_KNOWN),$(UN
 COV_UNITS_single  := $(filter-out odma rc ctrl $(COV_UNIT_KNOWN),$(UNIT_TESTS)) ctrl_single
 cov_build = '$(1)=$(FLIST_$(1))=$(call cov_list,$(foreach u,$(COV_UNITS_$(1)),$(COV)/unit/$(u).dat) $(call cov_top_data,$(1)))'
 
-coverage: $(foreach u,$(COV_UNIT_RUNS),$(COV)/unit/$(u).dat)
-	SIM_RUN='$(VL_TOP)' python3 dv/scripts/run_top.py --suite regression --coverage --model-build --jobs $(JOBS) --build-dir $(COV)/top \
-	  $(foreach b,$(COV_BUILDS),--list-build $(b))
+# The regression suite runs beside the unit runs, not after them, and starts first.
+coverage: $(COV)/top.ok $(foreach u,$(COV_UNIT_RUNS),$(COV)/unit/$(u).dat)
 	python3 dv/scripts/coverage.py --out $(COV)/report \
 	  $(foreach b,$(COV_BUILDS),--build $(call cov_build,$(b))) \
 	  $(foreach b,$(COV_REPORT_ONLY),--report-only $(b)) \
 	  --cover-data $(COV_TOP_DATA)
+
+$(COV)/top.ok: FORCE
+	@mkdir -p $(COV) ; rm -f $@
+	SIM_RUN='$(VL_TOP)' python3 dv/scripts/run_top.py --suite regression --coverage --model-build --jobs $(JOBS) --build-dir $(COV)/top \
+	  $(foreach b,$(COV_BUILDS),--list-build $(b))
+	@touch $@
 
 $(COV)/unit/%.dat: FORCE
 	@mkdir -p $(COV)/unit

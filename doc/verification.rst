@@ -238,6 +238,62 @@ checks each rule check of the memory model on a planted violation, and plays
 a stream from ffmpeg's own encoder through the scoreboard and the stream
 check.
 
+Continuous integration
+----------------------
+
+``make ci`` runs lint, elab, unit, model, top, known, mutants, formal and
+coverage, each with its own pass rule, and ends with each step's result, its
+wall and processor seconds, and one ``N passed, N failed`` line. A step that
+does not finish with its make target passing fails, whatever the reason. The
+steps run side by side and share the job slots of ``make -jN``: the test
+runner and the mutant runner take one slot per run from make's jobserver, so
+the nine steps together keep N runs going. The longest steps start first,
+and within a suite the runs compared with the model, which are the longest,
+start first. The regression suite of ``make coverage`` runs beside its unit
+runs. The three top-level Verilator builds compile with four jobs each, so
+that they fit in memory when they start together.
+
+Every unit test runs twice, once in the simulator and once in Verilator for
+coverage. Both runs are kept: the simulator's run starts the unit from its
+two-state random state with the rest of the testbench in four states, and
+costs 77 s of processor time in all. The simulator compiles a top-level test
+in about 3 s of processor time, so the regression suite gains nothing from
+sharing one compile. Verilator already builds once per shipped build for the
+whole suite.
+
+The steps below were timed one at a time on the tree before the steps ran
+side by side, with ``make -j4 JOBS=4 STEP`` held to four cores of a machine
+that other jobs loaded to 30 to 60. The processor time is the useful
+figure. The wall time grows with the load.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Wall (s)
+     - Processor (s)
+   * - ``make lint``
+     - 181
+     - 79
+   * - ``make elab``
+     - 14
+     - 9
+   * - ``make unit``
+     - 126
+     - 77
+   * - ``make model``
+     - 259
+     - 68
+   * - ``make top``
+     - 2,475
+     - 1,859
+
+These five steps need 2,092 s of processor time, about 4.5 minutes on eight
+free cores. Known, mutants, formal and coverage were not timed to the end
+under that load, so their share of the 50 minutes that the last whole run
+took on eight cores is not known, and the time of the new arrangement on
+eight cores has not been measured (see Known issues).
+
 Tests
 -----
 
@@ -1038,5 +1094,8 @@ No top-level test is in the known-issues suite.
   of the IDR after the block reset. It matched at seeds 1 to 3 in Verilator
   and seed 1 in the simulator when the comparison was turned on, and the
   change that removed the difference was not identified.
+* ``make ci`` has not been timed to the end on eight cores since its steps
+  run side by side, so the aim of about half an hour is not shown. The
+  machine it was measured on was shared and loaded to 30 to 60 runs.
 * ``cg_access`` crosses direction with response only, so SLVERR is not
   counted per register page.

@@ -9,6 +9,8 @@ import subprocess
 import sys
 
 HERE = os.path.dirname(__file__)
+sys.path.insert(0, os.path.join(HERE, "..", "scripts"))
+from jobslots import JobSlots  # noqa: E402
 TABLE = os.path.join(HERE, "mutants.tsv")
 MAX_WAIVED = 2
 
@@ -70,6 +72,11 @@ def judge(row, build, sim):
     return "KILLED %s by %s" % (row["id"], test)
 
 
+def judged(slots, row, build, sim):
+    with slots.slot():
+        return judge(row, build, sim)
+
+
 def verdict_problem(row):
     verdict = row.get("verdict")
     if not verdict or verdict == "test":
@@ -120,8 +127,9 @@ def main():
             print("TABLE: %d waivers (%s), at most %d allowed" % (len(waived), " ".join(waived), MAX_WAIVED))
         sys.exit(1)
     selected = [row for row in rows if row["unit"] in units]
+    slots = JobSlots(os.cpu_count())
     with concurrent.futures.ThreadPoolExecutor(max_workers=os.cpu_count()) as pool:
-        outcomes = list(pool.map(lambda row: judge(row, args.build, sim), selected))
+        outcomes = list(pool.map(lambda row: judged(slots, row, args.build, sim), selected))
     failed = False
     settled = []
     for row, outcome in zip(selected, outcomes):

@@ -12,6 +12,8 @@ import sys
 import threading
 import time
 
+from jobslots import JobSlots
+
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TESTS = ROOT / "dv" / "tests" / "top_tests.json"
 CASES = ROOT / "dv" / "tests" / "cases"
@@ -219,6 +221,11 @@ def run(args):
     return 0
 
 
+def run_slotted(slots, function, args):
+    with slots.slot():
+        return run_quiet(function, args)
+
+
 def run_quiet(function, args):
     OUTPUT.buffer = io.StringIO()
     try:
@@ -241,6 +248,9 @@ def run_suite(args):
              if "suite" not in test and ("known_issue" in test) == (args.suite == "known")
              and not (args.coverage and "no_coverage" in test)
              and not (args.list_build and test.get("build", "default") not in args.list_build)]
+    # Runs compared with the reference model are the longest, so they start first and do not end
+    # the suite alone
+    names.sort(key=lambda name: not tests[name].get("model", False))
     make_clips({"clips": [SELFTEST_CLIP]}, ROOT / args.build_dir / "clips")
     for name in names:
         make_clips(tests[name], ROOT / args.build_dir / "clips")
@@ -250,8 +260,9 @@ def run_suite(args):
     for name in names:
         jobs.append((name, argparse.Namespace(**{**vars(args), "test": name}), run))
     results = {}
+    slots = JobSlots(args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_quiet, function, job_args): name
+        futures = {pool.submit(run_slotted, slots, function, job_args): name
                    for name, job_args, function in jobs}
         for future in concurrent.futures.as_completed(futures):
             name = futures[future]

@@ -75,11 +75,14 @@ multiply driven nets), `make unit`,
 `make known` (self-checking top-level tests from random initial state with
 assertions on), `make mutants`, `make formal` and `make coverage` (the
 unit tests and the regression suite again in Verilator, with line, branch
-and cover-point counts checked against a 90% floor), and ends with one
-`N passed, N failed` line. It took 50 minutes on 8 cores from a clean
-clone. It needs ffmpeg and NumPy, which `.ci/run` installs. `make throughput`, `make synth`, `make gls`, `make pnr`,
-`make rate` (`make rate-model` on the model alone) and `make pruning` run
-outside CI.
+and cover-point counts checked against a 90% floor). The steps run side by
+side within the `-j` slots, and `make ci` ends with each step's result and
+time and one `N passed, N failed` line. The last run with the steps one
+after another took 50 minutes on 8 cores from a clean clone, and the side by
+side run has not been timed on 8 cores yet. It needs ffmpeg and NumPy, which
+`.ci/run` installs. `make throughput`, `make synth`, `make gls`, `make pnr`,
+`make rate` (`make rate-model` on the model alone), `make pruning`, `make
+reconf_seeds` and `make reset_seeds` run outside CI.
 
 ## Status
 
