@@ -499,6 +499,14 @@ class gv_scoreboard;
 `endif
     endfunction
 
+    // A drained stop has released the reference. A stop that wrote no record
+    // shows this only as REF.VALID 0, so the reference is dropped here.
+    function void stop_drained(int stream);
+        gv_stream_state s = state(stream);
+        if (s.reference != null) retire(s.reference);
+        s.reference = null;
+    endfunction
+
     // A block reset drops every job and record, the references and the ring
     // pointers, so the next frame of every stream is an IDR.
     function void reset_all();
