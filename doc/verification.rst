@@ -147,7 +147,8 @@ testbench, not requirements.
 The header check requires an SPS and a PPS in front of every IDR and in no
 other frame, with the level, size, cropping and chroma QP offset of the
 job, slice type 7 for I frames and 5 for P frames, the first slice at MB 0,
-frame_num 0 at an IDR and one more than the previous DONE frame otherwise, a
+frame_num 0 at an IDR and one more than the previous DONE frame otherwise, an
+idr_pic_id of 0 or one more than the previous DONE IDR, a
 slice QP equal to AVG_QP and to the job's QP (or inside QP_MIN..QP_MAX for
 CBR), the job's deblocking fields, and the same type, frame_num,
 idr_pic_id, QP and deblocking fields in every slice of a frame.
@@ -1088,8 +1089,10 @@ No top-level test is in the known-issues suite.
   after it are bounded only by the testbench's drain measurement.
 * The schedule sees CBR rate control only through the model comparison and
   the header QP range, and the bucket is not read back.
-* idr_pic_id is compared with the model only, and the header check requires
-  it to be equal across the slices of a frame, not its value.
+* The header check accepts an IDR's idr_pic_id when it is 0 or one more than
+  the stream's previous DONE IDR, because the frame list does not show block
+  resets. An idr_pic_id that a block reset fails to clear is caught only by
+  the model comparison.
 * e2e_reset once differed from the model in Verilator in the slice header
   of the IDR after the block reset. It matched at seeds 1 to 3 in Verilator
   and seed 1 in the simulator when the comparison was turned on, and the

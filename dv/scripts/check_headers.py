@@ -198,6 +198,14 @@ def check_frame(stream, index, tag, data, cfg, state):
                                 f"slice 0 ({slices[0][name]})")
     if mb_rc and not low <= avg_qp <= high:
         failures.append(f"{where}: AVG_QP {avg_qp} outside {low}..{high} of the job's generation")
+    # A block reset starts idr_pic_id again at 0, which the frame list does not show, so 0 is
+    # always accepted
+    if idr:
+        following = (state["idr_pic_id"] + 1) % 65536 if "idr_pic_id" in state else 0
+        if slices[0]["idr_pic_id"] not in (0, following):
+            failures.append(f"{where}: idr_pic_id {slices[0]['idr_pic_id']}, expected 0 or "
+                            f"{following}")
+        state["idr_pic_id"] = slices[0]["idr_pic_id"]
     state["frame_num"] = slices[0]["frame_num"]
     return failures
 
