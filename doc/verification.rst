@@ -733,6 +733,19 @@ Results
      - 3%
      - ``make pruning``
 
+Block resets over seeds (``make reset_seeds``): e2e_reset and e2e_reset_busy
+ran at seeds 1 to 8 in both simulators, and reconf_reset at seeds 1 to 8 in
+the simulator and 1 to 3 in Verilator. Every run matched the model except
+reconf_reset at seed 6 in the simulator and seed 2 in Verilator, where the
+scoreboard kept the reference of a stream aborted with nothing in flight.
+The testbench now drops it, and seed 6 then passed. Seed 2 was not run again
+in Verilator. The streams of e2e_reset and e2e_reset_busy were equal byte for
+byte in the two simulators at every seed. The difference that e2e_reset once
+showed in Verilator (byte 29 of the IDR after the block reset) is idr_pic_id
+1 from a model that was reset like a stream instead of started afresh at the
+block reset. It comes back in both simulators when the testbench is made to
+do that, and the testbench starts a fresh model.
+
 The three writer variants each send 99 worst macroblocks of an I frame back
 to back with the output never stalled. Every run of ``make rate`` and ``make
 pruning`` matched the model on every frame it compared, and ``make rate``
@@ -1093,10 +1106,14 @@ No top-level test is in the known-issues suite.
   the stream's previous DONE IDR, because the frame list does not show block
   resets. An idr_pic_id that a block reset fails to clear is caught only by
   the model comparison.
-* e2e_reset once differed from the model in Verilator in the slice header
-  of the IDR after the block reset. It matched at seeds 1 to 3 in Verilator
-  and seed 1 in the simulator when the comparison was turned on, and the
-  change that removed the difference was not identified.
+* The block-reset runs reached seeds 1 to 8 (1 to 3 for reconf_reset in
+  Verilator), not the 20 that ``make reset_seeds`` is set for, because a
+  Verilator build of the top-level testbench took about an hour on the
+  loaded machine.
+* A random schedule does not run the same in both simulators at one seed,
+  because its threads draw from one generator in an order that the
+  simulator sets. A failing seed therefore reproduces only in its own
+  simulator.
 * ``make ci`` has not been timed to the end on eight cores since its steps
   run side by side, so the aim of about half an hour is not shown. The
   machine it was measured on was shared and loaded to 30 to 60 runs.
