@@ -738,8 +738,8 @@ ran at seeds 1 to 8 in both simulators, and reconf_reset at seeds 1 to 8 in
 the simulator and 1 to 3 in Verilator. Every run matched the model except
 reconf_reset at seed 6 in the simulator and seed 2 in Verilator, where the
 scoreboard kept the reference of a stream aborted with nothing in flight.
-The testbench now drops it, and seed 6 then passed. Seed 2 was not run again
-in Verilator. The streams of e2e_reset and e2e_reset_busy were equal byte for
+The testbench now drops it, and both seeds then passed, each in the simulator
+that had failed it. The streams of e2e_reset and e2e_reset_busy were equal byte for
 byte in the two simulators at every seed. The difference that e2e_reset once
 showed in Verilator (byte 29 of the IDR after the block reset) is idr_pic_id
 1 from a model that was reset like a stream instead of started afresh at the
