@@ -1,3 +1,189 @@
+// DRAWN CONFIGURATION
+typedef enum int {DRAW_START, DRAW_RETARGET, DRAW_RESIZE} gv_draw_mode;
+
+// A retarget or resize starts from the configuration in use (held) and draws only its own fields.
+class gv_cfg_draw extends gv_stream_cfg;
+    gv_draw_mode  mode = DRAW_START;
+    gv_stream_cfg held = new();
+    bit           fits_qcif = 1;  // the stream's clip holds a QCIF picture
+
+    rand bit qcif;
+    rand bit new_rate;
+    rand bit new_slice;
+    rand bit new_dbf;
+    rand bit new_skip;
+    rand bit new_cqp;
+
+    constraint c_fixed {
+        level_idc == 30;
+        mb_rc == 0;
+        dqp_max == 0;
+        idr_period == 0;
+    }
+
+    // FIRST CONFIGURATION OF A STREAM
+    constraint c_start {
+        if (mode == DRAW_START) {
+            fits_qcif -> qcif dist {1 := 15, 0 := 85};
+            !fits_qcif -> !qcif;
+            qcif -> width == 176 && height == 144;
+            !qcif -> width dist {16 := 4, 32 := 4, 48 := 1, 64 := 1, 80 := 1, 96 := 1};
+            !qcif -> height inside {16, 18, 24, 32, 40, 50, 56, 72};
+            cqp_offset == 0;
+            cbr dist {1 := 30, 0 := 70};
+            cbr -> qp inside {[20:36]} && qp_min == 16 && qp_max == 44 &&
+                   (i_qp_offset >= -3 && i_qp_offset <= 0) && bucket_bits == 8 * target_bits &&
+                   fullness_bits == bucket_bits / 2;
+            !cbr -> qp_min == 10 && qp_max == 51 && i_qp_offset == 0 && target_bits == 0 &&
+                    bucket_bits == 0 && fullness_bits == 0;
+            new_rate && new_slice && new_dbf && new_skip && !new_cqp;
+        }
+    }
+
+    // RETARGET: each group of fields that need no IDR changes with a chance of 40%
+    constraint c_retarget {
+        if (mode == DRAW_RETARGET) {
+            width == held.width;
+            height == held.height;
+            cqp_offset == held.cqp_offset;
+            new_rate dist {1 := 40, 0 := 60};
+            new_slice dist {1 := 40, 0 := 60};
+            new_dbf dist {1 := 40, 0 := 60};
+            new_skip dist {1 := 40, 0 := 60};
+            !new_cqp;
+        }
+    }
+
+    // RESIZE: a height that is not a multiple of 16
+    constraint c_resize {
+        if (mode == DRAW_RESIZE) {
+            width inside {16, 32, 48, 64, 80, 96};
+            height inside {18, 24, 40, 50, 56, 72};
+            new_cqp dist {1 := 30, 0 := 70};
+            new_cqp -> (cqp_offset >= -4 && cqp_offset <= 4);
+            !new_cqp -> cqp_offset == held.cqp_offset;
+            !new_rate && !new_slice && !new_dbf && !new_skip;
+        }
+    }
+
+    // HELD FIELDS
+    // A bucket smaller than a new target grows to eight frames of it.
+    constraint c_held {
+        if (mode != DRAW_START) {
+            !qcif;
+            cbr == held.cbr;
+            qp_min == held.qp_min;
+            qp_max == held.qp_max;
+            i_qp_offset == held.i_qp_offset;
+            fullness_bits == held.fullness_bits;
+            (!new_rate || cbr) -> qp == held.qp;
+            (!new_rate || !cbr) -> target_bits == held.target_bits;
+            (cbr && held.bucket_bits < target_bits) -> bucket_bits == 8 * target_bits;
+            !(cbr && held.bucket_bits < target_bits) -> bucket_bits == held.bucket_bits;
+            !new_slice -> slice_max_bytes == held.slice_max_bytes && ep_reserve == held.ep_reserve;
+            !new_dbf -> dbf_idc == held.dbf_idc && dbf_alpha == held.dbf_alpha &&
+                        dbf_beta == held.dbf_beta;
+            !new_skip -> skip_threshold == held.skip_threshold;
+        }
+    }
+
+    // REDRAWN GROUPS
+    constraint c_groups {
+        new_rate && cbr -> target_bits inside {[2000:20000]};
+        new_rate && !cbr -> qp inside {[18:40]};
+        new_slice -> slice_max_bytes dist {0 := 50, [120:400] :/ 50};
+        new_slice && slice_max_bytes == 0 -> ep_reserve == 0;
+        new_slice && slice_max_bytes != 0 -> ep_reserve inside {[4:16]};
+        new_skip -> skip_threshold inside {0, 100, 400, 1000};
+    }
+
+    // Every caller seeds through here. Verilator declared srandom twice in the base class when
+    // it was called on this class from two scopes.
+    function void reseed(int unsigned value);
+        srandom(value);
+    endfunction
+
+    function void hold(gv_stream_cfg c, gv_draw_mode next_mode);
+        held = c.copy();
+        mode = next_mode;
+    endfunction
+
+    // The schedule commits a plain configuration. The ring stays that of the held one.
+    function gv_stream_cfg take();
+        gv_stream_cfg c = copy();
+        c.ring_base = held.ring_base;
+        c.ring_size = held.ring_size;
+        return c;
+    endfunction
+endclass
+
+// SCHEDULE ACTIONS
+typedef enum int {
+    ACT_ADD, ACT_RETARGET, ACT_RESIZE, ACT_FORCE_IDR, ACT_ABORT, ACT_RESET, ACT_REJECTED,
+    ACT_BLOCK_RESET
+} gv_action_kind;
+
+class gv_reconf_action;
+    rand gv_action_kind kind;
+    rand int wait_cycles;   // before the action
+    rand int pick;          // among the streams the action may go to
+    rand bit mid_frame;     // a commit waits for a frame in its middle rows
+    rand int bad_field;     // what a rejected commit breaks
+
+    constraint c_kind {
+        kind dist {ACT_ADD := 20, ACT_RETARGET := 25, ACT_RESIZE := 10, ACT_FORCE_IDR := 12,
+                   ACT_ABORT := 10, ACT_RESET := 10, ACT_REJECTED := 8, ACT_BLOCK_RESET := 5};
+    }
+    constraint c_timing {
+        wait_cycles inside {[300:6000]};
+        mid_frame dist {1 := 50, 0 := 50};
+    }
+    constraint c_target {
+        pick inside {[0:4095]};
+        bad_field inside {[0:3]};
+    }
+
+    // A commit needs a later job to apply it.
+    function bit needs_jobs();
+        return kind inside {ACT_ADD, ACT_RETARGET, ACT_RESIZE, ACT_REJECTED};
+    endfunction
+endclass
+
+// PLANS
+class gv_stream_plan;
+    int jobs_min = 4;
+    int jobs_max = 9;
+
+    rand int jobs;
+    rand int drain_min;     // cycles from a copied frame to its pointer write
+    rand int drain_max;
+    rand int gap_max;       // between pushes
+
+    constraint c_plan {
+        jobs inside {[jobs_min:jobs_max]};
+        drain_min inside {[5:100]};
+        drain_max inside {[drain_min:drain_min + 3000]};
+        gap_max inside {[0:4000]};
+    }
+endclass
+
+class gv_sched_plan;
+    int max_streams = 16;
+    int block_reset_percent = 30;
+
+    rand int first_streams;
+    rand int block_roll;
+
+    constraint c_plan {
+        first_streams inside {[2:(max_streams / 2 > 2 ? max_streams / 2 : 2)]};
+        block_roll inside {[0:99]};
+    }
+
+    function int block_resets();
+        return block_roll < block_reset_percent;
+    endfunction
+endclass
+
 // Random reconfiguration schedule over many streams, each with its own job queue and ring.
 class gv_reconf_sched;
     gv_venc_host       host;
@@ -13,7 +199,6 @@ class gv_reconf_sched;
     int  max_streams = 16;
     int  jobs_min = 4;
     int  jobs_max = 9;
-    int  big_percent = 15;     // chance that a stream is QCIF
     int  block_reset_percent = 30;
     bit  block_reset_request;  // served by the test, which owns the reset pin
     int  action_count[string];
@@ -38,8 +223,13 @@ class gv_reconf_sched;
     longint force_idr_cycle[int][$];
     int     geometry_faults;
 
-    int widths[6] = '{16, 32, 48, 64, 80, 96};
-    int heights[8] = '{16, 18, 24, 32, 40, 50, 56, 72};
+    // RANDOM DRAWS
+    // Each object draws from a seed taken from the test seed, so a run repeats in one simulator.
+    // The two simulators solve the constraints differently and draw different schedules.
+    gv_cfg_draw      draw;
+    gv_reconf_action action;
+    gv_stream_plan   stream_plan;
+    gv_sched_plan    plan;
 
     function new(gv_venc_host host, gv_scoreboard board, gv_axi_mem mem, virtual gv_axi_if axi);
         this.host = host;
@@ -47,6 +237,18 @@ class gv_reconf_sched;
         this.mem = mem;
         this.vif = host.vif;
         this.axi = axi;
+        draw = new();
+        action = new();
+        stream_plan = new();
+        plan = new();
+        draw.reseed(32'(gv_rng::next()));
+        action.srandom(32'(gv_rng::next()));
+        stream_plan.srandom(32'(gv_rng::next()));
+        plan.srandom(32'(gv_rng::next()));
+    endfunction
+
+    function void drawn(bit ok, string what);
+        if (!ok) $fatal(1, "reconf: no %s satisfies the constraints", what);
     endfunction
 
     function void fault(string text);
@@ -65,54 +267,20 @@ class gv_reconf_sched;
 
     // CONFIGURATION DRAWS
     function gv_stream_cfg draw_cfg(int stream);
-        gv_stream_cfg c = new();
-        int clip_w = host.clip_width[stream];
-        int clip_h = host.clip_height[stream];
-        if (gv_rng::percent(big_percent) && clip_w >= 176 && clip_h >= 144) begin
-            c.width = 176;
-            c.height = 144;
-        end else begin
-            c.width = widths[gv_rng::range(0, gv_rng::percent(50) ? 1 : 5)];
-            c.height = heights[gv_rng::range(0, 7)];
-        end
-        c.level_idc = 30;
-        c.qp = gv_rng::range(20, 36);
-        c.qp_min = 10;
-        c.qp_max = 51;
+        gv_stream_cfg none = new();
+        gv_stream_cfg c;
+        draw.hold(none, DRAW_START);
+        draw.fits_qcif = host.clip_width[stream] >= 176 && host.clip_height[stream] >= 144;
+        drawn(draw.randomize(), "stream configuration");
+        c = draw.take();
         c.ring_size = 256 * 1024;
-        if (gv_rng::percent(30)) begin
-            c.cbr = 1;
-            c.target_bits = gv_rng::range(2000, 20000);
-            c.bucket_bits = 8 * c.target_bits;
-            c.fullness_bits = c.bucket_bits / 2;
-            c.qp_min = 16;
-            c.qp_max = 44;
-            c.i_qp_offset = gv_rng::range(-3, 0);
-        end
-        retarget(c, 1);
         return c;
     endfunction
 
-    // Fields that need no IDR. Each one changes with the given chance.
-    function void retarget(gv_stream_cfg c, bit all_fields);
-        if (all_fields || gv_rng::percent(40)) begin
-            if (c.cbr) c.target_bits = gv_rng::range(2000, 20000);
-            else c.qp = gv_rng::range(18, 40);
-        end
-        if (all_fields || gv_rng::percent(40)) begin
-            c.slice_max_bytes = gv_rng::percent(50) ? 0 : gv_rng::range(120, 400);
-            c.ep_reserve = c.slice_max_bytes ? gv_rng::range(4, 16) : 0;
-        end
-        if (all_fields || gv_rng::percent(40)) begin
-            c.dbf_idc = gv_rng::range(0, 2);
-            c.dbf_alpha = gv_rng::range(-6, 6);
-            c.dbf_beta = gv_rng::range(-6, 6);
-        end
-        if (all_fields || gv_rng::percent(40)) begin
-            int thresholds[4] = '{0, 100, 400, 1000};
-            c.skip_threshold = thresholds[gv_rng::range(0, 3)];
-        end
-        if (c.cbr && c.bucket_bits < c.target_bits) c.bucket_bits = 8 * c.target_bits;
+    function gv_stream_cfg redraw_cfg(int stream, gv_draw_mode mode);
+        draw.hold(cfg[stream], mode);
+        drawn(draw.randomize(), mode == DRAW_RESIZE ? "resize" : "retarget");
+        return draw.take();
     endfunction
 
     // SERVICES OF ONE STREAM
@@ -124,10 +292,13 @@ class gv_reconf_sched;
         stopped[stream] = 0;
         next_frame[stream] = 0;
         epoch[stream] = 0;
-        jobs_left[stream] = gv_rng::range(jobs_min, jobs_max);
-        drain_min[stream] = gv_rng::range(5, 100);
-        drain_max[stream] = drain_min[stream] + gv_rng::range(0, 3000);
-        gap_max[stream] = gv_rng::range(0, 4000);
+        stream_plan.jobs_min = jobs_min;
+        stream_plan.jobs_max = jobs_max;
+        drawn(stream_plan.randomize(), "stream plan");
+        jobs_left[stream] = stream_plan.jobs;
+        drain_min[stream] = stream_plan.drain_min;
+        drain_max[stream] = stream_plan.drain_max;
+        gap_max[stream] = stream_plan.gap_max;
         idr_due[stream] = 1;
         host.commit(stream, cfg[stream], result, 0);
         host.enable(stream);
@@ -149,7 +320,7 @@ class gv_reconf_sched;
     task worker(int stream);
         gv_stream_state s = board.state(stream);
         while (jobs_left[stream] > 0) begin
-            gv_job job;
+            gv_job job = null;
             tick();
             if (stopped[stream] || s.pending.size() >= 4 || !vif.rst_n) continue;
             lock[stream].get();
@@ -163,7 +334,11 @@ class gv_reconf_sched;
                 idr_due[stream] = 0;
             end
             lock[stream].put();
-            tick(gv_rng::range(0, gap_max[stream]));
+            if (job == null) continue;
+            job.gap_max = gap_max[stream];
+            job.srandom(32'(gv_rng::next()));
+            drawn(job.randomize(), "job");
+            tick(job.gap);
         end
     endtask
 
@@ -213,13 +388,13 @@ class gv_reconf_sched;
     endtask
 
     // ACTIONS
-    task do_commit(int stream, gv_stream_cfg next, bit sequence_change, string what);
+    task do_commit(int stream, gv_stream_cfg next, bit sequence_change, bit mid_frame, string what);
         int result;
         bit clear;
         wait_no_commit(stream, clear);
         if (!clear || stopped[stream]) return;
         lock[stream].get();
-        if (gv_rng::percent(50)) wait_mid_frame(stream, 4000);
+        if (mid_frame) wait_mid_frame(stream, 4000);
         // Only a change of a sequence-level field makes the frame an IDR, so a resize that draws the
         // same size and offsets does not
         sequence_change = next.width != cfg[stream].width || next.height != cfg[stream].height ||
@@ -246,7 +421,7 @@ class gv_reconf_sched;
     endtask
 
     // A rejected commit, one job under it, then the good configuration again.
-    task do_rejected(int stream);
+    task do_rejected(int stream, int bad_field);
         gv_stream_cfg bad;
         gv_job job;
         int result;
@@ -256,7 +431,7 @@ class gv_reconf_sched;
         if (!clear || stopped[stream]) return;
         lock[stream].get();
         bad = cfg[stream].copy();
-        case (gv_rng::range(0, 3))
+        case (bad_field)
             0: begin
                 bad.width = bad.width + 1;
                 expected = 1;
@@ -293,6 +468,7 @@ class gv_reconf_sched;
         int unsigned value;
         longint stop_cycle;
         longint drained;
+        bit idle;
         bit clear = 1;
         int aborted_before = s.status_count.exists(3) ? s.status_count[3] : 0;
         if (reset) wait_no_commit(stream, clear);
@@ -306,6 +482,7 @@ class gv_reconf_sched;
         end
         stopped[stream] = 1;
         epoch[stream]++;
+        idle = s.pending.size() == 0;
         host.swrite(stream, "GV_S_CMD", reg_const(reset ? "GV_CMD_RESET" : "GV_CMD_ABORT"));
         stop_cycle = mem.cycle;
         while (s.pending.size() != 0) tick();
@@ -326,6 +503,12 @@ class gv_reconf_sched;
         host.sread(stream, "GV_S_REF", value);
         if ((value & reg_const("GV_REF_VALID")) != 0)
             fault($sformatf("stream %0d: REF %h after the stop", stream, value));
+        // A stop of a stream that holds no job writes no record, so nothing reports the release
+        // of the reference but REF.
+        else if (idle && s.reference != null) begin
+            board.retire(s.reference);
+            s.reference = null;
+        end
         host.sread(stream, "GV_S_CMD", value);
         if ((value & (reg_const("GV_CMD_ABORT") | reg_const("GV_CMD_RESET"))) != 0)
             fault($sformatf("stream %0d: CMD %h once the stop drained", stream, value));
@@ -371,54 +554,54 @@ class gv_reconf_sched;
     // SCHEDULE
     // A commit needs a later job to apply it, so it goes only to a stream
     // with jobs still to push.
-    function int pick_stream(bit need_jobs);
+    function int pick_stream(bit need_jobs, int pick);
         int list[$];
         foreach (started[s])
             if (!stopped[s] && (jobs_left[s] > 0 || (!need_jobs && board.state(s).pending.size() > 0)))
                 list.push_back(s);
         if (list.size() == 0) return -1;
-        return list[gv_rng::range(0, list.size() - 1)];
+        return list[pick % list.size()];
     endfunction
 
+    // An add with every stream started becomes a retarget, and a block reset beyond the run's
+    // allowance does nothing.
     task run();
-        int first = gv_rng::range(2, max_streams / 2 > 2 ? max_streams / 2 : 2);
-        int block_reset_left = gv_rng::percent(block_reset_percent);
+        int block_reset_left;
+        plan.max_streams = max_streams;
+        plan.block_reset_percent = block_reset_percent;
+        drawn(plan.randomize(), "schedule plan");
+        block_reset_left = plan.block_resets();
         fork
             monitor();
         join_none
-        for (int s = 0; s < first && s < max_streams; s++) start(s);
+        for (int s = 0; s < plan.first_streams && s < max_streams; s++) start(s);
         for (int n = 0; n < max_actions; n++) begin
             int stream;
-            int choice;
-            tick(gv_rng::range(300, 6000));
-            choice = gv_rng::range(0, 99);
-            stream = pick_stream(choice < 55 || (choice >= 87 && choice < 95));
-            if (choice < 20 && started.size() < max_streams) begin
+            drawn(action.randomize(), "action");
+            tick(action.wait_cycles);
+            stream = pick_stream(action.needs_jobs(), action.pick);
+            if (action.kind == ACT_ADD && started.size() < max_streams) begin
                 int next = started.size();
                 start(next);
                 count("add", $sformatf("stream %0d added", next));
                 continue;
             end
             if (stream < 0) continue;
-            if (choice < 45) begin
-                gv_stream_cfg next = cfg[stream].copy();
-                retarget(next, 0);
-                do_commit(stream, next, 0, "retarget");
-            end else if (choice < 55) begin
-                gv_stream_cfg next = cfg[stream].copy();
-                next.width = widths[gv_rng::range(0, 5)];
-                next.height = heights[gv_rng::range(1, 7)];
-                while (next.height % 16 == 0) next.height = heights[gv_rng::range(1, 7)];
-                if (gv_rng::percent(30)) next.cqp_offset = gv_rng::range(-4, 4);
-                do_commit(stream, next, 1, "resize");
-            end else if (choice < 67) do_force_idr(stream);
-            else if (choice < 77) do_stop(stream, 0);
-            else if (choice < 87) do_stop(stream, 1);
-            else if (choice < 95) do_rejected(stream);
-            else if (block_reset_left > 0) begin
-                block_reset_left--;
-                do_block_reset();
-            end
+            case (action.kind)
+                ACT_ADD, ACT_RETARGET:
+                    do_commit(stream, redraw_cfg(stream, DRAW_RETARGET), 0, action.mid_frame, "retarget");
+                ACT_RESIZE:
+                    do_commit(stream, redraw_cfg(stream, DRAW_RESIZE), 1, action.mid_frame, "resize");
+                ACT_FORCE_IDR: do_force_idr(stream);
+                ACT_ABORT: do_stop(stream, 0);
+                ACT_RESET: do_stop(stream, 1);
+                ACT_REJECTED: do_rejected(stream, action.bad_field);
+                ACT_BLOCK_RESET:
+                    if (block_reset_left > 0) begin
+                        block_reset_left--;
+                        do_block_reset();
+                    end
+            endcase
         end
         while (started.size() < max_streams) start(started.size());
         foreach (started[s]) while (jobs_left[s] > 0 || board.state(s).pending.size() > 0) tick(10);

@@ -46,29 +46,58 @@ endfunction
 
 // STREAM CONFIGURATION
 class gv_stream_cfg;
-    int width = 176;
-    int height = 144;
-    int level_idc = 30;
-    int cqp_offset;
-    int dbf_idc;
-    int dbf_alpha;
-    int dbf_beta;
-    bit cbr;
-    bit mb_rc;
-    int qp = 28;
-    int qp_min = 10;
-    int qp_max = 51;
-    int i_qp_offset;
-    int dqp_max;
-    int target_bits;
-    int bucket_bits;
-    int fullness_bits;
-    int slice_max_bytes;
-    int ep_reserve;
-    int skip_threshold;
-    int idr_period;
+    rand int width = 176;
+    rand int height = 144;
+    rand int level_idc = 30;
+    rand int cqp_offset;
+    rand int dbf_idc;
+    rand int dbf_alpha;
+    rand int dbf_beta;
+    rand bit cbr;
+    rand bit mb_rc;
+    rand int qp = 28;
+    rand int qp_min = 10;
+    rand int qp_max = 51;
+    rand int i_qp_offset;
+    rand int dqp_max;
+    rand int target_bits;
+    rand int bucket_bits;
+    rand int fullness_bits;
+    rand int slice_max_bytes;
+    rand int ep_reserve;
+    rand int skip_threshold;
+    rand int idr_period;
     bit [39:0] ring_base;
     int ring_size;
+
+    // Register fields and the commit checks, so that a drawn configuration commits with RESULT 0
+    constraint c_legal {
+        width inside {[16:1920]};
+        height inside {[16:1920]};
+        width % 2 == 0;
+        height % 2 == 0;
+        ((width + 15) / 16) * ((height + 15) / 16) <= 8704;
+        level_idc inside {10, 11, 12, 13, 20, 21, 22, 30, 31, 32, 40, 41, 42, 50, 51, 52};
+        qp inside {[0:51]};
+        qp_min inside {[0:51]};
+        qp_max inside {[0:51]};
+        qp_min <= qp_max;
+        i_qp_offset >= -32 && i_qp_offset <= 31;
+        dqp_max inside {[0:7]};
+        target_bits inside {[0:16777215]};
+        bucket_bits >= 0;
+        fullness_bits >= 0;
+        cbr -> target_bits > 0 && bucket_bits > 0 && fullness_bits <= bucket_bits;
+        dbf_idc inside {[0:2]};
+        dbf_alpha >= -6 && dbf_alpha <= 6;
+        dbf_beta >= -6 && dbf_beta <= 6;
+        cqp_offset >= -12 && cqp_offset <= 12;
+        ep_reserve inside {[0:255]};
+        slice_max_bytes inside {[0:65535]};
+        slice_max_bytes == 0 || slice_max_bytes >= ep_reserve + 64;
+        skip_threshold inside {[0:65535]};
+        idr_period inside {[0:65535]};
+    }
 
     function int width_mbs();
         return (width + 15) / 16;
@@ -130,7 +159,14 @@ class gv_job;
     longint    last_write = -1;        // last reconstruction write
     bit        typed;                  // the record carries the dispatched frame type
     bit        was_idr;
+    bit        refused;                // a push that met a stop and answered SLVERR
     gv_stream_cfg cfg;                 // configuration committed when pushed
+    rand int   gap;                    // cycles before the host pushes the next job
+    int        gap_max;
+
+    constraint c_gap {
+        gap inside {[0:gap_max]};
+    }
 endclass
 
 class gv_record;
@@ -555,6 +591,7 @@ class gv_venc_host;
     int irq_events;
     int error_events[int];
     int epoch;                    // raised by every block reset
+    int drains_dropped;           // pointer writes given up because a block reset came first
     bit [1:0] error_next_source;  // response planted on the next job's source reads
     bit [1:0] error_next_recon;   // response planted on the next job's reconstruction writes
     event record_seen;
@@ -683,8 +720,10 @@ class gv_venc_host;
     // JOBS
     // Allocates fresh source and reconstruction buffers, loads the source
     // frame from the stream's clip and pushes the job.
+    // With may_refuse set, a push that meets a stop of the stream may answer SLVERR, and the job
+    // then comes back with refused set and nothing queued.
     task push(int stream, int frame, output gv_job job, input bit [1:0] expect_resp = RESP_OKAY,
-              input int width = -1, input int height = -1);
+              input int width = -1, input int height = -1, input bit may_refuse = 0);
         gv_stream_state s = board.state(stream);
         gv_region region;
         int unsigned cfg_status;
@@ -746,8 +785,16 @@ class gv_venc_host;
         job.gen = gv_regs_cfg_gen(cfg_status);
         job.push_cycle = mem.cycle;
         if (s.cfg != null) job.cfg = s.cfg.copy();
-        swrite(stream, "GV_S_JOB_PUSH", 1, expect_resp);
-        if (expect_resp == RESP_OKAY) begin
+        if (may_refuse) begin
+            bit [1:0] resp;
+            master.write(16'(sreg(stream, "GV_S_JOB_PUSH")), 1, resp);
+            job.refused = resp == RESP_SLVERR;
+            if (resp != RESP_OKAY && resp != RESP_SLVERR)
+                fault($sformatf("stream %0d: JOB_PUSH answered %0d", stream, resp));
+        end else begin
+            swrite(stream, "GV_S_JOB_PUSH", 1, expect_resp);
+        end
+        if (expect_resp == RESP_OKAY && !job.refused) begin
             s.next_tag++;
             board.pushed(job);
         end else begin
@@ -877,10 +924,21 @@ class gv_venc_host;
             if (s.consumed.size() == 0 || !vif.rst_n) continue;
             start_epoch = epoch;
             repeat (gv_rng::range(drain_delay_min, drain_delay_max)) @(posedge vif.clk);
-            if (s.consumed.size() == 0 || epoch != start_epoch) continue;
-            s.ring_rd = s.consumed.pop_front();
-            s.ring.ring_rd = s.ring_rd;
-            swrite(stream, "GV_S_RING_RD_PTR", s.ring_rd);
+
+            // The epoch is checked with the register bus held, because a block reset takes the
+            // bus as well. An offset of the ring before the reset is then never written after it.
+            master.bus.get();
+            if (epoch != start_epoch) drains_dropped++;
+            if (s.consumed.size() != 0 && epoch == start_epoch && vif.rst_n) begin
+                bit [1:0] resp;
+                s.ring_rd = s.consumed.pop_front();
+                s.ring.ring_rd = s.ring_rd;
+                master.write_held(16'(sreg(stream, "GV_S_RING_RD_PTR")), s.ring_rd, resp);
+                if (resp != RESP_OKAY)
+                    fault($sformatf("stream %0d: RING_RD_PTR = %0d answered %0d", stream, s.ring_rd,
+                                    resp));
+            end
+            master.bus.put();
         end
     endtask
 

@@ -142,113 +142,112 @@ task automatic test_e2e_status16();
 endtask
 
 // A FRAME THAT ENDS EXACTLY AT THE RING END
-// The first pass codes the same 32x32 sequence at three QPs on large rings
-// and notes every frame size. The replay on a fourth stream codes one of
-// them again, with a ring change after frame J to a ring of exactly the
-// bytes of frames J to K - 1, so frame K - 1 ends at the ring end and a
-// later frame wraps to the start. The replayed frames must have the sizes of
-// the first pass.
-localparam int RingCandidates = 3;
-localparam int RingFrames = 12;
+// A first pass codes a 32x32 sequence in a large ring, one frame at a time,
+// and notes every size until it finds P frames J..K-1 (two or more) whose
+// bytes are a multiple of 64, after which the following frames wrap in a ring
+// of exactly those bytes. Of the sums of P frames 1..2n for n = 0..64, two
+// agree modulo 64, so the run is always found within 128 P frames. A replay
+// on a second stream codes the same frames and changes to that ring before
+// frame J, so frame K-1 ends at the ring end and a later frame wraps. The
+// host frees the whole ring before each frame of the replay, so every frame
+// smaller than the ring fits. The replayed frames must have the sizes of the
+// first pass.
+localparam int RingPlanMax = 136;
+
+// Returns the frame that wraps, or -1 when the frames after the run give no wrap
+// before a frame too large for the ring.
+function automatic int ring_wrap_frame(int sizes[$], int last, int ring);
+    int position = 0;
+    for (int f = last; f < sizes.size(); f++) begin
+        if (sizes[f] >= ring) return -1;
+        if (position + sizes[f] > ring) return f;
+        position = (position + sizes[f]) % ring;
+    end
+    return -1;
+endfunction
 
 task automatic test_e2e_ring_end();
-    static int sizes[RingCandidates][RingFrames];
-    static int finished;
-    int replay = RingCandidates;
-    int pick = -1;
-    int first = 0;
-    int last = 0;
+    int sizes[$];
+    int sums[$] = '{0};                 // bytes of frames 0..n-1
+    int run_first[$];                   // runs whose bytes are a multiple of 64
+    int run_last[$];
+    int first = -1;
+    int last = -1;
+    int wrap = -1;
     int ring = 0;
-    int position;
-    int wraps = 0;
     int result;
+    int wraps = 0;
     int unsigned value;
-    gv_stream_cfg cfg;
+    gv_stream_cfg cfg = clip_cfg(0, 26, 32, 32);
     gv_stream_cfg resized;
-    gv_stream_state s;
+    gv_stream_state s = board.state(0);
 
-    finished = 0;
+    // first pass
     start_services();
-    for (int c = 0; c < RingCandidates; c++) start_stream(c, clip_cfg(c, 20 + 6 * c, 32, 32));
-    for (int c = 0; c < RingCandidates; c++)
-        fork
-            automatic int stream = c;
-            begin
-                gv_stream_state cs = board.state(stream);
-                longint bytes_before;
-                for (int f = 0; f < RingFrames; f++) begin
-                    bytes_before = cs.bytes_since_reset;
-                    push_frame(stream, f, f == 0);
-                    host.wait_idle(stream);
-                    sizes[stream][f] = int'(cs.bytes_since_reset - bytes_before);
-                end
-                finished++;
+    start_stream(0, cfg);
+    while (wrap < 0 && sizes.size() < RingPlanMax) begin
+        longint bytes_before = s.bytes_since_reset;
+        int frames;
+        push_frame(0, sizes.size(), sizes.size() == 0);
+        host.wait_idle(0);
+        sizes.push_back(int'(s.bytes_since_reset - bytes_before));
+        sums.push_back(sums[sums.size() - 1] + sizes[sizes.size() - 1]);
+        frames = sizes.size();
+        for (int j = 1; j + 2 <= frames; j++)
+            if ((sums[frames] - sums[j]) % 64 == 0) begin
+                run_first.push_back(j);
+                run_last.push_back(frames);
             end
-        join_none
-    repeat (10) @(posedge clk);
-    while (finished < RingCandidates) @(posedge clk);
-
-    // window J..K-1 whose bytes are a multiple of 64, with room for any two
-    // neighbouring frames and enough frames after it to wrap
-    for (int c = 0; c < RingCandidates && pick < 0; c++)
-        for (int j = 0; j < RingFrames && pick < 0; j++)
-            for (int k = j + 2; k < RingFrames && pick < 0; k++) begin
-                int total = 0;
-                int after = 0;
-                bit roomy = 1;
-                for (int i = j; i < k; i++) total += sizes[c][i];
-                for (int i = k; i < RingFrames; i++) after += sizes[c][i];
-                for (int i = j + 1; i < RingFrames; i++)
-                    if (sizes[c][i - 1] + sizes[c][i] + 64 > total) roomy = 0;
-                if (total % 64 == 0 && roomy && after > total) begin
-                    pick = c;
-                    first = j;
-                    last = k;
-                    ring = total;
-                end
+        foreach (run_first[r]) begin
+            int total = sums[run_last[r]] - sums[run_first[r]];
+            if (wrap < 0) wrap = ring_wrap_frame(sizes, run_last[r], total);
+            if (wrap >= 0 && ring == 0) begin
+                first = run_first[r];
+                last = run_last[r];
+                ring = total;
             end
-    if (pick < 0) begin
-        check(0, "no run of frames in the first pass sums to a multiple of 64 bytes");
+        end
+    end
+    if (wrap < 0) begin
+        check(0, $sformatf("no run of P frames in %0d frames ends at a ring end with a wrap after it",
+                           sizes.size()));
         return;
     end
-    $display("e2e_ring_end: QP %0d, frames %0d to %0d in a ring of %0d bytes", 20 + 6 * pick, first,
-             last - 1, ring);
+    $display("e2e_ring_end: frames %0d to %0d in a ring of %0d bytes, frame %0d wraps, %0d frames planned",
+             first, last - 1, ring, wrap, sizes.size());
 
     // replay
-    cfg = clip_cfg(replay, 20 + 6 * pick, 32, 32);
-    if (first == 0) cfg.ring_size = ring;
-    start_stream(replay, cfg);
-    s = board.state(replay);
-    for (int f = 0; f < RingFrames; f++) begin
+    cfg = clip_cfg(1, 26, 32, 32);
+    start_stream(1, cfg);
+    s = board.state(1);
+    for (int f = 0; f <= wrap; f++) begin
         longint bytes_before = s.bytes_since_reset;
+        int position = s.ring_wr;
 
         // the ring change keeps the reference, so the frame after it is a P frame
-        if (f == first && f > 0) begin
-            host.enable(replay, 0);
+        if (f == first) begin
+            host.enable(1, 0);
             while (s.ring_rd != s.ring_wr) @(posedge clk);
             resized = cfg.copy();
             resized.ring_base = 0;
             resized.ring_size = ring;
-            host.commit(replay, resized, result, 0);
-            host.enable(replay);
+            host.commit(1, resized, result, 0);
+            host.enable(1);
+            position = 0;
         end
-        push_frame(replay, f, f == 0);
-        host.wait_idle(replay);
-        check(s.bytes_since_reset - bytes_before == sizes[pick][f],
+        push_frame(1, f, f == 0);
+        host.wait_idle(1);
+        check(s.bytes_since_reset - bytes_before == sizes[f],
               $sformatf("replayed frame %0d has %0d bytes, %0d in the first pass", f,
-                        s.bytes_since_reset - bytes_before, sizes[pick][f]));
-
-        if (f == first) position = 0;
-        if (f >= first) begin
-            if (position + sizes[pick][f] > ring) wraps++;
-            position = (position + sizes[pick][f]) % ring;
-        end
+                        s.bytes_since_reset - bytes_before, sizes[f]));
+        if (f >= first && position + int'(s.bytes_since_reset - bytes_before) > ring) wraps++;
         if (f == last - 1) begin
-            host.sread(replay, "GV_S_RING_WR_PTR", value);
+            host.sread(1, "GV_S_RING_WR_PTR", value);
             check(value == 0 && s.ring_wr == 0,
                   $sformatf("frame %0d should end at the ring end: RING_WR_PTR %0d, scoreboard %0d", f,
                             value, s.ring_wr));
         end
+        if (f >= first) while (s.ring_rd != s.ring_wr) @(posedge clk);
     end
     check(wraps > 0, "no replayed frame wrapped to the start of the ring");
     finish_streams();

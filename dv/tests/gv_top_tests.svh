@@ -166,13 +166,56 @@ task automatic test_e2e_reset();
     finish_streams();
 endtask
 
+// A RING POINTER WRITE THAT MEETS A BLOCK RESET
+// The host's drain takes the offset of a copied frame and then waits for the
+// register bus, which the test holds across a block reset. The drain must give
+// the write up, since after the reset the ring size is 0 and RING_RD_PTR
+// answers SLVERR.
+task automatic test_e2e_reset_drain();
+    gv_stream_cfg cfg = clip_cfg(0, 28, 32, 32);
+    longint copied;
+
+    host.drain_delay_min = 400;
+    host.drain_delay_max = 400;
+    start_services();
+    start_stream(0, cfg);
+    push_frame(0, 0, 1);
+    @(host.record_seen);
+    copied = cycle;
+
+    repeat (200) @(posedge clk);
+    host.service.get();
+    master.bus.get();
+    while (cycle < copied + 420) @(posedge clk);
+    host.epoch++;
+    rst_n <= 0;
+    repeat (8) @(posedge clk);
+    board.reset_all();
+    rst_n <= 1;
+    master.bus.put();
+    host.service.put();
+    repeat (20) @(posedge clk);
+    check(host.drains_dropped == 1,
+          $sformatf("%0d pointer writes given up at the reset, expected 1", host.drains_dropped));
+
+    host.drain_delay_min = 10;
+    host.drain_delay_max = 200;
+    host.enable_irq(32'hffff_ffff);
+    start_stream(0, cfg);
+    for (int f = 1; f < 4; f++) push_frame(0, f, f == 1);
+    finish_streams();
+endtask
+
 // A read error ends the frame as BUS_ERROR and cancels the queued job. A
 // write error on a reconstruction does the same. Each stop is followed by
-// an IDR that decodes.
+// an IDR that decodes. The job behind the read error may meet the stop, and
+// its push then answers SLVERR. A push after the stop always does.
 task automatic test_e2e_bus_error();
     gv_stream_cfg cfg = clip_cfg(0, 28, 64, 48);
     int unsigned value;
     gv_job job;
+    gv_job behind;
+    longint error_cycle = -1;
 
     start_services();
     start_stream(0, cfg);
@@ -180,8 +223,17 @@ task automatic test_e2e_bus_error();
     host.wait_idle(0);
 
     host.error_next_source = RESP_SLVERR;
+    fork
+        while (error_cycle < 0) begin
+            @(posedge clk);
+            if (axi.rvalid === 1'b1 && axi.rready === 1'b1 && axi.rresp[1] === 1'b1) error_cycle = cycle;
+        end
+    join_none
     push_frame(0, 1, -1, 2);
-    push_frame(0, 2, -1, 4);
+    host.push(0, 2, behind, RESP_OKAY, -1, -1, 1);
+    behind.expect_status = 4;
+    check(!behind.refused || error_cycle >= 0,
+          "the push behind the read error was refused before any error response");
     host.wait_idle(0);
     host.sread(0, "GV_S_STATUS", value);
     check(gv_regs_state(value) == 0 && gv_regs_stop_cause(value) == 2,
@@ -189,6 +241,12 @@ task automatic test_e2e_bus_error();
     host.sread(0, "GV_S_REF", value);
     check((value & reg_const("GV_REF_VALID")) == 0, "reference kept after a bus error stop");
     check(host.error_events.exists(0), "no error interrupt for the bus error");
+    $display("e2e_bus_error: the job behind the read error was %s",
+             behind.refused ? "refused by the stop" : "queued and cancelled");
+
+    host.push(0, 2, job, RESP_SLVERR);
+    host.sread(0, "GV_S_STATUS", value);
+    check(gv_regs_jobs_held(value) == 0, $sformatf("STATUS %h after a push to the stopped stream", value));
 
     host.enable(0);
     push_frame(0, 3, 1);
@@ -201,8 +259,26 @@ task automatic test_e2e_bus_error();
     host.sread(0, "GV_S_STATUS", value);
     check(gv_regs_stop_cause(value) == 2, $sformatf("STATUS %h after a write error", value));
 
+    // a push right after the error response, which may meet the stop
     host.enable(0);
-    push_frame(0, 6, 1);
+    host.error_next_source = RESP_SLVERR;
+    error_cycle = -1;
+    fork
+        while (error_cycle < 0) begin
+            @(posedge clk);
+            if (axi.rvalid === 1'b1 && axi.rready === 1'b1 && axi.rresp[1] === 1'b1) error_cycle = cycle;
+        end
+    join_none
+    push_frame(0, 6, 1, 2);
+    while (error_cycle < 0) @(posedge clk);
+    host.push(0, 7, behind, RESP_OKAY, -1, -1, 1);
+    behind.expect_status = 4;
+    host.wait_idle(0);
+    $display("e2e_bus_error: the job pushed after the error response was %s",
+             behind.refused ? "refused by the stop" : "queued and cancelled");
+
+    host.enable(0);
+    push_frame(0, 8, 1);
     finish_streams();
 endtask
 
@@ -278,32 +354,34 @@ task automatic test_e2e_slices();
     finish_streams();
 endtask
 
-// Random commits of fields that need no IDR (early-skip threshold and
-// deblocking offsets) between pushes, while earlier frames are in flight.
-// Each frame is compared with the model under the configuration its job
-// was pushed with.
+// Random retargets (rate, slice limit, deblocking offsets and early skip) committed between pushes,
+// while earlier frames are in flight. The deblocking mode stays that of the first configuration.
+// Each frame is compared with the model under the configuration its job was pushed with.
 task automatic test_e2e_reconfig();
     gv_stream_cfg cfg = clip_cfg(0, 30, 64, 48);
-    int thresholds[4] = '{0, 100, 400, 1000};
+    gv_cfg_draw draw = new();
+    bit drawn;
     int result;
     int unsigned value;
 
+    draw.reseed(32'(gv_rng::next()));
     start_services();
     start_stream(0, cfg);
     for (int f = 0; f < 8; f++) begin
         push_frame(0, f, f == 0);
-        if (gv_rng::percent(60)) begin
+        draw.hold(cfg, DRAW_RETARGET);
+        drawn = draw.randomize() with { dbf_idc == held.dbf_idc; };
+        check(drawn, "no retarget satisfies the constraints");
+        if (draw.new_rate || draw.new_slice || draw.new_dbf || draw.new_skip) begin
             do begin
                 repeat (20) @(posedge clk);
                 host.sread(0, "GV_S_CFG_STATUS", value);
             end while ((value & reg_const("GV_CFG_COMMIT_PENDING")) != 0);
-            cfg = cfg.copy();
-            cfg.skip_threshold = thresholds[gv_rng::range(0, 3)];
-            cfg.dbf_alpha = gv_rng::range(-6, 6);
-            cfg.dbf_beta = gv_rng::range(-6, 6);
+            cfg = draw.take();
             host.commit(0, cfg, result, 0);
-            $display("e2e_reconfig: commit after frame %0d, skip threshold %0d, alpha %0d, beta %0d",
-                     f, cfg.skip_threshold, cfg.dbf_alpha, cfg.dbf_beta);
+            $display("e2e_reconfig: commit after frame %0d, QP %0d, slice %0d/%0d, skip threshold %0d, alpha %0d, beta %0d",
+                     f, cfg.qp, cfg.slice_max_bytes, cfg.ep_reserve, cfg.skip_threshold,
+                     cfg.dbf_alpha, cfg.dbf_beta);
         end
     end
     finish_streams();
@@ -771,6 +849,7 @@ task automatic run_test(string name);
         "e2e_crop":       test_e2e_crop();
         "e2e_narrow":     test_e2e_narrow();
         "e2e_reset":      test_e2e_reset();
+        "e2e_reset_drain": test_e2e_reset_drain();
         "e2e_axi_harsh":  test_e2e_axi_harsh();
         "e2e_bus_error":  test_e2e_bus_error();
         "e2e_resize":     test_e2e_resize();
