@@ -17,8 +17,17 @@ inter path on) is used unless the test names another in
 ``dv/tests/top_tests.json``: ``"build": "intra"`` compiles
 ``rtl/gv_venc_intra.f`` with ``GV_TB_INTRA`` (INTER_ENABLE 0) and
 ``"build": "single"`` compiles ``rtl/gv_venc.f`` with ``GV_TB_SINGLE``
-(NUM_STREAMS 1). Every random choice comes from one generator seeded by
-``+seed=N``, so a run repeats exactly.
+(NUM_STREAMS 1).
+
+Random choices come from two sources, both seeded by ``+seed=N``. Bus
+latencies, backpressure, register bus skew and ring drain delays are drawn
+cycle by cycle from one generator (``gv_rng.svh``). Stream configurations,
+jobs and the actions of the random schedule are classes with rand fields and
+constraint blocks, drawn with randomize(), and each object is seeded with
+srandom() from that generator when it is made. A run therefore repeats
+exactly in one simulator. The two simulators solve the constraints in
+their own ways, so one seed draws different configurations and schedules in
+each.
 
 .. list-table::
    :header-rows: 1
@@ -199,7 +208,10 @@ one request for a random stream:
 * an abort or a stream reset in the middle of a frame, with jobs queued,
   each drain measured against 4,000 cycles, then STATUS, REF and CMD, and
   after a reset the counters, both ring pointers and CFG_STATUS (a pending
-  commit is dropped),
+  commit is dropped). A stop can find the stream's last frame already
+  complete, since the stream is picked before the stop waits for the
+  middle of a frame. Such a stop writes no record, so REF going to 0 alone
+  releases the reference,
 * a rejected commit (sizes, QP limits, deblocking offsets or slice limit),
   one job under it that must complete CONFIG_ERROR, then the good
   configuration again,
@@ -208,6 +220,85 @@ one request for a random stream:
 
 Every request on a stream holds that stream's lock, so pushes and ring
 pointer writes never interleave with it, while the other streams go on.
+
+The draws are constrained classes. A test can add constraints of its own
+with ``randomize() with {...}``, as e2e_reconfig does.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Rand fields
+     - Constraints
+   * - ``gv_stream_cfg``
+     - every configuration field but the ring
+     - ``c_legal``: the register field ranges and every commit check of
+       the interface note (size, level, QP limits, CBR, deblocking,
+       chroma QP offset, slice limit against its reserve), so a drawn
+       configuration commits with RESULT 0
+   * - ``gv_cfg_draw`` (extends ``gv_stream_cfg``)
+     - whether the stream is QCIF, and which field groups a retarget
+       redraws
+     - start: QCIF with a chance of 15% when the clip holds it, otherwise
+       widths of 16 and 32 at four times the weight of 48 to 96 and eight
+       heights from 16 to 72, six of them not a multiple of 16, CBR with a
+       chance of 30% (TARGET 2,000 to 20,000, BUCKET eight frames, FULLNESS
+       half of it, initial QP 20 to 36 inside QP_MIN 16 and QP_MAX 44,
+       I_QP_OFFSET -3 to 0), otherwise constant QP 18 to 40, level 30.
+       Retarget: rate (QP or TARGET), slice limit with reserve (none, or
+       120 to 400 bytes with 4 to 16 kept back), deblocking and early-skip
+       threshold, each redrawn with a chance of 40% and otherwise held.
+       Resize: width 16 to 96, a height that is not a multiple of 16, a new
+       chroma QP offset (-4 to 4) with a chance of 30%
+   * - ``gv_reconf_action``
+     - kind, wait, stream, mid-frame timing, field of a rejected commit
+     - kind by weight (table below), 300 to 6,000 cycles apart, half of
+       the commits in the middle of a frame
+   * - ``gv_stream_plan``, ``gv_sched_plan``
+     - jobs, drain rate and push gap of a stream; streams at the start and
+       the block reset allowance of a run
+     - 4 to 9 jobs (16 to 24 on the single-stream build), drain delays
+       from 5..100 up to 3,000 more cycles, push gaps up to 4,000 cycles,
+       two to eight streams at the start, one block reset in 30% of runs
+   * - ``gv_job``
+     - cycles before the stream's next push
+     - up to the stream's push gap
+
+.. list-table:: Action weights
+   :header-rows: 1
+
+   * - Action
+     - Weight
+   * - add a stream (a retarget once every stream runs)
+     - 20
+   * - retarget
+     - 25
+   * - resize
+     - 10
+   * - FORCE_IDR
+     - 12
+   * - abort
+     - 10
+   * - CMD.RESET
+     - 10
+   * - rejected commit
+     - 8
+   * - block reset (ignored beyond the run's allowance)
+     - 5
+
+Pixels stay out of randomize(). A job's source comes from its clip when it
+is pushed, after the draw.
+
+We compared the cover points of reconf_random_1 (seed 1, Verilator, with
+``--coverage-by-outdir`` as ``make coverage`` runs it) before and after the
+draws moved into classes. Of the 235 points of that build, 127 were hit
+before and 131 after. The run gained two-macroblock widths and their
+frame types, I frames of one macroblock cancelled, ``c_skip_run_closes``
+and ``c_i16_ac_nc_4`` and ``_8``. It lost ``c_abort_odma`` (two hits
+before) and the ABORTED, CANCELLED or DONE bin of seven stream numbers,
+while it reached eight others. The merged figures of ``make coverage``
+were not measured again.
+
 Besides the scoreboard, the model comparison and the stream and header
 checks, the schedule checks at the ports:
 
@@ -295,6 +386,16 @@ call. Verilator 5.052 also shared the arguments of a task whose body forks
 threads, so that every call wrote the stream page of the last one. Such
 tasks are called from one thread only.
 
+Verilator 5.052 solves each randomize() call through an external solver, at
+about 4 to 15 calls a second on a shared machine, so the testbench draws no
+per-cycle choice that way. It picks the value of a ``dist`` field before
+it solves the rest, and a constraint that excludes the picked value then
+fails the call. The classes therefore never constrain a ``dist`` field
+elsewhere, and an inline constraint must not touch one. A signed range in
+``inside`` under an implication (``b -> x inside {[-4:4]}``) failed the
+call or gave no negative value in small trials, so signed ranges are
+written as two comparisons.
+
 For ``make coverage`` the runner gets ``--model-build``: every top-level
 test is compiled with the reference model, and a test that does not ask
 for the comparison passes ``+no_model``, so one Verilator build serves the
@@ -376,13 +477,23 @@ Tests
      - block reset while a frame is in flight, a push in the first cycle
        after it (answered SLVERR, the stream being disabled), reset values,
        a second reset with an ID read in its first cycle, then a new IDR
+   * - e2e_reset_drain
+     - the host's drain takes the ring offset of a copied frame and waits
+       for the register bus, which the test holds across a block reset. The
+       drain must give its RING_RD_PTR write up (after the reset the ring
+       size is 0 and the write would answer SLVERR), and the stream then
+       starts again from an IDR
    * - e2e_axi_harsh
      - three QCIF frames under the harsh memory profile
    * - e2e_bus_error
      - SLVERR on the last source row gives BUS_ERROR, the queued job
        CANCELLED, STOP_CAUSE BUS_ERROR, an error interrupt and a released
-       reference. A DECERR on a reconstruction write does the same. Each
-       stop is followed by an IDR
+       reference. A DECERR on a reconstruction write does the same. A job
+       pushed behind the failing one, and again one pushed right after the
+       error response, may meet the stop, and its push may then answer
+       SLVERR, but only after an error response (at seed 1 the first is
+       queued and cancelled, the second refused). A push once the stop has
+       drained must answer SLVERR. Each stop is followed by an IDR
    * - e2e_resize
      - resize commit with three jobs queued at the old size. The memory
        model bounds every access by the buffers each job was given, and the
@@ -421,9 +532,11 @@ Tests
        measures every slice NAL unit, header byte included, against the
        limit and requires the count over it to equal OVERSIZE in the record
    * - e2e_reconfig
-     - commits of the early-skip threshold and the deblocking offsets at
-       random between pushes of 64x48 frames, each frame compared with the
-       reference model under the configuration of its own job
+     - retargets drawn by the schedule's configuration class (rate, slice
+       limit, deblocking offsets, early skip) with the deblocking mode held
+       by an inline constraint, committed between pushes of 64x48 frames,
+       each frame compared with the reference model under the
+       configuration of its own job
    * - tp_1080p
      - one 1920x1080 stream, an IDR and a P frame under the throughput
        profile. It fails if the P frame takes over 720 cycles per MB, timed
@@ -482,10 +595,13 @@ Tests
        CANCELLED, and two DONE frames compared with the model. STATUS, REF,
        CNT_OVERFLOW and CNT_ERROR are checked after each step or at the end
    * - e2e_ring_end
-     - a 32x32 sequence of twelve frames at QP 20, 26 and 32 on large
-       rings, then a replay on a fourth stream with a ring change after
-       frame J to a ring of exactly the bytes of frames J to K - 1 (a
-       multiple of 64 found in the first pass). Frame K - 1 must end at the
+     - a 32x32 sequence at QP 26 on a large ring, coded one frame at a time
+       until P frames J to K - 1 (two or more) sum to a multiple of 64 bytes
+       and the frames after them wrap in a ring of that size. Of the sums of
+       P frames 1 to 2n for n = 0 to 64 two agree modulo 64, so such a run
+       exists within 128 P frames whatever the coded sizes. A replay on a
+       second stream changes to a ring of exactly those bytes before frame
+       J and frees the ring before each frame. Frame K - 1 must end at the
        ring end with RING_WR_PTR 0, a later frame must wrap, the frame after
        the ring change must be a P frame, and every replayed frame must have
        the size it had in the first pass
@@ -1609,21 +1725,22 @@ built, and weaknesses found by probes, reviews or reasoning.
   byte-bound ones is not built as a test. By reasoning it costs no more per
   bit than the worse of the two, about 0.19 cycles per bit or 610 cycles at
   3,200 bits.
-* The host's ring drain checks the reset count before it takes a ring
-  offset, not after its register write waits for the bus. A drain that
-  takes an offset just before a block reset writes RING_RD_PTR after it,
-  which answers SLVERR (ring size 0) and fails the test as a host fault.
-  e2e_reset leaves that window open for a few cycles. e2e_reset_busy holds
-  the bus for up to thousands of cycles before its reset, so its streams
-  are never drained.
-* A push behind a frame that a bus error will stop can meet the stop and
-  answer SLVERR, which the host takes as a fault. e2e_bus_error pushes its
-  CANCELLED job that way and passes on its timing. e2e_status16 and
-  e2e_intra_status take their CANCELLED records from the abort, where the
-  jobs are pushed before the abort write.
-* e2e_ring_end looks for a run of frames whose bytes sum to a multiple of
-  64 in its first pass, and fails if it finds none. A change in the coded
-  sizes can therefore fail it without a fault in the design.
+* e2e_ring_end also needs a frame after the run that wraps in the ring of
+  the run's size. The run always exists within 128 P frames, but the wrap
+  does not when every later frame lands exactly on the ring end or is too
+  large for the ring. The test then fails after 136 frames with its own
+  message. The 32x32 sequence at QP 26 finds both within nine frames at
+  seed 1.
+* One seed draws different configurations and schedules in the two
+  simulators, since each solves the constraints its own way. A failure
+  seen in one is repeated with the same seed in that simulator only.
+* reconf_random_1 no longer reaches ``c_abort_odma`` (a kill while the
+  output DMA holds the frame) since its draws moved into classes. Whether
+  another test of the suite still reaches it was not measured.
+* Since the draws moved into classes, the schedule has run in Verilator at
+  seeds 1 and 3 on the default build only. The intra-only and
+  single-stream schedules (reconf_intra, reconf_intra_2, reconf_single)
+  ran in the simulator alone.
 * ``cg_access`` crosses the direction with the response only, so SLVERR
   is not counted per register page.
 * tp_1080p measures one clip at one QP with early skip off, and times each
