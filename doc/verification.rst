@@ -1737,10 +1737,10 @@ built, and weaknesses found by probes, reviews or reasoning.
 * reconf_random_1 no longer reaches ``c_abort_odma`` (a kill while the
   output DMA holds the frame) since its draws moved into classes. Whether
   another test of the suite still reaches it was not measured.
-* Since the draws moved into classes, the schedule has run in Verilator at
-  seeds 1 and 3 on the default build only. The intra-only and
-  single-stream schedules (reconf_intra, reconf_intra_2, reconf_single)
-  ran in the simulator alone.
+* Since the draws moved into classes, the schedule has run in Verilator
+  as reconf_random_1, reconf_random_3 and reconf_single, each passing
+  with every frame equal to the model. reconf_random_2 and the intra-only
+  schedules (reconf_intra, reconf_intra_2) ran in the simulator alone.
 * ``cg_access`` crosses the direction with the response only, so SLVERR
   is not counted per register page.
 * tp_1080p measures one clip at one QP with early skip off, and times each
