@@ -16,8 +16,14 @@ one named test, selected by ``+test=NAME``. A test runs on the default build
 (16 streams, inter path on) unless ``dv/tests/top_tests.json`` names another:
 ``"build": "intra"`` compiles ``rtl/gv_venc_intra.f`` with ``GV_TB_INTRA``
 and ``"build": "single"`` compiles ``rtl/gv_venc.f`` with ``GV_TB_SINGLE``.
-Every random choice comes from one generator seeded by ``+seed=N``, so a run
-repeats exactly.
+Random choices come from two sources, both seeded by ``+seed=N``. Bus
+latencies, backpressure, register bus skew and ring drain delays are drawn
+cycle by cycle from one generator (``gv_rng.svh``). Stream configurations,
+jobs and the actions of the random schedule are classes with rand fields and
+constraint blocks, drawn with randomize(), and each object is seeded with
+srandom() from that generator when it is made. A run therefore repeats
+exactly in one simulator. The two simulators solve the constraints in their
+own ways, so one seed draws different configurations and schedules in each.
 
 .. list-table::
    :header-rows: 1
@@ -176,7 +182,9 @@ draws one request for a random stream:
   job must be an IDR,
 * FORCE_IDR in the middle of a frame,
 * an abort or a stream reset in the middle of a frame with jobs queued,
-  each drain measured against 4,000 cycles,
+  each drain measured against 4,000 cycles. A stop can find the stream's
+  last frame already complete, and then writes no record, so REF going to 0
+  alone releases the reference,
 * a rejected commit with one job under it that must complete
   CONFIG_ERROR,
 * one block reset in 30% of runs (every run in reconf_reset), after which
@@ -188,6 +196,57 @@ every source read and reconstruction write lies in its own job's buffer and
 geometry, that the frames of one stream never overlap, that a reconstruction
 is never read as a reference before its last write, and that one of the two
 frames that start after a FORCE_IDR is an IDR.
+
+The draws are constrained classes, and a test can add constraints of its own
+with ``randomize() with {...}``, as e2e_reconfig does. Pixels stay out of
+randomize(): a job's source comes from its clip when it is pushed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Rand fields
+     - Constraints
+   * - ``gv_stream_cfg``
+     - every configuration field but the ring
+     - ``c_legal``: the register field ranges and every commit check of the
+       interface note, so a drawn configuration commits with RESULT 0
+   * - ``gv_cfg_draw`` (extends ``gv_stream_cfg``)
+     - QCIF or not, and which field groups a retarget redraws
+     - start: QCIF with a chance of 15%, otherwise widths of 16 and 32 at
+       four times the weight of 48 to 96 and eight heights from 16 to 72,
+       six of them not a multiple of 16, CBR with a chance of 30% (TARGET
+       2,000 to 20,000, BUCKET eight frames, FULLNESS half of it, QP 20 to
+       36 inside QP_MIN 16 and QP_MAX 44, I_QP_OFFSET -3 to 0), otherwise
+       constant QP 18 to 40. Retarget: rate, slice limit with reserve (none,
+       or 120 to 400 bytes with 4 to 16 kept back), deblocking and early
+       skip, each redrawn with a chance of 40%. Resize: width 16 to 96, a
+       height that is not a multiple of 16, a new chroma QP offset (-4 to
+       4) with a chance of 30%
+   * - ``gv_reconf_action``
+     - kind, wait, stream, mid-frame timing, field of a rejected commit
+     - kind by ``dist``: add 20 (a retarget once every stream runs),
+       retarget 25, resize 10, FORCE_IDR 12, abort 10, CMD.RESET 10,
+       rejected commit 8, block reset 5 (ignored beyond the run's
+       allowance), 300 to 6,000 cycles apart, half of the commits in the
+       middle of a frame
+   * - ``gv_stream_plan``, ``gv_sched_plan``
+     - jobs, drain rate and push gap of a stream, streams at the start and
+       the block reset allowance of a run
+     - 4 to 9 jobs (16 to 24 on the single-stream build), drain delays from
+       5..100 up to 3,000 more cycles, push gaps up to 4,000 cycles, two to
+       eight streams at the start, one block reset in 30% of runs
+   * - ``gv_job``
+     - cycles before the stream's next push
+     - up to the stream's push gap
+
+Verilator 5.052 solves each randomize() call at about 4 to 15 calls a second
+on a loaded machine, so no per-cycle choice is drawn that way. It picks the
+value of a ``dist`` field before it solves the rest, and a constraint that
+excludes that value fails the call, so the classes never constrain a
+``dist`` field elsewhere. A signed ``inside`` range under an implication
+failed or gave no negative value in small trials, so signed ranges are
+written as two comparisons.
 
 Running
 -------
@@ -349,12 +408,20 @@ Tests
      - block reset with reads and writes of two streams outstanding in the
        memory model, reset values, then an IDR and a P frame on each,
        compared with the model
+   * - e2e_reset_drain
+     - the host's drain takes the ring offset of a copied frame and waits
+       for the register bus, which the test holds across a block reset. The
+       drain must give its RING_RD_PTR write up, and the stream then starts
+       again from an IDR
    * - e2e_axi_harsh
      - three QCIF frames under the harsh memory profile
    * - e2e_bus_error
      - SLVERR on the last source row and DECERR on a reconstruction write,
        each giving BUS_ERROR, the queued job CANCELLED, an error interrupt,
-       a released reference and an IDR after re-enabling
+       a released reference and an IDR after re-enabling. A push right
+       after the error response may meet the stop and answer SLVERR, but
+       only after an error response, and a push once the stop has drained
+       must answer SLVERR
    * - e2e_resize
      - resize commit with three jobs queued at the old size
    * - e2e_badcfg
@@ -385,9 +452,9 @@ Tests
        every slice NAL measured against the limit and the count over it
        equal to OVERSIZE
    * - e2e_reconfig
-     - commits of the early-skip threshold and the deblocking offsets
-       between pushes, each frame compared with the model under its own
-       job's configuration
+     - retargets drawn by the configuration class with the deblocking mode
+       held by an inline constraint, committed between pushes, each frame
+       compared with the model under its own job's configuration
    * - e2e_force_idr
      - FORCE_IDR while a P frame is in flight, the next job an IDR
    * - e2e_idr_resize_midframe
@@ -415,9 +482,11 @@ Tests
        CONFIG_ERROR, an abort with a CANCELLED job and two DONE frames, with
        STATUS, REF and the counters checked
    * - e2e_ring_end
-     - a replayed sequence with a ring change to a ring of exactly the bytes
-       of a run of frames, so that a frame ends at the ring end and a later
-       one wraps
+     - a 32x32 sequence coded one frame at a time until P frames J to K - 1
+       sum to a multiple of 64 bytes, which happens within 128 P frames
+       whatever the coded sizes, then a replay on a second stream with a
+       ring of exactly those bytes, so that frame K - 1 ends at the ring end
+       and a later one wraps
    * - e2e_intra_status
      - the intra-only build: I frames that end DONE, OVERFLOW, BUS_ERROR and
        ABORTED with both type bits 0, and a CANCELLED job
@@ -1132,14 +1201,16 @@ No top-level test is in the known-issues suite.
 * The proofs of descriptor slots, ring room and frame progress are bounded
   and run on abstractions. abc pdr did not converge on them in two to five
   minutes, and no strengthening invariants were written.
-* The host's ring drain can take a ring offset just before a block reset and
-  write RING_RD_PTR after it, which answers SLVERR and fails the test as a
-  host fault. e2e_reset leaves that window open for a few cycles.
-* A push behind a frame that a bus error stops can meet the stop and answer
-  SLVERR, which the host takes as a fault. e2e_bus_error passes on its
-  timing.
-* e2e_ring_end fails if no run of frames sums to a multiple of 64 bytes, so
-  a change in the coded sizes can fail it without a design fault.
+* e2e_ring_end also needs a later frame that wraps in the ring of the run's
+  size. The run always exists, but the wrap does not if every later frame
+  lands exactly on the ring end or is too large. The test then fails after
+  136 frames with its own message.
+* One seed draws different configurations and schedules in the two
+  simulators, so a failure repeats only in the simulator that showed it.
+* reconf_random_1 no longer reaches ``c_abort_odma`` since its draws moved
+  into classes (127 cover points hit before, 131 after, at seed 1).
+* Since the draws moved into classes, reconf_random_2 and the intra-only
+  schedules have run in the simulator only.
 * In the control unit testbench ``frame_busy`` is set by blocking writes at
   the clock edge, so the two simulators can sample a slot as busy in
   different cycles. The test passes in both.
