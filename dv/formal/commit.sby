@@ -14,9 +14,9 @@ aigsmt none
 abc bmc3
 
 [script]
-stream: read_slang -D CHECK_COMMIT -D FV_NO_REUSE -I . gv_defs.vh gv_ctrl_cfg.v gv_ctrl_stream.v gv_ctrl_stream_fv.sv --top gv_ctrl_stream_fv
-stream_reach: read_slang -D CHECK_COMMIT -D FV_NO_REUSE -D FV_REACH -I . gv_defs.vh gv_ctrl_cfg.v gv_ctrl_stream.v gv_ctrl_stream_fv.sv --top gv_ctrl_stream_fv
-known: read_slang -D CHECK_COMMIT -D FV_NARROW -I . gv_defs.vh gv_ctrl_cfg.v gv_ctrl_stream.v gv_ctrl_stream_fv.sv --top gv_ctrl_stream_fv
+stream: read_slang -D CHECK_COMMIT -D FV_NO_REUSE -I . gv_defs.vh gv_ram_1r1w.v gv_ctrl_cfg.v gv_ctrl_stream.v gv_ctrl_stream_fv.sv --top gv_ctrl_stream_fv
+stream_reach: read_slang -D CHECK_COMMIT -D FV_NO_REUSE -D FV_REACH -I . gv_defs.vh gv_ram_1r1w.v gv_ctrl_cfg.v gv_ctrl_stream.v gv_ctrl_stream_fv.sv --top gv_ctrl_stream_fv
+known: read_slang -D CHECK_COMMIT -D FV_NARROW -I . gv_defs.vh gv_ram_1r1w.v gv_ctrl_cfg.v gv_ctrl_stream.v gv_ctrl_stream_fv.sv --top gv_ctrl_stream_fv
 prep
 flatten
 memory_map -formal
@@ -26,6 +26,7 @@ setundef -anyseq
 
 [files]
 ../../rtl/include/gv_defs.vh
+../../rtl/common/gv_ram_1r1w.v
 ../../rtl/ctrl/gv_ctrl_cfg.v
 ../../rtl/ctrl/gv_ctrl_stream.v
 gv_ctrl_stream_fv.sv

@@ -22,10 +22,10 @@ slots_reach: abc bmc3
 progress_reach: abc bmc3
 
 [script]
-slots: read_slang -D CHECK_SLOTS -I . gv_defs.vh gv_ctrl.v gv_ctrl_axil.v gv_ctrl_regs.v gv_ctrl_seq.v gv_ctrl_slots.v gv_ctrl_stream_abs.sv gv_ctrl_engine_fv.sv --top gv_ctrl_engine_fv
-slots_reach: read_slang -D CHECK_SLOTS -D FV_REACH -I . gv_defs.vh gv_ctrl.v gv_ctrl_axil.v gv_ctrl_regs.v gv_ctrl_seq.v gv_ctrl_slots.v gv_ctrl_stream_abs.sv gv_ctrl_engine_fv.sv --top gv_ctrl_engine_fv
-progress: read_slang -D CHECK_PROGRESS -G FLIGHT_BOUND=36 -I . gv_defs.vh gv_ctrl.v gv_ctrl_axil.v gv_ctrl_regs.v gv_ctrl_seq.v gv_ctrl_slots.v gv_ctrl_stream_abs.sv gv_ctrl_engine_fv.sv --top gv_ctrl_engine_fv
-progress_reach: read_slang -D CHECK_PROGRESS -G FLIGHT_BOUND=35 -I . gv_defs.vh gv_ctrl.v gv_ctrl_axil.v gv_ctrl_regs.v gv_ctrl_seq.v gv_ctrl_slots.v gv_ctrl_stream_abs.sv gv_ctrl_engine_fv.sv --top gv_ctrl_engine_fv
+slots: read_slang -D CHECK_SLOTS -I . gv_defs.vh gv_ram_1r1w.v gv_ctrl.v gv_ctrl_axil.v gv_ctrl_regs.v gv_ctrl_seq.v gv_ctrl_slots.v gv_ctrl_stream_abs.sv gv_ctrl_engine_fv.sv --top gv_ctrl_engine_fv
+slots_reach: read_slang -D CHECK_SLOTS -D FV_REACH -I . gv_defs.vh gv_ram_1r1w.v gv_ctrl.v gv_ctrl_axil.v gv_ctrl_regs.v gv_ctrl_seq.v gv_ctrl_slots.v gv_ctrl_stream_abs.sv gv_ctrl_engine_fv.sv --top gv_ctrl_engine_fv
+progress: read_slang -D CHECK_PROGRESS -G FLIGHT_BOUND=35 -I . gv_defs.vh gv_ram_1r1w.v gv_ctrl.v gv_ctrl_axil.v gv_ctrl_regs.v gv_ctrl_seq.v gv_ctrl_slots.v gv_ctrl_stream_abs.sv gv_ctrl_engine_fv.sv --top gv_ctrl_engine_fv
+progress_reach: read_slang -D CHECK_PROGRESS -G FLIGHT_BOUND=34 -I . gv_defs.vh gv_ram_1r1w.v gv_ctrl.v gv_ctrl_axil.v gv_ctrl_regs.v gv_ctrl_seq.v gv_ctrl_slots.v gv_ctrl_stream_abs.sv gv_ctrl_engine_fv.sv --top gv_ctrl_engine_fv
 prep
 flatten
 memory_map -formal
@@ -35,6 +35,7 @@ setundef -undriven -anyseq
 
 [files]
 ../../rtl/include/gv_defs.vh
+../../rtl/common/gv_ram_1r1w.v
 ../../rtl/ctrl/gv_ctrl.v
 ../../rtl/ctrl/gv_ctrl_axil.v
 ../../rtl/ctrl/gv_ctrl_regs.v

@@ -3,7 +3,10 @@
 
 module gv_ctrl_stream #(
     parameter STREAM_ID    = 0,
-    parameter INTER_ENABLE = 1
+    parameter INTER_ENABLE = 1,
+    parameter JOB_W        = 202,
+    parameter REC_W        = 102,
+    parameter ACT_W        = 318
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -43,6 +46,25 @@ module gv_ctrl_stream #(
     output wire                       evt_cpl,
     output wire                       evt_err,
     output wire                       rc_clr,
+
+    // CONTEXT TABLE
+    output wire [1:0]                 push_idx,
+    output wire [1:0]                 disp_idx,
+    output wire [1:0]                 cpl_idx,
+    output wire [1:0]                 pop_idx,
+    output wire                       rec_held,
+    output wire                       rec_stored,
+    output wire                       act_valid,
+    output wire                       job_wr_en,
+    output wire [JOB_W-1:0]           job_wr_data,
+    input  wire [JOB_W-1:0]           job_rd_data,
+    output wire                       rec_wr_en,
+    output wire [1:0]                 rec_wr_idx,
+    output wire [REC_W-1:0]           rec_wr_data,
+    input  wire [REC_W-1:0]           rec_rd_data,
+    output wire                       act_wr_en,
+    output wire [ACT_W-1:0]           act_wr_data,
+    input  wire [ACT_W-1:0]           act_rd_data,
 
     // RING
     output wire [`GV_ADDR_W-1:0]      ring_base,
@@ -122,9 +144,26 @@ module gv_ctrl_stream #(
     assign ring_rd_ptr = free_word;
     assign ring_clear  = 1'b0;
 
+    // The context table is neither written nor read: the head job's fields are free choices above
+    assign push_idx    = 2'd0;
+    assign disp_idx    = 2'd0;
+    assign cpl_idx     = 2'd0;
+    assign pop_idx     = 2'd0;
+    assign rec_held    = 1'b0;
+    assign rec_stored  = 1'b0;
+    assign act_valid   = 1'b0;
+    assign job_wr_en   = 1'b0;
+    assign job_wr_data = {JOB_W{1'b0}};
+    assign rec_wr_en   = 1'b0;
+    assign rec_wr_idx  = 2'd0;
+    assign rec_wr_data = {REC_W{1'b0}};
+    assign act_wr_en   = 1'b0;
+    assign act_wr_data = {ACT_W{1'b0}};
+
     /* verilator lint_off UNUSEDSIGNAL */
     wire unused_ok = &{1'b0, wr_en, wr_offset, wr_data, wr_strb, rd_offset, disp_reject, cpl_bytes, cpl_offset,
-                       cpl_avg_qp, cpl_oversize, progress, ring_wr_ptr};
+                       cpl_avg_qp, cpl_oversize, progress, ring_wr_ptr, job_rd_data, rec_rd_data,
+                       act_rd_data};
     /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -1,4 +1,4 @@
-// Commit and record proof harness around one gv_ctrl_stream driven as the engine drives it
+// Commit and record proof harness around one gv_ctrl_stream and its context words, driven as the engine drives them
 `include "gv_defs.vh"
 
 module gv_ctrl_stream_fv (
@@ -42,6 +42,9 @@ module gv_ctrl_stream_fv (
     localparam C_RBASE  = 218;
     localparam C_RSIZE  = 258;
     localparam CFG_W    = 290;
+    localparam JOB_W    = 202;
+    localparam REC_W    = 102;
+    localparam ACT_W    = CFG_W + `GV_MBX_W + `GV_MBY_W + `GV_MBN_W;
 
     // ENGINE SPACING
     // A COMMIT reads checks that trail the shadow by four cycles, and the
@@ -68,10 +71,30 @@ module gv_ctrl_stream_fv (
     wire [31:0]           ring_size;
     wire [31:0]           ring_rd_ptr;
     wire                  ring_clear;
+    wire [1:0]            push_idx;
+    wire [1:0]            disp_idx;
+    wire [1:0]            cpl_idx;
+    wire [1:0]            pop_idx;
+    wire                  rec_held;
+    wire                  rec_stored;
+    wire                  act_valid;
+    wire                  job_wr_en;
+    wire [JOB_W-1:0]      job_wr_data;
+    wire [JOB_W-1:0]      job_rd_data;
+    wire                  rec_wr_en;
+    wire [1:0]            rec_wr_idx;
+    wire [REC_W-1:0]      rec_wr_data;
+    wire [REC_W-1:0]      rec_rd_data;
+    wire                  act_wr_en;
+    wire [ACT_W-1:0]      act_wr_data;
+    wire [ACT_W-1:0]      act_rd_data;
 
     gv_ctrl_stream #(
         .STREAM_ID    (0),
-        .INTER_ENABLE (1)
+        .INTER_ENABLE (1),
+        .JOB_W        (JOB_W),
+        .REC_W        (REC_W),
+        .ACT_W        (ACT_W)
     ) u_dut (
         .clk          (clk),
         .rst_n        (rst_n),
@@ -103,12 +126,85 @@ module gv_ctrl_stream_fv (
         .evt_cpl      (evt_cpl),
         .evt_err      (evt_err),
         .rc_clr       (rc_clr),
+        .push_idx     (push_idx),
+        .disp_idx     (disp_idx),
+        .cpl_idx      (cpl_idx),
+        .pop_idx      (pop_idx),
+        .rec_held     (rec_held),
+        .rec_stored   (rec_stored),
+        .act_valid    (act_valid),
+        .job_wr_en    (job_wr_en),
+        .job_wr_data  (job_wr_data),
+        .job_rd_data  (job_rd_data),
+        .rec_wr_en    (rec_wr_en),
+        .rec_wr_idx   (rec_wr_idx),
+        .rec_wr_data  (rec_wr_data),
+        .rec_rd_data  (rec_rd_data),
+        .act_wr_en    (act_wr_en),
+        .act_wr_data  (act_wr_data),
+        .act_rd_data  (act_rd_data),
         .ring_base    (ring_base),
         .ring_size    (ring_size),
         .ring_rd_ptr  (ring_rd_ptr),
         .ring_wr_ptr  (32'd0),
         .ring_clear   (ring_clear)
     );
+
+    // CONTEXT WORDS
+    // The job word is read in every cycle at the position the next dispatch or completion takes, and
+    // the active word whenever it has been written. An event below is let through only after a cycle
+    // without one, so the words it sees are those of the current pointers. The engine leaves at least
+    // that gap, from its read state to the dispatch or completion.
+    gv_ram_1r1w #(
+        .WIDTH (JOB_W),
+        .DEPTH (4)
+    ) u_job_ram (
+        .clk     (clk),
+        .wr_en   (job_wr_en),
+        .wr_addr (push_idx),
+        .wr_data (job_wr_data),
+        .rd_en   (in_flight || (u_dut.queued != 3'd0)),
+        .rd_addr (in_flight ? cpl_idx : disp_idx),
+        .rd_data (job_rd_data)
+    );
+
+    gv_ram_1r1w #(
+        .WIDTH (REC_W),
+        .DEPTH (4)
+    ) u_rec_ram (
+        .clk     (clk),
+        .wr_en   (rec_wr_en),
+        .wr_addr (rec_wr_idx),
+        .wr_data (rec_wr_data),
+        .rd_en   (rec_stored),
+        .rd_addr (pop_idx),
+        .rd_data (rec_rd_data)
+    );
+
+    gv_ram_1r1w #(
+        .WIDTH (ACT_W),
+        .DEPTH (1)
+    ) u_act_ram (
+        .clk     (clk),
+        .wr_en   (act_wr_en),
+        .wr_addr (1'b0),
+        .wr_data (act_wr_data),
+        .rd_en   (act_valid),
+        .rd_addr (1'b0),
+        .rd_data (act_rd_data)
+    );
+
+    reg event_q;
+
+    always @(posedge clk) begin
+        event_q <= !rst_n || wr_en || disp_take || disp_reject || cpl_en || u_dut.finalize;
+    end
+
+    always @(*) begin
+        if (disp_take || disp_reject || cpl_en) begin
+            assume (!event_q);
+        end
+    end
 
     // CYCLE ZERO IS RESET
     reg first_reg = 1'b1;

@@ -21,10 +21,10 @@ progress: abc bmc3
 progress_reach: abc bmc3
 
 [script]
-records: read_slang -D CHECK_JOBS -I . gv_defs.vh gv_ctrl_cfg.v gv_ctrl_stream.v gv_ctrl_stream_fv.sv --top gv_ctrl_stream_fv
-records_reach: read_slang -D CHECK_JOBS -I . gv_defs.vh gv_ctrl_cfg.v gv_ctrl_stream.v gv_ctrl_stream_fv.sv --top gv_ctrl_stream_fv
-progress: read_slang -D CHECK_PROGRESS -G WAIT_BOUND=16 -I . gv_defs.vh gv_ctrl.v gv_ctrl_axil.v gv_ctrl_regs.v gv_ctrl_seq.v gv_ctrl_slots.v gv_ctrl_cfg.v gv_ctrl_stream.v gv_ctrl_fv.sv --top gv_ctrl_fv
-progress_reach: read_slang -D CHECK_PROGRESS -D FV_REACH -G WAIT_BOUND=16 -I . gv_defs.vh gv_ctrl.v gv_ctrl_axil.v gv_ctrl_regs.v gv_ctrl_seq.v gv_ctrl_slots.v gv_ctrl_cfg.v gv_ctrl_stream.v gv_ctrl_fv.sv --top gv_ctrl_fv
+records: read_slang -D CHECK_JOBS -I . gv_defs.vh gv_ram_1r1w.v gv_ctrl_cfg.v gv_ctrl_stream.v gv_ctrl_stream_fv.sv --top gv_ctrl_stream_fv
+records_reach: read_slang -D CHECK_JOBS -I . gv_defs.vh gv_ram_1r1w.v gv_ctrl_cfg.v gv_ctrl_stream.v gv_ctrl_stream_fv.sv --top gv_ctrl_stream_fv
+progress: read_slang -D CHECK_PROGRESS -G WAIT_BOUND=16 -I . gv_defs.vh gv_ram_1r1w.v gv_ctrl.v gv_ctrl_axil.v gv_ctrl_regs.v gv_ctrl_seq.v gv_ctrl_slots.v gv_ctrl_cfg.v gv_ctrl_stream.v gv_ctrl_fv.sv --top gv_ctrl_fv
+progress_reach: read_slang -D CHECK_PROGRESS -D FV_REACH -G WAIT_BOUND=16 -I . gv_defs.vh gv_ram_1r1w.v gv_ctrl.v gv_ctrl_axil.v gv_ctrl_regs.v gv_ctrl_seq.v gv_ctrl_slots.v gv_ctrl_cfg.v gv_ctrl_stream.v gv_ctrl_fv.sv --top gv_ctrl_fv
 prep
 flatten
 memory_map -formal
@@ -34,6 +34,7 @@ setundef -anyseq
 
 [files]
 ../../rtl/include/gv_defs.vh
+../../rtl/common/gv_ram_1r1w.v
 ../../rtl/ctrl/gv_ctrl.v
 ../../rtl/ctrl/gv_ctrl_axil.v
 ../../rtl/ctrl/gv_ctrl_regs.v

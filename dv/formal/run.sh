@@ -2,7 +2,7 @@
 set -u
 cd "$(dirname "$0")"
 BUILD=${FORMAL_BUILD:-../../build/formal}
-TIME_LIMIT=${FORMAL_TIME_LIMIT:-600}
+TIME_LIMIT=${FORMAL_TIME_LIMIT:-1200}
 JOBS=${FORMAL_JOBS:-2}
 mkdir -p "$BUILD"
 

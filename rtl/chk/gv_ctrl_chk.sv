@@ -3,6 +3,8 @@
 
 module gv_ctrl_chk #(
     parameter NUM_STREAMS  = 16,
+    parameter JOB_AW       = 6,
+    parameter ACT_AW       = 4,
     parameter FLIGHT_LIMIT = 120000000 // four frames of 8,704 MBs at 720 cycles, with margin
 ) (
     input wire                             clk,
@@ -36,7 +38,19 @@ module gv_ctrl_chk #(
     input wire [`GV_SLOT_W-1:0]            disp_slot_reg,
     input wire [`GV_NUM_SLOTS-1:0]         seq_busy,
     input wire [72+`GV_STREAM_W-1:0]       cpl_fields_reg,
-    input wire [72+`GV_STREAM_W-1:0]       cpl_fields_live
+    input wire [72+`GV_STREAM_W-1:0]       cpl_fields_live,
+    input wire                             init_done,
+    input wire [NUM_STREAMS-1:0]           st_job_wr_en,
+    input wire [NUM_STREAMS-1:0]           st_rec_wr_en,
+    input wire [NUM_STREAMS-1:0]           st_act_wr_en,
+    input wire [JOB_AW-1:0]                job_wr_addr,
+    input wire                             job_rd_en,
+    input wire [JOB_AW-1:0]                job_rd_addr,
+    input wire [JOB_AW-1:0]                rec_wr_addr,
+    input wire                             rec_rd_en,
+    input wire [JOB_AW-1:0]                rec_rd_addr,
+    input wire                             act_rd_en,
+    input wire [ACT_AW-1:0]                act_addr
 );
 
     default clocking cb @(posedge clk); endclocking
@@ -106,6 +120,36 @@ module gv_ctrl_chk #(
         end
     endgenerate
 
+    // READY ONE CYCLE AFTER RESET
+    a_init_low:  assert property (@(posedge clk) disable iff (1'b0) !rst_n |=> !init_done);
+    a_init_high: assert property (@(posedge clk) disable iff (1'b0) rst_n |=> init_done);
+
+    // CONTEXT TABLE
+    // One stream writes each RAM in a cycle, and no word is read before it has been written
+    a_one_job_wr: assert property ($onehot0(st_job_wr_en));
+    a_one_rec_wr: assert property ($onehot0(st_rec_wr_en));
+    a_one_act_wr: assert property ($onehot0(st_act_wr_en));
+
+    bit [(1 << JOB_AW)-1:0] job_written;
+    bit [(1 << JOB_AW)-1:0] rec_written;
+    bit [(1 << ACT_AW)-1:0] act_written;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            job_written <= '0;
+            rec_written <= '0;
+            act_written <= '0;
+        end else begin
+            if (st_job_wr_en != '0) job_written[job_wr_addr] <= 1'b1;
+            if (st_rec_wr_en != '0) rec_written[rec_wr_addr] <= 1'b1;
+            if (st_act_wr_en != '0) act_written[act_addr] <= 1'b1;
+        end
+    end
+
+    a_job_read_written: assert property (job_rd_en |-> job_written[job_rd_addr]);
+    a_rec_read_written: assert property (rec_rd_en |-> rec_written[rec_rd_addr]);
+    a_act_read_written: assert property (act_rd_en |-> act_written[act_addr]);
+
     // ONE RATE-CONTROL REQUEST AT A TIME
     reg rc_open_reg;
 
@@ -125,7 +169,9 @@ module gv_ctrl_chk #(
 endmodule
 
 bind gv_ctrl gv_ctrl_chk #(
-    .NUM_STREAMS (NUM_STREAMS)
+    .NUM_STREAMS (NUM_STREAMS),
+    .JOB_AW      (JOB_AW),
+    .ACT_AW      (ACT_AW)
 ) u_gv_ctrl_chk (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -158,5 +204,17 @@ bind gv_ctrl gv_ctrl_chk #(
     .disp_slot_reg  (disp_slot_reg),
     .seq_busy       (seq_busy),
     .cpl_fields_reg ({cpl_bytes_reg, cpl_offset_reg, cpl_oversize_reg, cpl_stream_reg}),
-    .cpl_fields_live({cpl_bytes, cpl_offset, cpl_oversize, cpl_stream})
+    .cpl_fields_live({cpl_bytes, cpl_offset, cpl_oversize, cpl_stream}),
+    .init_done      (init_done),
+    .st_job_wr_en   (st_job_wr_en),
+    .st_rec_wr_en   (st_rec_wr_en),
+    .st_act_wr_en   (st_act_wr_en),
+    .job_wr_addr    (job_wr_addr),
+    .job_rd_en      (job_rd_en),
+    .job_rd_addr    (job_rd_addr),
+    .rec_wr_addr    (rec_wr_addr),
+    .rec_rd_en      (rec_rd_en),
+    .rec_rd_addr    (rec_rd_addr),
+    .act_rd_en      (act_rd_en),
+    .act_addr       (act_addr)
 );

@@ -20,7 +20,10 @@ module gv_ctrl_stream_chk #(
     input wire       finalize,
     input wire       enable_reg,
     input wire       stopping_reg,
-    input wire       do_commit
+    input wire       do_commit,
+    input wire [3:0] cancel_reg,
+    input wire       rec_wr_en,
+    input wire [1:0] rec_wr_idx
 );
 
     default clocking cb @(posedge clk); endclocking
@@ -79,6 +82,19 @@ module gv_ctrl_stream_chk #(
     a_cancel_order:     assert property (disp_reject || finalize |-> disp_ptr_reg[1:0] == next_record);
     a_record_progress:  assert property (waited < PROGRESS_LIMIT);
 
+    // CANCELLED RECORDS WITHOUT A RAM WORD
+    // A marked position holds an unpopped record, and a record written to the RAM is never marked.
+    genvar g;
+    generate
+        for (g = 0; g < 4; g = g + 1) begin : g_cancel
+            wire [1:0] age = g[1:0] - pop_ptr_reg[1:0];
+            a_cancel_held: assert property (cancel_reg[g] |-> {1'b0, age} < records);
+        end
+    endgenerate
+
+    a_cancel_write: assert property (rec_wr_en |-> !cancel_reg[rec_wr_idx]);
+    a_record_write: assert property (rec_wr_en == (cpl_en || disp_reject || (finalize && queued != 3'd0)));
+
 endmodule
 
 bind gv_ctrl_stream gv_ctrl_stream_chk u_gv_ctrl_stream_chk (
@@ -98,5 +114,8 @@ bind gv_ctrl_stream gv_ctrl_stream_chk u_gv_ctrl_stream_chk (
     .finalize        (finalize),
     .enable_reg      (enable_reg),
     .stopping_reg    (stopping_reg),
-    .do_commit       (do_commit)
+    .do_commit       (do_commit),
+    .cancel_reg      (cancel_reg),
+    .rec_wr_en       (rec_wr_en),
+    .rec_wr_idx      (rec_wr_idx)
 );

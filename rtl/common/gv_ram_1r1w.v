@@ -35,13 +35,22 @@ module gv_ram_1r1w #(
         localparam ROW_SPAN    = 1 << ROW_W;
         localparam PAD_WIDTH   = COLUMNS * TILE_WIDTH;
 
-        wire [TILE_ADDR_W-1:0]        wr_word = wr_addr[TILE_ADDR_W-1:0];
-        wire [TILE_ADDR_W-1:0]        rd_word = rd_addr[TILE_ADDR_W-1:0];
+        wire [TILE_ADDR_W-1:0]        wr_word;
+        wire [TILE_ADDR_W-1:0]        rd_word;
         wire [ROW_W-1:0]              wr_row;
         wire [ROW_W-1:0]              rd_row;
         wire [PAD_WIDTH-1:0]          wr_pad;
         wire [ROW_SPAN*PAD_WIDTH-1:0] tile_out;  // rows past ROWS read as zero
         reg  [ROW_W-1:0]              rd_row_reg;
+
+        // an array shallower than its tile uses the tile's low words
+        if (ADDR_W < TILE_ADDR_W) begin : g_narrow
+            assign wr_word = {{(TILE_ADDR_W - ADDR_W){1'b0}}, wr_addr};
+            assign rd_word = {{(TILE_ADDR_W - ADDR_W){1'b0}}, rd_addr};
+        end else begin : g_wide
+            assign wr_word = wr_addr[TILE_ADDR_W-1:0];
+            assign rd_word = rd_addr[TILE_ADDR_W-1:0];
+        end
 
         if (ROWS > 1) begin : g_rows
             assign wr_row = wr_addr[ADDR_W-1:TILE_ADDR_W];

@@ -82,7 +82,10 @@ module gv_ctrl #(
     output wire [NUM_STREAMS*32-1:0]           ring_size_flat,
     output wire [NUM_STREAMS*32-1:0]           ring_rd_ptr_flat,
     input  wire [NUM_STREAMS*32-1:0]           ring_wr_ptr_flat,
-    output wire [NUM_STREAMS-1:0]              ring_clear
+    output wire [NUM_STREAMS-1:0]              ring_clear,
+
+    // STATUS
+    output wire                                init_done
 );
 
     localparam NS   = NUM_STREAMS;
@@ -90,6 +93,13 @@ module gv_ctrl #(
     localparam SW   = `GV_STREAM_W;
     localparam SIW  = (NS > 1) ? $clog2(NS) : 1;
     localparam NSP  = 1 << SIW;   // reach of a stream index
+
+    // CONTEXT TABLE WORDS
+    localparam JOB_W   = 202;
+    localparam REC_W   = 102;
+    localparam ACT_W   = 290 + `GV_MBX_W + `GV_MBY_W + `GV_MBN_W;
+    localparam JOB_AW  = $clog2(NS * 4);
+    localparam ACT_AW  = (NS > 1) ? SIW : 1;
 
     // ENGINE STATES
     localparam [3:0] E_IDLE    = 4'd0;
@@ -102,6 +112,9 @@ module gv_ctrl #(
     localparam [3:0] E_D_WAIT  = 4'd7;
     localparam [3:0] E_D_WRITE = 4'd8;
     localparam [3:0] E_D_REJ   = 4'd9;
+    localparam [3:0] E_D_READ  = 4'd10;
+    localparam [3:0] E_RD_RAM  = 4'd11;
+    localparam [3:0] E_RD_CAP  = 4'd12;
 
     // Shadow checks are four flop stages behind the last write, so a write waits this long
     localparam [2:0] WR_SETTLE = 3'd5;
@@ -161,6 +174,8 @@ module gv_ctrl #(
     wire           wr_spage;
     wire [SIW-1:0] wr_sidx;
     wire           wr_resp_err;
+    wire [SIW-1:0] rd_sidx;
+    wire           rd_busy;
 
     // STREAM CONTEXTS
     reg  [3:0]             eng_state_reg;
@@ -191,11 +206,33 @@ module gv_ctrl #(
     reg  [NS*`GV_MBN_W-1:0] st_progress;
     reg  [5:0]             avg_qp_reg;
 
+    // CONTEXT TABLE PORTS
+    wire [NS*2-1:0]        st_push_idx;
+    wire [NS*2-1:0]        st_disp_idx;
+    wire [NS*2-1:0]        st_cpl_idx;
+    wire [NS*2-1:0]        st_pop_idx;
+    wire [NS-1:0]          st_rec_held;
+    wire [NS-1:0]          st_rec_stored;
+    wire [NS-1:0]          st_act_valid;
+    wire [NS-1:0]          st_job_wr_en;
+    wire [NS*JOB_W-1:0]    st_job_wr_data;
+    wire [NS-1:0]          st_rec_wr_en;
+    wire [NS*2-1:0]        st_rec_wr_idx;
+    wire [NS*REC_W-1:0]    st_rec_wr_data;
+    wire [NS-1:0]          st_act_wr_en;
+    wire [NS*ACT_W-1:0]    st_act_wr_data;
+    wire [JOB_W-1:0]       job_rd_data;
+    wire [REC_W-1:0]       rec_rd_data;
+    wire [ACT_W-1:0]       act_rd_data;
+
     generate
         for (g = 0; g < NS; g = g + 1) begin : g_stream
             gv_ctrl_stream #(
                 .STREAM_ID    (g),
-                .INTER_ENABLE (INTER_ENABLE)
+                .INTER_ENABLE (INTER_ENABLE),
+                .JOB_W        (JOB_W),
+                .REC_W        (REC_W),
+                .ACT_W        (ACT_W)
             ) u_stream (
                 .clk          (clk),
                 .rst_n        (rst_n),
@@ -227,6 +264,23 @@ module gv_ctrl #(
                 .evt_cpl      (st_evt_cpl[g]),
                 .evt_err      (st_evt_err[g]),
                 .rc_clr       (st_rc_clr[g]),
+                .push_idx     (st_push_idx[g*2 +: 2]),
+                .disp_idx     (st_disp_idx[g*2 +: 2]),
+                .cpl_idx      (st_cpl_idx[g*2 +: 2]),
+                .pop_idx      (st_pop_idx[g*2 +: 2]),
+                .rec_held     (st_rec_held[g]),
+                .rec_stored   (st_rec_stored[g]),
+                .act_valid    (st_act_valid[g]),
+                .job_wr_en    (st_job_wr_en[g]),
+                .job_wr_data  (st_job_wr_data[g*JOB_W +: JOB_W]),
+                .job_rd_data  (job_rd_data),
+                .rec_wr_en    (st_rec_wr_en[g]),
+                .rec_wr_idx   (st_rec_wr_idx[g*2 +: 2]),
+                .rec_wr_data  (st_rec_wr_data[g*REC_W +: REC_W]),
+                .rec_rd_data  (rec_rd_data),
+                .act_wr_en    (st_act_wr_en[g]),
+                .act_wr_data  (st_act_wr_data[g*ACT_W +: ACT_W]),
+                .act_rd_data  (act_rd_data),
                 .ring_base    (ring_base_flat[g*`GV_ADDR_W +: `GV_ADDR_W]),
                 .ring_size    (ring_size_flat[g*32 +: 32]),
                 .ring_rd_ptr  (ring_rd_ptr_flat[g*32 +: 32]),
@@ -354,6 +408,12 @@ module gv_ctrl #(
     wire [NSP-1:0]          job_bad_pad;
     wire [NSP*`GV_D_W-1:0]  desc_next_pad;
     wire [NSP*128-1:0]      rc_cfg_pad;
+    wire [NSP*2-1:0]        disp_idx_pad;
+    wire [NSP*2-1:0]        cpl_idx_pad;
+    wire [NSP*2-1:0]        pop_idx_pad;
+    wire [NSP-1:0]          rec_stored_pad;
+    wire [NSP-1:0]          act_valid_pad;
+    wire [NSP-1:0]          rec_held_pad;
 
     generate
         for (g = 0; g < NSP; g = g + 1) begin : g_pad
@@ -361,6 +421,12 @@ module gv_ctrl #(
             assign job_bad_pad[g]                      = st_job_bad[g % NS];
             assign desc_next_pad[g*`GV_D_W +: `GV_D_W] = st_desc_next[(g % NS)*`GV_D_W +: `GV_D_W];
             assign rc_cfg_pad[g*128 +: 128]            = st_rc_cfg[(g % NS)*128 +: 128];
+            assign disp_idx_pad[g*2 +: 2]              = st_disp_idx[(g % NS)*2 +: 2];
+            assign cpl_idx_pad[g*2 +: 2]               = st_cpl_idx[(g % NS)*2 +: 2];
+            assign pop_idx_pad[g*2 +: 2]               = st_pop_idx[(g % NS)*2 +: 2];
+            assign rec_stored_pad[g]                   = st_rec_stored[g % NS];
+            assign act_valid_pad[g]                    = st_act_valid[g % NS];
+            assign rec_held_pad[g]                     = st_rec_held[g % NS];
         end
     endgenerate
 
@@ -457,8 +523,22 @@ module gv_ctrl #(
                         sel_stream_reg <= pick_stream;
                         rr_last_reg    <= pick_stream;
                         disp_slot_reg  <= free_slot;
-                        eng_state_reg  <= E_D_SEL;
+                        eng_state_reg  <= E_D_READ;
+                    end else if (rd_req && !rd_ack && !rd_busy) begin
+                        eng_state_reg <= E_RD_RAM;
                     end
+                end
+
+                E_D_READ: begin
+                    eng_state_reg <= E_D_SEL;
+                end
+
+                E_RD_RAM: begin
+                    eng_state_reg <= E_RD_CAP;
+                end
+
+                E_RD_CAP: begin
+                    eng_state_reg <= E_IDLE;
                 end
 
                 E_WR_WAIT: begin
@@ -540,6 +620,149 @@ module gv_ctrl #(
         end
     end
 
+    // CONTEXT TABLE
+    // Every access is made by the engine in a state of its own, so no two requests meet on a port.
+    // A word is read only where the stream's pointers or active_valid say it has been written.
+    wire [SIW-1:0] cpl_live_sidx = cpl_stream[SIW-1:0];
+    wire           rd_stream_ok;
+
+    reg              job_rd_en;
+    reg  [SIW-1:0]   job_rd_sidx;
+    reg  [1:0]       job_rd_idx;
+    reg              rec_rd_en;
+    reg              act_rd_en;
+    reg  [SIW-1:0]   job_wr_sidx;
+    reg  [1:0]       job_wr_idx;
+    reg  [JOB_W-1:0] job_wr_data;
+    reg  [SIW-1:0]   rec_wr_sidx;
+    reg  [1:0]       rec_wr_idx;
+    reg  [REC_W-1:0] rec_wr_data;
+    reg  [ACT_W-1:0] act_wr_data;
+
+    always @(*) begin
+        job_rd_en   = 1'b0;
+        job_rd_sidx = sel_sidx;
+        job_rd_idx  = disp_idx_pad[sel_sidx*2 +: 2];
+        rec_rd_en   = 1'b0;
+        act_rd_en   = 1'b0;
+        case (eng_state_reg)
+            E_D_READ: begin
+                job_rd_en = elig_pad[sel_sidx];
+                act_rd_en = elig_pad[sel_sidx] && act_valid_pad[sel_sidx];
+            end
+            E_CPL_DIV: begin
+                job_rd_en   = (div_step_reg == 3'd0);
+                job_rd_sidx = cpl_live_sidx;
+                job_rd_idx  = cpl_idx_pad[cpl_live_sidx*2 +: 2];
+            end
+            E_RD_RAM: begin
+                job_rd_en   = rd_stream_ok && rec_held_pad[rd_sidx];
+                job_rd_sidx = rd_sidx;
+                job_rd_idx  = pop_idx_pad[rd_sidx*2 +: 2];
+                rec_rd_en   = rd_stream_ok && rec_stored_pad[rd_sidx];
+            end
+            default: begin
+            end
+        endcase
+    end
+
+    // one writer a cycle, so the write ports are OR-combined
+    always @(*) begin
+        job_wr_sidx = {SIW{1'b0}};
+        job_wr_idx  = 2'd0;
+        job_wr_data = {JOB_W{1'b0}};
+        rec_wr_sidx = {SIW{1'b0}};
+        rec_wr_idx  = 2'd0;
+        rec_wr_data = {REC_W{1'b0}};
+        act_wr_data = {ACT_W{1'b0}};
+        for (k = 0; k < NS; k = k + 1) begin
+            job_wr_sidx = job_wr_sidx | ({SIW{st_job_wr_en[k]}} & k[SIW-1:0]);
+            job_wr_idx  = job_wr_idx | ({2{st_job_wr_en[k]}} & st_push_idx[k*2 +: 2]);
+            job_wr_data = job_wr_data | ({JOB_W{st_job_wr_en[k]}} & st_job_wr_data[k*JOB_W +: JOB_W]);
+            rec_wr_sidx = rec_wr_sidx | ({SIW{st_rec_wr_en[k]}} & k[SIW-1:0]);
+            rec_wr_idx  = rec_wr_idx | ({2{st_rec_wr_en[k]}} & st_rec_wr_idx[k*2 +: 2]);
+            rec_wr_data = rec_wr_data | ({REC_W{st_rec_wr_en[k]}} & st_rec_wr_data[k*REC_W +: REC_W]);
+            act_wr_data = act_wr_data | ({ACT_W{st_act_wr_en[k]}} & st_act_wr_data[k*ACT_W +: ACT_W]);
+        end
+    end
+
+    wire [JOB_AW-1:0] job_wr_addr;
+    wire [JOB_AW-1:0] job_rd_addr;
+    wire [JOB_AW-1:0] rec_wr_addr;
+    wire [JOB_AW-1:0] rec_rd_addr;
+    wire [ACT_AW-1:0] act_addr;
+
+    generate
+        if (NS > 1) begin : g_addr_table
+            assign job_wr_addr = {job_wr_sidx, job_wr_idx};
+            assign job_rd_addr = {job_rd_sidx, job_rd_idx};
+            assign rec_wr_addr = {rec_wr_sidx, rec_wr_idx};
+            assign rec_rd_addr = {rd_sidx, pop_idx_pad[rd_sidx*2 +: 2]};
+            assign act_addr    = sel_sidx;
+        end else begin : g_addr_single
+            assign job_wr_addr = job_wr_idx;
+            assign job_rd_addr = job_rd_idx;
+            assign rec_wr_addr = rec_wr_idx;
+            assign rec_rd_addr = pop_idx_pad[1:0];
+            assign act_addr    = {ACT_AW{1'b0}};
+            /* verilator lint_off UNUSEDSIGNAL */
+            wire unused_single = &{1'b0, job_wr_sidx, job_rd_sidx, rec_wr_sidx};
+            /* verilator lint_on UNUSEDSIGNAL */
+        end
+    endgenerate
+
+    gv_ram_1r1w #(
+        .WIDTH (JOB_W),
+        .DEPTH (NS * 4)
+    ) u_job_ram (
+        .clk     (clk),
+        .wr_en   (|st_job_wr_en),
+        .wr_addr (job_wr_addr),
+        .wr_data (job_wr_data),
+        .rd_en   (job_rd_en),
+        .rd_addr (job_rd_addr),
+        .rd_data (job_rd_data)
+    );
+
+    gv_ram_1r1w #(
+        .WIDTH (REC_W),
+        .DEPTH (NS * 4)
+    ) u_rec_ram (
+        .clk     (clk),
+        .wr_en   (|st_rec_wr_en),
+        .wr_addr (rec_wr_addr),
+        .wr_data (rec_wr_data),
+        .rd_en   (rec_rd_en),
+        .rd_addr (rec_rd_addr),
+        .rd_data (rec_rd_data)
+    );
+
+    gv_ram_1r1w #(
+        .WIDTH (ACT_W),
+        .DEPTH (NS)
+    ) u_act_ram (
+        .clk     (clk),
+        .wr_en   (|st_act_wr_en),
+        .wr_addr (act_addr),
+        .wr_data (act_wr_data),
+        .rd_en   (act_rd_en),
+        .rd_addr (act_addr),
+        .rd_data (act_rd_data)
+    );
+
+    // No context word needs a default, so the unit is ready one cycle after reset
+    reg init_done_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            init_done_reg <= 1'b0;
+        end else begin
+            init_done_reg <= 1'b1;
+        end
+    end
+
+    assign init_done = init_done_reg;
+
     // REGISTER DECODE, GLOBAL PAGE AND READS
     gv_ctrl_regs #(
         .NUM_STREAMS  (NS),
@@ -556,8 +779,11 @@ module gv_ctrl #(
         .wr_sidx     (wr_sidx),
         .wr_offset   (wr_offset),
         .wr_resp_err (wr_resp_err),
-        .rd_req      (rd_req),
         .rd_addr     (rd_addr),
+        .rd_exec     (eng_state_reg == E_RD_CAP),
+        .rd_busy     (rd_busy),
+        .rd_spage    (rd_stream_ok),
+        .rd_sidx     (rd_sidx),
         .st_rd_data  (st_rd_data),
         .st_rd_err   (st_rd_err),
         .rd_offset   (rd_offset),

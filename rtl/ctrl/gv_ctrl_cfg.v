@@ -1,8 +1,9 @@
-// Stream configuration: shadow and active copies, commit checks and the next frame's descriptor
+// Stream configuration: shadow, commit checks, active ring and the next frame's descriptor
 `include "gv_defs.vh"
 
 module gv_ctrl_cfg #(
-    parameter STREAM_ID = 0
+    parameter STREAM_ID = 0,
+    parameter ACT_W     = 318
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -51,6 +52,12 @@ module gv_ctrl_cfg #(
     input  wire [`GV_ADDR_W-1:0]      rec_uv,
     output wire [`GV_D_W-1:0]         desc_next,
     output wire [127:0]               rc_cfg,
+
+    // ACTIVE CONFIGURATION WORD
+    output wire                       act_valid,
+    input  wire [ACT_W-1:0]           act_rd_data,
+    output wire                       act_wr_en,
+    output wire [ACT_W-1:0]           act_wr_data,
 
     // ACTIVE RING
     output wire [`GV_ADDR_W-1:0]      ring_base,
@@ -120,15 +127,13 @@ module gv_ctrl_cfg #(
     reg  [3:0]           result_reg;
     reg                  commit_pend_reg;
     reg                  gen_bad_reg;
-    reg  [CFG_W-1:0]     active_reg;
     reg                  commit_taken_reg;   // a job pushed since the pending COMMIT
-    reg                  active_valid_reg;
+    reg                  active_valid_reg;   // the active word has been written
+    reg  [`GV_ADDR_W-1:0] ring_base_reg;
+    reg  [31:0]          ring_size_reg;
     reg  [`GV_MBX_W-1:0] sh_wmb_reg;
     reg  [`GV_MBY_W-1:0] sh_hmb_reg;
     reg  [`GV_MBN_W-1:0] sh_nmb_reg;
-    reg  [`GV_MBX_W-1:0] act_wmb_reg;
-    reg  [`GV_MBY_W-1:0] act_hmb_reg;
-    reg  [`GV_MBN_W-1:0] act_nmb_reg;
     reg  [9:1]           chk_err_reg;
     reg  [3:0]           chk_result_reg;
 
@@ -256,8 +261,8 @@ module gv_ctrl_cfg #(
     wire [3:0]  sh_beta   = shadow_reg[C_BETA +: 4];
     wire [4:0]  sh_cqp    = shadow_reg[C_CQP +: 5];
     wire [16:0] sh_slice_floor = {9'd0, shadow_reg[C_EPRES +: 8]} + 17'd64;
-    wire        sh_ring_changed = (shadow_reg[C_RBASE +: 40] != active_reg[C_RBASE +: 40]) ||
-                                  (shadow_reg[C_RSIZE +: 32] != active_reg[C_RSIZE +: 32]);
+    wire        sh_ring_changed = (shadow_reg[C_RBASE +: 40] != ring_base_reg) ||
+                                  (shadow_reg[C_RSIZE +: 32] != ring_size_reg);
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -317,19 +322,32 @@ module gv_ctrl_cfg #(
     assign gen_bad      = gen_bad_reg;
     assign ring_changed = sh_ring_changed;
 
+    // ACTIVE WORD
+    // The word is valid from the dispatch read until the dispatch ends. Before the first apply
+    // nothing has written it, so zeros stand in for it and the RAM is not read.
+    wire [ACT_W-1:0]     act_word   = active_valid_reg ? act_rd_data : {ACT_W{1'b0}};
+    wire [CFG_W-1:0]     active_cfg = act_word[CFG_W-1:0];
+    wire [`GV_MBX_W-1:0] act_wmb    = act_word[CFG_W +: `GV_MBX_W];
+    wire [`GV_MBY_W-1:0] act_hmb    = act_word[CFG_W + `GV_MBX_W +: `GV_MBY_W];
+    wire [`GV_MBN_W-1:0] act_nmb    = act_word[CFG_W + `GV_MBX_W + `GV_MBY_W +: `GV_MBN_W];
+
+    assign act_valid   = active_valid_reg;
+    assign act_wr_en   = disp_take && apply;
+    assign act_wr_data = {sh_nmb_reg, sh_hmb_reg, sh_wmb_reg, shadow_reg};
+
     // CONFIGURATION OF THE NEXT FRAME
-    wire [CFG_W-1:0] use_cfg = apply ? shadow_reg : active_reg;
-    wire [`GV_MBX_W-1:0] use_wmb = apply ? sh_wmb_reg : act_wmb_reg;
-    wire [`GV_MBY_W-1:0] use_hmb = apply ? sh_hmb_reg : act_hmb_reg;
-    wire [`GV_MBN_W-1:0] use_nmb = apply ? sh_nmb_reg : act_nmb_reg;
+    wire [CFG_W-1:0] use_cfg = apply ? shadow_reg : active_cfg;
+    wire [`GV_MBX_W-1:0] use_wmb = apply ? sh_wmb_reg : act_wmb;
+    wire [`GV_MBY_W-1:0] use_hmb = apply ? sh_hmb_reg : act_hmb;
+    wire [`GV_MBN_W-1:0] use_nmb = apply ? sh_nmb_reg : act_nmb;
     wire [5:0]       use_wmb4   = {1'b0, use_wmb[6:2]} + {5'd0, |use_wmb[1:0]};
     wire [15:0]      use_stride = {4'd0, use_wmb4, 6'd0};
 
     assign apply      = head_new_cfg && commit_pend_reg;
-    assign seq_change = apply && ((shadow_reg[C_WIDTH +: 11] != active_reg[C_WIDTH +: 11]) ||
-                                  (shadow_reg[C_HEIGHT +: 11] != active_reg[C_HEIGHT +: 11]) ||
-                                  (shadow_reg[C_LEVEL +: 8] != active_reg[C_LEVEL +: 8]) ||
-                                  (shadow_reg[C_CQP +: 5] != active_reg[C_CQP +: 5]));
+    assign seq_change = apply && ((shadow_reg[C_WIDTH +: 11] != active_cfg[C_WIDTH +: 11]) ||
+                                  (shadow_reg[C_HEIGHT +: 11] != active_cfg[C_HEIGHT +: 11]) ||
+                                  (shadow_reg[C_LEVEL +: 8] != active_cfg[C_LEVEL +: 8]) ||
+                                  (shadow_reg[C_CQP +: 5] != active_cfg[C_CQP +: 5]));
     assign idr_period = use_cfg[C_IDRP +: 16];
 
     // Only the first job pushed after a COMMIT carries the apply flag. A later job of the
@@ -390,14 +408,15 @@ module gv_ctrl_cfg #(
                      use_cfg[C_QP_MIN +: 6],
                      use_cfg[C_QP +: 6]};
 
-    assign ring_base = active_reg[C_RBASE +: 40];
-    assign ring_size = active_reg[C_RSIZE +: 32];
+    assign ring_base = ring_base_reg;
+    assign ring_size = ring_size_reg;
 
     // SHADOW, ACTIVE AND COMMIT STATE
     always @(posedge clk) begin
         if (!rst_n) begin
             shadow_reg       <= {CFG_W{1'b0}};
-            active_reg       <= {CFG_W{1'b0}};
+            ring_base_reg    <= {`GV_ADDR_W{1'b0}};
+            ring_size_reg    <= 32'd0;
             gen_reg          <= 8'd0;
             active_gen_reg   <= 8'd0;
             result_reg       <= 4'd0;
@@ -405,9 +424,6 @@ module gv_ctrl_cfg #(
             commit_taken_reg <= 1'b0;
             gen_bad_reg      <= 1'b1;
             active_valid_reg <= 1'b0;
-            act_wmb_reg      <= {`GV_MBX_W{1'b0}};
-            act_hmb_reg      <= {`GV_MBY_W{1'b0}};
-            act_nmb_reg      <= {`GV_MBN_W{1'b0}};
         end else begin
             if (cfg_wr) begin
                 shadow_reg <= cfg_put(shadow_reg, wr_offset, cfg_new);
@@ -430,10 +446,8 @@ module gv_ctrl_cfg #(
             end
 
             if (disp_take && apply) begin
-                active_reg       <= shadow_reg;
-                act_wmb_reg      <= sh_wmb_reg;
-                act_hmb_reg      <= sh_hmb_reg;
-                act_nmb_reg      <= sh_nmb_reg;
+                ring_base_reg    <= shadow_reg[C_RBASE +: 40];
+                ring_size_reg    <= shadow_reg[C_RSIZE +: 32];
                 active_gen_reg   <= head_gen;
                 active_valid_reg <= 1'b1;
                 commit_pend_reg  <= 1'b0;

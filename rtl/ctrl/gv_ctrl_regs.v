@@ -20,8 +20,11 @@ module gv_ctrl_regs #(
     output wire                          wr_resp_err,
 
     // READS
-    input  wire                          rd_req,
     input  wire [`GV_AXIL_ADDR_W-1:0]    rd_addr,
+    input  wire                          rd_exec,
+    output wire                          rd_busy,
+    output wire                          rd_spage,
+    output wire [((NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1)-1:0] rd_sidx,
     input  wire [NUM_STREAMS*32-1:0]     st_rd_data,
     input  wire [NUM_STREAMS-1:0]        st_rd_err,
     output wire [7:0]                    rd_offset,
@@ -53,8 +56,9 @@ module gv_ctrl_regs #(
     // ADDRESS DECODE
     wire          wr_global = (wr_addr[15:8] == 8'h00);
     wire          rd_global = (rd_addr[15:8] == 8'h00);
-    wire          rd_spage  = (rd_addr[15:12] == 4'h1) && ({1'b0, rd_addr[11:8]} < NS5);
-    wire [SIW-1:0] rd_sidx  = rd_addr[8 +: SIW];
+
+    assign rd_spage  = (rd_addr[15:12] == 4'h1) && ({1'b0, rd_addr[11:8]} < NS5);
+    assign rd_sidx   = rd_addr[8 +: SIW];
 
     assign wr_spage  = (wr_addr[15:12] == 4'h1) && ({1'b0, wr_addr[11:8]} < NS5);
     assign wr_sidx   = wr_addr[8 +: SIW];
@@ -162,13 +166,16 @@ module gv_ctrl_regs #(
         end
     endgenerate
 
+    assign rd_busy = rd_phase_reg;
+
     always @(posedge clk) begin
         if (!rst_n) begin
             rd_phase_reg <= 1'b0;
             rd_ack       <= 1'b0;
         end else begin
             rd_ack <= 1'b0;
-            if (rd_req && !rd_ack && !rd_phase_reg) begin
+            // the engine reads the context table for this request in the cycle before rd_exec
+            if (rd_exec) begin
                 rd_phase_reg     <= 1'b1;
                 rd_cap_reg       <= st_rd_data;
                 rd_cap_err_reg   <= st_rd_err;

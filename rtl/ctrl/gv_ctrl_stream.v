@@ -1,9 +1,12 @@
-// One stream context: registers, job slots, records, stop sequencing and frame order
+// One stream context: registers, job pointers, stop sequencing and frame order
 `include "gv_defs.vh"
 
 module gv_ctrl_stream #(
     parameter STREAM_ID    = 0,
-    parameter INTER_ENABLE = 1
+    parameter INTER_ENABLE = 1,
+    parameter JOB_W        = 202,
+    parameter REC_W        = 102,
+    parameter ACT_W        = 318
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -43,6 +46,26 @@ module gv_ctrl_stream #(
     output reg                        evt_cpl,
     output reg                        evt_err,
     output reg                        rc_clr,
+
+    // CONTEXT TABLE
+    // The read data of the shared RAMs, valid in the cycles the engine reads for this stream
+    output wire [1:0]                 push_idx,
+    output wire [1:0]                 disp_idx,
+    output wire [1:0]                 cpl_idx,
+    output wire [1:0]                 pop_idx,
+    output wire                       rec_held,
+    output wire                       rec_stored,
+    output wire                       act_valid,
+    output wire                       job_wr_en,
+    output wire [JOB_W-1:0]           job_wr_data,
+    input  wire [JOB_W-1:0]           job_rd_data,
+    output reg                        rec_wr_en,
+    output reg  [1:0]                 rec_wr_idx,
+    output reg  [REC_W-1:0]           rec_wr_data,
+    input  wire [REC_W-1:0]           rec_rd_data,
+    output wire                       act_wr_en,
+    output wire [ACT_W-1:0]           act_wr_data,
+    input  wire [ACT_W-1:0]           act_rd_data,
 
     // RING
     output wire [`GV_ADDR_W-1:0]      ring_base,
@@ -101,7 +124,6 @@ module gv_ctrl_stream #(
     localparam J_GEN     = 192;   // 8
     localparam J_BAD     = 200;
     localparam J_NEWCFG  = 201;
-    localparam JOB_W     = 202;
 
     // RECORD FIELDS
     localparam K_STATUS  = 0;     // 4
@@ -114,7 +136,6 @@ module gv_ctrl_stream #(
     localparam K_OWN_REL = 84;
     localparam K_REF_REL = 85;
     localparam K_REF_TAG = 86;    // 16
-    localparam REC_W     = 102;
 
     integer i;
 
@@ -155,13 +176,12 @@ module gv_ctrl_stream #(
     reg                  flight_p_reg;
     reg  [15:0]          flight_fnum_reg;
 
-    // JOBS AND RECORDS
-    reg  [JOB_W-1:0]     job_mem [0:3];
-    reg  [REC_W-1:0]     rec_mem [0:3];
+    // JOB POINTERS
     reg  [2:0]           push_ptr_reg;
     reg  [2:0]           disp_ptr_reg;
     reg  [2:0]           cpl_ptr_reg;
     reg  [2:0]           pop_ptr_reg;
+    reg  [3:0]           cancel_reg;         // records held as CANCELLED without a RAM word
 
     // STAGING, RING AND COUNTERS
     reg  [`GV_ADDR_W-1:0] stg_src_y_reg;
@@ -181,13 +201,17 @@ module gv_ctrl_stream #(
     wire [2:0] queued  = push_ptr_reg - disp_ptr_reg;
     wire [2:0] records = cpl_ptr_reg - pop_ptr_reg;
     wire       flight  = (disp_ptr_reg != cpl_ptr_reg);
-    wire [1:0] disp_idx = disp_ptr_reg[1:0];
-    wire [1:0] cpl_idx  = cpl_ptr_reg[1:0];
-    wire [1:0] pop_idx  = pop_ptr_reg[1:0];
-    wire [1:0] push_idx = push_ptr_reg[1:0];
+    assign disp_idx = disp_ptr_reg[1:0];
+    assign cpl_idx  = cpl_ptr_reg[1:0];
+    assign pop_idx  = pop_ptr_reg[1:0];
+    assign push_idx = push_ptr_reg[1:0];
 
-    wire [JOB_W-1:0] head_job   = job_mem[disp_idx];
-    wire [REC_W-1:0] pop_rec    = rec_mem[pop_idx];
+    // The engine reads the head job for a dispatch, the job in flight for a completion and the
+    // popped job for a register read, so this one word serves all three.
+    wire [JOB_W-1:0] head_job = job_rd_data;
+
+    assign rec_held   = (records != 3'd0);
+    assign rec_stored = (records != 3'd0) && !cancel_reg[pop_idx];
 
     assign in_flight   = flight;
     assign flight_slot = flight_slot_reg;
@@ -256,7 +280,8 @@ module gv_ctrl_stream #(
 
     // CONFIGURATION AND DESCRIPTOR
     gv_ctrl_cfg #(
-        .STREAM_ID (STREAM_ID)
+        .STREAM_ID (STREAM_ID),
+        .ACT_W     (ACT_W)
     ) u_cfg (
         .clk             (clk),
         .rst_n           (rst_n),
@@ -299,6 +324,10 @@ module gv_ctrl_stream #(
         .rec_uv          (head_job[J_REC_UV +: 40]),
         .desc_next       (desc_next),
         .rc_cfg          (rc_cfg),
+        .act_valid       (act_valid),
+        .act_rd_data     (act_rd_data),
+        .act_wr_en       (act_wr_en),
+        .act_wr_data     (act_wr_data),
         .ring_base       (ring_base),
         .ring_size       (ring_size)
     );
@@ -333,8 +362,38 @@ module gv_ctrl_stream #(
         end
     end
 
-    // REJECTED JOB RECORD
+    // REJECTED AND CANCELLED JOB RECORDS
     wire [REC_W-1:0] reject_rec = {{(REC_W - K_OWN_REL - 1){1'b0}}, 1'b1, {(K_OWN_REL - 4){1'b0}}, `GV_ST_CONFIG_ERROR};
+    wire [REC_W-1:0] cancel_rec = {{(REC_W - K_OWN_REL - 1){1'b0}}, 1'b1, {(K_OWN_REL - 4){1'b0}}, `GV_ST_CANCELLED};
+    wire [REC_W-1:0] first_cancel_rec = {stop_ref_tag_reg, stop_ref_pend_reg, 1'b1, {(K_OWN_REL - 4){1'b0}},
+                                         `GV_ST_CANCELLED};
+
+    // RAM WRITES
+    // Completion, rejection and the stop's end fall in different engine cycles, so one record
+    // write port is enough. Only the first cancelled job of a stop carries a reference to release,
+    // and it is written. The others are marked in cancel_reg.
+    assign job_wr_en   = do_push;
+    assign job_wr_data = {push_new_cfg, gen_bad, gen, stg_tag_reg, stg_rec_uv_reg, stg_rec_y_reg,
+                          stg_src_str_reg, stg_src_uv_reg, stg_src_y_reg};
+
+    always @(*) begin
+        rec_wr_en   = 1'b0;
+        rec_wr_idx  = 2'd0;
+        rec_wr_data = {REC_W{1'b0}};
+        if (cpl_en) begin
+            rec_wr_en   = 1'b1;
+            rec_wr_idx  = cpl_idx;
+            rec_wr_data = cpl_rec;
+        end else if (disp_reject) begin
+            rec_wr_en   = 1'b1;
+            rec_wr_idx  = disp_idx;
+            rec_wr_data = reject_rec;
+        end else if (finalize && (queued != 3'd0)) begin
+            rec_wr_en   = 1'b1;
+            rec_wr_idx  = disp_idx;
+            rec_wr_data = first_cancel_rec;
+        end
+    end
 
     // CONTEXT UPDATE
     always @(posedge clk) begin
@@ -360,6 +419,7 @@ module gv_ctrl_stream #(
             disp_ptr_reg      <= 3'd0;
             cpl_ptr_reg       <= 3'd0;
             pop_ptr_reg       <= 3'd0;
+            cancel_reg        <= 4'd0;
             stg_src_y_reg     <= {`GV_ADDR_W{1'b0}};
             stg_src_uv_reg    <= {`GV_ADDR_W{1'b0}};
             stg_src_str_reg   <= 16'd0;
@@ -411,13 +471,11 @@ module gv_ctrl_stream #(
 
             // push and pop
             if (do_push) begin
-                job_mem[push_idx] <= {push_new_cfg, gen_bad, gen, stg_tag_reg,
-                                      stg_rec_uv_reg, stg_rec_y_reg, stg_src_str_reg,
-                                      stg_src_uv_reg, stg_src_y_reg};
                 push_ptr_reg <= push_ptr_reg + 3'd1;
             end
             if (do_pop) begin
-                pop_ptr_reg <= pop_ptr_reg + 3'd1;
+                pop_ptr_reg         <= pop_ptr_reg + 3'd1;
+                cancel_reg[pop_idx] <= 1'b0;
             end
 
             // commit and force IDR
@@ -445,7 +503,6 @@ module gv_ctrl_stream #(
                 end
             end
             if (disp_reject) begin
-                rec_mem[disp_idx] <= reject_rec;
                 disp_ptr_reg      <= disp_ptr_reg + 3'd1;
                 cpl_ptr_reg       <= cpl_ptr_reg + 3'd1;
                 evt_cpl           <= 1'b1;
@@ -453,7 +510,6 @@ module gv_ctrl_stream #(
 
             // completion of the frame in flight
             if (cpl_en) begin
-                rec_mem[cpl_idx] <= cpl_rec;
                 cpl_ptr_reg      <= cpl_ptr_reg + 3'd1;
                 evt_cpl          <= 1'b1;
                 if (!cpl_done && stopping_reg) begin
@@ -464,9 +520,9 @@ module gv_ctrl_stream #(
                         cnt_done_reg  <= cnt_done_reg + 32'd1;
                         cnt_bytes_reg <= cnt_bytes_reg + cpl_bytes;
                         ref_valid_reg <= 1'b1;
-                        ref_y_reg     <= job_mem[cpl_idx][J_REC_Y +: 40];
-                        ref_uv_reg    <= job_mem[cpl_idx][J_REC_UV +: 40];
-                        ref_tag_reg   <= job_mem[cpl_idx][J_TAG +: 16];
+                        ref_y_reg     <= head_job[J_REC_Y +: 40];
+                        ref_uv_reg    <= head_job[J_REC_UV +: 40];
+                        ref_tag_reg   <= head_job[J_TAG +: 16];
                         frame_num_reg <= flight_fnum_reg + 16'd1;
                         if (flight_idr_reg) begin
                             idr_id_reg    <= idr_id_reg + 16'd1;
@@ -506,13 +562,9 @@ module gv_ctrl_stream #(
 
             // cancel queued jobs once nothing is in flight
             if (finalize) begin
-                for (i = 0; i < 4; i = i + 1) begin
+                for (i = 1; i < 4; i = i + 1) begin
                     if (i[2:0] < queued) begin
-                        rec_mem[disp_idx + i[1:0]] <= {(i == 0) ? stop_ref_tag_reg : 16'd0,
-                                                       (i == 0) && stop_ref_pend_reg,
-                                                       1'b1,
-                                                       {(K_OWN_REL - 4){1'b0}},
-                                                       `GV_ST_CANCELLED};
+                        cancel_reg[disp_idx + i[1:0]] <= 1'b1;
                     end
                 end
                 if (queued != 3'd0) begin
@@ -538,9 +590,10 @@ module gv_ctrl_stream #(
 
     // READ MUX
     wire is_cfg_rd = (rd_offset >= R_CFG_SIZE) && (rd_offset <= R_CFG_RING_SZ) && (rd_offset[1:0] == 2'd0);
-    wire [REC_W-1:0] head_rec = (records != 3'd0) ? pop_rec : {REC_W{1'b0}};
-    wire [15:0]      head_tag = (records != 3'd0) ? job_mem[pop_idx][J_TAG +: 16] : 16'd0;
-    wire [7:0]       head_gen = (records != 3'd0) ? job_mem[pop_idx][J_GEN +: 8] : 8'd0;
+    wire [REC_W-1:0] head_rec = (records == 3'd0)   ? {REC_W{1'b0}} :
+                                cancel_reg[pop_idx] ? cancel_rec : rec_rd_data;
+    wire [15:0]      head_tag = (records != 3'd0) ? head_job[J_TAG +: 16] : 16'd0;
+    wire [7:0]       head_gen = (records != 3'd0) ? head_job[J_GEN +: 8] : 8'd0;
     wire [1:0]       state_code = stopping_reg ? ST_ABORTING :
                                   enable_reg   ? ST_RUNNING  :
                                   flight       ? ST_DRAINING : ST_STOPPED;

@@ -120,6 +120,7 @@ module gv_venc_top #(
     wire [NS*32-1:0]         ring_rd_ptr_flat;
     wire [NS*32-1:0]         ring_wr_ptr_flat;
     wire [NS-1:0]            ring_clear;
+    wire                     ctrl_init_done;
 
     // BUSY PER SLOT
     wire [`GV_NUM_SLOTS-1:0] fetch_busy;
@@ -325,8 +326,14 @@ module gv_venc_top #(
         .ring_size_flat    (ring_size_flat),
         .ring_rd_ptr_flat  (ring_rd_ptr_flat),
         .ring_wr_ptr_flat  (ring_wr_ptr_flat),
-        .ring_clear        (ring_clear)
+        .ring_clear        (ring_clear),
+        .init_done         (ctrl_init_done)
     );
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The control unit needs no context sweep and takes accesses from the first cycle after reset
+    wire unused_init = ctrl_init_done;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // RATE CONTROL
     gv_rc #(

@@ -15,6 +15,9 @@ module tb_ctrl;
     localparam [31:0] IRQ_BITS = ((64'd1 << NS) - 1) | (((64'd1 << NS) - 1) << 16);
     localparam NSL    = `GV_NUM_SLOTS;
     localparam WATCHDOG = 400000;
+    localparam READ_IDLE  = 6;   // cycles from the AR handshake to RVALID, engine idle
+    localparam WRITE_IDLE = 9;   // cycles from the AW and W handshake to BVALID, engine idle
+    localparam PUSH_TO_RC = 4;   // cycles from BVALID of a push to its rate-control request, engine idle
 
     // REGISTER OFFSETS
     localparam [15:0] G_ID = 16'h000, G_CAPS = 16'h004, G_IRQ_STATUS = 16'h010, G_IRQ_ENABLE = 16'h014;
@@ -101,6 +104,7 @@ module tb_ctrl;
     wire [NS*32-1:0]             ring_rd_ptr_flat;
     reg  [NS*32-1:0]             ring_wr_ptr_flat = 0;
     wire [NS-1:0]                ring_clear;
+    wire                         init_done;
 
     gv_ctrl #(
         .NUM_STREAMS  (NS),
@@ -170,7 +174,8 @@ module tb_ctrl;
         .ring_size_flat    (ring_size_flat),
         .ring_rd_ptr_flat  (ring_rd_ptr_flat),
         .ring_wr_ptr_flat  (ring_wr_ptr_flat),
-        .ring_clear        (ring_clear)
+        .ring_clear        (ring_clear),
+        .init_done         (init_done)
     );
 
     // ERROR COUNT AND WATCHDOG
@@ -182,6 +187,16 @@ module tb_ctrl;
         if (cycle > WATCHDOG) begin
             $fatal(1, "watchdog: test hung at cycle %0d", cycle);
         end
+    end
+
+    // init_done follows reset by one cycle, at the first release and at every later one
+    logic rst_n_q = 1'b0;
+    bit   first_edge = 1'b1;
+
+    always @(posedge clk) begin
+        rst_n_q    <= rst_n;
+        first_edge <= 1'b0;
+        if (!first_edge) check_eq(init_done, rst_n_q, "init_done one cycle after reset");
     end
 
     task automatic check(input bit cond, input string what);
@@ -242,6 +257,40 @@ module tb_ctrl;
         data = s_axil_rdata;
         resp = s_axil_rresp;
         s_axil_rready <= 0;
+    endtask
+
+    // Cycles of the last BVALID rise and rate-control request
+    int   b_rise_cycle = 0;
+    int   rc_req_cycle = 0;
+    logic bvalid_q = 1'b0;
+
+    always @(posedge clk) begin
+        bvalid_q <= s_axil_bvalid;
+        if (s_axil_bvalid && !bvalid_q) b_rise_cycle <= cycle;
+        if (rc_req_valid) rc_req_cycle <= cycle;
+    end
+
+    // Response latency with the engine idle, counted in cycles after the handshake cycle
+    task automatic idle_latency();
+        int n;
+        s_axil_arvalid <= 1; s_axil_araddr <= G_ID; s_axil_rready <= 1;
+        do @(posedge clk); while (!s_axil_arready);
+        s_axil_arvalid <= 0;
+        n = 0;
+        do begin @(posedge clk); n++; end while (!s_axil_rvalid);
+        s_axil_rready <= 0;
+        check_eq(n, READ_IDLE, "read latency with the engine idle");
+        @(posedge clk);
+        s_axil_awvalid <= 1; s_axil_awaddr <= G_IRQ_ENABLE; s_axil_bready <= 1;
+        s_axil_wvalid <= 1; s_axil_wdata <= 0; s_axil_wstrb <= 4'hF;
+        do @(posedge clk); while (!(s_axil_awready && s_axil_wready));
+        s_axil_awvalid <= 0;
+        s_axil_wvalid  <= 0;
+        n = 0;
+        do begin @(posedge clk); n++; end while (!s_axil_bvalid);
+        s_axil_bready <= 0;
+        check_eq(n, WRITE_IDLE, "write latency with the engine idle");
+        @(posedge clk);
     endtask
 
     task automatic wr(input [15:0] addr, input [31:0] data, input [1:0] exp_resp = OKAY);
@@ -320,7 +369,7 @@ module tb_ctrl;
                                   d[`GV_D_GEN_LSB +: 8], d[`GV_D_WIDTH_LSB +: 11], d[`GV_D_IDR]);
             desc_by_tag[int'((d[`GV_D_SRC_Y_LSB +: 40] - 40'h01_0000_0000) >> 20)] = d;
             tokens_seen[slot] = 0;
-            frame_busy[slot] = 1;
+            frame_busy[slot] <= 1;
         end
 
         if (rst_n && tok_valid && tok_ready) begin
@@ -405,7 +454,7 @@ module tb_ctrl;
                     end
                     if (due[0][k] < 0 && due[1][k] < 0 && due[2][k] < 0) begin
                         plan_status[k] = `GV_ST_DONE;
-                        frame_busy[k] = 0;
+                        frame_busy[k] <= 0;
                     end
                 end
             end
@@ -561,8 +610,8 @@ module tb_ctrl;
         verbose = $test$plusargs("verbose");
         for (int k = 0; k < NSL; k++) begin
             plan_status[k] = `GV_ST_DONE;
-            busy_force[k] = 0;
-            frame_busy[k] = 0;
+            busy_force[k] <= 0;
+            frame_busy[k] <= 0;
             tok_next_n[k] = 0;
             tokens_seen[k] = 0;
         end
@@ -618,6 +667,7 @@ module tb_ctrl;
         check_reset_page(0);
         check_reset_page(NS - 1);
         check(!irq, "irq after reset");
+        idle_latency();
 
         // ---- read back every writable field
         if (verbose) $display("%0t section: read back every writable field", $time);
@@ -662,6 +712,13 @@ module tb_ctrl;
         wr(sreg(0, S_CMD), 32'h1, SLVERR);                     // second commit
         wr(sreg(0, S_ENABLE), 1);
         push(0, 16'h10);
+        begin
+            automatic int pushed;
+            @(negedge clk);
+            pushed = b_rise_cycle;
+            wait (rc_req_cycle > pushed);
+            check_eq(rc_req_cycle - pushed, PUSH_TO_RC, "cycles from a push to its QP request");
+        end
         expect_record(0, 16'h10, `GV_ST_DONE, 1, 1, 0, 0, -1, 0, 21);
         begin
             automatic logic [`GV_D_W-1:0] d = desc_by_tag[16'h10];
@@ -826,7 +883,7 @@ module tb_ctrl;
             int held_cycles;
             for (int k = 0; k < NSL; k++) if (dut.u_slots.slot_used_reg[k]) slot = k;
             check(slot >= 0, "a frame in flight before the abort");
-            busy_force[slot] = 1;
+            busy_force[slot] <= 1;
             wr(sreg(0, S_CMD), 32'h4);
             rd_check(sreg(0, S_STATUS), 32'h3, 32'h3);
             check(slot_kill[slot], "kill raised by the abort");
@@ -838,8 +895,8 @@ module tb_ctrl;
             wr(sreg(0, S_CMD), 32'h4);                    // abort during an abort
             rd_check(sreg(0, S_CMD), 32'h4);
             check(slot_kill[slot], "kill held during the abort");
-            busy_force[slot] = 0;
-            frame_busy[slot] = 0;
+            busy_force[slot] <= 0;
+            frame_busy[slot] <= 0;
             expect_record(0, 16'h40, `GV_ST_ABORTED, 7, -1, -1, 1, 16'h33, 1);
             check(cycle - held_cycles > 200, "abort waited for busy");
             check(!slot_kill[slot], "kill dropped after completion");
@@ -870,7 +927,7 @@ module tb_ctrl;
             fetch_err_valid <= 1; fetch_err_slot <= slot;
             @(posedge clk);
             fetch_err_valid <= 0;
-            frame_busy[slot] = 0;
+            frame_busy[slot] <= 0;
         end
         expect_record(0, 16'h50, `GV_ST_BUS_ERROR, 7, -1, -1, 1, 16'h44, 1);
         expect_record(0, 16'h51, `GV_ST_CANCELLED, 7);
@@ -1055,7 +1112,7 @@ module tb_ctrl;
             wr(sreg(0, S_CMD), 32'h4);
             tok_ready_pct = 70;
             wait_cycles(5);
-            if (slot >= 0) frame_busy[slot] = 0;
+            if (slot >= 0) frame_busy[slot] <= 0;
         end
         expect_record(0, 16'h93, `GV_ST_ABORTED, 12);
         expect_record(0, 16'h94, `GV_ST_CANCELLED, 13);
@@ -1105,7 +1162,7 @@ module tb_ctrl;
                     check(slot_kill[slot], "kill raised by the reset");
                     tok_ready_pct = 70;
                     wait_cycles(5);
-                    if (slot >= 0) frame_busy[slot] = 0;
+                    if (slot >= 0) frame_busy[slot] <= 0;
                 end
             join
             check(seen_ring, "ring_clear on a reset with a frame in flight");
@@ -1169,6 +1226,18 @@ module tb_ctrl;
         rd_check(sreg(SA, S_JOB_TAG), 0);
         check_reset_page(0);
         rd_check(G_IRQ_STATUS, 0);
+
+        // ---- push without a commit after reset
+        if (verbose) $display("%0t section: push without a commit after reset", $time);
+        begin
+            automatic int dispatches = dispatch_count[0];
+            wr(sreg(0, S_ENABLE), 1);
+            push(0, 16'h77);
+            expect_record(0, 16'h77, `GV_ST_CONFIG_ERROR, 0, 0, 0, 0, 0, 1);
+            check_eq(dispatch_count[0], dispatches, "a job pushed without a commit is never dispatched");
+            wr(sreg(0, S_ENABLE), 0);
+            rd_check(sreg(0, S_STATUS), 32'h8);
+        end
 
         qp_range_cases();
 

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 dv/unit/ctrl/tb_ctrl.sv
+rtl/common/gv_ram_1r1w.v
 rtl/ctrl/gv_ctrl_axil.v
 rtl/ctrl/gv_ctrl_cfg.v
 rtl/ctrl/gv_ctrl_regs.v

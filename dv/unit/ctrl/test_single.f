@@ -1,6 +1,7 @@
 +incdir+rtl/include
 +define+GV_TB_SINGLE
 dv/unit/ctrl/tb_ctrl.sv
+rtl/common/gv_ram_1r1w.v
 rtl/ctrl/gv_ctrl_axil.v
 rtl/ctrl/gv_ctrl_cfg.v
 rtl/ctrl/gv_ctrl_regs.v
