@@ -625,6 +625,38 @@ task automatic test_e2e_badcfg();
     finish_streams();
 endtask
 
+// A stream enabled after reset and given a job without any COMMIT. The job
+// completes CONFIG_ERROR under generation 0 with nothing read or written, and
+// the stream encodes once a configuration is committed.
+task automatic test_reg_nocommit();
+    gv_stream_cfg cfg = clip_cfg(0, 28, 32, 32);
+    gv_job job;
+    int result;
+    int unsigned value;
+
+    start_services();
+    host.enable(0);
+    fork
+        host.drain(0);
+    join_none
+    host.push(0, 0, job, RESP_OKAY, cfg.width, cfg.height);
+    job.expect_status = 5;
+    host.wait_idle(0);
+    check(mem.read_bursts == 0 && mem.write_bursts == 0,
+          $sformatf("%0d reads and %0d writes for a job pushed without a commit",
+                    mem.read_bursts, mem.write_bursts));
+    host.sread(0, "GV_S_CFG_STATUS", value);
+    check(value == 32'h0020_0000, $sformatf("CFG_STATUS %h after a job without a commit", value));
+
+    host.enable(0, 0);
+    host.commit(0, cfg, result, 0);
+    host.enable(0);
+    push_frame(0, 1, 1);
+    push_frame(0, 2, 0);
+    finish_streams();
+    check(board.state(0).done_frames == 2, "two frames expected DONE after the commit");
+endtask
+
 // An IDR that overflows the ring is dropped, and the next job is the IDR
 // again, which decodes.
 task automatic test_e2e_overflow();
@@ -766,6 +798,7 @@ task automatic run_test(string name);
         "e2e_abort_md":   test_e2e_abort_md();
         "tp_streams16":   test_tp_streams16();
         "reg_basic":      test_reg_basic();
+        "reg_nocommit":   test_reg_nocommit();
         "e2e_qcif":       test_e2e_qcif();
         "e2e_mbrc":       test_e2e_mbrc();
         "e2e_crop":       test_e2e_crop();
