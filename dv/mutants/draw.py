@@ -26,10 +26,24 @@ OPERATORS = [
 SKIP = re.compile(r"^\s*(//|`|for \(|module|endmodule|input|output|parameter|localparam|wire|reg|integer|genvar|end|begin|case|default|assign\s+\w+\s*=\s*\w+;)")
 
 
-def candidates(path):
+def added_lines(path, revision):
+    """Line numbers of path that are new or changed since revision."""
+    diff = subprocess.run(["git", "diff", "-U0", revision, "--", path], capture_output=True, text=True,
+                          check=True).stdout
+    lines = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        start = int(match.group(1))
+        count = 1 if match.group(2) is None else int(match.group(2))
+        lines.update(range(start, start + count))
+    return lines
+
+
+def candidates(path, only=None):
     rows = []
     with open(path) as handle:
         for number, text in enumerate(handle, 1):
+            if only is not None and number not in only:
+                continue
             if SKIP.match(text):
                 continue
             for pattern, replacement in OPERATORS:
@@ -45,12 +59,14 @@ def main():
     parser.add_argument("--kind", required=True, choices=["control", "data"])
     parser.add_argument("--test", required=True)
     parser.add_argument("--count", type=int, required=True)
+    parser.add_argument("--since", help="draw only lines added or changed since this git revision")
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
 
     pool = []
     for path in args.files:
-        for number, text, pattern, replacement in candidates(path):
+        only = added_lines(path, args.since) if args.since else None
+        for number, text, pattern, replacement in candidates(path, only):
             pool.append((path, number, text, pattern, replacement))
     listing = "\n".join(str(index) for index in range(len(pool))) + "\n"
     drawn = subprocess.run(["shuf", "-n", str(args.count)], input=listing, capture_output=True,
