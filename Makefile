@@ -55,7 +55,7 @@ unit_dir = $(or $(VDIR_$(1)),$(1))
 # TOP-LEVEL TESTS
 TOP_TESTS  ?=
 
-.PHONY: all ci lint elab test unit top known model mutants synth gls gls_reset pnr throughput reconf_seeds formal coverage rate rate-model pruning clean
+.PHONY: all ci lint elab test unit top known model mutants synth synth_units gls gls_reset pnr throughput reconf_seeds formal coverage rate rate-model pruning clean
 all: lint test elab
 
 # CONTINUOUS INTEGRATION: every check runs, then one summary line
@@ -244,6 +244,18 @@ synth:
 
 $(BUILD)/synth/gv_venc_top.v:
 	$(MAKE) --no-print-directory synth
+
+# SYNTHESIS OF ONE UNIT as its layout synthesizes it, for the unit's register count and area
+# (outside CI, make synth_units SYNTH_UNITS="ctrl16 ctrl")
+SYNTH_UNITS ?= ctrl16
+synth_units: $(foreach u,$(SYNTH_UNITS),$(BUILD)/synth_unit/$(u).ok)
+
+$(BUILD)/synth_unit/%.ok: FORCE
+	@mkdir -p $(BUILD)/synth_unit/$*
+	@rm -f $@
+	$(call synth_run,rtl/gv_venc.f,$(PNR_TOP_$*),$(PNR_PARAMS_$*),$(BUILD)/synth_unit/$*/$(PNR_TOP_$*).v,$(BUILD)/synth_unit/$*/stat.txt,$(BUILD)/synth_unit/$*/synth.log) || (tail -20 $(BUILD)/synth_unit/$*/synth.log; exit 1)
+	@$(call synth_summary,$(BUILD)/synth_unit/$*/synth.log)
+	@touch $@
 
 # GATE-LEVEL SIMULATION OF THE SYNTHESIZED DEFAULT BUILD (outside CI)
 # Reset from unknown values, then one top-level test, whose output must equal the RTL's

@@ -215,7 +215,8 @@ wrapper's own behavioural array, and the platform's models are not used.
 
 * gv_ram_1r1w takes register-file macros, which have separate read and write
   ports: fakeregfile_32x46 up to 32 words, fakeregfile_64x64 up to 64 words
-  and fakeregfile_128x64 above, tiled in width and then in depth. The write
+  and fakeregfile_128x64 above, tiled in width and then in depth. An array
+  shallower than its tile uses the tile's low words. The write
   mask of the macro is tied high. The upper address bits pick the tile row
   for a write and, through a register, the row whose output is returned.
 * gv_ram_1p takes one-port RAM macros, which have no write mask:
@@ -341,6 +342,24 @@ ram unit test checks each tile size on both builds of the wrappers.
      - 256 x 128
      - 32,768
      - 2 x 2 fakeregfile_128x64
+   * - gv_ctrl
+     - job entries of every stream (``u_job_ram``)
+     - 1
+     - 64 x 202
+     - 12,928
+     - 1 x 4 fakeregfile_64x64
+   * - gv_ctrl
+     - completion records of every stream (``u_rec_ram``)
+     - 1
+     - 64 x 102
+     - 6,528
+     - 1 x 2 fakeregfile_64x64
+   * - gv_ctrl
+     - active configuration of every stream (``u_act_ram``)
+     - 1
+     - 16 x 318
+     - 5,088
+     - 1 x 7 fakeregfile_32x46
    * - gv_dbf_work
      - luma working array, one bank a byte lane (``u_bank``)
      - 16
@@ -349,7 +368,7 @@ ram unit test checks each tile size on both builds of the wrappers.
      - flops
 
 The grids are given as tile rows by tile columns. The default build holds 79
-fakeregfile_128x64, 38 fakeregfile_64x64 and 26 fakeregfile_32x46.
+fakeregfile_128x64, 44 fakeregfile_64x64 and 33 fakeregfile_32x46.
 
 Deblocking working array
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -370,60 +389,155 @@ each write in their own cycles, which the checker asserts. The chroma array
 Control unit context table
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The stream contexts of the control unit are held in flops, which breaks the
-same rule. We counted them by reading gv_ctrl_stream and gv_ctrl_cfg (no
-synthesis report separates them):
+The job entries, completion records and active configurations of all
+streams sit in three RAMs in gv_ctrl, which the engine alone reads and
+writes. A job or record word is addressed by the stream index followed by
+the two-bit job position, and an active word by the stream index.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Words x bits
+     - Word
+     - Built as
+   * - ``u_job_ram``
+     - 64 x 202
+     - one job: source and reconstruction addresses, source stride, tag,
+       generation, the rejected flag and the flag that applies a commit
+     - 1 x 4 fakeregfile_64x64
+   * - ``u_rec_ram``
+     - 64 x 102
+     - one completion record
+     - 1 x 2 fakeregfile_64x64
+   * - ``u_act_ram``
+     - 16 x 318
+     - the active configuration with its width, height and count in MBs
+     - 1 x 7 fakeregfile_32x46
+
+Each stream keeps in flops what the scheduler, the interrupt and the
+register page read from every stream at once, and what the commit checks
+read whole:
+
+* ENABLE, the stop state, the four job pointers and the frame in flight,
+  from which the eligibility vector is formed every cycle, and the event
+  bits of the interrupt.
+* The shadow configuration and its derived sizes. The checks read every
+  field of it continuously, so that a COMMIT finds its result ready four
+  cycles after the last shadow write. Held in RAM, the checks would have to
+  run as a pass over the words at COMMIT time.
+* The generation, commit-pending, active-valid and reference-valid state.
+* The active ring base and size, because the output DMA reads them for any
+  stream at any time. The active word in RAM holds a copy that is not read.
+* The job staging registers, the sequence state, the counters and the ring
+  read pointer.
+* One CANCELLED mark per job position. When a stop ends, the record of the
+  first cancelled job is written to the RAM, since it may release the
+  reference, and the other cancelled jobs are only marked. Their records
+  hold nothing but the status and the released buffer, and a register read
+  forms them from the mark.
+
+The engine makes each access in a state of its own, so no two requests meet
+on a port:
+
+* A dispatch reads the head job and the active word in the cycle after the
+  stream is picked, and builds the descriptor from them in the next. This
+  adds one cycle to a dispatch. The words stay on the read ports until the
+  slot is written, because nothing else reads the RAMs in between.
+* A completion reads the job in flight in the last cycle of the QP
+  division, and its reconstruction becomes the reference when it ends DONE.
+* A register read reads the job and the record at the stream's pop
+  position in one engine state, and the read pipeline captures the page in
+  the next. Register reads used to run beside the engine and now wait for
+  it.
+* A push writes its job in the cycle the write is carried out. A
+  completion, a rejection and the end of a stop write their records in
+  different engine cycles. A dispatch that applies a commit writes the
+  active word.
+
+No word is read before it is written, without a sweep after reset. A job
+word is read only while the pointers hold that job, a record word only while
+its record is held and not marked, and an active word only once the
+stream's active-valid flop is set. Before the first commit is applied, zeros
+stand in for the active word, as the flops did. The unit's ``init_done``
+output therefore rises one cycle after reset ends. The bound checker keeps
+a written flag per word and asserts it on every read.
+
+The single-stream build holds 4 job words, 4 records and one active word,
+all below 4,096 bits, so its context stays in flops through the same
+wrappers.
+
+Flops per stream context, counted by reading gv_ctrl_stream and gv_ctrl_cfg:
 
 .. list-table::
    :header-rows: 1
 
    * - Part of one stream context
-     - Flops
-   * - shadow and active configuration (290 bits each)
-     - 580
-   * - four job entries (202 bits each)
+     - Flops before
+     - Flops now
+   * - shadow configuration
+     - 290
+     - 290
+   * - active configuration (ring base and size only, now)
+     - 290
+     - 72
+   * - four job entries
      - 808
-   * - four completion records (102 bits each)
+     - 0
+   * - four completion records
      - 408
+     - 0
    * - job staging registers
+     - 192
      - 192
    * - sequence state (reference, frame_num, idr_pic_id, GOP count, frame in
        flight)
      - 167
+     - 167
    * - counters and ring read pointer
+     - 160
      - 160
    * - commit state, derived sizes and check pipeline
      - 93
-   * - stop state, pointers and event pulses
+     - 65
+   * - stop state, pointers, CANCELLED marks and event pulses
      - 40
+     - 44
    * - total per stream
      - 2,448
+     - 990
 
-Sixteen streams hold 39,168 flops. The job entries, records and the two
-configuration copies (28,736 bits) are arrays that could sit in RAMs, and
-only about 20 bits per stream (ENABLE, the stop flags, the queue pointers
-and the frame in flight) are read by the scheduler from every stream in the
-same cycle.
+Sixteen streams now hold 15,840 context flops instead of 39,168, and the
+three RAMs hold 24,544 bits in 13 macros.
 
-We keep the flops in this version, for these reasons:
+Synthesis of gv_ctrl alone at 16 streams, at the slow corner with the
+platform's macros, as its layout synthesizes it
+(``make synth_units SYNTH_UNITS=ctrl16``):
 
-* The configuration checks read every field of the shadow continuously, so
-  that a COMMIT finds its result ready four cycles after the last write. In
-  a RAM the checks would have to run as a pass over the words at COMMIT
-  time, which changes the COMMIT timing that the commit proof and the unit
-  tests rely on.
-* A dispatch builds the descriptor in one cycle from the head job entry,
-  the active or shadow configuration and the reference. From RAMs it would
-  take three or four reads, which the engine can absorb but which needs a
-  new dispatch sequence and new proofs.
-* The register read path captures all sixteen stream pages at once (512
-  flops), and would become a RAM read with an extra cycle.
+.. list-table::
+   :header-rows: 1
 
-The cost is area and clock power, not timing, because the context flops are
-written at most once per register write or dispatch and sit behind enables.
-Synthesis of the default build (``make synth``) gives 205,132 registers and
-157,727 um2 of standard cells, RAM macros not counted. At the 0.29 um2 of a
-DFFHQNx1, the 39,168 context flops take about 11,400 um2, which is 19% of
-the registers and 7% of that area before their enable multiplexers. The move to
-gv_ram_1r1w (a 16 x 808 job array, a 16 x 408 record array and a 16 x 580
-configuration array) is left as a known issue.
+   * - gv_ctrl, 16 streams
+     - Context in flops (before)
+     - Context in RAM
+   * - cells
+     - 176,688
+     - 96,753
+   * - registers
+     - 43,119
+     - 19,859
+   * - area, um2 (macros included)
+     - 25,421
+     - 15,254
+   * - register-file macros
+     - none
+     - 6 fakeregfile_64x64 and 6 fakeregfile_32x46 (1,870 um2)
+   * - slack at 2.604 ns, by the synthesis estimate
+     - 309 ps
+     - 286 ps
+
+The first column is the same target run on the RTL before the move. The
+synthesized active-word grid keeps six of its seven fakeregfile_32x46 tiles,
+because one tile column (bits 230 to 275) holds only bits of the ring copy,
+which is never read. Both runs give the same worst path, from the completion's byte count
+into a stream's byte counter.

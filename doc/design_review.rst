@@ -6,7 +6,8 @@ given only the requirements and the plan. They worked concrete cases through
 it and reported faults they could show. The first review found DR-1 to DR-8,
 all fixed in the plan before design work began. The second review found
 R2-1 to R2-5, which were settled in the specification as the units were
-built.
+built. A later review of the changed plan, by one reviewer, found DR-11
+on the context table in RAM.
 
 The last column names the test or run that covers each case. Its state is
 given in doc/verification.rst, and a case whose test does not pass yet is in
@@ -129,3 +130,17 @@ the known-issues list there.
        past the end of the chroma buffer.
      - Source rows and columns are clamped to the configured size.
      - Fetch unit test and e2e_crop with bounds checks on every source read.
+   * - DR-11
+     - high
+     - Power-on, ENABLE and a push without a COMMIT. With the active
+       configuration in RAM, a dispatch could read words nothing had
+       written, and the frame would take a random size and ring base.
+     - No context word is read before it is written. The job pointers, the
+       record pointers with the CANCELLED marks and a per-stream
+       active-valid flop stand in for unwritten words, and generation,
+       commit-pending and reference-valid stay in flops. A job pushed
+       without a COMMIT completes CONFIG_ERROR.
+     - Control unit test (push without a commit after reset, from random
+       initial state, with the checker asserting that every RAM read is of
+       a written word). Top-level test reg_nocommit from random initial
+       state.

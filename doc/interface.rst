@@ -102,6 +102,13 @@ sampled low, the block behaves as follows:
 In the first cycle with ``rst_n`` high the slave accepts register accesses
 normally, and it answers them as for any later cycle.
 
+The job entries, records and active configurations are held in RAMs that
+reset does not clear, and nothing reads a word of them before it has been
+written. A stream that is enabled after reset and given a job without any
+COMMIT completes that job CONFIG_ERROR with generation 0, OWN_RELEASED set
+and no reference released, and nothing is fetched or written for it (see
+Commit and generation).
+
 Registers
 ---------
 
@@ -111,6 +118,17 @@ and its response comes once the write has taken effect. A read returns the
 register contents at a cycle between acceptance of its address and its
 response. The response latency is not fixed. Address bits 1 and 0 are
 ignored.
+
+Reads and writes are carried out by the control unit's engine, one at a
+time and between its own work. With the engine idle, RVALID rises in the
+sixth cycle after the cycle of the AR handshake, two cycles later than
+before the jobs and records moved to RAM, and BVALID in the ninth after
+the later of the AW and W handshakes. A read waits longer while the engine
+completes or dispatches frames or carries out a write, because these are
+taken before it: a completion holds the engine for seven cycles, a write
+for six, and a dispatch for four cycles plus the wait for the rate
+control's answer. The slave holds RVALID low for that time, for any
+register.
 
 Writes honour ``s_axil_wstrb`` byte by byte for storage registers. For
 command registers (CMD, JOB_PUSH, CPL_POP, IRQ_STATUS) only the bits in
@@ -457,7 +475,18 @@ whether that generation was rejected.
 Jobs of one stream are dispatched, completed and popped in push order. A
 stream is eligible for dispatch when it is enabled, has a queued job, has no
 frame in flight and no abort in progress, and a frame slot is free. Streams
-are served round robin. A stream's frame stays in flight until its last
+are served round robin.
+
+A dispatch is carried out by the control unit's engine. In the cycle after
+it picks the stream it reads the head job and the active configuration, in
+the next it builds the descriptor, in the next it requests the frame QP
+from the rate control, and it writes the descriptor into the slot in the
+cycle after the answer arrives. Reading the job and the configuration from
+RAM takes one cycle more than before. With the engine idle and a slot
+free, the stream of a job pushed while it was eligible in all else is
+picked in the cycle BVALID of the push rises, and the QP request leaves
+four cycles later. A completion or a register write that is due first
+delays the pick. A stream's frame stays in flight until its last
 write response has arrived, so its next frame (which uses it as reference)
 waits, and other streams fill the gap.
 
@@ -762,6 +791,20 @@ stream state with them, and the outcome of each meeting is as follows.
        its effect
    * - a register access in the first cycle after reset
      - accepted and carried out as in any later cycle
+   * - a completion, a register write, a dispatch and a register read due
+       in the same cycle
+     - the engine takes them one at a time in that order, and each sees
+       the state the ones before it left, so a push, pop, commit, abort or
+       stream reset is either wholly before a dispatch or completion or
+       wholly after it
+   * - a register read against a push, pop, completion, dispatch, commit,
+       abort or stream reset
+     - the read sees the state before or after each of them, never a mix
+   * - two accesses to one context RAM port in a cycle
+     - cannot happen: the engine reads the RAMs in states of their own, a
+       push writes the job in its own write cycle, and a completion, a
+       rejection and the end of a stop write their records in different
+       cycles
 
 AXI master
 ----------

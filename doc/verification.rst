@@ -327,6 +327,11 @@ Tests
        addresses, shadow lock while a commit is pending, push to a disabled stream, push after ENABLE is cleared,
        push to a full stream, pop with no record, RING_RD_PTR at the ring
        size, and four records collected by polling
+   * - reg_nocommit
+     - from random initial state, a stream enabled and given a job with no
+       COMMIT after reset. The job must complete CONFIG_ERROR under
+       generation 0 with no read or write on the master, and the stream
+       then encodes an IDR and a P frame after its COMMIT
    * - e2e_qcif
      - one stream at 176x144, an IDR and eight P frames of testsrc2, every
        frame compared with the reference model
@@ -819,6 +824,10 @@ Design review cases
    * - R2-5
      - e2e_crop, source plane check in every test
      - passes
+   * - DR-11
+     - reg_nocommit
+     - passes: the job completes CONFIG_ERROR with no read or write, then
+       the stream encodes after its COMMIT
 
 Results
 -------
@@ -828,7 +837,12 @@ throughput`` at seed 1, in the simulator from random initial
 state with assertions on (every bound checker in ``rtl/chk``), against the
 RTL tree as it stood when each row was measured. The last whole
 ``make top``, run by ``.ci/run`` from a clean clone, passed the self-test
-and all 34 tests of the regression suite. The per-test rows below come
+and all 34 tests of the regression suite. After the control unit's
+context table moved to RAM, ``make top JOBS=3`` passed the self-test and
+39 of the 40 tests. reconf_intra_2 failed on a hole in the reconfiguration
+scoreboard, which kept the reference of a stream stopped with no job held,
+although the block had released it. With the scoreboard fixed,
+reconf_intra_2 and the other five reconf tests passed when run alone. The per-test rows below come
 from the runs named in this paragraph, not from that one. A pass means that the simulation
 ended without an error and that the stream check passed, so ffmpeg decoded
 every frame without a message, equal to the reconstruction, and ffprobe
@@ -1234,17 +1248,17 @@ task fails the run.
      - Checker assertion
    * - A dispatched job gets exactly the configuration committed as its
        generation
-     - gv_ctrl_stream, one stream
+     - gv_ctrl_stream, one stream, with its context RAMs
      - 20 cycles
      - a job that applies the watched commit, then a second job of the
-       same generation that does not (cycle 16)
+       same generation that does not (cycle 19)
      - a_commit_atomic
    * - A descriptor slot is written only while no frame holds it, and every
        token names a slot in use
      - gv_ctrl, two abstract stream contexts
      - 40 cycles
      - a slot used by a frame that completed DONE and then by a frame of
-       the other stream, after an aborted frame completed (cycle 36)
+       the other stream, after an aborted frame completed (cycle 39)
      - a_desc_free, a_tok_slot
    * - No ring write reaches the host read pointer
      - gv_odma, one stream, 32-byte ring
@@ -1260,7 +1274,7 @@ task fails the run.
        cycles running (cycle 27)
      - a_ring_room
    * - Every accepted job gets exactly one record, in push order
-     - gv_ctrl_stream
+     - gv_ctrl_stream, with its context RAMs
      - unbounded
      - a CANCELLED pair, a CONFIG_ERROR with three records held, a
        completion
@@ -1271,11 +1285,11 @@ task fails the run.
      - a record of an accepted job (CONFIG_ERROR and CANCELLED records
        only, no dispatch happens within the depth)
      - a_record_progress (as a bound on waiting)
-   * - A dispatched frame completes within 36 cycles under fair units, with
+   * - A dispatched frame completes within 35 cycles under fair units, with
        an abort allowed in any cycle
      - gv_ctrl, two abstract stream contexts
      - 60 cycles
-     - a frame in flight for 35 cycles (cycle 50), so the bound is exact
+     - a frame in flight for 34 cycles (cycle 51), so the bound is exact
      - a_flight_progress (as a bound)
 
 The harnesses leave out the following, and their assumptions are written in
@@ -1286,8 +1300,17 @@ their files:
   what the engine relies on: one frame in flight per stream, from its
   dispatch to its completion, and a stop that an abort raises in any cycle
   (or a BUS_ERROR completion) and that holds until nothing is in flight.
-  Frames have one or two macroblocks, in rows of one or two. The real
-  context is covered by the gv_ctrl_stream proofs.
+  Frames have one or two macroblocks, in rows of one or two. The model
+  neither writes nor uses the context RAMs, whose words it replaces by free
+  choices. The real context is covered by the gv_ctrl_stream proofs.
+* The gv_ctrl_stream harness holds the stream's own job, record and
+  active-word RAMs. It reads the job word in every cycle at the position of
+  the next dispatch or completion, and the active word whenever it is
+  valid, and it lets a dispatch, a rejection or a completion through only
+  after a cycle in which nothing changed the stream. The engine always
+  leaves that cycle, in its read state. Register reads are not driven, so
+  the record RAM's read side is covered by the control unit test and the
+  checker, not by these proofs.
 * Units report a frame once, and only after its last token was taken. In
   the progress task every unit answers within two cycles of owing a
   report, the rate control and the token consumer within two cycles, and a
@@ -1302,8 +1325,14 @@ their files:
   further cycle added half or more to its run time. The 30-cycle task narrows the bus and
   the beats so that the wrap and the overflow are reached.
 * Bounded tasks cover only what happens within their depth from reset, so
-  the progress bound covers frames dispatched up to 36 cycles before the
+  the progress bound covers frames dispatched up to 35 cycles before the
   end of the depth.
+* The progress bound was 36 cycles before the context table moved to RAM,
+  and the reach task then showed a 35-cycle flight at cycle 50. With the
+  dispatch's extra read cycle no 35-cycle flight was found within 75
+  cycles (a bounded check of that depth), and a 34-cycle flight is found at
+  cycle 51, so the bound is now 35. Why the longest flight became one
+  cycle shorter was not traced.
 * The bound checkers run in every simulation with the limits of the real
   design (``FLIGHT_LIMIT`` and ``PROGRESS_LIMIT`` of 120,000,000 cycles),
   not the formal bounds.
@@ -1351,6 +1380,17 @@ equivalent), and the other units' rows were not run again. Of the new rows:
   compares both sides with QP_pred mapped onto 0..51 and proves them equal.
   That QP_pred stays in range is argued from the RTL and not proved.
   gv_md_seq_chk asserts it in every simulation of mode decision.
+
+Six control rows (M45 to M50) were drawn from the lines that moved the
+control unit's context table to RAM, with ``draw.py --since`` naming the
+revision before the move, so that only added or changed lines are drawn.
+They and the control unit's earlier rows (M01 to M06, M43 and M44) were run
+on the new design, and all were killed but M04 (waived). M45, M46 and M49
+(a RAM read or a record write in every engine state) are killed by the
+checker's written-word and record-write assertions, M47 (the active word
+written at every dispatch) by the commit atomicity assertion, M48 by the
+test's check of a record's IDR flag, and M50 (register reads never
+captured) by the testbench's cycle watchdog.
 
 Synthesis and layout
 --------------------
@@ -1659,9 +1699,23 @@ built, and weaknesses found by probes, reviews or reasoning.
   start of the RTL tests, which had not started the testbench after 8
   minutes on the netlist. The random start of ``GLS_START=random`` sets the
   flops alone and leaves the memory macro models unknown.
-* The control unit's context table (39,168 flops by reading) is in flops,
-  against the rule that arrays over 4,096 bits are macros. The
-  architecture note gives the reasons and the cost.
+* ``make synth``, ``make gls_reset``, ``make gls`` and the control unit
+  layouts (``make build/pnr/ctrl.ok`` and ``build/pnr/ctrl16.ok``) have not
+  been run since the context table moved to RAM, so their figures here and
+  in the README are from the design with the context in flops. The control
+  unit was synthesized alone (``make synth_units``), and its figures are in
+  the architecture note. Its layout at 16 streams now holds 12 macros,
+  which its layout settings have not been tried with.
+* Register reads now run through the control unit's engine and wait behind
+  completions, writes and dispatches. The idle latency is checked by the
+  control unit test, but no test measures the longest wait while sixteen
+  streams dispatch and complete, and no bound on it is asserted.
+* The active word in RAM carries a copy of the ring base and size that is
+  never read, because the output DMA reads the flop copy. Synthesis drops
+  the one tile column that holds only those bits, but 26 bits of the copy
+  share tiles with used fields and stay.
+* The register read pipeline still captures all sixteen stream pages
+  (512 flops) before it selects one, as it did before the move.
 * The deblocking layout passes on its fourth run (``make
   build/pnr/dbf.ok``), made from the RTL with the array reads bounded. The run before it, from the earlier RTL, routed
   clean and met timing, but its equivalence check ended without an answer
@@ -1716,12 +1770,6 @@ built, and weaknesses found by probes, reviews or reasoning.
   proofs lists. No unbounded proof closed on them: abc pdr ran for two to
   five minutes on each of the three without converging, and no
   strengthening invariants were written.
-* In the control unit's testbench, ``frame_busy`` is set and cleared by
-  blocking writes at the clock edge, and ``slot_busy`` follows it
-  combinationally. Whether the control unit samples a slot as busy in the
-  dispatch cycle or one cycle later therefore depends on the order in which
-  the simulator runs the processes, and the two simulators can exercise
-  different timings. The test passes in both.
 * e2e_reset once differed from the model in Verilator in byte 29 of the
   IDR after the block reset, which lies in the slice header. With the
   current sources it matches the model in Verilator at seeds 1 to 3 and in

@@ -90,7 +90,7 @@ What works, each figure with the make target that measured it:
   stream the regression suite produces is decoded by ffmpeg equal to the
   reconstruction the encoder wrote, ffprobe reports Constrained Baseline,
   and every slice header carries its own job's configuration (`make top`,
-  34 tests and the testbench self-test; list and PSNR figures in
+  40 tests and the testbench self-test; list and PSNR figures in
   `doc/verification.rst`).
 - Seventeen of those tests compare every frame with the bit-exact reference
   model (bytes, reconstruction, frame QP and the macroblock QPs of rate
@@ -131,6 +131,11 @@ What works, each figure with the make target that measured it:
   writing the same streams as the RTL (`make gls`). e2e_narrow,
   e2e_bus_error, e2e_badcfg and e2e_resize passed the same way on the
   netlist of the synthesis before it.
+- The control unit at 16 streams, with its job entries, completion records
+  and active configurations in three RAMs (12 register-file macros),
+  synthesizes alone to 19,859 registers and 15,254 um2 against 43,119
+  registers and 25,421 um2 with them in flops, and meets the clock by the
+  synthesis estimate (`make synth_units`).
 - Rate control, output DMA, writer, control (at 16 and at four streams),
   fetch, IME, FME, mode decision and deblocking are laid out on their own
   at the default build's sizes, route clean, meet setup and hold at both corners at
@@ -157,7 +162,8 @@ Not met or not built, with the reasons in the known-issues list of
   equal to the reference model (`make rate`).
 - Only two top-level tests have run on the netlist of the last synthesis,
   and four more on the one before it (`make gls`).
-- The control unit's context table is in flops, with the reasons and cost
-  in `doc/architecture.rst`.
+- The whole-design synthesis, the netlist runs and the control unit's
+  layouts above date from before the context table moved to RAM, and have
+  not been run again.
 
 Tools: `tools/README.rst` names the tool that runs each step.
