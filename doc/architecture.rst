@@ -449,7 +449,7 @@ on a port:
 * A register read reads the job and the record at the stream's pop
   position in one engine state, and the read pipeline captures the page in
   the next. Register reads used to run beside the engine and now wait for
-  it.
+  it, and an idle read takes two cycles more than before.
 * A push writes its job in the cycle the write is carried out. A
   completion, a rejection and the end of a stop write their records in
   different engine cycles. A dispatch that applies a commit writes the

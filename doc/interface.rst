@@ -121,9 +121,8 @@ ignored.
 
 Reads and writes are carried out by the control unit's engine, one at a
 time and between its own work. With the engine idle, RVALID rises in the
-sixth cycle after the cycle of the AR handshake, two cycles later than
-before the jobs and records moved to RAM, and BVALID in the ninth after
-the later of the AW and W handshakes. A read waits longer while the engine
+sixth cycle after the cycle of the AR handshake, and BVALID in the ninth
+after the later of the AW and W handshakes. A read waits longer while the engine
 completes or dispatches frames or carries out a write, because these are
 taken before it: a completion holds the engine for seven cycles, a write
 for six, and a dispatch for four cycles plus the wait for the rate
@@ -475,20 +474,19 @@ whether that generation was rejected.
 Jobs of one stream are dispatched, completed and popped in push order. A
 stream is eligible for dispatch when it is enabled, has a queued job, has no
 frame in flight and no abort in progress, and a frame slot is free. Streams
-are served round robin.
+are served round robin. A stream's frame stays in flight until its last
+write response has arrived, so its next frame (which uses it as reference)
+waits, and other streams fill the gap.
 
 A dispatch is carried out by the control unit's engine. In the cycle after
 it picks the stream it reads the head job and the active configuration, in
 the next it builds the descriptor, in the next it requests the frame QP
 from the rate control, and it writes the descriptor into the slot in the
-cycle after the answer arrives. Reading the job and the configuration from
-RAM takes one cycle more than before. With the engine idle and a slot
+cycle after the answer arrives. With the engine idle and a slot
 free, the stream of a job pushed while it was eligible in all else is
 picked in the cycle BVALID of the push rises, and the QP request leaves
 four cycles later. A completion or a register write that is due first
-delays the pick. A stream's frame stays in flight until its last
-write response has arrived, so its next frame (which uses it as reference)
-waits, and other streams fill the gap.
+delays the pick.
 
 Frame type
 ~~~~~~~~~~

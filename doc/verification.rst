@@ -1230,9 +1230,11 @@ Formal proofs
 -------------
 
 ``make formal`` runs SymbiYosys on harnesses in ``dv/formal``, two tasks at
-a time. Its fifteen tasks took 720 s of processor time in all on the last
-run, so about six minutes on two free cores, of which the narrowed commit
-task takes 195 s. Every property is also a concurrent assertion of a bound checker, so
+a time. Its fifteen tasks took 798 s of processor time in all on the last
+run, of which the narrowed commit task took 129 s. On a shared, loaded
+machine that run took 24 minutes, and the engine progress task alone took
+656 s of wall time, so each task is allowed 1,200 s before it counts as
+failed. Every property is also a concurrent assertion of a bound checker, so
 it runs in every simulation as well. A bounded task states its depth in
 cycles from reset, and its reach task must fail, which shows one trace
 within that depth where the listed events happen. An undecided or crashed
@@ -1716,6 +1718,13 @@ built, and weaknesses found by probes, reviews or reasoning.
   share tiles with used fields and stay.
 * The register read pipeline still captures all sixteen stream pages
   (512 flops) before it selects one, as it did before the move.
+* Besides the shadow and what the scheduler and the interrupt read, each
+  stream context keeps its job staging registers, sequence state, counters,
+  ring read pointer and the active ring in flops (591 flops a stream,
+  9,456 at 16 streams). They are read by the register page, the output
+  DMA and the completion update, not by the scheduler, and were left in
+  flops to keep those paths off the RAM ports. Moving them has not been
+  tried.
 * The deblocking layout passes on its fourth run (``make
   build/pnr/dbf.ok``), made from the RTL with the array reads bounded. The run before it, from the earlier RTL, routed
   clean and met timing, but its equivalence check ended without an answer
