@@ -367,6 +367,11 @@ Tests
        unmapped and read-only addresses, shadow lock while a commit is
        pending, pushes to a disabled and a full stream, pop with no record,
        RING_RD_PTR at the ring size, and records collected by polling
+   * - reg_nocommit
+     - from random initial state, a stream enabled and given a job with no
+       COMMIT after reset: the job must complete CONFIG_ERROR under
+       generation 0 with no read or write on the master, and the stream
+       then encodes an IDR and a P frame after its COMMIT
    * - e2e_qcif
      - one stream at 176x144, an IDR and eight P frames of testsrc2, every
        frame compared with the model
@@ -750,6 +755,10 @@ Design review cases
    * - R2-5
      - e2e_crop, source plane check in every test
      - passes
+   * - DR-11
+     - reg_nocommit
+     - passes: the job completes CONFIG_ERROR with no read or write, then
+       the stream encodes after its COMMIT
 
 Results
 -------
@@ -846,7 +855,7 @@ each depth counts one cycle more than the unit's run after reset.
      - Checker assertion
    * - A dispatched job gets exactly the configuration committed as its
        generation
-     - gv_ctrl_stream, one stream
+     - gv_ctrl_stream, one stream, with its context RAMs
      - 20 cycles
      - a job that applies the watched commit, then a second job of the same
        generation that does not
@@ -869,7 +878,7 @@ each depth counts one cycle more than the unit's run after reset.
      - a frame across the ring end dropped as OVERFLOW
      - a_ring_room
    * - Every accepted job gets exactly one record, in push order
-     - gv_ctrl_stream
+     - gv_ctrl_stream, with its context RAMs
      - unbounded
      - a CANCELLED pair, a CONFIG_ERROR with three records held, a
        completion
@@ -879,11 +888,11 @@ each depth counts one cycle more than the unit's run after reset.
      - 41 cycles
      - a record of an accepted job
      - a_record_progress
-   * - A dispatched frame completes within 36 cycles under fair units, with
+   * - A dispatched frame completes within 35 cycles under fair units, with
        an abort allowed in any cycle
      - gv_ctrl, two abstract stream contexts
      - 61 cycles
-     - a frame in flight for 35 cycles, so the bound is exact
+     - a frame in flight for 34 cycles, so the bound is exact
      - a_flight_progress
 
 The assumptions are written in the harness files. In short:
@@ -891,7 +900,20 @@ The assumptions are written in the harness files. In short:
 * The abstract harnesses replace gv_ctrl_stream by a model with free
   eligibility, descriptors and register responses, one frame in flight per
   stream and a stop that an abort can raise in any cycle. Frames have one or
-  two macroblocks. The real context is covered by the gv_ctrl_stream proofs.
+  two macroblocks. The model neither writes nor uses the context RAMs, whose
+  words it replaces by free choices. The real context is covered by the
+  gv_ctrl_stream proofs.
+* The gv_ctrl_stream harness holds the stream's own job, record and
+  active-word RAMs. It lets a dispatch, a rejection or a completion through
+  only after a cycle in which nothing changed the stream, which the engine
+  always leaves in its read state. Register reads are not driven, so the
+  record RAM's read side is covered by the control unit test and the
+  checker, not by these proofs.
+* The progress bound was 36 cycles before the context table moved to RAM.
+  With the dispatch's extra read cycle no 35-cycle flight was found within
+  75 cycles (a bounded check of that depth), and a 34-cycle flight is
+  reached, so the bound is now 35. Why the longest flight became one cycle
+  shorter was not traced.
 * In the progress tasks every unit answers within two cycles of owing a
   report, so the bounds hold only under these rates.
 * The ring harness has one stream, a fixed base and a host that moves its
@@ -904,8 +926,8 @@ The assumptions are written in the harness files. In short:
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 46 deliberate test bugs, one-line faults
-drawn with shuf, 25 in control logic and 21 in the data path, each with its
+``dv/mutants/mutants.tsv`` holds 52 deliberate test bugs, one-line faults
+drawn with shuf, 31 in control logic and 21 in the data path, each with its
 old text, new text and the test that catches it. ``make mutants`` applies
 each to a copy of the RTL and runs that test. The run fails on a survivor
 that is not proved equivalent or waived, and on more than two waivers.
@@ -916,7 +938,7 @@ that is not proved equivalent or waived, and on more than two waivers.
    * - Outcome
      - Rows
    * - killed
-     - 40
+     - 46
    * - proved equivalent by eqy
      - M16, M20 and M21 (extra loop passes that write only outside their
        vector), M41 (a QP_pred above 51 that the commit check rules out)
@@ -932,6 +954,17 @@ new unit code of the registered reset with a line that the operator list
 can change (``draw.py --lines``). Both were run on their own and killed by
 the control unit test. The rest of the table was not run again after that
 change.
+
+Six control rows (M47 to M52) were drawn from the lines that moved the
+control unit's context table to RAM, with ``draw.py --since`` naming the
+revision before the move, so that only added or changed lines are drawn.
+They and the control unit's earlier rows (M01 to M06, M43 and M44) were run
+on the new design, and all were killed but M04 (waived). M47, M48 and M51
+(a RAM read or a record write in every engine state) are killed by the
+checker's written-word and record-write assertions, M49 (the active word
+written at every dispatch) by the commit atomicity assertion, M50 by the
+test's check of a record's IDR flag, and M52 (register reads never
+captured) by the testbench's cycle watchdog.
 
 Synthesis and layout
 --------------------
@@ -1159,6 +1192,24 @@ No top-level test is in the known-issues suite.
 * Only reg_basic and e2e_qp0 have run on the netlist of the last synthesis,
   and four more tests on the one before it. The intra-only and single-stream
   builds have not been simulated as netlists.
+* Register reads run through the control unit's engine and wait behind
+  completions, writes and dispatches. The idle latency is checked by the
+  control unit test, but no test measures the longest wait while sixteen
+  streams dispatch and complete, and no bound on it is asserted.
+* The active word in RAM carries a copy of the ring base and size that is
+  never read, because the output DMA reads the flop copy. 26 bits of it
+  share tiles with used fields and stay.
+* The register read pipeline still captures all sixteen stream pages
+  (512 flops) before it selects one.
+* Besides the shadow and what the scheduler and the interrupt read, each
+  stream context keeps its job staging registers, sequence state, counters,
+  ring read pointer and active ring in flops (591 flops a stream, 9,456 at
+  16 streams), to keep the register page, the output DMA and the completion
+  update off the RAM ports. Moving them has not been tried.
+* The control unit layouts (``make build/pnr/ctrl.ok`` and
+  ``build/pnr/ctrl16.ok``) predate the context table in RAM. The unit alone
+  was synthesized (``make synth_units``), with its figures in the
+  architecture note.
 * ``make synth`` has not been run since the units register their reset, so
   the synthesis figures and every netlist run are from the RTL before that
   change. The reset check passes on the RTL (``make gls_reset_rtl``).
@@ -1182,8 +1233,6 @@ No top-level test is in the known-issues suite.
   the macro models unknown.
 * The simulation models of the memory macros follow the wrapper's rules,
   which is an assumption about the macros, not a fact taken from them.
-* The control unit's context table (39,168 flops) is in flops against the
-  rule for arrays over 4,096 bits, with the reasons in the architecture note.
 * The layouts are checked by the router's own DRC alone. No DRC of the
   merged GDS has been run, and the router does not count the 131 pins of
   fakeregfile_128x64 that lie closer than the wide-metal spacing to a stripe.
@@ -1211,9 +1260,6 @@ No top-level test is in the known-issues suite.
   into classes (127 cover points hit before, 131 after, at seed 1).
 * Since the draws moved into classes, reconf_random_2 and the intra-only
   schedules have run in the simulator only.
-* In the control unit testbench ``frame_busy`` is set by blocking writes at
-  the clock edge, so the two simulators can sample a slot as busy in
-  different cycles. The test passes in both.
 * The MD unit test checks the chosen candidate, not the whole shortlist,
   and its kill comparison alone would not catch a missing drain. The drop
   assertions of MD's checkers catch that.

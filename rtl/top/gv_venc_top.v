@@ -393,6 +393,7 @@ module gv_venc_top #(
         .ring_clear        (ring_clear)
     );
 
+
     // RATE CONTROL
     gv_rc #(
         .NUM_STREAMS (NUM_STREAMS)

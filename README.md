@@ -93,7 +93,7 @@ What works, each figure with the make target that measured it:
   stream the regression suite produces is decoded by ffmpeg equal to the
   reconstruction the encoder wrote, ffprobe reports Constrained Baseline,
   and every slice header carries its own job's configuration (`make top`,
-  34 tests and the testbench self-test; the test list is in
+  40 tests and the testbench self-test; the test list is in
   `doc/verification.rst`).
 - Seventeen of those tests compare every frame with the bit-exact reference
   model (bytes, reconstruction, frame QP and the macroblock QPs of rate
@@ -140,6 +140,11 @@ What works, each figure with the make target that measured it:
   ports open in the fifth cycle with `rst_n` high. The reset check passes
   on the RTL from unknown values, with pulses of the minimum width at
   power-on and in mid-run (`make gls_reset_rtl`).
+- The control unit at 16 streams, with its job entries, completion records
+  and active configurations in three RAMs (12 register-file macros),
+  synthesizes alone to 19,859 registers and 15,254 um2 against 43,119
+  registers and 25,421 um2 with them in flops, and meets the clock by the
+  synthesis estimate (`make synth_units`).
 - Rate control, output DMA, writer, control (at 16 and at four streams),
   fetch, IME, FME, mode decision and deblocking are laid out on their own
   at the default build's sizes, route clean, meet setup and hold at both corners at
@@ -169,10 +174,10 @@ Not met or not built, with the reasons in the known-issues list of
   equal to the reference model (`make rate`).
 - Only two top-level tests have run on the netlist of the last synthesis,
   and four more on the one before it (`make gls`).
-- The registered reset has not been through `make synth` or a netlist run,
-  and of the unit layouts only rate control, output DMA, the writer and
-  control at four streams have been made with it.
-- The control unit's context table is in flops, with the reasons and cost
-  in `doc/architecture.rst`.
+- The whole-design synthesis and the netlist runs date from before the
+  units registered their reset and the context table moved to RAM, and have
+  not been run again. Of the unit layouts only rate control, output DMA, the
+  writer and control at four streams have been made with the registered
+  reset, and none with the context table in RAM.
 
 Tools: `tools/README.rst` names the tool that runs each step.
