@@ -33,4 +33,46 @@ interface gv_axi_if (
     logic [127:0] rdata;
     logic [1:0]   rresp;
     logic         rlast;
+
+    // PORT RULES
+    // Off unless the testbench sets check_ports, because the self-test drives
+    // this interface with a burst master that breaks the rules on purpose.
+    bit          check_ports;
+    int unsigned open_cycles;     // edges after rst_n rises with the master still quiet
+    int unsigned since_reset;
+
+    always @(posedge clk)
+        if (!rst_n) since_reset <= 0;
+        else if (since_reset != '1) since_reset <= since_reset + 1;
+
+    wire master_active = awvalid || wvalid || arvalid || bready || rready;
+
+    a_quiet_in_reset: assert property (@(posedge clk) check_ports && !rst_n |-> !master_active)
+        else $error("AXI master valid or ready while rst_n is low");
+    a_quiet_until_open: assert property (@(posedge clk)
+        check_ports && rst_n && since_reset + 1 < open_cycles |-> !master_active)
+        else $error("AXI master valid or ready %0d cycles after reset", since_reset + 1);
+
+    // Handshake stability, on sampled values only. A reset pulse of one cycle
+    // would otherwise open an attempt at the edge that samples it.
+    a_ar_stable: assert property (@(posedge clk)
+        check_ports && rst_n && arvalid && !arready |=>
+        !rst_n || (arvalid && $stable({arid, araddr, arlen, arsize, arburst})))
+        else $error("AR dropped or changed before ARREADY");
+    a_aw_stable: assert property (@(posedge clk)
+        check_ports && rst_n && awvalid && !awready |=>
+        !rst_n || (awvalid && $stable({awid, awaddr, awlen, awsize, awburst})))
+        else $error("AW dropped or changed before AWREADY");
+    a_w_stable: assert property (@(posedge clk)
+        check_ports && rst_n && wvalid && !wready |=>
+        !rst_n || (wvalid && $stable({wdata, wstrb, wlast})))
+        else $error("W dropped or changed before WREADY");
+    a_r_stable: assert property (@(posedge clk)
+        check_ports && rst_n && rvalid && !rready |=>
+        !rst_n || (rvalid && $stable({rid, rdata, rresp, rlast})))
+        else $error("R dropped or changed before RREADY");
+    a_b_stable: assert property (@(posedge clk)
+        check_ports && rst_n && bvalid && !bready |=>
+        !rst_n || (bvalid && $stable({bid, bresp})))
+        else $error("B dropped or changed before BREADY");
 endinterface

@@ -190,6 +190,8 @@ class gv_axi_mem;
     int     error_responses;
     int     interleave_switches;
     int     accesses_since_reset;
+    int     reset_reads;         // reads outstanding when the last reset came
+    int     reset_writes;        // writes and write responses outstanding then
     bit     uninit_is_error = 1;
     bit     check_read_shape = 1;  // 64-byte start, length set by the plane's right edge
     int     max_error_messages = 20;
@@ -547,6 +549,10 @@ class gv_axi_mem;
             cycle++;
             if (!vif.rst_n) begin
                 if (reads.size() > 0 || writes.size() > 0 || responses.size() > 0) cg_event.sample(4);
+                if (!in_reset) begin
+                    reset_reads = reads.size();
+                    reset_writes = writes.size() + responses.size();
+                end
                 if (in_reset && (vif.arvalid || vif.awvalid || vif.wvalid))
                     fault("AXI valid asserted during reset");
                 in_reset = 1;

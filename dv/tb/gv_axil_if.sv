@@ -24,4 +24,46 @@ interface gv_axil_if (
     logic [31:0] rdata;
     logic [1:0]  rresp;
     logic        irq;
+
+    // PORT RULES
+    // Off unless the testbench sets check_ports, because the self-test
+    // answers with a behavioural slave that is not the design.
+    bit          check_ports;
+    int unsigned open_cycles;     // edge after rst_n rises at which an access can first be accepted
+    int unsigned since_reset;
+
+    always @(posedge clk)
+        if (!rst_n) since_reset <= 0;
+        else if (since_reset != '1) since_reset <= since_reset + 1;
+
+    wire slave_active = awready || wready || arready || bvalid || rvalid;
+
+    a_quiet_in_reset: assert property (@(posedge clk) check_ports && !rst_n |-> !slave_active)
+        else $error("AXI-Lite ready or response while rst_n is low");
+    a_quiet_until_open: assert property (@(posedge clk)
+        check_ports && rst_n && since_reset + 1 < open_cycles |-> !slave_active)
+        else $error("AXI-Lite ready or response %0d cycles after reset", since_reset + 1);
+
+    // Handshake stability, on sampled values only. A reset pulse of one cycle
+    // would otherwise open an attempt at the edge that samples it.
+    a_aw_stable: assert property (@(posedge clk)
+        check_ports && rst_n && awvalid && !awready |=>
+        !rst_n || (awvalid && $stable(awaddr)))
+        else $error("AW dropped or changed before AWREADY");
+    a_w_stable: assert property (@(posedge clk)
+        check_ports && rst_n && wvalid && !wready |=>
+        !rst_n || (wvalid && $stable({wdata, wstrb})))
+        else $error("W dropped or changed before WREADY");
+    a_ar_stable: assert property (@(posedge clk)
+        check_ports && rst_n && arvalid && !arready |=>
+        !rst_n || (arvalid && $stable(araddr)))
+        else $error("AR dropped or changed before ARREADY");
+    a_b_stable: assert property (@(posedge clk)
+        check_ports && rst_n && bvalid && !bready |=>
+        !rst_n || (bvalid && $stable(bresp)))
+        else $error("B dropped or changed before BREADY");
+    a_r_stable: assert property (@(posedge clk)
+        check_ports && rst_n && rvalid && !rready |=>
+        !rst_n || (rvalid && $stable({rdata, rresp})))
+        else $error("R dropped or changed before RREADY");
 endinterface

@@ -12,6 +12,8 @@ class gv_axil_master;
     int errors;
     int writes;
     int reads;
+    int abandoned;
+    bit cut_by_reset;    // the last access was abandoned at a reset
 
     covergroup cg_access with function sample(bit is_write, bit [1:0] resp, bit [15:0] addr);
         cp_dir: coverpoint is_write;
@@ -48,6 +50,19 @@ class gv_axil_master;
         vif.arprot <= 3'd0;
     endtask
 
+    // A reset ends the access where it stands. Nothing sampled at or after the
+    // edge that sees reset low counts, so a response owed by the slave is
+    // never taken, and the caller sees cut_by_reset with a DECERR.
+    function void abandon();
+        vif.awvalid <= 0;
+        vif.wvalid <= 0;
+        vif.bready <= 0;
+        vif.arvalid <= 0;
+        vif.rready <= 0;
+        cut_by_reset = 1;
+        abandoned++;
+    endfunction
+
     // The first valid is driven in the current cycle, so a caller that starts
     // right at a clock edge presents the access in the cycle that follows it.
     task write(bit [15:0] addr, bit [31:0] data, output bit [1:0] resp, input bit [3:0] strb = 4'hf,
@@ -78,12 +93,18 @@ class gv_axil_master;
         vif.awaddr <= addr;
         vif.wdata <= data;
         vif.wstrb <= strb;
+        cut_by_reset = 0;
         vif.awvalid <= (aw_delay == 0);
         vif.wvalid <= (w_delay == 0);
         vif.bready <= (b_delay == 0);
         while (!b_done) begin
             @(posedge vif.clk);
             waited++;
+            if (!vif.rst_n) begin
+                abandon();
+                resp = RESP_DECERR;
+                return;
+            end
             if (vif.awvalid && vif.awready) aw_done = 1;
             if (vif.wvalid && vif.wready) w_done = 1;
             if (vif.bvalid && vif.bready) begin
@@ -115,12 +136,19 @@ class gv_axil_master;
         int waited = 0;
         int r_seen = 0;
 
+        cut_by_reset = 0;
         vif.araddr <= addr;
         vif.arvalid <= (ar_delay == 0);
         vif.rready <= (r_delay == 0);
         while (!r_done) begin
             @(posedge vif.clk);
             waited++;
+            if (!vif.rst_n) begin
+                abandon();
+                data = 0;
+                resp = RESP_DECERR;
+                return;
+            end
             if (vif.arvalid && vif.arready) ar_done = 1;
             if (vif.rvalid && vif.rready) begin
                 if (!ar_done) fault($sformatf("read %h answered before it was accepted", addr));

@@ -133,6 +133,13 @@ module tb_top;
                    stall_cycles, cycle);
     end
 
+    // RESET FIGURES
+    // Shortest rst_n pulse, and the edge after rst_n rises, counted from 1,
+    // from which each port may drive a valid or ready.
+    localparam int ResetMinCycles = 1;
+    localparam int ResetOpenCycles = 1;
+    localparam int MasterOpenCycles = 1;
+
     // RESET RULES AT THE PORTS
     // Outputs are checked from the second edge that samples reset low. At the
     // first one the registers have not seen reset yet (at power-on they hold
@@ -216,6 +223,10 @@ module tb_top;
         $display("tb_top: test %s seed %0d memory profile %s build %s", test_name, seed,
                  mem.profile.name, BuildName);
 
+        axil.check_ports = 1;
+        axil.open_cycles = ResetOpenCycles;
+        axi.check_ports = 1;
+        axi.open_cycles = MasterOpenCycles;
         master.idle();
         fork
             mem.run();
