@@ -754,6 +754,7 @@ endtask
 `include "gv_reconf_tests.svh"
 `include "gv_rc_tests.svh"
 `include "gv_cover_tests.svh"
+`include "gv_reset_tests.svh"
 
 task automatic run_test(string name);
     case (name)
@@ -771,6 +772,8 @@ task automatic run_test(string name);
         "e2e_crop":       test_e2e_crop();
         "e2e_narrow":     test_e2e_narrow();
         "e2e_reset":      test_e2e_reset();
+        "e2e_reset_pending": test_e2e_reset_pending();
+        "e2e_push_uncommitted": test_e2e_push_uncommitted();
         "e2e_axi_harsh":  test_e2e_axi_harsh();
         "e2e_bus_error":  test_e2e_bus_error();
         "e2e_resize":     test_e2e_resize();

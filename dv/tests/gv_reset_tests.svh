@@ -1,0 +1,255 @@
+// RESET TESTS
+
+// Every stream page must read its reset values.
+task automatic check_reset_values(int stream);
+    int unsigned value;
+    string names[$] = '{"GV_S_ENABLE", "GV_S_PROGRESS", "GV_S_RING_WR_PTR", "GV_S_CNT_DONE",
+                         "GV_S_CNT_ERROR", "GV_S_CNT_BYTES", "GV_S_REF", "GV_S_CPL_HEAD",
+                         "GV_S_CMD"};
+    host.sread(stream, "GV_S_STATUS", value);
+    check(value == reg_const("GV_STATUS_IDR_PENDING"),
+          $sformatf("stream %0d STATUS %h after reset", stream, value));
+    host.sread(stream, "GV_S_CFG_STATUS", value);
+    check(value == reg_const("GV_CFG_GEN_REJECTED"),
+          $sformatf("stream %0d CFG_STATUS %h after reset", stream, value));
+    foreach (names[i]) begin
+        string name = names[i];
+        host.sread(stream, name, value);
+        check(value == 0, $sformatf("stream %0d %s = %h after reset", stream, name, value));
+    end
+endtask
+
+// Enables the stream and pushes one job under the generation left by reset.
+// The job must complete CONFIG_ERROR, and the test checks that it made no
+// memory access.
+task automatic push_uncommitted(int stream, int frame);
+    gv_stream_state s = board.state(stream);
+    gv_job job;
+    if (s.cfg == null) s.cfg = clip_cfg(stream, 28, 32, 32);
+    host.enable(stream);
+    host.push(stream, frame, job, RESP_OKAY, 32, 32);
+    job.expect_status = reg_const("GV_ST_CONFIG_ERROR");
+    check(job.gen == 0, $sformatf("stream %0d pushed under GEN %0d after reset", stream, job.gen));
+endtask
+
+// A frame pushed before the first COMMIT after reset.
+task automatic push_all_uncommitted(int streams, int frame, string when);
+    int reads = mem.read_bursts;
+    int writes = mem.write_bursts;
+    for (int s = 0; s < streams; s++) push_uncommitted(s, frame);
+    for (int s = 0; s < streams; s++) host.wait_idle(s);
+    check(mem.read_bursts == reads && mem.write_bursts == writes,
+          $sformatf("%s: jobs without a COMMIT made %0d reads and %0d writes", when,
+                    mem.read_bursts - reads, mem.write_bursts - writes));
+    for (int s = 0; s < streams; s++) begin
+        gv_stream_state state = board.state(s);
+        int count = state.status_count.exists(5) ? state.status_count[5] : 0;
+        check(count > 0, $sformatf("%s: stream %0d has no CONFIG_ERROR record", when, s));
+        host.enable(s, 0);
+    end
+endtask
+
+task automatic commit_and_enable(int stream, gv_stream_cfg cfg);
+    int result;
+    host.commit(stream, cfg, result, 0);
+    host.enable(stream);
+endtask
+
+// PUSH WITHOUT A COMMIT
+// The first pass runs on the random start state, the second after a block
+// reset that lands while a frame is encoded, when every configuration word
+// of stream 0 holds a real configuration.
+task automatic test_e2e_push_uncommitted();
+    gv_stream_cfg cfg = clip_cfg(0, 28, 64, 48);
+    int unsigned caps;
+    int unsigned value;
+    int streams;
+    int done_before;
+
+    host.read_reg(reg_const("GV_REG_CAPS"), caps, RESP_OKAY, "CAPS");
+    streams = gv_regs_caps_streams(caps);
+    for (int s = 1; s < streams; s++) begin
+        host.clip_path[s] = host.clip_path[0];
+        host.clip_width[s] = host.clip_width[0];
+        host.clip_height[s] = host.clip_height[0];
+        host.clip_frames[s] = host.clip_frames[0];
+    end
+    start_services();
+    for (int s = 0; s < streams; s++) check_reset_values(s);
+    push_all_uncommitted(streams, 0, "after power-on");
+
+    // real frames, the second one in flight at the reset
+    commit_and_enable(0, cfg);
+    for (int f = 1; f < 4; f++) push_frame(0, f, f == 1);
+    while (board.state(0).done_frames < 1) @(posedge clk);
+    do begin
+        @(posedge clk);
+        host.sread(0, "GV_S_PROGRESS", value);
+    end while ((value & 32'h3fff) < 4);
+    done_before = board.state(0).done_frames;
+    host.epoch++;
+    apply_reset(ResetMinCycles);
+
+    for (int s = 0; s < streams; s++) check_reset_values(s);
+    host.enable_irq(32'hffff_ffff);
+    push_all_uncommitted(streams, 4, "after a block reset");
+
+    commit_and_enable(0, cfg);
+    for (int f = 5; f < 7; f++) push_frame(0, f, f == 5);
+    finish_streams();
+    check(board.state(0).done_frames == done_before + 2,
+          $sformatf("%0d frames DONE after the reset, expected 2",
+                    board.state(0).done_frames - done_before));
+endtask
+
+// RESET WITH ACCESSES PENDING ON BOTH PORTS
+// The reset lands while the memory model holds reads and writes of the
+// encoder and while one register access is in one of these states:
+//   0: a write accepted, its response owed,
+//   1: a write response offered and held by BREADY low,
+//   2: a read accepted, its data owed.
+// The pulse has the minimum width. A register access is presented in the
+// first cycle after it, and the cycles until the slave accepts it are
+// returned.
+task automatic reset_with_access_pending(int kind, output int accepted_after);
+    bit [15:0] skip_addr = 16'(host.sreg(2, "GV_S_CFG_SKIP"));
+    bit [15:0] irq_addr = 16'(reg_const("GV_REG_IRQ_ENABLE"));
+    bit [15:0] id_addr = 16'(reg_const("GV_REG_ID"));
+    bit [31:0] data;
+    bit [1:0] resp;
+    bit fired = 0;
+    int attempts = 0;
+    int idle = 0;
+    int saved_delay = master.response_delay_max;
+
+    host.epoch++;
+    host.service.get();
+    master.bus.get();
+    while (!fired && attempts < 200 && idle < 20000) begin
+        bit access_done = 0;
+        attempts++;
+        while (!(mem.reads.size() > 0 && mem.writes.size() + mem.responses.size() > 0) &&
+               idle < 20000) begin
+            @(posedge clk);
+            idle++;
+        end
+        if (kind == 1) master.response_delay_max = 400;
+        fork
+            begin
+                case (kind)
+                    0: master.write_held(skip_addr, 32'h0000_0155, resp, 4'hf, 0);
+                    1: master.write_held(skip_addr, 32'h0000_0255, resp);
+                    default: master.read_held(id_addr, data, resp, 0);
+                endcase
+                access_done = 1;
+            end
+            begin
+                bit aw_seen = 0;
+                bit w_seen = 0;
+                bit hit = 0;
+                while (!access_done && !hit) begin
+                    @(negedge clk);
+                    if (access_done) break;
+                    aw_seen |= axil.awvalid && axil.awready;
+                    w_seen |= axil.wvalid && axil.wready;
+                    case (kind)
+                        0: hit = aw_seen && w_seen;
+                        1: hit = axil.bvalid && !axil.bready;
+                        default: hit = axil.arvalid && axil.arready;
+                    endcase
+                    hit &= mem.reads.size() > 0 && mem.writes.size() + mem.responses.size() > 0;
+                end
+                if (hit) begin
+                    @(posedge clk);
+                    rst_n <= 0;
+                    fired = 1;
+                    repeat (ResetMinCycles) @(posedge clk);
+                    board.reset_all();
+                    rst_n <= 1;
+                end
+            end
+        join
+        master.response_delay_max = saved_delay;
+    end
+    check(fired, $sformatf("reset case %0d: no reset landed on a pending access in %0d attempts",
+                           kind, attempts));
+    check(master.cut_by_reset, $sformatf("reset case %0d: the pending access was not abandoned",
+                                         kind));
+    $display("e2e_reset_pending: case %0d reset %0d cycles low, %0d reads and %0d writes pending",
+             kind, ResetMinCycles, mem.reset_reads, mem.reset_writes);
+    check(mem.reset_reads > 0 && mem.reset_writes > 0,
+          $sformatf("reset case %0d: %0d reads and %0d writes pending at the reset", kind,
+                    mem.reset_reads, mem.reset_writes));
+
+    // first cycle after reset
+    accepted_after = 0;
+    fork
+        case (kind)
+            0: master.write_held(irq_addr, 32'hffff_ffff, resp, 4'hf, 0);
+            1: master.read_held(id_addr, data, resp, 0);
+            default: master.write_held(skip_addr, 32'h0000_0355, resp, 4'hf, 0);
+        endcase
+        while (accepted_after < 5000) begin
+            @(posedge clk);
+            accepted_after++;
+            if ((axil.awvalid && axil.awready) || (axil.arvalid && axil.arready)) break;
+        end
+    join
+    check(resp == RESP_OKAY && !master.cut_by_reset,
+          $sformatf("reset case %0d: access in the first cycle after reset answered %0d", kind,
+                    resp));
+    if (kind == 1)
+        check(data == reg_const("GV_ID_VALUE"), $sformatf("ID %h in the first cycle after reset",
+                                                          data));
+    master.bus.put();
+    host.service.put();
+
+    if (kind == 0) begin
+        int unsigned value;
+        host.read_reg(irq_addr, value, RESP_OKAY, "IRQ_ENABLE");
+        check(value == 32'hffff_ffff, $sformatf("IRQ_ENABLE %h after a write in the first cycle",
+                                                value));
+    end
+    if (kind == 2) begin
+        int unsigned value;
+        host.read_reg(skip_addr, value, RESP_OKAY, "CFG_SKIP");
+        check(value == 32'h0000_0355, $sformatf("CFG_SKIP %h after a write in the first cycle",
+                                                value));
+    end
+    $display("e2e_reset_pending: case %0d access accepted %0d cycles after reset", kind,
+             accepted_after);
+endtask
+
+// Two streams encode while three resets of the minimum width land on
+// pending accesses. Frames pushed after each reset are compared with the
+// model. The rings hold every frame of the test, so the host never writes a
+// read pointer that could meet a reset.
+task automatic test_e2e_reset_pending();
+    gv_stream_cfg cfg[2];
+    int frame = 0;
+    int accepted_after;
+
+    cfg[0] = clip_cfg(0, 28, 64, 48);
+    cfg[1] = clip_cfg(1, 30, 64, 48);
+    start_services();
+    for (int round = 0; round < 4; round++) begin
+        int done_before = board.state(0).done_frames;
+        if (round > 0) host.enable_irq(32'hffff_ffff);
+        for (int s = 0; s < 2; s++) commit_and_enable(s, cfg[s]);
+        for (int f = 0; f < 3; f++) begin
+            push_frame(0, frame + f, f == 0);
+            push_frame(1, frame + f, f == 0);
+        end
+        frame += 3;
+        if (round == 3) break;
+        while (board.state(0).done_frames == done_before) @(posedge clk);
+        reset_with_access_pending(round, accepted_after);
+        check(accepted_after == ResetOpenCycles,
+              $sformatf("reset case %0d: register access accepted %0d cycles after reset, expected %0d",
+                        round, accepted_after, ResetOpenCycles));
+        for (int s = 0; s < 3; s++) check_reset_values(s);
+    end
+    finish_streams();
+    check(master.abandoned == 3, $sformatf("%0d register accesses abandoned, expected 3",
+                                           master.abandoned));
+endtask
