@@ -134,11 +134,11 @@ module tb_top;
     end
 
     // RESET FIGURES
-    // Shortest rst_n pulse, and the edge after rst_n rises, counted from 1,
+    // Shortest rst_n pulse, and the cycle after rst_n rises, counted from 1,
     // from which each port may drive a valid or ready.
-    localparam int ResetMinCycles = 1;
-    localparam int ResetOpenCycles = 1;
-    localparam int MasterOpenCycles = 1;
+    localparam int ResetMinCycles = 3;
+    localparam int ResetOpenCycles = 5;
+    localparam int MasterOpenCycles = 5;
 
     // RESET RULES AT THE PORTS
     // Outputs are checked from the second edge that samples reset low. At the
