@@ -51,7 +51,8 @@ interface gv_axi_if (
         else $error("AXI master valid or ready while rst_n is low");
     a_quiet_until_open: assert property (@(posedge clk)
         check_ports && rst_n && since_reset + 1 < open_cycles |-> !master_active)
-        else $error("AXI master valid or ready %0d cycles after reset", since_reset + 1);
+        else $error("AXI master valid or ready in cycle %0d after reset",
+                    $sampled(since_reset) + 1);
 
     // Handshake stability, on sampled values only. A reset pulse of one cycle
     // would otherwise open an attempt at the edge that samples it.

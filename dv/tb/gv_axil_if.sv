@@ -42,7 +42,8 @@ interface gv_axil_if (
         else $error("AXI-Lite ready or response while rst_n is low");
     a_quiet_until_open: assert property (@(posedge clk)
         check_ports && rst_n && since_reset + 1 < open_cycles |-> !slave_active)
-        else $error("AXI-Lite ready or response %0d cycles after reset", since_reset + 1);
+        else $error("AXI-Lite ready or response in cycle %0d after reset",
+                    $sampled(since_reset) + 1);
 
     // Handshake stability, on sampled values only. A reset pulse of one cycle
     // would otherwise open an attempt at the edge that samples it.
