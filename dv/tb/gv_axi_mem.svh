@@ -192,6 +192,7 @@ class gv_axi_mem;
     int     accesses_since_reset;
     int     reset_reads;         // reads outstanding when the last reset came
     int     reset_writes;        // writes and write responses outstanding then
+    int     reset_write_data;    // writes among them still owed data beats
     bit     uninit_is_error = 1;
     bit     check_read_shape = 1;  // 64-byte start, length set by the plane's right edge
     int     max_error_messages = 20;
@@ -552,6 +553,7 @@ class gv_axi_mem;
                 if (!in_reset) begin
                     reset_reads = reads.size();
                     reset_writes = writes.size() + responses.size();
+                    reset_write_data = writes.size();
                 end
                 if (in_reset && (vif.arvalid || vif.awvalid || vif.wvalid))
                     fault("AXI valid asserted during reset");

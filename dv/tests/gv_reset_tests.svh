@@ -107,7 +107,9 @@ endtask
 // encoder and while one register access is in one of these states:
 //   0: a write accepted, its response owed,
 //   1: a write response offered and held by BREADY low,
-//   2: a read accepted, its data owed.
+//   2: a read accepted, its data owed,
+//   3: a write response held as in 1, while the encoder has a write burst
+//      open (its address waiting for AWREADY, or its data beats owed).
 // The pulse has the minimum width. A register access is presented in the
 // first cycle after it, and the cycle in which the slave accepts it is
 // returned, counted from 1.
@@ -118,6 +120,7 @@ task automatic reset_with_access_pending(int kind, output int accepted_after);
     bit [31:0] data;
     bit [1:0] resp;
     bit fired = 0;
+    bit burst_open = 0;
     int attempts = 0;
     int idle = 0;
     int saved_delay = master.response_delay_max;
@@ -125,7 +128,7 @@ task automatic reset_with_access_pending(int kind, output int accepted_after);
     host.epoch++;
     host.service.get();
     master.bus.get();
-    while (!fired && attempts < 200 && idle < 20000) begin
+    while (!fired && attempts < 400 && idle < 20000) begin
         bit access_done = 0;
         attempts++;
         while (!(mem.reads.size() > 0 && mem.writes.size() + mem.responses.size() > 0) &&
@@ -133,12 +136,12 @@ task automatic reset_with_access_pending(int kind, output int accepted_after);
             @(posedge clk);
             idle++;
         end
-        if (kind == 1) master.response_delay_max = 400;
+        if (kind == 1 || kind == 3) master.response_delay_max = 400;
         fork
             begin
                 case (kind)
                     0: master.write_held(skip_addr, 32'h0000_0155, resp, 4'hf, 0);
-                    1: master.write_held(skip_addr, 32'h0000_0255, resp);
+                    1, 3: master.write_held(skip_addr, 32'h0000_0255, resp);
                     default: master.read_held(id_addr, data, resp, 0);
                 endcase
                 access_done = 1;
@@ -155,11 +158,14 @@ task automatic reset_with_access_pending(int kind, output int accepted_after);
                     case (kind)
                         0: hit = aw_seen && w_seen;
                         1: hit = axil.bvalid && !axil.bready;
-                        default: hit = axil.arvalid && axil.arready;
+                        2: hit = axil.arvalid && axil.arready;
+                        default: hit = axil.bvalid && !axil.bready &&
+                                      (mem.writes.size() > 0 || (axi.awvalid && !axi.awready));
                     endcase
                     hit &= mem.reads.size() > 0 && mem.writes.size() + mem.responses.size() > 0;
                 end
                 if (hit) begin
+                    burst_open = mem.writes.size() > 0 || (axi.awvalid && !axi.awready);
                     @(posedge clk);
                     rst_n <= 0;
                     fired = 1;
@@ -175,18 +181,20 @@ task automatic reset_with_access_pending(int kind, output int accepted_after);
                            kind, attempts));
     check(master.cut_by_reset, $sformatf("reset case %0d: the pending access was not abandoned",
                                          kind));
-    $display("e2e_reset_pending: case %0d reset %0d cycles low, %0d reads and %0d writes pending",
-             kind, ResetMinCycles, mem.reset_reads, mem.reset_writes);
+    $display("e2e_reset_pending: case %0d reset %0d cycles low, %0d reads and %0d writes pending, %0d owing data, write burst open %0d",
+             kind, ResetMinCycles, mem.reset_reads, mem.reset_writes, mem.reset_write_data,
+             burst_open);
     check(mem.reset_reads > 0 && mem.reset_writes > 0,
           $sformatf("reset case %0d: %0d reads and %0d writes pending at the reset", kind,
                     mem.reset_reads, mem.reset_writes));
+    if (kind == 3) check(burst_open, "reset case 3: no write burst open at the reset");
 
     // first cycle after reset
     accepted_after = 0;
     fork
         case (kind)
             0: master.write_held(irq_addr, 32'hffff_ffff, resp, 4'hf, 0);
-            1: master.read_held(id_addr, data, resp, 0);
+            1, 3: master.read_held(id_addr, data, resp, 0);
             default: master.write_held(skip_addr, 32'h0000_0355, resp, 4'hf, 0);
         endcase
         while (accepted_after < 5000) begin
@@ -198,7 +206,7 @@ task automatic reset_with_access_pending(int kind, output int accepted_after);
     check(resp == RESP_OKAY && !master.cut_by_reset,
           $sformatf("reset case %0d: access in the first cycle after reset answered %0d", kind,
                     resp));
-    if (kind == 1)
+    if (kind == 1 || kind == 3)
         check(data == reg_const("GV_ID_VALUE"), $sformatf("ID %h in the first cycle after reset",
                                                           data));
     master.bus.put();
@@ -220,7 +228,7 @@ task automatic reset_with_access_pending(int kind, output int accepted_after);
              accepted_after);
 endtask
 
-// Two streams encode while three resets of the minimum width land on
+// Two streams encode while four resets of the minimum width land on
 // pending accesses. Frames pushed after each reset are compared with the
 // model. The rings hold every frame of the test, so the host never writes a
 // read pointer that could meet a reset.
@@ -232,7 +240,7 @@ task automatic test_e2e_reset_pending();
     cfg[0] = clip_cfg(0, 28, 64, 48);
     cfg[1] = clip_cfg(1, 30, 64, 48);
     start_services();
-    for (int round = 0; round < 4; round++) begin
+    for (int round = 0; round < 5; round++) begin
         int done_before = board.state(0).done_frames;
         if (round > 0) host.enable_irq(32'hffff_ffff);
         for (int s = 0; s < 2; s++) commit_and_enable(s, cfg[s]);
@@ -241,7 +249,7 @@ task automatic test_e2e_reset_pending();
             push_frame(1, frame + f, f == 0);
         end
         frame += 3;
-        if (round == 3) break;
+        if (round == 4) break;
         while (board.state(0).done_frames == done_before) @(posedge clk);
         reset_with_access_pending(round, accepted_after);
         check(accepted_after >= ResetOpenCycles,
@@ -250,6 +258,6 @@ task automatic test_e2e_reset_pending();
         for (int s = 0; s < 3; s++) check_reset_values(s);
     end
     finish_streams();
-    check(master.abandoned == 3, $sformatf("%0d register accesses abandoned, expected 3",
+    check(master.abandoned == 4, $sformatf("%0d register accesses abandoned, expected 4",
                                            master.abandoned));
 endtask
