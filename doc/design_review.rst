@@ -6,7 +6,8 @@ given only the requirements and the plan. They worked concrete cases through
 it and reported faults they could show. The first review found DR-1 to DR-8,
 all fixed in the plan before design work began. The second review found
 R2-1 to R2-5, which were settled in the specification as the units were
-built.
+built. A later review of the changed plan, with the control unit's context
+table in RAM and a registered reset, found DR-11 and DR-12 among its cases.
 
 The last column names the test or run that covers each case. Its state is
 given in doc/verification.rst, and a case whose test does not pass yet is in
@@ -129,3 +130,29 @@ the known-issues list there.
        past the end of the chroma buffer.
      - Source rows and columns are clamped to the configured size.
      - Fetch unit test and e2e_crop with bounds checks on every source read.
+   * - DR-11
+     - high
+     - With the active configuration in RAM, a push without a COMMIT after
+       power-on let the dispatch read words that nothing had written, so
+       the frame took a random size and ring base, and the writer and
+       deblocking wrote to random addresses.
+     - No RAM word is read before it is written. Generation,
+       commit-pending and reference-valid stay in flops.
+     - Top-level test from random initial state that pushes on every
+       stream without a COMMIT, after power-on and after a block reset in
+       mid-frame (e2e_push_uncommitted). Netlist reset check from unknown
+       values (make gls_reset).
+   * - DR-12
+     - high
+     - A one-cycle rst_n pulse in mid-traffic with a registered reset
+       pipeline kept AWVALID high for two more cycles. The memory accepted
+       an AW that the block then forgot, and the next burst's data went to
+       the old address. R and B responses of old transactions arrived
+       after reset and were taken as new ones.
+     - rst_n is the reset of both AXI ports, with a stated minimum width.
+       Every port valid and ready is gated by the raw pin and a ports-open
+       flop. The testbench resets its memory model and register master
+       with rst_n.
+     - Resets of the minimum width with reads and writes outstanding and a
+       register access open, and an access in the first cycle after each
+       (e2e_reset_pending). Port rules on both interfaces in every test.

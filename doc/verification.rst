@@ -31,11 +31,19 @@ inter path on) is used unless the test names another in
      - AXI slave on ``m_axi_*`` with a sparse byte memory, random read and
        write latency, AR, AW and W backpressure, read data of different IDs
        interleaved beat by beat, write responses reordered across IDs, and
-       error responses planted on address ranges
+       error responses planted on address ranges. At the first edge that
+       samples ``rst_n`` low it drops every outstanding read, write and
+       write response, so no R or B of an earlier transaction follows a
+       reset
    * - Register master
      - ``gv_axil_master.svh``
      - AXI4-Lite master on ``s_axil_*`` with random address skew and random
-       response-ready delays, plus a monitor of the response channels
+       response-ready delays, plus a monitor of the response channels. An
+       access still open at an edge that samples ``rst_n`` low is abandoned
+       there, and its caller is told so
+   * - Port rules
+     - ``gv_axi_if.sv``, ``gv_axil_if.sv``
+     - concurrent assertions on both ports (see Port rules below)
    * - Host agent
      - ``gv_venc_env.svh``
      - configuration, commit, job push with fresh buffers, interrupt
@@ -98,6 +106,28 @@ regions. The model raises an error on any of these:
 * any AXI valid or ready of the encoder asserted during reset, from the
   second clock edge that samples reset low (at the first, the registers
   have not seen reset yet).
+
+Port rules
+~~~~~~~~~~
+
+The two interfaces hold concurrent assertions that see only the ports.
+``tb_top`` turns them on for every test. The self-test leaves them off,
+because its burst master breaks the rules on purpose. They require:
+
+* no valid or ready of the encoder (AWVALID, WVALID, ARVALID, BREADY and
+  RREADY of the master, AWREADY, WREADY, ARREADY, BVALID and RVALID of the
+  slave) at any edge that samples ``rst_n`` low, the first one included,
+* none of them after ``rst_n`` rises until the edge at which the interface
+  note, section Reset, lets the port open (``ResetOpenCycles`` and
+  ``MasterOpenCycles`` in ``tb_top.sv``, counted from 1 at the first edge
+  that samples ``rst_n`` high),
+* every valid on both ports, from either side, held with its payload until
+  its ready, unless the next edge samples reset.
+
+The assertions use sampled values only. With ``disable iff``, which reads
+the current value of ``rst_n``, an attempt opened at the edge that samples
+a reset pulse of one cycle, because the testbench raises ``rst_n`` again in
+that time step.
 
 The host fills the bytes of each source row from WIDTH to the stride with
 a pattern unlike the picture. Memory there exists and may be read as part
@@ -493,6 +523,28 @@ Tests
      - block reset while reads and writes of two streams are outstanding in
        the memory model, then reset values of both streams and an IDR and a
        P frame on each, compared with the model
+   * - e2e_reset_pending
+     - two 64x48 streams and four block resets of the minimum width, each
+       while the memory model holds reads and writes of the encoder and a
+       register access is open: a write accepted with its response owed, a
+       write response offered and held by BREADY low, a read accepted with
+       its data owed, and a held write response again while a write burst
+       of the encoder is cut open (its address waiting or its data owed).
+       The open access must be abandoned. In the first cycle after each
+       reset a write of IRQ_ENABLE, a read of ID or a shadow write is
+       presented. It must wait until the ports open (it was accepted in
+       cycle 5 in every run) and then be answered correctly. The reset
+       values of three streams are read, and the frames pushed after each
+       reset are compared with the model
+   * - e2e_push_uncommitted
+     - from the random start state, every stream of the build is enabled
+       and given a job without any COMMIT. Each job must complete
+       CONFIG_ERROR under GEN 0 with no memory access at all. A 64x48
+       stream then encodes, a block reset of the minimum width lands in its
+       second frame, and every stream is given a job without a COMMIT
+       again, which must end the same way although the configuration of
+       stream 0 now holds real values. Two frames after a COMMIT are
+       compared with the model
    * - e2e_intra16_nc
      - the top left 96x48 of mandelbrot at QP 6, an IDR and two P frames
        compared with the model. The IDR holds Intra 16x16 macroblocks with
@@ -749,7 +801,10 @@ Requirements
    * - Random latency and backpressure, interleaved IDs, error injection
      - throughput profile in every test, e2e_axi_harsh, e2e_bus_error
    * - Reset in mid-traffic and an access in the first cycle after it
-     - e2e_reset
+     - e2e_reset, e2e_reset_busy, e2e_reset_pending, and the port rules
+       in every test
+   * - No port accepts a transfer while the logic behind it is in reset
+     - port rules in every test, e2e_reset_pending
    * - No result of an aborted macroblock reaches the next one
      - MD unit test (six kills with blocks in flight and another slot's
        macroblock waiting), the drop assertions of gv_md_drop_chk and
@@ -819,6 +874,14 @@ Design review cases
    * - R2-5
      - e2e_crop, source plane check in every test
      - passes
+   * - DR-11
+     - e2e_push_uncommitted
+     - passes, every job without a COMMIT ends CONFIG_ERROR with no memory
+       access, after power-on and after a block reset
+   * - DR-12
+     - e2e_reset_pending, port rules in every test
+     - passes, with the open register access abandoned at each of the four
+       resets and no response of an earlier transaction given after them
 
 Results
 -------
@@ -1068,6 +1131,20 @@ shortlist to four modes. The other rows with P frames predate those changes.
      - 29.04 / 47.86
      - pass, 76 frames equal to the model, 33 requests, drains up to 228
        cycles
+   * - e2e_reset_pending (model)
+     - top
+     - 10
+     - 83,462
+     - 39.05 / 42.50
+     - pass, four resets of 3 cycles with 15 or 16 reads and 1 or 2 writes
+       outstanding, register access accepted in cycle 5 after each
+   * - e2e_push_uncommitted (model)
+     - top
+     - 35
+     - 41,212
+     - 39.74 / 39.99
+     - pass, 32 CONFIG_ERROR records with no memory access, 3 frames equal
+       to the model
    * - tp_streams16
      - throughput
      - 32
@@ -1626,6 +1703,25 @@ built, and weaknesses found by probes, reviews or reasoning.
   sizes can therefore fail it without a fault in the design.
 * ``cg_access`` crosses the direction with the response only, so SLVERR
   is not counted per register page.
+* A register access presented in the first cycle after a reset must not be
+  accepted before cycle 5 (port rules). No later bound is asserted apart
+  from the register master's time-out of 4,000 cycles. Every run of
+  e2e_reset_pending accepted it in cycle 5.
+* The port rules hold the master quiet until cycle 5 after a reset, but
+  its first transfer follows the first push, so a master port that opened
+  late would show only as a slower test.
+* e2e_reset_pending resets under the throughput memory profile only. Its
+  open register access is accepted or answered when the reset comes. A
+  reset while an access still waits for AWREADY or ARREADY is not aimed at.
+* With reset pulses of one cycle, which the interface note does not
+  support, bound checkers of the FIFOs, fetch, IME, FME, mode decision, the
+  transform and the control unit failed in the simulator on the design
+  before the reset was registered, at the first edges after the pulse. The
+  likely cause, not shown, is that ``disable iff`` reads the current
+  ``rst_n``, which the testbench raises again in the time step of the edge
+  that samples the pulse, so an attempt opens there. A port rule of the
+  interfaces failed in the same way until it was written on sampled values.
+  Pulses of the minimum width do not show it, and the tests use that width.
 * tp_1080p measures one clip at one QP with early skip off, and times each
   frame from its first source read to the host's pop, so the figure is per
   frame, not steady state.
