@@ -535,7 +535,12 @@ Tests
        presented. It must wait until the ports open (it was accepted in
        cycle 5 in every run) and then be answered correctly. The reset
        values of three streams are read, and the frames pushed after each
-       reset are compared with the model
+       reset are compared with the model. After the fourth reset, five
+       more pairs of pulses follow, the second pulse of each starting 1 to
+       5 cycles after the first ends, so that an ID read presented after
+       the first pulse is cut while it waits for ARREADY or for its data.
+       It must be abandoned, and an ID read after the second pulse must
+       wait for the ports to open and return the ID
    * - e2e_push_uncommitted
      - from the random start state, every stream of the build is enabled
        and given a job without any COMMIT. Each job must complete
@@ -880,8 +885,8 @@ Design review cases
        access, after power-on and after a block reset
    * - DR-12
      - e2e_reset_pending, port rules in every test
-     - passes, with the open register access abandoned at each of the four
-       resets and no response of an earlier transaction given after them
+     - passes, with the open register access abandoned at each reset and
+       no response of an earlier transaction given after it
 
 Results
 -------
@@ -1134,10 +1139,11 @@ shortlist to four modes. The other rows with P frames predate those changes.
    * - e2e_reset_pending (model)
      - top
      - 10
-     - 83,462
+     - 83,536
      - 39.05 / 42.50
      - pass, four resets of 3 cycles with 15 or 16 reads and 1 or 2 writes
-       outstanding, register access accepted in cycle 5 after each
+       outstanding, then five pairs of pulses 1 to 5 cycles apart, register
+       access accepted in cycle 5 after each
    * - e2e_push_uncommitted (model)
      - top
      - 35
@@ -1710,9 +1716,10 @@ built, and weaknesses found by probes, reviews or reasoning.
 * The port rules hold the master quiet until cycle 5 after a reset, but
   its first transfer follows the first push, so a master port that opened
   late would show only as a slower test.
-* e2e_reset_pending resets under the throughput memory profile only. Its
-  open register access is accepted or answered when the reset comes. A
-  reset while an access still waits for AWREADY or ARREADY is not aimed at.
+* e2e_reset_pending resets under the throughput memory profile only. In
+  mid-traffic its open register access has been accepted when the reset
+  comes. An access that waits for ARREADY is cut only by a second pulse
+  while the ports are closed, and one that waits for AWREADY not at all.
 * With reset pulses of one cycle, which the interface note does not
   support, bound checkers of the FIFOs, fetch, IME, FME, mode decision, the
   transform and the control unit failed in the simulator on the design

@@ -228,6 +228,54 @@ task automatic reset_with_access_pending(int kind, output int accepted_after);
              accepted_after);
 endtask
 
+// A second pulse comes a few cycles after the first one ends, up to the
+// cycle in which the ports open, so the read presented after the first
+// pulse still waits for ARREADY or for its data. It must be abandoned, and
+// a read presented after the second pulse must wait for the ports to open
+// again.
+task automatic reset_while_closed(int gap);
+    bit [15:0] id_addr = 16'(reg_const("GV_REG_ID"));
+    bit [31:0] data;
+    bit [1:0] resp;
+    int accepted_after = 0;
+
+    host.epoch++;
+    host.service.get();
+    master.bus.get();
+    @(posedge clk);
+    rst_n <= 0;
+    repeat (ResetMinCycles) @(posedge clk);
+    rst_n <= 1;
+    fork
+        master.read_held(id_addr, data, resp, 0);
+        begin
+            repeat (gap) @(posedge clk);
+            rst_n <= 0;
+            repeat (ResetMinCycles) @(posedge clk);
+            board.reset_all();
+            rst_n <= 1;
+        end
+    join
+    check(master.cut_by_reset,
+          $sformatf("read cut by a second reset %0d cycles after the first was not abandoned", gap));
+
+    fork
+        master.read_held(id_addr, data, resp, 0);
+        while (accepted_after < 5000) begin
+            @(posedge clk);
+            accepted_after++;
+            if (axil.arvalid && axil.arready) break;
+        end
+    join
+    check(resp == RESP_OKAY && data == reg_const("GV_ID_VALUE") && accepted_after >= ResetOpenCycles,
+          $sformatf("ID read after two resets %0d cycles apart: %h resp %0d, accepted in cycle %0d",
+                    gap, data, resp, accepted_after));
+    $display("e2e_reset_pending: second reset %0d cycles after the first, read accepted in cycle %0d",
+             gap, accepted_after);
+    master.bus.put();
+    host.service.put();
+endtask
+
 // Two streams encode while four resets of the minimum width land on
 // pending accesses. Frames pushed after each reset are compared with the
 // model. The rings hold every frame of the test, so the host never writes a
@@ -256,8 +304,11 @@ task automatic test_e2e_reset_pending();
               $sformatf("reset case %0d: register access accepted in cycle %0d after reset, before cycle %0d",
                         round, accepted_after, ResetOpenCycles));
         for (int s = 0; s < 3; s++) check_reset_values(s);
+        if (round == 3)
+            for (int gap = 1; gap <= ResetOpenCycles; gap++) reset_while_closed(gap);
     end
     finish_streams();
-    check(master.abandoned == 4, $sformatf("%0d register accesses abandoned, expected 4",
-                                           master.abandoned));
+    check(master.abandoned == 4 + ResetOpenCycles,
+          $sformatf("%0d register accesses abandoned, expected %0d", master.abandoned,
+                    4 + ResetOpenCycles));
 endtask
