@@ -549,7 +549,8 @@ Tests
        second frame, and every stream is given a job without a COMMIT
        again, which must end the same way although the configuration of
        stream 0 now holds real values. Two frames after a COMMIT are
-       compared with the model
+       compared with the model. e2e_push_uncommitted_single runs the same
+       on the single-stream build
    * - e2e_intra16_nc
      - the top left 96x48 of mandelbrot at QP 6, an IDR and two P frames
        compared with the model. The IDR holds Intra 16x16 macroblocks with
@@ -655,7 +656,7 @@ build when the unit is elaborated there with the parameters of the run:
 * the single-stream build takes the unit tests of the units without a
   stream-count parameter (all but ODMA, RC and the control unit, whose
   testbenches set their own count), the control unit's single-stream
-  variant, and reconf_single.
+  variant, reconf_single and e2e_push_uncommitted_single.
 
 Every build is gated at 90% of lines and of branches. ``make coverage
 COV_BUILDS="intra single"`` measures the two reduced builds alone, with
@@ -1150,6 +1151,13 @@ shortlist to four modes. The other rows with P frames predate those changes.
      - 41,212
      - 39.74 / 39.99
      - pass, 32 CONFIG_ERROR records with no memory access, 3 frames equal
+       to the model
+   * - e2e_push_uncommitted_single (model)
+     - top
+     - 5
+     - 30,126
+     - 39.74 / 39.99
+     - pass, 2 CONFIG_ERROR records with no memory access, 3 frames equal
        to the model
    * - tp_streams16
      - throughput

@@ -773,7 +773,7 @@ task automatic run_test(string name);
         "e2e_narrow":     test_e2e_narrow();
         "e2e_reset":      test_e2e_reset();
         "e2e_reset_pending": test_e2e_reset_pending();
-        "e2e_push_uncommitted": test_e2e_push_uncommitted();
+        "e2e_push_uncommitted", "e2e_push_uncommitted_single": test_e2e_push_uncommitted();
         "e2e_axi_harsh":  test_e2e_axi_harsh();
         "e2e_bus_error":  test_e2e_bus_error();
         "e2e_resize":     test_e2e_resize();
