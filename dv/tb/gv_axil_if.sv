@@ -29,7 +29,7 @@ interface gv_axil_if (
     // Off unless the testbench sets check_ports, because the self-test
     // answers with a behavioural slave that is not the design.
     bit          check_ports;
-    int unsigned open_cycles;     // edge after rst_n rises at which an access can first be accepted
+    int unsigned open_cycles;     // cycle after rst_n rises, from 1, in which the port may open
     int unsigned since_reset;
 
     always @(posedge clk)
@@ -44,6 +44,10 @@ interface gv_axil_if (
         check_ports && rst_n && since_reset + 1 < open_cycles |-> !slave_active)
         else $error("AXI-Lite ready or response in cycle %0d after reset",
                     $sampled(since_reset) + 1);
+
+    a_irq_quiet: assert property (@(posedge clk)
+        check_ports && (!rst_n || since_reset + 1 < open_cycles) |-> !irq)
+        else $error("irq while rst_n is low or before the ports open");
 
     // Handshake stability, on sampled values only. A reset pulse of one cycle
     // would otherwise open an attempt at the edge that samples it.
