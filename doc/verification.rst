@@ -881,9 +881,12 @@ Design review cases
      - e2e_crop, source plane check in every test
      - passes
    * - DR-11
-     - e2e_push_uncommitted
-     - passes, every job without a COMMIT ends CONFIG_ERROR with no memory
-       access, after power-on and after a block reset
+     - e2e_push_uncommitted, e2e_push_uncommitted_single
+     - passes on the control unit with its context table in flops, and on
+       the control unit with the table in RAM (seeds 1 to 3, and the
+       single-stream build at seed 1), every job without a COMMIT ending
+       CONFIG_ERROR with no memory access. The table in RAM has not run
+       together with the registered reset (see Known issues)
    * - DR-12
      - e2e_reset_pending, port rules in every test
      - passes, with the open register access abandoned at each reset and
@@ -1763,6 +1766,12 @@ built, and weaknesses found by probes, reviews or reasoning.
   sizes can therefore fail it without a fault in the design.
 * ``cg_access`` crosses the direction with the response only, so SLVERR
   is not counted per register page.
+* The context table in RAM and the registered reset have not run together.
+  Merged, the control unit declares ``init_done`` twice and does not
+  compile. DR-11's tests passed on the table in RAM with the reset as it
+  was before, and DR-12's on the registered reset with the table in flops.
+  The ports of the merged design must open in the cycle that the interface
+  note then gives, which ``tb_top.sv`` copies.
 * A register access presented in the first cycle after a reset must not be
   accepted before cycle 5 (port rules). No later bound is asserted apart
   from the register master's time-out of 4,000 cycles. Every run of
