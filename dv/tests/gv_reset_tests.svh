@@ -32,19 +32,26 @@ task automatic push_uncommitted(int stream, int frame);
     check(job.gen == 0, $sformatf("stream %0d pushed under GEN %0d after reset", stream, job.gen));
 endtask
 
-// A frame pushed before the first COMMIT after reset.
+// One job on every stream before the first COMMIT after reset.
 task automatic push_all_uncommitted(int streams, int frame, string when);
+    int config_error = reg_const("GV_ST_CONFIG_ERROR");
     int reads = mem.read_bursts;
     int writes = mem.write_bursts;
-    for (int s = 0; s < streams; s++) push_uncommitted(s, frame);
+    int earlier[int];
+    for (int s = 0; s < streams; s++) begin
+        gv_stream_state state = board.state(s);
+        earlier[s] = state.status_count.exists(config_error) ? state.status_count[config_error] : 0;
+        push_uncommitted(s, frame);
+    end
     for (int s = 0; s < streams; s++) host.wait_idle(s);
     check(mem.read_bursts == reads && mem.write_bursts == writes,
           $sformatf("%s: jobs without a COMMIT made %0d reads and %0d writes", when,
                     mem.read_bursts - reads, mem.write_bursts - writes));
     for (int s = 0; s < streams; s++) begin
         gv_stream_state state = board.state(s);
-        int count = state.status_count.exists(5) ? state.status_count[5] : 0;
-        check(count > 0, $sformatf("%s: stream %0d has no CONFIG_ERROR record", when, s));
+        int count = state.status_count.exists(config_error) ? state.status_count[config_error] : 0;
+        check(count == earlier[s] + 1, $sformatf("%s: stream %0d has %0d new CONFIG_ERROR records",
+                                                when, s, count - earlier[s]));
         host.enable(s, 0);
     end
 endtask
