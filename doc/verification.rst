@@ -1785,6 +1785,10 @@ built, and weaknesses found by probes, reviews or reasoning.
   accepted before cycle 5 (port rules). No later bound is asserted apart
   from the register master's time-out of 4,000 cycles. Every run of
   e2e_reset_pending accepted it in cycle 5.
+* The port rules have no planted violation in the self-test. A probe on a
+  copy with the opening moved to cycle 6 made the opening rule of both
+  ports fire in cycle 5 after each reset. The stability and in-reset rules
+  have not been shown to fire.
 * The port rules hold the master quiet until cycle 5 after a reset, but
   its first transfer follows the first push, so a master port that opened
   late would show only as a slower test.
