@@ -36,11 +36,19 @@ own ways, so one seed draws different configurations and schedules in each.
      - AXI slave on ``m_axi_*`` with a sparse byte memory, random read and
        write latency, AR, AW and W backpressure, read data of different IDs
        interleaved beat by beat, write responses reordered across IDs, and
-       error responses planted on address ranges
+       error responses planted on address ranges. At the first edge that
+       samples ``rst_n`` low it drops every outstanding read, write and
+       write response, so no R or B of an earlier transaction follows a
+       reset
    * - Register master
      - ``gv_axil_master.svh``
      - AXI4-Lite master on ``s_axil_*`` with random address skew and random
-       response-ready delays, and a monitor of the response channels
+       response-ready delays, and a monitor of the response channels. An
+       access still open at an edge that samples ``rst_n`` low is abandoned
+       there, and its caller is told so
+   * - Port rules
+     - ``gv_axi_if.sv``, ``gv_axil_if.sv``
+     - concurrent assertions on both ports (see Port rules below)
    * - Host agent
      - ``gv_venc_env.svh``
      - configuration, commit, job push with fresh buffers, interrupt
@@ -125,6 +133,28 @@ Memory profiles
      - 10 to 200
      - 40%
      - 30%
+
+Port rules
+~~~~~~~~~~
+
+The two interfaces hold concurrent assertions that see only the ports.
+``tb_top`` turns them on for every test. The self-test leaves them off,
+because its burst master breaks the rules on purpose. They require:
+
+* no valid or ready of the encoder (AWVALID, WVALID, ARVALID, BREADY and
+  RREADY of the master, AWREADY, WREADY, ARREADY, BVALID and RVALID of the
+  slave) and no ``irq`` at any edge that samples ``rst_n`` low, the first
+  one included,
+* none of them after ``rst_n`` rises until the edge at which the interface
+  note, section Reset, lets the port open (``ResetOpenCycles`` and
+  ``MasterOpenCycles`` in ``tb_top.sv``, counted from 1 at the first edge
+  that samples ``rst_n`` high),
+* every valid on both ports, from either side, held with its payload until
+  its ready, unless the next edge samples reset.
+
+The assertions use sampled values, not ``disable iff``, which reads the
+current value of ``rst_n`` and would open an attempt at the edge that
+samples a one-cycle pulse.
 
 Scoreboard checks
 ~~~~~~~~~~~~~~~~~
@@ -418,6 +448,25 @@ Tests
        for the register bus, which the test holds across a block reset. The
        drain must give its RING_RD_PTR write up, and the stream then starts
        again from an IDR
+   * - e2e_reset_pending
+     - two 64x48 streams and four block resets of the minimum width, each
+       while the memory model holds reads and writes of the encoder and a
+       register access is open (a write with its response owed, a write
+       response held by BREADY low, a read with its data owed, and a held
+       write response while a write burst of the encoder is cut open). The
+       open access must be abandoned. An access presented in the first
+       cycle after each reset must wait until the ports open and then be
+       answered correctly, and the frames pushed after each reset are
+       compared with the model. Five more pairs of pulses, 1 to 5 cycles
+       apart, cut an ID read while it waits for ARREADY or its data
+   * - e2e_push_uncommitted
+     - from the random start state, every stream is enabled and given a job
+       without any COMMIT, and each job must complete CONFIG_ERROR under
+       GEN 0 with no memory access. A 64x48 stream then encodes, a block
+       reset of the minimum width lands in its second frame, and the pushes
+       without a COMMIT are repeated. Two frames after a COMMIT are
+       compared with the model. e2e_push_uncommitted_single runs the same
+       on the single-stream build
    * - e2e_axi_harsh
      - three QCIF frames under the harsh memory profile
    * - e2e_bus_error
@@ -693,11 +742,15 @@ Requirements
      - the reconf tests, e2e_idr_resize_midframe, e2e_stream_reset,
        e2e_abort_md
    * - Single-stream and intra-only builds
-     - reconf_single, reconf_intra, reconf_intra_2, e2e_intra_status
+     - reconf_single, reconf_intra, reconf_intra_2, e2e_intra_status,
+       e2e_push_uncommitted_single
    * - Burst rules, random latency and backpressure, error injection
      - memory model in every test, e2e_axi_harsh, e2e_bus_error
    * - Reset in mid-traffic and an access in the first cycle after it
-     - e2e_reset, e2e_reset_busy
+     - e2e_reset, e2e_reset_busy, e2e_reset_pending, and the port rules in
+       every test
+   * - No port accepts a transfer while the logic behind it is in reset
+     - port rules in every test, e2e_reset_pending, ``gv_venc_top_chk``
    * - No result of an aborted macroblock reaches the next one
      - MD unit test, ``gv_md_drop_chk`` and ``gv_md_chk`` in every
        simulation
@@ -756,9 +809,13 @@ Design review cases
      - e2e_crop, source plane check in every test
      - passes
    * - DR-11
-     - reg_nocommit
-     - passes: the job completes CONFIG_ERROR with no read or write, then
-       the stream encodes after its COMMIT
+     - reg_nocommit, e2e_push_uncommitted, e2e_push_uncommitted_single
+     - passes: every job without a COMMIT completes CONFIG_ERROR with no
+       read or write, then the stream encodes after its COMMIT
+   * - DR-12
+     - e2e_reset_pending, port rules in every test
+     - passes, with the open register access abandoned at each reset and
+       no response of an earlier transaction given after it
 
 Results
 -------
@@ -1192,6 +1249,21 @@ No top-level test is in the known-issues suite.
 * Only reg_basic and e2e_qp0 have run on the netlist of the last synthesis,
   and four more tests on the one before it. The intra-only and single-stream
   builds have not been simulated as netlists.
+* A register access presented in the first cycle after a reset must not be
+  accepted before cycle 5. No later bound is asserted apart from the
+  register master's time-out of 4,000 cycles.
+* The port rules have no planted violation in the self-test. A probe on a
+  copy with the opening moved to cycle 6 made the opening rule of both
+  ports fire. The stability and in-reset rules have not been shown to fire.
+* A master port that opened late would show only as a slower test,
+  because its first transfer follows the first push.
+* e2e_reset_pending resets under the throughput memory profile only. An
+  access that waits for ARREADY is cut only by a second pulse while the
+  ports are closed, and one that waits for AWREADY not at all.
+* With reset pulses of one cycle, which the interface does not support,
+  several unit bound checkers failed at the first edges after the pulse,
+  probably because ``disable iff`` reads the current ``rst_n``. The tests
+  use pulses of the minimum width.
 * Register reads run through the control unit's engine and wait behind
   completions, writes and dispatches. The idle latency is checked by the
   control unit test, but no test measures the longest wait while sixteen

@@ -144,6 +144,13 @@ module tb_top;
                    stall_cycles, cycle);
     end
 
+    // RESET FIGURES
+    // Shortest rst_n pulse, and the cycle after rst_n rises, counted from 1,
+    // from which each port may drive a valid or ready.
+    localparam int ResetMinCycles = 3;
+    localparam int ResetOpenCycles = 5;
+    localparam int MasterOpenCycles = 5;
+
     // RESET RULES AT THE PORTS
     // Outputs are checked from the second edge that samples reset low. At the
     // first one the registers have not seen reset yet (at power-on they hold
@@ -227,6 +234,10 @@ module tb_top;
         $display("tb_top: test %s seed %0d memory profile %s build %s", test_name, seed,
                  mem.profile.name, BuildName);
 
+        axil.check_ports = 1;
+        axil.open_cycles = ResetOpenCycles;
+        axi.check_ports = 1;
+        axi.open_cycles = MasterOpenCycles;
         master.idle();
         fork
             mem.run();
