@@ -889,59 +889,242 @@ Fit rule
 Rate control
 ------------
 
-Rate control keeps one state per stream: the bucket fullness ``F`` (bits,
-unsigned), the base QP ``QB`` and an initialised flag. A stream reset clears
-the flag. The configuration comes from the frame's active configuration
-(CBR, QP, QP_MIN, QP_MAX, I_QP_OFFSET ``IO``, TARGET ``T``, BUCKET ``B``,
-FULLNESS). ``clip3(a, b, x)`` is ``min(max(x, a), b)``.
+Rate control works in the log domain. Bits fall by about half for every six
+QP steps, so a ratio of two bit counts becomes a QP step of six times the
+difference of their base-2 logarithms, and no division is needed. The frame
+law sets the frame QP from a complexity learnt on the last frame of the same
+type. The macroblock law then steers each macroblock's QP so that the frame
+lands on its plan, from the bits spent so far and the model error they show.
+
+The configuration comes from the frame's active configuration (CBR, QP,
+QP_MIN, QP_MAX, I_QP_OFFSET ``IO``, TARGET ``T``, BUCKET ``B``, FULLNESS,
+MB_RC). ``clip3(a, b, x)`` is ``min(max(x, a), b)``, ``>>`` on a signed
+value rounds toward minus infinity, and every sum below is exact in the
+width given.
+
+Fixed-point primitives
+~~~~~~~~~~~~~~~~~~~~~~
+
+Logarithms are unsigned Q4 values (sixteenths). For ``x >= 1`` let ``p``
+be the position of the leading one of ``x`` (``2^p <= x < 2^(p+1)``) and
+``f`` the four bits below it, ``f = (x >> (p - 4)) & 15`` for ``p >= 4`` and
+``f = (x << (4 - p)) & 15`` otherwise. Then
+
+``L(x) = 16 * p + LOG2_FRAC[f]``, and ``L(0) = 0``.
+
+``LOG2_FRAC[f] = round(16 * log2(1 + (2f + 1) / 32))`` takes the middle of
+each sixteenth, so the error of ``L`` stays within 0.07 of an octave:
+
+.. code-block:: text
+
+   LOG2_FRAC = 1 2 3 5 6 7 8 9 10 11 12 13 13 14 15 16
+
+A bit count ``b`` spent at QP ``q`` is carried to the frame QP ``QPF`` by
+``scale(b, q) = (b * EXP6_Q8[r] * 2^a) >> 8`` (rounded down), where
+``q - QPF = 6a + r`` with ``r`` in 0..5. For ``a >= 0`` this is
+``(b * EXP6_Q8[r]) << a >> 8``, and for ``a < 0`` it is
+``(b * EXP6_Q8[r]) >> (8 - a)``. The table holds ``round(256 * 2^(r/6))``:
+
+.. code-block:: text
+
+   EXP6_Q8 = 256 287 323 362 406 456
+
+A step in Q4 becomes QP steps as ``(6 * D + 8) >> 4``.
+
+The law has four constants:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Value
+     - Use
+   * - SHARE_SHIFT
+     - 3
+     - share of the bucket's distance from its mid level taken into one frame's plan
+   * - SHARE_LIMIT
+     - 5
+     - that share is bounded to ``T >> SHARE_LIMIT``
+   * - RAMP
+     - 160
+     - the weight of the model error reaches 16/16 at 16/RAMP of the plan
+   * - M_LIMIT
+     - 48
+     - bound of the model error term, in Q4 octaves
+
+Stream state
+~~~~~~~~~~~~
+
+Each stream keeps the following state. A stream reset and the block reset
+clear the initialised flag and every valid flag.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Width
+     - Meaning
+   * - initialised
+     - 1
+     - set at the stream's first request
+   * - ``F``
+     - 32, unsigned
+     - bucket fullness in bits
+   * - ``C_I``, ``C_P`` and their valid flags
+     - 13, signed Q4
+     - complexity of the last DONE I frame and P frame
+   * - profile valid, ``PW``, ``PH``
+     - 1, 7, 7
+     - a usable row profile and the frame size it was taken at
+   * - ``RT``
+     - 31
+     - sum of the profile's rows
+   * - ``R[r]``, ``r`` in 0..PH-1
+     - 24 each
+     - the profile, one word per macroblock row, held in a RAM
 
 Frame QP
 ~~~~~~~~
 
-At dispatch the frame QP is computed as follows, with ``IO`` added only for
-I frames (IDR or not):
+At dispatch the control unit asks for the frame QP of a frame of ``N``
+macroblocks, I (IDR or not) or P. When the initialised flag is clear it is
+set and ``F = FULLNESS``.
 
-* When the flag is clear, it is set and ``F = FULLNESS``, ``QB = QP``.
-* Constant QP: ``QPF = clip3(0, 51, QP + IO)``.
-* CBR: ``QPF = clip3(QP_MIN, QP_MAX, QB + IO)``.
+With CBR clear, ``QPF = clip3(0, 51, QP + IO)`` with ``IO`` added for I
+frames only, and ``T' = T``.
 
-The frame target written into the descriptor is ``T`` in both modes. When
-the frame starts in its slot, rate control records with the slot whether the
-frame is CBR, and its ``T``, ``B``, QP_MIN and QP_MAX. The update of that
-frame uses these values, so a configuration committed while the frame is in
-flight applies from the next dispatch of the stream. The fullness and base
-QP carry across such a change.
+With CBR set, the frame's plan is
 
-Bucket update
+* ``d = F - (B >> 1)``, signed,
+* ``e = clip3(-(T >> SHARE_LIMIT), T >> SHARE_LIMIT, d >> SHARE_SHIFT)``,
+* ``T' = min(2^24 - 1, T - e)``.
+
+A bucket above its mid level means the stream has spent more than its
+target, so the plan falls. The bound keeps ``T'`` within ``T >> SHARE_LIMIT``
+of ``T``. ``C`` is ``C_I`` for an I frame and ``C_P`` for a P frame.
+When that complexity is valid,
+
+``QPF = clip3(QP_MIN, QP_MAX, (C - 6 * (L(T') - L(N)) + 8) >> 4)``,
+
+and otherwise ``QPF = clip3(QP_MIN, QP_MAX, QP + IO)`` with ``IO`` added
+for I frames only.
+
+The response carries ``QPF`` and ``T'``, which the control unit writes into
+the descriptor fields QP and TARGET. When the frame starts in its slot, rate
+control records with the slot whether the frame is CBR, its ``T``, ``B``
+and whether it is an I frame. A configuration committed while the frame is
+in flight therefore applies from the next dispatch of the stream. A
+retarget, a resize or a new bucket take effect at that dispatch through
+``T'`` and ``N``, with no settling period, and ``F`` and both
+complexities carry across it.
+
+Frame completion
+~~~~~~~~~~~~~~~~
+
+When a frame completes DONE with ``NB`` bits (the bitstream writer's count
+of the frame's NAL units, start codes, headers and emulation prevention
+included, its bytes in the ring times 8), the stream's state changes as
+follows. A frame that does not complete DONE (OVERFLOW, ABORTED, CANCELLED,
+BUS_ERROR or CONFIG_ERROR) changes nothing except the profile's valid flag,
+which its frame start cleared. Other streams are never touched.
+
+1. For a CBR frame, ``F = clip3(0, B, F + NB - T)`` with the frame's own
+   ``T`` and ``B``, computed without overflow.
+2. For every frame, the complexity of its type becomes
+   ``C = QA + 6 * (L(NB) - L(N))``. ``QA = floor(16 * Q / N)`` is the
+   average macroblock QP in Q4, where ``Q`` is the sum of the reported QPs
+   ``q_j`` of the frame. The quotient is exact, and a serial division
+   between the last report and the completion is enough for it. The
+   complexity's valid flag is set.
+3. For every frame, the profile becomes the rows the frame wrote, ``RT``
+   their sum, ``PW`` and ``PH`` the frame's size, and it is marked valid.
+
+Macroblock QP
 ~~~~~~~~~~~~~
 
-When a CBR frame completes DONE with ``N`` bits (the bitstream writer's
-count of the frame's NAL units, headers and emulation prevention included),
-the state changes as follows. Nothing changes for a constant-QP frame or a
-frame that does not complete DONE (OVERFLOW, ABORTED, CANCELLED, BUS_ERROR
-or CONFIG_ERROR), because its bits were never delivered. Other streams are
-never touched.
+The QP moves within a frame only when the frame's descriptor has MB_RC set
+(MB_RC and CBR). Otherwise every macroblock requests ``QPF``. The slot's
+sums below run in every frame, because the completion uses them.
 
-1. ``F = clip3(0, B, F + N - T)``, computed without overflow.
-2. ``z`` is the number of ``k`` in 1..7 for which ``8 * F >= k * B``
-   (the eighth of the bucket that ``F`` falls in).
-3. ``d = DELTA[z]`` with ``DELTA = -3 -2 -1 0 0 1 2 3``. After an I frame
-   ``d = clip3(-1, 1, d)``, because an I frame is expected to overshoot.
-4. ``QB = clip3(QP_MIN, QP_MAX, QB + d)``.
+For a frame of ``W`` by ``H`` macroblocks (``N = W * H``) with plan ``T'``
+and frame QP ``QPF``, mode decision reports for each macroblock ``j`` in
+raster order its bits ``b_j`` (``mb_bits``, its final decision with the
+skip-run and slice-end bits charged as section Slice fit says) and the QP
+``q_j`` it was decided at in its final pass (``QP_j`` below, bounded by
+DQP_MAX). After ``k`` reports the slot holds
 
-A full bucket means the stream has spent more than its target, so the QP
-rises. Over a long run the fullness stays bounded, so the average frame
-size equals ``T``.
+* ``s_k``, the sum of ``b_j`` for ``j < k`` (27 bits),
+* ``S_k``, the sum of ``scale(b_j, q_j)`` for ``j < k`` (35 bits),
+* ``P_k``, the sum of ``v(j / W)`` for ``j < k`` (46 bits), the plan of
+  the reported macroblocks, with ``P_N`` the plan of the whole frame.
+
+Row ``r`` of the plan weighs ``v(r) = R[r] * H + RT`` per macroblock when
+the profile is used, and ``v(r) = 1`` otherwise. That is the previous
+frame's row share blended half and half with a uniform share, so that a row
+that was nearly free in the previous frame still gets at least half of a
+uniform row's bits. The profile is used when, at the frame start, it is
+valid, ``PW = W``, ``PH = H`` and ``RT > 0``. The frame start then clears
+the stream's profile valid flag, because the frame overwrites the rows as it
+runs: when the last macroblock of row ``r`` is reported, ``R[r]`` becomes
+``min(2^24 - 1, sum of scale(b_j, q_j) over the row)``. The plan only ever
+reads the previous frame's word of a row, before the frame writes it.
+
+Macroblock ``i`` requests a QP computed from ``k = max(0, i - 1)``
+reports. The request of macroblock ``i`` depends on the reports up to
+macroblock ``i - 2``, which gives rate control the whole decision time of
+macroblock ``i - 1`` to compute it. The budget left is ``BL = T' - s_k``,
+signed.
+
+* When ``BL <= 0`` the budget is spent and ``q_i = QP_MAX``.
+* Otherwise
+
+  - ``w`` is the number of ``n`` in 1..16 for which
+    ``RAMP * P_k >= n * P_N``, the weight of the model error in
+    sixteenths,
+  - ``lm = clip3(-M_LIMIT, M_LIMIT, L(S_k) + L(P_N) - L(P_k) - L(T'))``
+    when ``w > 0``, and ``lm = 0`` when ``w = 0``, the model error
+    ``m = S_k / (T' * P_k / P_N)``,
+  - ``lr = L(P_N - P_k) + L(T') - L(P_N) - L(BL)``, the plan of the
+    macroblocks not yet reported over the budget left,
+  - ``D = ((w * lm) >> 4) + lr``,
+  - ``q_i = clip3(QP_MIN, QP_MAX, QPF + ((6 * D + 8) >> 4))``.
+
+With ``k = 0``, ``lr = 0`` and ``w = 0``, so the first two macroblocks of a
+frame request ``QPF``. ``m`` is the ratio of the bits spent to the bits the
+plan gave the same macroblocks, both at the frame QP, so a frame whose
+content costs more or less than the complexity foretold moves its QP at
+once instead of only after the error has built up. Its weight ramps from 0
+to 1 over the first tenth of the plan, so that the first macroblocks' noise
+is not taken for a model error.
+
+Mode decision bounds the request in every decision pass:
+``QP_i = clip3(max(0, QP_pred - DQP_MAX), min(51, QP_pred + DQP_MAX), q_i)``.
+QP_pred is the slice QP at the first macroblock of a slice and otherwise the
+QP of the previous macroblock in decoding order. The slice QP is always the
+frame QP, also for a slice opened by a second decision pass. No report comes
+between the two passes of a macroblock, so the second pass takes the same
+``q_i``, now bounded around ``QPF``. Every candidate is evaluated at
+``QP_i``. A chosen mode without mb_qp_delta keeps QP_pred as its QP, and the
+rate of a mode with mb_qp_delta counts ``se_len(QP_i - QP_pred)``, which the
+writer emits. ``QP_i`` is the QP reported with the macroblock's bits in
+either case. With MB_RC 0, ``q_i = QPF = QP_pred = QP_i`` everywhere.
+
+The host sets TARGET to the bit rate divided by the frame rate, rounded
+down. An aborted or cancelled frame, or a new frame in the slot, restarts
+the slot's sums at the next frame start.
 
 Request bus
 ~~~~~~~~~~~
 
 The control unit asks for the frame QP once per dispatched frame with a
 pulse on ``rc_req_valid`` and waits for the one-cycle ``rc_rsp_valid`` pulse
-(``rc_rsp_qp``, ``rc_rsp_target``). It sends ``rc_upd_*`` once per DONE
-frame and ``rc_clr_*`` at a stream reset. At most one request and one
-update wait at a time, and updates come at least eight cycles apart. The
-128-bit ``rc_req_cfg`` carries the frame's configuration:
+(``rc_rsp_qp`` is ``QPF``, ``rc_rsp_target`` is ``T'``). With the request
+it gives ``rc_req_nmb`` (14 bits, ``N`` of the frame's configuration). It
+sends ``rc_upd_*`` once per DONE frame and ``rc_clr_*`` at a stream reset.
+At most one request and one update wait at a time, and updates come at
+least eight cycles apart. Mode decision gives ``mb_bits_qp`` (``QP_j``, 6
+bits) with every ``mb_bits`` report. The 128-bit ``rc_req_cfg`` carries the
+frame's configuration:
 
 .. list-table::
    :header-rows: 1
@@ -970,57 +1153,6 @@ update wait at a time, and updates come at least eight cycles apart. The
      - FULLNESS
    * - 31:29, 127:120
      - 0
-
-Macroblock QP
-~~~~~~~~~~~~~
-
-The QP moves within a frame only when the frame's configuration has both CBR
-and MB_RC set. Otherwise every macroblock requests the frame QP.
-
-For a frame we use these values:
-
-* ``N = WMB * HMB``, the macroblocks of the frame.
-* ``T``, the frame target in bits (TARGET, the same for I and P frames).
-* ``QPF``, the frame QP from the frame-level law (I_QP_OFFSET included).
-* ``D = T * N``, unsigned.
-* ``mb_bits(j)``, the bits mode decision reports for macroblock ``j`` of the
-  frame (its final decision, once per macroblock, with the skip-run and
-  slice-end bits charged as section Slice fit says).
-* ``s(j) = mb_bits(0) + ... + mb_bits(j)``.
-
-Macroblock ``i`` (raster index from 0) requests
-
-* ``q_i = QPF`` for ``i < 2``,
-* ``q_i = clip3(QP_MIN, QP_MAX, QPF + z)`` for ``i >= 2``, where
-  ``E = s(i-2) * N - T * (i-1)`` is signed and
-  ``z = #{k in 1..12 : 32 * E >= k * D} - #{k in 1..12 : 32 * E <= -(k * D)}``.
-
-``z`` lies in -12..12 and moves by one for every 1/32 of the frame target
-that the first ``i - 1`` macroblocks have spent over or under their share.
-The request of macroblock ``i`` depends on ``s(i-2)``, not ``s(i-1)``, which
-gives rate control the whole decision time of macroblock ``i - 1`` to
-compute it. Every comparison is between products of integers, so no
-division is needed.
-
-Mode decision bounds the request in every decision pass:
-``QP_i = clip3(max(0, QP_pred - DQP_MAX), min(51, QP_pred + DQP_MAX), q_i)``.
-QP_pred is the slice QP at the first macroblock of a slice and otherwise the
-QP of the previous macroblock in decoding order. The slice QP is always the
-frame QP, also for a slice opened by a second decision pass, so a
-macroblock decided again at a new slice is bounded around ``QPF``. Every
-candidate is evaluated at ``QP_i``. A chosen mode without mb_qp_delta keeps
-QP_pred as its QP, and the rate of a mode with mb_qp_delta counts
-``se_len(QP_i - QP_pred)``, which the writer emits. With MB_RC 0,
-``q_i = QPF = QP_pred`` everywhere.
-
-The host sets TARGET to the bit rate divided by the frame rate, rounded
-down. A frame's size, for the rate target and for ``N`` of the bucket
-update, is its bytes in the ring times 8 (its NAL units with start codes,
-headers and emulation prevention bytes).
-
-An aborted or cancelled frame, or a new frame in the slot, restarts the
-slot's sums at the next frame start. The macroblock law does not change the
-frame-level state, which sees only the frame's total bits at DONE.
 
 Deblocking
 ----------

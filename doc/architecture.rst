@@ -185,11 +185,17 @@ Bitstream and completion
 Rate control
 ~~~~~~~~~~~~
 
-* At dispatch the control unit asks gv_rc for the frame QP of the stream
-  and writes it into the descriptor. When a frame completes DONE the control
-  unit sends its bits to gv_rc, which updates that stream's bucket.
+* At dispatch the control unit asks gv_rc for the frame QP and the frame's
+  plan of the stream and writes them into the descriptor (QP and TARGET).
+  When a frame completes DONE the control unit sends its bits to gv_rc,
+  which updates that stream's bucket, the complexity of the frame's type and
+  the row profile.
+* The row profile holds one word per macroblock row of each stream in a
+  RAM behind gv_ram_1r1w. A frame reads a row's word from the previous frame
+  before it writes its own.
 * ``rc_mb_qp`` gives, per slot, the QP for MD's next macroblock of that
-  slot. MD reports each macroblock's exact bits on ``mb_bits``.
+  slot. MD reports each macroblock's exact bits on ``mb_bits``, with the
+  QP it was decided at on ``mb_bits_qp``.
 * ``rc_mb_qp`` moves on in the cycle after MD reports a macroblock, which is
   the first cycle in which MD can take the next one. The QP of macroblock
   ``i + 2`` is final 30 cycles after the report of macroblock ``i`` (serial
