@@ -1031,10 +1031,10 @@ which its frame start cleared. Other streams are never touched.
 1. For a CBR frame, ``F = clip3(0, B, F + NB - T)`` with the frame's own
    ``T`` and ``B``, computed without overflow.
 2. For every frame, the complexity of its type becomes
-   ``C = QA + 6 * (L(NB) - L(N))``. ``QA = floor(16 * Q / N)`` is the
-   average macroblock QP in Q4, where ``Q`` is the sum of the reported QPs
-   ``q_j`` of the frame. The quotient is exact, and a serial division
-   between the last report and the completion is enough for it. The
+   ``C = 16 * QPF + 6 * (L(S_N) - L(s_N)) + 6 * (L(NB) - L(N))``, with the
+   slot's sums of section Macroblock QP after all ``N`` reports. The first
+   two terms are the frame's average macroblock QP in Q4, each macroblock
+   weighted by its bits, so no division by ``N`` is needed. The
    complexity's valid flag is set.
 3. For every frame, the profile becomes the rows the frame wrote, ``RT``
    their sum, ``PW`` and ``PH`` the frame's size, and it is marked valid.
@@ -1049,14 +1049,16 @@ sums below run in every frame, because the completion uses them.
 For a frame of ``W`` by ``H`` macroblocks (``N = W * H``) with plan ``T'``
 and frame QP ``QPF``, mode decision reports for each macroblock ``j`` in
 raster order its bits ``b_j`` (``mb_bits``, its final decision with the
-skip-run and slice-end bits charged as section Slice fit says) and the QP
-``q_j`` it was decided at in its final pass (``QP_j`` below, bounded by
-DQP_MAX). After ``k`` reports the slot holds
+skip-run and slice-end bits charged as section Slice fit says) and its
+coded QP ``q_j`` (the QP of its record: ``QP_j`` below when the macroblock
+carries mb_qp_delta, and otherwise QP_pred). After ``k`` reports the slot
+holds
 
 * ``s_k``, the sum of ``b_j`` for ``j < k`` (27 bits),
 * ``S_k``, the sum of ``scale(b_j, q_j)`` for ``j < k`` (35 bits),
 * ``P_k``, the sum of ``v(j / W)`` for ``j < k`` (46 bits), the plan of
-  the reported macroblocks, with ``P_N`` the plan of the whole frame.
+  the reported macroblocks, with ``P_N`` the plan of the whole frame
+  (``2 * N * RT`` with the profile, ``N`` without it).
 
 Row ``r`` of the plan weighs ``v(r) = R[r] * H + RT`` per macroblock when
 the profile is used, and ``v(r) = 1`` otherwise. That is the previous
@@ -1106,8 +1108,7 @@ between the two passes of a macroblock, so the second pass takes the same
 ``q_i``, now bounded around ``QPF``. Every candidate is evaluated at
 ``QP_i``. A chosen mode without mb_qp_delta keeps QP_pred as its QP, and the
 rate of a mode with mb_qp_delta counts ``se_len(QP_i - QP_pred)``, which the
-writer emits. ``QP_i`` is the QP reported with the macroblock's bits in
-either case. With MB_RC 0, ``q_i = QPF = QP_pred = QP_i`` everywhere.
+writer emits. With MB_RC 0, ``q_i = QPF = QP_pred = QP_i`` everywhere.
 
 The host sets TARGET to the bit rate divided by the frame rate, rounded
 down. An aborted or cancelled frame, or a new frame in the slot, restarts
@@ -1122,8 +1123,8 @@ pulse on ``rc_req_valid`` and waits for the one-cycle ``rc_rsp_valid`` pulse
 it gives ``rc_req_nmb`` (14 bits, ``N`` of the frame's configuration). It
 sends ``rc_upd_*`` once per DONE frame and ``rc_clr_*`` at a stream reset.
 At most one request and one update wait at a time, and updates come at
-least eight cycles apart. Mode decision gives ``mb_bits_qp`` (``QP_j``, 6
-bits) with every ``mb_bits`` report. The 128-bit ``rc_req_cfg`` carries the
+least eight cycles apart. Mode decision gives ``mb_bits_qp`` (the coded QP
+``q_j``, 6 bits) with every ``mb_bits`` report. The 128-bit ``rc_req_cfg`` carries the
 frame's configuration:
 
 .. list-table::

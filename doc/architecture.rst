@@ -195,7 +195,7 @@ Rate control
   before it writes its own.
 * ``rc_mb_qp`` gives, per slot, the QP for MD's next macroblock of that
   slot. MD reports each macroblock's exact bits on ``mb_bits``, with the
-  QP it was decided at on ``mb_bits_qp``.
+  macroblock's coded QP on ``mb_bits_qp``.
 * ``rc_mb_qp`` moves on in the cycle after MD reports a macroblock, which is
   the first cycle in which MD can take the next one. The QP of macroblock
   ``i + 2`` is final 30 cycles after the report of macroblock ``i`` (serial
