@@ -931,7 +931,10 @@ A bit count ``b`` spent at QP ``q`` is carried to the frame QP ``QPF`` by
 
 A step in Q4 becomes QP steps as ``(6 * D + 8) >> 4``.
 
-The law has four constants:
+The law has five constants. They were chosen on the reference model alone
+(``make rate-model``) over the 60-frame runs of ``make rate`` on two clips,
+testsrc2 at 176x144 and the 320x240 clip of mandelbrot, a cut to testsrc2
+and a noise section (recipe ``mandelbrot_cut_noise_qvga``):
 
 .. list-table::
    :header-rows: 1
@@ -946,11 +949,14 @@ The law has four constants:
      - 5
      - that share is bounded to ``T >> SHARE_LIMIT``
    * - RAMP
-     - 160
+     - 320
      - the weight of the model error reaches 16/16 at 16/RAMP of the plan
    * - M_LIMIT
      - 48
      - bound of the model error term, in Q4 octaves
+   * - M_DEAD
+     - 10
+     - dead zone of the model error term, in Q4 octaves
 
 Stream state
 ~~~~~~~~~~~~
@@ -1030,12 +1036,15 @@ which its frame start cleared. Other streams are never touched.
 
 1. For a CBR frame, ``F = clip3(0, B, F + NB - T)`` with the frame's own
    ``T`` and ``B``, computed without overflow.
-2. For every frame, the complexity of its type becomes
-   ``C = 16 * QPF + 6 * (L(S_N) - L(s_N)) + 6 * (L(NB) - L(N))``, with the
+2. For every frame, the frame's measured complexity is
+   ``CM = 16 * QPF + 6 * (L(S_N) - L(s_N)) + 6 * (L(NB) - L(N))``, with the
    slot's sums of section Macroblock QP after all ``N`` reports. The first
    two terms are the frame's average macroblock QP in Q4, each macroblock
-   weighted by its bits, so no division by ``N`` is needed. The
-   complexity's valid flag is set.
+   weighted by its bits, so no division by ``N`` is needed. The complexity
+   of the frame's type becomes ``(C + CM) >> 1`` when it was valid and
+   ``CM`` otherwise, and its valid flag is set. The average damps the
+   frame law, which otherwise overshoots from frame to frame on content
+   whose bits change faster than one octave per six QP steps.
 3. For every frame, the profile becomes the rows the frame wrote, ``RT``
    their sum, ``PW`` and ``PH`` the frame's size, and it is marked valid.
 
@@ -1083,9 +1092,10 @@ signed.
   - ``w`` is the number of ``n`` in 1..16 for which
     ``RAMP * P_k >= n * P_N``, the weight of the model error in
     sixteenths,
-  - ``lm = clip3(-M_LIMIT, M_LIMIT, L(S_k) + L(P_N) - L(P_k) - L(T'))``
-    when ``w > 0``, and ``lm = 0`` when ``w = 0``, the model error
-    ``m = S_k / (T' * P_k / P_N)``,
+  - ``g = clip3(-M_LIMIT, M_LIMIT, L(S_k) + L(P_N) - L(P_k) - L(T'))``,
+    the model error ``m = S_k / (T' * P_k / P_N)`` in Q4 octaves,
+  - ``lm = g - M_DEAD`` when ``g > M_DEAD``, ``lm = g + M_DEAD`` when
+    ``g < -M_DEAD``, and ``lm = 0`` otherwise or when ``w = 0``,
   - ``lr = L(P_N - P_k) + L(T') - L(P_N) - L(BL)``, the plan of the
     macroblocks not yet reported over the budget left,
   - ``D = ((w * lm) >> 4) + lr``,
@@ -1096,8 +1106,10 @@ frame request ``QPF``. ``m`` is the ratio of the bits spent to the bits the
 plan gave the same macroblocks, both at the frame QP, so a frame whose
 content costs more or less than the complexity foretold moves its QP at
 once instead of only after the error has built up. Its weight ramps from 0
-to 1 over the first tenth of the plan, so that the first macroblocks' noise
-is not taken for a model error.
+to 1 over the first twentieth of the plan, so that the first macroblocks'
+noise is not taken for a model error. The dead zone keeps the term out of
+frames that match the model to within about 1.5 times either way, where
+the row plan, not the content, explains most of the error.
 
 Mode decision bounds the request in every decision pass:
 ``QP_i = clip3(max(0, QP_pred - DQP_MAX), min(51, QP_pred + DQP_MAX), q_i)``.
