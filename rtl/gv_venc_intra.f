@@ -63,4 +63,6 @@ rtl/md/gv_tq_param.v
 rtl/odma/gv_odma.v
 rtl/rc/gv_rc.v
 rtl/rc/gv_rc_mb.v
+rtl/rc/gv_rc_plan.v
+rtl/rc/gv_rc_log2.v
 rtl/top/gv_venc_top.v

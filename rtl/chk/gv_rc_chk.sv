@@ -59,81 +59,109 @@ bind gv_rc gv_rc_chk u_gv_rc_chk (
     .frame_start  (frame_start)
 );
 
-// Macroblock QP timing checks bound into gv_rc_mb
+// Macroblock QP timing and plan checks bound into gv_rc_mb
 module gv_rc_mb_chk (
     input wire                                clk,
     input wire                                rst_n,
-    input wire [`GV_NUM_SLOTS*`GV_D_W-1:0]    desc_flat,
     input wire [`GV_NUM_SLOTS-1:0]            slot_kill,
     input wire                                frame_start,
     input wire [`GV_SLOT_W-1:0]               frame_slot,
     input wire                                mb_bits_valid,
     input wire [`GV_SLOT_W-1:0]               mb_bits_slot,
-    input wire [`GV_NUM_SLOTS*`GV_MBN_W-1:0]  index_flat,
-    input wire [`GV_SLOT_W-1:0]               bits_slot_reg,
-    input wire [1:0]                          state_reg,
+    input wire [3:0]                          state_reg,
     input wire                                start,
-    input wire                                finish,
-    input wire [`GV_SLOT_W-1:0]               eng_slot_reg,
+    input wire                                cancel,
+    input wire [`GV_SLOT_W-1:0]               bits_slot_reg,
+    input wire [`GV_SLOT_W-1:0]               job_slot_reg,
+    input wire [`GV_NUM_SLOTS-1:0]            plan_ready,
+    input wire                                job_mbrc,
+    input wire [`GV_MBN_W-1:0]                job_n,
+    input wire [`GV_MBN_W:0]                  ahead,
+    input wire [45:0]                         job_p,
+    input wire [31:0]                         row_value,
+    input wire [45:0]                         job_total,
+    input wire [6:0]                          job_row,
+    input wire [6:0]                          job_h,
+    input wire                                row_last,
+    input wire [4:0]                          weight_reg,
+    input wire [5:0]                          job_qp_min,
+    input wire [5:0]                          job_qp_max,
     input wire [5:0]                          qp_result
 );
+
+    localparam [3:0] J_IDLE = 4'd0;
+    localparam [3:0] J_SUM  = 4'd4;
+    localparam [3:0] J_QP   = 4'd15;
 
     default clocking cb @(posedge clk); endclocking
     default disable iff (!rst_n);
 
     // NEXT QP FINAL PER SLOT
-    reg [`GV_NUM_SLOTS-1:0] ready_reg;
+    wire qp_begin = (state_reg == J_SUM) && !cancel && job_mbrc && (ahead + 1'b1 < {1'b0, job_n});
+    wire qp_end   = (state_reg == J_QP) && !cancel;
+
+    reg [`GV_NUM_SLOTS-1:0] owed_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            ready_reg <= '0;
+            owed_reg <= '0;
         end else begin
             for (int s = 0; s < `GV_NUM_SLOTS; s++) begin
-                if (slot_kill[s]) begin
-                    ready_reg[s] <= 1'b0;
-                end else if (frame_start && frame_slot == s) begin
-                    ready_reg[s] <= 1'b1;
-                end else if (start && bits_slot_reg == s) begin
-                    ready_reg[s] <= 1'b0;
-                end else if (finish && eng_slot_reg == s) begin
-                    ready_reg[s] <= 1'b1;
+                if (slot_kill[s] || (frame_start && frame_slot == s)) begin
+                    owed_reg[s] <= 1'b0;
+                end else if (qp_begin && job_slot_reg == s) begin
+                    owed_reg[s] <= 1'b1;
+                end else if (qp_end && job_slot_reg == s) begin
+                    owed_reg[s] <= 1'b0;
                 end
             end
         end
     end
 
-    wire [`GV_MBN_W-1:0] bits_index = index_flat[mb_bits_slot*`GV_MBN_W +: `GV_MBN_W];
-    wire [`GV_MBN_W:0]   bits_next  = {1'b0, bits_index} + 1'b1;
-    wire [`GV_MBN_W-1:0] bits_n     = desc_flat[mb_bits_slot*`GV_D_W + `GV_D_NMB_LSB +: `GV_MBN_W];
-    wire [5:0]           qp_min     = desc_flat[eng_slot_reg*`GV_D_W + `GV_D_QP_MIN_LSB +: 6];
-    wire [5:0]           qp_max     = desc_flat[eng_slot_reg*`GV_D_W + `GV_D_QP_MAX_LSB +: 6];
-
     // MD takes MB i + 1 at the earliest in the cycle after it reports MB i, and the QP of MB i + 1 moves to
     // rc_mb_qp in that cycle, so it must be final when MB i is reported
-    a_qp_ready: assert property (mb_bits_valid && !slot_kill[mb_bits_slot] && (bits_next < {1'b0, bits_n}) |->
-                                 ready_reg[mb_bits_slot]);
+    a_qp_ready: assert property (mb_bits_valid && !slot_kill[mb_bits_slot] |-> !owed_reg[mb_bits_slot]);
 
-    // One computation at a time
-    a_engine_free: assert property (start |-> state_reg == 2'd0);
+    // One report at a time, and the frame plan is set up before the first report of its frame
+    a_engine_free: assert property (start |-> state_reg == J_IDLE);
+    a_plan_ready:  assert property (start |-> plan_ready[bits_slot_reg]);
 
-    a_qp_bounds: assert property (finish && qp_min <= qp_max |-> qp_result >= qp_min && qp_result <= qp_max);
+    // The plans of all the MBs of a frame add up to the frame's plan, and no row past the frame is written
+    a_plan_total: assert property ((state_reg == J_SUM) && !cancel && (ahead == {1'b0, job_n}) |->
+                                   job_p + {14'd0, row_value} == job_total);
+    a_row_inside: assert property ((state_reg == J_SUM) && !cancel && row_last |-> job_row < job_h);
+
+    a_weight:    assert property (state_reg == J_QP |-> weight_reg <= 5'd16);
+    a_qp_bounds: assert property (qp_end && job_qp_min <= job_qp_max |->
+                                  qp_result >= job_qp_min && qp_result <= job_qp_max);
 
 endmodule
 
 bind gv_rc_mb gv_rc_mb_chk u_gv_rc_mb_chk (
     .clk           (clk),
     .rst_n         (rst_n),
-    .desc_flat     (desc_flat),
     .slot_kill     (slot_kill),
     .frame_start   (frame_start),
     .frame_slot    (frame_slot),
     .mb_bits_valid (mb_bits_valid),
     .mb_bits_slot  (mb_bits_slot),
-    .index_flat    ({index_reg[3], index_reg[2], index_reg[1], index_reg[0]}),
-    .bits_slot_reg (bits_slot_reg),
     .state_reg     (state_reg),
     .start         (start),
-    .finish        (finish),
-    .eng_slot_reg  (eng_slot_reg),
+    .cancel        (cancel),
+    .bits_slot_reg (bits_slot_reg),
+    .job_slot_reg  (job_slot_reg),
+    .plan_ready    (plan_ready),
+    .job_mbrc      (job_mbrc),
+    .job_n         (job_n),
+    .ahead         (ahead),
+    .job_p         (job_p),
+    .row_value     (row_value),
+    .job_total     (job_total),
+    .job_row       (job_row),
+    .job_h         (job_h),
+    .row_last      (row_last),
+    .weight_reg    (weight_reg),
+    .job_qp_min    (job_qp_min),
+    .job_qp_max    (job_qp_max),
     .qp_result     (qp_result)
 );

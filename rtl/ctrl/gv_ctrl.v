@@ -47,6 +47,7 @@ module gv_ctrl #(
     output reg  [`GV_STREAM_W-1:0]             rc_req_stream,
     output reg                                 rc_req_intra,
     output reg  [127:0]                        rc_req_cfg,
+    output reg  [`GV_MBN_W-1:0]                rc_req_nmb,
     input  wire                                rc_rsp_valid,
     input  wire [`GV_QP_W-1:0]                 rc_rsp_qp,
     input  wire [23:0]                         rc_rsp_target,
@@ -422,6 +423,7 @@ module gv_ctrl #(
             rc_req_stream  <= {SW{1'b0}};
             rc_req_intra   <= 1'b0;
             rc_req_cfg     <= 128'd0;
+            rc_req_nmb     <= {`GV_MBN_W{1'b0}};
             rc_upd_valid   <= 1'b0;
             rc_upd_stream  <= {SW{1'b0}};
             rc_upd_slot    <= {`GV_SLOT_W{1'b0}};
@@ -513,6 +515,7 @@ module gv_ctrl #(
                     rc_req_stream <= sel_stream_reg;
                     rc_req_intra  <= !sel_desc_reg[`GV_D_PFRAME];
                     rc_req_cfg    <= rc_cfg_pad[sel_sidx*128 +: 128];
+                    rc_req_nmb    <= sel_desc_reg[`GV_D_NMB_LSB +: `GV_MBN_W];
                     eng_state_reg <= E_D_WAIT;
                 end
 

@@ -50,6 +50,7 @@ module gv_md #(
     output wire                                mb_bits_valid,
     output wire [`GV_SLOT_W-1:0]               mb_bits_slot,
     output wire [12:0]                         mb_bits,
+    output wire [5:0]                          mb_bits_qp,
 
     // DONE BROADCAST
     output wire                                done_valid,
@@ -515,6 +516,7 @@ module gv_md #(
         .mb_bits_valid   (mb_bits_valid),
         .mb_bits_slot    (mb_bits_slot),
         .mb_bits         (mb_bits),
+        .mb_bits_qp      (mb_bits_qp),
         .bsw_valid       (bsw_valid),
         .bsw_ready       (bsw_ready),
         .bsw_tok         (bsw_tok),

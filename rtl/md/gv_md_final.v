@@ -83,6 +83,7 @@ module gv_md_final #(
     output wire                                mb_bits_valid,
     output wire [`GV_SLOT_W-1:0]               mb_bits_slot,
     output wire [12:0]                         mb_bits,
+    output wire [5:0]                          mb_bits_qp,
 
     // BITSTREAM WRITER
     output wire                                bsw_valid,
@@ -344,5 +345,6 @@ module gv_md_final #(
     assign mb_bits_valid = finish;
     assign mb_bits_slot  = slot;
     assign mb_bits       = (fin_skip ? 13'd0 : fin_bits) + {7'd0, end_bits} + {7'd0, own_bits};
+    assign mb_bits_qp    = hdr_reg[`GV_R_QP_LSB +: 6];
 
 endmodule

@@ -80,6 +80,7 @@ module gv_venc_top #(
     wire [`GV_STREAM_W-1:0] rc_req_stream;
     wire                   rc_req_intra;
     wire [127:0]           rc_req_cfg;
+    wire [`GV_MBN_W-1:0]   rc_req_nmb;
     wire                   rc_rsp_valid;
     wire [`GV_QP_W-1:0]    rc_rsp_qp;
     wire [23:0]            rc_rsp_target;
@@ -96,6 +97,7 @@ module gv_venc_top #(
     wire                   md_bits_valid;
     wire [`GV_SLOT_W-1:0]  md_bits_slot;
     wire [12:0]            md_bits;
+    wire [5:0]             md_bits_qp;
 
     // COMPLETION REPORTS
     wire                   fetch_err_valid;
@@ -294,6 +296,7 @@ module gv_venc_top #(
         .rc_req_stream     (rc_req_stream),
         .rc_req_intra      (rc_req_intra),
         .rc_req_cfg        (rc_req_cfg),
+        .rc_req_nmb        (rc_req_nmb),
         .rc_rsp_valid      (rc_rsp_valid),
         .rc_rsp_qp         (rc_rsp_qp),
         .rc_rsp_target     (rc_rsp_target),
@@ -340,6 +343,7 @@ module gv_venc_top #(
         .req_stream     (rc_req_stream),
         .req_intra      (rc_req_intra),
         .req_cfg        (rc_req_cfg),
+        .req_nmb        (rc_req_nmb),
         .rsp_valid      (rc_rsp_valid),
         .rsp_qp         (rc_rsp_qp),
         .rsp_target     (rc_rsp_target),
@@ -355,6 +359,7 @@ module gv_venc_top #(
         .mb_bits_valid  (md_bits_valid),
         .mb_bits_slot   (md_bits_slot),
         .mb_bits        (md_bits),
+        .mb_bits_qp     (md_bits_qp),
         .mb_qp          (rc_mb_qp)
     );
 
@@ -577,6 +582,7 @@ module gv_venc_top #(
         .mb_bits_valid    (md_bits_valid),
         .mb_bits_slot     (md_bits_slot),
         .mb_bits          (md_bits),
+        .mb_bits_qp       (md_bits_qp),
         .done_valid       (md_done_valid),
         .done_tok         (md_done_tok),
         .done_info        (md_done_info),
