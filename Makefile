@@ -136,13 +136,15 @@ reconf_seeds:
 	  "SIM_RUN='$(SIM_TOP)' python3 dv/scripts/run_top.py --test reconf_random --model --seed {} --build-dir $(BUILD)/reconf > $(BUILD)/reconf/seed{}.log 2>&1 && echo 'PASS seed {}' || { echo 'FAIL seed {}, log $(BUILD)/reconf/seed{}.log' ; echo {} >> $(BUILD)/reconf/failed ; }"
 	@f=$$(cat $(BUILD)/reconf/failed 2>/dev/null | wc -l) ; echo "$$(( $(words $(RECONF_SEEDS)) - f )) passed, $$f failed" ; test $$f -eq 0
 
-# RATE TARGET: three 60-frame runs compared with the model (outside CI, make -j2 rate)
-RATE_RUNS := rate_180k rate_240k rate_retarget
+# RATE TARGET: four 60-frame runs compared with the model (outside CI, make -j2 rate).
+# Each run passes only when its streams decode in ffmpeg equal to the reconstruction.
+RATE_RUNS  := rate_180k rate_240k rate_retarget rate_cut_noise
+RATE_CLIPS := testsrc2_qcif_60 mandelbrot_cut_noise_qvga
 rate: $(foreach r,$(RATE_RUNS),$(BUILD)/rate/$(r).ok)
 	python3 dv/scripts/rate_report.py $(foreach r,$(RATE_RUNS),--run $(r)=$(BUILD)/rate/$(r)_s$(SEED))
 
-# The clip is made once, ahead of the runs, so that parallel runs do not race on it
-$(BUILD)/rate/%.ok: $(BUILD)/rate/clips/testsrc2_qcif_60.recipe FORCE
+# The clips are made once, ahead of the runs, so that parallel runs do not race on them
+$(BUILD)/rate/%.ok: $(foreach c,$(RATE_CLIPS),$(BUILD)/rate/clips/$(c).recipe) FORCE
 	@rm -f $@
 	SIM_RUN='$(SIM_TOP)' python3 dv/scripts/run_top.py --test $* --seed $(SEED) --build-dir $(BUILD)/rate
 	@touch $@
@@ -152,10 +154,12 @@ $(BUILD)/rate/clips/%.recipe $(BUILD)/pruning/clips/%.recipe: dv/tests/cases/%.j
 	python3 dv/scripts/make_clip.py $< $(basename $@).nv12
 	cp $< $@
 
-# The same three runs on the reference model alone
+# The same four runs on the reference model alone
 rate-model: $(BUILD)/gvm/gvm
 	python3 dv/scripts/make_clip.py dv/tests/cases/testsrc2_qcif_60.json $(BUILD)/gvm/testsrc2_qcif_60.nv12
-	python3 dv/scripts/rate_report.py --model $(BUILD)/gvm/gvm --clip $(BUILD)/gvm/testsrc2_qcif_60.nv12
+	python3 dv/scripts/make_clip.py dv/tests/cases/mandelbrot_cut_noise_qvga.json $(BUILD)/gvm/mandelbrot_cut_noise_qvga.nv12
+	python3 dv/scripts/rate_report.py --model $(BUILD)/gvm/gvm --clip $(BUILD)/gvm/testsrc2_qcif_60.nv12 \
+	  --second-clip $(BUILD)/gvm/mandelbrot_cut_noise_qvga.nv12
 
 # PRUNING TARGET: pruned against exhaustive RDO on the model, and the RTL
 # against the pruned model on the QCIF clips at the QPs e2e_prune_clips leaves

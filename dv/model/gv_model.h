@@ -147,6 +147,8 @@ int gvm_frame_bits(const gvm_stream *stream);      /* Annex B bytes times eight 
 int gvm_frame_slices(const gvm_stream *stream);
 int gvm_frame_num(const gvm_stream *stream);
 int gvm_frame_avg_qp(const gvm_stream *stream);      /* floor of the mean MB QP */
+/* the frame's plan T' and the rate-control sums s_N and S_N of its macroblocks */
+void gvm_frame_rc_sums(const gvm_stream *stream, int *plan, long long *spent, long long *scaled);
 int gvm_frame_oversize_nals(const gvm_stream *stream);
 int gvm_num_mbs(const gvm_stream *stream);
 int gvm_width_mbs(const gvm_stream *stream);
@@ -174,11 +176,17 @@ int gvm_dpi_frame_field(void *handle, const char *field);
 void *gvm_dpi_rc_new(void);
 void gvm_dpi_rc_free(void *handle);
 int gvm_dpi_rc_request(void *handle, int stream, int intra, int qp, int qp_min, int qp_max, int i_qp_offset,
-                       int cbr, int target, int bucket, int fullness);
-void gvm_dpi_rc_start(void *handle, int slot);
+                       int cbr, int target, int bucket, int fullness, int mbs);
+int gvm_dpi_rc_plan(void *handle);
+void gvm_dpi_rc_start(void *handle, int slot, int stream, int frame_qp, int plan, int width, int height, int law,
+                      int qp_min, int qp_max);
+int gvm_dpi_rc_mb_qp(void *handle, int slot);
+void gvm_dpi_rc_report(void *handle, int slot, int bits, int qp);
 void gvm_dpi_rc_update(void *handle, int stream, int slot, int bits, int intra);
 void gvm_dpi_rc_clear(void *handle, int stream);
-int gvm_dpi_rc_mb_request(int frame_qp, int qp_min, int qp_max, int target, int mbs, int index, long long spent);
+long long gvm_dpi_rc_field(void *handle, int stream, const char *field);
+long long gvm_dpi_rc_slot_field(void *handle, int slot, const char *field);
+int gvm_dpi_rc_log2(long long x);
 
 /* UNIT FUNCTIONS: transforms and quantization (4x4 arrays in raster order) */
 void gvm_fwd4x4(const int in[16], int out[16]);

@@ -82,6 +82,10 @@ void gvm_dpi_set(void *handle, const char *field, int value)
         gvm_stream_drop_frame(h->stream);
         return;
     }
+    if (!strcmp(field, "rc_frame_lost")) {
+        rc_frame_dropped(h->stream);
+        return;
+    }
     if (!strcmp(field, "force_idr")) {
         gvm_stream_force_idr(h->stream);
         return;
@@ -255,19 +259,20 @@ int gvm_dpi_frame_field(void *handle, const char *field)
     if (!strcmp(field, "oversize_nals")) return s->oversize_nals > 255 ? 255 : s->oversize_nals;
     if (!strcmp(field, "bit_mismatch")) return s->bit_mismatch;
     if (!strcmp(field, "rc_fullness")) return (int)s->rc.fullness;
-    if (!strcmp(field, "rc_base_qp")) return s->rc.base_qp;
+    if (!strcmp(field, "rc_plan")) return (int)s->rc_plan;
     if (!strcmp(field, "rc_initialised")) return s->rc.initialised;
     if (!strcmp(field, "config_result")) return gvm_config_check(&((dpi_handle *)handle)->config);
     return 0;
 }
 
-/* RATE CONTROL ALONE: one state per stream, driven like gv_rc's ports.
-   A frame start copies the last request's parameters into its slot, and an
-   update takes them from the slot it names. */
+/* RATE CONTROL ALONE: one state per stream and one frame per slot, driven
+   like gv_rc's ports. A frame start takes what the stream's last request
+   recorded, and reports and updates name their slot. */
 typedef struct dpi_rc {
     gvm_rc_state state[16];
-    gvm_rc_state last;
-    gvm_rc_state slot[4];
+    gvm_rc_frame slot[4];
+    int slot_stream[4];
+    uint32_t plan;
 } dpi_rc;
 
 void *gvm_dpi_rc_new(void)
@@ -281,11 +286,10 @@ void gvm_dpi_rc_free(void *handle)
 }
 
 int gvm_dpi_rc_request(void *handle, int stream, int intra, int qp, int qp_min, int qp_max, int i_qp_offset,
-                       int cbr, int target, int bucket, int fullness)
+                       int cbr, int target, int bucket, int fullness, int mbs)
 {
     dpi_rc *h = (dpi_rc *)handle;
     gvm_config cfg;
-    int result;
 
     if (!h)
         return -1;
@@ -298,43 +302,90 @@ int gvm_dpi_rc_request(void *handle, int stream, int intra, int qp, int qp_min, 
     cfg.target_bits = target;
     cfg.bucket_bits = bucket;
     cfg.fullness_bits = fullness;
-    result = gvm_rc_request(&h->state[stream & 15], &cfg, intra);
-    h->last = h->state[stream & 15];
-    return result;
+    return gvm_rc_request(&h->state[stream & 15], &cfg, intra, mbs, &h->plan);
 }
 
-void gvm_dpi_rc_start(void *handle, int slot)
+/* T' of the last request */
+int gvm_dpi_rc_plan(void *handle)
 {
-    if (handle)
-        ((dpi_rc *)handle)->slot[slot & 3] = ((dpi_rc *)handle)->last;
+    return handle ? (int)((dpi_rc *)handle)->plan : -1;
+}
+
+void gvm_dpi_rc_start(void *handle, int slot, int stream, int frame_qp, int plan, int width, int height, int law,
+                      int qp_min, int qp_max)
+{
+    dpi_rc *h = (dpi_rc *)handle;
+
+    if (!h)
+        return;
+    h->slot_stream[slot & 3] = stream & 15;
+    gvm_rc_frame_start(&h->slot[slot & 3], &h->state[stream & 15], frame_qp, (uint32_t)plan & 0xFFFFFF, width,
+                       height, law, qp_min, qp_max);
+}
+
+/* q_i of the slot's next macroblock */
+int gvm_dpi_rc_mb_qp(void *handle, int slot)
+{
+    return handle ? gvm_rc_mb_request(&((dpi_rc *)handle)->slot[slot & 3]) : -1;
+}
+
+void gvm_dpi_rc_report(void *handle, int slot, int bits, int qp)
+{
+    dpi_rc *h = (dpi_rc *)handle;
+
+    if (h)
+        gvm_rc_mb_report(&h->slot[slot & 3], &h->state[h->slot_stream[slot & 3]], bits, qp);
 }
 
 /* intra comes with the update, as on gv_rc's port */
 void gvm_dpi_rc_update(void *handle, int stream, int slot, int bits, int intra)
 {
     dpi_rc *h = (dpi_rc *)handle;
-    gvm_rc_state *state;
 
-    if (!h)
-        return;
-    state = &h->state[stream & 15];
-    state->frame_is_i = intra;
-    state->frame_cbr = h->slot[slot & 3].frame_cbr;
-    state->frame_target = h->slot[slot & 3].frame_target;
-    state->frame_bucket = h->slot[slot & 3].frame_bucket;
-    state->frame_qp_min = h->slot[slot & 3].frame_qp_min;
-    state->frame_qp_max = h->slot[slot & 3].frame_qp_max;
-    gvm_rc_update(state, (uint32_t)bits);
+    if (h)
+        gvm_rc_update(&h->state[stream & 15], &h->slot[slot & 3], (uint32_t)bits, intra);
 }
 
 void gvm_dpi_rc_clear(void *handle, int stream)
 {
     if (handle)
-        ((dpi_rc *)handle)->state[stream & 15].initialised = 0;
+        memset(&((dpi_rc *)handle)->state[stream & 15], 0, sizeof(gvm_rc_state));
 }
 
-/* q_i of the macroblock law; spent is mb_bits summed over MBs 0..index-2 */
-int gvm_dpi_rc_mb_request(int frame_qp, int qp_min, int qp_max, int target, int mbs, int index, long long spent)
+/* stream state, for messages and coverage */
+long long gvm_dpi_rc_field(void *handle, int stream, const char *field)
 {
-    return gvm_rc_mb_request(frame_qp, qp_min, qp_max, (uint32_t)target & 0xFFFFFF, mbs, index, (int64_t)spent);
+    const gvm_rc_state *rc;
+
+    if (!handle)
+        return -1;
+    rc = &((dpi_rc *)handle)->state[stream & 15];
+    if (!strcmp(field, "fullness")) return rc->fullness;
+    if (!strcmp(field, "complexity_i")) return rc->complexity_valid[1] ? rc->complexity[1] : -9999;
+    if (!strcmp(field, "complexity_p")) return rc->complexity_valid[0] ? rc->complexity[0] : -9999;
+    if (!strcmp(field, "profile_valid")) return rc->profile_valid;
+    if (!strcmp(field, "profile_total")) return rc->profile_total;
+    return -1;
+}
+
+long long gvm_dpi_rc_slot_field(void *handle, int slot, const char *field)
+{
+    const gvm_rc_frame *f;
+
+    if (!handle)
+        return -1;
+    f = &((dpi_rc *)handle)->slot[slot & 3];
+    if (!strcmp(field, "spent")) return f->current.spent;
+    if (!strcmp(field, "scaled")) return f->current.scaled;
+    if (!strcmp(field, "planned")) return (long long)f->current.planned;
+    if (!strcmp(field, "plan_total")) return (long long)f->plan_total;
+    if (!strcmp(field, "use_profile")) return f->use_profile;
+    if (!strcmp(field, "frame_qp")) return f->frame_qp;
+    if (!strcmp(field, "mbs")) return f->mbs;
+    return -1;
+}
+
+int gvm_dpi_rc_log2(long long x)
+{
+    return gvm_rc_log2((uint64_t)x);
 }

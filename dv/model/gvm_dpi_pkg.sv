@@ -21,14 +21,22 @@ package gvm_dpi_pkg;
   import "DPI-C" function int gvm_dpi_rc_request(input chandle handle, input int stream, input int intra,
                                                  input int qp, input int qp_min, input int qp_max,
                                                  input int i_qp_offset, input int cbr, input int target,
-                                                 input int bucket, input int fullness);
-  import "DPI-C" function void gvm_dpi_rc_start(input chandle handle, input int slot);
+                                                 input int bucket, input int fullness, input int mbs);
+  import "DPI-C" function int gvm_dpi_rc_plan(input chandle handle);
+  import "DPI-C" function void gvm_dpi_rc_start(input chandle handle, input int slot, input int stream,
+                                               input int frame_qp, input int plan, input int width,
+                                               input int height, input int law, input int qp_min,
+                                               input int qp_max);
+  import "DPI-C" function int gvm_dpi_rc_mb_qp(input chandle handle, input int slot);
+  import "DPI-C" function void gvm_dpi_rc_report(input chandle handle, input int slot, input int bits,
+                                                input int qp);
   import "DPI-C" function void gvm_dpi_rc_update(input chandle handle, input int stream, input int slot,
                                                 input int bits, input int intra);
   import "DPI-C" function void gvm_dpi_rc_clear(input chandle handle, input int stream);
-  import "DPI-C" function int gvm_dpi_rc_mb_request(input int frame_qp, input int qp_min, input int qp_max,
-                                                    input int target, input int mbs, input int index,
-                                                    input longint spent);
+  import "DPI-C" function longint gvm_dpi_rc_field(input chandle handle, input int stream, input string field);
+  import "DPI-C" function longint gvm_dpi_rc_slot_field(input chandle handle, input int slot,
+                                                        input string field);
+  import "DPI-C" function int gvm_dpi_rc_log2(input longint x);
 
   // Frame types of gvm_dpi_encode
   localparam int GVM_FRAME_AUTO = 0;

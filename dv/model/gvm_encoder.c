@@ -173,7 +173,7 @@ void gvm_stream_abort(gvm_stream *s)
 void gvm_stream_reset(gvm_stream *s)
 {
     gvm_stream_abort(s);
-    s->rc.initialised = 0;
+    rc_init(s);
 }
 
 void gvm_stream_force_idr(gvm_stream *s)
@@ -191,6 +191,7 @@ void gvm_stream_drop_frame(gvm_stream *s)
     s->frames_since_idr = s->saved.frames_since_idr;
     s->have_ref = s->saved.have_ref;
     s->rc = s->saved.rc;
+    rc_frame_dropped(s);
     for (int p = 0; p < 3; p++)
         memcpy(s->ref[p], s->saved.ref[p], (size_t)(p ? 64 : 256) * s->nmb);
 }
@@ -1777,7 +1778,7 @@ int gvm_encode_frame(gvm_stream *s, const uint8_t *y, int y_stride,
             result.rc_bits += gvm_ue_len((unsigned)skip_run);
         s->mbs[n] = result;
         commit_recon(s, n, ry, rcb, rcr);
-        rc_mb_done(s, n, result.rc_bits);
+        rc_mb_done(s, n, result.rc_bits, result.qp);
     }
     s->mbs[s->nmb - 1].slice_end = 1;
     s->mbs[s->nmb - 1].end_run = s->is_p ? skip_run : 0;

@@ -215,17 +215,21 @@ int main(int argc, char **argv)
             }
             {
                 int kinds[8] = { 0 }, oversize = 0, early_skip = 0;
+                int plan;
+                long long spent, scaled;
+                gvm_frame_rc_sums(stream, &plan, &spent, &scaled);
                 for (int n = 0; n < gvm_num_mbs(stream); n++) {
                     kinds[gvm_mb_result(stream, n)->kind]++;
                     oversize += gvm_mb_result(stream, n)->oversize;
                     early_skip += gvm_mb_result(stream, n)->early_skip;
                 }
                 printf("frame %3d %s qp %2d slices %3d bits %8d psnr %6.2f %6.2f %6.2f"
-                       " skip %d p16 %d p16x8 %d p8x16 %d p8 %d i4 %d i16 %d pcm %d oversize %d eskip %d avgqp %d%s\n", f,
+                       " skip %d p16 %d p16x8 %d p8x16 %d p8 %d i4 %d i16 %d pcm %d oversize %d eskip %d"
+                       " plan %d mbbits %lld scaled %lld avgqp %d%s\n", f,
                        gvm_frame_was_idr(stream) ? "IDR" : (gvm_frame_is_p(stream) ? "P  " : "I  "),
                        gvm_frame_qp(stream), gvm_frame_slices(stream), 8 * count, p[0], p[1], p[2],
                        kinds[0], kinds[1], kinds[2], kinds[3], kinds[4], kinds[5], kinds[6], kinds[7], oversize, early_skip,
-                       gvm_frame_avg_qp(stream), gvm_bit_mismatch(stream) ? " BIT MISMATCH" : "");
+                       plan, spent, scaled, gvm_frame_avg_qp(stream), gvm_bit_mismatch(stream) ? " BIT MISMATCH" : "");
             }
             total_bits += 8 * count;
             coded++;

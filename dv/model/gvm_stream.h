@@ -9,23 +9,50 @@
 #define GVM_K_C     2
 #define GVM_K_I4    4
 
+#define GVM_RC_ROWS 128
+
 typedef struct gvm_rc_state {
     int initialised;
-    int64_t fullness;       /* F, bits */
-    int base_qp;            /* QB */
-    int frame_is_i;
+    int64_t fullness;           /* F, bits */
+    int complexity[2];          /* C_P and C_I, Q4 */
+    int complexity_valid[2];
+    int profile_valid;
+    int profile_width, profile_height;
+    int64_t profile_total;      /* RT */
+    uint32_t profile[GVM_RC_ROWS];
 
-    /* recorded at dispatch for the update */
+    /* recorded at dispatch, taken by the slot at frame start */
+    int frame_is_i;
     int frame_cbr;
     uint32_t frame_target;
     uint32_t frame_bucket;
-    int frame_qp_min, frame_qp_max;
-
-    /* macroblock law */
-    int mb_reported;
-    int64_t spent;          /* s(i-1) */
-    int64_t spent_lag;      /* s(i-2) */
 } gvm_rc_state;
+
+/* sums of a slot after k reports */
+typedef struct gvm_rc_sums {
+    int reported;               /* k */
+    int64_t spent;              /* s_k */
+    int64_t scaled;             /* S_k */
+    uint64_t planned;           /* P_k */
+} gvm_rc_sums;
+
+typedef struct gvm_rc_frame {
+    int law;
+    int frame_qp;
+    uint32_t plan;              /* T' */
+    int width, height, mbs;
+    int qp_min, qp_max;
+    int is_i, cbr;
+    uint32_t target, bucket;
+    int use_profile;
+    uint32_t old_rows[GVM_RC_ROWS];
+    int64_t old_total;
+    uint64_t plan_total;        /* P_N */
+    gvm_rc_sums current;
+    gvm_rc_sums lagged;         /* one report behind */
+    int64_t row_sum;
+    int64_t new_total;
+} gvm_rc_frame;
 
 struct gvm_stream {
     gvm_config config;
@@ -54,6 +81,8 @@ struct gvm_stream {
     int idr_pending;
     int frames_since_idr;
     gvm_rc_state rc;
+    gvm_rc_frame rc_frame;
+    uint32_t rc_plan;
 
     /* STATE BEFORE THE LAST FRAME */
     struct {
@@ -74,11 +103,17 @@ int rc_frame_qp(gvm_stream *s);
 void rc_frame_start(gvm_stream *s);
 int rc_mb_request(gvm_stream *s, int n);
 int rc_mb_qp(gvm_stream *s, int n, int qp_pred);
-void rc_mb_done(gvm_stream *s, int n, int bits);
+void rc_mb_done(gvm_stream *s, int n, int bits, int qp);
 void rc_frame_done(gvm_stream *s, int frame_bits);
+void rc_frame_dropped(gvm_stream *s);
 
-int gvm_rc_request(gvm_rc_state *rc, const gvm_config *cfg, int intra);
-void gvm_rc_update(gvm_rc_state *rc, uint32_t frame_bits);
-int gvm_rc_mb_request(int frame_qp, int qp_min, int qp_max, uint32_t target, int mbs, int index, int64_t spent);
+int gvm_rc_log2(uint64_t x);
+int64_t gvm_rc_scale(int bits, int qp, int frame_qp);
+int gvm_rc_request(gvm_rc_state *rc, const gvm_config *cfg, int intra, int mbs, uint32_t *plan);
+void gvm_rc_frame_start(gvm_rc_frame *f, gvm_rc_state *rc, int frame_qp, uint32_t plan, int width, int height,
+                        int law, int qp_min, int qp_max);
+int gvm_rc_mb_request(const gvm_rc_frame *f);
+void gvm_rc_mb_report(gvm_rc_frame *f, gvm_rc_state *rc, int bits, int qp);
+void gvm_rc_update(gvm_rc_state *rc, const gvm_rc_frame *f, uint32_t frame_bits, int intra);
 
 #endif

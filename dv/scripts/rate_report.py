@@ -9,15 +9,9 @@ LIMIT = 10.0
 SKIP = 10
 
 
-# Frames from the first one and from a retarget on are left out for SKIP frames.
+# Every frame from the eleventh on counts, also the frames right after a retarget.
 def measured(frames, targets):
-    windows = []
-    start = 0
-    for index in range(1, len(targets) + 1):
-        if index == len(targets) or targets[index] != targets[start]:
-            windows.append([(frames[k], targets[k]) for k in range(start + SKIP, index)])
-            start = index
-    return windows
+    return [list(zip(frames[SKIP:], targets[SKIP:]))]
 
 
 def report(name, frames, targets):
@@ -29,8 +23,8 @@ def report(name, frames, targets):
             continue
         for bits, target in window:
             worst = max(worst, abs(bits - target) / target * 100.0)
-        mean = sum(bits for bits, _ in window) / len(window)
-        worst_mean = max(worst_mean, abs(mean - window[0][1]) / window[0][1] * 100.0, key=abs)
+        mean = sum(bits / target for bits, target in window) / len(window)
+        worst_mean = max(worst_mean, abs(mean - 1.0) * 100.0)
         count += len(window)
     if count == 0:
         print(f"FAIL {name}: no frame to measure")
@@ -54,8 +48,9 @@ def from_simulation(run_dir):
     return frames, [int(fields[1]) for fields in rate]
 
 
-def from_model(model, clip, target, retarget):
-    command = [str(model), "-i", str(clip), "-W", "176", "-H", "144", "-n", "60", "-f", "nv12", "-q", "30",
+def from_model(model, clip, size, target, retarget):
+    command = [str(model), "-i", str(clip), "-W", str(size[0]), "-H", str(size[1]), "-n", "60", "-f", "nv12",
+               "-q", "30",
                "-B", str(target), "-K", str(10 * target), "-F", str(5 * target), "-L", "10", "-U", "48",
                "-m", "-Q", "4"]
     if retarget:
@@ -70,7 +65,8 @@ def main():
     parser = argparse.ArgumentParser(description="Frame sizes of the rate runs against their targets.")
     parser.add_argument("--run", action="append", default=[], help="NAME=BUILD_DIR of a simulated run")
     parser.add_argument("--model", type=pathlib.Path, help="reference model binary, for a model-only check")
-    parser.add_argument("--clip", type=pathlib.Path, help="NV12 clip of the model-only check")
+    parser.add_argument("--clip", type=pathlib.Path, help="176x144 NV12 clip of the model-only check")
+    parser.add_argument("--second-clip", type=pathlib.Path, help="320x240 NV12 clip of the model-only check")
     args = parser.parse_args()
     passed = True
     try:
@@ -79,9 +75,16 @@ def main():
             frames, targets = from_simulation(pathlib.Path(path))
             passed &= report(name, frames, targets)
         if args.model:
-            for name, target, retarget in (("model rate_180k", 6000, None), ("model rate_240k", 8000, None),
-                                           ("model rate_retarget", 6000, (8000, 30))):
-                frames, targets = from_model(args.model, args.clip, target, retarget)
+            if not args.clip or not args.second_clip:
+                raise RuntimeError("the model-only check needs --clip and --second-clip")
+            runs = (("model rate_180k", args.clip, (176, 144), 6000, None),
+                    ("model rate_240k", args.clip, (176, 144), 8000, None),
+                    ("model rate_retarget", args.clip, (176, 144), 6000, (8000, 30)),
+                    ("model rate_cut_noise", args.second_clip, (320, 240), 16000, None))
+            for name, clip, size, target, retarget in runs:
+                frames, targets = from_model(args.model, clip, size, target, retarget)
+                if len(frames) != 60:
+                    raise RuntimeError(f"{name}: the model coded {len(frames)} of 60 frames")
                 passed &= report(name, frames, targets)
     except (OSError, RuntimeError, subprocess.CalledProcessError) as error:
         print(f"FAIL rate report: {error}")

@@ -14,6 +14,9 @@ class gv_model_check;
     int        frame_qps[int][$];    // per stream, the model's frame QP of every DONE frame
     int        frame_bytes[int][$];
     int        mb_qp_moved;          // MBs whose QP differs from their frame QP
+    int        rc_frames[int][$];    // per stream, FRAME_NUM of each started frame not yet checked
+    int        rc_reports[int][$][$]; // and its reports: bits, coded QP and request, three entries a MB
+    int        rc_checked_mbs;
 
     function new(gv_axi_mem mem);
         this.mem = mem;
@@ -95,10 +98,80 @@ class gv_model_check;
             gvm_dpi_free(handle[stream]);
             handle.delete(stream);
         end
+        rc_frames.delete(stream);
+        rc_reports.delete(stream);
+    endfunction
+
+    // A DONE frame that is not compared drops its reports.
+    function void rc_skip(int stream);
+        if (rc_frames.exists(stream) && rc_frames[stream].size() > 0) begin
+            void'(rc_frames[stream].pop_front());
+            void'(rc_reports[stream].pop_front());
+        end
     endfunction
 
     function void stop(int stream);
         if (handle.exists(stream)) gvm_dpi_set(handle[stream], "abort", 1);
+    endfunction
+
+    // A frame that started and did not complete DONE leaves the row profile invalid.
+    function void frame_lost(int stream);
+        if (handle.exists(stream)) gvm_dpi_set(handle[stream], "rc_frame_lost", 1);
+        if (rc_frames.exists(stream) && rc_frames[stream].size() > 0) begin
+            void'(rc_frames[stream].pop_front());
+            void'(rc_reports[stream].pop_front());
+        end
+    endfunction
+
+    function void rc_frame_start(int stream, int frame_num);
+        int none[$];
+        rc_frames[stream].push_back(frame_num);
+        rc_reports[stream].push_back(none);
+    endfunction
+
+    function void rc_report(int stream, int bits, int qp, int request);
+        int last;
+        if (!rc_frames.exists(stream) || rc_frames[stream].size() == 0) begin
+            fault($sformatf("stream %0d: a macroblock report outside a started frame", stream));
+            return;
+        end
+        last = rc_frames[stream].size() - 1;
+        rc_reports[stream][last].push_back(bits);
+        rc_reports[stream][last].push_back(qp);
+        rc_reports[stream][last].push_back(request);
+    endfunction
+
+    // Every macroblock's reported bits, coded QP and rate-control request against the model
+    function int check_rc_reports(chandle h, int stream, int mbs, string where);
+        int reports[$];
+        int bad = 0;
+        if (!rc_frames.exists(stream) || rc_frames[stream].size() == 0) begin
+            fault($sformatf("%s: no rate-control reports recorded for the frame", where));
+            return 1;
+        end
+        if (rc_frames[stream][0] != gvm_dpi_frame_field(h, "frame_num"))
+            fault($sformatf("%s: reports of FRAME_NUM %0d, the model coded %0d", where, rc_frames[stream][0],
+                            gvm_dpi_frame_field(h, "frame_num")));
+        void'(rc_frames[stream].pop_front());
+        reports = rc_reports[stream].pop_front();
+        if (reports.size() != 3 * mbs) begin
+            fault($sformatf("%s: %0d macroblock reports, %0d macroblocks", where, reports.size() / 3, mbs));
+            return 1;
+        end
+        for (int mb = 0; mb < mbs; mb++) begin
+            int bits = gvm_dpi_mb_field(h, mb, "rc_bits", 0);
+            int qp = gvm_dpi_mb_field(h, mb, "qp", 0);
+            int request = gvm_dpi_mb_field(h, mb, "rc_request", 0);
+            if (reports[3 * mb] != bits || reports[3 * mb + 1] != qp || reports[3 * mb + 2] != request) begin
+                if (bad == 0)
+                    fault($sformatf("%s: MB %0d reported %0d bits at QP %0d on request %0d, the model %0d, %0d, %0d",
+                                    where, mb, reports[3 * mb], reports[3 * mb + 1], reports[3 * mb + 2], bits,
+                                    qp, request));
+                bad++;
+            end
+            rc_checked_mbs++;
+        end
+        return bad;
     endfunction
 
     function void configure(chandle h, gv_stream_cfg cfg);
@@ -167,6 +240,7 @@ class gv_model_check;
         end
         for (int mb = 0; mb < wmb * hmb; mb++)
             if (gvm_dpi_mb_field(h, mb, "qp", 0) != gvm_dpi_frame_field(h, "qp")) mb_qp_moved++;
+        if (check_rc_reports(h, job.stream, wmb * hmb, where) != 0) diffs++;
 
         // bitstream
         count = gvm_dpi_num_bytes(h);

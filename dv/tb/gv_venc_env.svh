@@ -448,6 +448,7 @@ class gv_scoreboard;
             dump_recon(s, job);
 `ifdef GV_MODEL
             if (job.cfg != null && model_compare) model.check_frame(job, record, bytes);
+            else model.rc_skip(stream);
 `endif
             $fwrite(manifest_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", stream,
                     job.tag, job.frame, job.width, job.height, record.idr, record.p_frame,
@@ -467,6 +468,9 @@ class gv_scoreboard;
                                 record.text()));
             if (record.bytes != 0)
                 fault($sformatf("stream %0d: %s reports bytes", stream, record.text()));
+`ifdef GV_MODEL
+            if (record.status >= 1 && record.status <= 3) model.frame_lost(stream);
+`endif
             if (record.status == 1 && record.idr) s.expect_idr = 1;
             if (record.status == 2 || record.status == 3) begin
                 s.expect_idr = 1;

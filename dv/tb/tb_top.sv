@@ -133,6 +133,27 @@ module tb_top;
                    stall_cycles, cycle);
     end
 
+`ifdef GV_MODEL
+`ifndef GV_NETLIST
+    // RATE-CONTROL REPORTS
+    // Every macroblock report of mode decision is kept with the request rate
+    // control gave for it, so that the model check compares each macroblock.
+    wire [`GV_NUM_SLOTS*`GV_D_W-1:0] rc_desc = u_dut.u_rc.desc_flat;
+
+    always @(posedge clk) begin
+        if (rst_n && board != null) begin
+            if (u_dut.u_rc.frame_start)
+                board.model.rc_frame_start(rc_desc[u_dut.u_rc.frame_slot*`GV_D_W + `GV_D_STREAM_LSB +: 4],
+                                           rc_desc[u_dut.u_rc.frame_slot*`GV_D_W + `GV_D_FRAME_NUM_LSB +: 16]);
+            if (u_dut.u_rc.mb_bits_valid)
+                board.model.rc_report(rc_desc[u_dut.u_rc.mb_bits_slot*`GV_D_W + `GV_D_STREAM_LSB +: 4],
+                                      u_dut.u_rc.mb_bits, u_dut.u_rc.mb_bits_qp,
+                                      u_dut.u_rc.mb_qp[u_dut.u_rc.mb_bits_slot*6 +: 6]);
+        end
+    end
+
+`endif
+`endif
     // RESET RULES AT THE PORTS
     // Outputs are checked from the second edge that samples reset low. At the
     // first one the registers have not seen reset yet (at power-on they hold
@@ -237,6 +258,8 @@ module tb_top;
         $display("tb_top: model compared %0d frames, %0d mismatched, largest MB %0d bits, most vectors in two MBs %0d",
                  board.model.frames, board.model.mismatched_frames, board.model.max_layer_bits,
                  board.model.max_mvs_pair);
+        $display("tb_top: %0d macroblock QPs and rate-control requests compared with the model",
+                 board.model.rc_checked_mbs);
         check(board.model.errors == 0, $sformatf("%0d model mismatches", board.model.errors));
 `endif
         $display("tb_top: %0d records, %0d read bursts, %0d write bursts, peak %0d reads outstanding, %0d cycles",

@@ -163,3 +163,8 @@ endtask
 task automatic test_rate_retarget();
     rate_run(6000, 8000, 30);
 endtask
+
+// 320x240: mandelbrot, a cut to testsrc2 without an IDR, then a noise section
+task automatic test_rate_cut_noise();
+    rate_run(16000, 0, -1);
+endtask

@@ -183,15 +183,26 @@ def psnr(a, b):
     return 99.0 if mse == 0 else 10.0 * np.log10(255.0 * 255.0 / mse)
 
 
-def check_rate_control(options, log):
-    """Replays the leaky bucket of the rate control note on the reported frame sizes."""
+LOG2_FRAC = [1, 2, 3, 5, 6, 7, 8, 9, 10, 11, 12, 13, 13, 14, 15, 16]
+
+
+def log2_q4(x):
+    if x == 0:
+        return 0
+    p = x.bit_length() - 1
+    f = (x >> (p - 4)) & 15 if p >= 4 else (x << (4 - p)) & 15
+    return 16 * p + LOG2_FRAC[f]
+
+
+def check_rate_control(options, log, mbs):
+    """Replays the frame law of the rate control note on the reported frame sizes and sums."""
     def option(flag, default):
         return int(options[options.index(flag) + 1]) if flag in options else default
 
     target, bucket, fullness = option("-B", 0), option("-K", 0), option("-F", 0)
     i_offset, qp_min, qp_max = option("-I", 0), option("-L", 0), option("-U", 51)
-    base_qp = option("-q", 26)
-    delta = [-3, -2, -1, 0, 0, 1, 2, 3]
+    config_qp = option("-q", 26)
+    complexity = {}
     errors = []
     retarget = options[options.index("-T") + 1].split(":") if "-T" in options else None
     for line in (line for line in log.splitlines() if line.startswith("frame ")):
@@ -200,15 +211,18 @@ def check_rate_control(options, log):
             target = int(retarget[0])
         is_i = fields[2] in ("IDR", "I")
         qp, bits = int(fields[4]), int(fields[8])
-        expected = min(max(base_qp + (i_offset if is_i else 0), qp_min), qp_max)
-        if qp != expected:
-            errors.append(f"frame {fields[1]} QP {qp}, bucket rule gives {expected}")
+        plan, spent, scaled = (int(fields[fields.index(key) + 1]) for key in ("plan", "mbbits", "scaled"))
+        limit = target >> 5
+        expected_plan = min(target - min(max((fullness - (bucket >> 1)) >> 3, -limit), limit), (1 << 24) - 1)
+        if is_i not in complexity:
+            expected = min(max(config_qp + (i_offset if is_i else 0), qp_min), qp_max)
+        else:
+            expected = min(max((complexity[is_i] - 6 * (log2_q4(plan) - log2_q4(mbs)) + 8) >> 4, qp_min), qp_max)
+        if qp != expected or plan != expected_plan:
+            errors.append(f"frame {fields[1]} QP {qp} plan {plan}, frame law gives {expected} and {expected_plan}")
+        measured = 16 * qp + 6 * (log2_q4(scaled) - log2_q4(spent)) + 6 * (log2_q4(bits) - log2_q4(mbs))
+        complexity[is_i] = (complexity[is_i] + measured) >> 1 if is_i in complexity else measured
         fullness = min(max(fullness + bits - target, 0), bucket)
-        zone = sum(1 for k in range(1, 8) if 8 * fullness >= k * bucket)
-        step = delta[zone]
-        if is_i:
-            step = min(max(step, -1), 1)
-        base_qp = min(max(base_qp + step, qp_min), qp_max)
     return errors
 
 
@@ -294,7 +308,7 @@ def check_case(model, cases_dir, out_dir, case):
             if name in PCM_NEVER and count != 0:
                 errors.append(f"frame {fields[1]} ({fields[2]}) has {count} I_PCM macroblocks")
     if "-B" in options:
-        errors += check_rate_control(options, log)
+        errors += check_rate_control(options, log, ((width + 15) // 16) * ((height + 15) // 16))
     if name in MB_QP_MOVES and all(line.split()[4] == line.split()[-1] for line in log.splitlines()
                                    if line.startswith("frame ")):
         errors.append("the mean MB QP equals the frame QP in every frame")

@@ -7,6 +7,9 @@ dv/model/gvm_rc.c
 dv/model/gvm_tables.c
 dv/model/gvm_units.c
 dv/unit/rc/tb_rc.sv
-rtl/rc/gv_rc.v
+rtl/common/gv_ram_1r1w.v
+rtl/rc/gv_rc_log2.v
+rtl/rc/gv_rc_plan.v
 rtl/rc/gv_rc_mb.v
+rtl/rc/gv_rc.v
 rtl/chk/gv_rc_chk.sv
