@@ -8,6 +8,11 @@ all fixed in the plan before design work began. The second review found
 R2-1 to R2-5, which were settled in the specification as the units were
 built.
 
+DR-9 and DR-10 concern the rate-control law and were found when the plan's
+rate control was reviewed again after the first law missed the rate
+target. They are settled by the log-domain law of the algorithms note,
+section Rate control.
+
 The last column names the test or run that covers each case. Its state is
 given in doc/verification.rst, and a case whose test does not pass yet is in
 the known-issues list there.
@@ -95,6 +100,34 @@ the known-issues list there.
        and the random schedules, which commit retargets at random times,
        mid-frame included, with every frame compared against the model and
        every slice header checked against its own job's generation.
+   * - DR-9
+     - high
+     - A P frame after a scene cut with no IDR, QCIF at 6,000 bits, whose
+       content costs 0.4 times what the frame QP assumed. A law that steers
+       only by the budget left reacts to error already spent, and the frame
+       landed at 0.84 of its plan (0.66 at 0.25 times, 1.13 at 2.5 times,
+       with the QP pinned at 51 for the last quarter). A resize or an IDR in
+       mid-clip does the same.
+     - The macroblock law multiplies the plan of the macroblocks not yet
+       reported by the model error m measured so far (bits reported over
+       the plan's bits for the same macroblocks, both carried to the frame
+       QP), with a weight that ramps in over the first part of the plan and
+       a dead zone around m = 1. The plan is counted from the first
+       macroblock not yet reported.
+     - gv_rc unit cases at m of 0.25, 0.4, 2.5 and 4 against the model
+       (``make unit``). The rate run on the 320x240 clip with a cut
+       without an IDR and a noise section (rate_cut_noise, ``make rate``).
+   * - DR-10
+     - medium
+     - The previous frame's last row was static and cost 8 bits. In this
+       frame an object enters that row at 100 bits per MB. The plan left for
+       the row was near zero, the ratio jumped to the QP limit, DQP_MAX let
+       the QP climb slowly, and the frame landed at 1.11 of its plan (1.15
+       with DQP_MAX 1).
+     - The row profile is blended half and half with a uniform plan, so no
+       row's plan is below half of a uniform row's.
+     - gv_rc unit case with a nearly free last row in the profile that
+       becomes expensive, DQP_MAX 2, against the model (``make unit``).
    * - R2-1
      - high
      - A rejected configuration let jobs pushed after it run at the old

@@ -40,8 +40,10 @@ interrupt line.
   refinement, and exact-rate RDO on CAVLC bit counts over a shortlist of
   three inter candidates, two Intra 16x16 modes, four Intra 4x4 modes per
   block, two chroma modes, P_Skip and I_PCM.
-- In-loop deblocking with reference writeback, frame-level leaky-bucket
-  rate control and macroblock-level QP control with mb_qp_delta.
+- In-loop deblocking with reference writeback, and rate control in the log
+  domain: a frame QP from each stream's learnt complexity under a leaky
+  bucket, and macroblock QPs with mb_qp_delta steered by a row plan and the
+  model error measured in the frame.
 - Sixteen streams with their own configuration, four job slots, completion
   records and output ring. Configuration commits atomically at frame
   boundaries, and a stream can be added, retargeted, forced to IDR, reset or
