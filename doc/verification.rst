@@ -812,7 +812,8 @@ Design review cases
    * - DR-10
      - gv_rc unit case with a nearly free last row that becomes expensive
        (``make unit``)
-     - matches the model
+     - matches the model. The frame lands at 1.10 of its plan with
+       DQP_MAX 2 (see Known issues)
    * - R2-1
      - e2e_badcfg
      - passes
@@ -1621,6 +1622,20 @@ built, and weaknesses found by probes, reviews or reasoning.
 * The rate target is met on the model with little margin (9.6% at the worst
   frame of rate_cut_noise), and the law's constants were tuned on the same
   four runs. Other content has not been measured.
+* In the unit test's synthetic cases the law does not bring every frame
+  within 10% of its plan: content at 2.5 and 4 times the model lands at
+  1.13 and 1.20, and the nearly free last row that turns expensive (DR-10,
+  DQP_MAX 2) at 1.10. The dead zone and the DQP_MAX step bound how fast the
+  QP can follow such a jump. With the constants first specified (no dead
+  zone, weight over a tenth of the plan, no averaging) the same cases gave
+  1.06, 1.13 and 1.05, but the rate runs missed 10% (see Rate control). These
+  ratios are printed, not asserted.
+* gv_rc reads a slot's sums for the update a few cycles after the slot's
+  last report has been taken in. An update within two cycles of the last
+  report used sums without it (found by the unit test before its update was
+  moved 30 to 200 cycles after the last report, as the completion comes).
+  The control unit completes a frame long after its last report, and no
+  assertion checks the spacing.
 * The first decision of mode decision takes up to 610 cycles in the
   unit test against its budget of 640, with the FME window traffic of that
   testbench. Heavier window traffic than the test draws has not been tried.
