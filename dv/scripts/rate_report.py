@@ -39,8 +39,8 @@ def from_simulation(run_dir):
     rate = [line.split() for line in (run_dir / "out" / "rate.txt").read_text().splitlines() if line.strip()]
     manifest = [line.split() for line in (run_dir / "out" / "frames.txt").read_text().splitlines()
                 if line.strip() and line.split()[0] == "0"]
-    if len(rate) != len(manifest) or not rate:
-        raise RuntimeError(f"{run_dir}: {len(manifest)} DONE frames, {len(rate)} model frames")
+    if len(rate) != len(manifest) or len(rate) != 60:
+        raise RuntimeError(f"{run_dir}: {len(manifest)} DONE frames, {len(rate)} model frames, 60 expected")
     frames = [8 * int(fields[7]) for fields in manifest]
     model = [8 * int(fields[2]) for fields in rate]
     if frames != model:
