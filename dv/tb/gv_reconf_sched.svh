@@ -326,6 +326,11 @@ class gv_reconf_sched;
         host.sread(stream, "GV_S_REF", value);
         if ((value & reg_const("GV_REF_VALID")) != 0)
             fault($sformatf("stream %0d: REF %h after the stop", stream, value));
+        // A stop with no frame in flight writes no record, and releases the reference all the same.
+        if (s.reference != null) begin
+            board.retire(s.reference);
+            s.reference = null;
+        end
         host.sread(stream, "GV_S_CMD", value);
         if ((value & (reg_const("GV_CMD_ABORT") | reg_const("GV_CMD_RESET"))) != 0)
             fault($sformatf("stream %0d: CMD %h once the stop drained", stream, value));
