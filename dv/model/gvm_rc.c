@@ -171,10 +171,12 @@ void gvm_rc_mb_report(gvm_rc_frame *f, gvm_rc_state *rc, int bits, int qp)
     }
 }
 
-/* FRAME DONE with its bits as written */
+/* FRAME DONE with its bits as written; the frame's type is the one its slot recorded */
 void gvm_rc_update(gvm_rc_state *rc, const gvm_rc_frame *f, uint32_t frame_bits, int intra)
 {
-    int type = intra ? 1 : 0;
+    int type = f->is_i ? 1 : 0;
+
+    (void)intra;
     int measured;
 
     if (!rc->initialised)

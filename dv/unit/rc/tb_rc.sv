@@ -566,7 +566,7 @@ module tb_rc;
         c.i_offset = -4;
         dispatch(2, 2, 1, c, 11, 9, "constant I clipped low");
         check_eq(last_qp, 0, "clip at 0");
-        do_upd(2, 2, 123456, 0);
+        do_upd(2, 2, 123456, 1);
         c.qp = 30;
         c.i_offset = 0;
         dispatch(2, 2, 0, c, 11, 9, "constant unaffected by update");
