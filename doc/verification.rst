@@ -807,8 +807,8 @@ Design review cases
    * - DR-9
      - rate_cut_noise (``make rate``), gv_rc unit cases at m of 0.25, 0.4,
        2.5 and 4 (``make unit``)
-     - the unit cases match the model. The rate run meets 10% on the model
-       (9.6%, ``make rate-model``)
+     - the unit cases match the model. rate_cut_noise meets 10% (9.6% at
+       the worst frame, ``make rate``)
    * - DR-10
      - gv_rc unit case with a nearly free last row that becomes expensive
        (``make unit``)
@@ -1183,27 +1183,33 @@ model. A monitor on gv_rc's report port records them per frame.
 (bytes in the ring times 8) with its TARGET. Every frame from the eleventh
 on counts, also the frames right after the retarget. A run passes only when
 it matches the model on every frame and ffmpeg decodes it equal to the
-reconstruction. ``make rate-model`` gives the model's figures for the same
-four runs in under a minute:
+reconstruction. All four runs pass (``make rate``, seed 1). The RTL equals
+the model on every frame, so ``make rate-model`` gives the same figures in
+under a minute:
 
 .. list-table::
    :header-rows: 1
 
    * - Run
-     - Worst frame deviation (``make rate-model``)
+     - Worst frame deviation
      - Mean deviation
+     - Result
    * - rate_180k (testsrc2 176x144, TARGET 6,000)
      - 7.6%
      - 2.0%
+     - meets 10%
    * - rate_240k (testsrc2 176x144, TARGET 8,000)
      - 7.0%
      - 2.4%
+     - meets 10%
    * - rate_retarget (6,000, then 8,000 from frame 30)
      - 7.6%
      - 1.6%
+     - meets 10%
    * - rate_cut_noise (320x240, TARGET 16,000)
      - 9.6%
      - 0.1%
+     - meets 10%
 
 The 320x240 clip (``mandelbrot_cut_noise_qvga``) is 30 frames of
 mandelbrot, then a cut to testsrc2 without an IDR, 10 frames of it, 10 with
@@ -1619,9 +1625,9 @@ No top-level test is in the known-issues suite.
 The items below are targets not yet measured or not met, features not
 built, and weaknesses found by probes, reviews or reasoning.
 
-* The rate target is met on the model with little margin (9.6% at the worst
-  frame of rate_cut_noise), and the law's constants were tuned on the same
-  four runs. Other content has not been measured.
+* The rate target is met with little margin (9.6% at the worst frame of
+  rate_cut_noise, ``make rate``), and the law's constants were tuned on the
+  same four runs on the model. Other content has not been measured.
 * In the unit test's synthetic cases the law does not bring every frame
   within 10% of its plan: content at 2.5 and 4 times the model lands at
   1.13 and 1.20, and the nearly free last row that turns expensive (DR-10,
