@@ -198,11 +198,24 @@ Rate control
   macroblock's coded QP on ``mb_bits_qp``.
 * ``rc_mb_qp`` moves on in the cycle after MD reports a macroblock, which is
   the first cycle in which MD can take the next one. The QP of macroblock
-  ``i + 2`` is final 30 cycles after the report of macroblock ``i`` (serial
-  shift-and-add products), while MD decides macroblock ``i + 1``. An MB
-  decision runs at least through the 25-cycle load and the 28-cycle copy,
-  and a bound checker asserts that the result is final when macroblock
-  ``i + 1`` reports.
+  ``i + 2`` is final 17 cycles after the report of macroblock ``i``, while
+  MD decides macroblock ``i + 1``. An MB decision runs at least through the
+  25-cycle load and the 28-cycle copy, and a bound checker asserts that the
+  result is final when macroblock ``i + 1`` reports.
+* One sequencer in gv_rc_mb serves the reports of all slots. It scales the
+  bits to the frame QP, reads the row's profile word at the first
+  macroblock of a row and writes the row's word at its last, adds the sums,
+  then takes the four logarithms of the request through one log unit while
+  the weight of the model error is found by five restoring steps. The
+  model error is clipped, then its dead zone is taken off in a state of its
+  own. Every product is a small one (13 x 9 bits for the scaling, 24 x 7
+  bits for the row plan, 5 x 7 bits for the weighted error).
+* gv_rc_plan sets up a slot's whole-frame plan after its frame start: ``N *
+  RT`` by shift and add, then L(P_N) and L(T'), ready 17 cycles after the
+  frame start. The checker asserts that it is ready before the slot's first
+  report.
+* gv_rc answers a request in seven states and takes a completion in six,
+  through one log unit of its own.
 
 Memories
 --------
@@ -328,6 +341,12 @@ ram unit test checks each tile size on both builds of the wrappers.
      - 64 x 128
      - 8,192
      - 1 x 2 fakeregfile_64x64
+   * - gv_rc_mb
+     - row profile of each stream (``u_profile``), 128 rows per stream
+     - 1
+     - 2,048 x 24
+     - 49,152
+     - 16 x 1 fakeregfile_128x64
    * - gv_dbf
      - line buffer of the rows that the next MB row still filters
        (``u_line``)

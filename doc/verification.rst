@@ -1009,7 +1009,7 @@ shortlist to four modes. The other rows with P frames predate those changes.
    * - tp_1080p
      - throughput
      - 2
-     - 9,242,247
+     - 9,242,252
      - 46.99 / 47.48
      - pass, P frame 619.5 cycles per MB against 720, IDR 513.1
    * - e2e_streams16 (model)
@@ -1080,9 +1080,9 @@ shortlist to four modes. The other rows with P frames predate those changes.
    * - tp_streams16
      - throughput
      - 32
-     - 5,440,773
+     - 5,440,853
      - 44.87 / 45.59
-     - pass, 4,800 P macroblocks over 16 streams in 2,973,768 cycles, 619.5
+     - pass, 4,800 P macroblocks over 16 streams in 2,973,809 cycles, 619.5
        cycles per MB against 720
 
 The bitstream writer's worst case is measured by three unit test variants
@@ -1343,8 +1343,8 @@ their files:
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 44 deliberate test bugs, one-line faults
-drawn with shuf, 23 in control logic and 21 in the data path. The first 30
+``dv/mutants/mutants.tsv`` holds 50 deliberate test bugs, one-line faults
+drawn with shuf, 26 in control logic and 24 in the data path. The first 30
 were drawn from the units whose own tests passed when the table was made.
 Mode decision was being rewritten then, and its four rows were drawn once
 its rewrite passed its tests. Ten rows (M35 to M44) were drawn later from
@@ -1383,6 +1383,13 @@ equivalent), and the other units' rows were not run again. Of the new rows:
   compares both sides with QP_pred mapped onto 0..51 and proves them equal.
   That QP_pred stays in range is argued from the RTL and not proved.
   gv_md_seq_chk asserts it in every simulation of mode decision.
+
+Six rows (M45 to M50) were drawn from the rate control of the log-domain
+law: three control rows from gv_rc and gv_rc_plan, and three data rows from
+gv_rc_mb and gv_rc_log2. The rows of rate control were then run again on
+its new unit test. M07, M35, M37 and M45 to M50 were killed. M36 and M38
+are gone, because the lines they were drawn from left the RTL with the old
+law, and the other units' rows were not run again.
 
 Synthesis and layout
 --------------------
@@ -1538,10 +1545,10 @@ pins, and with it none (``make build/pnr/ram.ok`` before and after the hook).
      - pass
      - ``make build/pnr/fetch.ok``
    * - Rate control (gv_rc)
-     - 9,202, none
-     - 1,210
-     - 351.5 / 1,275.5
-     - 36.6 / 20.0
+     - 29,971, 16
+     - 7,920
+     - 464.3 / 1,162.4
+     - 56.2 / 19.7
      - 0
      - pass
      - ``make build/pnr/rc.ok``
@@ -1630,6 +1637,14 @@ built, and weaknesses found by probes, reviews or reasoning.
 * The unit test of gv_rc checks the MB QP only in the cycle after a report
   and before the next one, not in every cycle between.
 * e2e_mbrc_slices uses one clip (testsrc).
+* The row profile of rate control takes 16 register-file macros of 128x64
+  for 2,048 words of 24 bits, so 40 bits of every macro word are unused.
+  Two rows to a word would halve the count, but a row is written alone and
+  the wrappers have no write mask.
+* gv_rc_mb serves one macroblock report at a time and keeps no queue. A
+  report that comes while the previous one is still in its 16-cycle
+  sequence is lost. Mode decision reports at most once in 50 cycles, and
+  only the bound checker (``a_engine_free``) would catch an earlier report.
 * The writer's CAVLC worst cases are the best the unit model finds, not a
   proven maximum. A macroblock that mixes coefficient-bound blocks with
   byte-bound ones is not built as a test. By reasoning it costs no more per
