@@ -215,7 +215,11 @@ Rate control
   frame start. The checker asserts that it is ready before the slot's first
   report.
 * gv_rc answers a request in seven states and takes a completion in six,
-  through one log unit of its own.
+  through one log unit of its own. A completion reads the slot's sums, so
+  it must come after the slot's last report has been added, six cycles
+  after that report. The control unit completes a frame much later, once
+  the writer and deblocking have finished its last macroblock, and the
+  checker asserts the order (``a_sums_final``).
 
 Memories
 --------

@@ -8,8 +8,16 @@ module gv_rc_chk (
     input wire upd_valid,
     input wire upd_pend_reg,
     input wire rsp_valid,
-    input wire frame_start
+    input wire frame_start,
+    input wire [3:0] state_reg,
+    input wire [`GV_SLOT_W-1:0] work_slot_reg,
+    input wire mb_bits_valid,
+    input wire [`GV_SLOT_W-1:0] mb_bits_slot,
+    input wire mb_taking,
+    input wire [`GV_SLOT_W-1:0] mb_taking_slot
 );
+
+    localparam [3:0] S_BUCKET = 4'd8;
 
     default clocking cb @(posedge clk); endclocking
     default disable iff (!rst_n);
@@ -46,6 +54,12 @@ module gv_rc_chk (
 
     a_req_recorded: assert property (req_valid |-> !record_reg);
 
+    // A completion reads the slot's sums, so the slot's last report must have been added by then. The
+    // control unit completes a frame long after that report, because the writer and deblocking follow it.
+    a_sums_final: assert property (state_reg >= S_BUCKET |->
+                                   !(mb_bits_valid && mb_bits_slot == work_slot_reg) &&
+                                   !(mb_taking && mb_taking_slot == work_slot_reg));
+
 endmodule
 
 bind gv_rc gv_rc_chk u_gv_rc_chk (
@@ -55,8 +69,14 @@ bind gv_rc gv_rc_chk u_gv_rc_chk (
     .req_pend_reg (req_pend_reg),
     .upd_valid    (upd_valid),
     .upd_pend_reg (upd_pend_reg),
-    .rsp_valid    (rsp_valid),
-    .frame_start  (frame_start)
+    .rsp_valid      (rsp_valid),
+    .frame_start    (frame_start),
+    .state_reg      (state_reg),
+    .work_slot_reg  (work_slot_reg),
+    .mb_bits_valid  (mb_bits_valid),
+    .mb_bits_slot   (mb_bits_slot),
+    .mb_taking      (u_mb.bits_valid_reg || (u_mb.state_reg != 4'd0 && u_mb.state_reg <= 4'd4)),
+    .mb_taking_slot (u_mb.bits_valid_reg ? u_mb.bits_slot_reg : u_mb.job_slot_reg)
 );
 
 // Macroblock QP timing and plan checks bound into gv_rc_mb
