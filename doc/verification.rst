@@ -1645,6 +1645,14 @@ built, and weaknesses found by probes, reviews or reasoning.
   report that comes while the previous one is still in its 16-cycle
   sequence is lost. Mode decision reports at most once in 50 cycles, and
   only the bound checker (``a_engine_free``) would catch an earlier report.
+* reconf_random_1 (seed 1) fails its final REF check since the log-domain
+  law: the longer rate-control request moves the schedule, and stream 7 is
+  aborted after its last job, so the stop writes no record and releases the
+  reference as the interface note says (REF.VALID goes to 0). The
+  scheduler's scoreboard keeps expecting the reference (tag 8). The fault is
+  in the testbench, and its fix (retiring the reference after such a stop)
+  is not yet on this branch. reconf_intra (seed 4) and reconf_random_3 (seed
+  3) hit the same gap with intermediate laws and pass with the final one.
 * The writer's CAVLC worst cases are the best the unit model finds, not a
   proven maximum. A macroblock that mixes coefficient-bound blocks with
   byte-bound ones is not built as a test. By reasoning it costs no more per
