@@ -1022,8 +1022,8 @@ The assumptions are written in the harness files. In short:
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 52 deliberate test bugs, one-line faults
-drawn with shuf, 31 in control logic and 21 in the data path, each with its
+``dv/mutants/mutants.tsv`` holds 58 deliberate test bugs, one-line faults
+drawn with shuf, 34 in control logic and 24 in the data path, each with its
 old text, new text and the test that catches it. ``make mutants`` applies
 each to a copy of the RTL and runs that test. The run fails on a survivor
 that is not proved equivalent or waived, and on more than two waivers.
@@ -1034,12 +1034,14 @@ that is not proved equivalent or waived, and on more than two waivers.
    * - Outcome
      - Rows
    * - killed
-     - 46
+     - 50
    * - proved equivalent by eqy
      - M16, M20 and M21 (extra loop passes that write only outside their
        vector), M41 (a QP_pred above 51 that the commit check rules out)
    * - waived, with the reason in the table
      - M04, M19
+   * - gone with the lines they were drawn from
+     - M36, M38
 
 The proof of M41 maps QP_pred onto 0..51. That QP_pred stays in range is
 asserted by ``gv_md_seq_chk`` in every simulation of mode decision and
@@ -1061,6 +1063,13 @@ checker's written-word and record-write assertions, M49 (the active word
 written at every dispatch) by the commit atomicity assertion, M50 by the
 test's check of a record's IDR flag, and M52 (register reads never
 captured) by the testbench's cycle watchdog.
+
+Six rows (M53 to M58) were drawn from the rate control of the log-domain
+law: three control rows from gv_rc and gv_rc_plan, and three data rows from
+gv_rc_mb and gv_rc_log2. The rows of rate control were then run again on
+its new unit test. M07, M35, M37 and M53 to M58 were killed. M36 and M38
+are gone, because the lines they were drawn from left the RTL with the old
+law, and the other units' rows were not run again.
 
 Synthesis and layout
 --------------------
@@ -1164,10 +1173,10 @@ is reached by an M4 wire from outside the macro. Without it the ram unit left
      - 63.4 / 15.7
      - ``make build/pnr/fetch.ok``
    * - Rate control (gv_rc)
-     - 9,234, none
-     - 1,217
-     - 384.6 / 1,259.0
-     - 32.5 / 20.7
+     - 29,971, 16
+     - 7,920
+     - 464.3 / 1,162.4
+     - 56.2 / 19.7
      - ``make build/pnr/rc.ok``
    * - Output DMA (gv_odma)
      - 19,382, none
@@ -1224,8 +1233,10 @@ area is that of the cells and macros. The utilization is 40% of the core, 15%
 for the output DMA, 20% for the writer and the control unit, 30% for
 deblocking and fetch and 35% for FME.
 
-The rows of rate control, output DMA, the writer and the control unit at
-four streams come from layouts made since the units register their reset.
+The rows of output DMA, the writer and the control unit at four streams
+come from layouts made since the units register their reset. The rate
+control row comes from the log-domain law before that change, and its
+reset paths below from the previous law with the registered reset.
 Their worst reset paths, from the unit's reset stage after routing, are
 below. The other rows were laid out with a false path on ``rst_n``, so
 their reset nets were not timed.
@@ -1272,6 +1283,14 @@ No top-level test is in the known-issues suite.
   sums without it. The control unit completes a frame long after its last
   report, and ``a_sums_final`` asserts the order.
 * e2e_mbrc_slices uses one clip (testsrc).
+* The row profile of rate control takes 16 register-file macros of 128x64
+  for 2,048 words of 24 bits, so 40 bits of every macro word are unused.
+  Two rows to a word would halve the count, but a row is written alone and
+  the wrappers have no write mask.
+* gv_rc_mb serves one macroblock report at a time and keeps no queue. A
+  report that comes while the previous one is still in its 16-cycle
+  sequence would be lost. Mode decision reports at most once in 50 cycles,
+  and the bound checker (``a_engine_free``) would catch an earlier report.
 * tp_1080p measures one clip at one QP with early skip off, per frame from
   its first source read to the host's pop, not in steady state.
 * The first decision of mode decision takes up to 610 cycles against 640
