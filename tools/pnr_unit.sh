@@ -1,6 +1,7 @@
 #!/bin/bash
-# Synthesis, layout and equivalence of one unit: gatesyn, laypnr under
-# OpenROAD-flow-scripts, and eqcheck of the routed netlist against the RTL.
+# Synthesis, layout, DRC of the final database and equivalence of one unit:
+# gatesyn, laypnr under OpenROAD-flow-scripts, and eqcheck of the routed
+# netlist against the RTL.
 # usage: tools/pnr_unit.sh UNIT TOP FILELIST BUILD_DIR UTILIZATION [-G name=value ..]
 set -euo pipefail
 
@@ -14,6 +15,7 @@ params=("$@")
 
 root=$(pwd)
 jobs=${NUM_CORES:-2}
+aim=${SYNTH_AIM:?SYNTH_AIM is not set}
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 macros=$(make -s --no-print-directory -f - print <<'MK'
 include syn/macros.mk
@@ -30,16 +32,38 @@ for macro in $macros; do
     libs+=(--lib "$lib_dir/$macro.lib")
 done
 
+# INPUT RECORD
+# A kept netlist or layout is reused only if the RTL, constraints, aim and
+# settings it was made from are unchanged. Anything else starts the unit afresh.
+rtl_files=$(grep -v '^[+-]' "$filelist"; for include in $(sed -n 's/^+incdir+//p' "$filelist"); do ls "$include"/*; done)
+rtl_sum=$(cat $rtl_files | sha256sum | cut -d' ' -f1)
+sdc_sum=$(sha256sum syn/constraints.sdc | cut -d' ' -f1)
+config_sum=$(cat syn/config.mk syn/macros.mk syn/macro_pins.tcl | sha256sum | cut -d' ' -f1)
+setup="aim $aim
+constraints $sdc_sum
+configuration $config_sum
+rtl $rtl_sum
+utilization $utilization
+parameters ${params[*]:-none}"
+synth_key=$(printf '%s\n' "$top" "$aim" "$sdc_sum" "$rtl_sum" "${params[*]:-none}" | sha256sum | cut -d' ' -f1)
+layout_key=$(printf '%s\n' "$setup" | sha256sum | cut -d' ' -f1)
+if [ "$(cat "$dir/synth/key" 2>/dev/null)" != "$synth_key" ]; then
+    rm -rf "$dir/synth" "$dir/flow" "$dir/eq"
+elif [ "$(cat "$dir/layout_key" 2>/dev/null)" != "$layout_key" ]; then
+    rm -rf "$dir/flow" "$dir/eq/in/net.v"
+fi
 mkdir -p "$dir/synth" "$dir/eq/in"
+printf '%s\n' "$setup" > "$dir/setup.txt"
 
 # SYNTHESIS
 if [ ! -s "$dir/synth/$top.v" ]; then
     rm -rf "$dir/eq/in/st"
-    gatesyn --top "$top" "${libs[@]}" --sdc syn/constraints.sdc --same-polarity --figures 'aim 0.9' --threads "$jobs" \
+    gatesyn --top "$top" "${libs[@]}" --sdc syn/constraints.sdc --same-polarity --figures "aim $aim" --threads "$jobs" \
         --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' -D GV_RAM_MACROS "${params[@]}" -f "$filelist" \
         --stages "$dir/eq/in/st" --stat "$dir/synth/stat.txt" -o "$dir/synth/$top.v.part" > "$dir/synth/synth.log" 2>&1 \
         || { tail -20 "$dir/synth/synth.log"; exit 1; }
     mv "$dir/synth/$top.v.part" "$dir/synth/$top.v"
+    echo "$synth_key" > "$dir/synth/key"
 fi
 grep -E "FLOW-040|FLOW-046" "$dir/synth/synth.log"
 
@@ -52,6 +76,14 @@ if [ -s "$flow_results/1_2_yosys.v" ]; then
     flow_args+=(-o "$flow_results/1_2_yosys.v" -o "$flow_results/1_2_yosys.sdc")
 fi
 TMPDIR=/tmp make "${flow_args[@]}" finish > "$dir/flow.log" 2>&1 || { tail -30 "$dir/flow.log"; exit 1; }
+echo "$layout_key" > "$dir/layout_key"
+
+# DRC OF THE FINAL DATABASE
+flow_reports=$dir/flow/reports/asap7/$unit/base
+rm -f "$flow_reports/6_final_drc.txt"
+RESULTS_DIR=$flow_results REPORTS_DIR=$flow_reports laypnr -exit syn/final_drc.tcl > "$dir/final_drc.log" 2>&1 \
+    || { tail -20 "$dir/final_drc.log"; exit 1; }
+cat "$flow_reports/6_final_drc.txt"
 
 # EQUIVALENCE
 # eqcheck refuses inputs in its working folder, so they sit one folder below it.

@@ -23,9 +23,11 @@ ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 ASAP7_SLOW    := $(addprefix $(ASAP7_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
 SYNTH_LIBS     = $(ASAP7_SLOW) $(addprefix $(ASAP7_LIB_DIR)/,$(addsuffix .lib,$(RAM_MACROS)))
 # Synthesis aims at 0.9 of the clock period and reports slack against the full period. Without an aim
-# the tool spends any spare time on area, which leaves no margin for layout.
+# the tool spends any spare time on area, which leaves no margin for layout. The unit layouts take
+# the same aim from here.
+SYNTH_AIM := 0.9
 # synth_run(filelist, top, parameters, netlist, stat, log, extra)
-synth_run = gatesyn --top $(2) $(addprefix --lib ,$(SYNTH_LIBS)) --sdc syn/constraints.sdc --same-polarity --figures 'aim 0.9' --threads $(JOBS) --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' -D GV_RAM_MACROS $(7) $(3) -f $(1) -o $(4) --stat $(5) > $(6) 2>&1
+synth_run = gatesyn --top $(2) $(addprefix --lib ,$(SYNTH_LIBS)) --sdc syn/constraints.sdc --same-polarity --figures 'aim $(SYNTH_AIM)' --threads $(JOBS) --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' -D GV_RAM_MACROS $(7) $(3) -f $(1) -o $(4) --stat $(5) > $(6) 2>&1
 # synth_summary(log): the cell count, area and slack, and the worst path
 synth_summary = grep -E "FLOW-040|FLOW-046" $(1)
 
@@ -39,6 +41,6 @@ gls_run = poppy sim -f $(1) --top $(2) -nospecify > $(3) 2>&1
 GLS_TOP        := poppy sim -f {filelist} --top {top} --seed {seed} -nospecify {plusargs}
 GLS_TOP_RANDOM := poppy sim -f {filelist} --top {top} --seed {seed} -initreg random:{seed} -nospecify {plusargs}
 
-# LAYOUT OF ONE UNIT: synthesis, the router under OpenROAD-flow-scripts, equivalence
+# LAYOUT OF ONE UNIT: synthesis, the router under OpenROAD-flow-scripts, DRC of the final database, equivalence
 # pnr_run(unit, top, filelist, build dir, utilization, parameters, log)
-pnr_run = NUM_CORES=2 tools/pnr_unit.sh $(1) $(2) $(3) $(4) $(5) $(6) > $(7) 2>&1
+pnr_run = NUM_CORES=2 SYNTH_AIM=$(SYNTH_AIM) tools/pnr_unit.sh $(1) $(2) $(3) $(4) $(5) $(6) > $(7) 2>&1
