@@ -55,7 +55,7 @@ unit_dir = $(or $(VDIR_$(1)),$(1))
 # TOP-LEVEL TESTS
 TOP_TESTS  ?=
 
-.PHONY: all ci lint elab test unit top known model mutants synth gls gls_reset pnr throughput reconf_seeds formal coverage rate rate-model pruning clean
+.PHONY: all ci lint elab test unit top known model mutants synth gls gls_reset pnr pnr_table throughput reconf_seeds formal coverage rate rate-model pruning clean
 all: lint test elab
 
 # CONTINUOUS INTEGRATION: every check runs, then one summary line
@@ -269,23 +269,39 @@ gls_reset: $(BUILD)/synth/gv_venc_top.v
 	if [ $$rc -eq 0 ] && grep -q "^PASS tb_gls_reset" $(BUILD)/gls/reset.log ; then echo "PASS gls reset from unknown values" ; \
 	else echo "FAIL gls reset (exit $$rc, log $(BUILD)/gls/reset.log)" ; tail -20 $(BUILD)/gls/reset.log ; exit 1 ; fi
 
-# LAYOUT, UNIT BY UNIT (outside CI): top module, core utilization in percent, parameters
-PNR_UNITS     ?= dbf ctrl ctrl16 rc odma bsw ime fetch fme md ram
+# LAYOUT, UNIT BY UNIT (outside CI): top module, name in the results table, core utilization in
+# percent, parameters. Every unit takes the one configuration and constraints in syn/ and the
+# synthesis aim of make synth. The utilization is a floorplan setting of each unit.
+PNR_UNITS     ?= dbf ctrl ctrl16 rc odma bsw wrarb ime fetch fme md ram
 PNR_TOP_dbf   := gv_dbf
 PNR_TOP_ctrl  := gv_ctrl
 PNR_TOP_rc    := gv_rc
 PNR_TOP_odma  := gv_odma
 PNR_TOP_bsw   := gv_bsw
+PNR_TOP_wrarb := gv_axi_wr_arb
 PNR_TOP_ime   := gv_ime
 PNR_TOP_fetch := gv_fetch
 PNR_TOP_fme   := gv_fme
 PNR_TOP_md    := gv_md
 PNR_TOP_ctrl16 := gv_ctrl
 PNR_TOP_ram   := gv_ram_1r1w
+PNR_NAME_dbf    := Deblocking (gv_dbf)
+PNR_NAME_ctrl   := Control (gv_ctrl, 4 streams)
+PNR_NAME_ctrl16 := Control (gv_ctrl, 16 streams)
+PNR_NAME_rc     := Rate control (gv_rc)
+PNR_NAME_odma   := Output DMA (gv_odma)
+PNR_NAME_bsw    := Writer (gv_bsw)
+PNR_NAME_wrarb  := Write arbiter (gv_axi_wr_arb)
+PNR_NAME_ime    := IME (gv_ime)
+PNR_NAME_fetch  := Fetch (gv_fetch)
+PNR_NAME_fme    := FME (gv_fme)
+PNR_NAME_md     := Mode decision (gv_md)
+PNR_NAME_ram    := One RAM wrapper (gv_ram_1r1w, 128 bits by 256 words)
 PNR_UTIL_default := 40
 PNR_UTIL_dbf     := 30
 PNR_UTIL_odma    := 15
 PNR_UTIL_bsw     := 20
+PNR_UTIL_wrarb   := 15
 PNR_UTIL_ctrl    := 20
 PNR_PARAMS_ctrl  := -GNUM_STREAMS=4
 PNR_UTIL_ctrl16  := 20
@@ -296,10 +312,17 @@ PNR_PARAMS_ram   := -GWIDTH=128 -GDEPTH=256
 
 pnr: $(foreach u,$(PNR_UNITS),$(BUILD)/pnr/$(u).ok)
 	@cat $(foreach u,$(PNR_UNITS),$(BUILD)/pnr/$(u)/summary.txt)
+	@$(MAKE) --no-print-directory pnr_table
+
+# The results table of the units laid out, in the layout of doc/verification.rst. It fails unless
+# every unit passed its report check from the same aim, constraints, configuration and RTL.
+pnr_table:
+	python3 syn/pnr_table.py --build $(BUILD)/pnr --out $(BUILD)/pnr/table.rst \
+	  $(foreach u,$(PNR_UNITS),--unit '$(u)=$(PNR_NAME_$(u))')
 
 $(BUILD)/pnr/%.ok: FORCE
 	@mkdir -p $(BUILD)/pnr
-	@rm -f $@
+	@rm -f $@ $(BUILD)/pnr/$*/summary.txt $(BUILD)/pnr/$*/summary.json
 	@$(call pnr_run,$*,$(PNR_TOP_$*),rtl/gv_venc.f,$(BUILD)/pnr/$*,$(or $(PNR_UTIL_$*),$(PNR_UTIL_default)),$(PNR_PARAMS_$*),$(BUILD)/pnr/$*.log) ; rc=$$? ; \
 	if [ $$rc -eq 0 ] ; then echo "PASS pnr $*" ; touch $@ ; \
 	else echo "FAIL pnr $* (exit $$rc, log $(BUILD)/pnr/$*.log)" ; tail -20 $(BUILD)/pnr/$*.log ; exit 1 ; fi

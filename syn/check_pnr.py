@@ -14,10 +14,52 @@ SLACK_LINE = re.compile(r"^slack (\w+) (setup|hold) worst (-?[\d.]+(?:e[-+]?\d+)
 NETS_LINE = re.compile(r"^nets signal (\d+) unrouted (\d+)$")
 ROUTED_LINE = re.compile(r"^routed ([01])$")
 EQ_LINE = re.compile(r"^equivalence exit (\d+)$")
+FINAL_LINES = {
+    "obstructions": re.compile(r"^obstructions deleted (\d+)$"),
+    "drc": re.compile(r"^final drc violations (\d+)$"),
+    "wiring": re.compile(r"^final wiring faults (\d+)$"),
+    "antennas": re.compile(r"^final antenna violations (\d+)$"),
+}
+SETUP_LINES = {
+    "aim": re.compile(r"^aim ([\d.]+)$"),
+    "constraints": re.compile(r"^constraints ([0-9a-f]{64})$"),
+    "configuration": re.compile(r"^configuration ([0-9a-f]{64})$"),
+    "rtl": re.compile(r"^rtl ([0-9a-f]{64})$"),
+    "utilization": re.compile(r"^utilization (\d+)$"),
+    "parameters": re.compile(r"^parameters (.+)$"),
+}
+METRICS = ("finish__design__instance__count__stdcell",
+           "finish__design__instance__count__macros",
+           "finish__design__instance__area",
+           "finish__design__instance__utilization")
 
 
 class ReportError(Exception):
     pass
+
+
+def read_lines(path, patterns):
+    """Every line must match one pattern, and every pattern one line."""
+    if not path.is_file():
+        raise ReportError(f"missing {path.name}")
+    values = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.strip()
+        if not line:
+            continue
+        for key, pattern in patterns.items():
+            match = pattern.match(line)
+            if match:
+                if key in values:
+                    raise ReportError(f"{path.name}:{number}: second {key} line")
+                values[key] = match.group(1)
+                break
+        else:
+            raise ReportError(f"{path.name}:{number}: unparsed line: {line}")
+    missing = [key for key in patterns if key not in values]
+    if missing:
+        raise ReportError(f"{path.name}: no {', '.join(missing)} line")
+    return values
 
 
 def read_corners(path):
@@ -54,7 +96,7 @@ def read_corners(path):
 
 
 def count_drc(path):
-    # The router writes one entry per violation, each opened by its type
+    # One entry per violation, each opened by its type. An empty file means none.
     if not path.is_file():
         raise ReportError(f"missing {path.name}")
     count = 0
@@ -98,38 +140,72 @@ def main():
     logs = flow / "logs" / "asap7" / args.unit / "base"
     faults = []
     try:
+        setup = read_lines(flow.parent / "setup.txt", SETUP_LINES)
         slacks, (signal_nets, unrouted), routed = read_corners(reports / "corners.rpt")
-        drc = count_drc(reports / "5_route_drc.rpt")
+        router_drc = count_drc(reports / "5_route_drc.rpt")
         route = read_metrics(logs / "5_2_route.json", ["detailedroute__route__drc_errors"])
-        finish = read_metrics(logs / "6_report.json",
-                              ["finish__design__instance__count__stdcell",
-                               "finish__design__instance__count__macros",
-                               "finish__design__instance__area"])
+        final = {key: int(value) for key, value in
+                 read_lines(reports / "6_final_drc.txt", FINAL_LINES).items()}
+        final_listed = count_drc(reports / "6_final_drc.rpt")
+        finish = read_metrics(logs / "6_report.json", METRICS)
         eq_status = read_equivalence(Path(args.equivalence))
     except (ReportError, json.JSONDecodeError) as error:
         print(f"FAIL {args.unit}: {error}")
         return 1
 
+    router_count = route["detailedroute__route__drc_errors"]
     if signal_nets == 0:
         faults.append("no signal nets found")
     if unrouted or not routed:
         faults.append(f"{unrouted} unrouted nets")
-    if drc or route["detailedroute__route__drc_errors"]:
-        faults.append(f"{drc} DRC violations in the report, "
-                      f"{route['detailedroute__route__drc_errors']} by the router's count")
+    if router_drc or router_count:
+        faults.append(f"{router_drc} violations in the router's report, {router_count} by its count")
+    if final_listed != final["drc"]:
+        faults.append(f"the final check counts {final['drc']} violations and lists {final_listed}")
+    if final["drc"]:
+        faults.append(f"{final['drc']} violations in the final database")
+    if final["wiring"]:
+        faults.append(f"{final['wiring']} wiring faults in the final database")
+    if final["antennas"]:
+        faults.append(f"{final['antennas']} antenna violations in the final database")
     for (corner, check), (worst, total) in sorted(slacks.items()):
         if worst < 0 or total < 0:
             faults.append(f"{check} at {corner}: worst {worst:.1f} ps, total {total:.1f} ps")
     if eq_status != 0:
         faults.append(f"equivalence exit {eq_status}")
 
-    line = (f"{args.unit}: {finish['finish__design__instance__count__stdcell']} cells, "
-            f"{finish['finish__design__instance__count__macros']} macros, "
-            f"area {finish['finish__design__instance__area']:.0f} um2, "
-            + ", ".join(f"{check} {corner} {slacks[(corner, check)][0]:.1f} ps"
-                        for corner in CORNERS for check in CHECKS)
-            + f", DRC {drc}, unrouted {unrouted}, equivalence exit {eq_status}")
-    Path(args.summary).write_text(line + "\n")
+    summary = {
+        "unit": args.unit,
+        "cells": finish["finish__design__instance__count__stdcell"],
+        "macros": finish["finish__design__instance__count__macros"],
+        "area": finish["finish__design__instance__area"],
+        "utilization_set": int(setup["utilization"]),
+        "utilization": 100.0 * finish["finish__design__instance__utilization"],
+        "slack": {f"{check} {corner}": slacks[(corner, check)][0]
+                  for corner in CORNERS for check in CHECKS},
+        "router_violations": max(router_drc, router_count),
+        "final_drc": final["drc"],
+        "final_wiring": final["wiring"],
+        "final_antennas": final["antennas"],
+        "unrouted": unrouted,
+        "equivalence": eq_status,
+        "aim": setup["aim"],
+        "constraints": setup["constraints"],
+        "configuration": setup["configuration"],
+        "rtl": setup["rtl"],
+        "parameters": setup["parameters"],
+        "faults": faults,
+    }
+    line = (f"{args.unit}: {summary['cells']} cells, {summary['macros']} macros, "
+            f"area {summary['area']:.0f} um2, utilization {summary['utilization']:.1f}% "
+            f"(set {summary['utilization_set']}%), "
+            + ", ".join(f"{name} {value:.1f} ps" for name, value in summary["slack"].items())
+            + f", router DRC {summary['router_violations']}, final DRC {final['drc']}, "
+            f"wiring {final['wiring']}, antennas {final['antennas']}, unrouted {unrouted}, "
+            f"equivalence exit {eq_status}, aim {setup['aim']}, constraints {setup['constraints'][:12]}")
+    summary_path = Path(args.summary)
+    summary_path.write_text(line + "\n")
+    summary_path.with_suffix(".json").write_text(json.dumps(summary, indent=1) + "\n")
     print(line)
     for fault in faults:
         print(f"FAIL {args.unit}: {fault}")
