@@ -314,10 +314,10 @@ pnr: $(foreach u,$(PNR_UNITS),$(BUILD)/pnr/$(u).ok)
 	@cat $(foreach u,$(PNR_UNITS),$(BUILD)/pnr/$(u)/summary.txt)
 	@$(MAKE) --no-print-directory pnr_table
 
-# The results table of the units laid out, in the layout of doc/verification.rst. It fails unless
+# The results table of the units laid out, for doc/verification.rst and the README. It fails unless
 # every unit passed its report check from the same aim, constraints, configuration and RTL.
 pnr_table:
-	python3 syn/pnr_table.py --build $(BUILD)/pnr --out $(BUILD)/pnr/table.rst \
+	python3 syn/pnr_table.py --build $(BUILD)/pnr --out $(BUILD)/pnr/table.rst --markdown $(BUILD)/pnr/table.md \
 	  $(foreach u,$(PNR_UNITS),--unit '$(u)=$(PNR_NAME_$(u))')
 
 $(BUILD)/pnr/%.ok: FORCE

@@ -37,7 +37,8 @@ def main():
     parser.add_argument("--unit", action="append", default=[], metavar="NAME=LABEL",
                         help="a unit and its name in the table")
     parser.add_argument("--build", required=True, help="folder of the unit layouts")
-    parser.add_argument("--out", required=True, help="file the table is written to")
+    parser.add_argument("--out", required=True, help="file the list-table is written to")
+    parser.add_argument("--markdown", help="file the same table is written to in Markdown")
     args = parser.parse_args()
 
     faults = []
@@ -65,6 +66,11 @@ def main():
         lines.append(f"   * - {cells[0]}")
         lines.extend(f"     - {cell}" for cell in cells[1:])
     Path(args.out).write_text("\n".join(lines) + "\n")
+    if args.markdown:
+        lines = []
+        for cells in [COLUMNS, ("---",) * len(COLUMNS)] + rows:
+            lines.append("| " + " | ".join(cell.replace("``", "`") for cell in cells) + " |")
+        Path(args.markdown).write_text("\n".join(lines) + "\n")
     print(f"table of {len(rows)} units in {args.out}")
     for fault in faults:
         print(f"FAIL {fault}")
