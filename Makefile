@@ -236,38 +236,67 @@ $(COV)/unit/%.dat: FORCE
 	if [ $$rc -eq 0 ] && grep -q "^PASS tb_$(call unit_dir,$*)" $(COV)/unit/$*.log && [ -f $@ ] ; then echo "PASS unit $* (Verilator)" ; \
 	else echo "FAIL unit $* in Verilator (exit $$rc, log $(COV)/unit/$*.log)" ; tail -20 $(COV)/unit/$*.log ; rm -f $@ ; exit 1 ; fi
 
-# SYNTHESIS OF THE DEFAULT BUILD AT THE SLOW CORNER (outside CI)
-synth:
-	@mkdir -p $(BUILD)/synth
-	$(call synth_run,rtl/gv_venc.f,gv_venc_top,,$(BUILD)/synth/gv_venc_top.v,$(BUILD)/synth/stat.txt,$(BUILD)/synth/synth.log) || (tail -20 $(BUILD)/synth/synth.log; exit 1)
-	@$(call synth_summary,$(BUILD)/synth/synth.log)
+# SYNTHESIS AT THE SLOW CORNER (outside CI): synth for the default build, synth_intra and synth_single
+# for the reduced builds
+SYNTH_DIR  = $(BUILD)/synth/$(1)
+rtl_files  = $(filter-out +% -%,$(shell cat $(FLIST_$(1)))) $(wildcard rtl/include/*)
 
-$(BUILD)/synth/gv_venc_top.v:
-	$(MAKE) --no-print-directory synth
+synth: synth_default
 
-# GATE-LEVEL SIMULATION OF THE SYNTHESIZED DEFAULT BUILD (outside CI)
-# Reset from unknown values, then one top-level test, whose output must equal the RTL's
+synth_%: FORCE
+	@mkdir -p $(call SYNTH_DIR,$*)
+	@rm -f $(call SYNTH_DIR,$*)/rtl.sha256
+	$(call synth_run,$(FLIST_$*),gv_venc_top,$(PARAMS_$*),$(call SYNTH_DIR,$*)/gv_venc_top.v,$(call SYNTH_DIR,$*)/stat.txt,$(call SYNTH_DIR,$*)/synth.log) || (tail -20 $(call SYNTH_DIR,$*)/synth.log; exit 1)
+	@sha256sum $(call rtl_files,$*) > $(call SYNTH_DIR,$*)/rtl.sha256
+	@$(call synth_summary,$(call SYNTH_DIR,$*)/synth.log)
+
+$(BUILD)/synth/%/gv_venc_top.v:
+	$(MAKE) --no-print-directory synth_$*
+
+# GATE-LEVEL SIMULATION OF A SYNTHESIZED BUILD (outside CI)
+# gls_reset resets the netlist of GLS_BUILD from unknown values. gls then runs each of GLS_TESTS on
+# the netlist and on the RTL, and the netlist must write the same output.
 ASAP7_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
                     $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-GLS_TEST  ?= reg_basic
+GLS_BUILD ?= default
+GLS_TESTS ?= reg_basic e2e_qp0 e2e_narrow e2e_bus_error e2e_badcfg e2e_resize e2e_cbr
 GLS_START ?= unknown
 GLS_SIM_unknown = $(GLS_TOP)
 GLS_SIM_random  = $(GLS_TOP_RANDOM)
+GLS_DIR     = $(BUILD)/gls/$(1)
+TB_DEFINE_intra  := GV_TB_INTRA
+TB_DEFINE_single := GV_TB_SINGLE
 
-gls: gls_reset
-	SIM_RUN='$(GLS_SIM_$(GLS_START))' python3 dv/scripts/run_top.py --test $(GLS_TEST) --seed $(SEED) --rtl-list $(BUILD)/gls/netlist.f --netlist --build-dir $(BUILD)/gls/$(GLS_START)
-	SIM_RUN='$(SIM_TOP)' python3 dv/scripts/run_top.py --test $(GLS_TEST) --seed $(SEED) --build-dir $(BUILD)/gls/rtl
-	@diff -r $(BUILD)/gls/rtl/$(GLS_TEST)_s$(SEED)/out $(BUILD)/gls/$(GLS_START)/$(GLS_TEST)_s$(SEED)/out > /dev/null && \
-	echo "PASS gls $(GLS_TEST): the netlist wrote the streams, reconstruction and records of the RTL" || \
-	{ echo "FAIL gls $(GLS_TEST): the netlist's output differs from the RTL's" ; exit 1 ; }
+gls: gls_reset_$(GLS_BUILD)
+	@rm -f $(foreach t,$(GLS_TESTS),$(call GLS_DIR,$(GLS_BUILD))/$(t).ok)
+	@$(MAKE) --no-print-directory -k $(foreach t,$(GLS_TESTS),$(call GLS_DIR,$(GLS_BUILD))/$(t).ok) || true
+	@f=0 ; for t in $(GLS_TESTS) ; do [ -f $(call GLS_DIR,$(GLS_BUILD))/$$t.ok ] || { echo "FAIL gls $$t" ; f=$$((f + 1)) ; } ; done ; \
+	echo "$$(( $(words $(GLS_TESTS)) - f )) passed, $$f failed on the $(GLS_BUILD) netlist" ; test $$f -eq 0
 
-gls_reset: $(BUILD)/synth/gv_venc_top.v
-	@mkdir -p $(BUILD)/gls
-	@printf "%s\n" +incdir+rtl/include $(BUILD)/synth/gv_venc_top.v $(ASAP7_CELL_MODELS) $(addprefix dv/gls/,$(addsuffix .v,$(RAM_MACROS))) > $(BUILD)/gls/netlist.f
-	@printf "%s\n" "-f $(BUILD)/gls/netlist.f" dv/gls/tb_gls_reset.sv > $(BUILD)/gls/reset.f
-	@$(call gls_run,$(BUILD)/gls/reset.f,tb_gls_reset,$(BUILD)/gls/reset.log) ; rc=$$? ; \
-	if [ $$rc -eq 0 ] && grep -q "^PASS tb_gls_reset" $(BUILD)/gls/reset.log ; then echo "PASS gls reset from unknown values" ; \
-	else echo "FAIL gls reset (exit $$rc, log $(BUILD)/gls/reset.log)" ; tail -20 $(BUILD)/gls/reset.log ; exit 1 ; fi
+# The netlist and the RTL runs of one test, each in a folder of its own
+$(BUILD)/gls/%.ok: FORCE
+	@mkdir -p $(dir $@)
+	@rm -f $@
+	@build=$(patsubst %/,%,$(dir $*)) ; test=$(notdir $*) ; dir=$(BUILD)/gls/$* ; rm -rf $$dir ; \
+	SIM_RUN='$(GLS_SIM_$(GLS_START))' python3 dv/scripts/run_top.py --test $$test --seed $(SEED) --rtl-list $(BUILD)/gls/$$build/netlist.f \
+	  --netlist --build-dir $$dir/netlist > $$dir.log 2>&1 && \
+	SIM_RUN='$(SIM_TOP)' python3 dv/scripts/run_top.py --test $$test --seed $(SEED) --build-dir $$dir/rtl >> $$dir.log 2>&1 || \
+	{ echo "FAIL gls $$test on the $$build netlist (log $$dir.log)" ; tail -20 $$dir.log ; exit 1 ; } ; \
+	if diff -r $$dir/rtl/$${test}_s*/out $$dir/netlist/$${test}_s*/out > /dev/null ; then \
+	  echo "PASS gls $$test: the $$build netlist wrote the streams, reconstruction and records of the RTL ($(GLS_START) start)" ; touch $@ ; \
+	else echo "FAIL gls $$test: the $$build netlist's output differs from the RTL's" ; exit 1 ; fi
+
+gls_reset: gls_reset_default
+
+# The netlist must have been synthesized from the RTL as it stands
+gls_reset_%: $(BUILD)/synth/%/gv_venc_top.v FORCE
+	@mkdir -p $(call GLS_DIR,$*)
+	@sha256sum --quiet -c $(BUILD)/synth/$*/rtl.sha256 || { echo "FAIL gls: the $* netlist is older than the RTL, run make synth_$*" ; exit 1 ; }
+	@printf "%s\n" +incdir+rtl/include $(BUILD)/synth/$*/gv_venc_top.v $(ASAP7_CELL_MODELS) $(addprefix dv/gls/,$(addsuffix .v,$(RAM_MACROS))) > $(call GLS_DIR,$*)/netlist.f
+	@printf "%s\n" $(addprefix +define+,$(TB_DEFINE_$*)) "-f $(call GLS_DIR,$*)/netlist.f" dv/gls/tb_gls_reset.sv > $(call GLS_DIR,$*)/reset.f
+	@$(call gls_run,$(call GLS_DIR,$*)/reset.f,tb_gls_reset,$(call GLS_DIR,$*)/reset.log) ; rc=$$? ; \
+	if [ $$rc -eq 0 ] && grep -q "^PASS tb_gls_reset" $(call GLS_DIR,$*)/reset.log ; then echo "PASS gls reset of the $* netlist from unknown values" ; \
+	else echo "FAIL gls reset of the $* netlist (exit $$rc, log $(call GLS_DIR,$*)/reset.log)" ; tail -20 $(call GLS_DIR,$*)/reset.log ; exit 1 ; fi
 
 # LAYOUT, UNIT BY UNIT (outside CI): top module, name in the results table, core utilization in
 # percent, parameters. Every unit takes the one configuration and constraints in syn/ and the

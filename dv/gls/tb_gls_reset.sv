@@ -10,6 +10,18 @@ module tb_gls_reset;
     localparam WATCH_CYCLES = 2000;
     localparam [31:0] ID_VALUE = 32'h4756_0100;   // GV_ID_VALUE of the register header
 
+    // BUILD
+`ifdef GV_TB_INTRA
+    localparam int BuildStreams = 16;
+    localparam int BuildInter   = 0;
+`elsif GV_TB_SINGLE
+    localparam int BuildStreams = 1;
+    localparam int BuildInter   = 1;
+`else
+    localparam int BuildStreams = 16;
+    localparam int BuildInter   = 1;
+`endif
+
     reg clk = 1'b0;
     reg rst_n = 1'b0;
     always #1.302 clk = !clk;
@@ -152,8 +164,9 @@ module tb_gls_reset;
             unknown_cycles++;
         end
         read_register(`GV_AXIL_ADDR_W'h004, read_data);
-        if ($isunknown(read_data) || read_data[4:0] != 5'd16 || !read_data[8]) begin
-            $error("CAPS register read %h, expected 16 streams with the inter path", read_data);
+        if ($isunknown(read_data) || read_data[4:0] != BuildStreams || read_data[8] != BuildInter) begin
+            $error("CAPS register read %h, expected %0d streams and inter path %0d", read_data,
+                   BuildStreams, BuildInter);
             unknown_cycles++;
         end
         if (unknown_cycles == 0) begin
