@@ -33,10 +33,10 @@ for macro in $macros; do
 done
 
 # INPUT RECORD
-# A kept netlist or layout is reused only if the RTL, constraints, aim and
-# settings it was made from are unchanged. Anything else starts the unit afresh.
-rtl_files=$(grep -v '^[+-]' "$filelist"; for include in $(sed -n 's/^+incdir+//p' "$filelist"); do ls "$include"/*; done)
-rtl_sum=$(cat $rtl_files | sha256sum | cut -d' ' -f1)
+# A kept netlist or layout is reused only if the unit's RTL, the constraints,
+# the aim and the settings it was made from are unchanged. Anything else starts
+# the unit afresh.
+rtl_sum=$(python3 syn/rtl_digest.py --filelist "$filelist" --top "$top")
 sdc_sum=$(sha256sum syn/constraints.sdc | cut -d' ' -f1)
 config_sum=$(cat syn/config.mk syn/macros.mk syn/macro_pins.tcl | sha256sum | cut -d' ' -f1)
 setup="aim $aim
