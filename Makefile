@@ -344,10 +344,11 @@ pnr: $(foreach u,$(PNR_UNITS),$(BUILD)/pnr/$(u).ok)
 	@$(MAKE) --no-print-directory pnr_table
 
 # The results table of the units laid out, for doc/verification.rst and the README. It fails unless
-# every unit passed its report check from the same aim, constraints, configuration and RTL.
+# every unit passed its report check from the same aim, constraints and configuration, and from its
+# RTL as it stands.
 pnr_table:
-	python3 syn/pnr_table.py --build $(BUILD)/pnr --out $(BUILD)/pnr/table.rst --markdown $(BUILD)/pnr/table.md \
-	  $(foreach u,$(PNR_UNITS),--unit '$(u)=$(PNR_NAME_$(u))')
+	python3 syn/pnr_table.py --build $(BUILD)/pnr --filelist rtl/gv_venc.f --out $(BUILD)/pnr/table.rst --markdown $(BUILD)/pnr/table.md \
+	  $(foreach u,$(PNR_UNITS),--unit '$(u)=$(PNR_TOP_$(u))=$(PNR_NAME_$(u))')
 
 $(BUILD)/pnr/%.ok: FORCE
 	@mkdir -p $(BUILD)/pnr

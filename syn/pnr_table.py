@@ -5,8 +5,10 @@ import json
 import sys
 from pathlib import Path
 
-# Every unit must come from the same aim, constraints, configuration and RTL
-SHARED = ("aim", "constraints", "configuration", "rtl")
+from rtl_digest import digest
+
+# Every unit must come from the same aim, constraints and configuration
+SHARED = ("aim", "constraints", "configuration")
 
 COLUMNS = ("Unit (top)", "Cells, macros", "Area (um2)", "Utilization set / final (%)",
            "Setup WC / BC (ps)", "Hold WC / BC (ps)", "Router violations",
@@ -34,8 +36,9 @@ def row(label, summary):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--unit", action="append", default=[], metavar="NAME=LABEL",
-                        help="a unit and its name in the table")
+    parser.add_argument("--unit", action="append", default=[], metavar="NAME=TOP=LABEL",
+                        help="a unit, its top module and its name in the table")
+    parser.add_argument("--filelist", required=True, help="RTL file list of the units")
     parser.add_argument("--build", required=True, help="folder of the unit layouts")
     parser.add_argument("--out", required=True, help="file the list-table is written to")
     parser.add_argument("--markdown", help="file the same table is written to in Markdown")
@@ -45,7 +48,7 @@ def main():
     rows = []
     shared = {}
     for entry in args.unit:
-        name, label = entry.split("=", 1)
+        name, top, label = entry.split("=", 2)
         path = Path(args.build) / name / "summary.json"
         if not path.is_file():
             faults.append(f"{name}: no summary, the unit has not passed its report check")
@@ -53,6 +56,8 @@ def main():
         summary = json.loads(path.read_text())
         for fault in summary["faults"]:
             faults.append(f"{name}: {fault}")
+        if summary["rtl"] != digest(args.filelist, top):
+            faults.append(f"{name}: laid out from RTL that has changed since")
         for key in SHARED:
             shared.setdefault(key, {}).setdefault(summary[key], []).append(name)
         rows.append(row(label, summary))
