@@ -1357,21 +1357,79 @@ Synthesis and layout
 
 ``make synth`` synthesizes the default build at the slow corner with the RAM
 wrappers built as macro grids, under the default memory limit of the
-synthesis tool. ``make gls_reset`` runs the synthesized netlist in the
+synthesis tool. ``make synth_intra`` and ``make synth_single`` do the same
+for the intra-only and single-stream builds. Each build has its own folder
+under ``build/synth``, and the synthesis records a checksum of every RTL
+file of the build beside its netlist.
+
+``make gls_reset`` runs the synthesized netlist of the default build in the
 simulator with the kit's cell models, without their timing, and simulation
-models of the memory macros (``dv/gls``). It resets the netlist from unknown
-values with every input idle, requires every valid, ready and interrupt
-output to be known and idle for 2,000 cycles after reset, and then reads the
-ID and CAPS registers back (``tb_gls_reset``). ``make gls`` then runs one
-top-level test on the netlist, reg_basic unless ``GLS_TEST`` names another,
-with the testbench, stream check and header check of the RTL runs. The
+models of the memory macros (``dv/gls``). ``make gls_reset_intra`` and
+``make gls_reset_single`` run the netlists of the reduced builds. Each
+resets the netlist from unknown values with every input idle, requires every
+valid, ready and interrupt output to be known and idle for 2,000 cycles
+after reset, and then reads the ID register and the CAPS register, whose
+stream count and inter bit must match the build (``tb_gls_reset``). A
+netlist whose recorded RTL checksums no longer match the RTL is refused, and
+the build must be synthesized again.
+
+``make gls`` then runs the top-level tests of ``GLS_TESTS`` on the netlist
+of ``GLS_BUILD`` (the default build unless named), each with the testbench,
+stream check and header check of the RTL runs. The list holds reg_basic,
+e2e_qp0, e2e_narrow, e2e_bus_error, e2e_badcfg, e2e_resize and e2e_cbr, the
+last with CBR rate control and the comparison with the reference model. The
 netlist starts from unknown values, or, with ``GLS_START=random``, with every
 flop of the cell models drawn from the seed (the macro models still start
 unknown). The same test then runs on the RTL, and the netlist must have
-written the same streams, reconstruction and frame records. For a netlist
-the testbench is built with ``GV_NETLIST``, which drops the parameter
-override, and e2e_mbrc stops with an error there because it watches the mode
-decision unit from inside.
+written the same streams, reconstruction and frame records. Each test runs
+in its own folder, so ``make -j2 gls`` runs two at a time, and the target
+ends with the count of tests passed and failed. For a netlist the testbench
+is built with ``GV_NETLIST``, which drops the parameter override, and
+e2e_mbrc stops with an error there because it watches the mode decision unit
+from inside.
+
+.. list-table:: Synthesis at the slow corner, slack by the synthesis estimate
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Registers
+     - Macros
+     - Area (um2)
+     - Slack (ps)
+     - Make target
+   * - Default
+     - 1,176,240
+     - 236,968
+     - 143
+     - 205,520
+     - 216
+     - ``make synth``
+   * - Intra-only
+     - 525,606
+     - 115,359
+     - 39
+     - 87,685
+     - 214
+     - ``make synth_intra``
+   * - Single-stream
+     - not run
+     -
+     -
+     -
+     -
+     - ``make synth_single``
+
+The intra-only synthesis took 5 minutes with ``JOBS=4`` and 2.0 GB of
+memory. Its latest path runs inside the macroblock law of rate control.
+Its netlist passes ``make gls_reset_intra`` (30 s, 1.3 GB), and
+e2e_intra_status, the intra-only build's status test with the comparison
+with the reference model, passes on it from unknown values with the same
+output as the RTL (27,171 cycles in 176 s of simulation, ``make gls
+GLS_BUILD=intra GLS_TESTS=e2e_intra_status``). The same reset check fails
+on that netlist when it is told to expect the default build, on the CAPS
+register (``0x04040010``, no inter path). The single-stream build has not
+been synthesized, so ``make gls_reset_single`` has not run.
 
 The netlist of the last ``make synth`` (1,176,240 cells) passed reg_basic
 in 175 s and e2e_qp0 in 138 s of simulation, both from unknown values. The
@@ -1437,11 +1495,29 @@ the RTL.
 constraints in ``syn/``: synthesis, placement, clock tree, routing and the
 final report at the slow (WC) and fast (BC) corners, then an equivalence
 check of the routed netlist against the unit's RTL, with the macros
-compared at their pins. ``syn/check_pnr.py`` then fails the unit on any
-unrouted net, any violation left by the router, negative worst or total
-slack, setup or hold, at either corner, an equivalence result other than a
-pass, or a report that is missing or holds a line it cannot parse. The
-clock is 2,604 ps. Ports are timed with a fifth of the cycle at most and
+compared at their pins. Before the equivalence check the final database
+is checked again, apart from the router's own count: its routing
+obstructions are deleted, since the GDS does not hold them, and the design
+rules (fixed shapes included), opens by metal and antenna rules are checked
+on the whole layout. ``syn/check_pnr.py`` then fails the unit on any
+unrouted net, any violation left by the router, any violation, open or
+antenna fault of the final check, negative worst or total slack, setup or
+hold, at either corner, an equivalence result other than a pass, or a report
+that is missing or holds a line it cannot parse. The clock is 2,604 ps.
+
+Every unit is synthesized with the aim of ``make synth`` and laid out from
+the one configuration (``syn/config.mk``) and constraints
+(``syn/constraints.sdc``). The unit settings in the Makefile are the core
+utilization, a floorplan setting, and the size parameters of the control
+unit at four streams and of the ram unit. Each unit records its aim,
+parameters, utilization and checksums of the constraints, configuration
+and its own RTL files (its top module, every module it names, and the
+include files), and a repeated run reuses a netlist or layout only while
+these are unchanged. ``make pnr`` ends with ``make pnr_table``, which writes
+the table below from the units' reports (``build/pnr/table.rst``, and
+``build/pnr/table.md`` for the README). It fails unless every unit passed
+its report check with the same aim, constraints and configuration, and from
+its RTL as it now stands. Ports are timed with a fifth of the cycle at most and
 10 ps at least outside the unit, and inputs are launched from a virtual clock
 with 300 ps of source latency, which stands for the clock tree of the
 launching register.
@@ -1452,7 +1528,8 @@ writer and the output DMA, and the control unit and rate control, are
 separate layouts. The control unit is laid out at the default 16 streams
 and also at four streams (``NUM_STREAMS=4``). The utilization is 40% of the
 core, and less for units whose ports need a longer die edge (15% for the
-output DMA, 20% for the writer and the control unit, 30% for deblocking).
+output DMA and the write arbiter, 20% for the writer and the control unit,
+30% for deblocking).
 Fetch is laid out at 30%, chosen to leave room for the halos of its 76
 register-file macros, and 40% was not tried. IME and FME are laid out at
 full size, since neither has a parameter that shrinks it. FME is placed at
@@ -1577,6 +1654,22 @@ pins, and with it none (``make build/pnr/ram.ok`` before and after the hook).
      - 0
      - pass
      - ``make build/pnr/md.ok``
+   * - Write arbiter (gv_axi_wr_arb)
+     - 959, none
+     - 75
+     - 984.1 / 1,102.2
+     - 87.8 / 29.0
+     - 0
+     - pass
+     - ``make build/pnr/wrarb.ok``
+
+Rate control, the output DMA and the write arbiter have been laid out with
+the check of the final database, which found no violation, open or
+antenna fault in any of them. Rate control and the output DMA gave the same
+figures as before, from the same RTL. The write arbiter is set to 15% of the
+core, since its 600 port bits need die edge, and the buffers that layout
+puts on its ports bring it to 42.3%. The other rows were laid out before the
+final check was part of ``make pnr``.
 
 Known issues
 ------------
@@ -1652,9 +1745,12 @@ built, and weaknesses found by probes, reviews or reasoning.
   synthesized from the RTL before the array reads were bounded and before
   the writer's tables, the FME steps and the control slot table were split
   out, and has not been redone since.
-* Only the tests in the table above have run on the synthesized netlist
-  (``make gls``), each with seed 1. The other top-level tests, and the
-  intra-only and single-stream builds, have not been simulated as netlists.
+* The list of ``make gls`` has not run as a whole on any netlist of the
+  default build. Only the tests in the table above have run on a
+  synthesized netlist of it, each with seed 1, and e2e_cbr, the list's CBR
+  test, has not run on a netlist at all. Of the reduced builds only the
+  intra-only netlist has been simulated (the reset check and
+  e2e_intra_status). The single-stream build has not been synthesized.
 * The netlist runs do not use the simulator's checked two-state random
   start of the RTL tests, which had not started the testbench after 8
   minutes on the netlist. The random start of ``GLS_START=random`` sets the
@@ -1676,8 +1772,11 @@ built, and weaknesses found by probes, reviews or reasoning.
   pin edge, and 131 of the pins lie level with a stripe or within 0.072 um
   of one, closer than the wide-metal spacing. The router's check does not
   count that against the pin, nor against a wire that ends on the pin's
-  edge. The layouts are checked by that check alone, and no separate DRC of
-  the merged GDS has been run. The hook takes one strip per macro over the
+  edge. The check of the final database in ``make pnr`` uses the same rule
+  engine, so it would miss such a fault too. No independent deck has
+  checked the merged GDS: the platform's KLayout deck had not finished rate
+  control, the smallest unit, after 11 minutes, and the memory macros have
+  no GDS for it to check. The hook takes one strip per macro over the
   span of its signal pins, which suits macros with pins on one edge, as
   every macro of the design has. A macro with pins on two opposite edges
   would lose M5 over its whole width.
@@ -1693,8 +1792,9 @@ built, and weaknesses found by probes, reviews or reasoning.
   runs 16 nm into one of them, which the router reports as a short among fixed shapes and
   leaves out of its count (``make build/pnr/md.ok``). The router's DRC
   check of the final database with the keep-outs deleted and fixed shapes
-  included finds no violation. That check was run by hand and is not part
-  of ``make pnr``.
+  included found no violation there, by hand. ``make pnr`` now runs that
+  check on every unit, but the mode decision layout has not been made again
+  since.
 * Hold repair inserts many buffers: 9,005 in the IME layout and 17,267 in
   the FME layout, about 4% of their cells. In FME the worst setup path at
   the slow corner starts at an input (``in_res``) and passes a chain of
@@ -1705,6 +1805,11 @@ built, and weaknesses found by probes, reviews or reasoning.
   models in ``dv/gls`` follow the wrapper's rules (old data on a read of
   the word being written, output held between reads), which is an
   assumption about the macros, not a fact taken from them.
+* No layout times the paths from ``rst_n``, because the constraints set
+  them false, and the report check does not look at them. With that false
+  path taken out of a copy of the constraints, rate control met setup and
+  hold from ``rst_n`` at both corners (1,342.5 ps setup and 69.4 ps hold at
+  WC), but no other unit has been tried so.
 * The port constraints assume that every input is launched by a register
   whose clock arrives 300 ps late at the slow corner, as a tree like the
   unit's own would give. A neighbour with a shorter tree would see less

@@ -77,9 +77,11 @@ assertions on), `make mutants`, `make formal` and `make coverage` (the
 unit tests and the regression suite again in Verilator, with line, branch
 and cover-point counts checked against a 90% floor), and ends with one
 `N passed, N failed` line. It took 50 minutes on 8 cores from a clean
-clone. It needs ffmpeg and NumPy, which `.ci/run` installs. `make throughput`, `make synth`, `make gls`, `make pnr`,
-`make rate` (`make rate-model` on the model alone) and `make pruning` run
-outside CI.
+clone. It needs ffmpeg and NumPy, which `.ci/run` installs. `make throughput`, `make synth`
+(`make synth_intra` and `make synth_single` for the reduced builds),
+`make gls_reset` and `make gls` (`GLS_BUILD=intra` or `single` for the
+reduced builds), `make pnr`, `make rate` (`make rate-model` on the model
+alone) and `make pruning` run outside CI.
 
 ## Status
 
@@ -125,17 +127,23 @@ What works, each figure with the make target that measured it:
   236,968 of them registers, 143 register-file macros, area 205,520 um2,
   and the 2.604 ns clock met with 216 ps to spare by the synthesis estimate
   (`make synth`).
-  The synthesized netlist leaves reset from unknown values with every
-  control output known and reads its ID and CAPS registers back
-  (`make gls_reset`). It passes reg_basic and e2e_qp0 from unknown values,
+  The intra-only build gives 525,606 cells, 115,359 of them registers, 39
+  register-file macros and 87,685 um2, and meets the clock with 214 ps to
+  spare by the same estimate (`make synth_intra`).
+  The synthesized netlists of the default and intra-only builds leave reset
+  from unknown values with every control output known and read their ID and
+  CAPS registers back (`make gls_reset`, `make gls_reset_intra`). It passes reg_basic and e2e_qp0 from unknown values,
   writing the same streams as the RTL (`make gls`). e2e_narrow,
   e2e_bus_error, e2e_badcfg and e2e_resize passed the same way on the
   netlist of the synthesis before it.
-- Rate control, output DMA, writer, control (at 16 and at four streams),
-  fetch, IME, FME, mode decision and deblocking are laid out on their own
-  at the default build's sizes, route clean, meet setup and hold at both corners at
-  384 MHz, and their routed netlists are proved equal to the RTL
-  (`make pnr`, table in `doc/verification.rst`).
+- Rate control, output DMA, writer, write arbiter, control (at 16 and at
+  four streams), fetch, IME, FME, mode decision and deblocking are laid out
+  on their own at the default build's sizes, route clean, meet setup and
+  hold at both corners at 384 MHz, and their routed netlists are proved
+  equal to the RTL (`make pnr`, table in `doc/verification.rst`). `make pnr`
+  also checks each final layout for design rules, opens and antennas apart
+  from the router's own count, so far on rate control, output DMA and write
+  arbiter, which have none.
 
 Stage cycles per macroblock, measured by the unit tests (`make unit`):
 
@@ -156,7 +164,10 @@ Not met or not built, with the reasons in the known-issues list of
   240 kbit/s and 12.8% after a retarget, mean within 1.5%, every frame
   equal to the reference model (`make rate`).
 - Only two top-level tests have run on the netlist of the last synthesis,
-  and four more on the one before it (`make gls`).
+  and four more on the one before it (`make gls`). The single-stream build
+  has not been synthesized.
+- The layouts do not time the paths from the reset port, which the
+  constraints set false.
 - The control unit's context table is in flops, with the reasons and cost
   in `doc/architecture.rst`.
 
