@@ -75,11 +75,19 @@ flow_args=(-f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOM
 if [ -s "$flow_results/1_2_yosys.v" ]; then
     flow_args+=(-o "$flow_results/1_2_yosys.v" -o "$flow_results/1_2_yosys.sdc")
 fi
+
+# A changed report hook redoes the final report alone
+flow_logs=$dir/flow/logs/asap7/$unit/base
+flow_reports=$dir/flow/reports/asap7/$unit/base
+report_key=$(sha256sum syn/report_corners.tcl | cut -d' ' -f1)
+if [ "$(cat "$dir/report_key" 2>/dev/null)" != "$report_key" ]; then
+    rm -f "$flow_logs/6_report.log" "$flow_logs/6_report.json" "$flow_reports/corners.rpt"
+fi
 TMPDIR=/tmp make "${flow_args[@]}" finish > "$dir/flow.log" 2>&1 || { tail -30 "$dir/flow.log"; exit 1; }
 echo "$layout_key" > "$dir/layout_key"
+echo "$report_key" > "$dir/report_key"
 
 # DRC OF THE FINAL DATABASE
-flow_reports=$dir/flow/reports/asap7/$unit/base
 rm -f "$flow_reports/6_final_drc.txt"
 RESULTS_DIR=$flow_results REPORTS_DIR=$flow_reports laypnr -exit syn/final_drc.tcl > "$dir/final_drc.log" 2>&1 \
     || { tail -20 "$dir/final_drc.log"; exit 1; }
