@@ -13,6 +13,8 @@ SLACK_LINE = re.compile(r"^slack (\w+) (setup|hold) worst (-?[\d.]+(?:e[-+]?\d+)
                         r"total (-?[\d.]+(?:e[-+]?\d+)?)$")
 NETS_LINE = re.compile(r"^nets signal (\d+) unrouted (\d+)$")
 ROUTED_LINE = re.compile(r"^routed ([01])$")
+RESET_LINE = re.compile(r"^reset (\w+) (setup|hold) (?:untimed|worst (-?[\d.]+(?:e[-+]?\d+)?))$")
+NO_RESET_LINE = re.compile(r"^reset port none$")
 EQ_LINE = re.compile(r"^equivalence exit (\d+)$")
 FINAL_LINES = {
     "obstructions": re.compile(r"^obstructions deleted (\d+)$"),
@@ -66,6 +68,7 @@ def read_corners(path):
     if not path.is_file():
         raise ReportError(f"missing {path.name}")
     slacks = {}
+    resets = {}
     nets = None
     routed = None
     for number, line in enumerate(path.read_text().splitlines(), 1):
@@ -76,6 +79,14 @@ def read_corners(path):
         if match:
             corner, check, worst, total = match.groups()
             slacks[(corner, check)] = (float(worst), float(total))
+            continue
+        match = RESET_LINE.match(line)
+        if match:
+            corner, check, worst = match.groups()
+            resets[(corner, check)] = None if worst is None else float(worst)
+            continue
+        if NO_RESET_LINE.match(line):
+            resets = "none"
             continue
         match = NETS_LINE.match(line)
         if match:
@@ -92,7 +103,12 @@ def read_corners(path):
                 raise ReportError(f"{path.name}: no {check} slack at corner {corner}")
     if nets is None or routed is None:
         raise ReportError(f"{path.name}: no routing section")
-    return slacks, nets, routed
+    if resets != "none":
+        for corner in CORNERS:
+            for check in CHECKS:
+                if (corner, check) not in resets:
+                    raise ReportError(f"{path.name}: no reset {check} line at corner {corner}")
+    return slacks, resets, nets, routed
 
 
 def count_drc(path):
@@ -141,7 +157,7 @@ def main():
     faults = []
     try:
         setup = read_lines(flow.parent / "setup.txt", SETUP_LINES)
-        slacks, (signal_nets, unrouted), routed = read_corners(reports / "corners.rpt")
+        slacks, resets, (signal_nets, unrouted), routed = read_corners(reports / "corners.rpt")
         router_drc = count_drc(reports / "5_route_drc.rpt")
         route = read_metrics(logs / "5_2_route.json", ["detailedroute__route__drc_errors"])
         final = {key: int(value) for key, value in
@@ -171,6 +187,17 @@ def main():
     for (corner, check), (worst, total) in sorted(slacks.items()):
         if worst < 0 or total < 0:
             faults.append(f"{check} at {corner}: worst {worst:.1f} ps, total {total:.1f} ps")
+    # Untimed reset paths are reported, not failed, while the constraints set them false
+    if resets == "none":
+        reset = "none"
+    elif any(worst is None for worst in resets.values()):
+        reset = "untimed"
+    else:
+        reset = "timed"
+    if resets != "none":
+        for (corner, check), worst in sorted(resets.items()):
+            if worst is not None and worst < 0:
+                faults.append(f"{check} from rst_n at {corner}: worst {worst:.1f} ps")
     if eq_status != 0:
         faults.append(f"equivalence exit {eq_status}")
 
@@ -183,6 +210,7 @@ def main():
         "utilization": 100.0 * finish["finish__design__instance__utilization"],
         "slack": {f"{check} {corner}": slacks[(corner, check)][0]
                   for corner in CORNERS for check in CHECKS},
+        "reset": reset,
         "router_violations": max(router_drc, router_count),
         "final_drc": final["drc"],
         "final_wiring": final["wiring"],
@@ -200,7 +228,7 @@ def main():
             f"area {summary['area']:.0f} um2, utilization {summary['utilization']:.1f}% "
             f"(set {summary['utilization_set']}%), "
             + ", ".join(f"{name} {value:.1f} ps" for name, value in summary["slack"].items())
-            + f", router DRC {summary['router_violations']}, final DRC {final['drc']}, "
+            + f", reset paths {reset}, router DRC {summary['router_violations']}, final DRC {final['drc']}, "
             f"wiring {final['wiring']}, antennas {final['antennas']}, unrouted {unrouted}, "
             f"equivalence exit {eq_status}, aim {setup['aim']}, constraints {setup['constraints'][:12]}")
     summary_path = Path(args.summary)

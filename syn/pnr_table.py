@@ -11,7 +11,7 @@ from rtl_digest import digest
 SHARED = ("aim", "constraints", "configuration")
 
 COLUMNS = ("Unit (top)", "Cells, macros", "Area (um2)", "Utilization set / final (%)",
-           "Setup WC / BC (ps)", "Hold WC / BC (ps)", "Router violations",
+           "Setup WC / BC (ps)", "Hold WC / BC (ps)", "Reset paths", "Router violations",
            "Final DRC, opens, antennas", "Equivalence", "Make target")
 
 
@@ -28,6 +28,7 @@ def row(label, summary):
             f"{summary['utilization_set']} / {summary['utilization']:.1f}",
             f"{number(slack['setup WC'], 1)} / {number(slack['setup BC'], 1)}",
             f"{number(slack['hold WC'], 1)} / {number(slack['hold BC'], 1)}",
+            summary["reset"],
             str(summary["router_violations"]),
             f"{summary['final_drc']}, {summary['final_wiring']}, {summary['final_antennas']}",
             "pass" if summary["equivalence"] == 0 else f"exit {summary['equivalence']}",

@@ -12,6 +12,25 @@ foreach corner_name $::env(CORNERS) {
   }
 }
 
+# RESET
+# The reset port is timed like every other input. A unit without one says so.
+if { [llength [get_ports -quiet rst_n]] == 0 } {
+  puts $out "reset port none"
+} else {
+  foreach corner_name $::env(CORNERS) {
+    foreach {check min_max} {setup max hold min} {
+      set ends [find_timing_paths -from [get_ports rst_n] -path_delay $min_max -scenes $corner_name \
+                  -group_path_count 1 -sort_by_slack]
+      if { [llength $ends] == 0 } {
+        puts $out "reset $corner_name $check untimed"
+      } else {
+        set worst [get_property [lindex $ends 0] slack]
+        puts $out [format "reset %s %s worst %.2f" $corner_name $check $worst]
+      }
+    }
+  }
+}
+
 # ROUTING
 set block [ord::get_db_block]
 set unrouted 0
