@@ -1502,8 +1502,9 @@ rules (fixed shapes included), opens by metal and antenna rules are checked
 on the whole layout. ``syn/check_pnr.py`` then fails the unit on any
 unrouted net, any violation left by the router, any violation, open or
 antenna fault of the final check, negative worst or total slack, setup or
-hold, at either corner, an equivalence result other than a pass, or a report
-that is missing or holds a line it cannot parse. The clock is 2,604 ps.
+hold, at either corner, negative slack on a path from ``rst_n``, an
+equivalence result other than a pass, or a report that is missing or holds
+a line it cannot parse. The clock is 2,604 ps.
 
 Every unit is synthesized with the aim of ``make synth`` and laid out from
 the one configuration (``syn/config.mk``) and constraints
@@ -1806,10 +1807,12 @@ built, and weaknesses found by probes, reviews or reasoning.
   the word being written, output held between reads), which is an
   assumption about the macros, not a fact taken from them.
 * No layout times the paths from ``rst_n``, because the constraints set
-  them false, and the report check does not look at them. With that false
-  path taken out of a copy of the constraints, rate control met setup and
-  hold from ``rst_n`` at both corners (1,342.5 ps setup and 69.4 ps hold at
-  WC), but no other unit has been tried so.
+  them false. The report check lists each unit's reset paths as timed,
+  untimed or without a reset, and the results table shows it, but it fails
+  a unit only on negative slack from ``rst_n``, not on untimed paths. With
+  that false path taken out of a copy of the constraints, rate control met
+  setup and hold from ``rst_n`` at both corners (1,342.5 ps setup and
+  69.4 ps hold at WC), but no other unit has been tried so.
 * The port constraints assume that every input is launched by a register
   whose clock arrives 300 ps late at the slow corner, as a tree like the
   unit's own would give. A neighbour with a shorter tree would see less
