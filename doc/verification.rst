@@ -1752,6 +1752,12 @@ built, and weaknesses found by probes, reviews or reasoning.
   test, has not run on a netlist at all. Of the reduced builds only the
   intra-only netlist has been simulated (the reset check and
   e2e_intra_status). The single-stream build has not been synthesized.
+  e2e_cbr takes 371,367 cycles on the RTL, so at the rate measured on the
+  netlists it will take an hour or more there.
+* A unit's RTL checksum follows the module names written in its files. A
+  module reached only through a name built by a macro would be left out, so
+  a change to it would not start the unit afresh. No module of the design
+  is instantiated that way today.
 * The netlist runs do not use the simulator's checked two-state random
   start of the RTL tests, which had not started the testbench after 8
   minutes on the netlist. The random start of ``GLS_START=random`` sets the
