@@ -55,18 +55,31 @@ unit_dir = $(or $(VDIR_$(1)),$(1))
 # TOP-LEVEL TESTS
 TOP_TESTS  ?=
 
-.PHONY: all ci lint elab test unit top known model mutants synth gls gls_reset pnr pnr_table throughput reconf_seeds formal coverage rate rate-model pruning clean
+.PHONY: all ci lint elab test unit top known model mutants synth gls gls_reset gls_reset_rtl pnr pnr_table throughput reconf_seeds reset_seeds formal coverage rate rate-model pruning clean
 all: lint test elab
 
-# CONTINUOUS INTEGRATION: every check runs, then one summary line
+# CONTINUOUS INTEGRATION: every check runs, then each step's result and time, and one summary line.
+# The steps run side by side and share make's job slots, the longest first.
+CI_STEPS := lint elab unit model top known mutants formal coverage
+CI_ORDER := coverage top mutants formal model unit lint elab known
 ci:
-	@rm -rf $(BUILD)/ci ; mkdir -p $(BUILD)/ci
-	@for t in lint elab unit model top known mutants formal coverage ; do \
-	  if $(MAKE) --no-print-directory $$t > $(BUILD)/ci/$$t.log 2>&1 ; then echo "PASS $$t" ; echo $$t >> $(BUILD)/ci/passed ; \
-	  else echo "FAIL $$t" ; tail -40 $(BUILD)/ci/$$t.log ; echo $$t >> $(BUILD)/ci/failed ; fi ; \
-	done
-	@p=$$(cat $(BUILD)/ci/passed 2>/dev/null | wc -l) ; f=$$(cat $(BUILD)/ci/failed 2>/dev/null | wc -l) ; \
+	@rm -rf $(BUILD)/ci ; mkdir -p $(BUILD)/ci ; date +%s > $(BUILD)/ci/start
+	@$(MAKE) --no-print-directory -k $(foreach t,$(CI_ORDER),$(BUILD)/ci/$(t).step) ; true
+	@for t in $(CI_STEPS) ; do grep -qx $$t $(BUILD)/ci/passed 2>/dev/null || { echo "FAIL $$t" ; tail -40 $(BUILD)/ci/$$t.log ; } ; done
+	@echo "Step times, side by side (wall and processor seconds):" ; \
+	for t in $(CI_STEPS) ; do printf "  %-9s %s\n" $$t "$$(sed -n "s/^$$t //p" $(BUILD)/ci/times)" ; done ; \
+	echo "  all       $$(( $$(date +%s) - $$(cat $(BUILD)/ci/start) ))"
+	@p=$$(for t in $(CI_STEPS) ; do grep -x $$t $(BUILD)/ci/passed ; done 2>/dev/null | wc -l) ; f=$$(( $(words $(CI_STEPS)) - p )) ; \
 	echo "$$p passed, $$f failed" ; test $$f -eq 0
+
+# A step that does not finish with its make target passing is a failure, whatever the reason.
+# The shell's times builtin gives the processor time of everything the step ran.
+$(BUILD)/ci/%.step: FORCE
+	@start=$$(date +%s) ; \
+	if $(MAKE) --no-print-directory -S $* > $(BUILD)/ci/$*.log 2>&1 ; then echo $* >> $(BUILD)/ci/passed ; r=PASS ; else r=FAIL ; fi ; \
+	times > $(BUILD)/ci/$*.cpu ; wall=$$(( $$(date +%s) - start )) ; \
+	cpu=$$(awk 'END { split($$1, u, "m") ; split($$2, s, "m") ; printf "%d", u[1] * 60 + u[2] + s[1] * 60 + s[2] }' $(BUILD)/ci/$*.cpu) ; \
+	printf "%6d %7d\n" $$wall $$cpu | sed "s/^/$* /" >> $(BUILD)/ci/times ; echo "$$r $* ($$wall s)"
 
 # LINT
 lint: $(foreach b,$(BUILDS),$(BUILD)/lint/$(b).verilator $(BUILD)/lint/$(b).slang)
@@ -136,6 +149,24 @@ reconf_seeds:
 	  "SIM_RUN='$(SIM_TOP)' python3 dv/scripts/run_top.py --test reconf_random --model --seed {} --build-dir $(BUILD)/reconf > $(BUILD)/reconf/seed{}.log 2>&1 && echo 'PASS seed {}' || { echo 'FAIL seed {}, log $(BUILD)/reconf/seed{}.log' ; echo {} >> $(BUILD)/reconf/failed ; }"
 	@f=$$(cat $(BUILD)/reconf/failed 2>/dev/null | wc -l) ; echo "$$(( $(words $(RECONF_SEEDS)) - f )) passed, $$f failed" ; test $$f -eq 0
 
+# BLOCK RESETS over more seeds, in both simulators (outside CI). reconf_reset is the random
+# schedule with one block reset in every run. The two simulators run side by side.
+RESET_SEEDS ?= $(shell seq 1 20)
+RESET_TESTS ?= e2e_reset e2e_reset_busy reconf_reset
+RESET_DIR   := $(BUILD)/reset_seeds
+VL_RUN      := python3 dv/scripts/vl_sim.py --build-dir $(RESET_DIR)/build --build-jobs 2 --filelist {filelist} --top {top} --seed {seed} -- {plusargs}
+seed_runs = for s in $(RESET_SEEDS) ; do for t in $(RESET_TESTS) ; do \
+	  if SIM_RUN='$(2)' python3 dv/scripts/run_top.py --test $$t --seed $$s --build-dir $(RESET_DIR)/$(1) \
+	    > $(RESET_DIR)/$(1)/$${t}_s$$s.log 2>&1 ; then echo "PASS $(1) $$t seed $$s" ; \
+	  else echo "FAIL $(1) $$t seed $$s, log $(RESET_DIR)/$(1)/$${t}_s$$s.log" ; echo "$(1) $$t $$s" >> $(RESET_DIR)/failed ; fi ; \
+	done ; done
+
+reset_seeds:
+	@rm -f $(RESET_DIR)/failed ; mkdir -p $(RESET_DIR)/sim $(RESET_DIR)/verilator
+	@$(call seed_runs,sim,$(SIM_TOP)) & $(call seed_runs,verilator,$(VL_RUN)) & wait
+	@f=$$(cat $(RESET_DIR)/failed 2>/dev/null | wc -l) ; \
+	echo "$$(( 2 * $(words $(RESET_SEEDS)) * $(words $(RESET_TESTS)) - f )) passed, $$f failed" ; test $$f -eq 0
+
 # RATE TARGET: three 60-frame runs compared with the model (outside CI, make -j2 rate)
 RATE_RUNS := rate_180k rate_240k rate_retarget
 rate: $(foreach r,$(RATE_RUNS),$(BUILD)/rate/$(r).ok)
@@ -191,7 +222,8 @@ mutants:
 # The reference model is compiled into every top-level test, so that one build serves them all.
 COV        := $(BUILD)/coverage
 VL_SIM     := python3 dv/scripts/vl_sim.py --build-dir $(COV)/verilator
-VL_TOP     := $(VL_SIM) --build-jobs $(JOBS) --filelist {filelist} --top {top} --seed {seed} --coverage-by-outdir -- {plusargs}
+# The three top-level builds start together, so each compiles with four jobs to fit in memory.
+VL_TOP     := $(VL_SIM) --build-jobs 4 --filelist {filelist} --top {top} --seed {seed} --coverage-by-outdir -- {plusargs}
 VLARGS_fetch_intra := --vflag=-GINTER=0
 VLARGS_md_intra    := --vflag=-GINTER_ENABLE=0
 VLARGS_ctrl_single := --vflag=+define+GV_TB_SINGLE
@@ -220,13 +252,18 @@ COV_UNITS_intra   := $(filter-out fetch md ime fme interp $(COV_UNIT_KNOWN),$(UN
 COV_UNITS_single  := $(filter-out odma rc ctrl $(COV_UNIT_KNOWN),$(UNIT_TESTS)) ctrl_single
 cov_build = '$(1)=$(FLIST_$(1))=$(call cov_list,$(foreach u,$(COV_UNITS_$(1)),$(COV)/unit/$(u).dat) $(call cov_top_data,$(1)))'
 
-coverage: $(foreach u,$(COV_UNIT_RUNS),$(COV)/unit/$(u).dat)
-	SIM_RUN='$(VL_TOP)' python3 dv/scripts/run_top.py --suite regression --coverage --model-build --jobs $(JOBS) --build-dir $(COV)/top \
-	  $(foreach b,$(COV_BUILDS),--list-build $(b))
+# The regression suite runs beside the unit runs, not after them, and starts first.
+coverage: $(COV)/top.ok $(foreach u,$(COV_UNIT_RUNS),$(COV)/unit/$(u).dat)
 	python3 dv/scripts/coverage.py --out $(COV)/report \
 	  $(foreach b,$(COV_BUILDS),--build $(call cov_build,$(b))) \
 	  $(foreach b,$(COV_REPORT_ONLY),--report-only $(b)) \
 	  --cover-data $(COV_TOP_DATA)
+
+$(COV)/top.ok: FORCE
+	@mkdir -p $(COV) ; rm -f $@
+	SIM_RUN='$(VL_TOP)' python3 dv/scripts/run_top.py --suite regression --coverage --model-build --jobs $(JOBS) --build-dir $(COV)/top \
+	  $(foreach b,$(COV_BUILDS),--list-build $(b))
+	@touch $@
 
 $(COV)/unit/%.dat: FORCE
 	@mkdir -p $(COV)/unit
@@ -297,6 +334,14 @@ gls_reset_%: $(BUILD)/synth/%/gv_venc_top.v FORCE
 	@$(call gls_run,$(call GLS_DIR,$*)/reset.f,tb_gls_reset,$(call GLS_DIR,$*)/reset.log) ; rc=$$? ; \
 	if [ $$rc -eq 0 ] && grep -q "^PASS tb_gls_reset" $(call GLS_DIR,$*)/reset.log ; then echo "PASS gls reset of the $* netlist from unknown values" ; \
 	else echo "FAIL gls reset of the $* netlist (exit $$rc, log $(call GLS_DIR,$*)/reset.log)" ; tail -20 $(call GLS_DIR,$*)/reset.log ; exit 1 ; fi
+
+# The same reset check on the RTL, from unknown values
+gls_reset_rtl:
+	@mkdir -p $(BUILD)/gls_rtl
+	@printf "%s\n" "-f rtl/gv_venc.f" dv/gls/tb_gls_reset.sv > $(BUILD)/gls_rtl/reset.f
+	@$(call gls_run,$(BUILD)/gls_rtl/reset.f,tb_gls_reset,$(BUILD)/gls_rtl/reset.log) ; rc=$$? ; \
+	if [ $$rc -eq 0 ] && grep -q "^PASS tb_gls_reset" $(BUILD)/gls_rtl/reset.log ; then echo "PASS reset check on the RTL from unknown values" ; \
+	else echo "FAIL reset check on the RTL (exit $$rc, log $(BUILD)/gls_rtl/reset.log)" ; tail -20 $(BUILD)/gls_rtl/reset.log ; exit 1 ; fi
 
 # LAYOUT, UNIT BY UNIT (outside CI): top module, name in the results table, core utilization in
 # percent, parameters. Every unit takes the one configuration and constraints in syn/ and the

@@ -13,8 +13,8 @@ SLACK_LINE = re.compile(r"^slack (\w+) (setup|hold) worst (-?[\d.]+(?:e[-+]?\d+)
                         r"total (-?[\d.]+(?:e[-+]?\d+)?)$")
 NETS_LINE = re.compile(r"^nets signal (\d+) unrouted (\d+)$")
 ROUTED_LINE = re.compile(r"^routed ([01])$")
-RESET_LINE = re.compile(r"^reset (\w+) (setup|hold) (?:untimed|worst (-?[\d.]+(?:e[-+]?\d+)?))$")
-NO_RESET_LINE = re.compile(r"^reset port none$")
+STAGES_LINE = re.compile(r"^reset stages (\d+)$")
+RESET_LINE = re.compile(r"^reset (\w+) (setup|hold) worst (-?[\d.]+(?:e[-+]?\d+)?)$")
 EQ_LINE = re.compile(r"^equivalence exit (\d+)$")
 FINAL_LINES = {
     "obstructions": re.compile(r"^obstructions deleted (\d+)$"),
@@ -69,6 +69,7 @@ def read_corners(path):
         raise ReportError(f"missing {path.name}")
     slacks = {}
     resets = {}
+    stages = None
     nets = None
     routed = None
     for number, line in enumerate(path.read_text().splitlines(), 1):
@@ -80,13 +81,14 @@ def read_corners(path):
             corner, check, worst, total = match.groups()
             slacks[(corner, check)] = (float(worst), float(total))
             continue
+        match = STAGES_LINE.match(line)
+        if match:
+            stages = int(match.group(1))
+            continue
         match = RESET_LINE.match(line)
         if match:
             corner, check, worst = match.groups()
-            resets[(corner, check)] = None if worst is None else float(worst)
-            continue
-        if NO_RESET_LINE.match(line):
-            resets = "none"
+            resets[(corner, check)] = float(worst)
             continue
         match = NETS_LINE.match(line)
         if match:
@@ -101,13 +103,12 @@ def read_corners(path):
         for check in CHECKS:
             if (corner, check) not in slacks:
                 raise ReportError(f"{path.name}: no {check} slack at corner {corner}")
+            if stages and (corner, check) not in resets:
+                raise ReportError(f"{path.name}: no timed reset path for {check} at corner {corner}")
+    if stages is None:
+        raise ReportError(f"{path.name}: no reset section")
     if nets is None or routed is None:
         raise ReportError(f"{path.name}: no routing section")
-    if resets != "none":
-        for corner in CORNERS:
-            for check in CHECKS:
-                if (corner, check) not in resets:
-                    raise ReportError(f"{path.name}: no reset {check} line at corner {corner}")
     return slacks, resets, nets, routed
 
 
@@ -187,17 +188,9 @@ def main():
     for (corner, check), (worst, total) in sorted(slacks.items()):
         if worst < 0 or total < 0:
             faults.append(f"{check} at {corner}: worst {worst:.1f} ps, total {total:.1f} ps")
-    # Untimed reset paths are reported, not failed, while the constraints set them false
-    if resets == "none":
-        reset = "none"
-    elif any(worst is None for worst in resets.values()):
-        reset = "untimed"
-    else:
-        reset = "timed"
-    if resets != "none":
-        for (corner, check), worst in sorted(resets.items()):
-            if worst is not None and worst < 0:
-                faults.append(f"{check} from rst_n at {corner}: worst {worst:.1f} ps")
+    for (corner, check), worst in sorted(resets.items()):
+        if worst < 0:
+            faults.append(f"reset {check} at {corner}: worst {worst:.1f} ps")
     if eq_status != 0:
         faults.append(f"equivalence exit {eq_status}")
 
@@ -210,7 +203,7 @@ def main():
         "utilization": 100.0 * finish["finish__design__instance__utilization"],
         "slack": {f"{check} {corner}": slacks[(corner, check)][0]
                   for corner in CORNERS for check in CHECKS},
-        "reset": reset,
+        "reset": {f"{check} {corner}": worst for (corner, check), worst in resets.items()},
         "router_violations": max(router_drc, router_count),
         "final_drc": final["drc"],
         "final_wiring": final["wiring"],
@@ -228,7 +221,9 @@ def main():
             f"area {summary['area']:.0f} um2, utilization {summary['utilization']:.1f}% "
             f"(set {summary['utilization_set']}%), "
             + ", ".join(f"{name} {value:.1f} ps" for name, value in summary["slack"].items())
-            + f", reset paths {reset}, router DRC {summary['router_violations']}, final DRC {final['drc']}, "
+            + (", reset " + ", ".join(f"{name} {value:.1f} ps" for name, value in summary["reset"].items())
+               if resets else ", no reset stage")
+            + f", router DRC {summary['router_violations']}, final DRC {final['drc']}, "
             f"wiring {final['wiring']}, antennas {final['antennas']}, unrouted {unrouted}, "
             f"equivalence exit {eq_status}, aim {setup['aim']}, constraints {setup['constraints'][:12]}")
     summary_path = Path(args.summary)

@@ -12,19 +12,18 @@ foreach corner_name $::env(CORNERS) {
   }
 }
 
-# RESET
-# The reset port is timed like every other input. A unit without one says so.
-if { [llength [get_ports -quiet rst_n]] == 0 } {
-  puts $out "reset port none"
-} else {
+# RESET PATHS
+# The worst path from the unit's reset stage at each corner. A unit with a
+# stage but no timed path from it has no reset line and fails the check.
+set reset_stages [get_cells -hierarchical -quiet *u_rst_pipe*stage_reg*]
+puts $out "reset stages [llength $reset_stages]"
+if {[llength $reset_stages] > 0} {
   foreach corner_name $::env(CORNERS) {
     foreach {check min_max} {setup max hold min} {
-      set ends [find_timing_paths -from [get_ports rst_n] -path_delay $min_max -scenes $corner_name \
-                  -group_path_count 1 -sort_by_slack]
-      if { [llength $ends] == 0 } {
-        puts $out "reset $corner_name $check untimed"
-      } else {
-        set worst [get_property [lindex $ends 0] slack]
+      set path_ends [find_timing_paths -from $reset_stages -path_delay $min_max -scenes $corner_name \
+                       -group_path_count 1 -sort_by_slack]
+      if {[llength $path_ends] > 0} {
+        set worst [sta::time_sta_ui [[lindex $path_ends 0] slack]]
         puts $out [format "reset %s %s worst %.2f" $corner_name $check $worst]
       }
     }

@@ -59,7 +59,7 @@ module tb_fme;
 
     gv_fme u_dut (
         .clk            (clk),
-        .rst_n          (rst_n),
+        .rst_in_n       (rst_n),
         .desc_flat      (desc_flat),
         .slot_kill      (slot_kill),
         .busy           (busy),
@@ -93,6 +93,16 @@ module tb_fme;
         .pred_rd_data   (pred_rd_data),
         .pred_release   (pred_release)
     );
+
+    // CHECKERS AT POWER-ON
+    // The unit registers its reset, so at the first edge its checkers would
+    // see the random start state. They are held off until the reset reaches it.
+    initial begin
+        $assertoff(0, u_dut);
+        @(posedge clk);
+        @(negedge clk);
+        $asserton(0, u_dut);
+    end
 
     initial clk = 1'b0;
     always #1 clk = ~clk;

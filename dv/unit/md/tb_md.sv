@@ -97,7 +97,7 @@ module tb_md #(
         .INTER_ENABLE (INTER_ENABLE)
     ) dut (
         .clk            (clk),
-        .rst_n          (rst_n),
+        .rst_in_n       (rst_n),
         .desc_flat      (desc_flat),
         .slot_kill      (slot_kill),
         .busy           (busy),
@@ -157,6 +157,16 @@ module tb_md #(
         .rec_rd_data    (rec_rd_data),
         .dbf_release    (dbf_release)
     );
+
+    // CHECKERS AT POWER-ON
+    // The unit registers its reset, so at the first edge its checkers would
+    // see the random start state. They are held off until the reset reaches it.
+    initial begin
+        $assertoff(0, dut);
+        @(posedge clk);
+        @(negedge clk);
+        $asserton(0, dut);
+    end
 
     // TEST STATE
     int      errors = 0;

@@ -49,7 +49,7 @@ module tb_odma;
         .NUM_STREAMS (NS)
     ) dut (
         .clk              (clk),
-        .rst_n            (rst_n),
+        .rst_in_n         (rst_n),
         .desc_flat        (desc_flat),
         .slot_kill        (slot_kill),
         .busy             (busy),
@@ -84,6 +84,16 @@ module tb_odma;
         .done_bytes       (done_bytes),
         .done_offset      (done_offset)
     );
+
+    // CHECKERS AT POWER-ON
+    // The unit registers its reset, so at the first edge its checkers would
+    // see the random start state. They are held off until the reset reaches it.
+    initial begin
+        $assertoff(0, dut);
+        @(posedge clk);
+        @(negedge clk);
+        $asserton(0, dut);
+    end
 
     int errors = 0;
     int cycle = 0;

@@ -39,7 +39,7 @@ module tb_rc;
         .NUM_STREAMS (NS)
     ) dut (
         .clk           (clk),
-        .rst_n         (rst_n),
+        .rst_in_n      (rst_n),
         .desc_flat     (desc_flat),
         .slot_kill     ({NSL{1'b0}}),
         .req_valid     (req_valid),
@@ -63,6 +63,16 @@ module tb_rc;
         .mb_bits       (mb_bits),
         .mb_qp         (mb_qp)
     );
+
+    // CHECKERS AT POWER-ON
+    // The unit registers its reset, so at the first edge its checkers would
+    // see the random start state. They are held off until the reset reaches it.
+    initial begin
+        $assertoff(0, dut);
+        @(posedge clk);
+        @(negedge clk);
+        $asserton(0, dut);
+    end
 
     int errors = 0;
     int cycle = 0;

@@ -43,7 +43,7 @@ module tb_wrarb;
 
     gv_axi_wr_arb dut (
         .clk           (clk),
-        .rst_n         (rst_n),
+        .rst_in_n      (rst_n),
         .c0_awvalid    (awvalid[0]),
         .c0_awready    (awready[0]),
         .c0_awaddr     (awaddr[0]),
@@ -85,6 +85,16 @@ module tb_wrarb;
         .m_axi_bid     (m_bid),
         .m_axi_bresp   (m_bresp)
     );
+
+    // CHECKERS AT POWER-ON
+    // The unit registers its reset, so at the first edge its checkers would
+    // see the random start state. They are held off until the reset reaches it.
+    initial begin
+        $assertoff(0, dut);
+        @(posedge clk);
+        @(negedge clk);
+        $asserton(0, dut);
+    end
 
     int errors = 0;
     int cycle = 0;

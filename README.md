@@ -75,13 +75,17 @@ multiply driven nets), `make unit`,
 `make known` (self-checking top-level tests from random initial state with
 assertions on), `make mutants`, `make formal` and `make coverage` (the
 unit tests and the regression suite again in Verilator, with line, branch
-and cover-point counts checked against a 90% floor), and ends with one
-`N passed, N failed` line. It took 50 minutes on 8 cores from a clean
-clone. It needs ffmpeg and NumPy, which `.ci/run` installs. `make throughput`, `make synth`
-(`make synth_intra` and `make synth_single` for the reduced builds),
-`make gls_reset` and `make gls` (`GLS_BUILD=intra` or `single` for the
-reduced builds), `make pnr`, `make rate` (`make rate-model` on the model
-alone) and `make pruning` run outside CI.
+and cover-point counts checked against a 90% floor). The steps run side by
+side within the `-j` slots, and `make ci` ends with each step's result and
+time and one `N passed, N failed` line. The last run with the steps one
+after another took 50 minutes on 8 cores from a clean clone, and the side by
+side run has not been timed on 8 cores yet. It needs ffmpeg and NumPy, which
+`.ci/run` installs. `make throughput`, `make synth` (`make synth_intra` and
+`make synth_single` for the reduced builds), `make gls_reset` and `make gls`
+(`GLS_BUILD=intra` or `single` for the reduced builds), `make
+gls_reset_rtl`, `make pnr`, `make rate` (`make rate-model` on the model
+alone), `make pruning`, `make reconf_seeds` and `make reset_seeds` run
+outside CI.
 
 ## Status
 
@@ -92,7 +96,7 @@ What works, each figure with the make target that measured it:
   stream the regression suite produces is decoded by ffmpeg equal to the
   reconstruction the encoder wrote, ffprobe reports Constrained Baseline,
   and every slice header carries its own job's configuration (`make top`,
-  34 tests and the testbench self-test; list and PSNR figures in
+  34 tests and the testbench self-test; the test list is in
   `doc/verification.rst`).
 - Seventeen of those tests compare every frame with the bit-exact reference
   model (bytes, reconstruction, frame QP and the macroblock QPs of rate
@@ -132,18 +136,27 @@ What works, each figure with the make target that measured it:
   spare by the same estimate (`make synth_intra`).
   The synthesized netlists of the default and intra-only builds leave reset
   from unknown values with every control output known and read their ID and
-  CAPS registers back (`make gls_reset`, `make gls_reset_intra`). It passes reg_basic and e2e_qp0 from unknown values,
+  CAPS registers back (`make gls_reset`, `make gls_reset_intra`). The
+  default build's netlist passes reg_basic and e2e_qp0 from unknown values,
   writing the same streams as the RTL (`make gls`). e2e_narrow,
   e2e_bus_error, e2e_badcfg and e2e_resize passed the same way on the
-  netlist of the synthesis before it.
+  netlist of the synthesis before it. These figures and netlists are from
+  the RTL before the units registered their reset.
+- The reset is registered at the top and again in every unit, and no port
+  drives or accepts a transfer from the first cycle of reset until the
+  ports open in the fifth cycle with `rst_n` high. The reset check passes
+  on the RTL from unknown values, with pulses of the minimum width at
+  power-on and in mid-run (`make gls_reset_rtl`).
 - Rate control, output DMA, writer, write arbiter, control (at 16 and at
   four streams), fetch, IME, FME, mode decision and deblocking are laid out
   on their own at the default build's sizes, route clean, meet setup and
   hold at both corners at 384 MHz, and their routed netlists are proved
   equal to the RTL (`make pnr`, table in `doc/verification.rst`). `make pnr`
   also checks each final layout for design rules, opens and antennas apart
-  from the router's own count, so far on rate control, output DMA and write
-  arbiter, which have none.
+  from the router's own count. Rate control, output DMA,
+  the writer and control at four streams have been laid out again with the
+  registered reset, whose nets are now timed after the clock tree, and meet
+  setup and hold on them at both corners.
 
 Stage cycles per macroblock, measured by the unit tests (`make unit`):
 
@@ -166,8 +179,9 @@ Not met or not built, with the reasons in the known-issues list of
 - Only two top-level tests have run on the netlist of the last synthesis,
   and four more on the one before it (`make gls`). The single-stream build
   has not been synthesized.
-- The layouts do not time the paths from the reset port, which the
-  constraints set false.
+- The registered reset has not been through `make synth` or a netlist run,
+  and of the unit layouts only rate control, output DMA, the writer and
+  control at four streams have been made with it.
 - The control unit's context table is in flops, with the reasons and cost
   in `doc/architecture.rst`.
 
