@@ -1109,6 +1109,85 @@ their reset nets were not timed.
      - 150.6 / 59.3
      - ``make build/pnr/ctrl.ok``
 
+The table below is written by ``make pnr_table PNR_UNITS="dbf fetch odma
+bsw wrarb"`` from layouts made with the registered reset and the final
+DRC. Each passed ``make build/pnr/UNIT.ok``. The wall time of each run,
+synthesis and equivalence included, with two layouts side by side on the
+shared machine, was 2 minutes for the write arbiter, 4 for the writer, 10
+for fetch and 11.5 for deblocking, and the largest process took 2.1 GB
+(fetch). Deblocking and fetch gave 843 and 4,793 more cells than their last
+layouts above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (top)
+     - Cells, macros
+     - Area (um2)
+     - Utilization set / final (%)
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
+     - Reset setup / hold WC (ps)
+     - Router violations
+     - Final DRC, opens, antennas
+     - Equivalence
+     - Make target
+   * - Deblocking (gv_dbf)
+     - 70,102, 18
+     - 13,616
+     - 30 / 32.1
+     - 510.6 / 1,061.1
+     - 67.9 / 17.9
+     - 1,615.8 / 116.9
+     - 0
+     - 0, 0, 0
+     - pass
+     - ``make build/pnr/dbf.ok``
+   * - Fetch (gv_fetch)
+     - 93,985, 76
+     - 28,720
+     - 30 / 32.6
+     - 196.6 / 723.3
+     - 66.2 / 15.9
+     - 951.5 / 173.4
+     - 0
+     - 0, 0, 0
+     - pass
+     - ``make build/pnr/fetch.ok``
+   * - Output DMA (gv_odma)
+     - 19,382, none
+     - 2,351
+     - 15 / 18.0
+     - 540.0 / 1,022.5
+     - 54.3 / 19.0
+     - 1,471.1 / 106.0
+     - 0
+     - 0, 0, 0
+     - pass
+     - ``make build/pnr/odma.ok``
+   * - Writer (gv_bsw)
+     - 15,937, none
+     - 1,808
+     - 20 / 23.7
+     - 634.0 / 986.9
+     - 43.4 / 19.6
+     - 1,677.6 / 132.3
+     - 0
+     - 0, 0, 0
+     - pass
+     - ``make build/pnr/bsw.ok``
+   * - Write arbiter (gv_axi_wr_arb)
+     - 966, none
+     - 76
+     - 15 / 41.4
+     - 1,020.4 / 1,122.8
+     - 78.7 / 25.1
+     - 1,587.8 / 125.7
+     - 0
+     - 0, 0, 0
+     - pass
+     - ``make build/pnr/wrarb.ok``
+
 Known issues
 ------------
 
@@ -1134,12 +1213,13 @@ No top-level test is in the known-issues suite.
 * Synthesis meets the clock with 216 ps, 44 ps short of the tenth of the
   period we aim at for layout, and the figure moves by some 50 ps between
   runs on unrelated changes.
-* Fetch, IME, FME, deblocking, mode decision and the 16-stream control unit
-  were laid out before the units registered their reset, so their reset
-  nets are untimed. Of those, all but deblocking and mode decision were made
-  from the RTL before the array reads were bounded and the writer's tables, FME steps and
-  control slot table were split out, and FME and the 16-stream control unit
-  before the synthesis aim was set. None has been redone since.
+* IME, FME, mode decision and the 16-stream control unit were laid out
+  before the units registered their reset, so their reset nets are untimed
+  in their rows. Deblocking and fetch have been laid out again since (see
+  the second table). Of the four, IME, FME and the control unit were made
+  from the RTL before the array reads were bounded and the writer's tables,
+  FME steps and control slot table were split out, and FME and the
+  16-stream control unit before the synthesis aim was set.
 * Only reg_basic and e2e_qp0 have run on the netlist of the last synthesis,
   and four more tests on the one before it. The list of ``make gls`` has not
   run as a whole, and e2e_cbr, its CBR test, has never run on a netlist. It
@@ -1177,9 +1257,9 @@ No top-level test is in the known-issues suite.
   to check. No independent DRC of the merged GDS has been run. The
   platform's KLayout deck had not finished rate control, the smallest unit,
   after 11 minutes on one of its front-end rules.
-* The final DRC has run on rate control, output DMA, the write arbiter, the
-  ram unit and mode decision, all from the RTL before the registered reset,
-  and found nothing. The other layouts in the table were made without it.
+* The final DRC has run on the units of the second table, and before the
+  registered reset on rate control, the ram unit and mode decision, and
+  found nothing. The rows of the first table were made without it.
 * A unit's RTL checksum follows the module names written in its files, so a
   module reached only through a name built by a macro would be left out. No
   module of the design is instantiated that way.

@@ -180,8 +180,9 @@ Not met or not built, with the reasons in the known-issues list of
   and four more on the one before it (`make gls`). The single-stream build
   has not been synthesized.
 - The registered reset has not been through `make synth` or a netlist run,
-  and of the unit layouts only rate control, output DMA, the writer and
-  control at four streams have been made with it.
+  and of the unit layouts only rate control, output DMA, the writer, the
+  write arbiter, deblocking, fetch and control at four streams have been
+  made with it.
 - The control unit's context table is in flops, with the reasons and cost
   in `doc/architecture.rst`.
 
