@@ -1179,13 +1179,13 @@ their reset nets were not timed.
      - ``make build/pnr/ctrl.ok``
 
 The table below is written by ``make pnr_table PNR_UNITS="dbf fetch odma
-bsw wrarb"`` from layouts made with the registered reset and the final
+bsw wrarb md"`` from layouts made with the registered reset and the final
 DRC. Each passed ``make build/pnr/UNIT.ok``. The wall time of each run,
 synthesis and equivalence included, with two layouts side by side on the
 shared machine, was 2 minutes for the write arbiter, 4 for the writer, 10
-for fetch and 11.5 for deblocking, and the largest process took 2.1 GB
-(fetch). Deblocking and fetch gave 843 and 4,793 more cells than their last
-layouts above.
+for fetch, 11.5 for deblocking and 39 for mode decision, whose largest
+process took 8.1 GB. Deblocking and fetch gave 843 and 4,793 more cells
+than their last layouts above, and mode decision 4,878 fewer.
 
 .. list-table::
    :header-rows: 1
@@ -1256,6 +1256,17 @@ layouts above.
      - 0, 0, 0
      - pass
      - ``make build/pnr/wrarb.ok``
+   * - Mode decision (gv_md)
+     - 383,981, 17
+     - 56,314
+     - 40 / 43.8
+     - 333.8 / 873.0
+     - 50.7 / 6.0
+     - 1,124.3 / 185.0
+     - 0
+     - 0, 0, 0
+     - pass
+     - ``make build/pnr/md.ok``
 
 Known issues
 ------------
@@ -1282,10 +1293,10 @@ No top-level test is in the known-issues suite.
 * Synthesis meets the clock with 216 ps, 44 ps short of the tenth of the
   period we aim at for layout, and the figure moves by some 50 ps between
   runs on unrelated changes.
-* IME, FME, mode decision and the 16-stream control unit were laid out
-  before the units registered their reset, so their reset nets are untimed
-  in their rows. Deblocking and fetch have been laid out again since (see
-  the second table). Of the four, IME, FME and the control unit were made
+* IME, FME and the 16-stream control unit were laid out before the units
+  registered their reset, so their reset nets are untimed in their rows.
+  Deblocking, fetch and mode decision have been laid out again since (see
+  the second table). IME, FME and the control unit were made
   from the RTL before the array reads were bounded and the writer's tables,
   FME steps and control slot table were split out, and FME and the
   16-stream control unit before the synthesis aim was set.
@@ -1329,6 +1340,8 @@ No top-level test is in the known-issues suite.
 * The final DRC has run on the units of the second table, and before the
   registered reset on rate control, the ram unit and mode decision, and
   found nothing. The rows of the first table were made without it.
+* Mode decision meets hold at the fast corner with 6.0 ps, under the 20 ps
+  margin that the layout's hold repair aims at (``make build/pnr/md.ok``).
 * A unit's RTL checksum follows the module names written in its files, so a
   module reached only through a name built by a macro would be left out. No
   module of the design is instantiated that way.

@@ -181,8 +181,8 @@ Not met or not built, with the reasons in the known-issues list of
   has not been synthesized.
 - The registered reset has not been through `make synth` or a netlist run,
   and of the unit layouts only rate control, output DMA, the writer, the
-  write arbiter, deblocking, fetch and control at four streams have been
-  made with it.
+  write arbiter, deblocking, fetch, mode decision and control at four
+  streams have been made with it.
 - The control unit's context table is in flops, with the reasons and cost
   in `doc/architecture.rst`.
 
