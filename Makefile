@@ -55,7 +55,7 @@ unit_dir = $(or $(VDIR_$(1)),$(1))
 # TOP-LEVEL TESTS
 TOP_TESTS  ?=
 
-.PHONY: all ci lint elab test unit top known model mutants synth synth_units gls gls_reset gls_reset_rtl pnr throughput reconf_seeds reset_seeds formal coverage rate rate-model pruning clean
+.PHONY: all ci lint elab test unit top known model mutants synth synth_units gls gls_reset gls_reset_rtl pnr pnr_table throughput reconf_seeds reset_seeds formal coverage rate rate-model pruning clean
 all: lint test elab
 
 # CONTINUOUS INTEGRATION: every check runs, then each step's result and time, and one summary line.
@@ -277,14 +277,22 @@ $(COV)/unit/%.dat: FORCE
 	if [ $$rc -eq 0 ] && grep -q "^PASS tb_$(call unit_dir,$*)" $(COV)/unit/$*.log && [ -f $@ ] ; then echo "PASS unit $* (Verilator)" ; \
 	else echo "FAIL unit $* in Verilator (exit $$rc, log $(COV)/unit/$*.log)" ; tail -20 $(COV)/unit/$*.log ; rm -f $@ ; exit 1 ; fi
 
-# SYNTHESIS OF THE DEFAULT BUILD AT THE SLOW CORNER (outside CI)
-synth:
-	@mkdir -p $(BUILD)/synth
-	$(call synth_run,rtl/gv_venc.f,gv_venc_top,,$(BUILD)/synth/gv_venc_top.v,$(BUILD)/synth/stat.txt,$(BUILD)/synth/synth.log) || (tail -20 $(BUILD)/synth/synth.log; exit 1)
-	@$(call synth_summary,$(BUILD)/synth/synth.log)
+# SYNTHESIS AT THE SLOW CORNER (outside CI): synth for the default build, synth_intra and synth_single
+# for the reduced builds
+SYNTH_DIR  = $(BUILD)/synth/$(1)
+rtl_files  = $(filter-out +% -%,$(shell cat $(FLIST_$(1)))) $(wildcard rtl/include/*)
 
-$(BUILD)/synth/gv_venc_top.v:
-	$(MAKE) --no-print-directory synth
+synth: synth_default
+
+synth_%: FORCE
+	@mkdir -p $(call SYNTH_DIR,$*)
+	@rm -f $(call SYNTH_DIR,$*)/rtl.sha256
+	$(call synth_run,$(FLIST_$*),gv_venc_top,$(PARAMS_$*),$(call SYNTH_DIR,$*)/gv_venc_top.v,$(call SYNTH_DIR,$*)/stat.txt,$(call SYNTH_DIR,$*)/synth.log) || (tail -20 $(call SYNTH_DIR,$*)/synth.log; exit 1)
+	@sha256sum $(call rtl_files,$*) > $(call SYNTH_DIR,$*)/rtl.sha256
+	@$(call synth_summary,$(call SYNTH_DIR,$*)/synth.log)
+
+$(BUILD)/synth/%/gv_venc_top.v:
+	$(MAKE) --no-print-directory synth_$*
 
 # SYNTHESIS OF ONE UNIT as its layout synthesizes it, for the unit's register count and area
 # (outside CI, make synth_units SYNTH_UNITS="ctrl16 ctrl")
@@ -298,29 +306,50 @@ $(BUILD)/synth_unit/%.ok: FORCE
 	@$(call synth_summary,$(BUILD)/synth_unit/$*/synth.log)
 	@touch $@
 
-# GATE-LEVEL SIMULATION OF THE SYNTHESIZED DEFAULT BUILD (outside CI)
-# Reset from unknown values, then one top-level test, whose output must equal the RTL's
+# GATE-LEVEL SIMULATION OF A SYNTHESIZED BUILD (outside CI)
+# gls_reset resets the netlist of GLS_BUILD from unknown values. gls then runs each of GLS_TESTS on
+# the netlist and on the RTL, and the netlist must write the same output.
 ASAP7_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
                     $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-GLS_TEST  ?= reg_basic
+GLS_BUILD ?= default
+GLS_TESTS ?= reg_basic e2e_qp0 e2e_narrow e2e_bus_error e2e_badcfg e2e_resize e2e_cbr
 GLS_START ?= unknown
 GLS_SIM_unknown = $(GLS_TOP)
 GLS_SIM_random  = $(GLS_TOP_RANDOM)
+GLS_DIR     = $(BUILD)/gls/$(1)
+TB_DEFINE_intra  := GV_TB_INTRA
+TB_DEFINE_single := GV_TB_SINGLE
 
-gls: gls_reset
-	SIM_RUN='$(GLS_SIM_$(GLS_START))' python3 dv/scripts/run_top.py --test $(GLS_TEST) --seed $(SEED) --rtl-list $(BUILD)/gls/netlist.f --netlist --build-dir $(BUILD)/gls/$(GLS_START)
-	SIM_RUN='$(SIM_TOP)' python3 dv/scripts/run_top.py --test $(GLS_TEST) --seed $(SEED) --build-dir $(BUILD)/gls/rtl
-	@diff -r $(BUILD)/gls/rtl/$(GLS_TEST)_s$(SEED)/out $(BUILD)/gls/$(GLS_START)/$(GLS_TEST)_s$(SEED)/out > /dev/null && \
-	echo "PASS gls $(GLS_TEST): the netlist wrote the streams, reconstruction and records of the RTL" || \
-	{ echo "FAIL gls $(GLS_TEST): the netlist's output differs from the RTL's" ; exit 1 ; }
+gls: gls_reset_$(GLS_BUILD)
+	@rm -f $(foreach t,$(GLS_TESTS),$(call GLS_DIR,$(GLS_BUILD))/$(t).ok)
+	@$(MAKE) --no-print-directory -k $(foreach t,$(GLS_TESTS),$(call GLS_DIR,$(GLS_BUILD))/$(t).ok) || true
+	@f=0 ; for t in $(GLS_TESTS) ; do [ -f $(call GLS_DIR,$(GLS_BUILD))/$$t.ok ] || { echo "FAIL gls $$t" ; f=$$((f + 1)) ; } ; done ; \
+	echo "$$(( $(words $(GLS_TESTS)) - f )) passed, $$f failed on the $(GLS_BUILD) netlist" ; test $$f -eq 0
 
-gls_reset: $(BUILD)/synth/gv_venc_top.v
-	@mkdir -p $(BUILD)/gls
-	@printf "%s\n" +incdir+rtl/include $(BUILD)/synth/gv_venc_top.v $(ASAP7_CELL_MODELS) $(addprefix dv/gls/,$(addsuffix .v,$(RAM_MACROS))) > $(BUILD)/gls/netlist.f
-	@printf "%s\n" "-f $(BUILD)/gls/netlist.f" dv/gls/tb_gls_reset.sv > $(BUILD)/gls/reset.f
-	@$(call gls_run,$(BUILD)/gls/reset.f,tb_gls_reset,$(BUILD)/gls/reset.log) ; rc=$$? ; \
-	if [ $$rc -eq 0 ] && grep -q "^PASS tb_gls_reset" $(BUILD)/gls/reset.log ; then echo "PASS gls reset from unknown values" ; \
-	else echo "FAIL gls reset (exit $$rc, log $(BUILD)/gls/reset.log)" ; tail -20 $(BUILD)/gls/reset.log ; exit 1 ; fi
+# The netlist and the RTL runs of one test, each in a folder of its own
+$(BUILD)/gls/%.ok: FORCE
+	@mkdir -p $(dir $@)
+	@rm -f $@
+	@build=$(patsubst %/,%,$(dir $*)) ; test=$(notdir $*) ; dir=$(BUILD)/gls/$* ; rm -rf $$dir ; \
+	SIM_RUN='$(GLS_SIM_$(GLS_START))' python3 dv/scripts/run_top.py --test $$test --seed $(SEED) --rtl-list $(BUILD)/gls/$$build/netlist.f \
+	  --netlist --build-dir $$dir/netlist > $$dir.log 2>&1 && \
+	SIM_RUN='$(SIM_TOP)' python3 dv/scripts/run_top.py --test $$test --seed $(SEED) --build-dir $$dir/rtl >> $$dir.log 2>&1 || \
+	{ echo "FAIL gls $$test on the $$build netlist (log $$dir.log)" ; tail -20 $$dir.log ; exit 1 ; } ; \
+	if diff -r $$dir/rtl/$${test}_s*/out $$dir/netlist/$${test}_s*/out > /dev/null ; then \
+	  echo "PASS gls $$test: the $$build netlist wrote the streams, reconstruction and records of the RTL ($(GLS_START) start)" ; touch $@ ; \
+	else echo "FAIL gls $$test: the $$build netlist's output differs from the RTL's" ; exit 1 ; fi
+
+gls_reset: gls_reset_default
+
+# The netlist must have been synthesized from the RTL as it stands
+gls_reset_%: $(BUILD)/synth/%/gv_venc_top.v FORCE
+	@mkdir -p $(call GLS_DIR,$*)
+	@sha256sum --quiet -c $(BUILD)/synth/$*/rtl.sha256 || { echo "FAIL gls: the $* netlist is older than the RTL, run make synth_$*" ; exit 1 ; }
+	@printf "%s\n" +incdir+rtl/include $(BUILD)/synth/$*/gv_venc_top.v $(ASAP7_CELL_MODELS) $(addprefix dv/gls/,$(addsuffix .v,$(RAM_MACROS))) > $(call GLS_DIR,$*)/netlist.f
+	@printf "%s\n" $(addprefix +define+,$(TB_DEFINE_$*)) "-f $(call GLS_DIR,$*)/netlist.f" dv/gls/tb_gls_reset.sv > $(call GLS_DIR,$*)/reset.f
+	@$(call gls_run,$(call GLS_DIR,$*)/reset.f,tb_gls_reset,$(call GLS_DIR,$*)/reset.log) ; rc=$$? ; \
+	if [ $$rc -eq 0 ] && grep -q "^PASS tb_gls_reset" $(call GLS_DIR,$*)/reset.log ; then echo "PASS gls reset of the $* netlist from unknown values" ; \
+	else echo "FAIL gls reset of the $* netlist (exit $$rc, log $(call GLS_DIR,$*)/reset.log)" ; tail -20 $(call GLS_DIR,$*)/reset.log ; exit 1 ; fi
 
 # The same reset check on the RTL, from unknown values
 gls_reset_rtl:
@@ -330,23 +359,39 @@ gls_reset_rtl:
 	if [ $$rc -eq 0 ] && grep -q "^PASS tb_gls_reset" $(BUILD)/gls_rtl/reset.log ; then echo "PASS reset check on the RTL from unknown values" ; \
 	else echo "FAIL reset check on the RTL (exit $$rc, log $(BUILD)/gls_rtl/reset.log)" ; tail -20 $(BUILD)/gls_rtl/reset.log ; exit 1 ; fi
 
-# LAYOUT, UNIT BY UNIT (outside CI): top module, core utilization in percent, parameters
-PNR_UNITS     ?= dbf ctrl ctrl16 rc odma bsw ime fetch fme md ram
+# LAYOUT, UNIT BY UNIT (outside CI): top module, name in the results table, core utilization in
+# percent, parameters. Every unit takes the one configuration and constraints in syn/ and the
+# synthesis aim of make synth. The utilization is a floorplan setting of each unit.
+PNR_UNITS     ?= dbf ctrl ctrl16 rc odma bsw wrarb ime fetch fme md ram
 PNR_TOP_dbf   := gv_dbf
 PNR_TOP_ctrl  := gv_ctrl
 PNR_TOP_rc    := gv_rc
 PNR_TOP_odma  := gv_odma
 PNR_TOP_bsw   := gv_bsw
+PNR_TOP_wrarb := gv_axi_wr_arb
 PNR_TOP_ime   := gv_ime
 PNR_TOP_fetch := gv_fetch
 PNR_TOP_fme   := gv_fme
 PNR_TOP_md    := gv_md
 PNR_TOP_ctrl16 := gv_ctrl
 PNR_TOP_ram   := gv_ram_1r1w
+PNR_NAME_dbf    := Deblocking (gv_dbf)
+PNR_NAME_ctrl   := Control (gv_ctrl, 4 streams)
+PNR_NAME_ctrl16 := Control (gv_ctrl, 16 streams)
+PNR_NAME_rc     := Rate control (gv_rc)
+PNR_NAME_odma   := Output DMA (gv_odma)
+PNR_NAME_bsw    := Writer (gv_bsw)
+PNR_NAME_wrarb  := Write arbiter (gv_axi_wr_arb)
+PNR_NAME_ime    := IME (gv_ime)
+PNR_NAME_fetch  := Fetch (gv_fetch)
+PNR_NAME_fme    := FME (gv_fme)
+PNR_NAME_md     := Mode decision (gv_md)
+PNR_NAME_ram    := One RAM wrapper (gv_ram_1r1w, 128 bits by 256 words)
 PNR_UTIL_default := 40
 PNR_UTIL_dbf     := 30
 PNR_UTIL_odma    := 15
 PNR_UTIL_bsw     := 20
+PNR_UTIL_wrarb   := 15
 PNR_UTIL_ctrl    := 20
 PNR_PARAMS_ctrl  := -GNUM_STREAMS=4
 PNR_UTIL_ctrl16  := 20
@@ -357,10 +402,18 @@ PNR_PARAMS_ram   := -GWIDTH=128 -GDEPTH=256
 
 pnr: $(foreach u,$(PNR_UNITS),$(BUILD)/pnr/$(u).ok)
 	@cat $(foreach u,$(PNR_UNITS),$(BUILD)/pnr/$(u)/summary.txt)
+	@$(MAKE) --no-print-directory pnr_table
+
+# The results table of the units laid out, for doc/verification.rst and the README. It fails unless
+# every unit passed its report check from the same aim, constraints and configuration, and from its
+# RTL as it stands.
+pnr_table:
+	python3 syn/pnr_table.py --build $(BUILD)/pnr --filelist rtl/gv_venc.f --out $(BUILD)/pnr/table.rst --markdown $(BUILD)/pnr/table.md \
+	  $(foreach u,$(PNR_UNITS),--unit '$(u)=$(PNR_TOP_$(u))=$(PNR_NAME_$(u))')
 
 $(BUILD)/pnr/%.ok: FORCE
 	@mkdir -p $(BUILD)/pnr
-	@rm -f $@
+	@rm -f $@ $(BUILD)/pnr/$*/summary.txt $(BUILD)/pnr/$*/summary.json
 	@$(call pnr_run,$*,$(PNR_TOP_$*),rtl/gv_venc.f,$(BUILD)/pnr/$*,$(or $(PNR_UTIL_$*),$(PNR_UTIL_default)),$(PNR_PARAMS_$*),$(BUILD)/pnr/$*.log) ; rc=$$? ; \
 	if [ $$rc -eq 0 ] ; then echo "PASS pnr $*" ; touch $@ ; \
 	else echo "FAIL pnr $* (exit $$rc, log $(BUILD)/pnr/$*.log)" ; tail -20 $(BUILD)/pnr/$*.log ; exit 1 ; fi

@@ -1076,7 +1076,10 @@ Synthesis and layout
 
 ``make synth`` synthesizes the default build at the slow corner with every
 array over 4,096 bits built from the platform's memory macros. Synthesis aims
-at 0.9 of the period and reports slack against the full period.
+at 0.9 of the period and reports slack against the full period. ``make
+synth_intra`` and ``make synth_single`` do the same for the intra-only and
+single-stream builds. Each build has its own folder under ``build/synth``,
+where the synthesis also records a checksum of every RTL file of the build.
 
 .. list-table::
    :header-rows: 1
@@ -1093,6 +1096,20 @@ at 0.9 of the period and reports slack against the full period.
    * - Slack at 2.604 ns, synthesis estimate
      - +216 ps
      - ``make synth``
+   * - Intra-only build: cells, registers, register-file macros
+     - 525,606, 115,359, 39
+     - ``make synth_intra``
+   * - Intra-only build: area
+     - 87,685 um2
+     - ``make synth_intra``
+   * - Intra-only build: slack at 2.604 ns, synthesis estimate
+     - +214 ps
+     - ``make synth_intra``
+
+The intra-only synthesis took 5 minutes with ``JOBS=4`` and 2.0 GB of
+memory, from the RTL before the units registered their reset. Its latest
+path runs inside the macroblock law of rate control. The single-stream build
+has not been synthesized.
 
 ``make gls_reset`` runs ``tb_gls_reset`` on the synthesized netlist with the
 kit's cell models without timing and the macro models in ``dv/gls``. It
@@ -1102,11 +1119,20 @@ reset every valid, ready and interrupt output must be low. A read of the ID
 register presented in the first cycle after each reset must be taken in
 cycle 5 after reset and no earlier, and must return the ID. Every valid,
 ready and interrupt output must then be known and idle for 2,000 cycles, and
-CAPS is read back once. ``make gls_reset_rtl`` runs the same testbench on
-the RTL. ``make gls`` then runs one
-top-level test on the netlist (``GLS_TEST``, reg_basic by default) and
-requires the same streams, reconstruction and records as the RTL run. The
-netlist must be synthesized again after an RTL change.
+CAPS is read back once, and its stream count and inter bit must match the
+build. ``make gls_reset_intra`` and ``make gls_reset_single`` run it on the
+netlists of the reduced builds, and ``make gls_reset_rtl`` on the RTL. A
+netlist whose recorded RTL checksums no longer match the RTL is refused,
+since it must be synthesized again after an RTL change.
+
+``make gls`` then runs each test of ``GLS_TESTS`` on the netlist of
+``GLS_BUILD`` (the default build unless named) and requires the same
+streams, reconstruction and records as the RTL run of the same test. The
+list holds reg_basic, e2e_qp0, e2e_narrow, e2e_bus_error, e2e_badcfg,
+e2e_resize and e2e_cbr, the last with CBR rate control and the comparison
+with the reference model. Each test runs in its own folder, so ``make -j2
+gls`` runs two at a time, and the target ends with the count of tests passed
+and failed.
 
 .. list-table:: Top-level tests on the synthesized default build (``make gls``, seed 1)
    :header-rows: 1
@@ -1132,13 +1158,27 @@ netlist must be synthesized again after an RTL change.
      - unknown
      - output equal to the RTL's
 
+On the intra-only netlist, from the RTL before the units registered their
+reset, the reset check of that time passed (30 s, 1.3 GB) and
+e2e_intra_status wrote the same output as the RTL from unknown values
+(27,171 cycles in 176 s, ``make gls GLS_BUILD=intra
+GLS_TESTS=e2e_intra_status``). The same reset check failed on that netlist
+when told to expect the default build, on CAPS (``0x04040010``, no inter
+path).
+
 ``make pnr`` lays out one unit at a time from the configuration and
 constraints in ``syn/``: synthesis, placement, clock tree, routing and the
 final report at the slow (WC) and fast (BC) corners, then an equivalence
 check of the routed netlist against the unit's RTL with the macros compared
-at their pins. ``syn/check_pnr.py`` fails a unit on an unrouted net, a router
-violation, negative worst or total slack at either corner, an equivalence
-result other than a pass, or a report it cannot parse. It also fails a unit
+at their pins. Before the equivalence check the final database is checked
+apart from the router's own count: its routing obstructions are deleted,
+since the GDS does not hold them, and the design rules with fixed shapes
+included, opens by metal and antenna rules are checked on the whole layout
+(``syn/final_drc.tcl``). ``syn/check_pnr.py`` fails a unit on an unrouted
+net, a router violation, a violation, open or antenna fault of that final
+check, negative worst or total slack at either corner, an equivalence
+result other than a pass, or a report that is missing or that it cannot
+parse. It also fails a unit
 whose report has no timed path from the unit's reset stage, or a negative
 one, at either corner. The constraints leave those paths out of synthesis
 and placement, because the reset nets stay unbuffered until then, and
@@ -1150,6 +1190,19 @@ latency. ``syn/macro_pins.tcl`` places an M5 routing obstruction over the
 pin edge of every register-file macro before global routing, so that each pin
 is reached by an M4 wire from outside the macro. Without it the ram unit left
 530 router violations at the macro pins.
+
+Every unit is synthesized with the aim of ``make synth`` and laid out from
+the one configuration and constraints. The Makefile sets per unit only the
+core utilization, a floorplan setting, and the size parameters of the
+control unit at four streams and of the ram unit. Each unit records its
+aim, parameters, utilization and checksums of the constraints, of the
+configuration and of its own RTL files (its top module, every module it
+names, and the include files), and a repeated run reuses a netlist or
+layout only while these are unchanged. ``make pnr`` ends with ``make
+pnr_table``, which writes the results table from the units' reports
+(``build/pnr/table.rst``, and ``build/pnr/table.md`` for the README). It
+fails unless every unit passed its report check with the same aim,
+constraints and configuration, and from its RTL as it now stands.
 
 .. list-table::
    :header-rows: 1
@@ -1236,9 +1289,9 @@ deblocking and fetch and 35% for FME.
 The rows of output DMA, the writer and the control unit at four streams
 come from layouts made since the units register their reset. The rate
 control row comes from the log-domain law before that change, and its
-reset paths below from the previous law with the registered reset.
-Their worst reset paths, from the unit's reset stage after routing, are
-below. The other rows were laid out with a false path on ``rst_n``, so
+reset paths below from the previous law with the registered reset. The
+worst reset paths of these four, from the unit's reset stage after routing,
+are below. The other rows were laid out with a false path on ``rst_n``, so
 their reset nets were not timed.
 
 .. list-table::
@@ -1264,6 +1317,96 @@ their reset nets were not timed.
      - 1,066.2 / 1,595.9
      - 150.6 / 59.3
      - ``make build/pnr/ctrl.ok``
+
+The table below is written by ``make pnr_table PNR_UNITS="dbf fetch odma
+bsw wrarb md"`` from layouts made with the registered reset and the final
+DRC. Each passed ``make build/pnr/UNIT.ok``. The wall time of each run,
+synthesis and equivalence included, with two layouts side by side on the
+shared machine, was 2 minutes for the write arbiter, 4 for the writer, 10
+for fetch, 11.5 for deblocking and 39 for mode decision, whose largest
+process took 8.1 GB. Deblocking and fetch gave 843 and 4,793 more cells
+than their last layouts above, and mode decision 4,878 fewer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (top)
+     - Cells, macros
+     - Area (um2)
+     - Utilization set / final (%)
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
+     - Reset setup / hold WC (ps)
+     - Router violations
+     - Final DRC, opens, antennas
+     - Equivalence
+     - Make target
+   * - Deblocking (gv_dbf)
+     - 70,102, 18
+     - 13,616
+     - 30 / 32.1
+     - 510.6 / 1,061.1
+     - 67.9 / 17.9
+     - 1,615.8 / 116.9
+     - 0
+     - 0, 0, 0
+     - pass
+     - ``make build/pnr/dbf.ok``
+   * - Fetch (gv_fetch)
+     - 93,985, 76
+     - 28,720
+     - 30 / 32.6
+     - 196.6 / 723.3
+     - 66.2 / 15.9
+     - 951.5 / 173.4
+     - 0
+     - 0, 0, 0
+     - pass
+     - ``make build/pnr/fetch.ok``
+   * - Output DMA (gv_odma)
+     - 19,382, none
+     - 2,351
+     - 15 / 18.0
+     - 540.0 / 1,022.5
+     - 54.3 / 19.0
+     - 1,471.1 / 106.0
+     - 0
+     - 0, 0, 0
+     - pass
+     - ``make build/pnr/odma.ok``
+   * - Writer (gv_bsw)
+     - 15,937, none
+     - 1,808
+     - 20 / 23.7
+     - 634.0 / 986.9
+     - 43.4 / 19.6
+     - 1,677.6 / 132.3
+     - 0
+     - 0, 0, 0
+     - pass
+     - ``make build/pnr/bsw.ok``
+   * - Write arbiter (gv_axi_wr_arb)
+     - 966, none
+     - 76
+     - 15 / 41.4
+     - 1,020.4 / 1,122.8
+     - 78.7 / 25.1
+     - 1,587.8 / 125.7
+     - 0
+     - 0, 0, 0
+     - pass
+     - ``make build/pnr/wrarb.ok``
+   * - Mode decision (gv_md)
+     - 383,981, 17
+     - 56,314
+     - 40 / 43.8
+     - 333.8 / 873.0
+     - 50.7 / 6.0
+     - 1,124.3 / 185.0
+     - 0
+     - 0, 0, 0
+     - pass
+     - ``make build/pnr/md.ok``
 
 Known issues
 ------------
@@ -1305,15 +1448,19 @@ No top-level test is in the known-issues suite.
 * Synthesis meets the clock with 216 ps, 44 ps short of the tenth of the
   period we aim at for layout, and the figure moves by some 50 ps between
   runs on unrelated changes.
-* Fetch, IME, FME, deblocking, mode decision and the 16-stream control unit
-  were laid out before the units registered their reset, so their reset
-  nets are untimed. Of those, all but deblocking and mode decision were made
-  from the RTL before the array reads were bounded and the writer's tables, FME steps and
-  control slot table were split out, and FME and the 16-stream control unit
-  before the synthesis aim was set. None has been redone since.
+* IME, FME and the 16-stream control unit were laid out before the units
+  registered their reset, so their reset nets are untimed in their rows.
+  Deblocking, fetch and mode decision have been laid out again since (see
+  the second table). IME, FME and the control unit were made
+  from the RTL before the array reads were bounded and the writer's tables,
+  FME steps and control slot table were split out, and FME and the
+  16-stream control unit before the synthesis aim was set.
 * Only reg_basic and e2e_qp0 have run on the netlist of the last synthesis,
-  and four more tests on the one before it. The intra-only and single-stream
-  builds have not been simulated as netlists.
+  and four more tests on the one before it. The list of ``make gls`` has not
+  run as a whole, and e2e_cbr, its CBR test, has never run on a netlist. It
+  takes 371,367 cycles on the RTL, so an hour or more on the netlist at the
+  rate measured. The single-stream build has not been synthesized, and the
+  intra-only netlist only before the registered reset.
 * A register access presented in the first cycle after a reset must not be
   accepted before cycle 5. No later bound is asserted apart from the
   register master's time-out of 4,000 cycles.
@@ -1370,12 +1517,20 @@ No top-level test is in the known-issues suite.
   the macro models unknown.
 * The simulation models of the memory macros follow the wrapper's rules,
   which is an assumption about the macros, not a fact taken from them.
-* The layouts are checked by the router's own DRC alone. No DRC of the
-  merged GDS has been run, and the router does not count the 131 pins of
-  fakeregfile_128x64 that lie closer than the wide-metal spacing to a stripe.
-* The M5 keep-outs stay in the final database, though not in the DEF. The
-  router reports one stripe overlap there in the first mode decision layout,
-  and the check without them was run by hand, not by ``make pnr``.
+* The final DRC of ``make pnr`` uses the router's own rule engine, so it
+  does not count the 131 pins of fakeregfile_128x64 that lie closer than the
+  wide-metal spacing to a stripe either, and the memory macros have no GDS
+  to check. No independent DRC of the merged GDS has been run. The
+  platform's KLayout deck had not finished rate control, the smallest unit,
+  after 11 minutes on one of its front-end rules.
+* The final DRC has run on the units of the second table, and before the
+  registered reset on rate control, the ram unit and mode decision, and
+  found nothing. The rows of the first table were made without it.
+* Mode decision meets hold at the fast corner with 6.0 ps, under the 20 ps
+  margin that the layout's hold repair aims at (``make build/pnr/md.ok``).
+* A unit's RTL checksum follows the module names written in its files, so a
+  module reached only through a name built by a macro would be left out. No
+  module of the design is instantiated that way.
 * The pin hook takes one strip per macro, which suits pins on one edge only,
   as every macro of the design has.
 * Hold repair adds about 4% buffers in IME and FME, and the worst FME setup

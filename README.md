@@ -82,9 +82,12 @@ side within the `-j` slots, and `make ci` ends with each step's result and
 time and one `N passed, N failed` line. The last run with the steps one
 after another took 50 minutes on 8 cores from a clean clone, and the side by
 side run has not been timed on 8 cores yet. It needs ffmpeg and NumPy, which
-`.ci/run` installs. `make throughput`, `make synth`, `make gls`, `make gls_reset_rtl`, `make pnr`,
-`make rate` (`make rate-model` on the model alone), `make pruning`, `make
-reconf_seeds` and `make reset_seeds` run outside CI.
+`.ci/run` installs. `make throughput`, `make synth` (`make synth_intra` and
+`make synth_single` for the reduced builds), `make gls_reset` and `make gls`
+(`GLS_BUILD=intra` or `single` for the reduced builds), `make
+gls_reset_rtl`, `make pnr`, `make rate` (`make rate-model` on the model
+alone), `make pruning`, `make reconf_seeds` and `make reset_seeds` run
+outside CI.
 
 ## Status
 
@@ -130,9 +133,13 @@ What works, each figure with the make target that measured it:
   236,968 of them registers, 143 register-file macros, area 205,520 um2,
   and the 2.604 ns clock met with 216 ps to spare by the synthesis estimate
   (`make synth`).
-  The synthesized netlist leaves reset from unknown values with every
-  control output known and reads its ID and CAPS registers back
-  (`make gls_reset`). It passes reg_basic and e2e_qp0 from unknown values,
+  The intra-only build gives 525,606 cells, 115,359 of them registers, 39
+  register-file macros and 87,685 um2, and meets the clock with 214 ps to
+  spare by the same estimate (`make synth_intra`).
+  The synthesized netlists of the default and intra-only builds leave reset
+  from unknown values with every control output known and read their ID and
+  CAPS registers back (`make gls_reset`, `make gls_reset_intra`). The
+  default build's netlist passes reg_basic and e2e_qp0 from unknown values,
   writing the same streams as the RTL (`make gls`). e2e_narrow,
   e2e_bus_error, e2e_badcfg and e2e_resize passed the same way on the
   netlist of the synthesis before it. These figures and netlists are from
@@ -152,11 +159,13 @@ What works, each figure with the make target that measured it:
   included: 7.6%, 7.0% and 7.6% at the worst frame on testsrc2 at 176x144,
   and 9.6% on a 320x240 clip with a cut without an IDR and a noise section
   (`make rate`). The law's constants were chosen on these runs.
-- Rate control, output DMA, writer, control (at 16 and at four streams),
-  fetch, IME, FME, mode decision and deblocking are laid out on their own
-  at the default build's sizes, route clean, meet setup and hold at both corners at
-  384 MHz, and their routed netlists are proved equal to the RTL
-  (`make pnr`, table in `doc/verification.rst`). Rate control, output DMA,
+- Rate control, output DMA, writer, write arbiter, control (at 16 and at
+  four streams), fetch, IME, FME, mode decision and deblocking are laid out
+  on their own at the default build's sizes, route clean, meet setup and
+  hold at both corners at 384 MHz, and their routed netlists are proved
+  equal to the RTL (`make pnr`, table in `doc/verification.rst`). `make pnr`
+  also checks each final layout for design rules, opens and antennas apart
+  from the router's own count. Rate control, output DMA,
   the writer and control at four streams have been laid out again with the
   registered reset, whose nets are now timed after the clock tree, and meet
   setup and hold on them at both corners.
@@ -176,11 +185,13 @@ Not met or not built, with the reasons in the known-issues list of
 `doc/verification.rst`:
 
 - Only two top-level tests have run on the netlist of the last synthesis,
-  and four more on the one before it (`make gls`).
+  and four more on the one before it (`make gls`). The single-stream build
+  has not been synthesized.
 - The whole-design synthesis and the netlist runs date from before the
   units registered their reset and the context table moved to RAM, and have
-  not been run again. Of the unit layouts only rate control, output DMA, the
-  writer and control at four streams have been made with the registered
-  reset, and none with the context table in RAM.
+  not been run again. Of the unit layouts, output DMA, the writer, the write
+  arbiter, deblocking, fetch, mode decision and control at four streams have
+  been made with the registered reset, and none with the context table in
+  RAM or the log-domain rate control.
 
 Tools: `tools/README.rst` names the tool that runs each step.
