@@ -33,6 +33,35 @@ task automatic wait_first_read(gv_job job, int limit = 20000);
                        limit));
 endtask
 
+// Pushes a job and a second one behind it, and aborts once the first is in
+// flight. The frame can start while the second job is pushed, so the watch
+// for its first read begins before that push.
+task automatic abort_in_flight(int stream, inout int frame, output gv_job job, output gv_job queued);
+    bit started = 0;
+    gv_job watched;
+
+    host.push(stream, frame++, job);
+    job.allow[0] = 1;
+    job.allow[3] = 1;
+    watched = job;
+    fork
+        begin
+            wait_first_read(watched);
+            started = 1;
+        end
+    join_none
+    host.push(stream, frame++, queued);
+    queued.allow[0] = 1;
+    queued.allow[3] = 1;
+    queued.allow[4] = 1;
+    wait (started);
+    repeat (20) @(posedge clk);
+    host.swrite(stream, "GV_S_CMD", reg_const("GV_CMD_ABORT"));
+    host.wait_idle(stream);
+    expect_stop(stream, 3, "abort");
+    board.stop_drained(stream);
+endtask
+
 function automatic gv_stream_cfg status_cfg(int stream);
     int sizes[4][2] = '{'{16, 16}, '{32, 32}, '{48, 32}, '{40, 24}};
     gv_stream_cfg cfg = clip_cfg(stream, 24, sizes[stream % 4][0], sizes[stream % 4][1]);
@@ -83,18 +112,7 @@ task automatic status_walk(int stream, gv_stream_cfg small_ring);
     for (int attempt = 0; attempt < 4 && (status_count(stream, 3) == 0 ||
                                           status_count(stream, 4) == 0); attempt++) begin
         host.enable(stream);
-        host.push(stream, frame++, job);
-        job.allow[0] = 1;
-        job.allow[3] = 1;
-        host.push(stream, frame++, queued);
-        queued.allow[0] = 1;
-        queued.allow[3] = 1;
-        queued.allow[4] = 1;
-        wait_first_read(job);
-        repeat (20) @(posedge clk);
-        host.swrite(stream, "GV_S_CMD", reg_const("GV_CMD_ABORT"));
-        host.wait_idle(stream);
-        expect_stop(stream, 3, "abort");
+        abort_in_flight(stream, frame, job, queued);
     end
 
     // DONE
@@ -389,19 +407,8 @@ task automatic test_e2e_intra_status();
         host.enable(0);
         push_frame(0, frame++, 1);
         host.wait_idle(0);
-        host.push(0, frame++, job);
-        job.allow[0] = 1;
-        job.allow[3] = 1;
-        host.push(0, frame++, queued);
-        queued.allow[0] = 1;
-        queued.allow[3] = 1;
-        queued.allow[4] = 1;
-        wait_first_read(job);
-        repeat (20) @(posedge clk);
-        host.swrite(0, "GV_S_CMD", reg_const("GV_CMD_ABORT"));
-        host.wait_idle(0);
+        abort_in_flight(0, frame, job, queued);
         check(!job.was_idr && !queued.was_idr, "a frame behind a DONE IDR is reported as an IDR");
-        expect_stop(0, 3, "abort");
     end
     check(status_count(0, 3) > 0, "no abort caught a frame in flight");
 
