@@ -1088,13 +1088,13 @@ where the synthesis also records a checksum of every RTL file of the build.
      - Result
      - Make target
    * - Cells, registers, register-file macros
-     - 1,176,240, 236,968, 143
+     - 1,110,616, 216,627, 171
      - ``make synth``
    * - Area
-     - 205,520 um2
+     - 201,817 um2
      - ``make synth``
    * - Slack at 2.604 ns, synthesis estimate
-     - +216 ps
+     - +289 ps
      - ``make synth``
    * - Intra-only build: cells, registers, register-file macros
      - 525,606, 115,359, 39
@@ -1319,8 +1319,9 @@ their reset nets were not timed.
      - ``make build/pnr/ctrl.ok``
 
 The table below is written by ``make pnr_table PNR_UNITS="dbf fetch odma
-bsw wrarb md"`` from layouts made with the registered reset and the final
-DRC. Each passed ``make build/pnr/UNIT.ok``. The wall time of each run,
+bsw wrarb md rc ctrl"`` from layouts made with the registered reset and the
+final DRC, rate control and the control unit at four streams from the final
+RTL with the log-domain law and the context table in RAM. Each passed ``make build/pnr/UNIT.ok``. The wall time of each run,
 synthesis and equivalence included, with two layouts side by side on the
 shared machine, was 2 minutes for the write arbiter, 4 for the writer, 10
 for fetch, 11.5 for deblocking and 39 for mode decision, whose largest
@@ -1407,6 +1408,28 @@ than their last layouts above, and mode decision 4,878 fewer.
      - 0, 0, 0
      - pass
      - ``make build/pnr/md.ok``
+   * - Rate control (gv_rc)
+     - 29,923, 16
+     - 7,924
+     - 40 / 42.9
+     - 466.7 / 1,180.4
+     - 59.3 / 19.2
+     - 1,384.7 / 139.0
+     - 0
+     - 0, 0, 0
+     - pass
+     - ``make build/pnr/rc.ok``
+   * - Control (gv_ctrl, 4 streams)
+     - 63,283, none
+     - 8,236
+     - 20 / 21.9
+     - 713.3 / 1,373.4
+     - 63.9 / 19.3
+     - 1,098.4 / 189.0
+     - 0
+     - 0, 0, 0
+     - pass
+     - ``make build/pnr/ctrl.ok``
 
 Known issues
 ------------
@@ -1445,7 +1468,7 @@ No top-level test is in the known-issues suite.
 * The model's exhaustive mode decides sub-macroblock vectors by FME's
   refinement and Intra 4x4 blocks one by one, so it does not search every
   combination.
-* Synthesis meets the clock with 216 ps, 44 ps short of the tenth of the
+* Synthesis meets the clock with 289 ps, 29 ps above the tenth of the
   period we aim at for layout, and the figure moves by some 50 ps between
   runs on unrelated changes.
 * IME, FME and the 16-stream control unit were laid out before the units
@@ -1455,12 +1478,13 @@ No top-level test is in the known-issues suite.
   from the RTL before the array reads were bounded and the writer's tables,
   FME steps and control slot table were split out, and FME and the
   16-stream control unit before the synthesis aim was set.
-* Only reg_basic and e2e_qp0 have run on the netlist of the last synthesis,
-  and four more tests on the one before it. The list of ``make gls`` has not
-  run as a whole, and e2e_cbr, its CBR test, has never run on a netlist. It
-  takes 371,367 cycles on the RTL, so an hour or more on the netlist at the
-  rate measured. The single-stream build has not been synthesized, and the
-  intra-only netlist only before the registered reset.
+* No top-level test has run on the netlist of the final RTL. It passes its
+  reset check (``make gls_reset``). reg_basic and e2e_qp0 passed on the
+  netlist before the registered reset and the context table in RAM, and
+  four more tests on the one before that. The list of ``make gls`` has not
+  run as a whole, and e2e_cbr has never run on a netlist: it takes 371,367
+  cycles on the RTL, an hour or more on the netlist. The single-stream
+  build has not been synthesized.
 * A register access presented in the first cycle after a reset must not be
   accepted before cycle 5. No later bound is asserted apart from the
   register master's time-out of 4,000 cycles.
@@ -1494,9 +1518,6 @@ No top-level test is in the known-issues suite.
   ``build/pnr/ctrl16.ok``) predate the context table in RAM. The unit alone
   was synthesized (``make synth_units``), with its figures in the
   architecture note.
-* ``make synth`` has not been run since the units register their reset, so
-  the synthesis figures and every netlist run are from the RTL before that
-  change. The reset check passes on the RTL (``make gls_reset_rtl``).
 * Synthesis leaves the paths from the reset stages out of timing, so its
   estimate says nothing about them. Only the unit layouts time them.
 * The reset stages carry a ``keep`` attribute so that synthesis does not

@@ -129,21 +129,20 @@ What works, each figure with the make target that measured it:
   and top-level runs, and 230 of 235 cover points hit, the other five
   unreachable (`make coverage`, floor 90%).
 - Synthesis of the default build at the slow corner with every array over
-  4,096 bits built from the platform's memory macros: 1,176,240 cells,
-  236,968 of them registers, 143 register-file macros, area 205,520 um2,
-  and the 2.604 ns clock met with 216 ps to spare by the synthesis estimate
-  (`make synth`).
-  The intra-only build gives 525,606 cells, 115,359 of them registers, 39
-  register-file macros and 87,685 um2, and meets the clock with 214 ps to
-  spare by the same estimate (`make synth_intra`).
-  The synthesized netlists of the default and intra-only builds leave reset
-  from unknown values with every control output known and read their ID and
-  CAPS registers back (`make gls_reset`, `make gls_reset_intra`). The
-  default build's netlist passes reg_basic and e2e_qp0 from unknown values,
-  writing the same streams as the RTL (`make gls`). e2e_narrow,
-  e2e_bus_error, e2e_badcfg and e2e_resize passed the same way on the
-  netlist of the synthesis before it. These figures and netlists are from
-  the RTL before the units registered their reset.
+  4,096 bits built from the platform's memory macros: 1,110,616 cells,
+  216,627 of them registers, 171 register-file macros, area 201,817 um2,
+  and the 2.604 ns clock met with 289 ps to spare by the synthesis estimate
+  (`make synth`). Its netlist leaves reset from unknown values with pulses
+  of the minimum width, keeps every port closed until cycle 5 and reads its
+  ID and CAPS registers back (`make gls_reset`).
+  The intra-only build gave 525,606 cells, 115,359 of them registers, 39
+  register-file macros and 87,685 um2 with 214 ps to spare
+  (`make synth_intra`), and its netlist passed its reset check and
+  e2e_intra_status, both from the RTL before the registered reset.
+  reg_basic and e2e_qp0 passed on the default netlist, and e2e_narrow,
+  e2e_bus_error, e2e_badcfg and e2e_resize on the one before it, from
+  unknown values and writing the same streams as the RTL (`make gls`), all
+  before the registered reset and the context table in RAM.
 - The reset is registered at the top and again in every unit, and no port
   drives or accepts a transfer from the first cycle of reset until the
   ports open in the fifth cycle with `rst_n` high. The reset check passes
@@ -165,10 +164,11 @@ What works, each figure with the make target that measured it:
   hold at both corners at 384 MHz, and their routed netlists are proved
   equal to the RTL (`make pnr`, table in `doc/verification.rst`). `make pnr`
   also checks each final layout for design rules, opens and antennas apart
-  from the router's own count. Rate control, output DMA,
-  the writer and control at four streams have been laid out again with the
-  registered reset, whose nets are now timed after the clock tree, and meet
-  setup and hold on them at both corners.
+  from the router's own count. Output DMA, the writer, the write arbiter,
+  deblocking, fetch and mode decision have been laid out again with the
+  registered reset, and rate control and control at four streams from the
+  final RTL. Each routes clean and meets setup and hold at both corners,
+  its reset nets included, which are now timed after the clock tree.
 
 Stage cycles per macroblock, measured by the unit tests (`make unit`):
 
@@ -184,14 +184,11 @@ Stage cycles per macroblock, measured by the unit tests (`make unit`):
 Not met or not built, with the reasons in the known-issues list of
 `doc/verification.rst`:
 
-- Only two top-level tests have run on the netlist of the last synthesis,
-  and four more on the one before it (`make gls`). The single-stream build
+- No top-level test has run on the netlist of the final RTL, which has
+  passed only its reset check (`make gls_reset`). The single-stream build
   has not been synthesized.
-- The whole-design synthesis and the netlist runs date from before the
-  units registered their reset and the context table moved to RAM, and have
-  not been run again. Of the unit layouts, output DMA, the writer, the write
-  arbiter, deblocking, fetch, mode decision and control at four streams have
-  been made with the registered reset, and none with the context table in
-  RAM or the log-domain rate control.
+- IME, FME and control at 16 streams have not been laid out from the final
+  RTL, so their rows in `doc/verification.rst` date from before the
+  registered reset, with untimed reset nets.
 
 Tools: `tools/README.rst` names the tool that runs each step.
