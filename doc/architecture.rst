@@ -604,3 +604,7 @@ synthesized active-word grid keeps six of its seven fakeregfile_32x46 tiles,
 because one tile column (bits 230 to 275) holds only bits of the ring copy,
 which is never read. Both runs give the same worst path, from the completion's byte count
 into a stream's byte counter.
+
+The whole default build synthesizes to 216,627 registers and 201,817 um2
+(``make synth``), against 236,968 registers and 205,520 um2 with the
+context in flops and the earlier rate control.
