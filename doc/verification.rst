@@ -22,65 +22,48 @@ cycle by cycle from one generator (``gv_rng.svh``). Stream configurations,
 jobs and the actions of the random schedule are classes with rand fields and
 constraint blocks, drawn with randomize(), and each object is seeded with
 srandom() from that generator when it is made. A run therefore repeats
-exactly in one simulator. The two simulators solve the constraints in their
-own ways, so one seed draws different configurations and schedules in each.
+exactly in one simulator, but not across the two (see Known issues).
 
-.. list-table::
-   :header-rows: 1
-
-   * - Component
-     - File
-     - Role
-   * - Memory model
-     - ``gv_axi_mem.svh``
-     - AXI slave on ``m_axi_*`` with a sparse byte memory, random read and
-       write latency, AR, AW and W backpressure, read data of different IDs
-       interleaved beat by beat, write responses reordered across IDs, and
-       error responses planted on address ranges. At the first edge that
-       samples ``rst_n`` low it drops every outstanding read, write and
-       write response, so no R or B of an earlier transaction follows a
-       reset
-   * - Register master
-     - ``gv_axil_master.svh``
-     - AXI4-Lite master on ``s_axil_*`` with random address skew and random
-       response-ready delays, and a monitor of the response channels. An
-       access still open at an edge that samples ``rst_n`` low is abandoned
-       there, and its caller is told so
-   * - Port rules
-     - ``gv_axi_if.sv``, ``gv_axil_if.sv``
-     - concurrent assertions on both ports (see Port rules below)
-   * - Host agent
-     - ``gv_venc_env.svh``
-     - configuration, commit, job push with fresh buffers, interrupt
-       service, completion pop and ring draining at a random rate
-   * - Register access
-     - ``gv_regs_dpi.c``
-     - every offset, field and code taken from the software register header
-       through DPI-C, so the testbench and the header cannot disagree
-   * - Scoreboard
-     - ``gv_venc_env.svh``
-     - records against pushed jobs, buffer release, ring extraction and
-       reconstruction dumps
-   * - Model comparison
-     - ``gv_model_check.svh``
-     - each DONE frame against the reference model, for tests that ask for
-       it and with ``--model``
-   * - Watchdog
-     - ``tb_top.sv``
-     - ``$fatal`` when no record arrives for ``+stall_cycles`` (1,500,000)
-       or the run passes ``+max_cycles``
-   * - Stream check
-     - ``dv/scripts/check_streams.py``
-     - ffmpeg decode compared frame by frame with the dumped
-       reconstruction, profile from ffprobe, PSNR with NumPy
-   * - Header check
-     - ``dv/scripts/check_headers.py``
-     - SPS, PPS and every slice header of each DONE frame against the
-       configuration of its own job
-   * - Reconfiguration schedule
-     - ``gv_reconf_sched.svh``
-     - random streams, jobs and reconfiguration requests, with port checks
-       that tie each access to its job
+========================  ===================================  ==================================================
+Component                 File                                 Role
+========================  ===================================  ==================================================
+Memory model              ``gv_axi_mem.svh``                   AXI slave on ``m_axi_*`` with a sparse byte
+                                                               memory, random read and write latency, AR, AW and
+                                                               W backpressure, read data of different IDs
+                                                               interleaved beat by beat, write responses
+                                                               reordered across IDs, and error responses planted
+                                                               on address ranges. At the first edge that samples
+                                                               ``rst_n`` low it drops every outstanding read,
+                                                               write and write response, so no R or B of an
+                                                               earlier transaction follows a reset
+Register master           ``gv_axil_master.svh``               AXI4-Lite master on ``s_axil_*`` with random
+                                                               address skew and random response-ready delays, and
+                                                               a monitor of the response channels. An access
+                                                               still open at an edge that samples ``rst_n`` low
+                                                               is abandoned there, and its caller is told so
+Port rules                ``gv_axi_if.sv``, ``gv_axil_if.sv``  concurrent assertions on both ports (see Port
+                                                               rules below)
+Host agent                ``gv_venc_env.svh``                  configuration, commit, job push with fresh
+                                                               buffers, interrupt service, completion pop and
+                                                               ring draining at a random rate
+Register access           ``gv_regs_dpi.c``                    every offset, field and code taken from the
+                                                               software register header through DPI-C, so the
+                                                               testbench and the header cannot disagree
+Scoreboard                ``gv_venc_env.svh``                  records against pushed jobs, buffer release, ring
+                                                               extraction and reconstruction dumps
+Model comparison          ``gv_model_check.svh``               each DONE frame against the reference model, for
+                                                               tests that ask for it and with ``--model``
+Watchdog                  ``tb_top.sv``                        ``$fatal`` when no record arrives for
+                                                               ``+stall_cycles`` (1,500,000) or the run passes
+                                                               ``+max_cycles``
+Stream check              ``dv/scripts/check_streams.py``      ffmpeg decode compared frame by frame with the
+                                                               dumped reconstruction, profile from ffprobe, PSNR
+                                                               with NumPy
+Header check              ``dv/scripts/check_headers.py``      SPS, PPS and every slice header of each DONE frame
+                                                               against the configuration of its own job
+Reconfiguration schedule  ``gv_reconf_sched.svh``              random streams, jobs and reconfiguration requests,
+                                                               with port checks that tie each access to its job
+========================  ===================================  ==================================================
 
 Memory checks
 ~~~~~~~~~~~~~
@@ -115,24 +98,13 @@ column shows in the comparison with the model.
 Memory profiles
 ~~~~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
-
-   * - Profile
-     - Read latency (cycles)
-     - Write response latency
-     - AR, AW, W not ready
-     - R and B gaps
-   * - throughput (default, and the self-test)
-     - 20 to 120
-     - 5 to 60
-     - 10%
-     - none
-   * - harsh
-     - 60 to 400
-     - 10 to 200
-     - 40%
-     - 30%
+=======================================  ============  ==============  ===========  ==========
+Profile                                  Read latency  Write response  AR, AW, W    R and B
+                                         (cycles)      latency         not ready    gaps
+=======================================  ============  ==============  ===========  ==========
+throughput (default, and the self-test)  20 to 120     5 to 60         10%          none
+harsh                                    60 to 400     10 to 200       40%          30%
+=======================================  ============  ==============  ===========  ==========
 
 Port rules
 ~~~~~~~~~~
@@ -200,83 +172,69 @@ cleared by a stream reset.
 Random reconfiguration schedule
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``gv_reconf_sched`` starts two to eight streams and adds the others at
-random times up to the build's count. Each stream gets its own size (one to
-six macroblocks wide, 16 to 72 lines high, most heights not a multiple of
-16, QCIF with a chance of 15%), constant QP or CBR, 4 to 9 jobs, its own
-push gap, ring and drain rate. Fifty times, 300 to 6,000 cycles apart, it
-draws one request for a random stream:
+``gv_reconf_sched`` starts some streams and adds the others at random times
+up to the build's count, each with its own size, rate mode, jobs, push gap,
+ring and drain rate. Fifty times it draws one request for a random stream:
 
-* a retarget commit, half of them in the middle of a frame,
+* a retarget commit,
 * a resize to a height that is not a multiple of 16, after which the next
   job must be an IDR,
 * FORCE_IDR in the middle of a frame,
-* an abort or a stream reset in the middle of a frame with jobs queued,
-  each drain measured against 4,000 cycles. A stop can find the stream's
-  last frame already complete, and then writes no record, so REF going to 0
-  alone releases the reference,
-* a rejected commit with one job under it that must complete
-  CONFIG_ERROR,
-* one block reset in 30% of runs (every run in reconf_reset), after which
-  every stream is committed and enabled again.
+* an abort or a stream reset in the middle of a frame with jobs queued, each
+  drain measured against 4,000 cycles. A stop that finds the stream's last
+  frame already complete writes no record, and REF going to 0 alone releases
+  the reference,
+* a rejected commit with one job under it that must complete CONFIG_ERROR,
+* a block reset (in every run of reconf_reset), after which every stream is
+  committed and enabled again.
 
 A request holds its stream's lock, so pushes and ring pointer writes of that
 stream never interleave with it. At the ports the schedule also checks that
 every source read and reconstruction write lies in its own job's buffer and
 geometry, that the frames of one stream never overlap, that a reconstruction
 is never read as a reference before its last write, and that one of the two
-frames that start after a FORCE_IDR is an IDR.
+frames that start after a FORCE_IDR is an IDR. The draws are the constrained
+classes below, and a test can add constraints of its own with ``randomize()
+with {...}``, as e2e_reconfig does. A job's source comes from its clip when
+it is pushed, not from randomize().
 
-The draws are constrained classes, and a test can add constraints of its own
-with ``randomize() with {...}``, as e2e_reconfig does. Pixels stay out of
-randomize(): a job's source comes from its clip when it is pushed.
+=====================================  ============================  ========================================================
+Class                                  Rand fields                   Constraints
+=====================================  ============================  ========================================================
+``gv_stream_cfg``                      every configuration field     ``c_legal``: the register field ranges and every commit
+                                       but the ring                  check of the interface note, so a drawn configuration
+                                                                     commits with RESULT 0
+``gv_cfg_draw``                        extends ``gv_stream_cfg``     start: QCIF with a chance of 15%, otherwise widths of 16
+                                       with QCIF or not, and which   and 32 at four times the weight of 48 to 96 and eight
+                                       field groups a retarget       heights from 16 to 72, six of them not a multiple of 16,
+                                       redraws                       CBR with a chance of 30% (TARGET 2,000 to 20,000, BUCKET
+                                                                     eight frames, FULLNESS half of it, QP 20 to 36 inside
+                                                                     QP_MIN 16 and QP_MAX 44, I_QP_OFFSET -3 to 0), otherwise
+                                                                     constant QP 18 to 40. Retarget: rate, slice limit with
+                                                                     reserve (none, or 120 to 400 bytes with 4 to 16 kept
+                                                                     back), deblocking and early skip, each redrawn with a
+                                                                     chance of 40%. Resize: width 16 to 96, a height that is
+                                                                     not a multiple of 16, a new chroma QP offset (-4 to 4)
+                                                                     with a chance of 30%
+``gv_reconf_action``                   kind, wait, stream,           kind by ``dist``: add 20 (a retarget once every stream
+                                       mid-frame timing, field of a  runs), retarget 25, resize 10, FORCE_IDR 12, abort 10,
+                                       rejected commit               CMD.RESET 10, rejected commit 8, block reset 5 (ignored
+                                                                     beyond the run's allowance), 300 to 6,000 cycles apart,
+                                                                     half of the commits in the middle of a frame
+``gv_stream_plan``, ``gv_sched_plan``  jobs, drain rate and push     4 to 9 jobs (16 to 24 on the single-stream build), drain
+                                       gap of a stream, streams at   delays from 5..100 up to 3,000 more cycles, push gaps up
+                                       the start and the block       to 4,000 cycles, two to eight streams at the start, one
+                                       reset allowance of a run      block reset in 30% of runs
+``gv_job``                             cycles before the stream's    up to the stream's push gap
+                                       next push
+=====================================  ============================  ========================================================
 
-.. list-table::
-   :header-rows: 1
-
-   * - Class
-     - Rand fields
-     - Constraints
-   * - ``gv_stream_cfg``
-     - every configuration field but the ring
-     - ``c_legal``: the register field ranges and every commit check of the
-       interface note, so a drawn configuration commits with RESULT 0
-   * - ``gv_cfg_draw`` (extends ``gv_stream_cfg``)
-     - QCIF or not, and which field groups a retarget redraws
-     - start: QCIF with a chance of 15%, otherwise widths of 16 and 32 at
-       four times the weight of 48 to 96 and eight heights from 16 to 72,
-       six of them not a multiple of 16, CBR with a chance of 30% (TARGET
-       2,000 to 20,000, BUCKET eight frames, FULLNESS half of it, QP 20 to
-       36 inside QP_MIN 16 and QP_MAX 44, I_QP_OFFSET -3 to 0), otherwise
-       constant QP 18 to 40. Retarget: rate, slice limit with reserve (none,
-       or 120 to 400 bytes with 4 to 16 kept back), deblocking and early
-       skip, each redrawn with a chance of 40%. Resize: width 16 to 96, a
-       height that is not a multiple of 16, a new chroma QP offset (-4 to
-       4) with a chance of 30%
-   * - ``gv_reconf_action``
-     - kind, wait, stream, mid-frame timing, field of a rejected commit
-     - kind by ``dist``: add 20 (a retarget once every stream runs),
-       retarget 25, resize 10, FORCE_IDR 12, abort 10, CMD.RESET 10,
-       rejected commit 8, block reset 5 (ignored beyond the run's
-       allowance), 300 to 6,000 cycles apart, half of the commits in the
-       middle of a frame
-   * - ``gv_stream_plan``, ``gv_sched_plan``
-     - jobs, drain rate and push gap of a stream, streams at the start and
-       the block reset allowance of a run
-     - 4 to 9 jobs (16 to 24 on the single-stream build), drain delays from
-       5..100 up to 3,000 more cycles, push gaps up to 4,000 cycles, two to
-       eight streams at the start, one block reset in 30% of runs
-   * - ``gv_job``
-     - cycles before the stream's next push
-     - up to the stream's push gap
-
-Verilator 5.052 solves each randomize() call at about 4 to 15 calls a second
-on a loaded machine, so no per-cycle choice is drawn that way. It picks the
-value of a ``dist`` field before it solves the rest, and a constraint that
-excludes that value fails the call, so the classes never constrain a
-``dist`` field elsewhere. A signed ``inside`` range under an implication
-failed or gave no negative value in small trials, so signed ranges are
-written as two comparisons.
+Verilator 5.052 solves about 4 to 15 randomize() calls a second on a loaded
+machine, so no per-cycle choice is drawn that way. It picks a ``dist`` field
+before it solves the rest and fails the call when another constraint
+excludes that value, so no ``dist`` field is constrained elsewhere. Signed
+ranges are written as two comparisons, because a signed ``inside`` under an
+implication failed or gave no negative value in small trials.
 
 Running
 -------
@@ -305,7 +263,7 @@ ask for the comparison passes ``+no_model``, so one build per shipped build
 serves the whole suite.
 
 The testbenches hold no code for one simulator or the other. They follow
-these rules, each forced by a Verilator 5.052 fault that we hit:
+these rules, each forced by a Verilator 5.052 fault:
 
 * Inputs are driven with nonblocking assignments after the clock edge or at
   the falling edge, and outputs are read at the falling edge or right after
@@ -333,235 +291,192 @@ Continuous integration
 
 ``make ci`` runs lint, elab, unit, model, top, known, mutants, formal and
 coverage, each with its own pass rule, and ends with each step's result, its
-wall and processor seconds, and one ``N passed, N failed`` line. A step that
-does not finish with its make target passing fails, whatever the reason. The
-steps run side by side and share the job slots of ``make -jN``: the test
-runner and the mutant runner take one slot per run from make's jobserver, so
-the nine steps together keep N runs going. The longest steps start first,
-and within a suite the runs compared with the model, which are the longest,
-start first. The regression suite of ``make coverage`` runs beside its unit
-runs. The three top-level Verilator builds compile with four jobs each, so
-that they fit in memory when they start together.
+wall and processor seconds, and one ``N passed, N failed`` line. A step whose
+make target does not finish passing fails, whatever the reason. The steps
+run side by side in the job slots of ``make -jN``. The test runner and the
+mutant runner take one slot per run from make's jobserver, so the nine steps
+together keep N runs going. The longest steps start first, and within a suite
+the runs compared with the model start first. The regression suite of ``make
+coverage`` runs beside its unit runs. The three top-level Verilator builds
+compile with four jobs each, so that they fit in memory when they start
+together.
 
-Every unit test runs twice, once in the simulator and once in Verilator for
-coverage. Both runs are kept: the simulator's run starts the unit from its
-two-state random state with the rest of the testbench in four states, and
-costs 77 s of processor time in all. The simulator compiles a top-level test
-in about 3 s of processor time, so the regression suite gains nothing from
-sharing one compile. Verilator already builds once per shipped build for the
-whole suite.
+Every unit test runs twice, in the simulator and in Verilator for coverage.
+The simulator's run is kept because it starts the unit from its two-state
+random state with the rest of the testbench in four states. The simulator
+compiles a top-level test in about 3 s of processor time, so the regression
+suite would gain nothing from sharing one compile.
 
-The steps below were timed one at a time on the tree before the steps ran
-side by side, with ``make -j4 JOBS=4 STEP`` held to four cores of a machine
-that other jobs loaded to 30 to 60. The processor time is the useful
-figure. The wall time grows with the load.
+The steps below were timed one at a time, before the steps ran side by side,
+with ``make -j4 JOBS=4 STEP`` held to four cores of a machine that other jobs
+loaded to 30 to 60. The processor time is the useful figure, since the wall
+time grows with the load.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Step
-     - Wall (s)
-     - Processor (s)
-   * - ``make lint``
-     - 181
-     - 79
-   * - ``make elab``
-     - 14
-     - 9
-   * - ``make unit``
-     - 126
-     - 77
-   * - ``make model``
-     - 259
-     - 68
-   * - ``make top``
-     - 2,475
-     - 1,859
+==============  ========  =============
+Step            Wall (s)  Processor (s)
+==============  ========  =============
+``make lint``   181       79
+``make elab``   14        9
+``make unit``   126       77
+``make model``  259       68
+``make top``    2,475     1,859
+==============  ========  =============
 
 These five steps need 2,092 s of processor time, about 4.5 minutes on eight
 free cores. Known, mutants, formal and coverage were not timed to the end
 under that load, so their share of the 50 minutes that the last whole run
-took on eight cores is not known, and the time of the new arrangement on
-eight cores has not been measured (see Known issues).
+took on eight cores is not known.
 
 Tests
 -----
 
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - What it does
-   * - reg_basic
-     - reset values of the global page and of streams 0, 3 and 15, SLVERR on
-       unmapped and read-only addresses, shadow lock while a commit is
-       pending, pushes to a disabled and a full stream, pop with no record,
-       RING_RD_PTR at the ring size, and records collected by polling
-   * - reg_nocommit
-     - from random initial state, a stream enabled and given a job with no
-       COMMIT after reset: the job must complete CONFIG_ERROR under
-       generation 0 with no read or write on the master, and the stream
-       then encodes an IDR and a P frame after its COMMIT
-   * - e2e_qcif
-     - one stream at 176x144, an IDR and eight P frames of testsrc2, every
-       frame compared with the model
-   * - e2e_mbrc
-     - CBR with MB_RC and DQP_MAX 2 on a 4,000-bit target, an IDR and five P
-       frames. It fails unless some record carries an mb_qp_delta and none
-       exceeds DQP_MAX
-   * - e2e_cbr
-     - frame-level CBR on QCIF, an IDR with I_QP_OFFSET -3 and five P
-       frames, compared with the model, and the frame QP must take three or
-       more values
-   * - e2e_mbrc_model
-     - CBR with MB_RC on two QCIF streams (DQP_MAX 2 and 4) and a retarget
-       commit, compared with the model, and some macroblock QP must differ
-       from its frame QP
-   * - e2e_mbrc_slices
-     - CBR with MB_RC and DQP_MAX 4 on QCIF with a 250-byte slice limit, 7
-       to 14 slices a frame, compared with the model
-   * - e2e_prune_clips
-     - testsrc2, smptebars, mandelbrot and noise at QCIF on four streams at
-       QP 22, 28, 34 and 22, compared with the model's pruned decisions
-   * - prune_rotation1, prune_rotation2
-     - the same clips with the QPs rotated, in ``make pruning`` only
-   * - rate_180k, rate_240k, rate_retarget
-     - 60 frames of QCIF testsrc2 with CBR, MB_RC and DQP_MAX 4 at 6,000
-       and 8,000 bits a frame and a retarget at frame 30, compared with the
-       model, in ``make rate`` only
-   * - rate_cut_noise
-     - 60 frames at 320x240 and 16,000 bits a frame: 30 of mandelbrot, a
-       cut to testsrc2 without an IDR, 10 of it, 10 with temporal noise and
-       10 clean again, compared with the model, in ``make rate`` only
-   * - e2e_crop
-     - 100x60 and 90x50 side by side with the byte by byte source plane
-       check
-   * - e2e_narrow
-     - P frames 16 and 32 pixels wide on two streams, with a third stream
-       queued behind them
-   * - e2e_reset
-     - block reset with a frame in flight, a push in the first cycle after
-       it (SLVERR), reset values, a second reset with an ID read in its
-       first cycle, then a new IDR compared with the model
-   * - e2e_reset_busy
-     - block reset with reads and writes of two streams outstanding in the
-       memory model, reset values, then an IDR and a P frame on each,
-       compared with the model
-   * - e2e_reset_drain
-     - the host's drain takes the ring offset of a copied frame and waits
-       for the register bus, which the test holds across a block reset. The
-       drain must give its RING_RD_PTR write up, and the stream then starts
-       again from an IDR
-   * - e2e_reset_pending
-     - two 64x48 streams and four block resets of the minimum width, each
-       while the memory model holds reads and writes of the encoder and a
-       register access is open (a write with its response owed, a write
-       response held by BREADY low, a read with its data owed, and a held
-       write response while a write burst of the encoder is cut open). The
-       open access must be abandoned. An access presented in the first
-       cycle after each reset must wait until the ports open and then be
-       answered correctly, and the frames pushed after each reset are
-       compared with the model. Five more pairs of pulses, 1 to 5 cycles
-       apart, cut an ID read while it waits for ARREADY or its data
-   * - e2e_push_uncommitted
-     - from the random start state, every stream is enabled and given a job
-       without any COMMIT, and each job must complete CONFIG_ERROR under
-       GEN 0 with no memory access. A 64x48 stream then encodes, a block
-       reset of the minimum width lands in its second frame, and the pushes
-       without a COMMIT are repeated. Two frames after a COMMIT are
-       compared with the model. e2e_push_uncommitted_single runs the same
-       on the single-stream build
-   * - e2e_axi_harsh
-     - three QCIF frames under the harsh memory profile
-   * - e2e_bus_error
-     - SLVERR on the last source row and DECERR on a reconstruction write,
-       each giving BUS_ERROR, the queued job CANCELLED, an error interrupt,
-       a released reference and an IDR after re-enabling. A push right
-       after the error response may meet the stop and answer SLVERR, but
-       only after an error response, and a push once the stop has drained
-       must answer SLVERR
-   * - e2e_resize
-     - resize commit with three jobs queued at the old size
-   * - e2e_badcfg
-     - a rejected commit, two jobs under it completing CONFIG_ERROR with no
-       memory access, then a good commit
-   * - e2e_overflow
-     - a noise IDR in a 4 KB ring dropped as OVERFLOW, the next job the IDR
-       again
-   * - e2e_overflow_slices
-     - a sliced noise P frame that overflows a 2 KB ring is dropped with no
-       byte published, and the next two P frames decode
-   * - e2e_ringchange
-     - a ring change refused on a running stream (RESULT 9) and applied once
-       it is stopped and drained
-   * - e2e_abort
-     - abort with a frame in flight while a second stream runs: the
-       records, STATUS, REF, the drain within 4,000 cycles, no frame of the
-       other stream lost, and an IDR after re-enabling
-   * - e2e_abort_slices
-     - two aborts of a QCIF stream, one early in a frame and one in the last
-       row with a reconstruction write outstanding, beside a sliced stream
-   * - e2e_abort_md
-     - four aborts of a 16x64 stream 40 to 700 cycles after its first source
-       read, while a second stream runs sixteen frames compared with the
-       model
-   * - e2e_slices
-     - slice limits of 250 bytes on QCIF and 200 bytes on noise at QP 12,
-       every slice NAL measured against the limit and the count over it
-       equal to OVERSIZE
-   * - e2e_reconfig
-     - retargets drawn by the configuration class with the deblocking mode
-       held by an inline constraint, committed between pushes, each frame
-       compared with the model under its own job's configuration
-   * - e2e_force_idr
-     - FORCE_IDR while a P frame is in flight, the next job an IDR
-   * - e2e_idr_resize_midframe
-     - FORCE_IDR and a resize to 144x90 while a P frame is a third done,
-       compared with the model
-   * - e2e_level31
-     - three QCIF frames at level_idc 31 with the vector count from the
-       model
-   * - e2e_qp0
-     - noise at QP 0 with a PSNR of at least 30 dB and at most 3,200 bits a
-       macroblock
-   * - e2e_intra16_nc
-     - mandelbrot at QP 6 with Intra 16x16 AC blocks coded at nC 4 to 7,
-       compared with the model
-   * - e2e_stream_reset
-     - CMD.RESET of a CBR stream with a frame in flight, two jobs queued and
-       a commit pending: records, drain, STATUS, CMD, counters, ring
-       pointers, REF and CFG_STATUS, then an IDR at ring offset 0 compared
-       with the model
-   * - e2e_streams16
-     - sixteen streams from 16x16 to 48x48, an IDR and two P frames each,
-       compared with the model
-   * - e2e_status16
-     - all sixteen streams through OVERFLOW, a ring change, BUS_ERROR,
-       CONFIG_ERROR, an abort with a CANCELLED job and two DONE frames, with
-       STATUS, REF and the counters checked
-   * - e2e_ring_end
-     - a 32x32 sequence coded one frame at a time until P frames J to K - 1
-       sum to a multiple of 64 bytes, which happens within 128 P frames
-       whatever the coded sizes, then a replay on a second stream with a
-       ring of exactly those bytes, so that frame K - 1 ends at the ring end
-       and a later one wraps
-   * - e2e_intra_status
-     - the intra-only build: I frames that end DONE, OVERFLOW, BUS_ERROR and
-       ABORTED with both type bits 0, and a CANCELLED job
-   * - reconf_random_1, reconf_random_2, reconf_random_3
-     - the random schedule on the default build at seeds 1 to 3, the second
-       under the harsh profile, compared with the model
-   * - reconf_intra, reconf_intra_2
-     - the schedule on the intra-only build at seeds 4 and 6
-   * - reconf_single
-     - the schedule on the single-stream build at seed 5, with CAPS, SLVERR
-       on the pages of streams 1 and 15 and the IRQ_ENABLE bits of stream 0
-   * - reconf_random, reconf_reset
-     - the schedule at any seed, and the schedule with a block reset in
-       every run, in ``make reconf_seeds`` and ``make reset_seeds`` only
-   * - tp_1080p, tp_streams16
-     - one 1080p stream, and sixteen 320x240 streams, under the throughput
-       profile, failing above 720 cycles per MB, in ``make throughput`` only
+===================================  ============================================================
+Test                                 What it does
+===================================  ============================================================
+reg_basic                            reset values of the global page and of streams 0, 3 and 15,
+                                     SLVERR on unmapped and read-only addresses, shadow lock
+                                     while a commit is pending, pushes to a disabled and a full
+                                     stream, pop with no record, RING_RD_PTR at the ring size,
+                                     and records collected by polling
+reg_nocommit                         from random initial state, a stream enabled and given a job
+                                     with no COMMIT after reset: the job must complete
+                                     CONFIG_ERROR under generation 0 with no read or write on the
+                                     master, and the stream then encodes an IDR and a P frame
+                                     after its COMMIT
+e2e_qcif                             one stream at 176x144, an IDR and eight P frames of
+                                     testsrc2, every frame compared with the model
+e2e_mbrc                             CBR with MB_RC and DQP_MAX 2 on a 4,000-bit target, an IDR
+                                     and five P frames. It fails unless some record carries an
+                                     mb_qp_delta and none exceeds DQP_MAX
+e2e_cbr                              frame-level CBR on QCIF, an IDR with I_QP_OFFSET -3 and five
+                                     P frames, compared with the model, and the frame QP must
+                                     take three or more values
+e2e_mbrc_model                       CBR with MB_RC on two QCIF streams (DQP_MAX 2 and 4) and a
+                                     retarget commit, compared with the model, and some
+                                     macroblock QP must differ from its frame QP
+e2e_mbrc_slices                      CBR with MB_RC and DQP_MAX 4 on QCIF with a 250-byte slice
+                                     limit, 7 to 14 slices a frame, compared with the model
+e2e_prune_clips                      testsrc2, smptebars, mandelbrot and noise at QCIF on four
+                                     streams at QP 22, 28, 34 and 22, compared with the model's
+                                     pruned decisions
+prune_rotation1, prune_rotation2     the same clips with the QPs rotated, in ``make pruning``
+                                     only
+rate_180k, rate_240k, rate_retarget  60 frames of QCIF testsrc2 with CBR, MB_RC and DQP_MAX 4 at
+                                     6,000 and 8,000 bits a frame and a retarget at frame 30,
+                                     compared with the model, in ``make rate`` only
+rate_cut_noise                       60 frames at 320x240 and 16,000 bits a frame: 30 of
+                                     mandelbrot, a cut to testsrc2 without an IDR, 10 of it, 10
+                                     with temporal noise and 10 clean again, compared with the
+                                     model, in ``make rate`` only
+e2e_crop                             100x60 and 90x50 side by side with the byte by byte source
+                                     plane check
+e2e_narrow                           P frames 16 and 32 pixels wide on two streams, with a third
+                                     stream queued behind them
+e2e_reset                            block reset with a frame in flight, a push in the first
+                                     cycle after it (SLVERR), reset values, a second reset with
+                                     an ID read in its first cycle, then a new IDR compared with
+                                     the model
+e2e_reset_busy                       block reset with reads and writes of two streams outstanding
+                                     in the memory model, reset values, then an IDR and a P frame
+                                     on each, compared with the model
+e2e_reset_drain                      the host's drain takes the ring offset of a copied frame and
+                                     waits for the register bus, which the test holds across a
+                                     block reset. The drain must give its RING_RD_PTR write up,
+                                     and the stream then starts again from an IDR
+e2e_reset_pending                    two 64x48 streams and four block resets of the minimum
+                                     width, each while the memory model holds reads and writes of
+                                     the encoder and a register access is open (a write with its
+                                     response owed, a write response held by BREADY low, a read
+                                     with its data owed, and a held write response while a write
+                                     burst of the encoder is cut open). The open access must be
+                                     abandoned. An access presented in the first cycle after each
+                                     reset must wait until the ports open and then be answered
+                                     correctly, and the frames pushed after each reset are
+                                     compared with the model. Five more pairs of pulses, 1 to 5
+                                     cycles apart, cut an ID read while it waits for ARREADY or
+                                     its data
+e2e_push_uncommitted                 from the random start state, every stream is enabled and
+                                     given a job without any COMMIT, and each job must complete
+                                     CONFIG_ERROR under GEN 0 with no memory access. A 64x48
+                                     stream then encodes, a block reset of the minimum width
+                                     lands in its second frame, and the pushes without a COMMIT
+                                     are repeated. Two frames after a COMMIT are compared with
+                                     the model. e2e_push_uncommitted_single runs the same on the
+                                     single-stream build
+e2e_axi_harsh                        three QCIF frames under the harsh memory profile
+e2e_bus_error                        SLVERR on the last source row and DECERR on a reconstruction
+                                     write, each giving BUS_ERROR, the queued job CANCELLED, an
+                                     error interrupt, a released reference and an IDR after
+                                     re-enabling. A push right after the error response may meet
+                                     the stop and answer SLVERR, but only after an error
+                                     response, and a push once the stop has drained must answer
+                                     SLVERR
+e2e_resize                           resize commit with three jobs queued at the old size
+e2e_badcfg                           a rejected commit, two jobs under it completing CONFIG_ERROR
+                                     with no memory access, then a good commit
+e2e_overflow                         a noise IDR in a 4 KB ring dropped as OVERFLOW, the next job
+                                     the IDR again
+e2e_overflow_slices                  a sliced noise P frame that overflows a 2 KB ring is dropped
+                                     with no byte published, and the next two P frames decode
+e2e_ringchange                       a ring change refused on a running stream (RESULT 9) and
+                                     applied once it is stopped and drained
+e2e_abort                            abort with a frame in flight while a second stream runs: the
+                                     records, STATUS, REF, the drain within 4,000 cycles, no
+                                     frame of the other stream lost, and an IDR after re-enabling
+e2e_abort_slices                     two aborts of a QCIF stream, one early in a frame and one in
+                                     the last row with a reconstruction write outstanding, beside
+                                     a sliced stream
+e2e_abort_md                         four aborts of a 16x64 stream 40 to 700 cycles after its
+                                     first source read, while a second stream runs sixteen frames
+                                     compared with the model
+e2e_slices                           slice limits of 250 bytes on QCIF and 200 bytes on noise at
+                                     QP 12, every slice NAL measured against the limit and the
+                                     count over it equal to OVERSIZE
+e2e_reconfig                         retargets drawn by the configuration class with the
+                                     deblocking mode held by an inline constraint, committed
+                                     between pushes, each frame compared with the model under its
+                                     own job's configuration
+e2e_force_idr                        FORCE_IDR while a P frame is in flight, the next job an IDR
+e2e_idr_resize_midframe              FORCE_IDR and a resize to 144x90 while a P frame is a third
+                                     done, compared with the model
+e2e_level31                          three QCIF frames at level_idc 31 with the vector count from
+                                     the model
+e2e_qp0                              noise at QP 0 with a PSNR of at least 30 dB and at most
+                                     3,200 bits a macroblock
+e2e_intra16_nc                       mandelbrot at QP 6 with Intra 16x16 AC blocks coded at nC 4
+                                     to 7, compared with the model
+e2e_stream_reset                     CMD.RESET of a CBR stream with a frame in flight, two jobs
+                                     queued and a commit pending: records, drain, STATUS, CMD,
+                                     counters, ring pointers, REF and CFG_STATUS, then an IDR at
+                                     ring offset 0 compared with the model
+e2e_streams16                        sixteen streams from 16x16 to 48x48, an IDR and two P frames
+                                     each, compared with the model
+e2e_status16                         all sixteen streams through OVERFLOW, a ring change,
+                                     BUS_ERROR, CONFIG_ERROR, an abort with a CANCELLED job and
+                                     two DONE frames, with STATUS, REF and the counters checked
+e2e_ring_end                         a 32x32 sequence coded one frame at a time until P frames J
+                                     to K - 1 sum to a multiple of 64 bytes, which happens within
+                                     128 P frames whatever the coded sizes, then a replay on a
+                                     second stream with a ring of exactly those bytes, so that
+                                     frame K - 1 ends at the ring end and a later one wraps
+e2e_intra_status                     the intra-only build: I frames that end DONE, OVERFLOW,
+                                     BUS_ERROR and ABORTED with both type bits 0, and a CANCELLED
+                                     job
+reconf_random_1                      the random schedule on the default build at seed 1, compared
+                                     with the model
+reconf_random_2                      the same at seed 2 under the harsh profile
+reconf_random_3                      the same at seed 3
+reconf_intra, reconf_intra_2         the schedule on the intra-only build at seeds 4 and 6
+reconf_single                        the schedule on the single-stream build at seed 5, with
+                                     CAPS, SLVERR on the pages of streams 1 and 15 and the
+                                     IRQ_ENABLE bits of stream 0
+reconf_random, reconf_reset          the schedule at any seed, and the schedule with a block
+                                     reset in every run, in ``make reconf_seeds`` and
+                                     ``make reset_seeds`` only
+tp_1080p, tp_streams16               one 1080p stream, and sixteen 320x240 streams, under the
+                                     throughput profile, failing above 720 cycles per MB, in
+                                     ``make throughput`` only
+===================================  ============================================================
 
 Unit tests
 ----------
@@ -573,24 +488,15 @@ from checks written from the interface and algorithm notes. ``make unit`` runs
 every testbench once and the variants below, and a run passes only when the
 simulator exits 0 and prints the ``PASS`` line of its testbench.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Variant
-     - Testbench
-     - Change
-   * - fetch_intra, md_intra
-     - fetch, md
-     - the inter path left out
-   * - ctrl_single
-     - ctrl
-     - one stream
-   * - bsw_worst, bsw_worst_cavlc, bsw_worst_dense
-     - bsw
-     - 99 worst I_PCM, CAVLC or fully coded macroblocks back to back
-   * - ram_macro
-     - ram
-     - the wrappers built as macro grids
+===========================================  =========  ====================================
+Variant                                      Testbench  Change
+===========================================  =========  ====================================
+fetch_intra, md_intra                        fetch, md  the inter path left out
+ctrl_single                                  ctrl       one stream
+bsw_worst, bsw_worst_cavlc, bsw_worst_dense  bsw        99 worst I_PCM, CAVLC or fully coded
+                                                        macroblocks back to back
+ram_macro                                    ram        the wrappers built as macro grids
+===========================================  =========  ====================================
 
 The rate control testbench takes the expected frame QP, plan ``T'`` and
 every macroblock QP from the reference model through DPI-C. Each frame is
@@ -605,8 +511,7 @@ budget exhausted early and one left half unspent, content at 0.25, 0.4, 2.5
 and 4 times the model (DR-9), a nearly free last row that becomes expensive
 (DR-10), N of 1 to 8,160 macroblocks, an IDR, a retarget, a resize, a
 dropped frame, a stream reset, MB_RC without CBR and the reverse, two and
-four interleaved slots, and a block reset in the middle of an update. The
-QP is checked in the cycle after each report and again before the next.
+four interleaved slots, and a block reset in the middle of an update.
 ``make model`` checks the primitives, the frame and macroblock laws worked
 by hand and the profile rules, and decodes its streams with ffmpeg. The
 top-level tests compare every macroblock's reported bits, coded QP and
@@ -621,41 +526,37 @@ properties sit in bound checkers in ``rtl/chk``. ``make coverage`` reads
 both from the coverage data of the Verilator runs of the regression suite
 and prints every bin and property with its hit count.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Covergroup or checker
-     - Points
-   * - ``gv_axi_mem.cg_read``
-     - ARLEN 0, 3 and other, ARID 0 and 1, reads outstanding 1 to 4, 5 to
-       12, 13 to 15 and 16, ID crossed with outstanding
-   * - ``gv_axi_mem.cg_write``
-     - AWLEN 0, 3 and other, AWID 2 and 3, partial strobes, ID crossed with
-       partial
-   * - ``gv_axi_mem.cg_event``
-     - read data interleaved across IDs, read error, write error, burst next
-       to a 4 KB boundary, reset with transactions pending
-   * - ``gv_axil_master.cg_access``
-     - read and write crossed with OKAY and SLVERR, global page, stream
-       page, other
-   * - ``gv_scoreboard.cg_record``
-     - each status crossed with IDR, P and no type, widths crossed with
-       type, each status crossed with each of the 16 streams
-   * - ``gv_scoreboard.cg_ring``
-     - a DONE frame that ends before the ring end, exactly at it, or wraps
-   * - ``gv_venc_top_chk``
-     - an abort while the killed slot is busy in fetch, IME, FME, MD, the
-       writer, deblocking or the output DMA
-   * - ``gv_ctrl_stream_chk``
-     - a commit with no job held, with a job in flight only, and with jobs
-       queued
-   * - ``gv_bsw_cover_chk``
-     - I_PCM in an I and a P frame, a slice that ends mid-row and one at a
-       row end, a skip run that closes a slice, an Intra 16x16 macroblock
-       with coded AC blocks in each coeff_token table, an escape-coded level
-   * - ``gv_md_ctx_chk``
-     - left and top neighbours lost at the picture edge and at a slice
-       boundary, and both inside the slice
+============================  ====================================================
+Covergroup or checker         Points
+============================  ====================================================
+``gv_axi_mem.cg_read``        ARLEN 0, 3 and other, ARID 0 and 1, reads
+                              outstanding 1 to 4, 5 to 12, 13 to 15 and 16, ID
+                              crossed with outstanding
+``gv_axi_mem.cg_write``       AWLEN 0, 3 and other, AWID 2 and 3, partial strobes,
+                              ID crossed with partial
+``gv_axi_mem.cg_event``       read data interleaved across IDs, read error, write
+                              error, burst next to a 4 KB boundary, reset with
+                              transactions pending
+``gv_axil_master.cg_access``  read and write crossed with OKAY and SLVERR, global
+                              page, stream page, other
+``gv_scoreboard.cg_record``   each status crossed with IDR, P and no type, widths
+                              crossed with type, each status crossed with each of
+                              the 16 streams
+``gv_scoreboard.cg_ring``     a DONE frame that ends before the ring end, exactly
+                              at it, or wraps
+``gv_venc_top_chk``           an abort while the killed slot is busy in fetch,
+                              IME, FME, MD, the writer, deblocking or the output
+                              DMA
+``gv_ctrl_stream_chk``        a commit with no job held, with a job in flight
+                              only, and with jobs queued
+``gv_bsw_cover_chk``          I_PCM in an I and a P frame, a slice that ends
+                              mid-row and one at a row end, a skip run that closes
+                              a slice, an Intra 16x16 macroblock with coded AC
+                              blocks in each coeff_token table, an escape-coded
+                              level
+``gv_md_ctx_chk``             left and top neighbours lost at the picture edge and
+                              at a slice boundary, and both inside the slice
+============================  ====================================================
 
 The regression suite hits 230 of the 235 points at seed 1 (``make
 coverage``). The other five cannot be reached under the interface note:
@@ -699,25 +600,16 @@ the intra-only build takes the units it contains with fetch and MD in their
 intra variants, and the single-stream build takes the units without a
 stream-count parameter and the control unit's single-stream variant.
 
-.. list-table:: Coverage per build (``make coverage``, seed 1)
-   :header-rows: 1
+.. table:: Coverage per build (``make coverage``, seed 1)
 
-   * - Build
-     - Top-level runs
-     - Lines
-     - Branches
-   * - default
-     - 35 tests
-     - 4,784 of 4,819 (99.3%)
-     - 4,213 of 4,273 (98.6%)
-   * - intra-only
-     - reconf_intra, reconf_intra_2, e2e_intra_status
-     - 3,898 of 3,988 (97.7%)
-     - 3,533 of 3,686 (95.8%)
-   * - single-stream
-     - reconf_single
-     - 4,726 of 4,819 (98.1%)
-     - 4,154 of 4,273 (97.2%)
+   =============  ===============================  ======================  ======================
+   Build          Top-level runs                   Lines                   Branches
+   =============  ===============================  ======================  ======================
+   default        35 tests                         4,784 of 4,819 (99.3%)  4,213 of 4,273 (98.6%)
+   intra-only     reconf_intra, reconf_intra_2,    3,898 of 3,988 (97.7%)  3,533 of 3,686 (95.8%)
+                  e2e_intra_status
+   single-stream  reconf_single                    4,726 of 4,819 (98.1%)  4,154 of 4,273 (97.2%)
+   =============  ===============================  ======================  ======================
 
 Every build passes the 90% floor. In the single-stream build ODMA and rate
 control are reached by reconf_single alone, since their unit tests set a
@@ -778,155 +670,90 @@ Requirements
 Design review cases
 -------------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Test
-     - State
-   * - DR-1
-     - e2e_narrow
-     - passes
-   * - DR-2
-     - tp_1080p (``make throughput``)
-     - passes, 619.5 cycles per MB against 720
-   * - DR-3
-     - e2e_abort, e2e_abort_slices, e2e_abort_md, e2e_stream_reset, the
-       reconf tests
-     - passes, longest drain 561 cycles against 4,000
-   * - DR-4
-     - e2e_overflow, e2e_overflow_slices
-     - passes
-   * - DR-5
-     - e2e_resize
-     - passes
-   * - DR-6
-     - e2e_slices
-     - passes, with the per-MB bit invariant checked by the writer's checker
-   * - DR-7
-     - e2e_slices
-     - passes
-   * - DR-8
-     - e2e_reconfig, the reconf tests
-     - passes
-   * - R2-1
-     - e2e_badcfg
-     - passes
-   * - R2-2
-     - e2e_ringchange
-     - passes
-   * - R2-3
-     - e2e_qp0
-     - passes, per-MB sizes from the model
-   * - R2-4
-     - e2e_level31
-     - passes, vectors counted by the model
-   * - R2-5
-     - e2e_crop, source plane check in every test
-     - passes
-   * - DR-9
-     - rate_cut_noise (``make rate``), gv_rc unit cases at m of 0.25, 0.4,
-       2.5 and 4 (``make unit``)
-     - the unit cases match the model, and rate_cut_noise meets 10% (9.6%
-       at the worst frame)
-   * - DR-10
-     - gv_rc unit case with a nearly free last row that becomes expensive
+=====  ===========================================  ========================================
+Case   Test                                         State
+=====  ===========================================  ========================================
+DR-1   e2e_narrow                                   passes
+DR-2   tp_1080p (``make throughput``)               passes (see Results)
+DR-3   e2e_abort, e2e_abort_slices, e2e_abort_md,   passes (see Results)
+       e2e_stream_reset, the reconf tests
+DR-4   e2e_overflow, e2e_overflow_slices            passes
+DR-5   e2e_resize                                   passes
+DR-6   e2e_slices                                   passes, with the per-MB bit invariant
+                                                    checked by the writer's checker
+DR-7   e2e_slices                                   passes
+DR-8   e2e_reconfig, the reconf tests               passes
+R2-1   e2e_badcfg                                   passes
+R2-2   e2e_ringchange                               passes
+R2-3   e2e_qp0                                      passes, per-MB sizes from the model
+R2-4   e2e_level31                                  passes, vectors counted by the model
+R2-5   e2e_crop, source plane check in every test   passes
+DR-9   rate_cut_noise (``make rate``), gv_rc unit   the unit cases match the model, and
+       cases at m of 0.25, 0.4, 2.5 and 4           rate_cut_noise meets 10% (see Results)
        (``make unit``)
-     - matches the model. The frame lands at 1.10 of its plan with DQP_MAX
-       2 (see Known issues)
-   * - DR-11
-     - reg_nocommit, e2e_push_uncommitted, e2e_push_uncommitted_single
-     - passes: every job without a COMMIT completes CONFIG_ERROR with no
-       read or write, then the stream encodes after its COMMIT
-   * - DR-12
-     - e2e_reset_pending, port rules in every test
-     - passes, with the open register access abandoned at each reset and
-       no response of an earlier transaction given after it
+DR-10  gv_rc unit case with a nearly free last row  matches the model, but the frame lands
+       that becomes expensive (``make unit``)       above its plan (see Known issues)
+DR-11  reg_nocommit, e2e_push_uncommitted,          passes: every job without a COMMIT
+       e2e_push_uncommitted_single                  completes CONFIG_ERROR with no read or
+                                                    write, then the stream encodes after its
+                                                    COMMIT
+DR-12  e2e_reset_pending, port rules in every test  passes, with the open register access
+                                                    abandoned at each reset and no response
+                                                    of an earlier transaction given after it
+=====  ===========================================  ========================================
 
 Results
 -------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - Result
-     - Target
-     - Make target
-   * - 1080p P frame, throughput profile
-     - 619.5 cycles per MB (IDR 513.1)
-     - 720
-     - ``make throughput``
-   * - Sixteen 320x240 streams, one P frame each
-     - 619.5 cycles per MB
-     - 720
-     - ``make throughput``
-   * - Longest abort or reset drain in the regression suite
-     - 561 cycles (reconf_random_2)
-     - 4,000
-     - ``make top``
-   * - Writer, worst I_PCM macroblock (bsw_worst)
-     - 590 cycles
-     - 640
-     - ``make unit``
-   * - Writer, worst CAVLC macroblock (bsw_worst_cavlc)
-     - 549 cycles
-     - 640
-     - ``make unit``
-   * - Writer, all 384 coefficients coded (bsw_worst_dense)
-     - 538 cycles
-     - 640
-     - ``make unit``
-   * - Frame size from frame 11, testsrc2 176x144 at 6,000 bits, worst and
-       mean
-     - 7.6% and 2.0%
-     - 10%
-     - ``make rate``
-   * - The same at 8,000 bits
-     - 7.0% and 2.4%
-     - 10%
-     - ``make rate``
-   * - The same with a retarget from 6,000 to 8,000 at frame 30
-     - 7.6% and 1.6%
-     - 10%
-     - ``make rate``
-   * - The same on the 320x240 cut and noise clip at 16,000 bits
-     - 9.6% and 0.1%
-     - 10%
-     - ``make rate``
-   * - Pruned against exhaustive RDO, 42 clip and QP pairs, worst
-     - +2.40% (testsrc2, 352x288, QP 34)
-     - 3%
-     - ``make pruning``
-
-Block resets over seeds (``make reset_seeds``): e2e_reset and e2e_reset_busy
-ran at seeds 1 to 8 in both simulators, and reconf_reset at seeds 1 to 8 in
-the simulator and 1 to 3 in Verilator. Every run matched the model except
-reconf_reset at seed 6 in the simulator and seed 2 in Verilator, where the
-scoreboard kept the reference of a stream aborted with nothing in flight.
-The testbench now drops it, and both seeds then passed, each in the simulator
-that had failed it. The streams of e2e_reset and e2e_reset_busy were equal byte for
-byte in the two simulators at every seed. The difference that e2e_reset once
-showed in Verilator (byte 29 of the IDR after the block reset) is idr_pic_id
-1 from a model that was reset like a stream instead of started afresh at the
-block reset. It comes back in both simulators when the testbench is made to
-do that, and the testbench starts a fresh model.
+===================  ======================================  =================================  ======
+Make target          Figure                                  Result                             Target
+===================  ======================================  =================================  ======
+``make throughput``  1080p P frame, throughput profile       619.5 cycles per MB (IDR 513.1)    720
+``make throughput``  Sixteen 320x240 streams, one P frame    619.5 cycles per MB                720
+                     each
+``make top``         Longest abort or reset drain in the     561 cycles (reconf_random_2)       4,000
+                     regression suite
+``make unit``        Writer, worst I_PCM macroblock          590 cycles                         640
+                     (bsw_worst)
+``make unit``        Writer, worst CAVLC macroblock          549 cycles                         640
+                     (bsw_worst_cavlc)
+``make unit``        Writer, all 384 coefficients coded      538 cycles                         640
+                     (bsw_worst_dense)
+``make rate``        Frame size from frame 11, testsrc2      7.6% and 2.0%                      10%
+                     176x144 at 6,000 bits, worst and mean
+``make rate``        The same at 8,000 bits                  7.0% and 2.4%                      10%
+``make rate``        The same with a retarget from 6,000 to  7.6% and 1.6%                      10%
+                     8,000 at frame 30
+``make rate``        The same on the 320x240 cut and noise   9.6% and 0.1%                      10%
+                     clip at 16,000 bits
+``make pruning``     Pruned against exhaustive RDO, 42 clip  +2.40% (testsrc2, 352x288, QP 34)  3%
+                     and QP pairs, worst
+===================  ======================================  =================================  ======
 
 The three writer variants each send 99 worst macroblocks of an I frame back
-to back with the output never stalled. Every run of ``make rate`` and ``make
-pruning`` matched the model on every frame it compared. ``make rate`` counts
-every frame from the eleventh, the frames right after the retarget
-included, and each run decodes in ffmpeg equal to its reconstruction. The
-law's constants were chosen on these four runs on the model. As first
-specified (model error weighted in over a tenth of the plan, no dead zone,
-the complexity of the last frame alone) the law gave 22.7%, 21.8%, 21.7%
-and 6.5% at the worst frame, because on testsrc2 a few macroblocks of the
-moving object carry up to a fifth of a frame's bits. The 320x240 clip's
-TARGET of 16,000 bits is the lowest at which its cut frame fits within 10%
-at QP_MAX 48.
+to back with the output never stalled.
+
+Every run of ``make rate`` and ``make pruning`` matched the model on every
+frame it compared. ``make rate`` counts every frame from the eleventh, the
+frames right after the retarget included, and each run decodes in ffmpeg
+equal to its reconstruction. As first specified (model error weighted in
+over a tenth of the plan, no dead zone, the complexity of the last frame
+alone) the law gave 22.7%, 21.8%, 21.7% and 6.5% at the worst frame of these
+four runs, because on testsrc2 a few macroblocks of the moving object carry
+up to a fifth of a frame's bits. The 320x240 clip's TARGET of 16,000 bits is
+the lowest at which its cut frame fits within 10% at QP_MAX 48.
 ``e2e_prune_clips``, ``prune_rotation1`` and ``prune_rotation2`` compare the
 RTL's streams with the model's pruned streams at QCIF. The larger sizes of
 the pruning figure are compared on the model alone.
+
+``make reset_seeds`` ran e2e_reset and e2e_reset_busy at seeds 1 to 8 in
+both simulators, and reconf_reset at seeds 1 to 8 in the simulator and 1 to 3
+in Verilator. Every run matched the model, reconf_reset at seed 6 in the
+simulator and seed 2 in Verilator after the testbench was fixed to drop the
+reference of a stream aborted with nothing in flight. Those two seeds were
+run again only in the simulator that had failed them. The streams of
+e2e_reset and e2e_reset_busy were equal byte for byte in the two simulators
+at every seed.
 
 Formal proofs
 -------------
@@ -1005,11 +832,10 @@ The assumptions are written in the harness files. In short:
   always leaves in its read state. Register reads are not driven, so the
   record RAM's read side is covered by the control unit test and the
   checker, not by these proofs.
-* The progress bound was 36 cycles before the context table moved to RAM.
-  With the dispatch's extra read cycle no 35-cycle flight was found within
-  75 cycles (a bounded check of that depth), and a 34-cycle flight is
-  reached, so the bound is now 35. Why the longest flight became one cycle
-  shorter was not traced.
+* No 35-cycle flight was found within 75 cycles (a bounded check of that
+  depth), and a 34-cycle flight is reached, so the progress bound is 35. It
+  was 36 before the context table moved to RAM, and why the extra read
+  cycle of a dispatch made the longest flight shorter has not been traced.
 * In the progress tasks every unit answers within two cycles of owing a
   report, so the bounds hold only under these rates.
 * The ring harness has one stream, a fixed base and a host that moves its
@@ -1028,48 +854,40 @@ old text, new text and the test that catches it. ``make mutants`` applies
 each to a copy of the RTL and runs that test. The run fails on a survivor
 that is not proved equivalent or waived, and on more than two waivers.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Outcome
-     - Rows
-   * - killed
-     - 50
-   * - proved equivalent by eqy
-     - M16, M20 and M21 (extra loop passes that write only outside their
-       vector), M41 (a QP_pred above 51 that the commit check rules out)
-   * - waived, with the reason in the table
-     - M04, M19
-   * - gone with the lines they were drawn from
-     - M36, M38
+========================================  ==============================================
+Outcome                                   Rows
+========================================  ==============================================
+killed                                    50
+proved equivalent by eqy                  M16, M20 and M21 (extra loop passes that write
+                                          only outside their vector), M41 (a QP_pred
+                                          above 51 that the commit check rules out)
+waived, with the reason in the table      M04, M19
+gone with the lines they were drawn from  M36, M38
+========================================  ==============================================
 
 The proof of M41 maps QP_pred onto 0..51. That QP_pred stays in range is
 asserted by ``gv_md_seq_chk`` in every simulation of mode decision and
 argued from the RTL, not proved.
 
-M45 and M46 were drawn from the control unit's ``init_done`` flag, the only
-new unit code of the registered reset with a line that the operator list
-can change (``draw.py --lines``). Both were run on their own and killed by
-the control unit test. The rest of the table was not run again after that
-change.
+The table was last run as a whole before the units registered their reset.
+The rows of the other units have not been run since. Only these were:
 
-Six control rows (M47 to M52) were drawn from the lines that moved the
-control unit's context table to RAM, with ``draw.py --since`` naming the
-revision before the move, so that only added or changed lines are drawn.
-They and the control unit's earlier rows (M01 to M06, M43 and M44) were run
-on the new design, and all were killed but M04 (waived). M47, M48 and M51
-(a RAM read or a record write in every engine state) are killed by the
-checker's written-word and record-write assertions, M49 (the active word
-written at every dispatch) by the commit atomicity assertion, M50 by the
-test's check of a record's IDR flag, and M52 (register reads never
-captured) by the testbench's cycle watchdog.
-
-Six rows (M53 to M58) were drawn from the rate control of the log-domain
-law: three control rows from gv_rc and gv_rc_plan, and three data rows from
-gv_rc_mb and gv_rc_log2. The rows of rate control were then run again on
-its new unit test. M07, M35, M37 and M53 to M58 were killed. M36 and M38
-are gone, because the lines they were drawn from left the RTL with the old
-law, and the other units' rows were not run again.
+* M45 and M46 were drawn (``draw.py --lines``) from the control unit's
+  ``init_done`` flag, the only new unit code of the registered reset with a
+  line that the operator list can change. Both were run on their own and
+  killed by the control unit test.
+* M47 to M52 were drawn (``draw.py --since``) from the lines that moved the
+  control unit's context table to RAM. They and M01 to M06, M43 and M44 were
+  run on that design, and all were killed but M04. M47, M48 and M51 (a RAM
+  read or a record write in every engine state) are killed by the checker's
+  written-word and record-write assertions, M49 (the active word written at
+  every dispatch) by the commit atomicity assertion, M50 by the test's check
+  of a record's IDR flag, and M52 (register reads never captured) by the
+  testbench's cycle watchdog.
+* M53 to M58 were drawn from the log-domain rate law, three control rows
+  from gv_rc and gv_rc_plan and three data rows from gv_rc_mb and
+  gv_rc_log2. They and M07, M35 and M37 were run on the new rate control unit
+  test and killed. M36 and M38 left the RTL with the old law.
 
 Synthesis and layout
 --------------------
@@ -1081,35 +899,21 @@ synth_intra`` and ``make synth_single`` do the same for the intra-only and
 single-stream builds. Each build has its own folder under ``build/synth``,
 where the synthesis also records a checksum of every RTL file of the build.
 
-.. list-table::
-   :header-rows: 1
+========================================================  =======================  ====================
+Figure                                                    Result                   Make target
+========================================================  =======================  ====================
+Cells, registers, register-file macros                    1,110,616, 216,627, 171  ``make synth``
+Area                                                      201,817 um2              ``make synth``
+Slack at 2.604 ns, synthesis estimate                     +289 ps                  ``make synth``
+Intra-only build: cells, registers, register-file macros  525,606, 115,359, 39     ``make synth_intra``
+Intra-only build: area                                    87,685 um2               ``make synth_intra``
+Intra-only build: slack at 2.604 ns, synthesis estimate   +214 ps                  ``make synth_intra``
+========================================================  =======================  ====================
 
-   * - Figure
-     - Result
-     - Make target
-   * - Cells, registers, register-file macros
-     - 1,110,616, 216,627, 171
-     - ``make synth``
-   * - Area
-     - 201,817 um2
-     - ``make synth``
-   * - Slack at 2.604 ns, synthesis estimate
-     - +289 ps
-     - ``make synth``
-   * - Intra-only build: cells, registers, register-file macros
-     - 525,606, 115,359, 39
-     - ``make synth_intra``
-   * - Intra-only build: area
-     - 87,685 um2
-     - ``make synth_intra``
-   * - Intra-only build: slack at 2.604 ns, synthesis estimate
-     - +214 ps
-     - ``make synth_intra``
-
-The intra-only synthesis took 5 minutes with ``JOBS=4`` and 2.0 GB of
-memory, from the RTL before the units registered their reset. Its latest
-path runs inside the macroblock law of rate control. The single-stream build
-has not been synthesized.
+The default build was synthesized from the final RTL. The intra-only build
+was synthesized from the RTL before the units registered their reset, in 5
+minutes with ``JOBS=4`` and 2.0 GB of memory, and its latest path runs
+inside the macroblock law of rate control.
 
 ``make gls_reset`` runs ``tb_gls_reset`` on the synthesized netlist with the
 kit's cell models without timing and the macro models in ``dv/gls``. It
@@ -1122,211 +926,73 @@ ready and interrupt output must then be known and idle for 2,000 cycles, and
 CAPS is read back once, and its stream count and inter bit must match the
 build. ``make gls_reset_intra`` and ``make gls_reset_single`` run it on the
 netlists of the reduced builds, and ``make gls_reset_rtl`` on the RTL. A
-netlist whose recorded RTL checksums no longer match the RTL is refused,
-since it must be synthesized again after an RTL change.
+netlist whose recorded RTL checksums no longer match the RTL is refused. The
+netlist of the final RTL passes ``make gls_reset``.
 
-``make gls`` then runs each test of ``GLS_TESTS`` on the netlist of
-``GLS_BUILD`` (the default build unless named) and requires the same
-streams, reconstruction and records as the RTL run of the same test. The
-list holds reg_basic, e2e_qp0, e2e_narrow, e2e_bus_error, e2e_badcfg,
-e2e_resize and e2e_cbr, the last with CBR rate control and the comparison
-with the reference model. Each test runs in its own folder, so ``make -j2
-gls`` runs two at a time, and the target ends with the count of tests passed
-and failed.
+``make gls`` runs each test of ``GLS_TESTS`` on the netlist of ``GLS_BUILD``
+(the default build unless named) and requires the same streams,
+reconstruction and records as the RTL run of the same test. The list holds
+reg_basic, e2e_qp0, e2e_narrow, e2e_bus_error, e2e_badcfg, e2e_resize and
+e2e_cbr, the last with CBR rate control and the comparison with the
+reference model. Each test runs in its own folder, so ``make -j2 gls`` runs
+two at a time, and the target ends with the count of tests passed and
+failed. No top-level test has run on the netlist of the final RTL. On the
+netlist before the registered reset and the context table in RAM, reg_basic
+and e2e_qp0 gave output equal to the RTL's from unknown values. On the
+synthesis before that, reg_basic did so from a random start
+(``GLS_START=random``), and e2e_narrow, e2e_bus_error, e2e_badcfg and
+e2e_resize from unknown values (``make gls``, seed 1).
 
-.. list-table:: Top-level tests on the synthesized default build (``make gls``, seed 1)
-   :header-rows: 1
-
-   * - Test
-     - Netlist
-     - Start
-     - Result
-   * - reg_basic
-     - last synthesis
-     - unknown
-     - output equal to the RTL's
-   * - e2e_qp0
-     - last synthesis
-     - unknown
-     - output equal to the RTL's
-   * - reg_basic
-     - the synthesis before
-     - random (``GLS_START=random``)
-     - output equal to the RTL's
-   * - e2e_narrow, e2e_bus_error, e2e_badcfg, e2e_resize
-     - the synthesis before
-     - unknown
-     - output equal to the RTL's
-
-On the intra-only netlist, from the RTL before the units registered their
-reset, the reset check of that time passed (30 s, 1.3 GB) and
-e2e_intra_status wrote the same output as the RTL from unknown values
-(27,171 cycles in 176 s, ``make gls GLS_BUILD=intra
-GLS_TESTS=e2e_intra_status``). The same reset check failed on that netlist
-when told to expect the default build, on CAPS (``0x04040010``, no inter
-path).
+On the intra-only netlist the reset check of that time passed (30 s,
+1.3 GB), and e2e_intra_status wrote the same output as the RTL from unknown
+values (27,171 cycles in 176 s, ``make gls GLS_BUILD=intra
+GLS_TESTS=e2e_intra_status``). Told to expect the default build, the same
+reset check failed on that netlist on CAPS (``0x04040010``, no inter path).
 
 ``make pnr`` lays out one unit at a time from the configuration and
 constraints in ``syn/``: synthesis, placement, clock tree, routing and the
 final report at the slow (WC) and fast (BC) corners, then an equivalence
 check of the routed netlist against the unit's RTL with the macros compared
-at their pins. Before the equivalence check the final database is checked
-apart from the router's own count: its routing obstructions are deleted,
-since the GDS does not hold them, and the design rules with fixed shapes
-included, opens by metal and antenna rules are checked on the whole layout
-(``syn/final_drc.tcl``). ``syn/check_pnr.py`` fails a unit on an unrouted
-net, a router violation, a violation, open or antenna fault of that final
-check, negative worst or total slack at either corner, an equivalence
-result other than a pass, or a report that is missing or that it cannot
-parse. It also fails a unit
-whose report has no timed path from the unit's reset stage, or a negative
-one, at either corner. The constraints leave those paths out of synthesis
-and placement, because the reset nets stay unbuffered until then, and
-``syn/reset_timing.tcl`` removes that exception before the clock tree, so
-they are repaired and reported like data paths. The clock is 2,604 ps.
-Ports are timed with a fifth of the cycle at most and 10 ps at least outside
-the unit, and inputs are launched from a virtual clock with 300 ps of source
-latency. ``syn/macro_pins.tcl`` places an M5 routing obstruction over the
-pin edge of every register-file macro before global routing, so that each pin
-is reached by an M4 wire from outside the macro. Without it the ram unit left
-530 router violations at the macro pins.
+at their pins. Before that, ``syn/final_drc.tcl`` deletes the routing
+obstructions, which the GDS does not hold, and checks the design rules with
+fixed shapes included, opens by metal and antenna rules on the whole layout,
+apart from the router's own count. ``syn/check_pnr.py`` fails a unit on an
+unrouted net, a router violation, a fault of that final check, negative
+worst or total slack at either corner, an equivalence result other than a
+pass, a missing or unparsed report, or a missing or negative timed path from
+the unit's reset stage at either corner. The constraints leave the reset
+paths out of synthesis and placement, where the reset nets are still
+unbuffered, and ``syn/reset_timing.tcl`` removes that exception before the
+clock tree, so they are repaired and reported like data paths.
+
+The clock is 2,604 ps. Ports are timed with a fifth of the cycle at most and
+10 ps at least outside the unit, and inputs are launched from a virtual
+clock with 300 ps of source latency. ``syn/macro_pins.tcl`` places an M5
+routing obstruction over the pin edge of every register-file macro before
+global routing, so that each pin is reached by an M4 wire from outside. The
+ram unit left 530 router violations at the macro pins without it.
 
 Every unit is synthesized with the aim of ``make synth`` and laid out from
-the one configuration and constraints. The Makefile sets per unit only the
-core utilization, a floorplan setting, and the size parameters of the
-control unit at four streams and of the ram unit. Each unit records its
-aim, parameters, utilization and checksums of the constraints, of the
-configuration and of its own RTL files (its top module, every module it
-names, and the include files), and a repeated run reuses a netlist or
-layout only while these are unchanged. ``make pnr`` ends with ``make
-pnr_table``, which writes the results table from the units' reports
-(``build/pnr/table.rst``, and ``build/pnr/table.md`` for the README). It
-fails unless every unit passed its report check with the same aim,
-constraints and configuration, and from its RTL as it now stands.
+the one configuration and constraints, with only the core utilization, a
+floorplan setting and the sizes of the control unit at four streams and of
+the ram unit set per unit in the Makefile. A repeated run reuses a netlist
+or layout only while the recorded aim, parameters, utilization and the
+checksums of the constraints, the configuration and the unit's own RTL
+files (its top module, every module it names, and the include files) are
+unchanged. ``make pnr`` ends with ``make pnr_table``, which writes the table
+below from the units' reports (``build/pnr/table.rst``, and
+``build/pnr/table.md`` for the README). It fails unless every unit passed
+its report check with the same aim, constraints and configuration, and from
+its RTL as it now stands.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Unit (top)
-     - Cells, macros
-     - Area (um2)
-     - Setup WC / BC (ps)
-     - Hold WC / BC (ps)
-     - Make target
-   * - Deblocking (gv_dbf)
-     - 69,259, 18
-     - 13,511
-     - 452.5 / 1,074.8
-     - 66.3 / 14.8
-     - ``make build/pnr/dbf.ok``
-   * - Fetch (gv_fetch)
-     - 89,192, 76
-     - 28,285
-     - 236.7 / 753.8
-     - 63.4 / 15.7
-     - ``make build/pnr/fetch.ok``
-   * - Rate control (gv_rc)
-     - 29,971, 16
-     - 7,920
-     - 464.3 / 1,162.4
-     - 56.2 / 19.7
-     - ``make build/pnr/rc.ok``
-   * - Output DMA (gv_odma)
-     - 19,382, none
-     - 2,351
-     - 540.0 / 1,022.5
-     - 54.3 / 19.0
-     - ``make build/pnr/odma.ok``
-   * - Writer (gv_bsw)
-     - 15,937, none
-     - 1,808
-     - 634.0 / 986.9
-     - 43.4 / 19.6
-     - ``make build/pnr/bsw.ok``
-   * - Control (gv_ctrl, 4 streams)
-     - 65,209, none
-     - 8,457
-     - 680.2 / 1,374.4
-     - 47.7 / 19.8
-     - ``make build/pnr/ctrl.ok``
-   * - Control (gv_ctrl, 16 streams)
-     - 215,199, none
-     - 28,002
-     - 518.3 / 1,327.5
-     - 60.5 / 18.5
-     - ``make build/pnr/ctrl16.ok``
-   * - IME (gv_ime)
-     - 251,312, 2
-     - 34,015
-     - 426.9 / 1,072.4
-     - 53.0 / 19.2
-     - ``make build/pnr/ime.ok``
-   * - FME (gv_fme)
-     - 407,360, 30
-     - 59,754
-     - 191.0 / 1,045.4
-     - 36.1 / 11.7
-     - ``make build/pnr/fme.ok``
-   * - Mode decision (gv_md)
-     - 388,859, 17
-     - 56,602
-     - 293.4 / 836.4
-     - 44.0 / 13.4
-     - ``make build/pnr/md.ok``
-   * - One RAM wrapper (gv_ram_1r1w, 128 bits by 256 words)
-     - 1,328, 4
-     - 1,195
-     - 1,433.3 / 1,674.2
-     - 123.4 / 119.6
-     - ``make build/pnr/ram.ok``
-
-Every unit in the table routes with no router violation and passes its
-equivalence check. Cells are the standard cells without fillers, and the
-area is that of the cells and macros. The utilization is 40% of the core, 15%
-for the output DMA, 20% for the writer and the control unit, 30% for
-deblocking and fetch and 35% for FME.
-
-The rows of output DMA, the writer and the control unit at four streams
-come from layouts made since the units register their reset. The rate
-control row comes from the log-domain law before that change, and its
-reset paths below from the previous law with the registered reset. The
-worst reset paths of these four, from the unit's reset stage after routing,
-are below. The other rows were laid out with a false path on ``rst_n``, so
-their reset nets were not timed.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit (top)
-     - Reset setup WC / BC (ps)
-     - Reset hold WC / BC (ps)
-     - Make target
-   * - Rate control (gv_rc)
-     - 1,575.2 / 2,077.4
-     - 120.0 / 46.7
-     - ``make build/pnr/rc.ok``
-   * - Output DMA (gv_odma)
-     - 1,471.1 / 2,032.4
-     - 106.0 / 39.2
-     - ``make build/pnr/odma.ok``
-   * - Writer (gv_bsw)
-     - 1,677.6 / 2,127.6
-     - 132.3 / 58.0
-     - ``make build/pnr/bsw.ok``
-   * - Control (gv_ctrl, 4 streams)
-     - 1,066.2 / 1,595.9
-     - 150.6 / 59.3
-     - ``make build/pnr/ctrl.ok``
-
-The table below is written by ``make pnr_table PNR_UNITS="dbf fetch odma
-bsw wrarb md rc ctrl"`` from layouts made with the registered reset and the
+The first eight rows were written by ``make pnr_table PNR_UNITS="dbf fetch
+odma bsw wrarb md rc ctrl"`` from layouts with the registered reset and the
 final DRC, rate control and the control unit at four streams from the final
-RTL with the log-domain law and the context table in RAM. Each passed ``make build/pnr/UNIT.ok``. The wall time of each run,
-synthesis and equivalence included, with two layouts side by side on the
-shared machine, was 2 minutes for the write arbiter, 4 for the writer, 10
-for fetch, 11.5 for deblocking and 39 for mode decision, whose largest
-process took 8.1 GB. Deblocking and fetch gave 843 and 4,793 more cells
-than their last layouts above, and mode decision 4,878 fewer.
+RTL. The last four rows were laid out before the units registered their
+reset, with a false path on ``rst_n``, so their reset nets were not timed,
+and without the final DRC. Their final utilization was not recorded. Cells
+are the standard cells without fillers, and the area is that of the cells
+and macros.
 
 .. list-table::
    :header-rows: 1
@@ -1430,193 +1096,221 @@ than their last layouts above, and mode decision 4,878 fewer.
      - 0, 0, 0
      - pass
      - ``make build/pnr/ctrl.ok``
+   * - Control (gv_ctrl, 16 streams), before the registered reset
+     - 215,199, none
+     - 28,002
+     - 20 / not recorded
+     - 518.3 / 1,327.5
+     - 60.5 / 18.5
+     - not timed
+     - 0
+     - not run
+     - pass
+     - ``make build/pnr/ctrl16.ok``
+   * - IME (gv_ime), before the registered reset
+     - 251,312, 2
+     - 34,015
+     - 40 / not recorded
+     - 426.9 / 1,072.4
+     - 53.0 / 19.2
+     - not timed
+     - 0
+     - not run
+     - pass
+     - ``make build/pnr/ime.ok``
+   * - FME (gv_fme), before the registered reset
+     - 407,360, 30
+     - 59,754
+     - 35 / not recorded
+     - 191.0 / 1,045.4
+     - 36.1 / 11.7
+     - not timed
+     - 0
+     - not run
+     - pass
+     - ``make build/pnr/fme.ok``
+   * - One RAM wrapper (gv_ram_1r1w, 128 bits by 256 words), before the
+       registered reset
+     - 1,328, 4
+     - 1,195
+     - 40 / not recorded
+     - 1,433.3 / 1,674.2
+     - 123.4 / 119.6
+     - not timed
+     - 0
+     - not run
+     - pass
+     - ``make build/pnr/ram.ok``
+
+At the fast corner the reset paths of the output DMA and the writer have
+2,032.4 and 2,127.6 ps of setup slack and 39.2 and 58.0 ps of hold slack.
+Before the registered reset the final DRC also ran on the ram unit and found
+nothing. The wall time of each run of the first eight rows, synthesis and
+equivalence included, with two layouts side by side on the shared machine,
+was 2 minutes for the write arbiter, 4 for the writer, 10 for fetch, 11.5 for
+deblocking and 39 for mode decision, whose largest process took 8.1 GB.
 
 Known issues
 ------------
 
-No top-level test is in the known-issues suite.
+No top-level test is in the known-issues suite. The weaknesses we know of
+are listed by area.
 
-* The rate target is met with little margin (9.6% at the worst frame of
-  rate_cut_noise), and the law's constants were tuned on the same four runs
-  on the model. Other content has not been measured.
-* In the unit test's synthetic cases, content at 2.5 and 4 times the model
-  lands at 1.13 and 1.20 of its plan, and the nearly free last row that
-  turns expensive (DR-10, DQP_MAX 2) at 1.10. The dead zone and the DQP_MAX
-  step bound how fast the QP follows such a jump. These ratios are printed,
-  not asserted.
-* gv_rc reads a slot's sums for the update a few cycles after the slot's
-  last report. An update within two cycles of the last report would use
-  sums without it. The control unit completes a frame long after its last
-  report, and ``a_sums_final`` asserts the order.
+Rate control:
+
+* The rate target is met with little margin on rate_cut_noise (see Results),
+  on the four runs the law's constants were chosen on. Other content is
+  unmeasured.
+* In the unit test, content at 2.5 and 4 times the model lands at 1.13 and
+  1.20 of its plan, and DR-10 (DQP_MAX 2) at 1.10 (``make unit``).
+* Those ratios are printed, not asserted. The dead zone and the DQP_MAX step
+  bound how fast the QP follows such a jump.
+* gv_rc reads a slot's sums a few cycles after its last report, so an update
+  within two cycles of it would miss that report (``a_sums_final``).
+* gv_rc_mb keeps no queue, so a report inside the previous one's 16-cycle
+  sequence is lost (``a_engine_free``; MD reports once in 50 cycles at most).
+* The row profile uses 16 macros of 128x64 for 2,048 words of 24 bits, and 40
+  bits of each word are unused, because the wrappers have no write mask.
+* The gv_rc unit test checks the MB QP in the cycle after each report and
+  before the next one, not in every cycle between.
 * e2e_mbrc_slices uses one clip (testsrc).
-* The row profile of rate control takes 16 register-file macros of 128x64
-  for 2,048 words of 24 bits, so 40 bits of every macro word are unused.
-  Two rows to a word would halve the count, but a row is written alone and
-  the wrappers have no write mask.
-* gv_rc_mb serves one macroblock report at a time and keeps no queue. A
-  report that comes while the previous one is still in its 16-cycle
-  sequence would be lost. Mode decision reports at most once in 50 cycles,
-  and the bound checker (``a_engine_free``) would catch an earlier report.
+* The schedule sees CBR only through the model comparison and the header QP
+  range, and the bucket is not read back.
+
+Throughput and coding:
+
 * tp_1080p measures one clip at one QP with early skip off, per frame from
   its first source read to the host's pop, not in steady state.
-* The first decision of mode decision takes up to 610 cycles against 640
-  in its unit test, and heavier FME window traffic than that test draws has
-  not been tried.
+* MD's first decision takes up to 610 cycles against 640 in its unit test,
+  and heavier FME window traffic than that test draws has not been tried.
 * The writer's CAVLC worst cases are the worst the unit model finds, not a
-  proven maximum, and a macroblock that mixes coefficient-bound and
-  byte-bound blocks is not built as a test.
+  proven maximum, and a mix of coefficient- and byte-bound blocks is untested.
 * The model's exhaustive mode decides sub-macroblock vectors by FME's
-  refinement and Intra 4x4 blocks one by one, so it does not search every
-  combination.
-* Synthesis meets the clock with 289 ps, 29 ps above the tenth of the
-  period we aim at for layout, and the figure moves by some 50 ps between
-  runs on unrelated changes.
-* IME, FME and the 16-stream control unit were laid out before the units
-  registered their reset, so their reset nets are untimed in their rows.
-  Deblocking, fetch and mode decision have been laid out again since (see
-  the second table). IME, FME and the control unit were made
-  from the RTL before the array reads were bounded and the writer's tables,
-  FME steps and control slot table were split out, and FME and the
-  16-stream control unit before the synthesis aim was set.
-* No top-level test has run on the netlist of the final RTL. It passes its
-  reset check (``make gls_reset``). reg_basic and e2e_qp0 passed on the
-  netlist before the registered reset and the context table in RAM, and
-  four more tests on the one before that. The list of ``make gls`` has not
-  run as a whole, and e2e_cbr has never run on a netlist: it takes 371,367
-  cycles on the RTL, an hour or more on the netlist. The single-stream
-  build has not been synthesized.
-* A register access presented in the first cycle after a reset must not be
-  accepted before cycle 5. No later bound is asserted apart from the
-  register master's time-out of 4,000 cycles.
+  refinement and Intra 4x4 blocks one by one, not every combination.
+* The per-MB sizes of R2-3 come from the model, because no CAVLC parser is
+  built, and stand for the encoder only where the bytes match.
+* An intra rounding offset off by one at QP 18 to 23 changes no reachable
+  level, so no test can catch it. The transform unit test catches ``f - 6``,
+  ``f + 7`` and on the DC path ``f - 2``, ``f + 3``.
+* The MD unit test checks the chosen candidate, not the shortlist. Only the
+  drop assertions of MD's checkers would catch a missing drain.
+
+Control and registers:
+
+* Register reads wait behind completions, writes and dispatches, and the
+  longest wait with sixteen streams busy is neither measured nor bounded.
+* The active word in RAM holds an unread copy of the ring base and size,
+  because its 26 bits share tiles with used fields.
+* The register read pipeline captures all sixteen stream pages (512 flops)
+  before it selects one.
+* Each stream keeps its job staging, sequence state, counters, ring read
+  pointer and active ring in flops (591 a stream, 9,456 at 16 streams), to
+  keep the register page, the output DMA and the completion update off the
+  RAM ports. Moving them has not been tried.
+
+Reset:
+
+* An access in the first cycle after reset must not be accepted before
+  cycle 5, and no later bound is asserted but the master's 4,000-cycle
+  time-out.
 * The port rules have no planted violation in the self-test. A probe on a
-  copy with the opening moved to cycle 6 made the opening rule of both
-  ports fire. The stability and in-reset rules have not been shown to fire.
-* A master port that opened late would show only as a slower test,
-  because its first transfer follows the first push.
-* e2e_reset_pending resets under the throughput memory profile only. An
-  access that waits for ARREADY is cut only by a second pulse while the
-  ports are closed, and one that waits for AWREADY not at all.
-* With reset pulses of one cycle, which the interface does not support,
-  several unit bound checkers failed at the first edges after the pulse,
-  probably because ``disable iff`` reads the current ``rst_n``. The tests
-  use pulses of the minimum width.
-* Register reads run through the control unit's engine and wait behind
-  completions, writes and dispatches. The idle latency is checked by the
-  control unit test, but no test measures the longest wait while sixteen
-  streams dispatch and complete, and no bound on it is asserted.
-* The active word in RAM carries a copy of the ring base and size that is
-  never read, because the output DMA reads the flop copy. 26 bits of it
-  share tiles with used fields and stay.
-* The register read pipeline still captures all sixteen stream pages
-  (512 flops) before it selects one.
-* Besides the shadow and what the scheduler and the interrupt read, each
-  stream context keeps its job staging registers, sequence state, counters,
-  ring read pointer and active ring in flops (591 flops a stream, 9,456 at
-  16 streams), to keep the register page, the output DMA and the completion
-  update off the RAM ports. Moving them has not been tried.
-* The control unit layouts (``make build/pnr/ctrl.ok`` and
-  ``build/pnr/ctrl16.ok``) predate the context table in RAM. The unit alone
-  was synthesized (``make synth_units``), with its figures in the
-  architecture note.
-* Synthesis leaves the paths from the reset stages out of timing, so its
-  estimate says nothing about them. Only the unit layouts time them.
-* The reset stages carry a ``keep`` attribute so that synthesis does not
-  join the ten equal unit stages into one. Whether the whole-block
-  synthesis keeps them apart has not been checked.
+  copy with the opening moved to cycle 6 fired the opening rule of both
+  ports, and the stability and in-reset rules have not been shown to fire.
+* A master port that opened late would show only as a slower test, because
+  its first transfer follows the first push.
+* e2e_reset_pending uses the throughput profile only, cuts an access waiting
+  for ARREADY only by a second pulse and one waiting for AWREADY never.
+* With one-cycle reset pulses, which the interface does not support, several
+  unit bound checkers failed, probably because ``disable iff`` reads the
+  current ``rst_n``. The tests use pulses of the minimum width.
+* A reset pulse shorter than the three cycles required is not detected, and
+  the ports can then open while the units are still in reset.
+* The bound checkers are held off for the first edge after power-on (two in
+  the top-level tests), while the reset stages hold random values.
 * The top checker's reset assertions leave out gv_ime and gv_fme, which the
   intra-only build lacks. They leave reset in the same cycle as the others.
-* The port gate sits in the top level, which has no unit test, so no mutant
-  row covers it. The top checker and ``tb_gls_reset`` check it.
-* A reset pulse shorter than the three cycles that the interface requires is
-  not detected. The ports can then open while the units are still in reset.
-* The bound checkers are held off for the first edge after power-on in the
-  unit tests and for the first two in the top-level tests, because the
-  reset stages still hold their random start values then. A fault in those
-  edges is not seen by them.
+* No mutant row covers the port gate, because the top level has no unit
+  test. The top checker and ``tb_gls_reset`` check it.
+* The block-reset runs reached seeds 1 to 8, not the 20 that ``make
+  reset_seeds`` is set for, because a Verilator build took about an hour.
+
+Synthesis, netlist and layout:
+
+* Synthesis meets the clock with 289 ps, 29 ps above the tenth of the period
+  aimed at for layout, and the figure moves by some 50 ps between runs.
+* Synthesis leaves the reset-stage paths out of timing, so only the unit
+  layouts time them.
+* Whether the whole-block synthesis keeps the ten equal reset stages apart
+  (they carry a ``keep`` attribute) has not been checked.
+* No top-level test has run on the netlist of the final RTL, and the list of
+  ``make gls`` has never run as a whole.
+* e2e_cbr has never run on a netlist, because it takes 371,367 cycles on the
+  RTL, an hour or more on the netlist.
+* The single-stream build has not been synthesized.
 * The netlist runs do not use the checked two-state random start, which had
   not started the testbench after 8 minutes, and ``GLS_START=random`` leaves
   the macro models unknown.
-* The simulation models of the memory macros follow the wrapper's rules,
-  which is an assumption about the macros, not a fact taken from them.
-* The final DRC of ``make pnr`` uses the router's own rule engine, so it
-  does not count the 131 pins of fakeregfile_128x64 that lie closer than the
-  wide-metal spacing to a stripe either, and the memory macros have no GDS
-  to check. No independent DRC of the merged GDS has been run. The
-  platform's KLayout deck had not finished rate control, the smallest unit,
-  after 11 minutes on one of its front-end rules.
-* The final DRC has run on the units of the second table, and before the
-  registered reset on rate control, the ram unit and mode decision, and
-  found nothing. The rows of the first table were made without it.
+* The macro simulation models follow the wrapper's rules, an assumption about
+  the macros rather than a fact taken from them.
+* IME, FME, control at 16 streams and the ram unit were laid out before the
+  registered reset (see the layout table).
+* IME, FME and control at 16 streams also predate the bounded array reads
+  and the split of the writer's tables, FME steps and control slot table,
+  and FME and control at 16 streams the synthesis aim.
+* The control unit with its context table in RAM has been laid out only at
+  four streams, and synthesized alone by ``make synth_units`` (figures in
+  the architecture note).
+* The final DRC uses the router's rule engine, so it misses the 131 pins of
+  fakeregfile_128x64 that lie closer than the wide-metal spacing to a stripe.
+* The memory macros have no GDS to check, and no independent DRC of the
+  merged GDS has been run.
+* The platform's KLayout deck had not finished rate control, the smallest
+  unit, after 11 minutes on one of its front-end rules.
 * Mode decision meets hold at the fast corner with 6.0 ps, under the 20 ps
-  margin that the layout's hold repair aims at (``make build/pnr/md.ok``).
-* A unit's RTL checksum follows the module names written in its files, so a
-  module reached only through a name built by a macro would be left out. No
-  module of the design is instantiated that way.
-* The pin hook takes one strip per macro, which suits pins on one edge only,
-  as every macro of the design has.
+  margin that hold repair aims at (``make build/pnr/md.ok``).
 * Hold repair adds about 4% buffers in IME and FME, and the worst FME setup
-  path passes a chain of them (191 ps of slack, 3.9 ps before repair).
+  path runs through them (191 ps of slack, 3.9 ps before repair).
 * The port constraints assume a 300 ps clock tree for every launching
   register, so a neighbour with a shorter tree sees less hold margin.
+* A unit's RTL checksum would miss a module named only through a macro, but
+  no module of the design is instantiated that way.
+* The pin hook takes one strip per macro, which suits pins on one edge only,
+  as every macro of the design has.
 * gv_ram_1p has no instance in the design, and its macro grid runs only in
   the ram unit test.
+
+Testbench, proofs and regression:
+
 * The proofs of descriptor slots, ring room and frame progress are bounded
-  and run on abstractions. abc pdr did not converge on them in two to five
-  minutes, and no strengthening invariants were written.
-* e2e_ring_end also needs a later frame that wraps in the ring of the run's
-  size. The run always exists, but the wrap does not if every later frame
-  lands exactly on the ring end or is too large. The test then fails after
-  136 frames with its own message.
-* One seed draws different configurations and schedules in the two
-  simulators, so a failure repeats only in the simulator that showed it.
+  and on abstractions. abc pdr did not converge in two to five minutes, and
+  no strengthening invariants were written.
+* A failing seed reproduces only in its own simulator, because the two solve
+  the constraints and order the threads' draws differently.
 * reconf_random_1 no longer reaches ``c_abort_odma`` since its draws moved
   into classes (127 cover points hit before, 131 after, at seed 1).
-* Since the draws moved into classes, reconf_random_2 and the intra-only
-  schedules have run in the simulator only.
-* The MD unit test checks the chosen candidate, not the whole shortlist,
-  and its kill comparison alone would not catch a missing drain. The drop
-  assertions of MD's checkers catch that.
-* An intra rounding offset off by one at QP 18 to 23 changes no reachable
-  level, so no test can catch it. The transform unit test places blocks on
-  the nearest boundaries, which catch ``f - 6``, ``f + 7`` and on the DC
-  path ``f - 2``, ``f + 3``.
-* The unit test of gv_rc checks the MB QP in the cycle after each report and
-  before the next one, not in every cycle between.
+* Since that change reconf_random_2 and the intra-only schedules have run in
+  the simulator only, and the coverage figures date from before it.
+* e2e_ring_end fails after 136 frames with its own message if every later
+  frame lands exactly on the ring end or is too large to wrap.
 * The ring check uses the host read pointer as written and the end of the
   last popped frame, so it can miss a late overwrite but never reports a
   false one.
-* A CAVLC parser is not built, so the per-macroblock sizes of R2-3 come
-  from the model and stand for the encoder only where the bytes match.
-* e2e_abort_slices does not show that the aborted macroblocks were queued
-  behind the other stream inside the pipeline, which the ports cannot show.
-* The FORCE_IDR check accepts an IDR in either of the first two frames
-  after the write, because the ports do not show when the frame was
-  dispatched.
-* The reconstruction write check bounds each row by the stride, not by 16 *
-  WMB, because whole 64-byte blocks are written, so a write into the stride
-  padding is not reported.
+* The reconstruction write check bounds a row by the stride, not 16 * WMB,
+  because whole 64-byte blocks are written, so stride padding writes pass.
+* e2e_abort_slices cannot show at the ports that the aborted macroblocks
+  were queued behind the other stream inside the pipeline.
+* The FORCE_IDR check accepts an IDR in either of the first two frames,
+  because the ports do not show when the frame was dispatched.
 * A drain is measured up to the host's pop of the last record, so it
   includes the interrupt service, about 50 cycles a record.
 * A kill of a frame waiting behind another in the dispatch order is reached
   only by chance in the random schedules, with no directed test.
 * The sequencer's checker bounds the kill by 4,000 cycles, and the records
   after it are bounded only by the testbench's drain measurement.
-* The schedule sees CBR rate control only through the model comparison and
-  the header QP range, and the bucket is not read back.
-* The header check accepts an IDR's idr_pic_id when it is 0 or one more than
-  the stream's previous DONE IDR, because the frame list does not show block
-  resets. An idr_pic_id that a block reset fails to clear is caught only by
-  the model comparison.
-* The block-reset runs reached seeds 1 to 8 (1 to 3 for reconf_reset in
-  Verilator), not the 20 that ``make reset_seeds`` is set for, because a
-  Verilator build of the top-level testbench took about an hour on the
-  loaded machine.
-* A random schedule does not run the same in both simulators at one seed,
-  because its threads draw from one generator in an order that the
-  simulator sets. A failing seed therefore reproduces only in its own
-  simulator.
-* ``make ci`` has not been timed to the end on eight cores since its steps
-  run side by side, so the aim of about half an hour is not shown. The
-  machine it was measured on was shared and loaded to 30 to 60 runs.
+* The header check accepts an idr_pic_id of 0 or one more than the last,
+  because block resets are not in the frame list. Only the model comparison
+  catches one that a block reset fails to clear.
 * ``cg_access`` crosses direction with response only, so SLVERR is not
   counted per register page.
+* ``make ci`` has not been timed to the end on eight cores since its steps
+  run side by side, so the aim of about half an hour is not shown.
