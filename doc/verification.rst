@@ -1158,6 +1158,11 @@ are listed by area.
 
 Rate control:
 
+* Since the log-domain law, the model part of ``make pruning`` has run
+  again (worst +2.40%, as before), but not its two RTL runs at constant QP,
+  whose rate-control path the law does not change. ``make throughput`` ran
+  on the law before the context table moved to RAM, which adds one cycle
+  to each dispatch.
 * The rate target is met with little margin on rate_cut_noise (see Results),
   on the four runs the law's constants were chosen on. Other content is
   unmeasured.
