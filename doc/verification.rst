@@ -1096,16 +1096,17 @@ and macros.
      - 0, 0, 0
      - pass
      - ``make build/pnr/ctrl.ok``
-   * - Control (gv_ctrl, 16 streams), before the registered reset
-     - 215,199, none
-     - 28,002
-     - 20 / not recorded
-     - 518.3 / 1,327.5
-     - 60.5 / 18.5
-     - not timed
+   * - Control (gv_ctrl, 16 streams), final RTL, fails its check (see
+       Known issues)
+     - 126,001, 12
+     - 17,507
+     - 20 / 22.1
+     - 574.7 / 1,286.9
+     - 56.2 / 18.7
+     - 649.3 / 160.2
      - 0
-     - not run
-     - pass
+     - 0, 0, 0
+     - no answer (exit 2)
      - ``make build/pnr/ctrl16.ok``
    * - IME (gv_ime), before the registered reset
      - 251,312, 2
@@ -1204,8 +1205,13 @@ Control and registers:
 
 * Register reads wait behind completions, writes and dispatches, and the
   longest wait with sixteen streams busy is neither measured nor bounded.
-* The active word in RAM holds an unread copy of the ring base and size,
-  because its 26 bits share tiles with used fields.
+* The active word in RAM holds an unread copy of the ring base and size.
+  Synthesis drops the one fakeregfile_32x46 tile column that holds only
+  those bits, so the equivalence check of the 16-stream control layout finds
+  no partner for that tile in the RTL and gives no answer (exit 2), and
+  ``make build/pnr/ctrl16.ok`` fails. The layout itself routes clean with
+  no DRC fault and meets setup, hold and reset timing at both corners.
+  Leaving the ring copy out of the active word would remove the tile.
 * The register read pipeline captures all sixteen stream pages (512 flops)
   before it selects one.
 * Each stream keeps its job staging, sequence state, counters, ring read
@@ -1257,14 +1263,9 @@ Synthesis, netlist and layout:
   the macro models unknown.
 * The macro simulation models follow the wrapper's rules, an assumption about
   the macros rather than a fact taken from them.
-* IME, FME, control at 16 streams and the ram unit were laid out before the
-  registered reset (see the layout table).
-* IME, FME and control at 16 streams also predate the bounded array reads
-  and the split of the writer's tables, FME steps and control slot table,
-  and FME and control at 16 streams the synthesis aim.
-* The control unit with its context table in RAM has been laid out only at
-  four streams, and synthesized alone by ``make synth_units`` (figures in
-  the architecture note).
+* IME, FME and the ram unit were laid out before the registered reset (see
+  the layout table). IME and FME also predate the bounded array reads and
+  the split of the FME steps, and FME the synthesis aim.
 * The final DRC uses the router's rule engine, so it misses the 131 pins of
   fakeregfile_128x64 that lie closer than the wide-metal spacing to a stripe.
 * The memory macros have no GDS to check, and no independent DRC of the

@@ -158,17 +158,14 @@ What works, each figure with the make target that measured it:
   included: 7.6%, 7.0% and 7.6% at the worst frame on testsrc2 at 176x144,
   and 9.6% on a 320x240 clip with a cut without an IDR and a noise section
   (`make rate`). The law's constants were chosen on these runs.
-- Rate control, output DMA, writer, write arbiter, control (at 16 and at
-  four streams), fetch, IME, FME, mode decision and deblocking are laid out
-  on their own at the default build's sizes, route clean, meet setup and
-  hold at both corners at 384 MHz, and their routed netlists are proved
-  equal to the RTL (`make pnr`, table in `doc/verification.rst`). `make pnr`
-  also checks each final layout for design rules, opens and antennas apart
-  from the router's own count. Output DMA, the writer, the write arbiter,
-  deblocking, fetch and mode decision have been laid out again with the
-  registered reset, and rate control and control at four streams from the
-  final RTL. Each routes clean and meets setup and hold at both corners,
-  its reset nets included, which are now timed after the clock tree.
+- Every unit is laid out on its own at the default build's sizes
+  (`make pnr`, table in `doc/verification.rst`), and `make pnr` also checks
+  each final layout for design rules, opens and antennas apart from the
+  router's own count. Output DMA, the writer, the write arbiter,
+  deblocking, fetch and mode decision were laid out with the registered
+  reset, and rate control and control at four streams from the final RTL.
+  Each routes clean, meets setup and hold at both corners at 384 MHz, its
+  reset nets included, and its routed netlist is proved equal to its RTL.
 
 Stage cycles per macroblock, measured by the unit tests (`make unit`):
 
@@ -187,8 +184,12 @@ Not met or not built, with the reasons in the known-issues list of
 - No top-level test has run on the netlist of the final RTL, which has
   passed only its reset check (`make gls_reset`). The single-stream build
   has not been synthesized.
-- IME, FME and control at 16 streams have not been laid out from the final
-  RTL, so their rows in `doc/verification.rst` date from before the
-  registered reset, with untimed reset nets.
+- IME and FME have not been laid out from the final RTL, so their rows in
+  `doc/verification.rst` date from before the registered reset, with
+  untimed reset nets.
+- Control at 16 streams routes clean and meets timing from the final RTL,
+  but its equivalence check gives no answer, because synthesis drops a RAM
+  tile that holds only an unread copy of the ring fields
+  (`make build/pnr/ctrl16.ok` fails).
 
 Tools: `tools/README.rst` names the tool that runs each step.
