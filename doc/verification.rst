@@ -323,9 +323,11 @@ Step            Wall (s)  Processor (s)
 ==============  ========  =============
 
 These five steps need 2,092 s of processor time, about 4.5 minutes on eight
-free cores. Known, mutants, formal and coverage were not timed to the end
-under that load, so their share of the 50 minutes that the last whole run
-took on eight cores is not known.
+free cores. The whole ``make ci`` from a clean clone on eight cores, with
+the steps side by side, took 2,229 s (37 minutes) while two unit layouts, a
+synthesis and the model's pruning run shared the machine. Coverage was the
+last step to end, at 2,228 s, with 10,130 s of processor time, and the
+regression suite took 1,236 s.
 
 Tests
 -----
@@ -605,10 +607,11 @@ stream-count parameter and the control unit's single-stream variant.
    =============  ===============================  ======================  ======================
    Build          Top-level runs                   Lines                   Branches
    =============  ===============================  ======================  ======================
-   default        35 tests                         4,784 of 4,819 (99.3%)  4,213 of 4,273 (98.6%)
-   intra-only     reconf_intra, reconf_intra_2,    3,898 of 3,988 (97.7%)  3,533 of 3,686 (95.8%)
+   default        39 tests                         4,935 of 4,968 (99.3%)  4,369 of 4,429 (98.6%)
+   intra-only     reconf_intra, reconf_intra_2,    4,056 of 4,137 (98.0%)  3,699 of 3,842 (96.3%)
                   e2e_intra_status
-   single-stream  reconf_single                    4,726 of 4,819 (98.1%)  4,154 of 4,273 (97.2%)
+   single-stream  reconf_single,                   4,883 of 4,968 (98.3%)  4,295 of 4,429 (97.0%)
+                  e2e_push_uncommitted_single
    =============  ===============================  ======================  ======================
 
 Every build passes the 90% floor. In the single-stream build ODMA and rate
@@ -1318,5 +1321,5 @@ Testbench, proofs and regression:
   catches one that a block reset fails to clear.
 * ``cg_access`` crosses direction with response only, so SLVERR is not
   counted per register page.
-* ``make ci`` has not been timed to the end on eight cores since its steps
-  run side by side, so the aim of about half an hour is not shown.
+* ``make ci`` took 37 minutes on eight cores with other jobs on the machine,
+  against an aim of about 30. It has not been timed on an idle machine.

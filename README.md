@@ -79,9 +79,8 @@ assertions on), `make mutants`, `make formal` and `make coverage` (the
 unit tests and the regression suite again in Verilator, with line, branch
 and cover-point counts checked against a 90% floor). The steps run side by
 side within the `-j` slots, and `make ci` ends with each step's result and
-time and one `N passed, N failed` line. The last run with the steps one
-after another took 50 minutes on 8 cores from a clean clone, and the side by
-side run has not been timed on 8 cores yet. It needs ffmpeg and NumPy, which
+time and one `N passed, N failed` line. It took 37 minutes on 8 cores from
+a clean clone, with layout runs sharing the machine. It needs ffmpeg and NumPy, which
 `.ci/run` installs. `make throughput`, `make synth` (`make synth_intra` and
 `make synth_single` for the reduced builds), `make gls_reset` and `make gls`
 (`GLS_BUILD=intra` or `single` for the reduced builds), `make
@@ -124,8 +123,8 @@ What works, each figure with the make target that measured it:
   killed or proved equivalent and 2 waived (`make mutants`), and bounded
   proofs of commit atomicity, ring room and frame progress (`make formal`).
 - Line and branch coverage in Verilator: 99.3% of lines and 98.6% of
-  branches in the default build, 97.7% and 95.8% in the intra-only build
-  and 98.1% and 97.2% in the single-stream build, each from its own unit
+  branches in the default build, 98.0% and 96.3% in the intra-only build
+  and 98.3% and 97.0% in the single-stream build, each from its own unit
   and top-level runs, and 230 of 235 cover points hit, the other five
   unreachable (`make coverage`, floor 90%).
 - Synthesis of the default build at the slow corner with every array over
