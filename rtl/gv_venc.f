@@ -10,6 +10,7 @@ rtl/bsw/gv_bsw_token.v
 rtl/bsw/gv_bsw_vlc.v
 rtl/common/gv_fifo.v
 rtl/common/gv_ram_1r1w.v
+rtl/common/gv_rst_hold.v
 rtl/common/gv_rst_pipe.v
 rtl/ctrl/gv_ctrl.v
 rtl/ctrl/gv_ctrl_axil.v

@@ -66,30 +66,23 @@ module gv_venc_top #(
     localparam NS = NUM_STREAMS;
 
     // RESET AND PORT GATING
-    // Every handshake signal at the ports is gated by the pin itself, so that
-    // the ports go quiet in the first cycle of a reset, ahead of the registered
-    // resets of the units. They open one cycle after the control unit reports
-    // that its initialization is done.
+    // The units take their reset from a count of the pin, so a pulse of any
+    // width resets them all, and the ports open from the same count. The pin
+    // itself closes the ports in the first cycle of a reset, ahead of the count.
     wire core_rst_n;
-    wire init_done;
-    reg  ports_open_reg;
     wire ports_open;
 
-    gv_rst_pipe u_rst_pipe (
-        .clk       (clk),
-        .rst_in_n  (rst_n),
-        .rst_out_n (core_rst_n)
+    gv_rst_hold u_rst_hold (
+        .clk        (clk),
+        .rst_in_n   (rst_n),
+        .rst_out_n  (core_rst_n),
+        .ports_open (ports_open)
     );
 
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            ports_open_reg <= 1'b0;
-        end else if (init_done) begin
-            ports_open_reg <= 1'b1;
-        end
-    end
-
-    assign ports_open = rst_n && ports_open_reg;
+    // The control unit's own report is read by the top checker only
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire init_done;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // AXI4-LITE HANDSHAKES BEHIND THE GATE
     wire ctrl_awvalid = s_axil_awvalid && ports_open;
