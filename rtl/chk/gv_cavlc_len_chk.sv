@@ -18,7 +18,17 @@ module gv_cavlc_len_chk #(
 );
 
     default clocking cb @(posedge clk); endclocking
-    default disable iff (!rst_n);
+
+    // RESET AS THE UNIT TOOK IT
+    // disable iff reads rst_n after the edge, when a one-cycle reset has
+    // already ended. The copy taken at the edge turns that edge off as well.
+    reg rst_sampled_reg;
+
+    always @(posedge clk) begin
+        rst_sampled_reg <= rst_n;
+    end
+
+    default disable iff (!rst_n || !rst_sampled_reg);
 
     a_latency:   assert property (in_valid |-> ##6 out_valid && out_tag == $past(in_tag, 6));
     a_cause:     assert property (out_valid |-> $past(in_valid, 6));

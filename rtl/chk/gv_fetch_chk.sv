@@ -23,7 +23,17 @@ module gv_fetch_chk (
 );
 
     default clocking cb @(posedge clk); endclocking
-    default disable iff (!rst_n);
+
+    // RESET AS THE UNIT TOOK IT
+    // disable iff reads rst_n after the edge, when a one-cycle reset has
+    // already ended. The copy taken at the edge turns that edge off as well.
+    reg rst_sampled_reg;
+
+    always @(posedge clk) begin
+        rst_sampled_reg <= rst_n;
+    end
+
+    default disable iff (!rst_n || !rst_sampled_reg);
 
     reg [5:0] reads_reg;
 

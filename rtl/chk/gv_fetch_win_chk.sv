@@ -18,7 +18,17 @@ module gv_fetch_win_chk (
 );
 
     default clocking cb @(posedge clk); endclocking
-    default disable iff (!rst_n);
+
+    // RESET AS THE UNIT TOOK IT
+    // disable iff reads rst_n after the edge, when a one-cycle reset has
+    // already ended. The copy taken at the edge turns that edge off as well.
+    reg rst_sampled_reg;
+
+    always @(posedge clk) begin
+        rst_sampled_reg <= rst_n;
+    end
+
+    default disable iff (!rst_n || !rst_sampled_reg);
 
     wire overlap = (md_bank0 == fme_bank0) || (md_bank0 == fme_bank1) || (md_bank0 == fme_bank2)
                 || (md_bank1 == fme_bank0) || (md_bank1 == fme_bank1) || (md_bank1 == fme_bank2)

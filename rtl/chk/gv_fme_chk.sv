@@ -31,7 +31,17 @@ module gv_fme_chk (
 );
 
     default clocking cb @(posedge clk); endclocking
-    default disable iff (!rst_n);
+
+    // RESET AS THE UNIT TOOK IT
+    // disable iff reads rst_n after the edge, when a one-cycle reset has
+    // already ended. The copy taken at the edge turns that edge off as well.
+    reg rst_sampled_reg;
+
+    always @(posedge clk) begin
+        rst_sampled_reg <= rst_n;
+    end
+
+    default disable iff (!rst_n || !rst_sampled_reg);
 
     wire [`GV_SLOT_W-1:0] out_slot;
     wire [`GV_SLOT_W-1:0] in_slot;
@@ -58,10 +68,10 @@ module gv_fme_chk (
         flush_history <= {flush_history[4:0], flush};
     end
 
-    a_lanes_aligned: assert property (disable iff (!rst_n || flush || flush_history != 6'd0)
+    a_lanes_aligned: assert property (disable iff (!rst_n || !rst_sampled_reg || flush || flush_history != 6'd0)
                                       lane_valid == {9{lane_expected}});
     a_satd_aligned:  assert property (satd_valid == {9{satd_valid[0]}});
-    a_chroma_rows:   assert property (disable iff (!rst_n || flush || flush_history != 6'd0)
+    a_chroma_rows:   assert property (disable iff (!rst_n || !rst_sampled_reg || flush || flush_history != 6'd0)
                                       chroma_valid == chroma_expected);
     a_copy_single:   assert property (copy_start |-> !copy_active);
 

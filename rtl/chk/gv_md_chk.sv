@@ -55,7 +55,17 @@ module gv_md_chk #(
     localparam MB_BUDGET = 640;
 
     default clocking cb @(posedge clk); endclocking
-    default disable iff (!rst_n);
+
+    // RESET AS THE UNIT TOOK IT
+    // disable iff reads rst_n after the edge, when a one-cycle reset has
+    // already ended. The copy taken at the edge turns that edge off as well.
+    reg rst_sampled_reg;
+
+    always @(posedge clk) begin
+        rst_sampled_reg <= rst_n;
+    end
+
+    default disable iff (!rst_n || !rst_sampled_reg);
 
     wire bsw_killed = slot_kill[bsw_tok[`GV_TOK_SLOT_LSB +: `GV_SLOT_W]];
     wire dbf_killed = slot_kill[dbf_tok[`GV_TOK_SLOT_LSB +: `GV_SLOT_W]];

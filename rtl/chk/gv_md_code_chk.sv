@@ -17,7 +17,17 @@ module gv_md_code_chk (
 );
 
     default clocking cb @(posedge clk); endclocking
-    default disable iff (!rst_n);
+
+    // RESET AS THE UNIT TOOK IT
+    // disable iff reads rst_n after the edge, when a one-cycle reset has
+    // already ended. The copy taken at the edge turns that edge off as well.
+    reg rst_sampled_reg;
+
+    always @(posedge clk) begin
+        rst_sampled_reg <= rst_n;
+    end
+
+    default disable iff (!rst_n || !rst_sampled_reg);
 
     // A 4x4 trial's rate and reconstruction are judged in the same cycle
     a_trial_pair: assert property (tq_rec_valid && tq_rec_tag[7] |-> rt_out_valid[0] && rt_out_tag[7:0] == tq_rec_tag);

@@ -21,7 +21,17 @@ module gv_md_i4_chk (
     localparam [3:0] TRIALS = 4'd4;
 
     default clocking cb @(posedge clk); endclocking
-    default disable iff (!rst_n);
+
+    // RESET AS THE UNIT TOOK IT
+    // disable iff reads rst_n after the edge, when a one-cycle reset has
+    // already ended. The copy taken at the edge turns that edge off as well.
+    reg rst_sampled_reg;
+
+    always @(posedge clk) begin
+        rst_sampled_reg <= rst_n;
+    end
+
+    default disable iff (!rst_n || !rst_sampled_reg);
 
     // Every block codes one to four trial modes
     a_trial_due:   assert property (state_reg == E_TRY |-> trials_reg != 9'd0);

@@ -11,7 +11,17 @@ module gv_md_seq_chk (
     localparam [5:0] QP_TOP = 6'd51;
 
     default clocking cb @(posedge clk); endclocking
-    default disable iff (!rst_n);
+
+    // RESET AS THE UNIT TOOK IT
+    // disable iff reads rst_n after the edge, when a one-cycle reset has
+    // already ended. The copy taken at the edge turns that edge off as well.
+    reg rst_sampled_reg;
+
+    always @(posedge clk) begin
+        rst_sampled_reg <= rst_n;
+    end
+
+    default disable iff (!rst_n || !rst_sampled_reg);
 
     // The QP bound is only exact for a predictor in the QP range, and the mutant proofs assume it
     a_pred_range: assert property (accept || refit_take |-> bound_pred <= QP_TOP);

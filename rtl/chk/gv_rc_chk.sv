@@ -20,7 +20,17 @@ module gv_rc_chk (
     localparam [3:0] S_BUCKET = 4'd8;
 
     default clocking cb @(posedge clk); endclocking
-    default disable iff (!rst_n);
+
+    // RESET AS THE UNIT TOOK IT
+    // disable iff reads rst_n after the edge, when a one-cycle reset has
+    // already ended. The copy taken at the edge turns that edge off as well.
+    reg rst_sampled_reg;
+
+    always @(posedge clk) begin
+        rst_sampled_reg <= rst_n;
+    end
+
+    default disable iff (!rst_n || !rst_sampled_reg);
 
     reg open_reg;
 
@@ -114,7 +124,17 @@ module gv_rc_mb_chk (
     localparam [3:0] J_QP   = 4'd15;
 
     default clocking cb @(posedge clk); endclocking
-    default disable iff (!rst_n);
+
+    // RESET AS THE UNIT TOOK IT
+    // disable iff reads rst_n after the edge, when a one-cycle reset has
+    // already ended. The copy taken at the edge turns that edge off as well.
+    reg rst_sampled_reg;
+
+    always @(posedge clk) begin
+        rst_sampled_reg <= rst_n;
+    end
+
+    default disable iff (!rst_n || !rst_sampled_reg);
 
     // NEXT QP FINAL PER SLOT
     wire qp_begin = (state_reg == J_SUM) && !cancel && job_mbrc && (ahead + 1'b1 < {1'b0, job_n});

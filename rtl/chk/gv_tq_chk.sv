@@ -19,7 +19,17 @@ module gv_tq_chk #(
 );
 
     default clocking cb @(posedge clk); endclocking
-    default disable iff (!rst_n);
+
+    // RESET AS THE UNIT TOOK IT
+    // disable iff reads rst_n after the edge, when a one-cycle reset has
+    // already ended. The copy taken at the edge turns that edge off as well.
+    reg rst_sampled_reg;
+
+    always @(posedge clk) begin
+        rst_sampled_reg <= rst_n;
+    end
+
+    default disable iff (!rst_n || !rst_sampled_reg);
 
     a_lvl_latency: assert property (in_valid |-> ##6 lvl_valid && lvl_tag == $past(in_tag, 6));
     a_rec_latency: assert property (in_valid |-> ##12 rec_valid && rec_tag == $past(in_tag, 12));

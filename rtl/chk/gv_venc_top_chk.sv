@@ -4,7 +4,8 @@
 module gv_venc_top_chk (
     input wire                      clk,
     input wire                      rst_n,
-    input wire                      ports_open_reg,
+    input wire                      ports_open,
+    input wire                      core_rst_n,
     input wire                      ctrl_rst_n,
     input wire                      rc_rst_n,
     input wire                      fetch_rst_n,
@@ -51,19 +52,58 @@ module gv_venc_top_chk (
 );
 
     default clocking cb @(posedge clk); endclocking
-    default disable iff (!rst_n);
+
+    localparam OPEN_CYCLE = 5;    // first cycle after the pin rises in which the ports are open
+    localparam UNIT_LAG   = 2;    // cycles from the pin to the reset of every unit
+
+    // UNIT RESETS
+    wire units_run  = ctrl_rst_n && rc_rst_n && fetch_rst_n && md_rst_n && bsw_rst_n && dbf_rst_n &&
+                      odma_rst_n && arb_rst_n;
+    wire units_rst  = !ctrl_rst_n && !rc_rst_n && !fetch_rst_n && !md_rst_n && !bsw_rst_n && !dbf_rst_n &&
+                      !odma_rst_n && !arb_rst_n;
+
+    // Taken at the edge as well, because disable iff reads values after it
+    reg units_sampled_reg;
+
+    always @(posedge clk) begin
+        units_sampled_reg <= units_run;
+    end
+
+    default disable iff (!units_run || !units_sampled_reg);
+
+    // CYCLES SINCE THE PIN ROSE
+    // Kept here apart from the top's own count. The first cycle with the pin
+    // high is cycle 1, and the count stops at OPEN_CYCLE.
+    reg [3:0]          since_rise_reg;
+    reg [UNIT_LAG-1:0] pin_history_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            since_rise_reg <= 4'd1;
+        end else if (since_rise_reg != OPEN_CYCLE) begin
+            since_rise_reg <= since_rise_reg + 4'd1;
+        end
+        pin_history_reg <= {pin_history_reg[UNIT_LAG-2:0], rst_n};
+    end
+
+    wire pin_lagged = pin_history_reg[UNIT_LAG-1];
+    wire closed     = !rst_n || since_rise_reg != OPEN_CYCLE;
+
+    // RESET OF THE UNITS
+    // Every unit follows the pin two cycles late, for any width, and leaves
+    // reset in cycle 3 after the pin rises.
+    a_units_follow: assert property (disable iff (1'b0) pin_lagged ? units_run : units_rst);
+    a_core_follow:  assert property (disable iff (1'b0) core_rst_n == pin_history_reg[0]);
 
     // PORT GATING
     // These hold in reset as well, so each one turns the default disable off.
-    wire closed     = !rst_n || !ports_open_reg;
     wire slave_out  = s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid || s_axil_rvalid;
     wire read_out   = m_axi_arvalid || m_axi_rready;
     wire write_out  = m_axi_awvalid || m_axi_wvalid || m_axi_bready;
     wire slave_in   = ctrl_awvalid || ctrl_wvalid || ctrl_arvalid || ctrl_bready || ctrl_rready;
     wire master_in  = fetch_arready || fetch_rvalid || arb_awready || arb_wready || arb_bvalid;
-    wire units_run  = ctrl_rst_n && rc_rst_n && fetch_rst_n && md_rst_n && bsw_rst_n && dbf_rst_n &&
-                      odma_rst_n && arb_rst_n;
 
+    a_open_cycle:      assert property (disable iff (1'b0) ports_open == !closed);
     a_slave_closed:    assert property (disable iff (1'b0) closed |-> !slave_out);
     a_master_closed:   assert property (disable iff (1'b0) closed |-> !read_out && !write_out);
     a_irq_closed:      assert property (disable iff (1'b0) closed |-> !irq);
@@ -71,13 +111,13 @@ module gv_venc_top_chk (
     a_slave_reset:     assert property (disable iff (1'b0) !ctrl_rst_n |-> !slave_out);
     a_read_reset:      assert property (disable iff (1'b0) !fetch_rst_n |-> !read_out);
     a_write_reset:     assert property (disable iff (1'b0) !(arb_rst_n && dbf_rst_n && odma_rst_n) |-> !write_out);
-    a_open_after_init: assert property (disable iff (1'b0) rst_n && ports_open_reg |-> units_run && init_done);
+    a_open_after_init: assert property (disable iff (1'b0) ports_open |-> units_run && init_done);
 
     // ABORT PER STAGE
     reg [`GV_NUM_SLOTS-1:0] kill_prev_reg;
 
     always @(posedge clk) begin
-        if (!rst_n) begin
+        if (!ctrl_rst_n) begin
             kill_prev_reg <= {`GV_NUM_SLOTS{1'b0}};
         end else begin
             kill_prev_reg <= slot_kill;
@@ -99,7 +139,8 @@ endmodule
 bind gv_venc_top gv_venc_top_chk u_gv_venc_top_chk (
     .clk            (clk),
     .rst_n          (rst_n),
-    .ports_open_reg (ports_open_reg),
+    .ports_open     (ports_open),
+    .core_rst_n     (core_rst_n),
     .ctrl_rst_n     (u_ctrl.rst_n),
     .rc_rst_n       (u_rc.rst_n),
     .fetch_rst_n    (u_fetch.rst_n),
