@@ -341,23 +341,27 @@ $(BUILD)/gls/%.ok: FORCE
 
 gls_reset: gls_reset_default
 
+# Each reset check runs once for every power-on width, from unknown values.
+# gls_reset_runs(folder, defines, design file list, what)
+GLS_RESET_WIDTHS := 1 2 3
+gls_reset_runs = f=0 ; for w in $(GLS_RESET_WIDTHS) ; do \
+	  printf "%s\n" $(addprefix +define+,$(2)) +define+GV_TB_POWER_ON_CYCLES=$$w "-f $(3)" dv/gls/tb_gls_reset.sv > $(1)/reset_p$$w.f ; \
+	  $(call gls_run,$(1)/reset_p$$w.f,tb_gls_reset,$(1)/reset_p$$w.log) ; rc=$$? ; \
+	  if [ $$rc -eq 0 ] && grep -q "^PASS tb_gls_reset" $(1)/reset_p$$w.log ; then echo "PASS reset check of $(4) from unknown values, $$w-cycle power-on" ; \
+	  else echo "FAIL reset check of $(4), $$w-cycle power-on (exit $$rc, log $(1)/reset_p$$w.log)" ; tail -20 $(1)/reset_p$$w.log ; f=$$((f + 1)) ; fi ; \
+	done ; test $$f -eq 0
+
 # The netlist must have been synthesized from the RTL as it stands
 gls_reset_%: $(BUILD)/synth/%/gv_venc_top.v FORCE
 	@mkdir -p $(call GLS_DIR,$*)
 	@sha256sum --quiet -c $(BUILD)/synth/$*/rtl.sha256 || { echo "FAIL gls: the $* netlist is older than the RTL, run make synth_$*" ; exit 1 ; }
 	@printf "%s\n" +incdir+rtl/include $(BUILD)/synth/$*/gv_venc_top.v $(ASAP7_CELL_MODELS) $(addprefix dv/gls/,$(addsuffix .v,$(RAM_MACROS))) > $(call GLS_DIR,$*)/netlist.f
-	@printf "%s\n" $(addprefix +define+,$(TB_DEFINE_$*)) "-f $(call GLS_DIR,$*)/netlist.f" dv/gls/tb_gls_reset.sv > $(call GLS_DIR,$*)/reset.f
-	@$(call gls_run,$(call GLS_DIR,$*)/reset.f,tb_gls_reset,$(call GLS_DIR,$*)/reset.log) ; rc=$$? ; \
-	if [ $$rc -eq 0 ] && grep -q "^PASS tb_gls_reset" $(call GLS_DIR,$*)/reset.log ; then echo "PASS gls reset of the $* netlist from unknown values" ; \
-	else echo "FAIL gls reset of the $* netlist (exit $$rc, log $(call GLS_DIR,$*)/reset.log)" ; tail -20 $(call GLS_DIR,$*)/reset.log ; exit 1 ; fi
+	@$(call gls_reset_runs,$(call GLS_DIR,$*),$(TB_DEFINE_$*),$(call GLS_DIR,$*)/netlist.f,the $* netlist)
 
 # The same reset check on the RTL, from unknown values
 gls_reset_rtl:
 	@mkdir -p $(BUILD)/gls_rtl
-	@printf "%s\n" "-f rtl/gv_venc.f" dv/gls/tb_gls_reset.sv > $(BUILD)/gls_rtl/reset.f
-	@$(call gls_run,$(BUILD)/gls_rtl/reset.f,tb_gls_reset,$(BUILD)/gls_rtl/reset.log) ; rc=$$? ; \
-	if [ $$rc -eq 0 ] && grep -q "^PASS tb_gls_reset" $(BUILD)/gls_rtl/reset.log ; then echo "PASS reset check on the RTL from unknown values" ; \
-	else echo "FAIL reset check on the RTL (exit $$rc, log $(BUILD)/gls_rtl/reset.log)" ; tail -20 $(BUILD)/gls_rtl/reset.log ; exit 1 ; fi
+	@$(call gls_reset_runs,$(BUILD)/gls_rtl,,rtl/gv_venc.f,the RTL)
 
 # LAYOUT, UNIT BY UNIT (outside CI): top module, name in the results table, core utilization in
 # percent, parameters. Every unit takes the one configuration and constraints in syn/ and the

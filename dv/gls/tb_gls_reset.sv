@@ -2,14 +2,18 @@
 `include "gv_defs.vh"
 
 // The synthesized netlist starts from unknown values and is reset with a
-// pulse of the minimum width, then again in mid-run. Every control output
-// must be low from the first cycle of each reset, a register read presented
-// in the first cycle after each reset must be taken exactly when the ports
-// open, and the control outputs must then stay known
+// pulse of GV_TB_POWER_ON_CYCLES, then again in mid-run with pulses of one,
+// two and three cycles. Every control output must be low from the first cycle
+// of each reset, a register read presented in the first cycle after each
+// reset must be taken exactly when the ports open, and the control outputs
+// must then stay known
 module tb_gls_reset;
 
-    localparam RESET_CYCLES = 3;       // minimum width of rst_n
-    localparam OPEN_CYCLE   = 5;       // first cycle with rst_n high in which the ports take a transfer
+`ifndef GV_TB_POWER_ON_CYCLES
+`define GV_TB_POWER_ON_CYCLES 1
+`endif
+    localparam POWER_ON_CYCLES = `GV_TB_POWER_ON_CYCLES;
+    localparam OPEN_CYCLE      = 5;    // first cycle with rst_n high in which the ports take a transfer
     localparam WATCH_CYCLES = 2000;
     localparam [31:0] ID_VALUE = 32'h4756_0100;   // GV_ID_VALUE of the register header
 
@@ -129,18 +133,28 @@ module tb_gls_reset;
     // RESET PULSE
     // rst_n falls and rises just after a rising edge, and every output is
     // checked at the falling edge of each cycle in between.
-    task automatic reset_pulse(input string name);
+    task automatic reset_pulse(input string name, input int width);
         @(posedge clk);
         #0.5 rst_n = 1'b0;
-        for (int cycle = 1; cycle <= RESET_CYCLES; cycle++) begin
+        for (int cycle = 1; cycle <= width; cycle++) begin
             @(negedge clk);
             if (control !== 12'd0) begin
                 fault($sformatf("%s, cycle %0d of reset: control outputs %b", name, cycle, control));
             end
-            if (cycle < RESET_CYCLES) @(posedge clk);
+            if (cycle < width) @(posedge clk);
         end
         @(posedge clk);
         #0.5 rst_n = 1'b1;
+    endtask
+
+    // MID-RUN RESET WITH A READ PRESENTED THROUGHOUT
+    task automatic mid_run_reset(input string name, input int width);
+        @(negedge clk);
+        araddr  = `GV_AXIL_ADDR_W'h000;
+        arvalid = 1'b1;
+        reset_pulse(name, width);
+        first_cycle_read(name);
+        watch({"after the ", name, " reset"});
     endtask
 
     // READ IN THE FIRST CYCLE AFTER RESET
@@ -217,7 +231,7 @@ module tb_gls_reset;
         bad_cycles = 0;
 
         // FROM UNKNOWN VALUES
-        for (int cycle = 1; cycle <= RESET_CYCLES; cycle++) begin
+        for (int cycle = 1; cycle <= POWER_ON_CYCLES; cycle++) begin
             @(negedge clk);
             if (control !== 12'd0) fault($sformatf("power-on, cycle %0d of reset: control outputs %b", cycle, control));
         end
@@ -231,17 +245,25 @@ module tb_gls_reset;
                             BuildStreams, BuildInter));
         end
 
-        // IN MID-RUN, WITH A READ PRESENTED THROUGHOUT
-        @(negedge clk);
-        araddr  = `GV_AXIL_ADDR_W'h000;
-        arvalid = 1'b1;
-        reset_pulse("mid-run");
-        first_cycle_read("mid-run");
-        watch("after the mid-run reset");
+        // IN MID-RUN
+        mid_run_reset("one-cycle mid-run", 1);
+        mid_run_reset("two-cycle mid-run", 2);
+        mid_run_reset("three-cycle mid-run", 3);
+
+        // A SECOND PULSE IN THE CYCLE THE PORTS WOULD OPEN
+        // The count restarts, so the ports open in cycle 5 after the second pulse.
+        reset_pulse("first of two", 1);
+        for (int cycle = 1; cycle < OPEN_CYCLE - 1; cycle++) begin
+            @(negedge clk);
+            if (control !== 12'd0) begin
+                fault($sformatf("first of two, cycle %0d after reset: control outputs %b", cycle, control));
+            end
+        end
+        mid_run_reset("second of two", 1);
 
         if (bad_cycles == 0) begin
-            $display("PASS tb_gls_reset: outputs low through two %0d-cycle resets, first-cycle reads taken in cycle %0d, control outputs known for %0d cycles after each",
-                     RESET_CYCLES, OPEN_CYCLE, WATCH_CYCLES);
+            $display("PASS tb_gls_reset: outputs low through a %0d-cycle reset at power-on and 1, 2, 3 and 1 + 1-cycle resets in mid-run, first-cycle reads taken in cycle %0d, control outputs known for %0d cycles after each",
+                     POWER_ON_CYCLES, OPEN_CYCLE, WATCH_CYCLES);
         end else begin
             $display("FAIL tb_gls_reset: %0d faults", bad_cycles);
         end
