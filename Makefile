@@ -150,22 +150,37 @@ reconf_seeds:
 	@f=$$(cat $(BUILD)/reconf/failed 2>/dev/null | wc -l) ; echo "$$(( $(words $(RECONF_SEEDS)) - f )) passed, $$f failed" ; test $$f -eq 0
 
 # BLOCK RESETS over more seeds, in both simulators (outside CI). reconf_reset is the random
-# schedule with one block reset in every run. The two simulators run side by side.
+# schedule with one block reset in every run. The runs go RESET_JOBS at a time, each in a folder
+# of its own, seed by seed. The first Verilator run builds the model that the others wait for, so
+# it starts first, and the time limit of a run covers that build.
 RESET_SEEDS ?= $(shell seq 1 20)
 RESET_TESTS ?= e2e_reset e2e_reset_busy reconf_reset
+RESET_JOBS  ?= 3
 RESET_DIR   := $(BUILD)/reset_seeds
 VL_RUN      := python3 dv/scripts/vl_sim.py --build-dir $(RESET_DIR)/build --build-jobs 2 --filelist {filelist} --top {top} --seed {seed} -- {plusargs}
-seed_runs = for s in $(RESET_SEEDS) ; do for t in $(RESET_TESTS) ; do \
-	  if SIM_RUN='$(2)' python3 dv/scripts/run_top.py --test $$t --seed $$s --build-dir $(RESET_DIR)/$(1) \
-	    > $(RESET_DIR)/$(1)/$${t}_s$$s.log 2>&1 ; then echo "PASS $(1) $$t seed $$s" ; \
-	  else echo "FAIL $(1) $$t seed $$s, log $(RESET_DIR)/$(1)/$${t}_s$$s.log" ; echo "$(1) $$t $$s" >> $(RESET_DIR)/failed ; fi ; \
-	done ; done
+RESET_SIM_sim       = $(SIM_TOP)
+RESET_SIM_verilator = $(VL_RUN)
+RESET_TIMEOUT ?= 7200
+reset_runs   = $(foreach s,$(RESET_SEEDS),$(foreach t,$(RESET_TESTS),$(foreach r,$(1),$(RESET_DIR)/$(r)/$(t)_s$(s).ok)))
+RESET_VL_ONE := $(firstword $(call reset_runs,verilator))
+RESET_RUNS   := $(call reset_runs,verilator sim)
 
 reset_seeds:
-	@rm -f $(RESET_DIR)/failed ; mkdir -p $(RESET_DIR)/sim $(RESET_DIR)/verilator
-	@$(call seed_runs,sim,$(SIM_TOP)) & $(call seed_runs,verilator,$(VL_RUN)) & wait
-	@f=$$(cat $(RESET_DIR)/failed 2>/dev/null | wc -l) ; \
-	echo "$$(( 2 * $(words $(RESET_SEEDS)) * $(words $(RESET_TESTS)) - f )) passed, $$f failed" ; test $$f -eq 0
+	@rm -f $(RESET_RUNS)
+	@$(MAKE) --no-print-directory -k -j$(RESET_JOBS) $(RESET_RUNS) || true
+	@f=0 ; for run in $(RESET_RUNS) ; do [ -f $$run ] || f=$$((f + 1)) ; done ; \
+	echo "$$(( $(words $(RESET_RUNS)) - f )) passed, $$f failed" ; test $$f -eq 0
+
+$(filter-out $(RESET_VL_ONE),$(call reset_runs,verilator)): | $(RESET_VL_ONE)
+
+# A run that could not start or build stops the Verilator runs behind it
+$(RESET_DIR)/%.ok: FORCE
+	@mkdir -p $(dir $@)
+	@simulator=$(patsubst %/,%,$(dir $*)) ; name=$(notdir $*) ; test=$${name%_s*} ; seed=$${name##*_s} ; \
+	SIM_RUN='$(RESET_SIM_$(patsubst %/,%,$(dir $*)))' python3 dv/scripts/run_top.py --test $$test --seed $$seed \
+	  --timeout $(RESET_TIMEOUT) --build-dir $(RESET_DIR)/$* > $(RESET_DIR)/$*.log 2>&1 ; rc=$$? ; \
+	if [ $$rc -eq 0 ] ; then echo "PASS $$simulator $$test seed $$seed" ; touch $@ ; \
+	else echo "FAIL $$simulator $$test seed $$seed, log $(RESET_DIR)/$*.log" ; [ $$rc -ne 2 ] ; fi
 
 # RATE TARGET: four 60-frame runs compared with the model (outside CI, make -j2 rate).
 # Each run passes only when its streams decode in ffmpeg equal to the reconstruction.
