@@ -15,6 +15,8 @@ SYNTH_VERSION := $(shell gatesyn --version 2>/dev/null | head -1)
 
 # TOP-LEVEL SIMULATION TEMPLATE (fields filled in by the test runner)
 SIM_TOP := poppy sim -f {filelist} --top {top} --seed {seed} --two-state=random:{seed} --two-state-module gv_venc_top {plusargs}
+# A mutant can make a checker fail in every cycle, so its top-level run ends at the 50th error
+SIM_TOP_MUTANT := $(SIM_TOP) --stop-after-errors 50
 
 # SYNTHESIS AT THE SLOW CORNER
 # The RAM wrappers build their macro grids under GV_RAM_MACROS. The macro models
