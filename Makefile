@@ -232,10 +232,11 @@ formal:
 model:
 	BUILD_DIR=$(BUILD)/model dv/model/tests/run_model_tests.sh
 
-# MUTANTS of the units whose own tests pass
-MUTANT_UNITS ?= ctrl rc odma wrarb fetch dbf bsw tq rate intra ime fme interp md
+# MUTANTS of the units whose own tests pass, and of the top, whose rows name top-level tests
+MUTANT_UNITS ?= ctrl rc odma wrarb fetch dbf bsw tq rate intra ime fme interp md top
 mutants:
-	SIM_RUN="$(SIM_RUN_CMD)" python3 dv/mutants/run.py --build $(BUILD)/mutants --units "$(MUTANT_UNITS)"
+	SIM_RUN="$(SIM_RUN_CMD)" SIM_TOP_RUN='$(SIM_TOP_MUTANT)' python3 dv/mutants/run.py --build $(BUILD)/mutants \
+	  --units "$(MUTANT_UNITS)" --jobs $(JOBS)
 
 # COVERAGE: unit tests and the regression suite again in Verilator, from random state with assertions on.
 # The reference model is compiled into every top-level test, so that one build serves them all.

@@ -4,6 +4,7 @@ import argparse
 import concurrent.futures
 import csv
 import os
+import shlex
 import shutil
 import subprocess
 import sys
@@ -11,8 +12,10 @@ import sys
 HERE = os.path.dirname(__file__)
 sys.path.insert(0, os.path.join(HERE, "..", "scripts"))
 from jobslots import JobSlots  # noqa: E402
+from run_top import BUILDS, load_tests  # noqa: E402
 TABLE = os.path.join(HERE, "mutants.tsv")
 MAX_WAIVED = 2
+TOP_TIMEOUT = 3600
 
 
 ERROR_LIMIT = 50
@@ -37,7 +40,7 @@ def run(command, log):
     return 1 if errors >= ERROR_LIMIT else process.returncode
 
 
-def judge(row, build, sim):
+def judge(row, build, sims):
     work = os.path.join(build, row["id"])
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree("rtl", os.path.join(work, "rtl"))
@@ -53,16 +56,11 @@ def judge(row, build, sim):
     open(target, "w").write("\n".join(lines))
 
     test = row["test"]
+    if not is_unit_test(test):
+        return judge_top(row, work, test, sims["top"])
     flist = os.path.join(work, "test.f")
-    with open(flist, "w") as out:
-        for entry in open(os.path.join("dv/unit", test, "test.f")):
-            entry = entry.strip()
-            if entry.startswith("+incdir+rtl"):
-                entry = "+incdir+" + os.path.join(work, entry[len("+incdir+"):])
-            elif entry.startswith("rtl/"):
-                entry = os.path.join(work, entry)
-            out.write(entry + "\n")
-    base = "%s -f %s --top tb_%s --seed 1 +seed=1" % (sim, flist, test)
+    copy_list(os.path.join("dv/unit", test, "test.f"), flist, work)
+    base = "%s -f %s --top tb_%s --seed 1 +seed=1" % (sims["unit"], flist, test)
     if run(base + " --lint-only", os.path.join(work, "build.log")) != 0:
         return "NOBUILD %s" % row["id"]
     log = os.path.join(work, "test.log")
@@ -72,9 +70,42 @@ def judge(row, build, sim):
     return "KILLED %s by %s" % (row["id"], test)
 
 
-def judged(slots, row, build, sim):
+def is_unit_test(test):
+    return os.path.isdir(os.path.join("dv/unit", test))
+
+
+def copy_list(source, target, work):
+    """A file list with its RTL entries moved into the mutant's copy."""
+    with open(target, "w") as out:
+        for entry in open(source):
+            entry = entry.strip()
+            if entry.startswith("+incdir+rtl"):
+                entry = "+incdir+" + os.path.join(work, entry[len("+incdir+"):])
+            elif entry.startswith("rtl/"):
+                entry = os.path.join(work, entry)
+            out.write(entry + "\n")
+
+
+def judge_top(row, work, test, template):
+    """A top-level test runs through run_top.py on the mutant's copy, with the bound checkers of the
+    design on. run_top.py answers 2 when the run did not build or start, or ran out of time."""
+    flist = os.path.join(work, "rtl.f")
+    copy_list(BUILDS[load_tests()[test].get("build", "default")][0], flist, work)
+    command = ("SIM_RUN=%s %s dv/scripts/run_top.py --test %s --seed 1 --rtl-list %s --timeout %d "
+               "--build-dir %s" % (shlex.quote(template), sys.executable, test, flist, TOP_TIMEOUT,
+                                    os.path.join(work, "top")))
+    log = os.path.join(work, "test.log")
+    code = run(command, log)
+    if code == 0 and any(line.startswith("PASS %s (" % test) for line in open(log)):
+        return "SURVIVED %s %s:%s  %s  ->  %s" % (row["id"], row["file"], row["line"], row["old"], row["new"])
+    if code == 2:
+        return "NOBUILD %s" % row["id"]
+    return "KILLED %s by %s" % (row["id"], test)
+
+
+def judged(slots, row, build, sims):
     with slots.slot():
-        return judge(row, build, sim)
+        return judge(row, build, sims)
 
 
 def verdict_problem(row):
@@ -112,8 +143,10 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--units", default="", help="units whose own tests pass; others are not run")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count(), help="mutants run side by side")
     args = parser.parse_args()
-    sim = os.environ["SIM_RUN"]
+    # SIM_RUN runs a unit testbench, SIM_TOP_RUN is the template of a top-level test
+    sims = {"unit": os.environ["SIM_RUN"], "top": os.environ.get("SIM_TOP_RUN")}
     units = set(args.units.split())
 
     with open(TABLE) as handle:
@@ -127,9 +160,17 @@ def main():
             print("TABLE: %d waivers (%s), at most %d allowed" % (len(waived), " ".join(waived), MAX_WAIVED))
         sys.exit(1)
     selected = [row for row in rows if row["unit"] in units]
-    slots = JobSlots(os.cpu_count())
-    with concurrent.futures.ThreadPoolExecutor(max_workers=os.cpu_count()) as pool:
-        outcomes = list(pool.map(lambda row: judged(slots, row, args.build, sim), selected))
+    top_tests = load_tests()
+    unknown = [row["id"] for row in selected if not is_unit_test(row["test"]) and row["test"] not in top_tests]
+    if unknown:
+        print("TABLE: %s name no unit test and no top-level test" % " ".join(unknown))
+        sys.exit(1)
+    if sims["top"] is None and any(not is_unit_test(row["test"]) for row in selected):
+        print("TABLE: rows name top-level tests, and SIM_TOP_RUN gives no simulator template for them")
+        sys.exit(1)
+    slots = JobSlots(args.jobs)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        outcomes = list(pool.map(lambda row: judged(slots, row, args.build, sims), selected))
     failed = False
     settled = []
     for row, outcome in zip(selected, outcomes):
