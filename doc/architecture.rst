@@ -90,27 +90,35 @@ until the control unit has completed that frame.
 Reset
 ~~~~~
 
-The top registers ``rst_n`` once, and each unit registers that copy again
-at its head (``gv_rst_pipe``, instance ``u_rst_pipe``). The logic of a unit
-therefore sees a reset two cycles behind the pin, and every reset net starts
-at a flop of its own unit, which the layout buffers and times like data.
-The units with a stage of their own are gv_ctrl, gv_rc, gv_fetch, gv_ime,
-gv_fme, gv_md, gv_bsw, gv_dbf, gv_odma and gv_axi_wr_arb. The blocks inside
-them take the reset of the unit that holds them. All units have the same
-depth, so they leave reset in the same cycle.
+The top registers ``rst_n`` once (``gv_rst_hold``, instance
+``u_rst_hold``), and each unit registers that copy again at its head
+(``gv_rst_pipe``, instance ``u_rst_pipe``). The logic of a unit therefore
+sees a reset two cycles behind the pin, for as many cycles as the pin was
+low, and every reset net starts at a flop of its own unit, which the layout
+buffers and times like data. The units with a stage of their own are
+gv_ctrl, gv_rc, gv_fetch, gv_ime, gv_fme, gv_md, gv_bsw, gv_dbf, gv_odma and
+gv_axi_wr_arb. The blocks inside them take the reset of the unit that holds
+them. All units have the same depth, so they leave reset in the same cycle.
 
 Because the units lag the pin, the top gates both ports:
 
 * Every VALID and READY at the ports, driven and received alike, is ANDed
-  with the pin and with ``ports_open_reg``. No port drives or accepts a
-  transfer from the first cycle of reset, and no unit sees one. ``irq`` is
-  gated the same way.
-* ``ports_open_reg`` is cleared while the pin is low and set in the cycle
-  after gv_ctrl raises ``init_done``. gv_ctrl raises ``init_done`` in the
-  cycle after its own reset ends. Any initialization that gv_ctrl runs after
-  reset must hold ``init_done`` low until it is finished.
-* The minimum width of three cycles given in the interface note makes sure
-  that the unit reset has cleared ``init_done`` before the pin rises.
+  with ``ports_open`` of ``gv_rst_hold``, which is the pin ANDed with a
+  flop. No port drives or accepts a transfer from the first cycle of reset,
+  and no unit sees one. ``irq`` is gated the same way.
+* ``gv_rst_hold`` counts the cycles since the pin rose, in a 3-bit counter
+  that the pin clears and that stops at 4. The reset it sends to the units
+  and the port flop are both decoded from the next value of that count, so
+  a pulse of one cycle clears them from any start state. Counting the
+  first cycle with the pin high as cycle 1, the units' copy is low up to
+  cycle 1 (``HOLD_CYCLES``) and the port flop is set from cycle 5
+  (``OPEN_CYCLE``).
+* The ports do not wait for ``init_done`` of gv_ctrl, because after a pulse
+  shorter than the two register stages that flag is still high from before
+  the reset when the pin rises. gv_ctrl raises ``init_done`` in cycle 4, the
+  cycle after its own reset ends, and the top checker asserts that it is
+  high whenever the ports are open. Any initialization that gv_ctrl runs
+  after reset must end before cycle 5, or the count must grow with it.
 
 Without the gate a reset in mid-traffic would leave AWVALID high for two
 more cycles, so the memory could accept an address that the block then
@@ -119,7 +127,9 @@ forgets, and the units would still take R and B beats in those cycles.
 The constraints leave the paths from the reset stages out of timing until
 placement has buffered their nets. The layout removes that exception before
 the clock tree (``syn/reset_timing.tcl``), so that clock tree repair,
-routing and the final report at both corners time every reset net.
+routing and the final report at both corners time every reset net. The
+flop of ``gv_rst_hold`` is not among those stages. It drives only the ten
+unit stages and is timed from synthesis on.
 
 Reads into the fetch unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~

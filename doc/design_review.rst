@@ -14,6 +14,9 @@ rate control was reviewed again after the first law missed the rate
 target. They are settled by the log-domain law of the algorithms note,
 section Rate control.
 
+DR-19 was found in a review of the RTL, with the short resets that a reset
+controller or a software reset register gives.
+
 The last column names the test or run that covers each case. Its state is
 given in doc/verification.rst, and a case whose test does not pass yet is in
 the known-issues list there.
@@ -193,3 +196,22 @@ the known-issues list there.
      - Resets of the minimum width with reads and writes outstanding and a
        register access open, and an access in the first cycle after each
        (e2e_reset_pending). Port rules on both interfaces in every test.
+   * - DR-19
+     - high
+     - A rst_n pulse of one or two cycles. The ports opened from the
+       control unit's ``init_done``, which the units' reset had not yet
+       cleared when the pin rose, so a register access was taken in cycle 3
+       while the units were still in reset. Bound checkers fired at the
+       edge that ended a one-cycle unit reset, because ``disable iff`` read
+       the reset after that edge.
+     - The top counts the cycles since the pin rose. The reset it sends to
+       the units and the port gate are both decoded from that count, so any
+       width of one cycle or more resets the whole block and the ports open
+       in cycle 5. Each bound checker also stays disabled at the edge where
+       its unit took a reset, from a copy of the unit's reset registered in
+       the checker.
+     - Pulses of one and two cycles at power-on and in mid-traffic with an
+       access in the first cycle after each (e2e_reset_pulse1 and
+       e2e_reset_pulse2, and tb_gls_reset in make gls_reset_rtl and make
+       gls_reset). Mutant rows M59 to M63 in the reset hold and the port
+       gate.

@@ -84,9 +84,11 @@ Reset
 
 ``rst_n`` is the only reset, and it is the ARESETn of both AXI ports, so the
 interconnect, the memory and the host must reset with it. It is sampled on
-the rising edge of ``clk`` and must stay low for at least three cycles. The
-block registers it twice before it reaches the logic of a unit, so the units
-enter and leave reset two cycles after the pin.
+the rising edge of ``clk``, and a pulse of one cycle or longer resets the
+whole block. The block registers it twice before it reaches the logic of a
+unit, so every unit enters reset two cycles after the pin falls, stays in
+reset for as many cycles as the pin was low, and leaves reset two cycles
+after the pin rises.
 
 The ports do not wait for those registers. In every cycle in which
 ``rst_n`` is low, and from then until the ports open, every VALID and READY
@@ -107,9 +109,11 @@ reference and no pending commit, and its configuration generation is 0
 (marked rejected, see Configuration). Ring pointers and counters are 0. The
 rate-control state of every stream is cleared.
 
-The ports open once the last unit has left reset and the control unit has
-finished its initialization. Counting the first cycle with ``rst_n`` high
-as cycle 1, the sequence is as follows.
+The ports open in the same cycle after every pulse, whatever its width. The
+block counts the cycles from the rise of ``rst_n``, and the ports open once
+the units have left reset and the control unit has finished its
+initialization. Counting the first cycle with ``rst_n`` high as cycle 1, the
+sequence is as follows.
 
 .. list-table::
    :header-rows: 1
@@ -118,7 +122,7 @@ as cycle 1, the sequence is as follows.
      - Block
      - Ports
    * - 1 and 2
-     - units still in reset
+     - units in reset (after a one-cycle pulse, in cycle 2 only)
      - closed
    * - 3
      - units out of reset, control initialization runs
@@ -135,9 +139,11 @@ in cycle 5 at the earliest, and then carried out as in any later cycle. The
 master issues no address and takes no response before cycle 5, and in
 practice its first transfer follows the first job the host pushes.
 
-A pulse shorter than three cycles is not supported. The control unit would
-then still report its initialization as done from before the reset when
-the pin rises, and the ports could open while the units are in reset.
+A pulse in mid-traffic closes both ports in its first cycle. The units go
+on with their work in that cycle and the next, behind the closed ports,
+and are then reset, so nothing they did in those cycles reaches the host or the
+memory. A further pulse before cycle 5 starts the count again, and the
+ports open in cycle 5 after the last pulse.
 
 The job entries, records and active configurations are held in RAMs that
 reset does not clear, and nothing reads a word of them before it has been

@@ -385,8 +385,8 @@ e2e_reset_drain                      the host's drain takes the ring offset of a
                                      waits for the register bus, which the test holds across a
                                      block reset. The drain must give its RING_RD_PTR write up,
                                      and the stream then starts again from an IDR
-e2e_reset_pending                    two 64x48 streams and four block resets of the minimum
-                                     width, each while the memory model holds reads and writes of
+e2e_reset_pending                    two 64x48 streams and four block resets of three
+                                     cycles, each while the memory model holds reads and writes of
                                      the encoder and a register access is open (a write with its
                                      response owed, a write response held by BREADY low, a read
                                      with its data owed, and a held write response while a write
@@ -400,7 +400,7 @@ e2e_reset_pending                    two 64x48 streams and four block resets of 
 e2e_push_uncommitted                 from the random start state, every stream is enabled and
                                      given a job without any COMMIT, and each job must complete
                                      CONFIG_ERROR under GEN 0 with no memory access. A 64x48
-                                     stream then encodes, a block reset of the minimum width
+                                     stream then encodes, a block reset of three cycles
                                      lands in its second frame, and the pushes without a COMMIT
                                      are repeated. Two frames after a COMMIT are compared with
                                      the model. e2e_push_uncommitted_single runs the same on the
@@ -658,8 +658,8 @@ Requirements
    * - Burst rules, random latency and backpressure, error injection
      - memory model in every test, e2e_axi_harsh, e2e_bus_error
    * - Reset in mid-traffic and an access in the first cycle after it
-     - e2e_reset, e2e_reset_busy, e2e_reset_pending, and the port rules in
-       every test
+     - e2e_reset, e2e_reset_busy, e2e_reset_pending, the port rules in
+       every test, and ``tb_gls_reset`` with pulses of one to three cycles
    * - No port accepts a transfer while the logic behind it is in reset
      - port rules in every test, e2e_reset_pending, ``gv_venc_top_chk``
    * - No result of an aborted macroblock reaches the next one
@@ -703,6 +703,9 @@ DR-11  reg_nocommit, e2e_push_uncommitted,          passes: every job without a 
 DR-12  e2e_reset_pending, port rules in every test  passes, with the open register access
                                                     abandoned at each reset and no response
                                                     of an earlier transaction given after it
+DR-19  e2e_reset_pulse1, e2e_reset_pulse2,          ``make gls_reset_rtl`` passes, and the
+       tb_gls_reset (``make gls_reset_rtl``),       mutant rows are killed. The two top-level
+       M59 to M63 (``make mutants``)                tests are not yet in the suite
 =====  ===========================================  ========================================
 
 Results
@@ -851,16 +854,18 @@ The assumptions are written in the harness files. In short:
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 58 deliberate test bugs, one-line faults
-drawn with shuf, 34 in control logic and 24 in the data path, each with its
+``dv/mutants/mutants.tsv`` holds 63 deliberate test bugs, one-line faults
+drawn with shuf, 39 in control logic and 24 in the data path, each with its
 old text, new text and the test that catches it. ``make mutants`` applies
-each to a copy of the RTL and runs that test. The run fails on a survivor
-that is not proved equivalent or waived, and on more than two waivers.
+each to a copy of the RTL and runs that test. The rows of the top name a
+top-level test, which runs with the design's bound checkers on. The run
+fails on a survivor that is not proved equivalent or waived, and on more
+than two waivers.
 
 ========================================  ==============================================
 Outcome                                   Rows
 ========================================  ==============================================
-killed                                    50
+killed                                    55
 proved equivalent by eqy                  M16, M20 and M21 (extra loop passes that write
                                           only outside their vector), M41 (a QP_pred
                                           above 51 that the commit check rules out)
@@ -891,6 +896,14 @@ The rows of the other units have not been run since. Only these were:
   from gv_rc and gv_rc_plan and three data rows from gv_rc_mb and
   gv_rc_log2. They and M07, M35 and M37 were run on the new rate control unit
   test and killed. M36 and M38 left the RTL with the old law.
+* M59 to M63 are the top's rows, drawn from the reset hold and the port
+  gate. Three were drawn from all of ``gv_rst_hold.v`` (M59 to M61), M62
+  from the gated port outputs of the top, and M63 from the line of the
+  hold flop alone, because the first draw missed it. All five were run
+  with ``make mutants MUTANT_UNITS=top`` and killed by e2e_reset_pending:
+  M59, M60 and M63 by the top checker's assertions that the ports open in
+  cycle 5 and that the units follow the pin two cycles late, M61 and M62
+  by the testbench's port rules as well.
 
 Synthesis and layout
 --------------------
@@ -920,17 +933,27 @@ inside the macroblock law of rate control.
 
 ``make gls_reset`` runs ``tb_gls_reset`` on the synthesized netlist with the
 kit's cell models without timing and the macro models in ``dv/gls``. It
-resets the netlist from unknown values with a pulse of the minimum width,
-then again in mid-run after a read has been taken. In every cycle of each
-reset every valid, ready and interrupt output must be low. A read of the ID
-register presented in the first cycle after each reset must be taken in
-cycle 5 after reset and no earlier, and must return the ID. Every valid,
-ready and interrupt output must then be known and idle for 2,000 cycles, and
-CAPS is read back once, and its stream count and inter bit must match the
-build. ``make gls_reset_intra`` and ``make gls_reset_single`` run it on the
-netlists of the reduced builds, and ``make gls_reset_rtl`` on the RTL. A
-netlist whose recorded RTL checksums no longer match the RTL is refused. The
-netlist of the final RTL passes ``make gls_reset``.
+resets the netlist from unknown values with a pulse of one, two or three
+cycles, in one run for each width. Each run then resets it in mid-run with
+pulses of one, two and three cycles after a read has been taken, and with
+two one-cycle pulses, the second landing in the cycle in which the ports
+would have opened after the first. In every cycle of each reset every
+valid, ready and interrupt output must be low. A read of the ID register
+presented in the first cycle after each reset must be taken in cycle 5
+after reset and no earlier, and must return the ID. Every valid, ready and
+interrupt output must then be known and idle for 2,000 cycles, and CAPS is
+read back once after power-on, and its stream count and inter bit must
+match the build. ``make gls_reset_intra`` and ``make gls_reset_single`` run
+it on the netlists of the reduced builds, and ``make gls_reset_rtl`` on the
+RTL. A netlist whose recorded RTL checksums no longer match the RTL is
+refused.
+
+``make gls_reset_rtl`` passes all three runs. The same testbench on the RTL
+before the reset hold fails all three, with the read taken in cycle 3
+after every pulse of one or two cycles in mid-run and after the one-cycle
+pulse at power-on. ``make gls_reset`` has not been run on a
+netlist of the RTL with the reset hold. The netlist of the RTL before it
+passed the earlier check, which had three-cycle pulses only.
 
 ``make gls`` runs each test of ``GLS_TESTS`` on the netlist of ``GLS_BUILD``
 (the default build unless named) and requires the same streams,
@@ -1224,9 +1247,11 @@ Control and registers:
 
 Reset:
 
-* An access in the first cycle after reset must not be accepted before
-  cycle 5, and no later bound is asserted but the master's 4,000-cycle
-  time-out.
+* In the top-level tests an access in the first cycle after reset must not
+  be accepted before cycle 5, and no later bound is asserted but the
+  master's 4,000-cycle time-out. The top checker asserts that the ports
+  open in cycle 5, and only ``tb_gls_reset`` requires the read to be taken
+  in that cycle.
 * The port rules have no planted violation in the self-test. A probe on a
   copy with the opening moved to cycle 6 fired the opening rule of both
   ports, and the stability and in-reset rules have not been shown to fire.
@@ -1234,17 +1259,33 @@ Reset:
   its first transfer follows the first push.
 * e2e_reset_pending uses the throughput profile only, cuts an access waiting
   for ARREADY only by a second pulse and one waiting for AWREADY never.
-* With one-cycle reset pulses, which the interface does not support, several
-  unit bound checkers failed, probably because ``disable iff`` reads the
-  current ``rst_n``. The tests use pulses of the minimum width.
-* A reset pulse shorter than the three cycles required is not detected, and
-  the ports can then open while the units are still in reset.
+* The top-level tests in the suite use pulses of three cycles or more.
+  e2e_reset_pulse1 and e2e_reset_pulse2 are not in the suite yet, so until
+  then only ``tb_gls_reset`` gives the block pulses of one and two cycles,
+  on an idle block.
+* Each bound checker stays disabled at the edge where its unit took a
+  reset, through a copy of the unit's reset registered in the checker,
+  because ``disable iff`` reads the reset after the edge. Without that
+  copy, e2e_reset_busy run on a copy of the testbench with a one-cycle
+  pulse failed twelve assertions in seven checkers, at the edge that ended
+  the units' reset or in attempts that had started before it. With the
+  copy, the same run passed and matched the model.
+* A property that looks back with ``$past``, ``$rose`` or ``$fell`` at the
+  first edge after a one-cycle unit reset compares with the values from
+  before the reset. None was seen to fail, and none has been written to
+  exclude that edge.
+* After a one-cycle pulse each unit is in reset for one cycle, so registers
+  without a reset that take their value from reset registers settle later
+  than after three cycles. From unknown values without traffic, 83 signals
+  were unknown in cycle 3 after a one-cycle pulse and known after a
+  three-cycle one, 37 in cycle 5 and none by cycle 40. All of them are in
+  data paths without a reset in IME, FME, the fetch window, mode decision
+  and the control unit's shadow configuration. They have not been traced
+  one by one to the valid bits that qualify them.
 * The bound checkers are held off for the first edge after power-on (two in
   the top-level tests), while the reset stages hold random values.
 * The top checker's reset assertions leave out gv_ime and gv_fme, which the
   intra-only build lacks. They leave reset in the same cycle as the others.
-* No mutant row covers the port gate, because the top level has no unit
-  test. The top checker and ``tb_gls_reset`` check it.
 * The block-reset runs reached seeds 1 to 8, not the 20 that ``make
   reset_seeds`` is set for, because a Verilator build took about an hour.
 

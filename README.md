@@ -131,9 +131,9 @@ What works, each figure with the make target that measured it:
   4,096 bits built from the platform's memory macros: 1,110,616 cells,
   216,627 of them registers, 171 register-file macros, area 201,817 um2,
   and the 2.604 ns clock met with 289 ps to spare by the synthesis estimate
-  (`make synth`). Its netlist leaves reset from unknown values with pulses
-  of the minimum width, keeps every port closed until cycle 5 and reads its
-  ID and CAPS registers back (`make gls_reset`).
+  (`make synth`). Its netlist, from the RTL before the reset hold, left
+  reset from unknown values with three-cycle pulses, kept every port closed
+  until cycle 5 and read its ID and CAPS registers back (`make gls_reset`).
   The intra-only build gave 525,606 cells, 115,359 of them registers, 39
   register-file macros and 87,685 um2 with 214 ps to spare
   (`make synth_intra`), and its netlist passed its reset check and
@@ -142,11 +142,12 @@ What works, each figure with the make target that measured it:
   e2e_bus_error, e2e_badcfg and e2e_resize on the one before it, from
   unknown values and writing the same streams as the RTL (`make gls`), all
   before the registered reset and the context table in RAM.
-- The reset is registered at the top and again in every unit, and no port
-  drives or accepts a transfer from the first cycle of reset until the
-  ports open in the fifth cycle with `rst_n` high. The reset check passes
-  on the RTL from unknown values, with pulses of the minimum width at
-  power-on and in mid-run (`make gls_reset_rtl`).
+- A `rst_n` pulse of one cycle or more resets the whole block. The reset is
+  registered at the top and again in every unit, and no port drives or
+  accepts a transfer from the first cycle of reset until the ports open in
+  the fifth cycle with `rst_n` high, whatever the width. The reset check
+  passes on the RTL from unknown values, with pulses of one, two and three
+  cycles at power-on and in mid-run (`make gls_reset_rtl`).
 - The control unit at 16 streams, with its job entries, completion records
   and active configurations in three RAMs (12 register-file macros),
   synthesizes alone to 19,859 registers and 15,254 um2 against 43,119
