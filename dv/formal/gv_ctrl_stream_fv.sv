@@ -44,7 +44,7 @@ module gv_ctrl_stream_fv (
     localparam CFG_W    = 290;
     localparam JOB_W    = 202;
     localparam REC_W    = 102;
-    localparam ACT_W    = CFG_W + `GV_MBX_W + `GV_MBY_W + `GV_MBN_W;
+    localparam ACT_W    = C_RBASE + `GV_MBX_W + `GV_MBY_W + `GV_MBN_W;
 
     // ENGINE SPACING
     // A COMMIT reads checks that trail the shadow by four cycles, and the

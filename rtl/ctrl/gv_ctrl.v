@@ -114,7 +114,7 @@ module gv_ctrl #(
     // CONTEXT TABLE WORDS
     localparam JOB_W   = 202;
     localparam REC_W   = 102;
-    localparam ACT_W   = 290 + `GV_MBX_W + `GV_MBY_W + `GV_MBN_W;
+    localparam ACT_W   = 218 + `GV_MBX_W + `GV_MBY_W + `GV_MBN_W;   // configuration without the ring
     localparam JOB_AW  = $clog2(NS * 4);
     localparam ACT_AW  = (NS > 1) ? SIW : 1;
 

@@ -3,7 +3,7 @@
 
 module gv_ctrl_cfg #(
     parameter STREAM_ID = 0,
-    parameter ACT_W     = 318
+    parameter ACT_W     = 246
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -105,6 +105,7 @@ module gv_ctrl_cfg #(
     localparam C_RBASE   = 218;   // 40
     localparam C_RSIZE   = 258;   // 32
     localparam CFG_W     = 290;
+    localparam ACT_CFG_W = C_RBASE;   // fields kept in the active word
 
     // CHECK RESULTS
     localparam [3:0] CHK_OK        = 4'd0;
@@ -325,18 +326,20 @@ module gv_ctrl_cfg #(
     // ACTIVE WORD
     // The word is valid from the dispatch read until the dispatch ends. Before the first apply
     // nothing has written it, so zeros stand in for it and the RAM is not read.
+    // The ring fields are left out because the active ring is held in ring_base_reg and ring_size_reg.
+    // A copy in the word would never be read, and synthesis would drop the RAM tile that holds it.
     wire [ACT_W-1:0]     act_word   = active_valid_reg ? act_rd_data : {ACT_W{1'b0}};
-    wire [CFG_W-1:0]     active_cfg = act_word[CFG_W-1:0];
-    wire [`GV_MBX_W-1:0] act_wmb    = act_word[CFG_W +: `GV_MBX_W];
-    wire [`GV_MBY_W-1:0] act_hmb    = act_word[CFG_W + `GV_MBX_W +: `GV_MBY_W];
-    wire [`GV_MBN_W-1:0] act_nmb    = act_word[CFG_W + `GV_MBX_W + `GV_MBY_W +: `GV_MBN_W];
+    wire [ACT_CFG_W-1:0] active_cfg = act_word[ACT_CFG_W-1:0];
+    wire [`GV_MBX_W-1:0] act_wmb    = act_word[ACT_CFG_W +: `GV_MBX_W];
+    wire [`GV_MBY_W-1:0] act_hmb    = act_word[ACT_CFG_W + `GV_MBX_W +: `GV_MBY_W];
+    wire [`GV_MBN_W-1:0] act_nmb    = act_word[ACT_CFG_W + `GV_MBX_W + `GV_MBY_W +: `GV_MBN_W];
 
     assign act_valid   = active_valid_reg;
     assign act_wr_en   = disp_take && apply;
-    assign act_wr_data = {sh_nmb_reg, sh_hmb_reg, sh_wmb_reg, shadow_reg};
+    assign act_wr_data = {sh_nmb_reg, sh_hmb_reg, sh_wmb_reg, shadow_reg[ACT_CFG_W-1:0]};
 
     // CONFIGURATION OF THE NEXT FRAME
-    wire [CFG_W-1:0] use_cfg = apply ? shadow_reg : active_cfg;
+    wire [ACT_CFG_W-1:0] use_cfg = apply ? shadow_reg[ACT_CFG_W-1:0] : active_cfg;
     wire [`GV_MBX_W-1:0] use_wmb = apply ? sh_wmb_reg : act_wmb;
     wire [`GV_MBY_W-1:0] use_hmb = apply ? sh_hmb_reg : act_hmb;
     wire [`GV_MBN_W-1:0] use_nmb = apply ? sh_nmb_reg : act_nmb;

@@ -6,7 +6,7 @@ module gv_ctrl_stream #(
     parameter INTER_ENABLE = 1,
     parameter JOB_W        = 202,
     parameter REC_W        = 102,
-    parameter ACT_W        = 318
+    parameter ACT_W        = 246
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
