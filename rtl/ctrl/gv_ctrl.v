@@ -339,6 +339,7 @@ module gv_ctrl #(
     reg  [19:0]           div_rem_reg;
     reg  [2:0]            div_step_reg;
     reg                   seq_start;
+    reg                   rd_turn_reg;      // a read goes ahead of the next completion or dispatch
 
     // FRAME SLOTS
     wire [NSL-1:0]           slot_used;
@@ -356,6 +357,14 @@ module gv_ctrl #(
     wire [31:0]              cpl_bytes;
     wire [31:0]              cpl_offset;
     wire [7:0]               cpl_oversize;
+
+    // A read gets a turn after every completion or dispatch, and a write goes ahead of engine work.
+    // The idle cycle after a write never holds the next write, so neither kind starves the engine,
+    // and a read waits for at most one write and one engine operation however many streams are busy.
+    wire wr_go    = wr_req && !wr_ack;
+    wire rd_go    = rd_req && !rd_ack && !rd_busy;
+    wire rd_first = rd_turn_reg && rd_go;
+    wire cpl_take = (eng_state_reg == E_IDLE) && !rd_first && !wr_go && cpl_found;
 
     gv_ctrl_slots #(
         .NUM_STREAMS (NS)
@@ -394,7 +403,7 @@ module gv_ctrl #(
         .slot_mbs          (slot_mbs),
         .cpl_found         (cpl_found),
         .cpl_pick_qp_sum   (cpl_pick_qp_sum),
-        .cpl_start         ((eng_state_reg == E_IDLE) && cpl_found),
+        .cpl_start         (cpl_take),
         .cpl_free          (eng_state_reg == E_CPL_DO),
         .cpl_slot          (cpl_slot),
         .cpl_status        (cpl_status),
@@ -518,6 +527,7 @@ module gv_ctrl #(
             div_step_reg   <= 3'd0;
             avg_qp_reg     <= 6'd0;
             sel_desc_reg   <= {`GV_D_W{1'b0}};
+            rd_turn_reg    <= 1'b0;
         end else begin
             wr_ack         <= 1'b0;
             rc_req_valid   <= 1'b0;
@@ -529,20 +539,23 @@ module gv_ctrl #(
 
             case (eng_state_reg)
                 E_IDLE: begin
-                    if (cpl_found) begin
+                    if (rd_first) begin
+                        rd_turn_reg   <= 1'b0;
+                        eng_state_reg <= E_RD_RAM;
+                    end else if (wr_go) begin
+                        wait_reg      <= WR_SETTLE;
+                        eng_state_reg <= E_WR_WAIT;
+                    end else if (cpl_found) begin
                         div_rem_reg   <= cpl_pick_qp_sum;
                         div_step_reg  <= 3'd5;
                         avg_qp_reg    <= 6'd0;
                         eng_state_reg <= E_CPL_DIV;
-                    end else if (wr_req && !wr_ack) begin
-                        wait_reg      <= WR_SETTLE;
-                        eng_state_reg <= E_WR_WAIT;
                     end else if (pick_found && free_found) begin
                         sel_stream_reg <= pick_stream;
                         rr_last_reg    <= pick_stream;
                         disp_slot_reg  <= free_slot;
                         eng_state_reg  <= E_D_READ;
-                    end else if (rd_req && !rd_ack && !rd_busy) begin
+                    end else if (rd_go) begin
                         eng_state_reg <= E_RD_RAM;
                     end
                 end
@@ -592,12 +605,14 @@ module gv_ctrl #(
                         rc_upd_bits   <= cpl_bits;
                         rc_upd_intra  <= cpl_intra;
                     end
+                    rd_turn_reg   <= 1'b1;
                     eng_state_reg <= E_IDLE;
                 end
 
                 E_D_SEL: begin
                     sel_desc_reg <= pick_desc;
                     if (!elig_pad[sel_sidx] || slot_used[disp_slot_reg]) begin
+                        rd_turn_reg   <= 1'b1;
                         eng_state_reg <= E_IDLE;
                     end else if (job_bad_pad[sel_sidx]) begin
                         eng_state_reg <= E_D_REJ;
@@ -625,10 +640,12 @@ module gv_ctrl #(
 
                 E_D_WRITE: begin
                     seq_start     <= 1'b1;
+                    rd_turn_reg   <= 1'b1;
                     eng_state_reg <= E_IDLE;
                 end
 
                 E_D_REJ: begin
+                    rd_turn_reg   <= 1'b1;
                     eng_state_reg <= E_IDLE;
                 end
 
