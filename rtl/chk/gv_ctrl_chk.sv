@@ -9,8 +9,11 @@ module gv_ctrl_chk #(
 ) (
     input wire                             clk,
     input wire                             rst_n,
+    input wire                             s_axil_awvalid,
     input wire                             s_axil_awready,
+    input wire                             s_axil_wvalid,
     input wire                             s_axil_wready,
+    input wire                             s_axil_arvalid,
     input wire                             s_axil_arready,
     input wire                             s_axil_bvalid,
     input wire                             s_axil_bready,
@@ -166,6 +169,73 @@ module gv_ctrl_chk #(
     a_rc_single: assert property (rc_req_valid |-> !rc_open_reg);
     a_rc_answer: assert property (rc_rsp_valid |-> rc_open_reg);
 
+    // REGISTER ACCESS LATENCY
+    // A read counts from its first ARVALID cycle and a write from the first cycle in which both
+    // AWVALID and WVALID have been seen, each up to the rise of its response. An access presented
+    // while an earlier response is owed counts from that response's rise, and no count runs while a
+    // response waits for its READY, because the bounds assume a host that takes responses at once.
+    localparam READ_BOUND  = 28;
+    localparam WRITE_BOUND = 29;
+
+    reg       ar_hold_reg;      // ARVALID still waiting for ARREADY
+    reg       aw_hold_reg;
+    reg       w_hold_reg;
+    reg       rvalid_q;
+    reg       bvalid_q;
+    reg [1:0] rd_open_reg;      // reads presented and not yet answered
+    reg [1:0] aw_open_reg;
+    reg [1:0] w_open_reg;
+    int       rd_age;
+    int       wr_age;
+
+    wire ar_new  = s_axil_arvalid && !ar_hold_reg;
+    wire aw_new  = s_axil_awvalid && !aw_hold_reg;
+    wire w_new   = s_axil_wvalid && !w_hold_reg;
+    wire r_rise  = s_axil_rvalid && !rvalid_q;
+    wire b_rise  = s_axil_bvalid && !bvalid_q;
+    wire rd_live = (rd_open_reg != 2'd0);
+    wire wr_live = (aw_open_reg != 2'd0) && (w_open_reg != 2'd0);
+    wire wr_next = (aw_open_reg + {1'b0, aw_new} != 2'd0) && (w_open_reg + {1'b0, w_new} != 2'd0);
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            ar_hold_reg <= 1'b0;
+            aw_hold_reg <= 1'b0;
+            w_hold_reg  <= 1'b0;
+            rvalid_q    <= 1'b0;
+            bvalid_q    <= 1'b0;
+            rd_open_reg <= 2'd0;
+            aw_open_reg <= 2'd0;
+            w_open_reg  <= 2'd0;
+            rd_age      <= 0;
+            wr_age      <= 0;
+        end else begin
+            ar_hold_reg <= s_axil_arvalid && !s_axil_arready;
+            aw_hold_reg <= s_axil_awvalid && !s_axil_awready;
+            w_hold_reg  <= s_axil_wvalid && !s_axil_wready;
+            rvalid_q    <= s_axil_rvalid;
+            bvalid_q    <= s_axil_bvalid;
+            rd_open_reg <= rd_open_reg + {1'b0, ar_new} - {1'b0, r_rise};
+            aw_open_reg <= aw_open_reg + {1'b0, aw_new} - {1'b0, b_rise};
+            w_open_reg  <= w_open_reg + {1'b0, w_new} - {1'b0, b_rise};
+
+            if (r_rise || (ar_new && !rd_live)) begin
+                rd_age <= 1;
+            end else if (!s_axil_rvalid) begin
+                rd_age <= rd_age + 1;
+            end
+
+            if (b_rise || (wr_next && !wr_live)) begin
+                wr_age <= 1;
+            end else if (!s_axil_bvalid) begin
+                wr_age <= wr_age + 1;
+            end
+        end
+    end
+
+    a_read_latency:  assert property (rd_live |-> rd_age <= READ_BOUND);
+    a_write_latency: assert property (wr_live |-> wr_age <= WRITE_BOUND);
+
 endmodule
 
 bind gv_ctrl gv_ctrl_chk #(
@@ -175,8 +245,11 @@ bind gv_ctrl gv_ctrl_chk #(
 ) u_gv_ctrl_chk (
     .clk            (clk),
     .rst_n          (rst_n),
+    .s_axil_awvalid (s_axil_awvalid),
     .s_axil_awready (s_axil_awready),
+    .s_axil_wvalid  (s_axil_wvalid),
     .s_axil_wready  (s_axil_wready),
+    .s_axil_arvalid (s_axil_arvalid),
     .s_axil_arready (s_axil_arready),
     .s_axil_bvalid  (s_axil_bvalid),
     .s_axil_bready  (s_axil_bready),
