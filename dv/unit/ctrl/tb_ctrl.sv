@@ -18,6 +18,8 @@ module tb_ctrl;
     localparam READ_IDLE  = 6;   // cycles from the AR handshake to RVALID, engine idle
     localparam WRITE_IDLE = 9;   // cycles from the AW and W handshake to BVALID, engine idle
     localparam PUSH_TO_RC = 4;   // cycles from BVALID of a push to its rate-control request, engine idle
+    localparam READ_BOUND  = 28; // worst cycles from ARVALID to RVALID, host ready
+    localparam WRITE_BOUND = 29; // worst cycles from AWVALID and WVALID to BVALID, host ready
 
     // REGISTER OFFSETS
     localparam [15:0] G_ID = 16'h000, G_CAPS = 16'h004, G_IRQ_STATUS = 16'h010, G_IRQ_ENABLE = 16'h014;
@@ -326,14 +328,30 @@ module tb_ctrl;
     endtask
 
     // RATE-CONTROL RESPONDER
-    // The QP returned is the request's QP field plus 1 for I frames, so the descriptor shows it came from here
+    // The QP returned is the request's QP field plus 1 for I frames, so the descriptor shows it came from here.
+    // With rc_timed set it answers when the rate control would: nine cycles after the request, or eight
+    // cycles after the end of an update that started up to seven cycles before it.
+    bit rc_timed = 0;
+    int rc_upd_cycle = -100;
+
+    always @(posedge clk) begin
+        if (rc_upd_valid) rc_upd_cycle <= cycle;
+    end
+
+    function automatic int rc_delay();
+        int start;
+        if (!rc_timed) return $urandom_range(1, 6);
+        start = (rc_upd_cycle + 8 > cycle + 1) ? rc_upd_cycle + 8 : cycle + 1;
+        return start + 7 - cycle;
+    endfunction
+
     always @(posedge clk) begin
         if (rst_n && rc_req_valid) begin
             fork
                 begin
                     automatic logic [127:0] cfg = rc_req_cfg;
                     automatic logic         intra = rc_req_intra;
-                    repeat ($urandom_range(1, 6)) @(posedge clk);
+                    repeat (rc_delay()) @(posedge clk);
                     rc_rsp_valid  <= 1;
                     rc_rsp_qp     <= cfg[5:0] + (intra ? 6'd1 : 6'd0);
                     rc_rsp_target <= cfg[55:32];
@@ -1261,6 +1279,10 @@ module tb_ctrl;
 
         qp_range_cases();
 
+        // ---- register latency with every stream busy
+        if (verbose) $display("%0t section: register latency with every stream busy", $time);
+        latency_under_load();
+
         if (errors == 0) begin
             $display("PASS tb_ctrl");
         end else begin
@@ -1268,6 +1290,153 @@ module tb_ctrl;
         end
         $finish;
     end
+
+    // REGISTER LATENCY UNDER LOAD
+    // Every stream keeps four one-macroblock jobs queued while the host reads STATUS and pops records back
+    // to back, with no gaps and responses taken at once. The monitor measures each access from its first
+    // VALID cycle, or for a write from the later of AWVALID and WVALID, to the rise of its response.
+    localparam LOAD_JOBS = 12;           // jobs per stream
+
+    bit lat_on = 0;
+    int rd_lat_max = 0;
+    int wr_lat_max = 0;
+    int lat_reads = 0;
+    int lat_writes = 0;
+
+    int   ar_start = -1;
+    int   aw_start = -1;
+    int   w_start = -1;
+    logic rvalid_q = 1'b0;
+
+    always @(posedge clk) begin
+        rvalid_q <= s_axil_rvalid;
+        if (!lat_on || !rst_n) begin
+            ar_start = -1;
+            aw_start = -1;
+            w_start  = -1;
+        end else begin
+            if (s_axil_arvalid && ar_start < 0) ar_start = cycle;
+            if (s_axil_awvalid && aw_start < 0) aw_start = cycle;
+            if (s_axil_wvalid && w_start < 0) w_start = cycle;
+            if (s_axil_rvalid && !rvalid_q && ar_start >= 0) begin
+                if (cycle - ar_start > rd_lat_max) rd_lat_max = cycle - ar_start;
+                lat_reads++;
+                ar_start = -1;
+            end
+            if (s_axil_bvalid && !bvalid_q && aw_start >= 0 && w_start >= 0) begin
+                automatic int first = (aw_start > w_start) ? aw_start : w_start;
+                if (cycle - first > wr_lat_max) wr_lat_max = cycle - first;
+                lat_writes++;
+                aw_start = -1;
+                w_start  = -1;
+            end
+        end
+    end
+
+    semaphore wr_lock = new(1);
+
+    task automatic locked_wr(input [15:0] addr, input [31:0] data, input [1:0] exp_resp = OKAY);
+        wr_lock.get();
+        wr(addr, data, exp_resp);
+        wr_lock.put();
+    endtask
+
+    task automatic locked_push(input int s, input int tag);
+        logic [39:0] sy = src_y_of(tag);
+        logic [39:0] ry = rec_y_of(tag);
+        locked_wr(sreg(s, S_JOB_SRC_Y_LO), sy[31:0]);
+        locked_wr(sreg(s, S_JOB_SRC_Y_HI), {24'd0, sy[39:32]});
+        locked_wr(sreg(s, S_JOB_SRC_UV_LO), sy[31:0] + 32'h8_0000);
+        locked_wr(sreg(s, S_JOB_SRC_UV_HI), {24'd0, sy[39:32]});
+        locked_wr(sreg(s, S_JOB_SRC_STRIDE), 32'd128);
+        locked_wr(sreg(s, S_JOB_REC_Y_LO), ry[31:0]);
+        locked_wr(sreg(s, S_JOB_REC_Y_HI), {24'd0, ry[39:32]});
+        locked_wr(sreg(s, S_JOB_REC_UV_LO), ry[31:0] + 32'h8_0000);
+        locked_wr(sreg(s, S_JOB_REC_UV_HI), {24'd0, ry[39:32]});
+        locked_wr(sreg(s, S_JOB_TAG), tag);
+        locked_wr(sreg(s, S_JOB_PUSH), 32'd0);
+    endtask
+
+    task automatic latency_under_load();
+        logic [31:0] data;
+        int pushed [NS];
+        int popped [NS];
+        int tags [NS][$];
+        int old_bp = bp_pct;
+        int start_cycle;
+
+        // every stream from a stream reset, with its old records popped
+        for (int s = 0; s < NS; s++) begin
+            wr(sreg(s, S_CMD), 32'h8);
+            do rd(sreg(s, S_CMD), data); while (data[3]);
+            rd(sreg(s, S_STATUS), data);
+            repeat (data[14:12]) wr(sreg(s, S_CPL_POP), 32'd0);
+            rd_check(sreg(s, S_STATUS), 32'h8, 32'hFFFF);
+            configure(s, 16, 16, 26 + s % 8);
+            wr(sreg(s, S_ENABLE), 1);
+            pushed[s] = 0;
+            popped[s] = 0;
+        end
+
+        bp_pct = 0;
+        rc_timed = 1;
+        tok_ready_pct = 100;
+        lat_on = 1;
+        start_cycle = cycle;
+        fork
+            // pusher: keeps every queue full
+            begin
+                int left = NS * LOAD_JOBS;
+                while (left > 0) begin
+                    automatic bit any = 0;
+                    for (int s = 0; s < NS; s++) begin
+                        if (pushed[s] < LOAD_JOBS && pushed[s] - popped[s] < 4) begin
+                            automatic int t = 16'h4000 + s * 16'h100 + pushed[s];
+                            tags[s].push_back(t);
+                            locked_push(s, t);
+                            pushed[s]++;
+                            left--;
+                            any = 1;
+                        end
+                    end
+                    if (!any) @(posedge clk);
+                end
+            end
+            // host: STATUS reads and pops, back to back
+            begin
+                int left = NS * LOAD_JOBS;
+                while (left > 0) begin
+                    for (int s = 0; s < NS; s++) begin
+                        rd(sreg(s, S_STATUS), data);
+                        if (data[14:12] != 0) begin
+                            rd(sreg(s, S_CPL_HEAD), data);
+                            check_eq(data[22], 1, $sformatf("s%0d record valid under load", s));
+                            check_eq(data[19:16], `GV_ST_DONE, $sformatf("s%0d record status under load", s));
+                            check_eq(data[15:0], tags[s].pop_front(), $sformatf("s%0d record tag under load", s));
+                            locked_wr(sreg(s, S_CPL_POP), 32'd0);
+                            popped[s]++;
+                            left--;
+                        end
+                    end
+                end
+            end
+        join
+        lat_on = 0;
+        rc_timed = 0;
+        bp_pct = old_bp;
+        tok_ready_pct = 70;
+
+        $display("register latency with %0d streams busy: worst read %0d cycles over %0d reads (bound %0d), worst write %0d cycles over %0d writes (bound %0d), %0d jobs in %0d cycles",
+                 NS, rd_lat_max, lat_reads, READ_BOUND, wr_lat_max, lat_writes, WRITE_BOUND, NS * LOAD_JOBS,
+                 cycle - start_cycle);
+        check(lat_reads > 0 && lat_writes > 0, "latency monitor saw the accesses");
+        check(rd_lat_max <= READ_BOUND, $sformatf("read latency %0d over the bound", rd_lat_max));
+        check(wr_lat_max <= WRITE_BOUND, $sformatf("write latency %0d over the bound", wr_lat_max));
+        for (int s = 0; s < NS; s++) begin
+            check_eq(popped[s], LOAD_JOBS, $sformatf("s%0d records under load", s));
+            wr(sreg(s, S_ENABLE), 0);
+        end
+    endtask
 
     // QP RANGE CHECK OF THE COMMIT
     // Stream 0 starts from reset. Every other shadow field is legal, so a failed commit can only be the QP
