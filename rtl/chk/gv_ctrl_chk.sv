@@ -53,7 +53,14 @@ module gv_ctrl_chk #(
     input wire                             rec_rd_en,
     input wire [JOB_AW-1:0]                rec_rd_addr,
     input wire                             act_rd_en,
-    input wire [ACT_AW-1:0]                act_addr
+    input wire [ACT_AW-1:0]                act_addr,
+    input wire                             wr_req,
+    input wire                             wr_ack,
+    input wire                             rd_req,
+    input wire                             rd_ack,
+    input wire                             rd_busy,
+    input wire                             cpl_found,
+    input wire                             disp_due
 );
 
     default clocking cb @(posedge clk); endclocking
@@ -236,6 +243,60 @@ module gv_ctrl_chk #(
     a_read_latency:  assert property (rd_live |-> rd_age <= READ_BOUND);
     a_write_latency: assert property (wr_live |-> wr_age <= WRITE_BOUND);
 
+    // ENGINE ORDER
+    // The checker keeps its own read turn, from the engine states alone, and checks each choice made
+    // in the idle state against the order of the interface note.
+    localparam [3:0] E_IDLE    = 4'd0;
+    localparam [3:0] E_WR_WAIT = 4'd1;
+    localparam [3:0] E_CPL_DIV = 4'd3;
+    localparam [3:0] E_D_SEL   = 4'd5;
+    localparam [3:0] E_D_REJ   = 4'd9;
+    localparam [3:0] E_D_READ  = 4'd10;
+    localparam [3:0] E_RD_RAM  = 4'd11;
+
+    reg  [3:0] eng_prev_reg;
+    reg        turn_reg;
+    reg  [3:0] eng_expect;
+
+    wire op_end  = (eng_state_reg == E_IDLE) &&
+                   ((eng_prev_reg == E_CPL_DO) || (eng_prev_reg == E_D_WRITE) ||
+                    (eng_prev_reg == E_D_REJ) || (eng_prev_reg == E_D_SEL));
+    wire turn    = turn_reg || op_end;
+    wire wr_wait = wr_req && !wr_ack;
+    wire rd_wait = rd_req && !rd_ack && !rd_busy;
+
+    always @(*) begin
+        if (turn && rd_wait) begin
+            eng_expect = E_RD_RAM;
+        end else if (wr_wait) begin
+            eng_expect = E_WR_WAIT;
+        end else if (cpl_found) begin
+            eng_expect = E_CPL_DIV;
+        end else if (disp_due) begin
+            eng_expect = E_D_READ;
+        end else if (rd_wait) begin
+            eng_expect = E_RD_RAM;
+        end else begin
+            eng_expect = E_IDLE;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            eng_prev_reg <= E_IDLE;
+            turn_reg     <= 1'b0;
+        end else begin
+            eng_prev_reg <= eng_state_reg;
+            if (eng_state_reg == E_RD_RAM) begin
+                turn_reg <= 1'b0;
+            end else if (op_end) begin
+                turn_reg <= 1'b1;
+            end
+        end
+    end
+
+    a_engine_order: assert property (eng_state_reg == E_IDLE |=> eng_state_reg == $past(eng_expect));
+
 endmodule
 
 bind gv_ctrl gv_ctrl_chk #(
@@ -289,5 +350,12 @@ bind gv_ctrl gv_ctrl_chk #(
     .rec_rd_en      (rec_rd_en),
     .rec_rd_addr    (rec_rd_addr),
     .act_rd_en      (act_rd_en),
-    .act_addr       (act_addr)
+    .act_addr       (act_addr),
+    .wr_req         (wr_req),
+    .wr_ack         (wr_ack),
+    .rd_req         (rd_req),
+    .rd_ack         (rd_ack),
+    .rd_busy        (rd_busy),
+    .cpl_found      (cpl_found),
+    .disp_due       (pick_found && free_found)
 );
