@@ -1293,8 +1293,10 @@ module tb_ctrl;
 
     // REGISTER LATENCY UNDER LOAD
     // Every stream keeps four one-macroblock jobs queued while the host reads STATUS and pops records back
-    // to back, with no gaps and responses taken at once. The monitor measures each access from its first
-    // VALID cycle, or for a write from the later of AWVALID and WVALID, to the rise of its response.
+    // to back, with no gaps and responses taken at once. Every fourth stream has a rejected commit, so its
+    // jobs are rejected at dispatch, and they pile up while all slots are busy. The monitor measures each
+    // access from its first VALID cycle, or for a write from the later of AWVALID and WVALID, to the rise
+    // of its response.
     localparam LOAD_JOBS = 12;           // jobs per stream
 
     bit lat_on = 0;
@@ -1372,7 +1374,8 @@ module tb_ctrl;
             rd(sreg(s, S_STATUS), data);
             repeat (data[14:12]) wr(sreg(s, S_CPL_POP), 32'd0);
             rd_check(sreg(s, S_STATUS), 32'h8, 32'hFFFF);
-            configure(s, 16, 16, 26 + s % 8);
+            if (s % 4 == 3) configure(s, 16, 16, 60, 40'h10_0000_0000, 32'h8000, 3);
+            else configure(s, 16, 16, 26 + s % 8);
             wr(sreg(s, S_ENABLE), 1);
             pushed[s] = 0;
             popped[s] = 0;
@@ -1411,7 +1414,8 @@ module tb_ctrl;
                         if (data[14:12] != 0) begin
                             rd(sreg(s, S_CPL_HEAD), data);
                             check_eq(data[22], 1, $sformatf("s%0d record valid under load", s));
-                            check_eq(data[19:16], `GV_ST_DONE, $sformatf("s%0d record status under load", s));
+                            check_eq(data[19:16], (s % 4 == 3) ? `GV_ST_CONFIG_ERROR : `GV_ST_DONE,
+                                     $sformatf("s%0d record status under load", s));
                             check_eq(data[15:0], tags[s].pop_front(), $sformatf("s%0d record tag under load", s));
                             locked_wr(sreg(s, S_CPL_POP), 32'd0);
                             popped[s]++;
