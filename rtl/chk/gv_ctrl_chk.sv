@@ -9,8 +9,11 @@ module gv_ctrl_chk #(
 ) (
     input wire                             clk,
     input wire                             rst_n,
+    input wire                             s_axil_awvalid,
     input wire                             s_axil_awready,
+    input wire                             s_axil_wvalid,
     input wire                             s_axil_wready,
+    input wire                             s_axil_arvalid,
     input wire                             s_axil_arready,
     input wire                             s_axil_bvalid,
     input wire                             s_axil_bready,
@@ -50,7 +53,14 @@ module gv_ctrl_chk #(
     input wire                             rec_rd_en,
     input wire [JOB_AW-1:0]                rec_rd_addr,
     input wire                             act_rd_en,
-    input wire [ACT_AW-1:0]                act_addr
+    input wire [ACT_AW-1:0]                act_addr,
+    input wire                             wr_req,
+    input wire                             wr_ack,
+    input wire                             rd_req,
+    input wire                             rd_ack,
+    input wire                             rd_busy,
+    input wire                             cpl_found,
+    input wire                             disp_due
 );
 
     default clocking cb @(posedge clk); endclocking
@@ -176,6 +186,127 @@ module gv_ctrl_chk #(
     a_rc_single: assert property (rc_req_valid |-> !rc_open_reg);
     a_rc_answer: assert property (rc_rsp_valid |-> rc_open_reg);
 
+    // REGISTER ACCESS LATENCY
+    // A read counts from its first ARVALID cycle and a write from the first cycle in which both
+    // AWVALID and WVALID have been seen, each up to the rise of its response. An access presented
+    // while an earlier response is owed counts from that response's rise, and no count runs while a
+    // response waits for its READY, because the bounds assume a host that takes responses at once.
+    localparam READ_BOUND  = 28;
+    localparam WRITE_BOUND = 29;
+
+    reg       ar_hold_reg;      // ARVALID still waiting for ARREADY
+    reg       aw_hold_reg;
+    reg       w_hold_reg;
+    reg       rvalid_q;
+    reg       bvalid_q;
+    reg [1:0] rd_open_reg;      // reads presented and not yet answered
+    reg [1:0] aw_open_reg;
+    reg [1:0] w_open_reg;
+    int       rd_age;
+    int       wr_age;
+
+    wire ar_new  = s_axil_arvalid && !ar_hold_reg;
+    wire aw_new  = s_axil_awvalid && !aw_hold_reg;
+    wire w_new   = s_axil_wvalid && !w_hold_reg;
+    wire r_rise  = s_axil_rvalid && !rvalid_q;
+    wire b_rise  = s_axil_bvalid && !bvalid_q;
+    wire rd_live = (rd_open_reg != 2'd0);
+    wire wr_live = (aw_open_reg != 2'd0) && (w_open_reg != 2'd0);
+    wire wr_next = (aw_open_reg + {1'b0, aw_new} != 2'd0) && (w_open_reg + {1'b0, w_new} != 2'd0);
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            ar_hold_reg <= 1'b0;
+            aw_hold_reg <= 1'b0;
+            w_hold_reg  <= 1'b0;
+            rvalid_q    <= 1'b0;
+            bvalid_q    <= 1'b0;
+            rd_open_reg <= 2'd0;
+            aw_open_reg <= 2'd0;
+            w_open_reg  <= 2'd0;
+            rd_age      <= 0;
+            wr_age      <= 0;
+        end else begin
+            ar_hold_reg <= s_axil_arvalid && !s_axil_arready;
+            aw_hold_reg <= s_axil_awvalid && !s_axil_awready;
+            w_hold_reg  <= s_axil_wvalid && !s_axil_wready;
+            rvalid_q    <= s_axil_rvalid;
+            bvalid_q    <= s_axil_bvalid;
+            rd_open_reg <= rd_open_reg + {1'b0, ar_new} - {1'b0, r_rise};
+            aw_open_reg <= aw_open_reg + {1'b0, aw_new} - {1'b0, b_rise};
+            w_open_reg  <= w_open_reg + {1'b0, w_new} - {1'b0, b_rise};
+
+            if (r_rise || (ar_new && !rd_live)) begin
+                rd_age <= 1;
+            end else if (!s_axil_rvalid) begin
+                rd_age <= rd_age + 1;
+            end
+
+            if (b_rise || (wr_next && !wr_live)) begin
+                wr_age <= 1;
+            end else if (!s_axil_bvalid) begin
+                wr_age <= wr_age + 1;
+            end
+        end
+    end
+
+    a_read_latency:  assert property (rd_live |-> rd_age <= READ_BOUND);
+    a_write_latency: assert property (wr_live |-> wr_age <= WRITE_BOUND);
+
+    // ENGINE ORDER
+    // The checker keeps its own read turn, from the engine states alone, and checks each choice made
+    // in the idle state against the order of the interface note.
+    localparam [3:0] E_IDLE    = 4'd0;
+    localparam [3:0] E_WR_WAIT = 4'd1;
+    localparam [3:0] E_CPL_DIV = 4'd3;
+    localparam [3:0] E_D_SEL   = 4'd5;
+    localparam [3:0] E_D_REJ   = 4'd9;
+    localparam [3:0] E_D_READ  = 4'd10;
+    localparam [3:0] E_RD_RAM  = 4'd11;
+
+    reg  [3:0] eng_prev_reg;
+    reg        turn_reg;
+    reg  [3:0] eng_expect;
+
+    wire op_end  = (eng_state_reg == E_IDLE) &&
+                   ((eng_prev_reg == E_CPL_DO) || (eng_prev_reg == E_D_WRITE) ||
+                    (eng_prev_reg == E_D_REJ) || (eng_prev_reg == E_D_SEL));
+    wire turn    = turn_reg || op_end;
+    wire wr_wait = wr_req && !wr_ack;
+    wire rd_wait = rd_req && !rd_ack && !rd_busy;
+
+    always @(*) begin
+        if (turn && rd_wait) begin
+            eng_expect = E_RD_RAM;
+        end else if (wr_wait) begin
+            eng_expect = E_WR_WAIT;
+        end else if (cpl_found) begin
+            eng_expect = E_CPL_DIV;
+        end else if (disp_due) begin
+            eng_expect = E_D_READ;
+        end else if (rd_wait) begin
+            eng_expect = E_RD_RAM;
+        end else begin
+            eng_expect = E_IDLE;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            eng_prev_reg <= E_IDLE;
+            turn_reg     <= 1'b0;
+        end else begin
+            eng_prev_reg <= eng_state_reg;
+            if (eng_state_reg == E_RD_RAM) begin
+                turn_reg <= 1'b0;
+            end else if (op_end) begin
+                turn_reg <= 1'b1;
+            end
+        end
+    end
+
+    a_engine_order: assert property (eng_state_reg == E_IDLE |=> eng_state_reg == $past(eng_expect));
+
 endmodule
 
 bind gv_ctrl gv_ctrl_chk #(
@@ -185,8 +316,11 @@ bind gv_ctrl gv_ctrl_chk #(
 ) u_gv_ctrl_chk (
     .clk            (clk),
     .rst_n          (rst_n),
+    .s_axil_awvalid (s_axil_awvalid),
     .s_axil_awready (s_axil_awready),
+    .s_axil_wvalid  (s_axil_wvalid),
     .s_axil_wready  (s_axil_wready),
+    .s_axil_arvalid (s_axil_arvalid),
     .s_axil_arready (s_axil_arready),
     .s_axil_bvalid  (s_axil_bvalid),
     .s_axil_bready  (s_axil_bready),
@@ -226,5 +360,12 @@ bind gv_ctrl gv_ctrl_chk #(
     .rec_rd_en      (rec_rd_en),
     .rec_rd_addr    (rec_rd_addr),
     .act_rd_en      (act_rd_en),
-    .act_addr       (act_addr)
+    .act_addr       (act_addr),
+    .wr_req         (wr_req),
+    .wr_ack         (wr_ack),
+    .rd_req         (rd_req),
+    .rd_ack         (rd_ack),
+    .rd_busy        (rd_busy),
+    .cpl_found      (cpl_found),
+    .disp_due       (pick_found && free_found)
 );
