@@ -5,6 +5,7 @@ localparam bit [1:0] RESP_DECERR = 2'b11;
 class gv_axil_master;
     virtual gv_axil_if vif;
     std::semaphore     bus;
+    std::semaphore     read_bus;
 
     int address_skew_max = 2;
     int response_delay_max = 4;
@@ -14,6 +15,7 @@ class gv_axil_master;
     int reads;
     int abandoned;
     bit cut_by_reset;    // the last access was abandoned at a reset
+    bit split_channels;  // read() takes read_bus, so reads overlap writes
 
     covergroup cg_access with function sample(bit is_write, bit [1:0] resp, bit [15:0] addr);
         cp_dir: coverpoint is_write;
@@ -32,6 +34,7 @@ class gv_axil_master;
     function new(virtual gv_axil_if vif);
         this.vif = vif;
         bus = new(1);
+        read_bus = new(1);
         cg_access = new();
     endfunction
 
@@ -72,10 +75,13 @@ class gv_axil_master;
         bus.put();
     endtask
 
+    // With split_channels set, a caller that holds bus does not hold the read
+    // channel, so only a test without resets and without read_held sets it.
     task read(bit [15:0] addr, output bit [31:0] data, output bit [1:0] resp, input int skew = -1);
-        bus.get();
+        std::semaphore lock = split_channels ? read_bus : bus;
+        lock.get();
         read_held(addr, data, resp, skew);
-        bus.put();
+        lock.put();
     endtask
 
     // The _held forms are for a caller that already holds the bus.
