@@ -264,9 +264,10 @@ module tb_top;
             mem.run();
             master.monitor();
         join_none
-        repeat (16) @(posedge clk);
+        // A test with a short power-on pulse starts in the first cycle with rst_n high.
+        repeat (power_on_pulse(test_name) > 0 ? power_on_pulse(test_name) : 16) @(posedge clk);
         rst_n <= 1;
-        @(posedge clk);
+        if (power_on_pulse(test_name) == 0) @(posedge clk);
 
         run_test(test_name);
 

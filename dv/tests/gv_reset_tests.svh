@@ -117,10 +117,11 @@ endtask
 //   2: a read accepted, its data owed,
 //   3: a write response held as in 1, while the encoder has a write burst
 //      open (its address waiting for AWREADY, or its data beats owed).
-// The pulse has the minimum width. A register access is presented in the
+// The pulse is width cycles long. A register access is presented in the
 // first cycle after it, and the cycle in which the slave accepts it is
 // returned, counted from 1.
-task automatic reset_with_access_pending(int kind, output int accepted_after);
+task automatic reset_with_access_pending(int kind, output int accepted_after,
+                                         input int width = ResetMinCycles);
     bit [15:0] skip_addr = 16'(host.sreg(2, "GV_S_CFG_SKIP"));
     bit [15:0] irq_addr = 16'(reg_const("GV_REG_IRQ_ENABLE"));
     bit [15:0] id_addr = 16'(reg_const("GV_REG_ID"));
@@ -176,7 +177,7 @@ task automatic reset_with_access_pending(int kind, output int accepted_after);
                     @(posedge clk);
                     rst_n <= 0;
                     fired = 1;
-                    repeat (ResetMinCycles) @(posedge clk);
+                    repeat (width) @(posedge clk);
                     board.reset_all();
                     rst_n <= 1;
                 end
@@ -188,8 +189,8 @@ task automatic reset_with_access_pending(int kind, output int accepted_after);
                            kind, attempts));
     check(master.cut_by_reset, $sformatf("reset case %0d: the pending access was not abandoned",
                                          kind));
-    $display("e2e_reset_pending: case %0d reset %0d cycles low, %0d reads and %0d writes pending, %0d owing data, write burst open %0d",
-             kind, ResetMinCycles, mem.reset_reads, mem.reset_writes, mem.reset_write_data,
+    $display("%s: case %0d reset %0d cycles low, %0d reads and %0d writes pending, %0d owing data, write burst open %0d",
+             test_name, kind, width, mem.reset_reads, mem.reset_writes, mem.reset_write_data,
              burst_open);
     check(mem.reset_reads > 0 && mem.reset_writes > 0,
           $sformatf("reset case %0d: %0d reads and %0d writes pending at the reset", kind,
@@ -231,7 +232,7 @@ task automatic reset_with_access_pending(int kind, output int accepted_after);
         check(value == 32'h0000_0355, $sformatf("CFG_SKIP %h after a write in the first cycle",
                                                 value));
     end
-    $display("e2e_reset_pending: case %0d access accepted in cycle %0d after reset", kind,
+    $display("%s: case %0d access accepted in cycle %0d after reset", test_name, kind,
              accepted_after);
 endtask
 
@@ -239,8 +240,8 @@ endtask
 // cycle in which the ports open, so the read presented after the first
 // pulse still waits for ARREADY or for its data. It must be abandoned, and
 // a read presented after the second pulse must wait for the ports to open
-// again.
-task automatic reset_while_closed(int gap);
+// again. Both pulses are width cycles long.
+task automatic reset_while_closed(int gap, int width = ResetMinCycles);
     bit [15:0] id_addr = 16'(reg_const("GV_REG_ID"));
     bit [31:0] data;
     bit [1:0] resp;
@@ -251,14 +252,14 @@ task automatic reset_while_closed(int gap);
     master.bus.get();
     @(posedge clk);
     rst_n <= 0;
-    repeat (ResetMinCycles) @(posedge clk);
+    repeat (width) @(posedge clk);
     rst_n <= 1;
     fork
         master.read_held(id_addr, data, resp, 0);
         begin
             repeat (gap) @(posedge clk);
             rst_n <= 0;
-            repeat (ResetMinCycles) @(posedge clk);
+            repeat (width) @(posedge clk);
             board.reset_all();
             rst_n <= 1;
         end
@@ -277,7 +278,7 @@ task automatic reset_while_closed(int gap);
     check(resp == RESP_OKAY && data == reg_const("GV_ID_VALUE") && accepted_after >= ResetOpenCycles,
           $sformatf("ID read after two resets %0d cycles apart: %h resp %0d, accepted in cycle %0d",
                     gap, data, resp, accepted_after));
-    $display("e2e_reset_pending: second reset %0d cycles after the first, read accepted in cycle %0d",
+    $display("%s: second reset %0d cycles after the first, read accepted in cycle %0d", test_name,
              gap, accepted_after);
     master.bus.put();
     host.service.put();
@@ -318,4 +319,100 @@ task automatic test_e2e_reset_pending();
     check(master.abandoned == 4 + ResetOpenCycles,
           $sformatf("%0d register accesses abandoned, expected %0d", master.abandoned,
                     4 + ResetOpenCycles));
+endtask
+
+// SHORT RESET PULSES
+// Power-on pulse of a test, in cycles with rst_n low, or 0 for the usual
+// 16 cycles.
+function automatic int power_on_pulse(string name);
+    case (name)
+        "e2e_reset_pulse1": return 1;
+        "e2e_reset_pulse2": return 2;
+        default: return 0;
+    endcase
+endfunction
+
+task automatic check_global_reset_values(bit irq_enable_written);
+    int unsigned value;
+    host.read_reg(reg_const("GV_REG_IRQ_STATUS"), value, RESP_OKAY, "IRQ_STATUS");
+    check(value == 0, $sformatf("IRQ_STATUS %h after reset", value));
+    if (irq_enable_written) return;
+    host.read_reg(reg_const("GV_REG_IRQ_ENABLE"), value, RESP_OKAY, "IRQ_ENABLE");
+    check(value == 0, $sformatf("IRQ_ENABLE %h after reset", value));
+endtask
+
+// The power-on pulse is width cycles long, and the test starts in the first
+// cycle with rst_n high. An ID read presented there must be taken in the
+// cycle the ports open. Two streams then encode while four pulses of the
+// same width land on pending accesses as in e2e_reset_pending, each followed
+// by an access in its first cycle and the reset values of every stream, and
+// five pairs of pulses cut an ID read before the ports open.
+task automatic test_e2e_reset_pulse(int width);
+    bit [15:0] id_addr = 16'(reg_const("GV_REG_ID"));
+    bit [31:0] data;
+    bit [1:0] resp;
+    int unsigned caps;
+    int streams;
+    int accepted_after = 0;
+    int frame = 0;
+    gv_stream_cfg cfg[2];
+
+    check(power_on_pulse(test_name) == width,
+          $sformatf("power-on pulse of %0d cycles, expected %0d", power_on_pulse(test_name), width));
+
+    // power-on
+    fork
+        master.read(id_addr, data, resp, 0);
+        while (accepted_after < 5000) begin
+            @(posedge clk);
+            accepted_after++;
+            if (axil.arvalid && axil.arready) break;
+        end
+    join
+    check(resp == RESP_OKAY && data == reg_const("GV_ID_VALUE"),
+          $sformatf("ID read in cycle 1 after power-on: %h resp %0d", data, resp));
+    check(accepted_after == ResetOpenCycles,
+          $sformatf("ID read in cycle 1 after power-on taken in cycle %0d, expected %0d",
+                    accepted_after, ResetOpenCycles));
+    $display("%s: power-on pulse %0d cycles, ID read taken in cycle %0d", test_name, width,
+             accepted_after);
+
+    host.read_reg(reg_const("GV_REG_CAPS"), caps, RESP_OKAY, "CAPS");
+    streams = gv_regs_caps_streams(caps);
+    check(streams == BuildStreams, $sformatf("CAPS %h after power-on", caps));
+    check_global_reset_values(0);
+    for (int s = 0; s < streams; s++) check_reset_values(s);
+
+    // mid-traffic pulses
+    cfg[0] = clip_cfg(0, 28, 64, 48);
+    cfg[1] = clip_cfg(1, 30, 64, 48);
+    start_services();
+    for (int round = 0; round < 5; round++) begin
+        int done_before = board.state(0).done_frames;
+        if (round > 0) host.enable_irq(32'hffff_ffff);
+        for (int s = 0; s < 2; s++) commit_and_enable(s, cfg[s]);
+        for (int f = 0; f < 3; f++) begin
+            push_frame(0, frame + f, f == 0);
+            push_frame(1, frame + f, f == 0);
+        end
+        frame += 3;
+        if (round == 4) break;
+        while (board.state(0).done_frames == done_before) @(posedge clk);
+        reset_with_access_pending(round, accepted_after, width);
+        check(accepted_after == ResetOpenCycles,
+              $sformatf("reset case %0d: access in cycle 1 after a %0d-cycle pulse taken in cycle %0d, expected %0d",
+                        round, width, accepted_after, ResetOpenCycles));
+        check_global_reset_values(round == 0);
+        for (int s = 0; s < streams; s++) check_reset_values(s);
+        if (round == 3)
+            for (int gap = 1; gap <= ResetOpenCycles; gap++) reset_while_closed(gap, width);
+    end
+    finish_streams();
+    check(master.abandoned == 4 + ResetOpenCycles,
+          $sformatf("%0d register accesses abandoned, expected %0d", master.abandoned,
+                    4 + ResetOpenCycles));
+    for (int s = 0; s < 2; s++)
+        check(board.state(s).done_since_reset == 3,
+              $sformatf("stream %0d: %0d frames DONE after the last reset, expected 3", s,
+                        board.state(s).done_since_reset));
 endtask
