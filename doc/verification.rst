@@ -397,6 +397,13 @@ e2e_reset_pending                    two 64x48 streams and four block resets of 
                                      compared with the model. Five more pairs of pulses, 1 to 5
                                      cycles apart, cut an ID read while it waits for ARREADY or
                                      its data
+e2e_reset_pulse1, e2e_reset_pulse2   the same four resets and five pairs with pulses of one and
+                                     two cycles, after a power-on pulse of the same width. An ID
+                                     read in the first cycle after power-on, and the access in
+                                     the first cycle after each later pulse, must be taken in
+                                     cycle 5 and answered correctly, and the global page and
+                                     every stream page must read their reset values after each
+                                     pulse
 e2e_push_uncommitted                 from the random start state, every stream is enabled and
                                      given a job without any COMMIT, and each job must complete
                                      CONFIG_ERROR under GEN 0 with no memory access. A 64x48
@@ -456,6 +463,13 @@ e2e_streams16                        sixteen streams from 16x16 to 48x48, an IDR
 e2e_status16                         all sixteen streams through OVERFLOW, a ring change,
                                      BUS_ERROR, CONFIG_ERROR, an abort with a CANCELLED job and
                                      two DONE frames, with STATUS, REF and the counters checked
+e2e_reg_latency16                    sixteen 16x16 streams with four jobs held where the host
+                                     keeps up, ten frames each, while a poller reads STATUS back
+                                     to back beside the pushes, pops, interrupt clears and ring
+                                     pointer writes, with reads allowed to overlap writes. The
+                                     latency of every access is taken at the port, from ARVALID
+                                     to RVALID and from the later of AWVALID and WVALID to
+                                     BVALID, and the test fails above 64 cycles for either
 e2e_ring_end                         a 32x32 sequence coded one frame at a time until P frames J
                                      to K - 1 sum to a multiple of 64 bytes, which happens within
                                      128 P frames whatever the coded sizes, then a replay on a
@@ -716,6 +730,9 @@ Make target          Figure                                  Result             
                      each
 ``make top``         Longest abort or reset drain in the     561 cycles (reconf_random_2)       4,000
                      regression suite
+``make top``         Worst register read and write latency   50 and 26 cycles                   64
+                     with sixteen streams busy
+                     (e2e_reg_latency16)
 ``make unit``        Writer, worst I_PCM macroblock          590 cycles                         640
                      (bsw_worst)
 ``make unit``        Writer, worst CAVLC macroblock          549 cycles                         640
@@ -1206,8 +1223,11 @@ Throughput and coding:
 
 Control and registers:
 
-* Register reads wait behind completions, writes and dispatches, and the
-  longest wait with sixteen streams busy is neither measured nor bounded.
+* e2e_reg_latency16 bounds the register latency at 64 cycles for a read and
+  for a write, a figure of the testbench that the interface note does not
+  give. Its load is one host that reads beside its writes, and its STATUS
+  polls found four jobs held in about half of them (2.94 on average),
+  because each push takes twelve accesses of a port shared with the poller.
 * The active word in RAM holds an unread copy of the ring base and size.
   Synthesis drops the one fakeregfile_32x46 tile column that holds only
   those bits, so the equivalence check of the 16-stream control layout finds
