@@ -124,8 +124,10 @@ task automatic test_e2e_reg_latency16();
     int reads_before;
     int writes_before;
     int polls = 0;
-    int polls_full = 0;
-    longint jobs_seen = 0;
+    int steady_polls = 0;         // while every stream still has frames to push
+    int steady_full = 0;
+    longint steady_jobs = 0;
+    int pushers_done = 0;
     bit polling = 1;
     bit poller_done = 0;
     longint start;
@@ -151,7 +153,10 @@ task automatic test_e2e_reg_latency16();
     for (int s = 0; s < 16; s++)
         fork
             automatic int stream = s;
-            for (int f = 0; f < frames; f++) push_frame(stream, f, f == 0);
+            begin
+                for (int f = 0; f < frames; f++) push_frame(stream, f, f == 0);
+                pushers_done++;
+            end
         join_none
     fork
         begin
@@ -160,8 +165,11 @@ task automatic test_e2e_reg_latency16();
                     int unsigned value;
                     host.sread(s, "GV_S_STATUS", value);
                     polls++;
-                    jobs_seen += gv_regs_jobs_held(value);
-                    polls_full += int'(gv_regs_jobs_held(value) == 4);
+                    if (pushers_done == 0) begin
+                        steady_polls++;
+                        steady_jobs += gv_regs_jobs_held(value);
+                        steady_full += int'(gv_regs_jobs_held(value) == 4);
+                    end
                     check(gv_regs_jobs_held(value) <= 4,
                           $sformatf("stream %0d STATUS %h holds more than four jobs", s, value));
                 end
@@ -185,11 +193,13 @@ task automatic test_e2e_reg_latency16();
     master.read_bus.put();
     master.bus.put();
     master.split_channels = 0;
-    check(watch.reads > 0 && watch.writes > 0 && polls > 0,
+    check(watch.reads > 0 && watch.writes > 0 && steady_polls > 0,
           $sformatf("%0d reads, %0d writes and %0d STATUS polls measured", watch.reads,
-                    watch.writes, polls));
-    $display("%s: %0d frames over 16 streams in %0d cycles, %0d STATUS polls, %.2f jobs held on average, four in %0d",
-             test_name, board.records, cycle - start, polls, real'(jobs_seen) / polls, polls_full);
+                    watch.writes, steady_polls));
+    $display("%s: %0d frames over 16 streams in %0d cycles, %0d STATUS polls", test_name,
+             board.records, cycle - start, polls);
+    $display("%s: until the first stream pushed its last frame, %0d polls found %.2f jobs held on average and four in %0d",
+             test_name, steady_polls, real'(steady_jobs) / steady_polls, steady_full);
     $display("%s: %0d reads, worst %0d cycles (address %h, cycle %0d), mean %.1f, 99th percentile %0d, best %0d",
              test_name, watch.reads, watch.worst_read, watch.worst_read_addr,
              watch.worst_read_cycle, real'(watch.read_total) / watch.reads,

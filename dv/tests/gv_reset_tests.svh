@@ -334,6 +334,13 @@ endfunction
 
 task automatic check_global_reset_values(bit irq_enable_written);
     int unsigned value;
+    host.read_reg(reg_const("GV_REG_ID"), value, RESP_OKAY, "ID");
+    check(value == reg_const("GV_ID_VALUE"), $sformatf("ID %h after reset", value));
+    host.read_reg(reg_const("GV_REG_CAPS"), value, RESP_OKAY, "CAPS");
+    check(gv_regs_caps_streams(value) == BuildStreams &&
+          ((value & reg_const("GV_CAPS_INTER_ENABLE")) != 0) == BuildInter &&
+          gv_regs_caps_job_slots(value) == 4 && gv_regs_caps_frame_slots(value) == 4,
+          $sformatf("CAPS %h after reset", value));
     host.read_reg(reg_const("GV_REG_IRQ_STATUS"), value, RESP_OKAY, "IRQ_STATUS");
     check(value == 0, $sformatf("IRQ_STATUS %h after reset", value));
     if (irq_enable_written) return;
@@ -341,12 +348,41 @@ task automatic check_global_reset_values(bit irq_enable_written);
     check(value == 0, $sformatf("IRQ_ENABLE %h after reset", value));
 endtask
 
+// Every register of a stream page against its reset value. CFG_SKIP is left
+// out where the access in the first cycle after the reset wrote it.
+task automatic check_page_reset_values(int stream, bit cfg_skip_written = 0);
+    int unsigned value;
+    string names[$] = '{"GV_S_ENABLE", "GV_S_CMD", "GV_S_PROGRESS", "GV_S_CFG_SIZE", "GV_S_CFG_SEQ",
+                         "GV_S_CFG_DBF", "GV_S_CFG_RC", "GV_S_CFG_RC_LIMIT", "GV_S_CFG_TARGET",
+                         "GV_S_CFG_BUCKET", "GV_S_CFG_FULLNESS", "GV_S_CFG_SLICE", "GV_S_CFG_SKIP",
+                         "GV_S_CFG_IDR_PERIOD", "GV_S_CFG_RING_BASE_LO", "GV_S_CFG_RING_BASE_HI",
+                         "GV_S_CFG_RING_SIZE", "GV_S_JOB_SRC_Y_LO", "GV_S_JOB_SRC_Y_HI",
+                         "GV_S_JOB_SRC_UV_LO", "GV_S_JOB_SRC_UV_HI", "GV_S_JOB_SRC_STRIDE",
+                         "GV_S_JOB_REC_Y_LO", "GV_S_JOB_REC_Y_HI", "GV_S_JOB_REC_UV_LO",
+                         "GV_S_JOB_REC_UV_HI", "GV_S_JOB_TAG", "GV_S_JOB_PUSH", "GV_S_CPL_HEAD",
+                         "GV_S_CPL_BYTES", "GV_S_CPL_OFFSET", "GV_S_CPL_INFO", "GV_S_CPL_REF_TAG",
+                         "GV_S_CPL_POP", "GV_S_RING_RD_PTR", "GV_S_RING_WR_PTR", "GV_S_CNT_DONE",
+                         "GV_S_CNT_OVERFLOW", "GV_S_CNT_ERROR", "GV_S_CNT_BYTES", "GV_S_REF"};
+    host.sread(stream, "GV_S_STATUS", value);
+    check(value == reg_const("GV_STATUS_IDR_PENDING"),
+          $sformatf("stream %0d STATUS %h after reset", stream, value));
+    host.sread(stream, "GV_S_CFG_STATUS", value);
+    check(value == reg_const("GV_CFG_GEN_REJECTED"),
+          $sformatf("stream %0d CFG_STATUS %h after reset", stream, value));
+    foreach (names[i]) begin
+        string name = names[i];
+        if (cfg_skip_written && name == "GV_S_CFG_SKIP") continue;
+        host.sread(stream, name, value);
+        check(value == 0, $sformatf("stream %0d %s = %h after reset", stream, name, value));
+    end
+endtask
+
 // The power-on pulse is width cycles long, and the test starts in the first
 // cycle with rst_n high. An ID read presented there must be taken in the
 // cycle the ports open. Two streams then encode while four pulses of the
 // same width land on pending accesses as in e2e_reset_pending, each followed
-// by an access in its first cycle and the reset values of every stream, and
-// five pairs of pulses cut an ID read before the ports open.
+// by an access in its first cycle and the reset values of every register,
+// and five pairs of pulses cut an ID read before the ports open.
 task automatic test_e2e_reset_pulse(int width);
     bit [15:0] id_addr = 16'(reg_const("GV_REG_ID"));
     bit [31:0] data;
@@ -377,11 +413,10 @@ task automatic test_e2e_reset_pulse(int width);
     $display("%s: power-on pulse %0d cycles, ID read taken in cycle %0d", test_name, width,
              accepted_after);
 
+    check_global_reset_values(0);
     host.read_reg(reg_const("GV_REG_CAPS"), caps, RESP_OKAY, "CAPS");
     streams = gv_regs_caps_streams(caps);
-    check(streams == BuildStreams, $sformatf("CAPS %h after power-on", caps));
-    check_global_reset_values(0);
-    for (int s = 0; s < streams; s++) check_reset_values(s);
+    for (int s = 0; s < streams; s++) check_page_reset_values(s);
 
     // mid-traffic pulses
     cfg[0] = clip_cfg(0, 28, 64, 48);
@@ -403,7 +438,7 @@ task automatic test_e2e_reset_pulse(int width);
               $sformatf("reset case %0d: access in cycle 1 after a %0d-cycle pulse taken in cycle %0d, expected %0d",
                         round, width, accepted_after, ResetOpenCycles));
         check_global_reset_values(round == 0);
-        for (int s = 0; s < streams; s++) check_reset_values(s);
+        for (int s = 0; s < streams; s++) check_page_reset_values(s, round == 2 && s == 2);
         if (round == 3)
             for (int gap = 1; gap <= ResetOpenCycles; gap++) reset_while_closed(gap, width);
     end
