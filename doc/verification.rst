@@ -401,9 +401,10 @@ e2e_reset_pulse1, e2e_reset_pulse2   the same four resets and five pairs with pu
                                      two cycles, after a power-on pulse of the same width. An ID
                                      read in the first cycle after power-on, and the access in
                                      the first cycle after each later pulse, must be taken in
-                                     cycle 5 and answered correctly, and the global page and
-                                     every stream page must read their reset values after each
-                                     pulse
+                                     cycle 5 and answered correctly, every register of the
+                                     global page and of all sixteen stream pages must read its
+                                     reset value after each pulse, and the frames pushed after
+                                     each pulse are compared with the model
 e2e_push_uncommitted                 from the random start state, every stream is enabled and
                                      given a job without any COMMIT, and each job must complete
                                      CONFIG_ERROR under GEN 0 with no memory access. A 64x48
@@ -1225,9 +1226,10 @@ Control and registers:
 
 * e2e_reg_latency16 bounds the register latency at 64 cycles for a read and
   for a write, a figure of the testbench that the interface note does not
-  give. Its load is one host that reads beside its writes, and its STATUS
-  polls found four jobs held in about half of them (2.94 on average),
-  because each push takes twelve accesses of a port shared with the poller.
+  give. Its load is one host that reads beside its writes. Until the first
+  stream has pushed its last frame, its STATUS polls find four jobs held in
+  82% of them (3.58 on average), because a slot is refilled only after the
+  host has popped the record and pushed again (``make top``).
 * The active word in RAM holds an unread copy of the ring base and size.
   Synthesis drops the one fakeregfile_32x46 tile column that holds only
   those bits, so the equivalence check of the 16-stream control layout finds
