@@ -673,10 +673,11 @@ Requirements
    * - Burst rules, random latency and backpressure, error injection
      - memory model in every test, e2e_axi_harsh, e2e_bus_error
    * - Reset in mid-traffic and an access in the first cycle after it
-     - e2e_reset, e2e_reset_busy, e2e_reset_pending, and the port rules in
-       every test
+     - e2e_reset, e2e_reset_busy, e2e_reset_pending, e2e_reset_pulse1,
+       e2e_reset_pulse2, and the port rules in every test
    * - No port accepts a transfer while the logic behind it is in reset
-     - port rules in every test, e2e_reset_pending, ``gv_venc_top_chk``
+     - port rules in every test, e2e_reset_pending, e2e_reset_pulse1,
+       e2e_reset_pulse2, ``gv_venc_top_chk``
    * - No result of an aborted macroblock reaches the next one
      - MD unit test, ``gv_md_drop_chk`` and ``gv_md_chk`` in every
        simulation
