@@ -28,8 +28,9 @@ class gv_reg_latency;
 
     // A response is taken before a new valid is looked at, so the next access
     // is seen even if it starts in the cycle its predecessor ends.
-    task run();
-        longint    now = 0;
+    // Cycles are counted on from first_cycle.
+    task run(longint first_cycle);
+        longint    now = first_cycle;
         longint    ar_start = -1;
         longint    aw_start = -1;
         longint    w_start = -1;
@@ -145,7 +146,7 @@ task automatic test_e2e_reg_latency16();
     writes_before = master.writes;
     start = cycle;
     fork
-        watch.run();
+        watch.run(cycle);
     join_none
     master.read_bus.put();
     master.bus.put();
