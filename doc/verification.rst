@@ -1230,7 +1230,9 @@ Control and registers:
   give. Its load is one host that reads beside its writes. Until the first
   stream has pushed its last frame, its STATUS polls find four jobs held in
   82% of them (3.58 on average), because a slot is refilled only after the
-  host has popped the record and pushed again (``make top``).
+  host has popped the record and pushed again (``make top``). Every record
+  of the load follows a coded frame, so completions that need no coding
+  (CONFIG_ERROR, CANCELLED) and could come back to back are not part of it.
 * The active word in RAM holds an unread copy of the ring base and size.
   Synthesis drops the one fakeregfile_32x46 tile column that holds only
   those bits, so the equivalence check of the 16-stream control layout finds
