@@ -397,6 +397,14 @@ e2e_reset_pending                    two 64x48 streams and four block resets of 
                                      compared with the model. Five more pairs of pulses, 1 to 5
                                      cycles apart, cut an ID read while it waits for ARREADY or
                                      its data
+e2e_reset_pulse1, e2e_reset_pulse2   the same four resets and five pairs with pulses of one and
+                                     two cycles, after a power-on pulse of the same width. An ID
+                                     read in the first cycle after power-on, and the access in
+                                     the first cycle after each later pulse, must be taken in
+                                     cycle 5 and answered correctly, every register of the
+                                     global page and of all sixteen stream pages must read its
+                                     reset value after each pulse, and the frames pushed after
+                                     each pulse are compared with the model
 e2e_push_uncommitted                 from the random start state, every stream is enabled and
                                      given a job without any COMMIT, and each job must complete
                                      CONFIG_ERROR under GEN 0 with no memory access. A 64x48
@@ -456,6 +464,13 @@ e2e_streams16                        sixteen streams from 16x16 to 48x48, an IDR
 e2e_status16                         all sixteen streams through OVERFLOW, a ring change,
                                      BUS_ERROR, CONFIG_ERROR, an abort with a CANCELLED job and
                                      two DONE frames, with STATUS, REF and the counters checked
+e2e_reg_latency16                    sixteen 16x16 streams with four jobs held where the host
+                                     keeps up, ten frames each, while a poller reads STATUS back
+                                     to back beside the pushes, pops, interrupt clears and ring
+                                     pointer writes, with reads allowed to overlap writes. The
+                                     latency of every access is taken at the port, from ARVALID
+                                     to RVALID and from the later of AWVALID and WVALID to
+                                     BVALID, and the test fails above 64 cycles for either
 e2e_ring_end                         a 32x32 sequence coded one frame at a time until P frames J
                                      to K - 1 sum to a multiple of 64 bytes, which happens within
                                      128 P frames whatever the coded sizes, then a replay on a
@@ -658,10 +673,12 @@ Requirements
    * - Burst rules, random latency and backpressure, error injection
      - memory model in every test, e2e_axi_harsh, e2e_bus_error
    * - Reset in mid-traffic and an access in the first cycle after it
-     - e2e_reset, e2e_reset_busy, e2e_reset_pending, the port rules in
-       every test, and ``tb_gls_reset`` with pulses of one to three cycles
+     - e2e_reset, e2e_reset_busy, e2e_reset_pending, e2e_reset_pulse1,
+       e2e_reset_pulse2, the port rules in every test, and
+       ``tb_gls_reset`` with pulses of one to three cycles
    * - No port accepts a transfer while the logic behind it is in reset
-     - port rules in every test, e2e_reset_pending, ``gv_venc_top_chk``
+     - port rules in every test, e2e_reset_pending, e2e_reset_pulse1,
+       e2e_reset_pulse2, ``gv_venc_top_chk``
    * - No result of an aborted macroblock reaches the next one
      - MD unit test, ``gv_md_drop_chk`` and ``gv_md_chk`` in every
        simulation
@@ -719,6 +736,9 @@ Make target          Figure                                  Result             
                      each
 ``make top``         Longest abort or reset drain in the     561 cycles (reconf_random_2)       4,000
                      regression suite
+``make top``         Worst register read and write latency   50 and 26 cycles                   64
+                     with sixteen streams busy
+                     (e2e_reg_latency16)
 ``make unit``        Writer, worst I_PCM macroblock          590 cycles                         640
                      (bsw_worst)
 ``make unit``        Writer, worst CAVLC macroblock          549 cycles                         640
@@ -1229,8 +1249,14 @@ Throughput and coding:
 
 Control and registers:
 
-* Register reads wait behind completions, writes and dispatches, and the
-  longest wait with sixteen streams busy is neither measured nor bounded.
+* e2e_reg_latency16 bounds the register latency at 64 cycles for a read and
+  for a write, a figure of the testbench that the interface note does not
+  give. Its load is one host that reads beside its writes. Until the first
+  stream has pushed its last frame, its STATUS polls find four jobs held in
+  82% of them (3.58 on average), because a slot is refilled only after the
+  host has popped the record and pushed again (``make top``). Every record
+  of the load follows a coded frame, so completions that need no coding
+  (CONFIG_ERROR, CANCELLED) and could come back to back are not part of it.
 * The active word in RAM holds an unread copy of the ring base and size.
   Synthesis drops the one fakeregfile_32x46 tile column that holds only
   those bits, so the equivalence check of the 16-stream control layout finds
