@@ -15,6 +15,7 @@ static void usage(void)
             "           [-B target_bits_per_frame] [-K bucket_bits] [-F fullness_bits]\n"
             "           [-I i_qp_offset] [-L qp_min] [-U qp_max] [-m] [-Q dqp_max] [-N]\n"
             "           [-T target_bits:FRAME]   (new target from FRAME on)\n"
+            "           [-J FRAME]                (IDR requested at FRAME)\n"
             "           [-z WIDTHxHEIGHT:FRAME]   (new size from FRAME on, at an IDR)\n"
             "           [-D mb_decisions.csv]\n");
 }
@@ -43,6 +44,7 @@ int main(int argc, char **argv)
     int total_bits = 0, coded = 0, failures = 0;
     int new_width = 0, new_height = 0, change_frame = -1;
     int new_target = 0, retarget_frame = -1;
+    int idr_frame = -1;
 
     gvm_config_default(&config);
     for (int i = 1; i < argc; i++) {
@@ -100,6 +102,7 @@ int main(int argc, char **argv)
                 return 2;
             }
             break;
+        case 'J': idr_frame = atoi(value); break;
         case 'Q': config.dqp_max = atoi(value); break;
         case 'L': config.qp_min = atoi(value); break;
         case 'U': config.qp_max = atoi(value); break;
@@ -168,6 +171,8 @@ int main(int argc, char **argv)
                     return 2;
                 }
             }
+            if (f == idr_frame)
+                gvm_stream_force_idr(stream);
             w = config.width;
             h = config.height;
             luma = (size_t)w * h;
