@@ -55,7 +55,7 @@ unit_dir = $(or $(VDIR_$(1)),$(1))
 # TOP-LEVEL TESTS
 TOP_TESTS  ?=
 
-.PHONY: all ci lint elab test unit top known model mutants synth synth_units gls gls_reset gls_reset_rtl pnr pnr_table throughput reconf_seeds reset_seeds formal coverage rate rate-model pruning clean
+.PHONY: all ci lint elab test unit top known model mutants synth synth_units gls gls_reset gls_reset_rtl pnr pnr_table throughput reconf_seeds reset_seeds formal coverage rate rate-model rate-unseen rate-unseen-model pruning clean
 all: lint test elab
 
 # CONTINUOUS INTEGRATION: every check runs, then each step's result and time, and one summary line.
@@ -171,11 +171,16 @@ reset_seeds:
 # Each run passes only when its streams decode in ffmpeg equal to the reconstruction.
 RATE_RUNS  := rate_180k rate_240k rate_retarget rate_cut_noise
 RATE_CLIPS := testsrc2_qcif_60 mandelbrot_cut_noise_qvga
+# Runs on clips the law's constants were not chosen on (make rate-unseen-model on the model alone).
+# make rate-unseen runs the 320x240 one in the simulator against the model.
+UNSEEN_RUNS       := rate_bars_retarget
+UNSEEN_RUN_CLIPS  := bars_cellauto_qvga_60
+UNSEEN_CLIPS      := $(UNSEEN_RUN_CLIPS) zoneplate_480x272_60 life_nhd_60 sierpinski_720p_60
 rate: $(foreach r,$(RATE_RUNS),$(BUILD)/rate/$(r).ok)
 	python3 dv/scripts/rate_report.py $(foreach r,$(RATE_RUNS),--run $(r)=$(BUILD)/rate/$(r)_s$(SEED))
 
 # The clips are made once, ahead of the runs, so that parallel runs do not race on them
-$(BUILD)/rate/%.ok: $(foreach c,$(RATE_CLIPS),$(BUILD)/rate/clips/$(c).recipe) FORCE
+$(BUILD)/rate/%.ok: $(foreach c,$(RATE_CLIPS) $(UNSEEN_RUN_CLIPS),$(BUILD)/rate/clips/$(c).recipe) FORCE
 	@rm -f $@
 	SIM_RUN='$(SIM_TOP)' python3 dv/scripts/run_top.py --test $* --seed $(SEED) --build-dir $(BUILD)/rate
 	@touch $@
@@ -186,11 +191,15 @@ $(BUILD)/rate/clips/%.recipe $(BUILD)/pruning/clips/%.recipe: dv/tests/cases/%.j
 	cp $< $@
 
 # The same four runs on the reference model alone
-rate-model: $(BUILD)/gvm/gvm
-	python3 dv/scripts/make_clip.py dv/tests/cases/testsrc2_qcif_60.json $(BUILD)/gvm/testsrc2_qcif_60.nv12
-	python3 dv/scripts/make_clip.py dv/tests/cases/mandelbrot_cut_noise_qvga.json $(BUILD)/gvm/mandelbrot_cut_noise_qvga.nv12
-	python3 dv/scripts/rate_report.py --model $(BUILD)/gvm/gvm --clip $(BUILD)/gvm/testsrc2_qcif_60.nv12 \
-	  --second-clip $(BUILD)/gvm/mandelbrot_cut_noise_qvga.nv12
+rate-model: $(BUILD)/gvm/gvm $(foreach c,$(RATE_CLIPS),$(BUILD)/rate/clips/$(c).recipe)
+	python3 dv/scripts/rate_report.py --model $(BUILD)/gvm/gvm --clip-dir $(BUILD)/rate/clips --runs seen
+
+# UNSEEN RATE RUNS on clips the law's constants were not chosen on: all four on the model alone
+rate-unseen-model: $(BUILD)/gvm/gvm $(foreach c,$(UNSEEN_CLIPS),$(BUILD)/rate/clips/$(c).recipe)
+	python3 dv/scripts/rate_report.py --model $(BUILD)/gvm/gvm --clip-dir $(BUILD)/rate/clips --runs unseen
+
+rate-unseen: $(foreach r,$(UNSEEN_RUNS),$(BUILD)/rate/$(r).ok)
+	python3 dv/scripts/rate_report.py $(foreach r,$(UNSEEN_RUNS),--run $(r)=$(BUILD)/rate/$(r)_s$(SEED))
 
 # PRUNING TARGET: pruned against exhaustive RDO on the model, and the RTL
 # against the pruned model on the QCIF clips at the QPs e2e_prune_clips leaves

@@ -168,3 +168,8 @@ endtask
 task automatic test_rate_cut_noise();
     rate_run(16000, 0, -1);
 endtask
+
+// 320x240: HD bars under a moving cellular automaton, retargeted down at frame 30
+task automatic test_rate_bars_retarget();
+    rate_run(19200, 14400, 30);
+endtask

@@ -912,6 +912,7 @@ task automatic run_test(string name);
         "rate_240k":      test_rate_240k();
         "rate_retarget":  test_rate_retarget();
         "rate_cut_noise": test_rate_cut_noise();
+        "rate_bars_retarget": test_rate_bars_retarget();
         "e2e_status16":   test_e2e_status16();
         "e2e_ring_end":   test_e2e_ring_end();
         "e2e_reset_busy": test_e2e_reset_busy();
