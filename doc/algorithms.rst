@@ -934,7 +934,11 @@ A step in Q4 becomes QP steps as ``(6 * D + 8) >> 4``.
 The law has five constants. They were chosen on the reference model alone
 (``make rate-model``) over the 60-frame runs of ``make rate`` on two clips,
 testsrc2 at 176x144 and the 320x240 clip of mandelbrot, a cut to testsrc2
-and a noise section (recipe ``mandelbrot_cut_noise_qvga``):
+and a noise section (recipe ``mandelbrot_cut_noise_qvga``). SHARE_SHIFT,
+SHARE_LIMIT and M_LIMIT came with the first statement of the law and kept
+their values over those runs, and RAMP (first 160) and M_DEAD were set on
+them. No constant was chosen on any other clip. The clips of ``make
+rate-unseen-model`` were added with the constants fixed.
 
 .. list-table::
    :header-rows: 1
@@ -1125,6 +1129,64 @@ writer emits. With MB_RC 0, ``q_i = QPF = QP_pred = QP_i`` everywhere.
 The host sets TARGET to the bit rate divided by the frame rate, rounded
 down. An aborted or cancelled frame, or a new frame in the slot, restarts
 the slot's sums at the next frame start.
+
+Landing after a content jump
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These bounds say where a frame lands when its content costs ``m`` times
+what the plan assumed at ``QPF``. The figure is ``R = s_N / T'``, the
+macroblock bits over the plan, because the headers are outside the
+macroblock law. The bounds are first-order. The plan is taken as
+continuous, the content as ``m`` times the plan everywhere with its bits
+halving every six QP steps, and neither QP_MIN nor QP_MAX is reached.
+
+From ``16 / RAMP`` of the plan on, ``w`` is 16 and ``g`` is ``16 log2 m``.
+The model error term then takes out all of the error but the dead zone,
+and the budget term is left with a residual ratio ``r``:
+
+* ``r = m`` when ``|log2 m| <= M_DEAD / 16``,
+* ``r = 2^(M_DEAD / 16) = 1.54`` above that, and ``r = 0.65`` below it.
+
+With ``x`` the share of the plan not yet reported, the budget term codes
+each macroblock at ``r * BL / x`` times its plan, so ``BL`` falls as
+``x^r``.
+
+Content below the model (``m < 1``). From ``x0 = 1 - 16 / RAMP`` on,
+``BL <= T' * (x / x0)^r``. The last request sees the plan of the last two
+macroblocks ahead, because of the one report of delay, so
+
+``R >= 1 - ((2 / N) / (1 - 16 / RAMP))^r``.
+
+At ``N = 99`` this is 0.918. A law without the model error term has
+``r = m`` and lands near 0.79 at ``m = 0.4`` and 0.62 at ``m = 0.25``.
+Content that is cheaper towards the end of the frame than its plan lands
+lower.
+
+Content above the model (``m > 1``). The budget term pays back what the
+frame overspends while the QP can still rise, so the overshoot is bounded
+by the overspend before the QP reaches the content, none of it paid back.
+That is the first two macroblocks, the ramp over ``16 / RAMP`` of the plan,
+and the ``c = ceil(6 * log2(m / r) / DQP_MAX)`` macroblocks that the QP
+takes to climb to the model error term's step. The climb starts again at
+every slice start, where QP_pred is ``QPF``. With ``n`` slice starts after
+the first macroblock,
+
+``R <= 1 + (m - 1) * ((2 + c * (1 + n)) / N + 16 / RAMP)``.
+
+At ``N = 99``, DQP_MAX 4 and no slice start this is 1.136 at ``m = 2.5``
+and 1.302 at ``m = 4``.
+
+A hot last row (DR-10). The profile gives every row at least half of a
+uniform row, ``T' / (2N)`` a macroblock. When the last row's content costs
+``b`` bits a macroblock at ``QPF``, the row's first two macroblocks are
+coded before its first report counts, the QP then climbs DQP_MAX a
+macroblock, and no plan is left to pay back. The rows before it are taken
+to land on their plan. With ``a = 2 N b / T'``,
+``c = ceil(6 * log2(a) / DQP_MAX)`` and ``n`` slice starts in the row,
+
+``R <= 1 + (2 + c * (1 + n)) * (b - T' / (2N)) / T'``.
+
+At ``b = 100``, ``T' = 6,000``, ``N = 99`` and DQP_MAX 2 this is 1.093.
 
 Request bus
 ~~~~~~~~~~~
