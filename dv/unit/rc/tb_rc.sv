@@ -302,6 +302,8 @@ module tb_rc;
     int mb_frames_checked = 0;
     int mb_qp_moved = 0;
     int mb_reports = 0;
+    longint last_spent;      // macroblock bits of the last frame
+    int     last_restarts[$]; // macroblocks of the last frame that started a slice
 
     // One frame of a stream in a slot: dispatch, MB reports with the QP mode
     // decision would code, then the update unless the frame is dropped. The
@@ -322,6 +324,7 @@ module tb_rc;
         longint spent = 0;
 
         dispatch(slot, s, intra, c, wmb, hmb, what);
+        last_restarts.delete();
         qpf = last_qp;
         share = real'(last_plan) / nmb;
         qp_pred = qpf;
@@ -342,7 +345,10 @@ module tb_rc;
             if (request != qpf) mb_qp_moved++;
 
             // mode decision: a new slice now and then, the DQP_MAX bound, and skips keep QP_pred
-            if ($urandom_range(0, 40) == 0) qp_pred = qpf;
+            if ($urandom_range(0, 40) == 0) begin
+                qp_pred = qpf;
+                if (j > 0) last_restarts.push_back(j);
+            end
             coded = clip3(clip3(0, 51, qp_pred - c.dqp), clip3(0, 51, qp_pred + c.dqp), request);
             cost = content_cost(style, j, wmb, hmb, share) * factor;
             bits = (style == HUGE) ? 8191 : mb_bits_at(cost, coded, ref_qp < 0 ? qpf : ref_qp);
@@ -376,6 +382,7 @@ module tb_rc;
             report_bus.put(1);
         end
         mb_frames_checked++;
+        last_spent = spent;
         frame_bits = spent + $urandom_range(40, 400);
         if (dropped) begin
             @(negedge clk);
@@ -401,12 +408,70 @@ module tb_rc;
         end
     endtask
 
+    // LANDING BOUNDS AFTER A CONTENT JUMP
+    // The law's constants and the bounds of the algorithm note, on the macroblock bits over the plan
+    localparam real LAW_RAMP   = 320.0;
+    localparam real LAW_M_DEAD = 10.0;
+
+    // Cases that miss their bound with the law as it stands, reported without failing the test
+    string known_bounds [$];
+
+    function automatic real log2r(input real x);
+        return $ln(x) / $ln(2.0);
+    endfunction
+
+    // What the budget term is left with once the model error term has taken out all but its dead zone
+    function automatic real residual(input real m);
+        real dead = LAW_M_DEAD / 16.0;
+        if (log2r(m) > dead) return 2.0 ** dead;
+        if (log2r(m) < -dead) return 2.0 ** (-dead);
+        return m;
+    endfunction
+
+    function automatic real bound_cheap(input real m, input int nmb);
+        return 1.0 - ((2.0 / nmb) / (1.0 - 16.0 / LAW_RAMP)) ** residual(m);
+    endfunction
+
+    function automatic int climb_steps(input real ratio, input int dqp);
+        real step = 6.0 * log2r(ratio);
+        if (step <= 0.0) return 0;
+        return $rtoi($ceil(step / dqp));
+    endfunction
+
+    function automatic real bound_costly(input real m, input int nmb, input int dqp, input int restarts);
+        int climb = climb_steps(m / residual(m), dqp);
+        return 1.0 + (m - 1.0) * ((2.0 + climb * (1.0 + restarts)) / nmb + 16.0 / LAW_RAMP);
+    endfunction
+
+    function automatic real bound_hot_row(input real cost, input real plan, input int nmb, input int dqp,
+                                          input int restarts);
+        real floor_share = plan / (2.0 * nmb);
+        int climb = climb_steps(cost / floor_share, dqp);
+        return 1.0 + (2.0 + climb * (1.0 + restarts)) * (cost - floor_share) / plan;
+    endfunction
+
+    task automatic check_bound(input string name, input real landed, input real bound, input bit from_below);
+        bit met = from_below ? landed >= bound : landed <= bound;
+        bit known = 0;
+        string side = from_below ? "at least" : "at most";
+        foreach (known_bounds[i]) if (known_bounds[i] == name) known = 1;
+        $display("tb_rc: %s: macroblock bits %.3f of the plan, bound %s %.3f", name, landed, side, bound);
+        if (met && known) $display("tb_rc: %s now meets its bound and can leave the known issues", name);
+        if (!met && known) $display("KNOWN ISSUE tb_rc: %s misses its landing bound", name);
+        if (!met && !known) begin
+            errors++;
+            $error("%s: macroblock bits %.3f of the plan miss the landing bound %.3f", name, landed, bound);
+        end
+    endtask
+
     // MACROBLOCK LAW CASES
     task automatic law_cases();
         cfg_t c;
         cfg_t d;
         longint bits;
         real landed;
+        real m;
+        int restarts;
         int sizes [6][2] = '{'{1, 1}, '{2, 1}, '{1, 3}, '{11, 9}, '{22, 18}, '{7, 5}};
         real factors [4] = '{0.25, 0.4, 2.5, 4.0};
 
@@ -447,8 +512,17 @@ module tb_rc;
             do_clr(6);
             run_frames(6, 3, c, 11, 9, ROWS, 1.0, 30, $sformatf("m %.2f learning", factors[i]), landed);
             mb_frame(3, 6, 0, c, 11, 9, ROWS, factors[i], 30, 0, $sformatf("content at m %.2f", factors[i]), bits);
-            $display("tb_rc: content at %.2f times the model landed at %.2f of its plan", factors[i],
-                     real'(bits) / last_plan);
+            $display("tb_rc: content at %.2f times the model landed at %.2f of its plan with the headers",
+                     factors[i], real'(bits) / last_plan);
+
+            // the content was given at QP 30, so m is taken at the frame QP
+            m = factors[i] * 2.0 ** ((30 - last_qp) / 6.0);
+            if (m < 1.0)
+                check_bound($sformatf("DR-9 content at %.2f", factors[i]), real'(last_spent) / last_plan,
+                            bound_cheap(m, 11 * 9), 1);
+            else
+                check_bound($sformatf("DR-9 content at %.2f", factors[i]), real'(last_spent) / last_plan,
+                            bound_costly(m, 11 * 9, c.dqp, last_restarts.size()), 0);
         end
 
         // a nearly free last row that becomes expensive (design review DR-10)
@@ -460,8 +534,12 @@ module tb_rc;
         run_frames(7, 3, c, 11, 9, FREE_LAST_ROW, 1.0, 30, "free last row", landed);
         check_eq(gvm_dpi_rc_field(rc_model, 7, "profile_valid"), 1, "profile valid before the hot row");
         mb_frame(0, 7, 0, c, 11, 9, HOT_LAST_ROW, 1.0, 30, 0, "last row turns expensive", bits);
-        $display("tb_rc: frame whose free last row turned expensive landed at %.2f of its plan",
+        $display("tb_rc: frame whose free last row turned expensive landed at %.2f of its plan with the headers",
                  real'(bits) / last_plan);
+        restarts = 0;
+        foreach (last_restarts[i]) if (last_restarts[i] >= 8 * 11) restarts++;
+        check_bound("DR-10 hot last row", real'(last_spent) / last_plan,
+                    bound_hot_row(100.0 * 2.0 ** ((30 - last_qp) / 6.0), last_plan, 11 * 9, c.dqp, restarts), 0);
 
         // whole frames of random bits, N from 1 to 396
         foreach (sizes[i]) begin
