@@ -55,7 +55,7 @@ unit_dir = $(or $(VDIR_$(1)),$(1))
 # TOP-LEVEL TESTS
 TOP_TESTS  ?=
 
-.PHONY: all ci lint elab test unit top known model mutants synth synth_units gls gls_reset gls_reset_rtl pnr pnr_table throughput reconf_seeds reset_seeds formal coverage rate rate-model rate-unseen rate-unseen-model pruning clean
+.PHONY: all ci lint elab test unit top known model mutants synth synth_units gls gls_reset gls_reset_rtl pnr pnr_table throughput reconf_seeds reset_seeds formal coverage rate rate-model rate-unseen rate-unseen-model rate-bugs pruning clean
 all: lint test elab
 
 # CONTINUOUS INTEGRATION: every check runs, then each step's result and time, and one summary line.
@@ -230,6 +230,11 @@ model:
 MUTANT_UNITS ?= ctrl rc odma wrarb fetch dbf bsw tq rate intra ime fme interp md
 mutants:
 	SIM_RUN="$(SIM_RUN_CMD)" python3 dv/mutants/run.py --build $(BUILD)/mutants --units "$(MUTANT_UNITS)"
+
+# DELIBERATE TEST BUGS of the rate law on a copy of the RTL and the model, each of which the gv_rc
+# unit test must fail on a landing bound (outside CI)
+rate-bugs:
+	SIM_RUN="$(SIM_RUN_CMD)" python3 dv/rate_bugs/run.py --build $(BUILD)/rate_bugs
 
 # COVERAGE: unit tests and the regression suite again in Verilator, from random state with assertions on.
 # The reference model is compiled into every top-level test, so that one build serves them all.
