@@ -14,6 +14,9 @@ rate control was reviewed again after the first law missed the rate
 target. They are settled by the log-domain law of the algorithms note,
 section Rate control.
 
+DR-14 and DR-15 were found in a code review of the rate-control
+measurements. They concern what was measured and asserted, not the law.
+
 The last column names the test or run that covers each case. Its state is
 given in doc/verification.rst, and a case whose test does not pass yet is in
 the known-issues list there.
@@ -193,3 +196,27 @@ the known-issues list there.
      - Resets of the minimum width with reads and writes outstanding and a
        register access open, and an access in the first cycle after each
        (e2e_reset_pending). Port rules on both interfaces in every test.
+   * - DR-14
+     - medium
+     - The five constants of the rate law were chosen on the four runs of
+       make rate, on testsrc2 at 176x144 and one mandelbrot clip at
+       320x240. Content of other kinds and sizes was unmeasured, and the
+       10% target holds for every clip.
+     - None to the law. Four clips that no constant was chosen on were
+       added with the constants fixed: bars under a moving cellular
+       automaton at 320x240 with a retarget, a moving zone plate at
+       480x272 with a requested IDR, Life at 640x360, and a Sierpinski
+       carpet at 1280x720.
+     - All four on the model (make rate-unseen-model), and the 320x240
+       run in the simulator against the model on every frame and
+       macroblock QP (rate_bars_retarget, make rate-unseen).
+   * - DR-15
+     - medium
+     - The gv_rc unit test printed where the content jumps of DR-9 and
+       DR-10 landed against their plan and asserted nothing about it.
+     - The algorithm note gives first-order landing bounds for both cases,
+       and the unit test asserts them on the macroblock bits. A law without
+       the model error term, applied to a copy of the RTL and the model as
+       a deliberate test bug, fails them.
+     - gv_rc unit test (make unit), and the deliberate test bug
+       (make rate-bugs).

@@ -370,6 +370,10 @@ rate_cut_noise                       60 frames at 320x240 and 16,000 bits a fram
                                      mandelbrot, a cut to testsrc2 without an IDR, 10 of it, 10
                                      with temporal noise and 10 clean again, compared with the
                                      model, in ``make rate`` only
+rate_bars_retarget                   60 frames at 320x240 of HD bars under a 96x96 cellular
+                                     automaton that moves 4 pixels right and 2 down a frame, at
+                                     19,200 bits a frame and 14,400 from frame 30, compared with
+                                     the model, in ``make rate-unseen`` only
 e2e_crop                             100x60 and 90x50 side by side with the byte by byte source
                                      plane check
 e2e_narrow                           P frames 16 and 32 pixels wide on two streams, with a third
@@ -514,6 +518,12 @@ and 4 times the model (DR-9), a nearly free last row that becomes expensive
 (DR-10), N of 1 to 8,160 macroblocks, an IDR, a retarget, a resize, a
 dropped frame, a stream reset, MB_RC without CBR and the reverse, two and
 four interleaved slots, and a block reset in the middle of an update.
+For the DR-9 and DR-10 cases the testbench asserts the landing bounds of
+the algorithms note (section Rate control, Landing after a content jump) on
+the frame's macroblock bits over its plan. It takes ``m`` at the frame QP
+and counts the slice starts that its model of mode decision drew. A case
+named in the testbench's list of known bounds prints its miss as a known
+issue instead of failing, and that list is empty.
 ``make model`` checks the primitives, the frame and macroblock laws worked
 by hand and the profile rules, and decodes its streams with ffmpeg. The
 top-level tests compare every macroblock's reported bits, coded QP and
@@ -691,11 +701,11 @@ R2-2   e2e_ringchange                               passes
 R2-3   e2e_qp0                                      passes, per-MB sizes from the model
 R2-4   e2e_level31                                  passes, vectors counted by the model
 R2-5   e2e_crop, source plane check in every test   passes
-DR-9   rate_cut_noise (``make rate``), gv_rc unit   the unit cases match the model, and
-       cases at m of 0.25, 0.4, 2.5 and 4           rate_cut_noise meets 10% (see Results)
-       (``make unit``)
-DR-10  gv_rc unit case with a nearly free last row  matches the model, but the frame lands
-       that becomes expensive (``make unit``)       above its plan (see Known issues)
+DR-9   rate_cut_noise (``make rate``), gv_rc unit   the unit cases match the model and meet
+       cases at m of 0.25, 0.4, 2.5 and 4           their landing bounds, and rate_cut_noise
+       (``make unit``)                              meets 10% (see Results)
+DR-10  gv_rc unit case with a nearly free last row  matches the model and meets its landing
+       that becomes expensive (``make unit``)       bound (see Results)
 DR-11  reg_nocommit, e2e_push_uncommitted,          passes: every job without a COMMIT
        e2e_push_uncommitted_single                  completes CONFIG_ERROR with no read or
                                                     write, then the stream encodes after its
@@ -703,6 +713,10 @@ DR-11  reg_nocommit, e2e_push_uncommitted,          passes: every job without a 
 DR-12  e2e_reset_pending, port rules in every test  passes, with the open register access
                                                     abandoned at each reset and no response
                                                     of an earlier transaction given after it
+DR-14  ``make rate-unseen-model``, and              runs, and misses 10% on three clips of
+       rate_bars_retarget (``make rate-unseen``)    four (see Rate runs and Known issues)
+DR-15  gv_rc unit test (``make unit``) and the      passes, and the test bug is caught
+       deliberate test bug (``make rate-bugs``)
 =====  ===========================================  ========================================
 
 Results
@@ -722,13 +736,8 @@ Make target          Figure                                  Result             
                      (bsw_worst_cavlc)
 ``make unit``        Writer, all 384 coefficients coded      538 cycles                         640
                      (bsw_worst_dense)
-``make rate``        Frame size from frame 11, testsrc2      7.6% and 2.0%                      10%
-                     176x144 at 6,000 bits, worst and mean
-``make rate``        The same at 8,000 bits                  7.0% and 2.4%                      10%
-``make rate``        The same with a retarget from 6,000 to  7.6% and 1.6%                      10%
-                     8,000 at frame 30
-``make rate``        The same on the 320x240 cut and noise   9.6% and 0.1%                      10%
-                     clip at 16,000 bits
+``make rate``        Frame size from frame 11, worst and     see Rate runs below                10%
+                     mean, seen and unseen clips
 ``make pruning``     Pruned against exhaustive RDO, 42 clip  +2.40% (testsrc2, 352x288, QP 34)  3%
                      and QP pairs, worst
 ===================  ======================================  =================================  ======
@@ -736,18 +745,113 @@ Make target          Figure                                  Result             
 The three writer variants each send 99 worst macroblocks of an I frame back
 to back with the output never stalled.
 
-Every run of ``make rate`` and ``make pruning`` matched the model on every
-frame it compared. ``make rate`` counts every frame from the eleventh, the
-frames right after the retarget included, and each run decodes in ffmpeg
-equal to its reconstruction. As first specified (model error weighted in
-over a tenth of the plan, no dead zone, the complexity of the last frame
-alone) the law gave 22.7%, 21.8%, 21.7% and 6.5% at the worst frame of these
-four runs, because on testsrc2 a few macroblocks of the moving object carry
-up to a fifth of a frame's bits. The 320x240 clip's TARGET of 16,000 bits is
-the lowest at which its cut frame fits within 10% at QP_MAX 48.
+Every run of ``make rate``, ``make rate-unseen`` and ``make pruning``
+matched the model on every frame it compared.
 ``e2e_prune_clips``, ``prune_rotation1`` and ``prune_rotation2`` compare the
 RTL's streams with the model's pruned streams at QCIF. The larger sizes of
 the pruning figure are compared on the model alone.
+
+Rate runs
+~~~~~~~~~
+
+Every run is 60 frames of CBR with MB_RC, DQP_MAX 4, QP 30 for the first
+frame, QP_MIN 10, QP_MAX 48, BUCKET at 10 times TARGET and FULLNESS at 5
+times TARGET.
+Every frame from the eleventh (frame 10, counting from 0) is compared with
+10% of its TARGET, the frames right after a retarget or an IDR included.
+The table gives the worst frame and the deviation of the mean. The seen runs
+are the four the law's constants were chosen on. The unseen runs were added
+with the constants fixed, at 64 bits a macroblock, and no constant has been
+chosen on them.
+
+==========================  ====================  ======  =================================  ================
+Make target                 Run                   Seen    Clip and TARGET                    Worst and mean
+==========================  ====================  ======  =================================  ================
+``make rate``               rate_180k             seen    testsrc2 176x144, 6,000 bits       7.6% and 2.0%
+``make rate``               rate_240k             seen    the same at 8,000 bits             7.0% and 2.4%
+``make rate``               rate_retarget         seen    the same, 6,000 then 8,000 bits    7.6% and 1.6%
+                                                          from frame 30
+``make rate``               rate_cut_noise        seen    320x240, mandelbrot, a cut to      9.6% and 0.1%
+                                                          testsrc2 and a noise section,
+                                                          16,000 bits
+``make rate-unseen``        rate_bars_retarget    unseen  HD bars under a moving cellular    136.8% and 56.2%
+                                                          automaton, 320x240, 19,200 then
+                                                          14,400 bits from frame 30
+``make rate-unseen-model``  rate_bars_retarget    unseen  the same on the model alone        136.8% and 56.2%
+``make rate-unseen-model``  rate_zoneplate_idr    unseen  moving zone plate, 480x272,        127.2% and 0.2%
+                                                          32,640 bits, IDR requested at
+                                                          frame 30
+``make rate-unseen-model``  rate_life             unseen  Life, 640x360, 58,880 bits         0.4% and 0.1%
+``make rate-unseen-model``  rate_sierpinski_720p  unseen  Sierpinski carpet, 1280x720,       99.5% and 69.1%
+                                                          230,400 bits, model alone
+==========================  ====================  ======  =================================  ================
+
+The target is met on the four seen runs and on one of the four unseen clips.
+``make rate-model`` runs the seen runs on the model alone and gives the same
+figures. Each run of ``make rate`` and ``make rate-unseen`` decodes in ffmpeg
+equal to its reconstruction. rate_bars_retarget equals the model in the
+simulator on every frame's size and QP and on all 18,000 macroblock QPs and
+rate-control requests. The figures of the three clips run on the model alone
+stand for the RTL only through that equality on one clip and the model
+comparisons of the regression suite. They have not run in the simulator.
+
+The unseen runs miss as follows. The law was not changed for them.
+
+* rate_bars_retarget misses on 48 of 50 frames. Frames 10 to 54 land 19.0% to
+  90.4% under TARGET at frame QP 10 (11 at frame 10). The bars are flat and the
+  automaton is predicted well, so the clip cannot spend 64 bits a macroblock
+  at QP_MIN. At frame 55 the automaton jumps from the right edge back to the
+  left, in rows 6 to 12, after the rows above were coded at QP 10. The QP
+  climbs DQP_MAX a macroblock to QP_MAX, 140 macroblocks are coded at 48,
+  and the frame lands 136.8% over. Frames 57 and 59 land 10.5% and 13.3%
+  over. Their top rows are skipped and spend nearly nothing of the half of a
+  uniform row that the plan gives every row. The model error term reads
+  that as content far cheaper than the model and lowers the QP, so the
+  automaton's rows below are coded well under the frame QP (frame 59 codes
+  rows 11 and 12 at a mean QP of 17.9 and 11.6 against a frame QP of 27).
+* rate_zoneplate_idr misses on frame 30 alone, the requested IDR, with
+  74,152 bits against 32,640 (+127.2%), with all 510 macroblocks at QP_MAX
+  48. An intra frame of this content costs more than TARGET at QP_MAX.
+* rate_sierpinski_720p misses on 42 of 50 frames, all under TARGET. From
+  frame 24 the frame QP is at QP_MIN and the frames land 55.9% to 99.5%
+  under. Frames 16, 18 and 20 to 23 land 10.9% to 25.4% under at frame QPs
+  22 down to 11. The clip's bits hardly follow the QP (frame 13 at QP 26
+  took 216,224 bits and frame 23 at QP 11 took 171,984), and the macroblock
+  law reaches QP_MIN on 142 to 1,935 of the 3,600 macroblocks of each of
+  these frames.
+
+The macroblock QPs and bits behind these causes were read from the model's
+per-macroblock log (``-D``), run again with the same settings on the bars,
+on the carpet's first 24 frames and on the zone plate's first 31.
+
+As first specified (model error weighted in over a tenth of the plan, no
+dead zone, the complexity of the last frame alone) the law gave 22.7%,
+21.8%, 21.7% and 6.5% at the worst frame of the seen runs, because on
+testsrc2 a few macroblocks of the moving object carry up to a fifth of a
+frame's bits. The 320x240 seen clip's TARGET of 16,000 bits is the lowest at
+which its cut frame fits within 10% at QP_MAX 48.
+
+The gv_rc unit test asserts the landing bounds of the algorithms note
+(section Rate control, Landing after a content jump) on the macroblock bits
+of the frame over its plan:
+
+====================================  ===========  ==========  ======================
+Case (``make unit``, seed 1)          Landed       Bound       Law without the model
+                                                               error term
+                                                               (``make rate-bugs``)
+====================================  ===========  ==========  ======================
+DR-9, content at 0.25 of the model    0.996        >= 0.918    0.710, fails
+DR-9, content at 0.4                  1.000        >= 0.918    0.880, fails
+DR-9, content at 2.5                  1.092        <= 1.196    1.114
+DR-9, content at 4                    1.188        <= 1.574    1.297
+DR-10, hot last row at DQP_MAX 2      1.041        <= 1.092    1.041
+====================================  ===========  ==========  ======================
+
+The bounds above the model count the two and three slice starts that the
+test drew in those frames. With the headers the test adds, the four DR-9
+frames land at 1.04, 1.01, 1.14 and 1.20 of their plan and the DR-10 frame
+at 1.08. The same test in Verilator (``make coverage``) draws other content
+and meets every bound.
 
 ``make reset_seeds`` ran e2e_reset and e2e_reset_busy at seeds 1 to 8 in
 both simulators, and reconf_reset at seeds 1 to 8 in the simulator and 1 to 3
@@ -891,6 +995,24 @@ The rows of the other units have not been run since. Only these were:
   from gv_rc and gv_rc_plan and three data rows from gv_rc_mb and
   gv_rc_log2. They and M07, M35 and M37 were run on the new rate control unit
   test and killed. M36 and M38 left the RTL with the old law.
+
+Rate law test bug
+-----------------
+
+``dv/rate_bugs/bugs.tsv`` holds a deliberate test bug of the rate law,
+chosen by hand and not drawn with shuf. ``make rate-bugs`` applies it to a
+copy of the RTL and of the reference model in the build folder and runs the
+gv_rc unit test on the copy. The bug is applied to both copies, so that they
+still agree and the test can fail only on its landing bounds. The run passes
+only when the test fails on a landing bound.
+
+=====  ==========================================  ==========================================
+Bug    Change                                      Outcome (``make rate-bugs``)
+=====  ==========================================  ==========================================
+B1     no model error term in the macroblock law   caught: the DR-9 cases at 0.25 and 0.4
+       (``model_reg`` held at 0 in gv_rc_mb,       land at 0.710 and 0.880 against 0.918,
+       ``D = lr`` in the model)                    with no other error
+=====  ==========================================  ==========================================
 
 Synthesis and layout
 --------------------
@@ -1167,13 +1289,28 @@ Rate control:
   whose rate-control path the law does not change. ``make throughput`` ran
   on the law before the context table moved to RAM, which adds one cycle
   to each dispatch.
-* The rate target is met with little margin on rate_cut_noise (see Results),
-  on the four runs the law's constants were chosen on. Other content is
-  unmeasured.
-* In the unit test, content at 2.5 and 4 times the model lands at 1.13 and
-  1.20 of its plan, and DR-10 (DQP_MAX 2) at 1.10 (``make unit``).
-* Those ratios are printed, not asserted. The dead zone and the DQP_MAX step
-  bound how fast the QP follows such a jump.
+* The rate target is missed on three of the four unseen clips
+  (``make rate-unseen-model``, see Rate runs). Two of them measure mostly
+  the configuration: bars and the Sierpinski carpet cost less than 64 bits
+  a macroblock at QP_MIN 10, and the zone plate's requested IDR costs more
+  than TARGET at QP_MAX 48. Their TARGET was fixed before the clips were
+  run. The law itself misses on the bars at frames 55, 57 and 59 (skipped
+  rows above an expensive region, read as a model error) and on the carpet
+  at frames 16, 18 and 20 to 23 (bits that hardly follow the QP). The law
+  was not changed, and a later change to it must be measured again on clips
+  it was not chosen on.
+* The rate target is met with little margin on rate_cut_noise, one of the
+  seen runs.
+* Only rate_bars_retarget of the unseen runs has run in the simulator, so
+  the model's figures for the zone plate, Life and the carpet stand for the
+  RTL through that run and the regression suite's model comparisons only.
+* The landing bounds of the unit test are first-order. They take the
+  content as a constant multiple of the plan, which the test's rows are
+  not, and the rows before DR-10's hot row as landing on their plan.
+* The bounds above the model are loose, so a law without the model error
+  term meets them (1.114 and 1.297 against 1.196 and 1.574), and DR-10 lands
+  at 1.041 with or without the term. Only the bounds below the model catch
+  that test bug (``make rate-bugs``). ``make rate-bugs`` is not part of CI.
 * gv_rc reads a slot's sums a few cycles after its last report, so an update
   within two cycles of it would miss that report (``a_sums_final``).
 * gv_rc_mb keeps no queue, so a report inside the previous one's 16-cycle

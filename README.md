@@ -85,7 +85,8 @@ a clean clone, with layout runs sharing the machine. It needs ffmpeg and NumPy, 
 `make synth_single` for the reduced builds), `make gls_reset` and `make gls`
 (`GLS_BUILD=intra` or `single` for the reduced builds), `make
 gls_reset_rtl`, `make pnr`, `make rate` (`make rate-model` on the model
-alone), `make pruning`, `make reconf_seeds` and `make reset_seeds` run
+alone), `make rate-unseen` (`make rate-unseen-model` on the model alone),
+`make rate-bugs`, `make pruning`, `make reconf_seeds` and `make reset_seeds` run
 outside CI.
 
 ## Status
@@ -157,6 +158,17 @@ What works, each figure with the make target that measured it:
   included: 7.6%, 7.0% and 7.6% at the worst frame on testsrc2 at 176x144,
   and 9.6% on a 320x240 clip with a cut without an IDR and a noise section
   (`make rate`). The law's constants were chosen on these runs.
+- On four 60-frame clips that no constant was chosen on, the rate target is
+  met on one, Life at 640x360 (0.4% at the worst frame). A zone plate at
+  480x272 misses only on its requested IDR, which lands 127.2% over TARGET
+  at QP_MAX. Bars at 320x240 and a Sierpinski carpet at 1280x720 stay below
+  TARGET at QP_MIN on most frames, and the law itself misses on a few
+  frames of each (`make rate-unseen-model`). The bars run in the simulator equals the
+  model on every frame and macroblock QP (`make rate-unseen`), and the
+  other three have run on the model alone.
+- The gv_rc unit test asserts where content at 0.25 to 4 times the model
+  and a hot last row land against their plan (`make unit`), and it fails
+  on a copy of the law without its model error term (`make rate-bugs`).
 - Every unit is laid out on its own at the default build's sizes
   (`make pnr`, table in `doc/verification.rst`), and `make pnr` also checks
   each final layout for design rules, opens and antennas apart from the
@@ -180,6 +192,8 @@ Stage cycles per macroblock, measured by the unit tests (`make unit`):
 Not met or not built, with the reasons in the known-issues list of
 `doc/verification.rst`:
 
+- The rate target is missed on three of the four clips that the law's
+  constants were not chosen on (`make rate-unseen-model`).
 - No top-level test has run on the netlist of the final RTL, which has
   passed only its reset check (`make gls_reset`). The single-stream build
   has not been synthesized.
