@@ -124,7 +124,7 @@ endtask
 // RATE RUNS (outside CI)
 // 60 frames with MB-level control. Each frame's target and size go to
 // rate.txt for the rate report.
-task automatic rate_run(int target, int retarget, int retarget_frame);
+task automatic rate_run(int target, int retarget, int retarget_frame, int idr_frame = -1);
     gv_stream_cfg cfg = cbr_cfg(0, 30, target, 1, 4);
     int fd;
     int frames = host.clip_frames[0];
@@ -138,7 +138,11 @@ task automatic rate_run(int target, int retarget, int retarget_frame);
             cfg.target_bits = retarget;
             recommit(0, cfg);
         end
-        push_frame(0, f, f == 0);
+        if (f == idr_frame) begin
+            host.wait_idle(0);
+            host.swrite(0, "GV_S_CMD", reg_const("GV_CMD_FORCE_IDR"));
+        end
+        push_frame(0, f, f == 0 || f == idr_frame);
     end
     finish_streams();
     check(board.state(0).done_frames == frames, $sformatf("%0d of %0d frames DONE",
@@ -172,4 +176,9 @@ endtask
 // 320x240: HD bars under a moving cellular automaton, retargeted down at frame 30
 task automatic test_rate_bars_retarget();
     rate_run(19200, 14400, 30);
+endtask
+
+// 480x272: a moving zone plate with an IDR requested before frame 30
+task automatic test_rate_zoneplate_idr();
+    rate_run(32640, 0, -1, 30);
 endtask
