@@ -208,8 +208,9 @@ the known-issues list there.
        480x272 with a requested IDR, Life at 640x360, and a Sierpinski
        carpet at 1280x720.
      - All four on the model (make rate-unseen-model), and the 320x240
-       run in the simulator against the model on every frame and
-       macroblock QP (rate_bars_retarget, make rate-unseen).
+       and 480x272 runs in the simulator against the model on every frame
+       and macroblock QP (rate_bars_retarget and rate_zoneplate_idr,
+       make rate-unseen).
    * - DR-15
      - medium
      - The gv_rc unit test printed where the content jumps of DR-9 and
