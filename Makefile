@@ -172,10 +172,10 @@ reset_seeds:
 RATE_RUNS  := rate_180k rate_240k rate_retarget rate_cut_noise
 RATE_CLIPS := testsrc2_qcif_60 mandelbrot_cut_noise_qvga
 # Runs on clips the law's constants were not chosen on (make rate-unseen-model on the model alone).
-# make rate-unseen runs the 320x240 and 480x272 ones in the simulator against the model.
-UNSEEN_RUNS       := rate_bars_retarget rate_zoneplate_idr
-UNSEEN_RUN_CLIPS  := bars_cellauto_qvga_60 zoneplate_480x272_60
-UNSEEN_CLIPS      := $(UNSEEN_RUN_CLIPS) life_nhd_60 sierpinski_720p_60
+# make rate-unseen runs all but the 1280x720 one in the simulator against the model.
+UNSEEN_RUNS       := rate_bars_retarget rate_zoneplate_idr rate_life
+UNSEEN_RUN_CLIPS  := bars_cellauto_qvga_60 zoneplate_480x272_60 life_nhd_60
+UNSEEN_CLIPS      := $(UNSEEN_RUN_CLIPS) sierpinski_720p_60
 rate: $(foreach r,$(RATE_RUNS),$(BUILD)/rate/$(r).ok)
 	python3 dv/scripts/rate_report.py $(foreach r,$(RATE_RUNS),--run $(r)=$(BUILD)/rate/$(r)_s$(SEED))
 

@@ -182,3 +182,8 @@ endtask
 task automatic test_rate_zoneplate_idr();
     rate_run(32640, 0, -1, 30);
 endtask
+
+// 640x360: Life with mould
+task automatic test_rate_life();
+    rate_run(58880, 0, -1);
+endtask

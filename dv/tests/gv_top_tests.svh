@@ -914,6 +914,7 @@ task automatic run_test(string name);
         "rate_cut_noise": test_rate_cut_noise();
         "rate_bars_retarget": test_rate_bars_retarget();
         "rate_zoneplate_idr": test_rate_zoneplate_idr();
+        "rate_life":      test_rate_life();
         "e2e_status16":   test_e2e_status16();
         "e2e_ring_end":   test_e2e_ring_end();
         "e2e_reset_busy": test_e2e_reset_busy();
