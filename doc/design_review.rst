@@ -207,9 +207,9 @@ the known-issues list there.
        automaton at 320x240 with a retarget, a moving zone plate at
        480x272 with a requested IDR, Life at 640x360, and a Sierpinski
        carpet at 1280x720.
-     - All four on the model (make rate-unseen-model), and the 320x240
-       and 480x272 runs in the simulator against the model on every frame
-       and macroblock QP (rate_bars_retarget and rate_zoneplate_idr,
+     - All four on the model (make rate-unseen-model), and all but the
+       1280x720 run in the simulator against the model on every frame and
+       macroblock QP (rate_bars_retarget, rate_zoneplate_idr and rate_life,
        make rate-unseen).
    * - DR-15
      - medium

@@ -378,6 +378,8 @@ rate_zoneplate_idr                   60 frames of a moving zone plate at 480x272
                                      a frame, with FORCE_IDR written once frame 29 is done, so
                                      that frame 30 is an IDR, compared with the model, in
                                      ``make rate-unseen`` only
+rate_life                            60 frames of Life at 640x360 and 58,880 bits a frame,
+                                     compared with the model, in ``make rate-unseen`` only
 e2e_crop                             100x60 and 90x50 side by side with the byte by byte source
                                      plane check
 e2e_narrow                           P frames 16 and 32 pixels wide on two streams, with a third
@@ -718,8 +720,8 @@ DR-12  e2e_reset_pending, port rules in every test  passes, with the open regist
                                                     abandoned at each reset and no response
                                                     of an earlier transaction given after it
 DR-14  ``make rate-unseen-model``, and              runs, and misses 10% on three clips of
-       rate_bars_retarget and rate_zoneplate_idr    four (see Rate runs and Known issues)
-       (``make rate-unseen``)
+       rate_bars_retarget, rate_zoneplate_idr and   four (see Rate runs and Known issues)
+       rate_life (``make rate-unseen``)
 DR-15  gv_rc unit test (``make unit``) and the      passes, and the test bug is caught
        deliberate test bug (``make rate-bugs``)
 =====  ===========================================  ========================================
@@ -787,7 +789,8 @@ Make target                 Run                   Seen    Clip and TARGET       
                                                           32,640 bits, IDR requested at
                                                           frame 30
 ``make rate-unseen-model``  rate_zoneplate_idr    unseen  the same on the model alone        127.2% and 0.2%
-``make rate-unseen-model``  rate_life             unseen  Life, 640x360, 58,880 bits         0.4% and 0.1%
+``make rate-unseen``        rate_life             unseen  Life, 640x360, 58,880 bits         0.4% and 0.1%
+``make rate-unseen-model``  rate_life             unseen  the same on the model alone        0.4% and 0.1%
 ``make rate-unseen-model``  rate_sierpinski_720p  unseen  Sierpinski carpet, 1280x720,       99.5% and 69.1%
                                                           230,400 bits, model alone
 ==========================  ====================  ======  =================================  ================
@@ -795,12 +798,12 @@ Make target                 Run                   Seen    Clip and TARGET       
 The target is met on the four seen runs and on one of the four unseen clips.
 ``make rate-model`` runs the seen runs on the model alone and gives the same
 figures. Each run of ``make rate`` and ``make rate-unseen`` decodes in ffmpeg
-equal to its reconstruction. In the simulator rate_bars_retarget and
-rate_zoneplate_idr equal the model on every frame's size and QP and on all
-18,000 and 30,600 macroblock QPs and rate-control requests. The figures of
-the two clips run on the model alone (Life and the carpet) stand for the RTL
-only through that equality on two clips and the model comparisons of the
-regression suite. They have not run in the simulator.
+equal to its reconstruction. In the simulator rate_bars_retarget,
+rate_zoneplate_idr and rate_life equal the model on every frame's size and
+QP and on all 18,000, 30,600 and 55,200 macroblock QPs and rate-control
+requests. The figures of the carpet at 1280x720, run on the model alone,
+stand for the RTL only through that equality on three clips and the model
+comparisons of the regression suite. It has not run in the simulator.
 
 The unseen runs miss as follows. The law was not changed for them.
 
@@ -1308,10 +1311,9 @@ Rate control:
   it was not chosen on.
 * The rate target is met with little margin on rate_cut_noise, one of the
   seen runs.
-* Of the unseen runs only rate_bars_retarget and rate_zoneplate_idr have run
-  in the simulator, so the model's figures for Life and the carpet stand for
-  the RTL through those runs and the regression suite's model comparisons
-  only.
+* The carpet at 1280x720 has run on the model alone, so its figures stand
+  for the RTL only through the three unseen runs in the simulator and the
+  regression suite's model comparisons.
 * The landing bounds of the unit test are first-order. They take the
   content as a constant multiple of the plan, which the test's rows are
   not, and the rows before DR-10's hot row as landing on their plan.

@@ -163,9 +163,9 @@ What works, each figure with the make target that measured it:
   480x272 misses only on its requested IDR, which lands 127.2% over TARGET
   at QP_MAX. Bars at 320x240 and a Sierpinski carpet at 1280x720 stay below
   TARGET at QP_MIN on most frames, and the law itself misses on a few
-  frames of each (`make rate-unseen-model`). The bars and zone plate runs
-  in the simulator equal the model on every frame and macroblock QP
-  (`make rate-unseen`), and the other two have run on the model alone.
+  frames of each (`make rate-unseen-model`). The runs up to 640x360 equal
+  the model in the simulator on every frame and macroblock QP
+  (`make rate-unseen`), and the 1280x720 run has run on the model alone.
 - The gv_rc unit test asserts where content at 0.25 to 4 times the model
   and a hot last row land against their plan (`make unit`), and it fails
   on a copy of the law without its model error term (`make rate-bugs`).
