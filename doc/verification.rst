@@ -1300,15 +1300,15 @@ Rate control:
   on the law before the context table moved to RAM, which adds one cycle
   to each dispatch.
 * The rate target is missed on three of the four unseen clips
-  (``make rate-unseen-model``, see Rate runs). Two of them measure mostly
-  the configuration: bars and the Sierpinski carpet cost less than 64 bits
+  (``make rate-unseen-model``, see Rate runs). Most of their misses measure
+  the configuration. Bars and the Sierpinski carpet cost less than 64 bits
   a macroblock at QP_MIN 10, and the zone plate's requested IDR costs more
   than TARGET at QP_MAX 48. Their TARGET was fixed before the clips were
-  run. The law itself misses on the bars at frames 55, 57 and 59 (skipped
-  rows above an expensive region, read as a model error) and on the carpet
-  at frames 16, 18 and 20 to 23 (bits that hardly follow the QP). The law
-  was not changed, and a later change to it must be measured again on clips
-  it was not chosen on.
+  run. The law itself misses on the bars at frames 55, 57 and 59 (an
+  expensive region below skipped rows, reached at too low a QP) and on the
+  carpet at frames 16, 18 and 20 to 23 (bits that hardly follow the QP).
+  The law was not changed, and a later change to it must be measured again
+  on clips it was not chosen on.
 * The rate target is met with little margin on rate_cut_noise, one of the
   seen runs.
 * The carpet at 1280x720 has run on the model alone, so its figures stand

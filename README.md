@@ -165,7 +165,7 @@ What works, each figure with the make target that measured it:
   TARGET at QP_MIN on most frames, and the law itself misses on a few
   frames of each (`make rate-unseen-model`). The runs up to 640x360 equal
   the model in the simulator on every frame and macroblock QP
-  (`make rate-unseen`), and the 1280x720 run has run on the model alone.
+  (`make rate-unseen`), and the 1280x720 clip has run on the model alone.
 - The gv_rc unit test asserts where content at 0.25 to 4 times the model
   and a hot last row land against their plan (`make unit`), and it fails
   on a copy of the law without its model error term (`make rate-bugs`).
