@@ -7,8 +7,10 @@ import json
 import os
 import pathlib
 import shlex
+import signal
 import subprocess
 import sys
+import tempfile
 import threading
 import time
 
@@ -17,6 +19,7 @@ from jobslots import JobSlots
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TESTS = ROOT / "dv" / "tests" / "top_tests.json"
 CASES = ROOT / "dv" / "tests" / "cases"
+TIMES = ROOT / "dv" / "tests" / "top_times.txt"
 TB_LIST = ROOT / "dv" / "tb" / "tb_top.f"
 TB_MODEL_LIST = ROOT / "dv" / "tb" / "tb_top_model.f"
 SELFTEST_LIST = ROOT / "dv" / "tb" / "selftest.f"
@@ -30,7 +33,8 @@ BUILDS = {
 }
 
 
-# Output of a test run in a suite is collected per thread and printed whole.
+# Output of a test run in a suite is collected per thread and printed whole, and so is the
+# processor time of the programs it ran.
 OUTPUT = threading.local()
 
 
@@ -41,6 +45,34 @@ def say(*parts, end="\n"):
         sys.stdout.write(text)
     else:
         buffer.write(text)
+
+
+# The processor time is read from each child's own wait4, because the process-wide count of
+# children would mix the runs that a suite has side by side.
+def call(command, stdout=None, timeout=None):
+    capture = stdout is None
+    with tempfile.TemporaryFile() as scratch:
+        process = subprocess.Popen(command, cwd=ROOT, stdout=scratch if capture else stdout,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+        expired = threading.Event()
+
+        def expire():
+            expired.set()
+            os.killpg(process.pid, signal.SIGKILL)
+
+        timer = threading.Timer(timeout, expire) if timeout else None
+        if timer:
+            timer.start()
+        _, status, usage = os.wait4(process.pid, 0)
+        if timer:
+            timer.cancel()
+        process.returncode = os.waitstatus_to_exitcode(status)
+        OUTPUT.cpu = getattr(OUTPUT, "cpu", 0.0) + usage.ru_utime + usage.ru_stime
+        text = ""
+        if capture:
+            scratch.seek(0)
+            text = scratch.read().decode(errors="replace")
+    return process.returncode, text, expired.is_set()
 
 
 def load_tests():
@@ -56,8 +88,10 @@ def make_clips(test, clip_dir):
         out = clip_dir / f"{name}.nv12"
         stamp = clip_dir / f"{name}.recipe"
         if not out.exists() or not stamp.exists() or stamp.read_text() != recipe_path.read_text():
-            subprocess.run([sys.executable, str(ROOT / "dv" / "scripts" / "make_clip.py"),
-                            str(recipe_path), str(out)], check=True)
+            code, text, _ = call([sys.executable, str(ROOT / "dv" / "scripts" / "make_clip.py"),
+                                  str(recipe_path), str(out)])
+            if code != 0:
+                raise RuntimeError(f"clip {name} could not be made:\n{text}")
             stamp.write_text(recipe_path.read_text())
         clips.append((out, recipe["width"], recipe["height"], recipe["frames"]))
     return clips
@@ -66,13 +100,10 @@ def make_clips(test, clip_dir):
 def simulate(command, log_path, top, test, timeout):
     start = time.time()
     with open(log_path, "w") as log:
-        try:
-            result = subprocess.run(shlex.split(command), cwd=ROOT, stdout=log,
-                                    stderr=subprocess.STDOUT, timeout=timeout)
-            code = result.returncode
-        except subprocess.TimeoutExpired:
-            say(f"FAIL: simulation ran past {timeout} s, log in {log_path}")
-            return NOT_RUN, time.time() - start
+        code, _, expired = call(shlex.split(command), stdout=log, timeout=timeout)
+    if expired:
+        say(f"FAIL: simulation ran past {timeout} s, log in {log_path}")
+        return NOT_RUN, time.time() - start
     elapsed = time.time() - start
     text = log_path.read_text(errors="replace")
     if code == 0 and f"PASS {top} {test}".strip() in text.splitlines():
@@ -115,11 +146,10 @@ def run_selftest(args):
     (path, width, height, frames), = make_clips({"clips": [SELFTEST_CLIP]},
                                                  ROOT / args.build_dir / "clips")
     fixture = build / "fixture"
-    made = subprocess.run([sys.executable, str(ROOT / "dv" / "scripts" / "make_board_fixture.py"),
-                           str(path), str(width), str(height), str(frames), str(fixture)],
-                          capture_output=True, text=True)
-    if made.returncode != 0:
-        say(made.stdout + made.stderr, end="")
+    code, text, _ = call([sys.executable, str(ROOT / "dv" / "scripts" / "make_board_fixture.py"),
+                          str(path), str(width), str(height), str(frames), str(fixture)])
+    if code != 0:
+        say(text, end="")
         say("FAIL: the self-test fixture could not be made")
         return NOT_RUN
     plusargs = [f"+seed={args.seed}", f"+fixture={fixture.relative_to(ROOT)}",
@@ -132,9 +162,9 @@ def run_selftest(args):
         return status
     check = [sys.executable, str(ROOT / "dv" / "scripts" / "check_streams.py"), str(outdir),
              "--clip", f"0={path}:{width}:{height}:{frames}", "--psnr-floor", "30"]
-    result = subprocess.run(check, cwd=ROOT, capture_output=True, text=True)
-    say(result.stdout + result.stderr, end="")
-    if result.returncode != 0:
+    code, text, _ = call(check)
+    say(text, end="")
+    if code != 0:
         say("FAIL: stream check of the self-test")
         return 1
     say(f"PASS selftest ({elapsed:.0f} s of simulation)")
@@ -206,15 +236,15 @@ def run(args):
         check += ["--clip", f"{stream}={path}:{width}:{height}:{frames}"]
     if "psnr_floor" in test:
         check += ["--psnr-floor", str(test["psnr_floor"])]
-    result = subprocess.run(check, cwd=ROOT, capture_output=True, text=True)
-    say(result.stdout + result.stderr, end="")
-    if result.returncode != 0:
+    code, text, _ = call(check)
+    say(text, end="")
+    if code != 0:
         say(f"FAIL: stream check of {args.test}")
         return 1
-    result = subprocess.run([sys.executable, str(ROOT / "dv" / "scripts" / "check_headers.py"),
-                             str(outdir)], cwd=ROOT, capture_output=True, text=True)
-    say(result.stdout + result.stderr, end="")
-    if result.returncode != 0:
+    code, text, _ = call([sys.executable, str(ROOT / "dv" / "scripts" / "check_headers.py"),
+                          str(outdir)])
+    say(text, end="")
+    if code != 0:
         say(f"FAIL: header check of {args.test}")
         return 1
     say(f"PASS {args.test} ({elapsed:.0f} s of simulation)")
@@ -228,12 +258,38 @@ def run_slotted(slots, function, args):
 
 def run_quiet(function, args):
     OUTPUT.buffer = io.StringIO()
+    OUTPUT.cpu = 0.0
+    start = time.time()
     try:
         code = function(args)
     finally:
         text = OUTPUT.buffer.getvalue()
         OUTPUT.buffer = None
-    return code, text
+    return code, text, time.time() - start, OUTPUT.cpu
+
+
+# Processor seconds of each run from the last full suite, kept in the repository so that the
+# longest runs start first. A run without a figure is taken as the longest.
+def load_times(path):
+    times = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            fields = line.split()
+            if len(fields) == 2 and not line.startswith("#"):
+                times[fields[0]] = float(fields[1])
+    return times
+
+
+def write_times(path, timings):
+    tests = load_tests()
+    kept = {name: (0, cpu) for name, cpu in load_times(path).items()
+            if name in tests or name == "selftest"}
+    timings = {**kept, **timings}
+    lines = ["# Processor seconds of each run of the regression and known-issues suites, longest",
+             "# first, written by make top_times. The test runner starts the longest runs first.",
+             *(f"{name} {cpu:.0f}" for name, (_, cpu) in
+               sorted(timings.items(), key=lambda item: -item[1][1]))]
+    path.write_text("\n".join(lines) + "\n")
 
 
 # The regression suite fails on any failure. The known-issues suite reports
@@ -248,28 +304,35 @@ def run_suite(args):
              if "suite" not in test and ("known_issue" in test) == (args.suite == "known")
              and not (args.coverage and "no_coverage" in test)
              and not (args.list_build and test.get("build", "default") not in args.list_build)]
-    # Runs compared with the reference model are the longest, so they start first and do not end
-    # the suite alone
-    names.sort(key=lambda name: not tests[name].get("model", False))
     make_clips({"clips": [SELFTEST_CLIP]}, ROOT / args.build_dir / "clips")
     for name in names:
         make_clips(tests[name], ROOT / args.build_dir / "clips")
-    jobs = []
+    times = load_times(TIMES)
+    jobs = [(name, argparse.Namespace(**{**vars(args), "test": name}), run) for name in names]
     if args.suite == "regression":
-        jobs.append(("selftest", argparse.Namespace(**{**vars(args), "test": None}), run_selftest))
-    for name in names:
-        jobs.append((name, argparse.Namespace(**{**vars(args), "test": name}), run))
+        selftest = ("selftest", argparse.Namespace(**{**vars(args), "test": None}), run_selftest)
+        jobs.append(selftest)
+    jobs.sort(key=lambda job: -times.get(job[0], float("inf")))
     results = {}
+    timings = {}
     slots = JobSlots(args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(run_slotted, slots, function, job_args): name
                    for name, job_args, function in jobs}
         for future in concurrent.futures.as_completed(futures):
             name = futures[future]
-            code, text = future.result()
+            code, text, wall, cpu = future.result()
             results[name] = code
+            timings[name] = (wall, cpu)
             print(text, end="")
-            print(f"{'PASS' if code == 0 else 'FAIL'}: {name}", flush=True)
+            print(f"{'PASS' if code == 0 else 'FAIL'}: {name} ({wall:.0f} s wall, "
+                  f"{cpu:.0f} s processor)", flush=True)
+    total = sum(cpu for _, cpu in timings.values())
+    print(f"Runs by processor time (wall and processor seconds, {total:.0f} processor seconds in all):")
+    for name, (wall, cpu) in sorted(timings.items(), key=lambda item: -item[1][1]):
+        print(f"  {name:32s} {wall:6.0f} {cpu:7.0f}")
+    if args.record_times:
+        write_times(TIMES, timings)
     passed = sum(1 for code in results.values() if code == 0)
     failed = len(results) - passed
     if args.suite == "known":
@@ -308,6 +371,9 @@ def main():
     parser.add_argument("--suite", choices=["regression", "known"],
                         help="run a whole group of tests (the regression group with the self-test)")
     parser.add_argument("--jobs", type=int, default=1, help="tests run side by side")
+    parser.add_argument("--record-times", action="store_true",
+                        help="with --suite, write each run's processor time into "
+                        f"{TIMES.relative_to(ROOT)}, which sets the order of later suites")
     parser.add_argument("--list", choices=["all", "regression", "known"],
                         help="print test names and exit")
     parser.add_argument("--coverage", action="store_true",
@@ -329,11 +395,12 @@ def main():
         return 0
     if args.suite:
         return run_suite(args)
-    if args.selftest:
-        return run_selftest(args)
-    if not args.test:
+    if not args.selftest and not args.test:
         parser.error("--test or --selftest is required")
-    return run(args)
+    start = time.time()
+    code = run_selftest(args) if args.selftest else run(args)
+    print(f"run_top: {time.time() - start:.0f} s wall, {getattr(OUTPUT, 'cpu', 0.0):.0f} s processor")
+    return code
 
 
 if __name__ == "__main__":
