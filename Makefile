@@ -55,31 +55,46 @@ unit_dir = $(or $(VDIR_$(1)),$(1))
 # TOP-LEVEL TESTS
 TOP_TESTS  ?=
 
-.PHONY: all ci lint elab test unit top known model mutants synth synth_units gls gls_reset gls_reset_rtl pnr pnr_table throughput reconf_seeds reset_seeds formal coverage rate rate-model pruning clean
+.PHONY: all ci signoff lint elab test unit top known top_times model mutants synth synth_units gls gls_reset gls_reset_rtl pnr pnr_table throughput reconf_seeds reset_seeds formal coverage rate rate-model pruning clean
 all: lint test elab
 
-# CONTINUOUS INTEGRATION: every check runs, then each step's result and time, and one summary line.
-# The steps run side by side and share make's job slots, the longest first.
-CI_STEPS := lint elab unit model top known mutants formal coverage
-CI_ORDER := coverage top mutants formal model unit lint elab known
+# CONTINUOUS INTEGRATION AND SIGNOFF
+# Each runs its steps side by side in make's job slots, the longest first, then prints each step's
+# result, wall and processor time, and one summary line.
+CI_STEPS      := lint elab unit model top known
+CI_ORDER      := top model unit lint elab known
+SIGNOFF_STEPS := coverage formal mutants
+SIGNOFF_ORDER := coverage mutants formal
+
 ci:
-	@rm -rf $(BUILD)/ci ; mkdir -p $(BUILD)/ci ; date +%s > $(BUILD)/ci/start
-	@$(MAKE) --no-print-directory -k $(foreach t,$(CI_ORDER),$(BUILD)/ci/$(t).step) ; true
-	@for t in $(CI_STEPS) ; do grep -qx $$t $(BUILD)/ci/passed 2>/dev/null || { echo "FAIL $$t" ; tail -40 $(BUILD)/ci/$$t.log ; } ; done
-	@echo "Step times, side by side (wall and processor seconds):" ; \
-	for t in $(CI_STEPS) ; do printf "  %-9s %s\n" $$t "$$(sed -n "s/^$$t //p" $(BUILD)/ci/times)" ; done ; \
-	echo "  all       $$(( $$(date +%s) - $$(cat $(BUILD)/ci/start) ))"
-	@p=$$(for t in $(CI_STEPS) ; do grep -x $$t $(BUILD)/ci/passed ; done 2>/dev/null | wc -l) ; f=$$(( $(words $(CI_STEPS)) - p )) ; \
-	echo "$$p passed, $$f failed" ; test $$f -eq 0
+	+@$(call run_steps,ci,$(CI_STEPS),$(CI_ORDER))
+
+signoff:
+	+@$(call run_steps,signoff,$(SIGNOFF_STEPS),$(SIGNOFF_ORDER))
+
+# run_steps(group, steps, start order)
+define run_steps
+rm -rf $(BUILD)/$(1) ; mkdir -p $(BUILD)/$(1) ; date +%s > $(BUILD)/$(1)/start ; \
+$(MAKE) --no-print-directory -k $(foreach t,$(3),$(BUILD)/$(1)/$(t).step) ; \
+for t in $(2) ; do grep -qx $$t $(BUILD)/$(1)/passed 2>/dev/null || { echo "FAIL $$t" ; tail -40 $(BUILD)/$(1)/$$t.log ; } ; done ; \
+echo "Step times, side by side (wall and processor seconds):" ; \
+for t in $(2) ; do printf "  %-9s %s\n" $$t "$$(sed -n "s/^$$t //p" $(BUILD)/$(1)/times)" ; done ; \
+printf "  %-9s %6d %7d\n" all $$(( $$(date +%s) - $$(cat $(BUILD)/$(1)/start) )) \
+  $$(awk '{ cpu += $$3 } END { print cpu + 0 }' $(BUILD)/$(1)/times) ; \
+p=$$(for t in $(2) ; do grep -x $$t $(BUILD)/$(1)/passed ; done 2>/dev/null | wc -l) ; f=$$(( $(words $(2)) - p )) ; \
+echo "$$p passed, $$f failed" ; test $$f -eq 0
+endef
+
+# Processor seconds of everything a recipe's shell has run, from the output of the times builtin.
+# The builtin must write to a file, because in a command substitution it would count a subshell.
+cpu_seconds = awk 'END { split($$1, u, "m") ; split($$2, s, "m") ; printf "%d", u[1] * 60 + u[2] + s[1] * 60 + s[2] }' $(1)
 
 # A step that does not finish with its make target passing is a failure, whatever the reason.
-# The shell's times builtin gives the processor time of everything the step ran.
-$(BUILD)/ci/%.step: FORCE
+$(BUILD)/%.step: FORCE
 	@start=$$(date +%s) ; \
-	if $(MAKE) --no-print-directory -S $* > $(BUILD)/ci/$*.log 2>&1 ; then echo $* >> $(BUILD)/ci/passed ; r=PASS ; else r=FAIL ; fi ; \
-	times > $(BUILD)/ci/$*.cpu ; wall=$$(( $$(date +%s) - start )) ; \
-	cpu=$$(awk 'END { split($$1, u, "m") ; split($$2, s, "m") ; printf "%d", u[1] * 60 + u[2] + s[1] * 60 + s[2] }' $(BUILD)/ci/$*.cpu) ; \
-	printf "%6d %7d\n" $$wall $$cpu | sed "s/^/$* /" >> $(BUILD)/ci/times ; echo "$$r $* ($$wall s)"
+	if $(MAKE) --no-print-directory -S $(*F) > $(@D)/$(*F).log 2>&1 ; then echo $(*F) >> $(@D)/passed ; r=PASS ; else r=FAIL ; fi ; \
+	times > $(@D)/$(*F).cpu ; wall=$$(( $$(date +%s) - start )) ; cpu=$$($(call cpu_seconds,$(@D)/$(*F).cpu)) ; \
+	printf "%6d %7d\n" $$wall $$cpu | sed "s/^/$(*F) /" >> $(@D)/times ; echo "$$r $(*F) ($$wall s)"
 
 # LINT
 lint: $(foreach b,$(BUILDS),$(BUILD)/lint/$(b).verilator $(BUILD)/lint/$(b).slang)
@@ -119,12 +134,16 @@ test: unit top
 UNIT_RUNS := $(UNIT_TESTS) $(filter $(addsuffix _%,$(UNIT_TESTS)),$(UNIT_VARIANTS))
 
 unit: $(foreach u,$(UNIT_RUNS),$(BUILD)/unit/$(u).ok)
+	@echo "Unit runs by processor time (wall and processor seconds):"
+	@sort -k3,3nr $(foreach u,$(UNIT_RUNS),$(BUILD)/unit/$(u).time) | awk '{ printf "  %-20s %6d %7d\n", $$1, $$2, $$3 }'
 	@echo "$(words $(UNIT_RUNS)) unit tests passed"
 
 $(BUILD)/unit/%.ok: FORCE
 	@mkdir -p $(BUILD)/unit
-	@rm -f $@
-	@$(call sim_run,dv/unit/$(call unit_dir,$*)/test.f,tb_$(call unit_dir,$*),$(SEED),$(DUT_$(call unit_dir,$*)),$(BUILD)/unit/$*.log,$(VARGS_$*)) ; rc=$$? ; \
+	@rm -f $@ $(BUILD)/unit/$*.time
+	@start=$$(date +%s) ; \
+	$(call sim_run,dv/unit/$(call unit_dir,$*)/test.f,tb_$(call unit_dir,$*),$(SEED),$(DUT_$(call unit_dir,$*)),$(BUILD)/unit/$*.log,$(VARGS_$*)) ; rc=$$? ; \
+	times > $(BUILD)/unit/$*.cpu ; echo "$* $$(( $$(date +%s) - start )) $$($(call cpu_seconds,$(BUILD)/unit/$*.cpu))" > $(BUILD)/unit/$*.time ; \
 	if [ $$rc -eq 0 ] && grep -q "^PASS tb_$(call unit_dir,$*)" $(BUILD)/unit/$*.log ; then echo "PASS unit $*" ; touch $@ ; \
 	else echo "FAIL unit $* (exit $$rc, log $(BUILD)/unit/$*.log)" ; tail -20 $(BUILD)/unit/$*.log ; exit 1 ; fi
 
@@ -134,6 +153,12 @@ top:
 # Known-issue tests: run and reported, failing only when one cannot build or start
 known:
 	SIM_RUN='$(SIM_TOP)' python3 dv/scripts/run_top.py --suite known --jobs $(JOBS) --build-dir $(BUILD)/known
+
+# Both suites again, writing each run's processor time into dv/tests/top_times.txt, from which the
+# runner starts the longest runs first
+top_times:
+	SIM_RUN='$(SIM_TOP)' python3 dv/scripts/run_top.py --suite regression --jobs $(JOBS) --build-dir $(BUILD)/top --record-times
+	SIM_RUN='$(SIM_TOP)' python3 dv/scripts/run_top.py --suite known --jobs $(JOBS) --build-dir $(BUILD)/known --record-times
 
 # THROUGHPUT: one 1080p IDR and P frame, then P frames of 16 streams at 320x240, under the
 # throughput memory profile (outside CI)
