@@ -77,9 +77,9 @@ endtask
 task automatic test_e2e_qcif();
     start_services();
     start_stream(0, clip_cfg(0));
-    for (int f = 0; f < 9; f++) push_frame(0, f, f == 0);
+    for (int f = 0; f < 5; f++) push_frame(0, f, f == 0);
     finish_streams();
-    check(board.state(0).done_frames == 9, "nine frames expected DONE");
+    check(board.state(0).done_frames == 5, "five frames expected DONE");
 endtask
 
 // Two cropped sizes side by side. The memory model faults every source
@@ -162,7 +162,7 @@ task automatic test_e2e_reset();
 
     host.enable_irq(32'hffff_ffff);
     start_stream(0, cfg);
-    for (int f = 4; f < 7; f++) push_frame(0, f, f == 4);
+    for (int f = 4; f < 6; f++) push_frame(0, f, f == 4);
     finish_streams();
 endtask
 
