@@ -8,6 +8,7 @@ all fixed in the plan before design work began. The second review found
 R2-1 to R2-5, which were settled in the specification as the units were
 built. A later review of the changed plan, with the control unit's context
 table in RAM and a registered reset, found DR-11 and DR-12 among its cases.
+DR-13 was found in a review of the code and of the CI run.
 
 DR-9 and DR-10 concern the rate-control law and were found when the plan's
 rate control was reviewed again after the first law missed the rate
@@ -193,3 +194,17 @@ the known-issues list there.
      - Resets of the minimum width with reads and writes outstanding and a
        register access open, and an access in the first cycle after each
        (e2e_reset_pending). Port rules on both interfaces in every test.
+   * - DR-13
+     - high
+     - CI took 43 minutes on 8 cores and about 16,000 processor seconds, of
+       which coverage took 11,400. On a 2-core machine it would pass its
+       120-minute limit, and nothing could land.
+     - Coverage, formal and mutants moved to make signoff, outside CI.
+       make ci keeps lint, elab, unit, model, top and known with the same
+       tests, seeds and checks. The runner starts the longest runs first
+       from their recorded processor times. e2e_qcif encodes four P frames
+       instead of eight, and e2e_reset one P frame after its resets instead
+       of two.
+     - .ci/run from a clean clone on 2 cores (taskset): 19 minutes 47
+       seconds and 1,821 processor seconds in make ci, with other work on
+       the machine.

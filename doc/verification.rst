@@ -289,45 +289,71 @@ check.
 Continuous integration
 ----------------------
 
-``make ci`` runs lint, elab, unit, model, top, known, mutants, formal and
-coverage, each with its own pass rule, and ends with each step's result, its
-wall and processor seconds, and one ``N passed, N failed`` line. A step whose
-make target does not finish passing fails, whatever the reason. The steps
-run side by side in the job slots of ``make -jN``. The test runner and the
-mutant runner take one slot per run from make's jobserver, so the nine steps
-together keep N runs going. The longest steps start first, and within a suite
-the runs compared with the model start first. The regression suite of ``make
-coverage`` runs beside its unit runs. The three top-level Verilator builds
-compile with four jobs each, so that they fit in memory when they start
-together.
+``make ci`` runs lint, elab, unit, model, top and known, each with its own
+pass rule, and ends with each step's result, its wall and processor seconds,
+and one ``N passed, N failed`` line. A step whose make target does not
+finish passing fails, whatever the reason, and the known-issues suite fails
+only when a test cannot build or start. ``make signoff`` runs coverage,
+formal and mutants outside CI in the same way and with the same report.
+Every step can also be run alone by its own target.
 
-Every unit test runs twice, in the simulator and in Verilator for coverage.
-The simulator's run is kept because it starts the unit from its two-state
-random state with the rest of the testbench in four states. The simulator
-compiles a top-level test in about 3 s of processor time, so the regression
-suite would gain nothing from sharing one compile.
+The steps run side by side in the job slots of ``make -jN``. The test runner
+and the mutant runner take one slot per run from make's jobserver, so the
+steps together keep N runs going, and the top-level suite starts first.
+Within a suite the runner starts the runs in the order of the processor
+seconds in ``dv/tests/top_times.txt``, longest first, and a test that the
+file does not name starts before all of them. ``make top_times`` runs both
+suites and writes the file again. The runner prints each run's wall and
+processor seconds and a table of all runs at the end, and ``make unit`` does
+the same for the unit runs. On eight free cores the suite cannot end before
+its longest run, reconf_random_1 (140 processor seconds). The regression suite of
+``make coverage`` runs beside its unit runs, and its three top-level
+Verilator builds compile with four jobs each, so that they fit in memory
+when they start together.
 
-The steps below were timed one at a time, before the steps ran side by side,
-with ``make -j4 JOBS=4 STEP`` held to four cores of a machine that other jobs
-loaded to 30 to 60. The processor time is the useful figure, since the wall
-time grows with the load.
+Every unit test runs in the simulator under ``make ci`` and again in
+Verilator for coverage under ``make signoff``. The simulator's run is kept
+because it starts the unit from its two-state random state with the rest of
+the testbench in four states. The simulator compiles a top-level test in
+about 3 s of processor time, so the regression suite would gain little from
+sharing one compile, and nearly all of a run is simulation. Coverage moved
+out of CI because it took about 11,400 of the 16,000 processor seconds of a
+``make ci`` that held it (DR-13).
 
-==============  ========  =============
-Step            Wall (s)  Processor (s)
-==============  ========  =============
-``make lint``   181       79
-``make elab``   14        9
-``make unit``   126       77
-``make model``  259       68
-``make top``    2,475     1,859
-==============  ========  =============
+Two tests were shortened where their purpose does not need the length, and
+the test table says what each still covers. e2e_qcif encodes four P frames
+instead of eight, and e2e_reset encodes an IDR and one P frame after its
+resets instead of an IDR and two. Both pass, and their processor time fell
+from 77 s to 52 s and from 55 s to 44 s (``make top`` before, ``make
+top_times`` after, both on the loaded machine). Their cover points were not
+measured again, because ``make coverage`` was not run after the change. The
+frames taken out are P frames of the same clip and configuration as frames
+that remain, so we expect them to reach no burst length, ID,
+outstanding-read count, record type or ring position that the remaining
+frames miss.
 
-These five steps need 2,092 s of processor time, about 4.5 minutes on eight
-free cores. The whole ``make ci`` from a clean clone on eight cores, with
-the steps side by side, took 2,229 s (37 minutes) while two unit layouts, a
-synthesis and the model's pruning run shared the machine. Coverage was the
-last step to end, at 2,228 s, with 10,130 s of processor time, and the
-regression suite took 1,236 s.
+``make ci`` from a clean clone through ``.ci/run``, held to two cores with
+taskset, gave these figures. The machine was shared with other simulations,
+synthesis, layout and proofs (load average 27 to 39 on eight cores), so the
+wall times are longer than on a free machine. The processor time is the
+figure to compare.
+
+==================  ========  =============
+Step                Wall (s)  Processor (s)
+==================  ========  =============
+``make lint``       103       69
+``make elab``       13        7
+``make unit``       66        52
+``make model``      72        56
+``make top``        1,185     1,637
+``make known``      1         0
+``make ci``, all    1,185     1,821
+==================  ========  =============
+
+The whole ``.ci/run`` took 19 minutes 47 seconds, within the 60 minutes
+allowed on two cores. On eight free cores the 1,821 processor seconds come
+to under four minutes and the longest run took 143 s, so we expect that run
+to meet the aim of ten minutes, but it has not been timed since the change.
 
 Tests
 -----
@@ -345,8 +371,10 @@ reg_nocommit                         from random initial state, a stream enabled
                                      CONFIG_ERROR under generation 0 with no read or write on the
                                      master, and the stream then encodes an IDR and a P frame
                                      after its COMMIT
-e2e_qcif                             one stream at 176x144, an IDR and eight P frames of
-                                     testsrc2, every frame compared with the model
+e2e_qcif                             one stream at 176x144, an IDR and four P frames of
+                                     testsrc2, every frame compared with the model. Longer
+                                     chains of P frames compared with the model are in
+                                     reconf_random_1 (eight at 176x144) and e2e_abort_md
 e2e_mbrc                             CBR with MB_RC and DQP_MAX 2 on a 4,000-bit target, an IDR
                                      and five P frames. It fails unless some record carries an
                                      mb_qp_delta and none exceeds DQP_MAX
@@ -376,8 +404,8 @@ e2e_narrow                           P frames 16 and 32 pixels wide on two strea
                                      stream queued behind them
 e2e_reset                            block reset with a frame in flight, a push in the first
                                      cycle after it (SLVERR), reset values, a second reset with
-                                     an ID read in its first cycle, then a new IDR compared with
-                                     the model
+                                     an ID read in its first cycle, then a new IDR and one P
+                                     frame compared with the model
 e2e_reset_busy                       block reset with reads and writes of two streams outstanding
                                      in the memory model, reset values, then an IDR and a P frame
                                      on each, compared with the model
@@ -643,7 +671,8 @@ Requirements
        Constrained Baseline
      - stream check of every test
    * - No reference frame drifts from the decoder's output
-     - stream check of every test, e2e_qcif (eight P frames in a chain)
+     - stream check of every test, reconf_random_1 (eight P frames in a
+       chain at 176x144), e2e_abort_md (fifteen at 16x64)
    * - No ring write passes the host's read pointer
      - ring check of the memory model in every test, ``a_ring_room``
    * - No macroblock mixes old and new configuration
@@ -1321,5 +1350,14 @@ Testbench, proofs and regression:
   catches one that a block reset fails to clear.
 * ``cg_access`` crosses direction with response only, so SLVERR is not
   counted per register page.
-* ``make ci`` took 37 minutes on eight cores with other jobs on the machine,
-  against an aim of about 30. It has not been timed on an idle machine.
+* ``make ci`` has not been timed on eight cores since coverage, formal and
+  mutants moved to ``make signoff``, and ``make signoff`` has not been run
+  as a whole.
+* Processor times measured on a loaded machine vary by up to a third from
+  run to run (e2e_status16 took 43 s and 61 s), so the order in
+  ``dv/tests/top_times.txt`` is approximate, and it grows stale as tests
+  change until ``make top_times`` is run again.
+* The first few thousand cycles of a top-level run simulate about ten times
+  slower than later ones. The first 7,573 cycles of e2e_badcfg took 9.8 s
+  and the next 11,707 took 1.4 s. Over 45 runs that is several minutes of
+  processor time that shorter tests do not remove.

@@ -70,23 +70,38 @@ make -j$(nproc) ci
 ```
 
 It runs `make lint` (Verilator -Wall and slang on the default, intra-only
-and single-stream builds), `make elab` (synthesis lint of each build, and of the default build
-with its RAMs built as macro grids, for latches, loops, undriven and
-multiply driven nets), `make unit`,
-`make model` (the reference model's self-tests), `make top` and
-`make known` (self-checking top-level tests from random initial state with
-assertions on), `make mutants`, `make formal` and `make coverage` (the
-unit tests and the regression suite again in Verilator, with line, branch
-and cover-point counts checked against a 90% floor). The steps run side by
-side within the `-j` slots, and `make ci` ends with each step's result and
-time and one `N passed, N failed` line. It took 37 minutes on 8 cores from
-a clean clone, with layout runs sharing the machine. It needs ffmpeg and NumPy, which
-`.ci/run` installs. `make throughput`, `make synth` (`make synth_intra` and
-`make synth_single` for the reduced builds), `make gls_reset` and `make gls`
-(`GLS_BUILD=intra` or `single` for the reduced builds), `make
-gls_reset_rtl`, `make pnr`, `make rate` (`make rate-model` on the model
-alone), `make pruning`, `make reconf_seeds` and `make reset_seeds` run
-outside CI.
+and single-stream builds), `make elab` (synthesis lint of each build, and of
+the default build with its RAMs built as macro grids, for latches, loops,
+undriven and multiply driven nets), `make unit`, `make model` (the reference
+model's self-tests), `make top` (the regression suite of self-checking
+top-level tests from random initial state with assertions on) and
+`make known` (the known-issue tests, which report and fail only when one
+cannot build or start). The steps run side by side within the `-j` slots,
+the longest runs first, and `make ci` ends with each step's result, wall and
+processor seconds and one `N passed, N failed` line. It needs ffmpeg and
+NumPy, which `.ci/run` installs.
+
+`make signoff` runs `make coverage` (the unit tests and the regression suite
+again in Verilator, with line, branch and cover-point counts checked against
+a 90% floor), `make formal` and `make mutants` in the same way and with the
+same report. It runs outside CI, because coverage alone needs about six
+times the processor time of `make ci`.
+
+| Run | Cores | Wall | Processor | Machine |
+| --- | --- | --- | --- | --- |
+| `.ci/run` (`make ci`) from a clean clone | 2 (taskset) | 19 min 47 s | 1,821 s | shared, load average 27 to 39 on 8 cores |
+
+The 2-core run fits the 60-minute limit with room, although other
+simulations, synthesis and layout shared the machine. The per-step figures
+are in the verification note, section Continuous integration. The 8-core
+run has not been timed since coverage, formal and mutants moved to
+`make signoff`.
+
+`make throughput`, `make synth` (`make synth_intra` and `make synth_single`
+for the reduced builds), `make gls_reset` and `make gls` (`GLS_BUILD=intra`
+or `single` for the reduced builds), `make gls_reset_rtl`, `make pnr`,
+`make rate` (`make rate-model` on the model alone), `make pruning`,
+`make reconf_seeds`, `make reset_seeds` and `make top_times` run outside CI.
 
 ## Status
 
