@@ -7,7 +7,6 @@ import json
 import os
 import pathlib
 import shlex
-import signal
 import subprocess
 import sys
 import tempfile
@@ -53,12 +52,12 @@ def call(command, stdout=None, timeout=None):
     capture = stdout is None
     with tempfile.TemporaryFile() as scratch:
         process = subprocess.Popen(command, cwd=ROOT, stdout=scratch if capture else stdout,
-                                   stderr=subprocess.STDOUT, start_new_session=True)
+                                   stderr=subprocess.STDOUT)
         expired = threading.Event()
 
         def expire():
             expired.set()
-            os.killpg(process.pid, signal.SIGKILL)
+            process.kill()
 
         timer = threading.Timer(timeout, expire) if timeout else None
         if timer:
