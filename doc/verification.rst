@@ -306,10 +306,10 @@ file does not name starts before all of them. ``make top_times`` runs both
 suites and writes the file again. The runner prints each run's wall and
 processor seconds and a table of all runs at the end, and ``make unit`` does
 the same for the unit runs. On eight free cores the suite cannot end before
-its longest run, reconf_random_1 (140 processor seconds). The regression suite of
-``make coverage`` runs beside its unit runs, and its three top-level
-Verilator builds compile with four jobs each, so that they fit in memory
-when they start together.
+its longest run, reconf_random_1 (140 processor seconds). The regression
+suite of ``make coverage`` runs beside its unit runs, and its three
+top-level Verilator builds compile with four jobs each, so that they fit in
+memory when they start together.
 
 Every unit test runs in the simulator under ``make ci`` and again in
 Verilator for coverage under ``make signoff``. The simulator's run is kept
@@ -317,7 +317,7 @@ because it starts the unit from its two-state random state with the rest of
 the testbench in four states. The simulator compiles a top-level test in
 about 3 s of processor time, so the regression suite would gain little from
 sharing one compile, and nearly all of a run is simulation. Coverage moved
-out of CI because it took about 11,400 of the 16,000 processor seconds of a
+out of CI because it took 11,400 of about 16,000 processor seconds in a
 ``make ci`` that held it (DR-13).
 
 Two tests were shortened where their purpose does not need the length, and
@@ -760,6 +760,8 @@ Make target          Figure                                  Result             
                      clip at 16,000 bits
 ``make pruning``     Pruned against exhaustive RDO, 42 clip  +2.40% (testsrc2, 352x288, QP 34)  3%
                      and QP pairs, worst
+``make ci``          ``.ci/run`` from a clean clone on two   19 min 47 s, loaded machine        60 min
+                     cores, wall time
 ===================  ======================================  =================================  ======
 
 The three writer variants each send 99 worst macroblocks of an I frame back
