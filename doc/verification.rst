@@ -1359,7 +1359,9 @@ Testbench, proofs and regression:
   run to run (e2e_status16 took 43 s and 61 s), so the order in
   ``dv/tests/top_times.txt`` is approximate, and it grows stale as tests
   change until ``make top_times`` is run again.
-* The first few thousand cycles of a top-level run simulate about ten times
-  slower than later ones. The first 7,573 cycles of e2e_badcfg took 9.8 s
-  and the next 11,707 took 1.4 s. Over 45 runs that is several minutes of
-  processor time that shorter tests do not remove.
+* A top-level run pays a start that shorter tests do not remove. In
+  e2e_badcfg the simulator took 2.3 s to build and start the testbench, and
+  the first 1,000 cycles (reset, configuration, the first push and the
+  start of the IDR) took 4.3 s. Later thousands of cycles took 1.0 to 2.8 s
+  while the IDR was coded, about 0.6 s for the P frame and about 0.1 s when
+  the encoder was idle.
