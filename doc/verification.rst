@@ -1360,8 +1360,8 @@ Testbench, proofs and regression:
   ``dv/tests/top_times.txt`` is approximate, and it grows stale as tests
   change until ``make top_times`` is run again.
 * A top-level run pays a start that shorter tests do not remove. In
-  e2e_badcfg the simulator took about 3 s to build and start the testbench, and
-  the first 1,000 cycles (reset, configuration, the first push and the
+  e2e_badcfg the simulator took about 3 s to build and start the testbench,
+  and the first 1,000 cycles (reset, configuration, the first push and the
   start of the IDR) took 4.3 s. Later thousands of cycles took 1.0 to 2.8 s
   while the IDR was coded, about 0.6 s for the P frame and about 0.1 s when
   the encoder was idle.
