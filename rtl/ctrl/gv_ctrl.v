@@ -358,13 +358,13 @@ module gv_ctrl #(
     wire [31:0]              cpl_offset;
     wire [7:0]               cpl_oversize;
 
-    // A read gets a turn after every completion or dispatch, and a write goes ahead of engine work.
-    // The idle cycle after a write never holds the next write, so neither kind starves the engine,
-    // and a read waits for at most one write and one engine operation however many streams are busy.
+    // A read gets a turn after every completion or dispatch, so it waits for at most one write and one
+    // engine operation however many streams are busy. Writes stay behind completions, because a write
+    // taken ahead of a finished frame lengthens its flight.
     wire wr_go    = wr_req && !wr_ack;
     wire rd_go    = rd_req && !rd_ack && !rd_busy;
     wire rd_first = rd_turn_reg && rd_go;
-    wire cpl_take = (eng_state_reg == E_IDLE) && !rd_first && !wr_go && cpl_found;
+    wire cpl_take = (eng_state_reg == E_IDLE) && !rd_first && cpl_found;
 
     gv_ctrl_slots #(
         .NUM_STREAMS (NS)
@@ -542,14 +542,14 @@ module gv_ctrl #(
                     if (rd_first) begin
                         rd_turn_reg   <= 1'b0;
                         eng_state_reg <= E_RD_RAM;
-                    end else if (wr_go) begin
-                        wait_reg      <= WR_SETTLE;
-                        eng_state_reg <= E_WR_WAIT;
                     end else if (cpl_found) begin
                         div_rem_reg   <= cpl_pick_qp_sum;
                         div_step_reg  <= 3'd5;
                         avg_qp_reg    <= 6'd0;
                         eng_state_reg <= E_CPL_DIV;
+                    end else if (wr_go) begin
+                        wait_reg      <= WR_SETTLE;
+                        eng_state_reg <= E_WR_WAIT;
                     end else if (pick_found && free_found) begin
                         sel_stream_reg <= pick_stream;
                         rr_last_reg    <= pick_stream;
