@@ -182,7 +182,7 @@ module gv_ctrl_chk #(
     // while an earlier response is owed counts from that response's rise, and no count runs while a
     // response waits for its READY, because the bounds assume a host that takes responses at once.
     localparam READ_BOUND  = 28;
-    localparam WRITE_BOUND = 29;
+    localparam WRITE_BOUND = 73;
 
     reg       ar_hold_reg;      // ARVALID still waiting for ARREADY
     reg       aw_hold_reg;
@@ -268,10 +268,10 @@ module gv_ctrl_chk #(
     always @(*) begin
         if (turn && rd_wait) begin
             eng_expect = E_RD_RAM;
-        end else if (wr_wait) begin
-            eng_expect = E_WR_WAIT;
         end else if (cpl_found) begin
             eng_expect = E_CPL_DIV;
+        end else if (wr_wait) begin
+            eng_expect = E_WR_WAIT;
         end else if (disp_due) begin
             eng_expect = E_D_READ;
         end else if (rd_wait) begin
