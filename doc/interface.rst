@@ -153,18 +153,48 @@ The slave accepts one write and one read at a time. A write is accepted when
 both its address and its data have arrived (in either order, or together),
 and its response comes once the write has taken effect. A read returns the
 register contents at a cycle between acceptance of its address and its
-response. The response latency is not fixed. Address bits 1 and 0 are
-ignored.
+response. The response latency is not fixed, but it is bounded as given
+below. Address bits 1 and 0 are ignored.
 
 Reads and writes are carried out by the control unit's engine, one at a
 time and between its own work. With the engine idle, RVALID rises in the
 sixth cycle after the cycle of the AR handshake, and BVALID in the ninth
-after the later of the AW and W handshakes. A read waits longer while the engine
-completes or dispatches frames or carries out a write, because these are
-taken before it: a completion holds the engine for seven cycles, a write
-for six, and a dispatch for four cycles plus the wait for the rate
-control's answer. The slave holds RVALID low for that time, for any
-register.
+after the later of the AW and W handshakes.
+
+When several requests wait, the engine takes a completion first, then a
+write, then a dispatch, and a read last. A read also gets one turn after
+every completion or dispatch, in which it goes ahead of everything else.
+From the cycle it is taken to the cycle the engine can take the next
+request, a read holds the engine for 3 cycles, a write for 7, a completion
+for 8, and a dispatch for 6 plus the time the rate control takes to answer
+the QP request. The rate control answers in 9 cycles, or in 12 when the
+completion just before the dispatch is still updating it. The worst
+latencies follow. They do not depend on the number of streams or on how
+many of them are busy, and the write bound allows one completion for each
+of the four frame slots.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Worst latency
+     - Worst case
+   * - read, from the first cycle of ARVALID to RVALID
+     - 28 cycles
+     - the read arrives as a write is taken, and a read has been served
+       since the last completion or dispatch, so a dispatch follows the
+       write before the read
+   * - write, from the first cycle in which both AWVALID and WVALID have
+       been asserted to BVALID
+     - 73 cycles
+     - the write arrives as a dispatch with the 12-cycle answer is taken,
+       and four completions follow it, each after a read in its turn
+
+The bounds assume a host that asserts ARVALID only after it has taken the
+previous read's response, likewise AWVALID and WVALID for writes, and that
+takes every response in the cycle it rises. A response held back by the
+host delays the next access of the same kind by that time. An access
+presented before the ports open counts from cycle 5 (see Reset).
 
 Writes honour ``s_axil_wstrb`` byte by byte for storage registers. For
 command registers (CMD, JOB_PUSH, CPL_POP, IRQ_STATUS) only the bits in
@@ -522,8 +552,8 @@ from the rate control, and it writes the descriptor into the slot in the
 cycle after the answer arrives. With the engine idle and a slot
 free, the stream of a job pushed while it was eligible in all else is
 picked in the cycle BVALID of the push rises, and the QP request leaves
-four cycles later. A completion or a register write that is due first
-delays the pick.
+four cycles later. A completion, a register write or a read in its turn
+that is due first delays the pick.
 
 Frame type
 ~~~~~~~~~~
@@ -829,10 +859,11 @@ stream state with them, and the outcome of each meeting is as follows.
        as in any later cycle
    * - a completion, a register write, a dispatch and a register read due
        in the same cycle
-     - the engine takes them one at a time in that order, and each sees
-       the state the ones before it left, so a push, pop, commit, abort or
-       stream reset is either wholly before a dispatch or completion or
-       wholly after it
+     - the engine takes them one at a time in that order, except that the
+       read goes first when it has its turn (a completion or dispatch has
+       ended since the last read). Each sees the state the ones before it
+       left, so a push, pop, commit, abort or stream reset is either wholly
+       before a dispatch or completion or wholly after it
    * - a register read against a push, pop, completion, dispatch, commit,
        abort or stream reset
      - the read sees the state before or after each of them, never a mix
