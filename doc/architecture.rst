@@ -420,9 +420,9 @@ ram unit test checks each tile size on both builds of the wrappers.
    * - gv_ctrl
      - active configuration of every stream (``u_act_ram``)
      - 1
-     - 16 x 318
-     - 5,088
-     - 1 x 7 fakeregfile_32x46
+     - 16 x 246
+     - 3,936
+     - 1 x 6 fakeregfile_32x46
    * - gv_dbf_work
      - luma working array, one bank a byte lane (``u_bank``)
      - 16
@@ -431,7 +431,7 @@ ram unit test checks each tile size on both builds of the wrappers.
      - flops
 
 The grids are given as tile rows by tile columns. The default build holds 79
-fakeregfile_128x64, 44 fakeregfile_64x64 and 33 fakeregfile_32x46.
+fakeregfile_128x64, 44 fakeregfile_64x64 and 32 fakeregfile_32x46.
 
 Deblocking working array
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -474,9 +474,10 @@ the two-bit job position, and an active word by the stream index.
      - one completion record
      - 1 x 2 fakeregfile_64x64
    * - ``u_act_ram``
-     - 16 x 318
-     - the active configuration with its width, height and count in MBs
-     - 1 x 7 fakeregfile_32x46
+     - 16 x 246
+     - the active configuration without the ring, with its width, height
+       and count in MBs
+     - 1 x 6 fakeregfile_32x46
 
 Each stream keeps in flops what the scheduler, the interrupt and the
 register page read from every stream at once, and what the commit checks
@@ -491,7 +492,9 @@ read whole:
   run as a pass over the words at COMMIT time.
 * The generation, commit-pending, active-valid and reference-valid state.
 * The active ring base and size, because the output DMA reads them for any
-  stream at any time. The active word in RAM holds a copy that is not read.
+  stream at any time. The active word in RAM leaves them out, because a
+  copy there would never be read and synthesis would drop the RAM tile
+  that holds it.
 * The job staging registers, the sequence state, the counters and the ring
   read pointer.
 * One CANCELLED mark per job position. When a stop ends, the record of the
@@ -517,6 +520,22 @@ on a port:
   completion, a rejection and the end of a stop write their records in
   different engine cycles. A dispatch that applies a commit writes the
   active word.
+
+The engine takes a completion first, then a write, then a dispatch, and a
+read last. A flop (``rd_turn_reg``) is set when a completion or dispatch
+ends and cleared when a read is taken, and while it is set a waiting read
+goes ahead of everything else. A read therefore waits for at most one
+write and one completion or dispatch, whatever the number of busy
+streams. A write waits for every frame that finishes while it waits, at
+most one per frame slot, with a read in its turn after each. The bounds
+are given in the interface note, section Registers.
+
+We also tried taking writes ahead of completions, which bounds a write by
+one engine operation and one read. A finished frame could then wait for a
+write before each completion ahead of it. Against its bound of 35 cycles,
+the engine proof then found flights of 42, 45, 48 and 52 cycles in traces
+of 53, 56, 66 and 70 cycles, with no sign of a limit, so that order was
+dropped.
 
 No word is read before it is written, without a sweep after reset. A job
 word is read only while the pointers hold that job, a record word only while
@@ -571,7 +590,7 @@ Flops per stream context, counted by reading gv_ctrl_stream and gv_ctrl_cfg:
      - 990
 
 Sixteen streams now hold 15,840 context flops instead of 39,168, and the
-three RAMs hold 24,544 bits in 13 macros.
+three RAMs hold 23,392 bits in 12 macros.
 
 Synthesis of gv_ctrl alone at 16 streams, at the slow corner with the
 platform's macros, as its layout synthesizes it
@@ -599,11 +618,13 @@ platform's macros, as its layout synthesizes it
      - 309 ps
      - 286 ps
 
-The first column is the same target run on the RTL before the move. The
-synthesized active-word grid keeps six of its seven fakeregfile_32x46 tiles,
-because one tile column (bits 230 to 275) holds only bits of the ring copy,
-which is never read. Both runs give the same worst path, from the completion's byte count
-into a stream's byte counter.
+The first column is the same target run on the RTL before the move. Both
+runs give the same worst path, from the completion's byte count into a
+stream's byte counter. The second run was made while the active word still
+held a copy of the ring. Its active-word grid kept six of seven
+fakeregfile_32x46 tiles, because one tile column (bits 230 to 275) held
+only bits of that copy, which was never read. The word now has six tiles,
+and every one of them holds bits that are read.
 
 The whole default build synthesizes to 216,627 registers and 201,817 um2
 (``make synth``), against 236,968 registers and 205,520 um2 with the
