@@ -12,7 +12,8 @@ table in RAM and a registered reset, found DR-11 and DR-12 among its cases.
 DR-9 and DR-10 concern the rate-control law and were found when the plan's
 rate control was reviewed again after the first law missed the rate
 target. They are settled by the log-domain law of the algorithms note,
-section Rate control.
+section Rate control. DR-20 was found in a review of the control unit's
+code.
 
 The last column names the test or run that covers each case. Its state is
 given in doc/verification.rst, and a case whose test does not pass yet is in
@@ -193,3 +194,21 @@ the known-issues list there.
      - Resets of the minimum width with reads and writes outstanding and a
        register access open, and an access in the first cycle after each
        (e2e_reset_pending). Port rules on both interfaces in every test.
+   * - DR-20
+     - medium
+     - Interrupt service reads STATUS and pops records while sixteen
+       streams keep the engine busy. A register read was taken only when
+       no completion, write or dispatch was due, so it could wait behind
+       any number of them, with no bound on its latency.
+     - A read gets one turn after every completion or dispatch, in which
+       it goes ahead of all engine work. A read then waits for at most one
+       write and one completion or dispatch, and a write for at most one
+       completion per frame slot with a read after each, for any number of
+       streams. The bounds are given in the interface note, section
+       Registers.
+     - Control unit test (register latency with every stream busy, worst
+       read and write measured and printed). ``a_read_latency``,
+       ``a_write_latency`` and ``a_engine_order`` in the control checker,
+       in every simulation.
+       Top-level test with 16 streams at full load and back-to-back STATUS
+       reads and pops (e2e_reg_latency16).
