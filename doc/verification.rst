@@ -703,6 +703,12 @@ DR-11  reg_nocommit, e2e_push_uncommitted,          passes: every job without a 
 DR-12  e2e_reset_pending, port rules in every test  passes, with the open register access
                                                     abandoned at each reset and no response
                                                     of an earlier transaction given after it
+DR-20  control unit test (register latency with     the unit test passes within the bounds
+       every stream busy), ``a_read_latency``,      (see Results), and the assertions hold
+       ``a_write_latency`` and ``a_engine_order``   in it and in the top-level tests that
+       in every simulation, e2e_reg_latency16       use registers, jobs and rings.
+                                                    e2e_reg_latency16 has not been run
+                                                    against the change
 =====  ===========================================  ========================================
 
 Results
@@ -731,6 +737,8 @@ Make target          Figure                                  Result             
                      clip at 16,000 bits
 ``make pruning``     Pruned against exhaustive RDO, 42 clip  +2.40% (testsrc2, 352x288, QP 34)  3%
                      and QP pairs, worst
+``make unit``        Register read and write latency with    24 and 24 cycles                   28, 73
+                     16 streams busy, worst (ctrl)
 ===================  ======================================  =================================  ======
 
 The three writer variants each send 99 worst macroblocks of an I frame back
@@ -851,8 +859,8 @@ The assumptions are written in the harness files. In short:
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 58 deliberate test bugs, one-line faults
-drawn with shuf, 34 in control logic and 24 in the data path, each with its
+``dv/mutants/mutants.tsv`` holds 64 deliberate test bugs, one-line faults
+drawn with shuf, 40 in control logic and 24 in the data path, each with its
 old text, new text and the test that catches it. ``make mutants`` applies
 each to a copy of the RTL and runs that test. The run fails on a survivor
 that is not proved equivalent or waived, and on more than two waivers.
@@ -860,7 +868,7 @@ that is not proved equivalent or waived, and on more than two waivers.
 ========================================  ==============================================
 Outcome                                   Rows
 ========================================  ==============================================
-killed                                    50
+killed                                    56
 proved equivalent by eqy                  M16, M20 and M21 (extra loop passes that write
                                           only outside their vector), M41 (a QP_pred
                                           above 51 that the commit check rules out)
@@ -891,6 +899,17 @@ The rows of the other units have not been run since. Only these were:
   from gv_rc and gv_rc_plan and three data rows from gv_rc_mb and
   gv_rc_log2. They and M07, M35 and M37 were run on the new rate control unit
   test and killed. M36 and M38 left the RTL with the old law.
+* M59 to M64 were drawn (``draw.py --lines``, one range per draw) from the
+  engine's read turn: its test inverted, the turn never cleared, or the
+  turn not given after a completion, a dispatch, an abandoned dispatch or
+  a rejection. The lines
+  that form the turn's conditions are wire declarations, which the drawing
+  skips. All 22 control rows (M01 to M06, M43 to M52, M59 to M64) were run
+  on this design, and all were killed but M04. In the first run M59, M61,
+  M62 and M64 survived, because they change only the order of the engine
+  and no latency bound was exceeded. The checker's ``a_engine_order``,
+  which keeps its own read turn, was written for them, and it now kills all
+  six rows first.
 
 Synthesis and layout
 --------------------
@@ -1099,8 +1118,8 @@ and macros.
      - 0, 0, 0
      - pass
      - ``make build/pnr/ctrl.ok``
-   * - Control (gv_ctrl, 16 streams), final RTL, fails its check (see
-       Known issues)
+   * - Control (gv_ctrl, 16 streams), before the ring copy left the
+       active word, fails its check (see Known issues)
      - 126,001, 12
      - 17,507
      - 20 / 22.1
@@ -1206,15 +1225,28 @@ Throughput and coding:
 
 Control and registers:
 
-* Register reads wait behind completions, writes and dispatches, and the
-  longest wait with sixteen streams busy is neither measured nor bounded.
-* The active word in RAM holds an unread copy of the ring base and size.
-  Synthesis drops the one fakeregfile_32x46 tile column that holds only
-  those bits, so the equivalence check of the 16-stream control layout finds
-  no partner for that tile in the RTL and gives no answer (exit 2), and
-  ``make build/pnr/ctrl16.ok`` fails. The layout itself routes clean with
-  no DRC fault and meets setup, hold and reset timing at both corners.
-  Leaving the ring copy out of the active word would remove the tile.
+* The register latency bounds were worked out by hand from the engine and
+  the rate control's answer times. The control unit test reached 24 cycles
+  for each under full load, not the bounds themselves, and no directed
+  test builds the worst cases. The write bound allows four finished frames
+  behind a dispatch, which the test's load never lines up. The unit test
+  answers QP requests as the rate control would, and only the top-level
+  tests use the rate control itself.
+* The latency assertions stop counting while a response is held back by
+  the host, and an access presented before the previous one of its kind
+  has been answered is counted from that answer.
+* A completion can now wait for one read (3 cycles) that it used to go
+  ahead of. The drains of the regression suite have not been measured
+  again since.
+* The gv_ctrl proof harnesses drive no register reads, so the flight bound
+  of 35 cycles and the record bound of 16 live cycles hold without reads.
+  Each read in its turn can add 3 cycles to a flight, and neither proof
+  covers that.
+* The 16-stream control layout has not been run since the ring copy left
+  the active word. Its row in the layout table and its equivalence check
+  without an answer (exit 2, a tile of unread ring bits that synthesis
+  dropped) date from before the change. The 4-stream row also predates
+  the read turn of the engine.
 * The register read pipeline captures all sixteen stream pages (512 flops)
   before it selects one.
 * Each stream keeps its job staging, sequence state, counters, ring read

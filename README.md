@@ -105,6 +105,11 @@ What works, each figure with the make target that measured it:
   adds, retargets, resizes, forced IDRs, aborts, stream resets and block
   resets over up to sixteen streams (`make top`; more seeds with
   `make reconf_seeds`).
+- With every stream busy, a register read is answered within 28 cycles and
+  a write within 73, as the interface note gives and the control checker
+  asserts in every simulation. The control unit test measured 24 and 24
+  cycles with sixteen streams at full load and the host reading STATUS and
+  popping records back to back (`make unit`).
 - Every abort and stream reset of the suite drains within the 4,000-cycle
   bound, which the tests check, and the other streams lose no frame
   (`make top`; the longest drain measured was 561 cycles).
@@ -186,9 +191,10 @@ Not met or not built, with the reasons in the known-issues list of
 - IME and FME have not been laid out from the final RTL, so their rows in
   `doc/verification.rst` date from before the registered reset, with
   untimed reset nets.
-- Control at 16 streams routes clean and meets timing from the final RTL,
-  but its equivalence check gives no answer, because synthesis drops a RAM
-  tile that holds only an unread copy of the ring fields
-  (`make build/pnr/ctrl16.ok` fails).
+- Control at 16 streams has not been laid out since the unread copy of the
+  ring fields left the active configuration word. Its last layout routed
+  clean and met timing, but its equivalence check gave no answer, because
+  synthesis dropped the RAM tile that held only that copy
+  (`make build/pnr/ctrl16.ok`).
 
 Tools: `tools/README.rst` names the tool that runs each step.
