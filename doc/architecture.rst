@@ -479,6 +479,17 @@ the two-bit job position, and an active word by the stream index.
        and count in MBs
      - 1 x 6 fakeregfile_32x46
 
+Every field written into a word is also read, which we checked by reading
+gv_ctrl_stream and gv_ctrl_cfg. The job's addresses, stride, tag and
+generation go into the descriptor, the reference or the CPL_HEAD register,
+and its two flags decide rejection and the commit it applies. Each record
+field appears in one of the CPL registers. Each field of the active word
+goes into the descriptor, the rate-control request or the IDR period, and
+the width, height, level and chroma QP offset are also compared with the
+shadow. This matters because synthesis drops a tile column that holds only
+unread bits, and the layout's equivalence check then finds no partner for
+that tile in the RTL.
+
 Each stream keeps in flops what the scheduler, the interrupt and the
 register page read from every stream at once, and what the commit checks
 read whole:

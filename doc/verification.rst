@@ -1009,8 +1009,9 @@ its RTL as it now stands.
 
 The first eight rows were written by ``make pnr_table PNR_UNITS="dbf fetch
 odma bsw wrarb md rc ctrl"`` from layouts with the registered reset and the
-final DRC, rate control and the control unit at four streams from the final
-RTL. The last four rows were laid out before the units registered their
+final DRC, rate control from the final RTL. The control unit at four
+streams was laid out again with the read turn of its engine and written by
+``make pnr_table PNR_UNITS=ctrl``. The last four rows were laid out before the units registered their
 reset, with a false path on ``rst_n``, so their reset nets were not timed,
 and without the final DRC. Their final utilization was not recorded. Cells
 are the standard cells without fillers, and the area is that of the cells
@@ -1108,12 +1109,12 @@ and macros.
      - pass
      - ``make build/pnr/rc.ok``
    * - Control (gv_ctrl, 4 streams)
-     - 63,283, none
-     - 8,236
-     - 20 / 21.9
-     - 713.3 / 1,373.4
-     - 63.9 / 19.3
-     - 1,098.4 / 189.0
+     - 64,141, none
+     - 8,317
+     - 20 / 22.0
+     - 589.9 / 1,326.2
+     - 61.2 / 19.7
+     - 1,014.5 / 161.4
      - 0
      - 0, 0, 0
      - pass
@@ -1245,8 +1246,8 @@ Control and registers:
 * The 16-stream control layout has not been run since the ring copy left
   the active word. Its row in the layout table and its equivalence check
   without an answer (exit 2, a tile of unread ring bits that synthesis
-  dropped) date from before the change. The 4-stream row also predates
-  the read turn of the engine.
+  dropped) date from before the change. At four streams the active words
+  stay in flops, so the 4-stream layout does not show the tile.
 * The register read pipeline captures all sixteen stream pages (512 flops)
   before it selects one.
 * Each stream keeps its job staging, sequence state, counters, ring read
