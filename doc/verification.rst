@@ -1228,8 +1228,8 @@ Control and registers:
 
 * The register latency bounds were worked out by hand from the engine and
   the rate control's answer times. The control unit test reached 24 cycles
-  for each under full load, not the bounds themselves, and no directed
-  test builds the worst cases. The write bound allows four finished frames
+  for each under full load, at seed 1 and at seeds 2 to 9 alike, not the
+  bounds themselves, and no directed test builds the worst cases. The write bound allows four finished frames
   behind a dispatch, which the test's load never lines up. The unit test
   answers QP requests as the rate control would, and only the top-level
   tests use the rate control itself.
