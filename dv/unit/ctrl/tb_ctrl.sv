@@ -443,6 +443,7 @@ module tb_ctrl;
     end
 
     // One done pulse of each unit, in random order and at random times
+    bit               hold_done = 0;   // reports held back, then given together
     int               due [3][NSL];
     logic [`GV_D_W-1:0] due_desc [NSL];
 
@@ -469,7 +470,7 @@ module tb_ctrl;
         for (int u = 0; u < 3; u++) begin
             automatic bit fired = 0;
             for (int k = 0; k < NSL; k++) begin
-                if (!fired && due[u][k] >= 0 && due[u][k] <= cycle && !slot_kill[k]) begin
+                if (!fired && due[u][k] >= 0 && due[u][k] <= cycle && !slot_kill[k] && !hold_done) begin
                     automatic int nmb = due_desc[k][`GV_D_NMB_LSB +: 14];
                     automatic int qp = due_desc[k][`GV_D_QP_LSB +: 6];
                     fired = 1;
@@ -1294,9 +1295,11 @@ module tb_ctrl;
     // REGISTER LATENCY UNDER LOAD
     // Every stream keeps four one-macroblock jobs queued while the host reads STATUS and pops records back
     // to back, with no gaps and responses taken at once. Every fourth stream has a rejected commit, so its
-    // jobs are rejected at dispatch, and they pile up while all slots are busy. The monitor measures each
-    // access from its first VALID cycle, or for a write from the later of AWVALID and WVALID, to the rise
-    // of its response.
+    // jobs are rejected at dispatch, and they pile up while all slots are busy. The units' reports are
+    // held back from time to time until every slot has finished, so that four completions come back to
+    // back, and the host writes IRQ_ENABLE between its other writes. The monitor measures each access
+    // from its first VALID cycle, or for a write from the later of AWVALID and WVALID, to the rise of its
+    // response.
     localparam LOAD_JOBS = 12;           // jobs per stream
 
     bit lat_on = 0;
@@ -1343,18 +1346,8 @@ module tb_ctrl;
         wr_lock.put();
     endtask
 
+    // The staging addresses keep their values across pushes, so a job of the load needs only its tag
     task automatic locked_push(input int s, input int tag);
-        logic [39:0] sy = src_y_of(tag);
-        logic [39:0] ry = rec_y_of(tag);
-        locked_wr(sreg(s, S_JOB_SRC_Y_LO), sy[31:0]);
-        locked_wr(sreg(s, S_JOB_SRC_Y_HI), {24'd0, sy[39:32]});
-        locked_wr(sreg(s, S_JOB_SRC_UV_LO), sy[31:0] + 32'h8_0000);
-        locked_wr(sreg(s, S_JOB_SRC_UV_HI), {24'd0, sy[39:32]});
-        locked_wr(sreg(s, S_JOB_SRC_STRIDE), 32'd128);
-        locked_wr(sreg(s, S_JOB_REC_Y_LO), ry[31:0]);
-        locked_wr(sreg(s, S_JOB_REC_Y_HI), {24'd0, ry[39:32]});
-        locked_wr(sreg(s, S_JOB_REC_UV_LO), ry[31:0] + 32'h8_0000);
-        locked_wr(sreg(s, S_JOB_REC_UV_HI), {24'd0, ry[39:32]});
         locked_wr(sreg(s, S_JOB_TAG), tag);
         locked_wr(sreg(s, S_JOB_PUSH), 32'd0);
     endtask
@@ -1366,6 +1359,8 @@ module tb_ctrl;
         int tags [NS][$];
         int old_bp = bp_pct;
         int start_cycle;
+        bit load_done = 0;
+        int bursts = 0;
 
         // every stream from a stream reset, with its old records popped
         for (int s = 0; s < NS; s++) begin
@@ -1376,6 +1371,7 @@ module tb_ctrl;
             rd_check(sreg(s, S_STATUS), 32'h8, 32'hFFFF);
             if (s % 4 == 3) configure(s, 16, 16, 60, 40'h10_0000_0000, 32'h8000, 3);
             else configure(s, 16, 16, 26 + s % 8);
+            push(s, 16'h4000 + s * 16'h100, SLVERR);   // staging set, job refused while disabled
             wr(sreg(s, S_ENABLE), 1);
             pushed[s] = 0;
             popped[s] = 0;
@@ -1405,6 +1401,28 @@ module tb_ctrl;
                     if (!any) @(posedge clk);
                 end
             end
+            // held reports, given together once every slot has finished
+            begin
+                while (!load_done) begin
+                    automatic int held_slots = 0;
+                    hold_done = 1;
+                    for (int waited = 0; waited < 400 && held_slots < NSL && !load_done; waited++) begin
+                        @(posedge clk);
+                        held_slots = 0;
+                        for (int k = 0; k < NSL; k++) held_slots += (due[0][k] >= 0 && due[1][k] >= 0 && due[2][k] >= 0);
+                    end
+                    if (held_slots == NSL) bursts++;
+                    hold_done = 0;
+                    wait_cycles(100);
+                end
+            end
+            // host: IRQ_ENABLE writes between the others, yielding the lock a cycle after each
+            begin
+                while (!load_done) begin
+                    locked_wr(G_IRQ_ENABLE, 32'd0);
+                    @(posedge clk);
+                end
+            end
             // host: STATUS reads and pops, back to back
             begin
                 int left = NS * LOAD_JOBS;
@@ -1423,6 +1441,7 @@ module tb_ctrl;
                         end
                     end
                 end
+                load_done = 1;
             end
         join
         lat_on = 0;
@@ -1433,7 +1452,10 @@ module tb_ctrl;
         $display("register latency with %0d streams busy: worst read %0d cycles over %0d reads (bound %0d), worst write %0d cycles over %0d writes (bound %0d), %0d jobs in %0d cycles",
                  NS, rd_lat_max, lat_reads, READ_BOUND, wr_lat_max, lat_writes, WRITE_BOUND, NS * LOAD_JOBS,
                  cycle - start_cycle);
+        $display("register latency load: %0d bursts of %0d completions", bursts, NSL);
         check(lat_reads > 0 && lat_writes > 0, "latency monitor saw the accesses");
+        // one stream holds one frame at a time, so the single-stream build has no burst
+        if (NS >= NSL) check(bursts > 0, "completions came back to back");
         check(rd_lat_max <= READ_BOUND, $sformatf("read latency %0d over the bound", rd_lat_max));
         check(wr_lat_max <= WRITE_BOUND, $sformatf("write latency %0d over the bound", wr_lat_max));
         for (int s = 0; s < NS; s++) begin
