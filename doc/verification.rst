@@ -737,12 +737,20 @@ Make target          Figure                                  Result             
                      clip at 16,000 bits
 ``make pruning``     Pruned against exhaustive RDO, 42 clip  +2.40% (testsrc2, 352x288, QP 34)  3%
                      and QP pairs, worst
-``make unit``        Register read and write latency with    24 and 24 cycles                   28, 73
+``make unit``        Register read and write latency with    24 and 53 cycles                   28, 73
                      16 streams busy, worst (ctrl)
 ===================  ======================================  =================================  ======
 
 The three writer variants each send 99 worst macroblocks of an I frame back
 to back with the output never stalled.
+
+In the register latency run of the control unit test, sixteen streams keep
+their queues full with one-macroblock jobs, every fourth stream's jobs are
+rejected, and the units' reports are held back until all four slots have
+finished and then given together (18 times at seed 1). The host reads
+STATUS and CPL_HEAD and pops records back to back, and writes IRQ_ENABLE
+between its pushes and pops. A copy of the control unit with the engine
+order from before the read turn gave a read of 536 cycles on the same run.
 
 Every run of ``make rate`` and ``make pruning`` matched the model on every
 frame it compared. ``make rate`` counts every frame from the eleventh, the
@@ -1228,11 +1236,12 @@ Control and registers:
 
 * The register latency bounds were worked out by hand from the engine and
   the rate control's answer times. The control unit test reached 24 cycles
-  for each under full load, at seed 1 and at seeds 2 to 9 alike, not the
-  bounds themselves, and no directed test builds the worst cases. The write bound allows four finished frames
-  behind a dispatch, which the test's load never lines up. The unit test
+  for a read and 50 to 53 for a write at seeds 1 to 9, not the bounds
+  themselves, and no directed test builds the worst cases. The unit test
   answers QP requests as the rate control would, and only the top-level
   tests use the rate control itself.
+* The single-stream build holds one frame at a time, so its run of the
+  latency load has no burst of completions.
 * The latency assertions stop counting while a response is held back by
   the host, and an access presented before the previous one of its kind
   has been answered is counted from that answer.

@@ -107,9 +107,10 @@ What works, each figure with the make target that measured it:
   `make reconf_seeds`).
 - With every stream busy, a register read is answered within 28 cycles and
   a write within 73, as the interface note gives and the control checker
-  asserts in every simulation. The control unit test measured 24 and 24
-  cycles with sixteen streams at full load and the host reading STATUS and
-  popping records back to back (`make unit`).
+  asserts in every simulation. The control unit test measured 24 and 53
+  cycles with sixteen streams at full load, four completions at a time,
+  and the host reading STATUS and popping records back to back
+  (`make unit`).
 - Every abort and stream reset of the suite drains within the 4,000-cycle
   bound, which the tests check, and the other streams lose no frame
   (`make top`; the longest drain measured was 561 cycles).
