@@ -13,7 +13,8 @@ DR-13 was found in a review of the code and of the CI run.
 DR-9 and DR-10 concern the rate-control law and were found when the plan's
 rate control was reviewed again after the first law missed the rate
 target. They are settled by the log-domain law of the algorithms note,
-section Rate control.
+section Rate control. DR-20 was found in a review of the control unit's
+code.
 
 DR-14 and DR-15 were found in a code review of the rate-control
 measurements. They concern what was measured and asserted, not the law.
@@ -257,3 +258,21 @@ the known-issues list there.
        e2e_reset_pulse2, and tb_gls_reset in make gls_reset_rtl and make
        gls_reset). Mutant rows M59 to M63 in the reset hold and the port
        gate.
+   * - DR-20
+     - medium
+     - Interrupt service reads STATUS and pops records while sixteen
+       streams keep the engine busy. A register read was taken only when
+       no completion, write or dispatch was due, so it could wait behind
+       any number of them, with no bound on its latency.
+     - A read gets one turn after every completion or dispatch, in which
+       it goes ahead of all engine work. A read then waits for at most one
+       write and one completion or dispatch, and a write for at most one
+       completion per frame slot with a read after each, for any number of
+       streams. The bounds are given in the interface note, section
+       Registers.
+     - Control unit test (register latency with every stream busy, worst
+       read and write measured and printed). ``a_read_latency``,
+       ``a_write_latency`` and ``a_engine_order`` in the control checker,
+       in every simulation.
+       Top-level test with 16 streams at full load and back-to-back STATUS
+       reads and pops (e2e_reg_latency16).

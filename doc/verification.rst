@@ -773,6 +773,12 @@ DR-15  gv_rc unit test (``make unit``) and the      passes, and the test bug is 
 DR-19  e2e_reset_pulse1, e2e_reset_pulse2,          pass, ``make gls_reset_rtl`` passes, and
        tb_gls_reset (``make gls_reset_rtl``),       the mutant rows are killed
        M59 to M63 (``make mutants``)
+DR-20  control unit test (register latency with     the unit test passes within the bounds
+       every stream busy), ``a_read_latency``,      (see Results), and the assertions hold
+       ``a_write_latency`` and ``a_engine_order``   in it and in the top-level tests that
+       in every simulation, e2e_reg_latency16       use registers, jobs and rings.
+                                                    e2e_reg_latency16 has not been run
+                                                    against the change
 =====  ===========================================  ========================================
 
 Results
@@ -801,10 +807,20 @@ Make target          Figure                                  Result             
                      and QP pairs, worst
 ``make ci``          ``.ci/run`` from a clean clone on two   19 min 47 s, loaded machine        60 min
                      cores, wall time
+``make unit``        Register read and write latency with    24 and 53 cycles                   28, 73
+                     16 streams busy, worst (ctrl)
 ===================  ======================================  =================================  ======
 
 The three writer variants each send 99 worst macroblocks of an I frame back
 to back with the output never stalled.
+
+In the register latency run of the control unit test, sixteen streams keep
+their queues full with one-macroblock jobs, every fourth stream's jobs are
+rejected, and the units' reports are held back until all four slots have
+finished and then given together (18 times at seed 1). The host reads
+STATUS and CPL_HEAD and pops records back to back, and writes IRQ_ENABLE
+between its pushes and pops. A copy of the control unit with the engine
+order from before the read turn gave a read of 536 cycles on the same run.
 
 Every run of ``make rate``, ``make rate-unseen`` and ``make pruning``
 matched the model on every frame it compared.
@@ -1019,8 +1035,8 @@ The assumptions are written in the harness files. In short:
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 63 deliberate test bugs, one-line faults
-drawn with shuf, 39 in control logic and 24 in the data path, each with its
+``dv/mutants/mutants.tsv`` holds 69 deliberate test bugs, one-line faults
+drawn with shuf, 45 in control logic and 24 in the data path, each with its
 old text, new text and the test that catches it. ``make mutants`` applies
 each to a copy of the RTL and runs that test. The rows of the top name a
 top-level test, which runs with the design's bound checkers on. The run
@@ -1030,7 +1046,7 @@ than two waivers.
 ========================================  ==============================================
 Outcome                                   Rows
 ========================================  ==============================================
-killed                                    55
+killed                                    61
 proved equivalent by eqy                  M16, M20 and M21 (extra loop passes that write
                                           only outside their vector), M41 (a QP_pred
                                           above 51 that the commit check rules out)
@@ -1069,6 +1085,17 @@ The rows of the other units have not been run since. Only these were:
   M59, M60 and M63 by the top checker's assertions that the ports open in
   cycle 5 and that the units follow the pin two cycles late, M61 and M62
   by the testbench's port rules as well.
+* M64 to M69 were drawn (``draw.py --lines``, one range per draw) from the
+  engine's read turn: its test inverted, the turn never cleared, or the
+  turn not given after a completion, a dispatch, an abandoned dispatch or
+  a rejection. The lines
+  that form the turn's conditions are wire declarations, which the drawing
+  skips. All 22 control rows (M01 to M06, M43 to M52, M64 to M69) were run
+  on this design, and all were killed but M04. In the first run M64, M66,
+  M67 and M69 survived, because they change only the order of the engine
+  and no latency bound was exceeded. The checker's ``a_engine_order``,
+  which keeps its own read turn, was written for them, and it now kills all
+  six rows first.
 
 Rate law test bug
 -----------------
@@ -1196,8 +1223,9 @@ its RTL as it now stands.
 
 The first eight rows were written by ``make pnr_table PNR_UNITS="dbf fetch
 odma bsw wrarb md rc ctrl"`` from layouts with the registered reset and the
-final DRC, rate control and the control unit at four streams from the final
-RTL. The last four rows were laid out before the units registered their
+final DRC, rate control from the final RTL. The control unit at four
+streams was laid out again with the read turn of its engine and written by
+``make pnr_table PNR_UNITS=ctrl``. The last four rows were laid out before the units registered their
 reset, with a false path on ``rst_n``, so their reset nets were not timed,
 and without the final DRC. Their final utilization was not recorded. Cells
 are the standard cells without fillers, and the area is that of the cells
@@ -1295,18 +1323,18 @@ and macros.
      - pass
      - ``make build/pnr/rc.ok``
    * - Control (gv_ctrl, 4 streams)
-     - 63,283, none
-     - 8,236
-     - 20 / 21.9
-     - 713.3 / 1,373.4
-     - 63.9 / 19.3
-     - 1,098.4 / 189.0
+     - 64,141, none
+     - 8,317
+     - 20 / 22.0
+     - 589.9 / 1,326.2
+     - 61.2 / 19.7
+     - 1,014.5 / 161.4
      - 0
      - 0, 0, 0
      - pass
      - ``make build/pnr/ctrl.ok``
-   * - Control (gv_ctrl, 16 streams), final RTL, fails its check (see
-       Known issues)
+   * - Control (gv_ctrl, 16 streams), before the ring copy left the
+       active word, fails its check (see Known issues)
      - 126,001, 12
      - 17,507
      - 20 / 22.1
@@ -1435,13 +1463,29 @@ Control and registers:
   host has popped the record and pushed again (``make top``). Every record
   of the load follows a coded frame, so completions that need no coding
   (CONFIG_ERROR, CANCELLED) and could come back to back are not part of it.
-* The active word in RAM holds an unread copy of the ring base and size.
-  Synthesis drops the one fakeregfile_32x46 tile column that holds only
-  those bits, so the equivalence check of the 16-stream control layout finds
-  no partner for that tile in the RTL and gives no answer (exit 2), and
-  ``make build/pnr/ctrl16.ok`` fails. The layout itself routes clean with
-  no DRC fault and meets setup, hold and reset timing at both corners.
-  Leaving the ring copy out of the active word would remove the tile.
+* The register latency bounds were worked out by hand from the engine and
+  the rate control's answer times. The control unit test reached 24 cycles
+  for a read and 50 to 53 for a write at seeds 1 to 9, not the bounds
+  themselves, and no directed test builds the worst cases. The unit test
+  answers QP requests as the rate control would, and only the top-level
+  tests use the rate control itself.
+* The single-stream build holds one frame at a time, so its run of the
+  latency load has no burst of completions.
+* The latency assertions stop counting while a response is held back by
+  the host, and an access presented before the previous one of its kind
+  has been answered is counted from that answer.
+* A completion can now wait for one read (3 cycles) that it used to go
+  ahead of. The drains of the regression suite have not been measured
+  again since.
+* The gv_ctrl proof harnesses drive no register reads, so the flight bound
+  of 35 cycles and the record bound of 16 live cycles hold without reads.
+  Each read in its turn can add 3 cycles to a flight, and neither proof
+  covers that.
+* The 16-stream control layout has not been run since the ring copy left
+  the active word. Its row in the layout table and its equivalence check
+  without an answer (exit 2, a tile of unread ring bits that synthesis
+  dropped) date from before the change. At four streams the active words
+  stay in flops, so the 4-stream layout does not show the tile.
 * The register read pipeline captures all sixteen stream pages (512 flops)
   before it selects one.
 * Each stream keeps its job staging, sequence state, counters, ring read

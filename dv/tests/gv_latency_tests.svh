@@ -1,10 +1,11 @@
 // REGISTER LATENCY
-// Worst register latency allowed under full load, in cycles. A read counts
+// Worst register latency under full load, in cycles, as the interface note
+// gives it (section Registers). A read counts
 // from the first cycle with ARVALID to the first with RVALID, a write from the
 // later of the first cycles with AWVALID and WVALID to the first with BVALID.
 // +read_latency_max and +write_latency_max override them.
-localparam int RegReadLatencyMax = 64;
-localparam int RegWriteLatencyMax = 64;
+localparam int RegReadLatencyMax = 28;
+localparam int RegWriteLatencyMax = 73;
 
 // Watches the register port and keeps the latency of every access.
 class gv_reg_latency;
