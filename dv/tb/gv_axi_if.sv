@@ -35,11 +35,21 @@ interface gv_axi_if (
     logic         rlast;
 
     // PORT RULES
-    // Off unless the testbench sets check_ports, because the self-test drives
-    // this interface with a burst master that breaks the rules on purpose.
+    // Off unless the testbench sets check_ports. Every failure is counted
+    // under its rule's name. While planting is set, the self-test is driving
+    // a violation on purpose, so a failure is counted and logged but does not
+    // stop the run, and the self-test checks the counts instead.
     bit          check_ports;
+    bit          planting;
     int unsigned open_cycles;     // edges after rst_n rises with the master still quiet
     int unsigned since_reset;
+    int unsigned failures[string];
+
+    function automatic void rule_failed(string rule, string text);
+        failures[rule] = failures.exists(rule) ? failures[rule] + 1 : 1;
+        if (planting) $display("axi port rule %s fired on a planted violation: %s", rule, text);
+        else $error("%s", text);
+    endfunction
 
     always @(posedge clk)
         if (!rst_n) since_reset <= 0;
@@ -48,32 +58,32 @@ interface gv_axi_if (
     wire master_active = awvalid || wvalid || arvalid || bready || rready;
 
     a_quiet_in_reset: assert property (@(posedge clk) check_ports && !rst_n |-> !master_active)
-        else $error("AXI master valid or ready while rst_n is low");
+        else rule_failed("a_quiet_in_reset", "AXI master valid or ready while rst_n is low");
     a_quiet_until_open: assert property (@(posedge clk)
         check_ports && rst_n && since_reset + 1 < open_cycles |-> !master_active)
-        else $error("AXI master valid or ready in cycle %0d after reset",
-                    $sampled(since_reset) + 1);
+        else rule_failed("a_quiet_until_open", $sformatf(
+            "AXI master valid or ready in cycle %0d after reset", $sampled(since_reset) + 1));
 
     // Handshake stability, on sampled values only. A reset pulse of one cycle
     // would otherwise open an attempt at the edge that samples it.
     a_ar_stable: assert property (@(posedge clk)
         check_ports && rst_n && arvalid && !arready |=>
         !rst_n || (arvalid && $stable({arid, araddr, arlen, arsize, arburst})))
-        else $error("AR dropped or changed before ARREADY");
+        else rule_failed("a_ar_stable", "AR dropped or changed before ARREADY");
     a_aw_stable: assert property (@(posedge clk)
         check_ports && rst_n && awvalid && !awready |=>
         !rst_n || (awvalid && $stable({awid, awaddr, awlen, awsize, awburst})))
-        else $error("AW dropped or changed before AWREADY");
+        else rule_failed("a_aw_stable", "AW dropped or changed before AWREADY");
     a_w_stable: assert property (@(posedge clk)
         check_ports && rst_n && wvalid && !wready |=>
         !rst_n || (wvalid && $stable({wdata, wstrb, wlast})))
-        else $error("W dropped or changed before WREADY");
+        else rule_failed("a_w_stable", "W dropped or changed before WREADY");
     a_r_stable: assert property (@(posedge clk)
         check_ports && rst_n && rvalid && !rready |=>
         !rst_n || (rvalid && $stable({rid, rdata, rresp, rlast})))
-        else $error("R dropped or changed before RREADY");
+        else rule_failed("a_r_stable", "R dropped or changed before RREADY");
     a_b_stable: assert property (@(posedge clk)
         check_ports && rst_n && bvalid && !bready |=>
         !rst_n || (bvalid && $stable({bid, bresp})))
-        else $error("B dropped or changed before BREADY");
+        else rule_failed("a_b_stable", "B dropped or changed before BREADY");
 endinterface

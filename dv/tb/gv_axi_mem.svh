@@ -661,7 +661,8 @@ class gv_axi_mem;
         end
     endfunction
 
-    function void drive_channels();
+    // The self-test overrides this to plant rule violations on R and B.
+    virtual function void drive_channels();
         vif.arready <= !gv_rng::percent(profile.ar_stall_percent);
         vif.awready <= !gv_rng::percent(profile.aw_stall_percent);
         vif.wready <= !gv_rng::percent(profile.w_stall_percent);

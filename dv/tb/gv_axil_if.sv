@@ -26,11 +26,19 @@ interface gv_axil_if (
     logic        irq;
 
     // PORT RULES
-    // Off unless the testbench sets check_ports, because the self-test
-    // answers with a behavioural slave that is not the design.
+    // Off unless the testbench sets check_ports. Failures are counted per rule,
+    // and planting works as in gv_axi_if.
     bit          check_ports;
+    bit          planting;
     int unsigned open_cycles;     // cycle after rst_n rises, from 1, in which the port may open
     int unsigned since_reset;
+    int unsigned failures[string];
+
+    function automatic void rule_failed(string rule, string text);
+        failures[rule] = failures.exists(rule) ? failures[rule] + 1 : 1;
+        if (planting) $display("axil port rule %s fired on a planted violation: %s", rule, text);
+        else $error("%s", text);
+    endfunction
 
     always @(posedge clk)
         if (!rst_n) since_reset <= 0;
@@ -39,36 +47,36 @@ interface gv_axil_if (
     wire slave_active = awready || wready || arready || bvalid || rvalid;
 
     a_quiet_in_reset: assert property (@(posedge clk) check_ports && !rst_n |-> !slave_active)
-        else $error("AXI-Lite ready or response while rst_n is low");
+        else rule_failed("a_quiet_in_reset", "AXI-Lite ready or response while rst_n is low");
     a_quiet_until_open: assert property (@(posedge clk)
         check_ports && rst_n && since_reset + 1 < open_cycles |-> !slave_active)
-        else $error("AXI-Lite ready or response in cycle %0d after reset",
-                    $sampled(since_reset) + 1);
+        else rule_failed("a_quiet_until_open", $sformatf(
+            "AXI-Lite ready or response in cycle %0d after reset", $sampled(since_reset) + 1));
 
     a_irq_quiet: assert property (@(posedge clk)
         check_ports && (!rst_n || since_reset + 1 < open_cycles) |-> !irq)
-        else $error("irq while rst_n is low or before the ports open");
+        else rule_failed("a_irq_quiet", "irq while rst_n is low or before the ports open");
 
     // Handshake stability, on sampled values only. A reset pulse of one cycle
     // would otherwise open an attempt at the edge that samples it.
     a_aw_stable: assert property (@(posedge clk)
         check_ports && rst_n && awvalid && !awready |=>
         !rst_n || (awvalid && $stable(awaddr)))
-        else $error("AW dropped or changed before AWREADY");
+        else rule_failed("a_aw_stable", "AW dropped or changed before AWREADY");
     a_w_stable: assert property (@(posedge clk)
         check_ports && rst_n && wvalid && !wready |=>
         !rst_n || (wvalid && $stable({wdata, wstrb})))
-        else $error("W dropped or changed before WREADY");
+        else rule_failed("a_w_stable", "W dropped or changed before WREADY");
     a_ar_stable: assert property (@(posedge clk)
         check_ports && rst_n && arvalid && !arready |=>
         !rst_n || (arvalid && $stable(araddr)))
-        else $error("AR dropped or changed before ARREADY");
+        else rule_failed("a_ar_stable", "AR dropped or changed before ARREADY");
     a_b_stable: assert property (@(posedge clk)
         check_ports && rst_n && bvalid && !bready |=>
         !rst_n || (bvalid && $stable(bresp)))
-        else $error("B dropped or changed before BREADY");
+        else rule_failed("a_b_stable", "B dropped or changed before BREADY");
     a_r_stable: assert property (@(posedge clk)
         check_ports && rst_n && rvalid && !rready |=>
         !rst_n || (rvalid && $stable({rdata, rresp})))
-        else $error("R dropped or changed before RREADY");
+        else rule_failed("a_r_stable", "R dropped or changed before RREADY");
 endinterface

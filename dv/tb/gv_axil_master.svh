@@ -7,6 +7,7 @@ class gv_axil_master;
     std::semaphore     bus;
 
     int address_skew_max = 2;
+    int response_delay_min = 0;
     int response_delay_max = 4;
     int timeout = 4000;
     int errors;
@@ -35,9 +36,17 @@ class gv_axil_master;
         cg_access = new();
     endfunction
 
+    // With quiet set, faults are only counted and kept, as in the memory model.
+    bit    quiet;
+    string quiet_faults[$];
+
     function void fault(string text);
         errors++;
-        $error("axil: %s", text);
+        if (quiet) begin
+            quiet_faults.push_back(text);
+            $display("axil: expected fault: %s", text);
+        end
+        else $error("axil: %s", text);
     endfunction
 
     task idle();
@@ -83,7 +92,7 @@ class gv_axil_master;
                     input bit [3:0] strb = 4'hf, input int skew = -1);
         int aw_delay = (skew >= 0) ? skew : gv_rng::range(0, address_skew_max);
         int w_delay = (skew >= 0) ? 0 : gv_rng::range(0, address_skew_max);
-        int b_delay = (skew >= 0) ? 0 : gv_rng::range(0, response_delay_max);
+        int b_delay = (skew >= 0) ? 0 : gv_rng::range(response_delay_min, response_delay_max);
         bit aw_done = 0;
         bit w_done = 0;
         bit b_done = 0;
@@ -130,7 +139,7 @@ class gv_axil_master;
     task read_held(bit [15:0] addr, output bit [31:0] data, output bit [1:0] resp,
                    input int skew = -1);
         int ar_delay = (skew >= 0) ? skew : gv_rng::range(0, address_skew_max);
-        int r_delay = (skew >= 0) ? 0 : gv_rng::range(0, response_delay_max);
+        int r_delay = (skew >= 0) ? 0 : gv_rng::range(response_delay_min, response_delay_max);
         bit ar_done = 0;
         bit r_done = 0;
         int waited = 0;

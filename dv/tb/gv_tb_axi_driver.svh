@@ -15,6 +15,8 @@ class gv_tb_axi_driver;
 
     read_t issued[$];
     int    max_outstanding;
+    int    rready_percent = 80;
+    bit    hold_bready;          // keeps BREADY low after the last beat until cleared
 
     function new(virtual gv_axi_if vif);
         this.vif = vif;
@@ -61,6 +63,7 @@ class gv_tb_axi_driver;
             do @(posedge vif.clk); while (!vif.wready);
         end
         vif.wvalid <= 0;
+        while (hold_bready) @(posedge vif.clk);
         vif.bready <= 1;
         do @(posedge vif.clk); while (!vif.bvalid);
         resp = vif.bresp;
@@ -96,7 +99,7 @@ class gv_tb_axi_driver;
             end
             begin
                 while (done < list.size()) begin
-                    vif.rready <= gv_rng::percent(80);
+                    vif.rready <= gv_rng::percent(rready_percent);
                     @(posedge vif.clk);
                     if (vif.rvalid && vif.rready) begin
                         int slot = -1;
@@ -138,5 +141,57 @@ class gv_tb_axi_driver;
                 vif.rready <= 0;
             end
         join
+    endtask
+    // PLANTED VIOLATIONS
+    // Presents an address or a data beat while the slave holds its ready low,
+    // then drops it or changes its payload two edges later. After a change the
+    // valid is dropped, which breaks the same rule a second time.
+    task plant_payload(string channel, bit drop, bit [39:0] addr);
+        case (channel)
+            "AR": begin
+                vif.arid <= 0;
+                vif.araddr <= addr;
+                vif.arlen <= 8'd3;
+                vif.arvalid <= 1;
+            end
+            "AW": begin
+                vif.awid <= 3;
+                vif.awaddr <= addr;
+                vif.awlen <= 8'd3;
+                vif.awvalid <= 1;
+            end
+            default: begin
+                vif.wdata <= {4{32'h1234_5678}};
+                vif.wstrb <= 16'hffff;
+                vif.wlast <= 0;
+                vif.wvalid <= 1;
+            end
+        endcase
+        repeat (2) @(posedge vif.clk);
+        if (drop) begin
+            vif.arvalid <= 0;
+            vif.awvalid <= 0;
+            vif.wvalid <= 0;
+        end else begin
+            case (channel)
+                "AR": vif.araddr <= addr + 40'd64;
+                "AW": vif.awlen <= 8'd1;
+                default: vif.wdata <= ~vif.wdata;
+            endcase
+        end
+        repeat (2) @(posedge vif.clk);
+        vif.arvalid <= 0;
+        vif.awvalid <= 0;
+        vif.wvalid <= 0;
+        @(posedge vif.clk);
+    endtask
+
+    // Raises BREADY or RREADY for a number of edges, with nothing to take.
+    task plant_ready(bit b_channel, int edges);
+        if (b_channel) vif.bready <= 1;
+        else vif.rready <= 1;
+        repeat (edges) @(posedge vif.clk);
+        vif.bready <= 0;
+        vif.rready <= 0;
     endtask
 endclass

@@ -20,13 +20,33 @@ module gv_tb_axil_regs (
     logic        bvalid_reg;
     logic        rvalid_reg;
 
-    // Outputs are gated by reset, as the encoder's ports are.
-    assign bus.awready = awready_reg && bus.rst_n;
-    assign bus.wready  = wready_reg && bus.rst_n;
-    assign bus.arready = arready_reg && bus.rst_n;
-    assign bus.bvalid  = bvalid_reg && bus.rst_n;
-    assign bus.rvalid  = rvalid_reg && bus.rst_n;
-    assign bus.irq     = regs[15][0] && bus.rst_n;
+    // PORT GATE
+    // Outputs are gated by reset and stay closed until cycle open_cycles after
+    // rst_n rises, counted as the port rules count it, as the encoder's are.
+    int unsigned open_cycles = 5;
+    int unsigned since_reset;
+    bit          stall;               // holds every ready low
+    wire         open = bus.rst_n && since_reset + 1 >= open_cycles;
+
+    always @(posedge bus.clk)
+        if (!bus.rst_n) since_reset <= 0;
+        else if (since_reset != '1) since_reset <= since_reset + 1;
+
+    // PLANTED VIOLATIONS
+    // Set by the self-test only. force_arready and force_irq bypass the gate,
+    // and plant_b and plant_r drop (1) or change (2) the next response that
+    // waits for its ready, then clear themselves.
+    bit          force_arready;
+    bit          force_irq;
+    int          plant_b;
+    int          plant_r;
+
+    assign bus.awready = awready_reg && open && !stall;
+    assign bus.wready  = wready_reg && open && !stall;
+    assign bus.arready = (arready_reg && open && !stall) || force_arready;
+    assign bus.bvalid  = bvalid_reg && open;
+    assign bus.rvalid  = rvalid_reg && open;
+    assign bus.irq     = (regs[15][0] && open) || force_irq;
 
     function automatic logic mapped(logic [15:0] addr);
         return addr[15:6] == 10'h004;
@@ -73,6 +93,11 @@ module gv_tb_axil_regs (
                 if (b_wait == 0) bvalid_reg <= 1;
                 else b_wait <= b_wait - 1;
             end
+            if (plant_b != 0 && bus.bvalid && !bus.bready) begin
+                if (plant_b == 1) bvalid_reg <= 0;
+                else bus.bresp <= ~bus.bresp;
+                plant_b = 0;
+            end
             if (bus.bvalid && bus.bready) begin
                 bvalid_reg <= 0;
                 b_pending <= 0;
@@ -95,6 +120,11 @@ module gv_tb_axil_regs (
                 end else begin
                     r_wait <= r_wait - 1;
                 end
+            end
+            if (plant_r != 0 && bus.rvalid && !bus.rready) begin
+                if (plant_r == 1) rvalid_reg <= 0;
+                else bus.rdata <= ~bus.rdata;
+                plant_r = 0;
             end
             if (bus.rvalid && bus.rready) begin
                 rvalid_reg <= 0;

@@ -20,9 +20,9 @@ module tb_selftest;
 
     gv_tb_axil_regs u_regs (.bus(axil));
 
-    gv_axil_master   master;
-    gv_axi_mem       mem;
-    gv_tb_axi_driver driver;
+    gv_tb_rule_master master;
+    gv_tb_rule_mem    mem;
+    gv_tb_axi_driver  driver;
     int              failures;
     int              max_cycles = 400000;
 
@@ -286,6 +286,284 @@ module tb_selftest;
         mem.errors = 0;
     endtask
 
+    // PORT RULES
+    // Each rule of the two interfaces must fire on a violation planted through
+    // the behavioural master or slave, and no other rule may fire with it.
+    // Where the agent at the other end checks the same thing, its own check
+    // must fire too, and no other check of it.
+    int unsigned baseline[string];
+    int          planted_failures;
+
+    function automatic void rule_counts(ref int unsigned counts[string]);
+        counts.delete();
+        foreach (axi.failures[rule]) counts[{"axi ", rule}] = axi.failures[rule];
+        foreach (axil.failures[rule]) counts[{"axil ", rule}] = axil.failures[rule];
+    endfunction
+
+    function automatic int unsigned count_of(ref int unsigned counts[string], input string rule);
+        return counts.exists(rule) ? counts[rule] : 0;
+    endfunction
+
+    task automatic begin_plant();
+        rule_counts(baseline);
+        axi.planting = 1;
+        axil.planting = 1;
+        mem.quiet = 1;
+        master.quiet = 1;
+    endtask
+
+    task automatic end_plant(string what, string rule, string own_check = "");
+        int unsigned after[string];
+        int          mem_errors = mem.errors - mem.quiet_faults.size();
+        int          master_errors = master.errors - master.quiet_faults.size();
+        string       faults[$];
+        bit          own_found = 0;
+
+        repeat (3) @(posedge clk);
+        axi.planting = 0;
+        axil.planting = 0;
+        rule_counts(after);
+        check(count_of(after, rule) > count_of(baseline, rule),
+              $sformatf("%s: rule %s did not fire", what, rule));
+        foreach (after[name])
+            if (name != rule && after[name] != count_of(baseline, name))
+                check(0, $sformatf("%s: rule %s fired as well", what, name));
+        planted_failures += count_of(after, rule) - count_of(baseline, rule);
+
+        foreach (mem.quiet_faults[i]) faults.push_back(mem.quiet_faults[i]);
+        foreach (master.quiet_faults[i]) faults.push_back(master.quiet_faults[i]);
+        foreach (faults[i]) begin
+            if (own_check != "" && contains(faults[i], own_check)) own_found = 1;
+            else check(0, $sformatf("%s: agent check fired: %s", what, faults[i]));
+        end
+        if (own_check != "") check(own_found, $sformatf("%s: agent check '%s' did not fire", what,
+                                                        own_check));
+        mem.quiet_faults.delete();
+        master.quiet_faults.delete();
+        mem.quiet = 0;
+        master.quiet = 0;
+        mem.errors = mem_errors;
+        master.errors = master_errors;
+        $display("selftest: %s fired %s %0d times", what, rule,
+                 count_of(after, rule) - count_of(baseline, rule));
+    endtask
+
+    // A reset of the minimum width, with the register master held idle
+    task automatic pulse_reset();
+        master.bus.get();
+        @(posedge clk);
+        rst_n <= 0;
+        repeat (3) @(posedge clk);
+        rst_n <= 1;
+        master.bus.put();
+    endtask
+
+    task automatic plant_in_reset();
+        begin_plant();
+        fork
+            pulse_reset();
+            begin
+                repeat (2) @(posedge clk);
+                driver.plant_ready(1, 1);
+            end
+        join
+        end_plant("BREADY in reset", "axi a_quiet_in_reset");
+
+        // The first edge in reset counts, though the register master's own
+        // check starts at the second.
+        begin_plant();
+        fork
+            pulse_reset();
+            begin
+                @(posedge clk);
+                u_regs.force_arready <= 1;
+                @(posedge clk);
+                u_regs.force_arready <= 0;
+            end
+        join
+        end_plant("ARREADY at the first edge in reset", "axil a_quiet_in_reset");
+
+        begin_plant();
+        fork
+            pulse_reset();
+            begin
+                repeat (2) @(posedge clk);
+                u_regs.force_irq <= 1;
+                @(posedge clk);
+                u_regs.force_irq <= 0;
+            end
+        join
+        end_plant("irq in reset", "axil a_irq_quiet");
+    endtask
+
+    // Cycles after reset are counted from 1 at the first edge that samples
+    // rst_n high, and pulse_reset returns just before that edge.
+    task automatic plant_before_open();
+        begin_plant();
+        pulse_reset();
+        @(posedge clk);
+        driver.plant_ready(0, 1);
+        repeat (8) @(posedge clk);
+        end_plant("RREADY in cycle 2", "axi a_quiet_until_open");
+
+        begin_plant();
+        pulse_reset();
+        repeat (3) @(posedge clk);
+        u_regs.force_arready <= 1;
+        @(posedge clk);
+        u_regs.force_arready <= 0;
+        repeat (4) @(posedge clk);
+        end_plant("ARREADY in cycle 4", "axil a_quiet_until_open");
+
+        begin_plant();
+        pulse_reset();
+        @(posedge clk);
+        u_regs.force_irq <= 1;
+        @(posedge clk);
+        u_regs.force_irq <= 0;
+        repeat (6) @(posedge clk);
+        end_plant("irq in cycle 2", "axil a_irq_quiet");
+    endtask
+
+    // The burst master changes or drops AR, AW or W while the memory model
+    // holds its ready low, which the memory model's own check sees as well.
+    task automatic plant_master_payload(gv_region region);
+        string channels[3] = '{"AR", "AW", "W"};
+        string checks[3] = '{"AR changed", "AW changed", "W changed"};
+        string rules[3] = '{"axi a_ar_stable", "axi a_aw_stable", "axi a_w_stable"};
+        int    stalls[3] = '{mem.profile.ar_stall_percent, mem.profile.aw_stall_percent,
+                             mem.profile.w_stall_percent};
+
+        mem.profile.ar_stall_percent = 100;
+        mem.profile.aw_stall_percent = 100;
+        mem.profile.w_stall_percent = 100;
+        repeat (2) @(posedge clk);
+        for (int c = 0; c < 3; c++)
+            for (int drop = 0; drop < 2; drop++) begin
+                string channel = channels[c];
+                string own = checks[c];
+                string rule = rules[c];
+                begin_plant();
+                driver.plant_payload(channel, drop, region.base + 40'(c * 256));
+                end_plant($sformatf("%s %s before its ready", channel, drop ? "dropped" : "changed"),
+                          rule, own);
+            end
+        mem.profile.ar_stall_percent = stalls[0];
+        mem.profile.aw_stall_percent = stalls[1];
+        mem.profile.w_stall_percent = stalls[2];
+    endtask
+
+    // The memory model drops or changes a read beat or a write response while
+    // the burst master holds its ready low. The read lies outside the burst
+    // master's written copy, so a changed beat is not a data fault.
+    task automatic plant_slave_response(gv_region region);
+        gv_tb_axi_driver::read_t reads[$];
+        gv_tb_axi_driver::read_t r;
+        bit [1:0] resp;
+
+        r.id = 1;
+        r.addr = region.base + 40'h400;
+        r.len = 3;
+        r.expect_resp = RESP_OKAY;
+        for (int drop = 0; drop < 2; drop++) begin
+            reads = '{r};
+            begin_plant();
+            mem.plant_r = drop ? 1 : 2;
+            driver.rready_percent = 0;
+            fork
+                driver.read_bursts(reads, 16);
+                begin
+                    while (mem.plant_r != 0) @(posedge clk);
+                    repeat (2) @(posedge clk);
+                    driver.rready_percent = 100;
+                end
+            join
+            driver.rready_percent = 80;
+            end_plant($sformatf("R %s before RREADY", drop ? "dropped" : "changed"), "axi a_r_stable");
+        end
+
+        for (int drop = 0; drop < 2; drop++) begin
+            begin_plant();
+            mem.plant_b = drop ? 1 : 2;
+            driver.hold_bready = 1;
+            fork
+                driver.write_burst(3, region.base + 40'h800, 0, 16'hffff, resp);
+                begin
+                    while (mem.plant_b != 0) @(posedge clk);
+                    repeat (2) @(posedge clk);
+                    driver.hold_bready = 0;
+                end
+            join
+            end_plant($sformatf("B %s before BREADY", drop ? "dropped" : "changed"), "axi a_b_stable");
+        end
+    endtask
+
+    // The register slave drops or changes B or R while the register master
+    // waits three edges to take it, which the master's monitor sees as well.
+    task automatic plant_register_response();
+        bit [31:0] data;
+        bit [1:0]  resp;
+
+        master.response_delay_min = 3;
+        master.response_delay_max = 3;
+        for (int drop = 0; drop < 2; drop++) begin
+            begin_plant();
+            u_regs.plant_b = drop ? 1 : 2;
+            master.write(16'h0104, 32'h0f0f_0f0f, resp);
+            expected[1] = 32'h0f0f_0f0f;
+            end_plant($sformatf("register B %s before BREADY", drop ? "dropped" : "changed"),
+                      "axil a_b_stable", "B changed before BREADY");
+            check(u_regs.plant_b == 0, "the register slave did not plant its B fault");
+
+            begin_plant();
+            u_regs.plant_r = drop ? 1 : 2;
+            master.read(16'h0104, data, resp);
+            end_plant($sformatf("register R %s before RREADY", drop ? "dropped" : "changed"),
+                      "axil a_r_stable", "R changed before RREADY");
+            check(u_regs.plant_r == 0, "the register slave did not plant its R fault");
+        end
+        master.response_delay_min = 0;
+        master.response_delay_max = 4;
+    endtask
+
+    task automatic plant_register_request();
+        string channels[3] = '{"AW", "W", "AR"};
+        string rules[3] = '{"axil a_aw_stable", "axil a_w_stable", "axil a_ar_stable"};
+
+        u_regs.stall <= 1;
+        @(posedge clk);
+        for (int c = 0; c < 3; c++)
+            for (int drop = 0; drop < 2; drop++) begin
+                string channel = channels[c];
+                string rule = rules[c];
+                begin_plant();
+                master.plant_payload(channel, drop);
+                end_plant($sformatf("register %s %s before its ready", channel,
+                                    drop ? "dropped" : "changed"), rule);
+            end
+        u_regs.stall <= 0;
+    endtask
+
+    task automatic check_port_rules();
+        gv_region region = mem.add_region("plant", REGION_RECON, 40'h70_0000_0000, 4096, 0);
+        int unsigned total[string];
+        int          fired = 0;
+
+        for (int a = 0; a < 4096; a++) mem.poke(region.base + 40'(a), 8'(a * 7));
+        plant_in_reset();
+        plant_before_open();
+        for (int i = 0; i < 16; i++) expected[i] = 32'h1000_0000 + i;
+        plant_master_payload(region);
+        plant_slave_response(region);
+        plant_register_response();
+        plant_register_request();
+
+        rule_counts(total);
+        foreach (total[name]) fired += total[name];
+        check(fired == planted_failures,
+              $sformatf("%0d port rule failures, %0d of them planted", fired, planted_failures));
+    endtask
+
     // SCOREBOARD PATH
     // Plays a finished stream through the scoreboard as if the encoder had
     // written it: the bytes sit in a ring so that the first frame wraps,
@@ -374,6 +652,10 @@ module tb_selftest;
         mem = new(axi, gv_mem_profile::make("throughput"));
         driver = new(axi);
         mem.check_read_shape = 0;
+        axil.check_ports = 1;
+        axil.open_cycles = u_regs.open_cycles;
+        axi.check_ports = 1;
+        axi.open_cycles = 5;
         master.idle();
         driver.idle();
         fork
@@ -390,6 +672,8 @@ module tb_selftest;
         check_registers();
         check_memory();
         check_faults();
+        check_port_rules();
+        check_registers();
         begin
             string fixture;
             string outdir;
