@@ -133,6 +133,7 @@ unsigned gv_regs_caps_frame_slots(unsigned value) { return GV_CAPS_FRAME_SLOTS(v
 unsigned gv_regs_state(unsigned value) { return GV_STATUS_STATE(value); }
 unsigned gv_regs_progress_mbs(unsigned value) { return GV_PROGRESS_MBS(value); }
 unsigned gv_regs_jobs_held(unsigned value) { return GV_STATUS_JOBS_HELD(value); }
+unsigned gv_regs_jobs_queued(unsigned value) { return GV_STATUS_JOBS_QUEUED(value); }
 unsigned gv_regs_records(unsigned value) { return GV_STATUS_RECORDS(value); }
 unsigned gv_regs_stop_cause(unsigned value) { return GV_STATUS_STOP_CAUSE(value); }
 unsigned gv_regs_cfg_gen(unsigned value) { return GV_CFG_GEN(value); }

@@ -14,6 +14,7 @@ import "DPI-C" function int unsigned gv_regs_caps_frame_slots(input int unsigned
 import "DPI-C" function int unsigned gv_regs_state(input int unsigned value);
 import "DPI-C" function int unsigned gv_regs_progress_mbs(input int unsigned value);
 import "DPI-C" function int unsigned gv_regs_jobs_held(input int unsigned value);
+import "DPI-C" function int unsigned gv_regs_jobs_queued(input int unsigned value);
 import "DPI-C" function int unsigned gv_regs_records(input int unsigned value);
 import "DPI-C" function int unsigned gv_regs_stop_cause(input int unsigned value);
 import "DPI-C" function int unsigned gv_regs_cfg_gen(input int unsigned value);
@@ -159,6 +160,7 @@ class gv_job;
     longint    last_write = -1;        // last reconstruction write
     bit        typed;                  // the record carries the dispatched frame type
     bit        was_idr;
+    bit        was_p;
     bit        refused;                // a push that met a stop and answered SLVERR
     gv_stream_cfg cfg;                 // configuration committed when pushed
     rand int   gap;                    // cycles before the host pushes the next job
@@ -421,6 +423,7 @@ class gv_scoreboard;
             fault($sformatf("stream %0d: %s, expected DONE", stream, record.text()));
         job.typed = record.status <= 3;
         job.was_idr = record.idr;
+        job.was_p = record.p_frame;
         if (s.status_count.exists(record.status)) s.status_count[record.status]++;
         else s.status_count[record.status] = 1;
         cg_record.sample(record.status, record.p_frame, record.idr, width_class(job.width,

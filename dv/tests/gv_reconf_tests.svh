@@ -283,6 +283,122 @@ task automatic test_e2e_abort_md();
           "fewer than three aborts caught a frame in flight");
 endtask
 
+// KILL OF A FRAME QUEUED BEHIND ANOTHER STREAM
+// Stream 1's frame is dispatched while a QCIF P frame of stream 0 is in its
+// middle rows, so it waits behind that frame in the dispatch order, with a
+// frame of stream 2 behind it. Stream 1 is aborted there. Its waiting frame
+// must end ABORTED without a single read or write, its queued jobs
+// CANCELLED, and streams 0 and 2 must lose nothing.
+function automatic longint unsigned job_bytes_read(gv_job job);
+    longint unsigned bytes = 0;
+    foreach (job.regions[i]) bytes += job.regions[i].bytes_read;
+    return bytes;
+endfunction
+
+function automatic longint unsigned job_bytes_written(gv_job job);
+    longint unsigned bytes = 0;
+    foreach (job.regions[i]) bytes += job.regions[i].bytes_written;
+    return bytes;
+endfunction
+
+task automatic test_e2e_kill_queued();
+    gv_stream_cfg big = clip_cfg(0);
+    gv_stream_state a;
+    gv_stream_state b;
+    gv_stream_state c;
+    gv_job waiting;
+    gv_job queued[2];
+    gv_job behind;
+    int mbs = big.width_mbs() * big.height_mbs();
+    int unsigned status;
+    int unsigned progress;
+    int unsigned value;
+    longint abort_cycle;
+    longint drained;
+    int done_before;
+
+    start_services();
+    start_stream(0, big);
+    start_stream(1, clip_cfg(1, 26, 32, 32));
+    start_stream(2, clip_cfg(2, 30, 48, 32));
+    a = board.state(0);
+    b = board.state(1);
+    c = board.state(2);
+
+    // stream 1 holds a reference, so its killed frame would have been a P frame
+    push_frame(1, 0, 1);
+    push_frame(2, 0, 1);
+    push_frame(0, 0, 1);
+    wait_streams();
+    push_frame(0, 1, 0);
+    do begin
+        repeat (100) @(posedge clk);
+        host.sread(0, "GV_S_PROGRESS", progress);
+    end while (gv_regs_progress_mbs(progress) < mbs / 4);
+    done_before = a.done_frames;
+
+    // stream 1: one frame dispatched behind stream 0 and two queued, then stream 2 behind it
+    host.push(1, 1, waiting);
+    waiting.expect_status = 3;
+    for (int j = 0; j < 2; j++) begin
+        host.push(1, 2 + j, queued[j]);
+        queued[j].expect_status = 4;
+    end
+    host.push(2, 1, behind);
+    behind.expect_idr = 0;
+    push_frame(0, 2, 0);
+
+    // what the ports show of the wait
+    host.sread(1, "GV_S_STATUS", status);
+    check((status & reg_const("GV_STATUS_IN_FLIGHT")) != 0 && gv_regs_jobs_queued(status) == 2,
+          $sformatf("stream 1 STATUS %h, expected a frame in flight and two jobs queued", status));
+    host.sread(1, "GV_S_PROGRESS", value);
+    check(gv_regs_progress_mbs(value) == 0, $sformatf("stream 1 PROGRESS %0d while it waits",
+                                                      gv_regs_progress_mbs(value)));
+    check(job_bytes_read(waiting) == 0 && job_bytes_written(waiting) == 0,
+          "stream 1's waiting frame was read or written before the abort");
+    host.sread(2, "GV_S_STATUS", status);
+    check((status & reg_const("GV_STATUS_IN_FLIGHT")) != 0,
+          $sformatf("stream 2 STATUS %h, expected a frame in flight", status));
+    host.sread(0, "GV_S_PROGRESS", progress);
+    check(a.done_frames == done_before && gv_regs_progress_mbs(progress) < mbs - 10,
+          $sformatf("stream 0's frame is near its end (PROGRESS %0d of %0d) before the abort",
+                    gv_regs_progress_mbs(progress), mbs));
+
+    host.swrite(1, "GV_S_CMD", reg_const("GV_CMD_ABORT"));
+    abort_cycle = cycle;
+    while (b.pending.size() != 0) @(posedge clk);
+    drained = cycle - abort_cycle;
+    $display("e2e_kill_queued: abort at stream 0's macroblock %0d of %0d, 3 records drained %0d cycles after the abort write",
+             gv_regs_progress_mbs(progress), mbs, drained);
+    check(drained <= 4000, $sformatf("abort drain took %0d cycles, limit 4,000", drained));
+    check(a.done_frames == done_before, "stream 0's frame ended before stream 1's records");
+    check(waiting.was_p && !waiting.was_idr,
+          "the killed frame's record does not carry the P type it was dispatched with");
+    check(job_bytes_read(waiting) == 0 && job_bytes_written(waiting) == 0,
+          "the killed frame was read or written");
+    foreach (queued[j])
+        check(job_bytes_read(queued[j]) == 0 && job_bytes_written(queued[j]) == 0,
+              $sformatf("cancelled job %0d was read or written", queued[j].tag));
+    host.sread(1, "GV_S_STATUS", status);
+    check(gv_regs_state(status) == 0 && gv_regs_stop_cause(status) == 3 &&
+          gv_regs_jobs_held(status) == 0 && (status & reg_const("GV_STATUS_IDR_PENDING")) != 0,
+          $sformatf("stream 1 STATUS %h after the abort", status));
+    host.sread(1, "GV_S_REF", value);
+    check((value & reg_const("GV_REF_VALID")) == 0, "stream 1 kept its reference after the abort");
+    host.sread(1, "GV_S_CMD", value);
+    check(value == 0, $sformatf("stream 1 CMD %h once the abort drained", value));
+
+    host.enable(1);
+    push_frame(1, 4, 1);
+    push_frame(1, 5, 0);
+    finish_streams();
+    check(a.done_frames == 3 && c.done_frames == 2, "stream 0 or stream 2 lost a frame");
+    check(b.done_frames == 3 && b.status_count.exists(3) && b.status_count[3] == 1 &&
+          b.status_count.exists(4) && b.status_count[4] == 2,
+          "stream 1: expected three DONE, one ABORTED and two CANCELLED records");
+endtask
+
 // AGGREGATE THROUGHPUT
 // Sixteen streams of 320x240 P frames under the throughput profile, timed
 // over all streams from the first source read of a P frame to the pop of

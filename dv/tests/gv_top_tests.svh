@@ -876,6 +876,7 @@ task automatic run_test(string name);
         "e2e_idr_resize_midframe": test_e2e_idr_resize_midframe();
         "e2e_stream_reset": test_e2e_stream_reset();
         "e2e_abort_md":   test_e2e_abort_md();
+        "e2e_kill_queued": test_e2e_kill_queued();
         "tp_streams16":   test_tp_streams16();
         "reg_basic":      test_reg_basic();
         "reg_nocommit":   test_reg_nocommit();
