@@ -128,15 +128,17 @@ class gv_reconf_action;
     rand int wait_cycles;   // before the action
     rand int pick;          // among the streams the action may go to
     rand bit mid_frame;     // a commit waits for a frame in its middle rows
+    rand bit at_ring_write; // a stop waits for a ring write of its stream
     rand int bad_field;     // what a rejected commit breaks
 
     constraint c_kind {
-        kind dist {ACT_ADD := 20, ACT_RETARGET := 25, ACT_RESIZE := 10, ACT_FORCE_IDR := 12,
-                   ACT_ABORT := 10, ACT_RESET := 10, ACT_REJECTED := 8, ACT_BLOCK_RESET := 5};
+        kind dist {ACT_ADD := 20, ACT_RETARGET := 22, ACT_RESIZE := 10, ACT_FORCE_IDR := 10,
+                   ACT_ABORT := 15, ACT_RESET := 10, ACT_REJECTED := 8, ACT_BLOCK_RESET := 5};
     }
     constraint c_timing {
         wait_cycles inside {[300:6000]};
         mid_frame dist {1 := 50, 0 := 50};
+        at_ring_write dist {1 := 50, 0 := 50};
     }
     constraint c_target {
         pick inside {[0:4095]};
@@ -203,6 +205,7 @@ class gv_reconf_sched;
     bit  block_reset_request;  // served by the test, which owns the reset pin
     int  action_count[string];
     longint drains[$];
+    int  stops_at_ring_write;    // stops written while a ring write of the stream was outstanding
 
     // PER-STREAM STATE
     bit           started[int];
@@ -462,18 +465,44 @@ class gv_reconf_sched;
         lock[stream].put();
     endtask
 
-    // Abort or stream reset, timed in the middle of a frame when one runs.
-    task do_stop(int stream, bit reset);
+    // Ring writes of a stream from AW to B in the memory model. One still
+    // outstanding once a stop's register write is answered was issued before
+    // the kill, so the output DMA held the killed frame.
+    function int ring_writes_outstanding(int stream);
+        gv_region ring = board.state(stream).ring;
+        int count = 0;
+        if (ring == null) return 0;
+        foreach (mem.writes[i]) if (ring.contains(mem.writes[i].addr, mem.writes[i].addr)) count++;
+        foreach (mem.responses[i])
+            if (ring.contains(mem.responses[i].addr, mem.responses[i].addr)) count++;
+        return count;
+    endfunction
+
+    // Waits, within a bound, for a ring write of the stream to be outstanding.
+    // A stop in the middle rows rarely meets one, because the output DMA
+    // writes a few bursts per slice.
+    task wait_ring_write(int stream, int limit = 20000);
+        for (int waited = 0; waited < limit; waited++) begin
+            if (ring_writes_outstanding(stream) > 0) return;
+            tick();
+        end
+    endtask
+
+    // Abort or stream reset, timed in the middle of a frame or at a ring
+    // write when a frame runs.
+    task do_stop(int stream, bit reset, bit at_ring_write);
         gv_stream_state s = board.state(stream);
         int unsigned value;
         longint stop_cycle;
         longint drained;
         bit clear = 1;
+        bit met_ring_write;
         int aborted_before = s.status_count.exists(3) ? s.status_count[3] : 0;
         if (reset) wait_no_commit(stream, clear);
         if (!clear) reset = 0;
         lock[stream].get();
-        wait_mid_frame(stream, 6000);
+        if (at_ring_write) wait_ring_write(stream);
+        else wait_mid_frame(stream, 6000);
         foreach (s.pending[i]) begin
             s.pending[i].allow[0] = 1;
             s.pending[i].allow[3] = 1;
@@ -483,11 +512,14 @@ class gv_reconf_sched;
         epoch[stream]++;
         host.swrite(stream, "GV_S_CMD", reg_const(reset ? "GV_CMD_RESET" : "GV_CMD_ABORT"));
         stop_cycle = mem.cycle;
+        met_ring_write = ring_writes_outstanding(stream) > 0;
+        if (met_ring_write) stops_at_ring_write++;
         while (s.pending.size() != 0) tick();
         drained = mem.cycle - stop_cycle;
         drains.push_back(drained);
-        count(reset ? "reset" : "abort", $sformatf("%s of stream %0d drained in %0d cycles", reset ? "RESET" : "ABORT",
-                        stream, drained));
+        count(reset ? "reset" : "abort", $sformatf("%s of stream %0d drained in %0d cycles%s",
+                                                   reset ? "RESET" : "ABORT", stream, drained,
+                                                   met_ring_write ? ", a ring write outstanding" : ""));
         if (drained > 4000)
             fault($sformatf("stream %0d: %s drained in %0d cycles, limit 4,000", stream,
                             reset ? "reset" : "abort", drained));
@@ -591,8 +623,8 @@ class gv_reconf_sched;
                 ACT_RESIZE:
                     do_commit(stream, redraw_cfg(stream, DRAW_RESIZE), 1, action.mid_frame, "resize");
                 ACT_FORCE_IDR: do_force_idr(stream);
-                ACT_ABORT: do_stop(stream, 0);
-                ACT_RESET: do_stop(stream, 1);
+                ACT_ABORT: do_stop(stream, 0, action.at_ring_write);
+                ACT_RESET: do_stop(stream, 1, action.at_ring_write);
                 ACT_REJECTED: do_rejected(stream, action.bad_field);
                 ACT_BLOCK_RESET:
                     if (block_reset_left > 0) begin
@@ -685,7 +717,7 @@ class gv_reconf_sched;
         longint longest = 0;
         foreach (action_count[name]) text = {text, $sformatf(" %s %0d", name, action_count[name])};
         foreach (drains[i]) if (drains[i] > longest) longest = drains[i];
-        $display("reconf: %0d streams, actions:%s, %0d stops drained in at most %0d cycles",
-                 started.size(), text, drains.size(), longest);
+        $display("reconf: %0d streams, actions:%s, %0d stops drained in at most %0d cycles, %0d of them with a ring write outstanding",
+                 started.size(), text, drains.size(), longest, stops_at_ring_write);
     endfunction
 endclass
