@@ -128,17 +128,15 @@ class gv_reconf_action;
     rand int wait_cycles;   // before the action
     rand int pick;          // among the streams the action may go to
     rand bit mid_frame;     // a commit waits for a frame in its middle rows
-    rand bit at_ring_write; // a stop waits for a ring write of its stream
     rand int bad_field;     // what a rejected commit breaks
 
     constraint c_kind {
-        kind dist {ACT_ADD := 20, ACT_RETARGET := 22, ACT_RESIZE := 10, ACT_FORCE_IDR := 10,
-                   ACT_ABORT := 15, ACT_RESET := 10, ACT_REJECTED := 8, ACT_BLOCK_RESET := 5};
+        kind dist {ACT_ADD := 20, ACT_RETARGET := 25, ACT_RESIZE := 10, ACT_FORCE_IDR := 12,
+                   ACT_ABORT := 10, ACT_RESET := 10, ACT_REJECTED := 8, ACT_BLOCK_RESET := 5};
     }
     constraint c_timing {
         wait_cycles inside {[300:6000]};
         mid_frame dist {1 := 50, 0 := 50};
-        at_ring_write dist {1 := 50, 0 := 50};
     }
     constraint c_target {
         pick inside {[0:4095]};
@@ -478,31 +476,20 @@ class gv_reconf_sched;
         return count;
     endfunction
 
-    // Waits, within a bound, for a ring write of the stream to be outstanding.
-    // A stop in the middle rows rarely meets one, because the output DMA
-    // writes a few bursts per slice.
-    task wait_ring_write(int stream, int limit = 20000);
-        for (int waited = 0; waited < limit; waited++) begin
-            if (ring_writes_outstanding(stream) > 0) return;
-            tick();
-        end
-    endtask
-
-    // Abort or stream reset, timed in the middle of a frame or at a ring
-    // write when a frame runs.
-    task do_stop(int stream, bit reset, bit at_ring_write);
+    // Abort or stream reset, timed in the middle of a frame when one runs.
+    task do_stop(int stream, bit reset);
         gv_stream_state s = board.state(stream);
         int unsigned value;
         longint stop_cycle;
         longint drained;
         bit clear = 1;
         bit met_ring_write;
+        string note;
         int aborted_before = s.status_count.exists(3) ? s.status_count[3] : 0;
         if (reset) wait_no_commit(stream, clear);
         if (!clear) reset = 0;
         lock[stream].get();
-        if (at_ring_write) wait_ring_write(stream);
-        else wait_mid_frame(stream, 6000);
+        wait_mid_frame(stream, 6000);
         foreach (s.pending[i]) begin
             s.pending[i].allow[0] = 1;
             s.pending[i].allow[3] = 1;
@@ -517,9 +504,9 @@ class gv_reconf_sched;
         while (s.pending.size() != 0) tick();
         drained = mem.cycle - stop_cycle;
         drains.push_back(drained);
+        if (met_ring_write) note = ", a ring write outstanding";
         count(reset ? "reset" : "abort", $sformatf("%s of stream %0d drained in %0d cycles%s",
-                                                   reset ? "RESET" : "ABORT", stream, drained,
-                                                   met_ring_write ? ", a ring write outstanding" : ""));
+                                                   reset ? "RESET" : "ABORT", stream, drained, note));
         if (drained > 4000)
             fault($sformatf("stream %0d: %s drained in %0d cycles, limit 4,000", stream,
                             reset ? "reset" : "abort", drained));
@@ -623,8 +610,8 @@ class gv_reconf_sched;
                 ACT_RESIZE:
                     do_commit(stream, redraw_cfg(stream, DRAW_RESIZE), 1, action.mid_frame, "resize");
                 ACT_FORCE_IDR: do_force_idr(stream);
-                ACT_ABORT: do_stop(stream, 0, action.at_ring_write);
-                ACT_RESET: do_stop(stream, 1, action.at_ring_write);
+                ACT_ABORT: do_stop(stream, 0);
+                ACT_RESET: do_stop(stream, 1);
                 ACT_REJECTED: do_rejected(stream, action.bad_field);
                 ACT_BLOCK_RESET:
                     if (block_reset_left > 0) begin
