@@ -14,6 +14,10 @@ rate control was reviewed again after the first law missed the rate
 target. They are settled by the log-domain law of the algorithms note,
 section Rate control.
 
+DR-16 to DR-18 were found in a review of the testbench code. They concern
+checks that had never been shown to fail and cases that the tests reached
+only by chance or no longer reached.
+
 The last column names the test or run that covers each case. Its state is
 given in doc/verification.rst, and a case whose test does not pass yet is in
 the known-issues list there.
@@ -193,3 +197,27 @@ the known-issues list there.
      - Resets of the minimum width with reads and writes outstanding and a
        register access open, and an access in the first cycle after each
        (e2e_reset_pending). Port rules on both interfaces in every test.
+   * - DR-16
+     - medium
+     - The port rules' stability and in-reset rules had never been shown to
+       fire, so a broken rule would have passed every test.
+     - The self-test plants a violation of every port rule through a
+       behavioural master or slave, and fails unless exactly that rule
+       fires.
+     - The testbench self-test (make top).
+   * - DR-17
+     - medium
+     - A kill of a frame waiting behind another stream's frame in the
+       dispatch order was reached only by chance in the random schedules.
+     - A directed test.
+     - e2e_kill_queued.
+   * - DR-18
+     - low
+     - reconf_random_1 no longer reached an abort during output DMA
+       (``c_abort_odma``) once its draws moved into classes.
+     - No change of the draws. The schedule as it stands reaches the point
+       at seed 1 again, by chance, and a draw that timed stops at ring
+       writes lost other points of the run (see the known issues). The
+       schedule now counts the stops that meet an outstanding ring write.
+     - reconf_random_1 in Verilator with coverage. make coverage has not
+       run since.

@@ -110,8 +110,9 @@ Port rules
 ~~~~~~~~~~
 
 The two interfaces hold concurrent assertions that see only the ports.
-``tb_top`` turns them on for every test. The self-test leaves them off,
-because its burst master breaks the rules on purpose. They require:
+``tb_top`` and the self-test turn them on for the whole run. Each failure is
+counted under the rule's name, and any failure outside a violation that the
+self-test plants is an error. They require:
 
 * no valid or ready of the encoder (AWVALID, WVALID, ARVALID, BREADY and
   RREADY of the master, AWREADY, WREADY, ARREADY, BVALID and RVALID of the
@@ -127,6 +128,65 @@ because its burst master breaks the rules on purpose. They require:
 The assertions use sampled values, not ``disable iff``, which reads the
 current value of ``rst_n`` and would open an attempt at the edge that
 samples a one-cycle pulse.
+
+The self-test plants a violation of every rule through the behavioural agent
+on the side that the rule binds, listed below. Each plant must fire its own
+rule and no other. Where the agent at the far end checks the same thing, its
+check must fire as well, and no other check of it. The self-test also fails
+when the rule failures of the whole run differ from the sum of the planted
+ones. A payload change is followed by a drop of the valid, so that rule fires
+twice.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Port
+     - Planted violation
+     - Far-end check that also fires
+   * - ``a_quiet_in_reset``
+     - AXI master
+     - the burst master raises BREADY at the second edge in reset
+     - none
+   * - ``a_quiet_in_reset``
+     - AXI-Lite slave
+     - the register slave raises ARREADY at the first edge in reset, which
+       the register master's monitor does not check
+     - none
+   * - ``a_quiet_until_open``
+     - AXI master
+     - the burst master raises RREADY in cycle 2
+     - none
+   * - ``a_quiet_until_open``
+     - AXI-Lite slave
+     - the register slave raises ARREADY in cycle 4
+     - none
+   * - ``a_irq_quiet``
+     - AXI-Lite slave
+     - ``irq`` high in reset, and again in cycle 2
+     - none
+   * - ``a_ar_stable``, ``a_aw_stable``, ``a_w_stable``
+     - AXI master
+     - with the memory model's ready held low, the burst master drops the
+       valid, or changes ARADDR, AWLEN or WDATA
+     - the memory model's stability check
+   * - ``a_r_stable``, ``a_b_stable``
+     - AXI slave
+     - with the burst master's ready held low, the memory model drops RVALID
+       or BVALID, or inverts RDATA or BRESP
+     - none
+   * - ``a_aw_stable``, ``a_w_stable``, ``a_ar_stable``
+     - AXI-Lite master
+     - with the register slave stalled, the register master drops the valid,
+       or changes AWADDR, WDATA or ARADDR
+     - none
+   * - ``a_b_stable``, ``a_r_stable``
+     - AXI-Lite slave
+     - while the register master waits three edges to take it, the register
+       slave drops BVALID or RVALID, or inverts BRESP or RDATA
+     - the register master's monitor
+
+Like the encoder, the register slave keeps its port closed until cycle 5.
 
 Scoreboard checks
 ~~~~~~~~~~~~~~~~~
@@ -196,7 +256,10 @@ is never read as a reference before its last write, and that one of the two
 frames that start after a FORCE_IDR is an IDR. The draws are the constrained
 classes below, and a test can add constraints of its own with ``randomize()
 with {...}``, as e2e_reconfig does. A job's source comes from its clip when
-it is pushed, not from randomize().
+it is pushed, not from randomize(). The schedule's last line counts the stops
+whose register write was answered while a ring write of the stream was still
+outstanding. Such a write was issued before the kill, so the output DMA held
+the killed frame.
 
 =====================================  ============================  ========================================================
 Class                                  Rand fields                   Constraints
@@ -282,9 +345,9 @@ these rules, each forced by a Verilator 5.052 fault:
 The testbench has a self-test (``dv/tb/selftest.f``, top ``tb_selftest``,
 ``run_top.py --selftest``). It runs the register master against a
 behavioural register slave and the memory model against a burst master,
-checks each rule check of the memory model on a planted violation, and plays
-a stream from ffmpeg's own encoder through the scoreboard and the stream
-check.
+checks each rule check of the memory model and each port rule on a planted
+violation, and plays a stream from ffmpeg's own encoder through the
+scoreboard and the stream check.
 
 Continuous integration
 ----------------------
@@ -335,6 +398,10 @@ Tests
 ===================================  ============================================================
 Test                                 What it does
 ===================================  ============================================================
+selftest                             the testbench against behavioural agents: register and
+                                     memory traffic, every memory model check and every port
+                                     rule on a planted violation (see Port rules), and the
+                                     scoreboard and stream check on a stream from ffmpeg
 reg_basic                            reset values of the global page and of streams 0, 3 and 15,
                                      SLVERR on unmapped and read-only addresses, shadow lock
                                      while a commit is pending, pushes to a disabled and a full
@@ -431,6 +498,15 @@ e2e_abort_slices                     two aborts of a QCIF stream, one early in a
 e2e_abort_md                         four aborts of a 16x64 stream 40 to 700 cycles after its
                                      first source read, while a second stream runs sixteen frames
                                      compared with the model
+e2e_kill_queued                      a 32x32 stream's P frame dispatched while a QCIF P frame of
+                                     another stream is a quarter done, with two jobs queued
+                                     behind it and a third stream's frame dispatched after it,
+                                     then aborted. The waiting frame must end ABORTED with its P
+                                     type and the queued jobs CANCELLED within 4,000 cycles,
+                                     with no read or write of any of them, while the QCIF frame
+                                     and the third stream's frame end DONE. The aborted stream
+                                     then starts again with an IDR, every DONE frame compared
+                                     with the model
 e2e_slices                           slice limits of 250 bytes on QCIF and 200 bytes on noise at
                                      QP 12, every slice NAL measured against the limit and the
                                      count over it equal to OVERSIZE
@@ -1227,9 +1303,10 @@ Reset:
 * An access in the first cycle after reset must not be accepted before
   cycle 5, and no later bound is asserted but the master's 4,000-cycle
   time-out.
-* The port rules have no planted violation in the self-test. A probe on a
-  copy with the opening moved to cycle 6 fired the opening rule of both
-  ports, and the stability and in-reset rules have not been shown to fire.
+* The self-test shows each port rule firing on one planted violation
+  through a behavioural agent, not on the encoder. The quiet rules are shown
+  on one signal each (BREADY, RREADY, ARREADY and ``irq``), not on every
+  valid and ready they cover.
 * A master port that opened late would show only as a slower test, because
   its first transfer follows the first push.
 * e2e_reset_pending uses the throughput profile only, cuts an access waiting
@@ -1295,10 +1372,18 @@ Testbench, proofs and regression:
   no strengthening invariants were written.
 * A failing seed reproduces only in its own simulator, because the two solve
   the constraints and order the threads' draws differently.
-* reconf_random_1 no longer reaches ``c_abort_odma`` since its draws moved
-  into classes (127 cover points hit before, 131 after, at seed 1).
-* Since that change reconf_random_2 and the intra-only schedules have run in
-  the simulator only, and the coverage figures date from before it.
+* reconf_random_1 reaches ``c_abort_odma`` at seed 1 again, 4 times in its
+  Verilator run, and hits 138 of the 235 cover points there (the run that
+  ``make coverage`` makes of it, started alone). It reaches it by chance. Its
+  stops fall in the middle rows of a frame, where the output DMA has little
+  to write, and none of the simulator's stops at seed 1 met an outstanding
+  ring write (the schedule's last line). Timing half of the stops at a ring
+  write met one in every schedule but changed the draws, and
+  reconf_random_1 then missed 11 of the per-stream record bins it hits now
+  (e2e_status16 hits them all), so the stops stay in the middle of a frame.
+* ``make coverage`` has not run since the port rule plants, e2e_kill_queued
+  and the schedule's count of stops at ring writes, so the coverage figures
+  above date from before them.
 * e2e_ring_end fails after 136 frames with its own message if every later
   frame lands exactly on the ring end or is too large to wrap.
 * The ring check uses the host read pointer as written and the end of the
@@ -1308,12 +1393,17 @@ Testbench, proofs and regression:
   because whole 64-byte blocks are written, so stride padding writes pass.
 * e2e_abort_slices cannot show at the ports that the aborted macroblocks
   were queued behind the other stream inside the pipeline.
+* e2e_kill_queued shows at the ports that the killed frame was dispatched
+  (IN_FLIGHT, and a P type in its ABORTED record) while the other stream's
+  frame was a quarter done, and that nothing of it was read or written. The
+  ports cannot show where in the pipeline it waited, though in its Verilator
+  run none of the top checker's abort cover points fired, so the kill found
+  the frame busy in no unit. It aborts at one point of the other frame, on
+  one seed and one memory profile.
 * The FORCE_IDR check accepts an IDR in either of the first two frames,
   because the ports do not show when the frame was dispatched.
 * A drain is measured up to the host's pop of the last record, so it
   includes the interrupt service, about 50 cycles a record.
-* A kill of a frame waiting behind another in the dispatch order is reached
-  only by chance in the random schedules, with no directed test.
 * The sequencer's checker bounds the kill by 4,000 cycles, and the records
   after it are bounded only by the testbench's drain measurement.
 * The header check accepts an idr_pic_id of 0 or one more than the last,
