@@ -1373,14 +1373,16 @@ Testbench, proofs and regression:
 * A failing seed reproduces only in its own simulator, because the two solve
   the constraints and order the threads' draws differently.
 * reconf_random_1 reaches ``c_abort_odma`` at seed 1 again, 4 times in its
-  Verilator run, and hits 138 of the 235 cover points there (the run that
-  ``make coverage`` makes of it, started alone). It reaches it by chance. Its
-  stops fall in the middle rows of a frame, where the output DMA has little
-  to write, and none of the simulator's stops at seed 1 met an outstanding
-  ring write (the schedule's last line). Timing half of the stops at a ring
-  write met one in every schedule but changed the draws, and
-  reconf_random_1 then missed 11 of the per-stream record bins it hits now
-  (e2e_status16 hits them all), so the stops stay in the middle of a frame.
+  Verilator run, where it hits the same 138 of the 235 cover points with and
+  without the schedule's count of stops at ring writes (the run that ``make
+  coverage`` makes of it, started alone). Nothing in the schedule aims at
+  the output DMA, so another seed or a change of the draws can lose the
+  point again. None of its stops at seed 1 met an outstanding ring write, in
+  either simulator, so that count is narrower than the output DMA's busy
+  signal. Timing half of the stops at a ring write met one in every schedule
+  but changed the draws, and reconf_random_1 then missed 11 of the
+  per-stream record bins it hits now (e2e_status16 hits them all), so the
+  stops stay in the middle of a frame.
 * ``make coverage`` has not run since the port rule plants, e2e_kill_queued
   and the schedule's count of stops at ring writes, so the coverage figures
   above date from before them.
