@@ -21,6 +21,10 @@ measurements. They concern what was measured and asserted, not the law.
 DR-19 was found in a review of the RTL, with the short resets that a reset
 controller or a software reset register gives.
 
+DR-16 to DR-18 were found in a review of the testbench code. They concern
+checks that had never been shown to fail and cases that the tests reached
+only by chance or no longer reached.
+
 The last column names the test or run that covers each case. Its state is
 given in doc/verification.rst, and a case whose test does not pass yet is in
 the known-issues list there.
@@ -239,6 +243,30 @@ the known-issues list there.
        a deliberate test bug, fails them.
      - gv_rc unit test (make unit), and the deliberate test bug
        (make rate-bugs).
+   * - DR-16
+     - medium
+     - The port rules' stability and in-reset rules had never been shown to
+       fire, so a broken rule would have passed every test.
+     - The self-test plants a violation of every port rule through a
+       behavioural master or slave, and fails unless exactly that rule
+       fires.
+     - The testbench self-test (make top).
+   * - DR-17
+     - medium
+     - A kill of a frame waiting behind another stream's frame in the
+       dispatch order was reached only by chance in the random schedules.
+     - A directed test.
+     - e2e_kill_queued.
+   * - DR-18
+     - low
+     - reconf_random_1 no longer reached an abort during output DMA
+       (``c_abort_odma``) once its draws moved into classes.
+     - No change of the draws. The schedule as it stands reaches the point
+       at seed 1 again, by chance, and a draw that timed stops at ring
+       writes lost other points of the run (see the known issues). The
+       schedule now counts the stops that meet an outstanding ring write.
+     - reconf_random_1 in Verilator with coverage. make coverage has not
+       run since.
    * - DR-19
      - high
      - A rst_n pulse of one or two cycles. The ports opened from the

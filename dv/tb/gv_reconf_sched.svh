@@ -203,6 +203,7 @@ class gv_reconf_sched;
     bit  block_reset_request;  // served by the test, which owns the reset pin
     int  action_count[string];
     longint drains[$];
+    int  stops_at_ring_write;    // stops written while a ring write of the stream was outstanding
 
     // PER-STREAM STATE
     bit           started[int];
@@ -462,6 +463,19 @@ class gv_reconf_sched;
         lock[stream].put();
     endtask
 
+    // Ring writes of a stream from AW to B in the memory model. One still
+    // outstanding once a stop's register write is answered was issued before
+    // the kill, so the output DMA held the killed frame.
+    function int ring_writes_outstanding(int stream);
+        gv_region ring = board.state(stream).ring;
+        int count = 0;
+        if (ring == null) return 0;
+        foreach (mem.writes[i]) if (ring.contains(mem.writes[i].addr, mem.writes[i].addr)) count++;
+        foreach (mem.responses[i])
+            if (ring.contains(mem.responses[i].addr, mem.responses[i].addr)) count++;
+        return count;
+    endfunction
+
     // Abort or stream reset, timed in the middle of a frame when one runs.
     task do_stop(int stream, bit reset);
         gv_stream_state s = board.state(stream);
@@ -469,6 +483,8 @@ class gv_reconf_sched;
         longint stop_cycle;
         longint drained;
         bit clear = 1;
+        bit met_ring_write;
+        string note;
         int aborted_before = s.status_count.exists(3) ? s.status_count[3] : 0;
         if (reset) wait_no_commit(stream, clear);
         if (!clear) reset = 0;
@@ -483,11 +499,14 @@ class gv_reconf_sched;
         epoch[stream]++;
         host.swrite(stream, "GV_S_CMD", reg_const(reset ? "GV_CMD_RESET" : "GV_CMD_ABORT"));
         stop_cycle = mem.cycle;
+        met_ring_write = ring_writes_outstanding(stream) > 0;
+        if (met_ring_write) stops_at_ring_write++;
         while (s.pending.size() != 0) tick();
         drained = mem.cycle - stop_cycle;
         drains.push_back(drained);
-        count(reset ? "reset" : "abort", $sformatf("%s of stream %0d drained in %0d cycles", reset ? "RESET" : "ABORT",
-                        stream, drained));
+        if (met_ring_write) note = ", a ring write outstanding";
+        count(reset ? "reset" : "abort", $sformatf("%s of stream %0d drained in %0d cycles%s",
+                                                   reset ? "RESET" : "ABORT", stream, drained, note));
         if (drained > 4000)
             fault($sformatf("stream %0d: %s drained in %0d cycles, limit 4,000", stream,
                             reset ? "reset" : "abort", drained));
@@ -685,7 +704,7 @@ class gv_reconf_sched;
         longint longest = 0;
         foreach (action_count[name]) text = {text, $sformatf(" %s %0d", name, action_count[name])};
         foreach (drains[i]) if (drains[i] > longest) longest = drains[i];
-        $display("reconf: %0d streams, actions:%s, %0d stops drained in at most %0d cycles",
-                 started.size(), text, drains.size(), longest);
+        $display("reconf: %0d streams, actions:%s, %0d stops drained in at most %0d cycles, %0d of them with a ring write outstanding",
+                 started.size(), text, drains.size(), longest, stops_at_ring_write);
     endfunction
 endclass
