@@ -111,6 +111,7 @@ module gv_odma_ring_fv #(
     `define FV_DIST(from, to, size) (((to) >= (from)) ? ((to) - (from)) : ((to) + (size) - (from)))
 
     genvar g;
+    genvar t;
     generate
         for (g = 0; g < `GV_NUM_SLOTS; g = g + 1) begin : g_desc
             assign desc_flat[g*`GV_D_W +: `GV_D_W] = `FV_STREAM(g);
@@ -131,6 +132,7 @@ module gv_odma_ring_fv #(
     always @(*) begin
         if (first_reg) begin
             assume (!rst_in_n);
+            assume (!u_dut.rst_n);
         end else begin
             assume (rst_in_n);
         end
@@ -416,6 +418,165 @@ module gv_odma_ring_fv #(
 `else
             assert (!((done_count_reg != 2'd0) && moved_once_reg));
 `endif
+        end
+    end
+`endif
+
+`ifndef FV_REACH
+    // INDUCTION INVARIANTS
+    // With these the room assertion closes by induction. A frame's bytes
+    // run from the stream's write pointer up to offset_reg, and every byte
+    // held in the word or burst buffers is one of them.
+    localparam [3:0] ST_IDLE  = 4'd0;
+    localparam [3:0] ST_START = 4'd1;
+    localparam [3:0] ST_PUT   = 4'd3;
+    localparam [3:0] ST_CALC  = 4'd2;
+    localparam [3:0] ST_PUSH  = 4'd4;
+    localparam [3:0] ST_END   = 4'd5;
+    localparam [3:0] ST_ADDR  = 4'd6;
+    localparam [3:0] ST_DATA  = 4'd7;
+    localparam [3:0] ST_DROP  = 4'd8;
+    localparam [3:0] ST_MARK  = 4'd9;
+    localparam       ENTRY_W  = 1 + `GV_SLOT_W + 1 + 2 + 96;
+
+    wire [31:0]  wr_now    = ring_wr_ptr_flat[31:0];
+    wire [31:0]  off_now   = u_dut.offset_reg;
+    wire [31:0]  bytes_now = u_dut.bytes_reg;
+    wire [32:0]  end_sum   = {1'b0, wr_now} + {1'b0, bytes_now};
+    wire [31:0]  end_wrap  = (end_sum >= {1'b0, SIZE0[31:0]}) ? end_sum[31:0] - SIZE0 : end_sum[31:0];
+    wire [31:0]  wr_free   = `FV_DIST(wr_now, ring_rd_ptr_flat[31:0], SIZE0) + SIZE0 - 32'd1;
+    wire [31:0]  wr_room   = (wr_free >= SIZE0) ? wr_free - SIZE0 : wr_free;
+    wire [31:0]  old_free  = `FV_DIST(wr_now, rd_q[31:0], SIZE0) + SIZE0 - 32'd1;
+    wire [31:0]  old_room  = (old_free >= SIZE0) ? old_free - SIZE0 : old_free;
+    wire         region_ok = (u_dut.frame_start_reg == wr_now) && (off_now < SIZE0) && (bytes_now < SIZE0) &&
+                             (off_now == end_wrap) && (bytes_now <= wr_room) && (bytes_now <= old_room) &&
+                             (wr_q[31:0] == wr_now) && (rd_q[31:0] < SIZE0);
+    wire         frame_ok  = u_dut.frame_active_reg && !u_dut.overflow_reg;
+
+    function lane_written;
+        input [`GV_ADDR_W-1:0] addr;
+        input [31:0]           off;
+        input [31:0]           bytes;
+        reg   [`GV_ADDR_W-1:0] place;
+        reg   [31:0]           back;
+        begin
+            place = addr - BASE;
+            back  = `FV_DIST(place[31:0], off, SIZE0);
+            lane_written = (addr >= BASE) && (place < SIZE0) && (back != 32'd0) && (back <= bytes);
+        end
+    endfunction
+
+    // completion entries: occupied, marker, end offset and flags
+    wire [2:0] fifo_rd    = u_dut.u_cfifo.rd_ptr_reg;
+    wire [2:0] fifo_wr    = u_dut.u_cfifo.wr_ptr_reg;
+    wire [3:0] fifo_count = u_dut.u_cfifo.count_reg;
+    wire [7:0] entry_marker_ok;
+    wire [7:0] entry_held;
+    wire [7:0] entry_slot [0:`GV_NUM_SLOTS-1];
+
+    generate
+        for (g = 0; g < 8; g = g + 1) begin : g_entry
+            wire [ENTRY_W-1:0] entry    = u_dut.u_cfifo.mem[g];
+            wire [2:0]         age      = g[2:0] - fifo_rd;
+            wire               occupied = ({1'b0, age} < fifo_count);
+            assign entry_held[g]      = occupied && entry[ENTRY_W-1];
+            for (t = 0; t < `GV_NUM_SLOTS; t = t + 1) begin : g_slot
+                assign entry_slot[t][g] = occupied && (entry[ENTRY_W-2 -: `GV_SLOT_W] == t);
+            end
+            assign entry_marker_ok[g] = !entry_held[g] ||
+                                        (({1'b0, age} + 4'd1 == fifo_count) &&
+                                         (entry[ENTRY_W-1-`GV_SLOT_W-1] == 1'b0) && (entry[63:32] == off_now) &&
+                                         (entry[97] == u_dut.overflow_reg) && u_dut.pending_reg[0] &&
+                                         !u_dut.frame_active_reg && (u_dut.state_reg == ST_IDLE) && !in_frame_reg &&
+                                         live_reg[entry[ENTRY_W-2 -: `GV_SLOT_W]] &&
+                                         (entry[97] || entry[96] || region_ok));
+        end
+    endgenerate
+
+    // lanes in the word and burst buffers
+    wire [15:0] word_lane_ok;
+    wire [63:0] burst_lane_ok;
+
+    generate
+        for (g = 0; g < 16; g = g + 1) begin : g_word_lane
+            assign word_lane_ok[g] = !u_dut.word_strb_reg[g] ||
+                                     lane_written(u_dut.word_addr_reg + g, off_now, bytes_now);
+        end
+        for (g = 0; g < 64; g = g + 1) begin : g_burst_lane
+            localparam WORD = g / 16;
+            localparam LANE = g % 16;
+            wire [15:0] strb = u_dut.burst_strb_reg[WORD];
+            assign burst_lane_ok[g] = (u_dut.burst_count_reg <= WORD) || !strb[LANE] ||
+                                      lane_written(u_dut.burst_addr_reg + (WORD * 16) + LANE, off_now, bytes_now);
+        end
+    endgenerate
+
+    wire [`GV_NUM_SLOTS-1:0] slot_busy_live;
+    wire [`GV_NUM_SLOTS-1:0] slot_entries_ok;
+
+    generate
+        for (g = 0; g < `GV_NUM_SLOTS; g = g + 1) begin : g_busy_live
+            wire [7:0] mine = entry_slot[g];
+            assign slot_busy_live[g]  = !busy[g] || live_reg[g];
+            assign slot_entries_ok[g] = (u_dut.entries_reg[g] == {4'd0, mine[0]} + {4'd0, mine[1]} + {4'd0, mine[2]} +
+                                         {4'd0, mine[3]} + {4'd0, mine[4]} + {4'd0, mine[5]} + {4'd0, mine[6]} +
+                                         {4'd0, mine[7]});
+        end
+    endgenerate
+
+    wire [3:0] live_count = {3'd0, live_reg[0]} + {3'd0, live_reg[1]} + {3'd0, live_reg[2]} + {3'd0, live_reg[3]};
+
+    always @(posedge clk) begin
+        if (!first_reg) begin
+            a_inv_reset:   assert (u_dut.rst_n == rst_n);
+        end
+        if (u_dut.rst_n && !first_reg) begin
+            // copies of the same registers
+            a_inv_rd:      assert (u_dut.ring_rd == rd_q[31:0]);
+            a_inv_stream:  assert (cur_stream_reg == 0);
+
+            a_inv_data:    assert ((u_dut.state_reg != ST_DATA) ||
+                                   ((burst_addr_reg == u_dut.burst_addr_reg) &&
+                                    (beat_reg == {6'd0, u_dut.beat_out_reg})));
+
+            // the frame's bytes
+            a_inv_frame:   assert (!u_dut.frame_active_reg ||
+                                   ((u_dut.frame_size_reg == SIZE0) && (u_dut.frame_base_reg == BASE) &&
+                                    (u_dut.frame_stream_reg == 1'b0)));
+            a_inv_region:  assert (!frame_ok || region_ok);
+            a_inv_put:     assert (!frame_ok || (u_dut.state_reg != ST_PUT) ||
+                                   (({27'd0, u_dut.chunk_len_reg} <= SIZE0 - off_now) &&
+                                    ({1'b0, bytes_now} + {1'b0, u_dut.room_reg} <= {1'b0, wr_room}) &&
+                                    ({1'b0, bytes_now} + {1'b0, u_dut.room_reg} <= {1'b0, old_room})));
+            a_inv_word:    assert (!frame_ok || (word_lane_ok == 16'hFFFF));
+            a_inv_lanes:   assert (!frame_ok || (burst_lane_ok == {64{1'b1}}));
+
+            // completion of the frame and the write pointer it publishes
+            a_inv_marker:  assert (entry_marker_ok == 8'hFF);
+            a_inv_one:     assert ((entry_held & (entry_held - 8'd1)) == 8'd0);
+            a_inv_done:    assert (!u_dut.done_pulse_reg ||
+                                   (!u_dut.pending_reg[0] && (fifo_count == 4'd0) && !u_dut.frame_active_reg &&
+                                    (u_dut.state_reg == ST_IDLE) && !in_frame_reg && live_reg[u_dut.done_slot] &&
+                                    ((u_dut.done_status != `GV_ST_DONE) ||
+                                     ((u_dut.held_end_reg[0] == off_now) && region_ok))));
+            a_inv_owed:    assert (!owed_reg[0] ||
+                                   ((u_dut.held_end_reg[0] == off_now) && region_ok && !u_dut.pending_reg[0] &&
+                                    !u_dut.frame_active_reg && (u_dut.state_reg == ST_IDLE) && !in_frame_reg &&
+                                    (live_reg == {`GV_NUM_SLOTS{1'b0}})));
+            a_inv_live:    assert ((slot_busy_live == {`GV_NUM_SLOTS{1'b1}}) && (live_count <= 4'd1));
+            a_inv_owner:   assert ((fifo_count == 4'd0) ||
+                                   (u_dut.pending_reg[0] && (u_dut.frame_active_reg || (entry_held != 8'd0))));
+            a_inv_entries: assert (slot_entries_ok == {`GV_NUM_SLOTS{1'b1}});
+            a_inv_open:    assert (!in_frame_reg ||
+                                   ((u_dut.frame_slot_reg == open_slot_reg) && !u_dut.beat_last_reg &&
+                                    ((u_dut.state_reg == ST_START) ||
+                                     (u_dut.frame_active_reg && (u_dut.state_reg != ST_END) &&
+                                      (u_dut.state_reg != ST_MARK) &&
+                                      (((u_dut.state_reg != ST_ADDR) && (u_dut.state_reg != ST_DATA)) ||
+                                       (u_dut.send_return_reg != ST_END)) &&
+                                      (((u_dut.state_reg != ST_PUSH) && (u_dut.state_reg != ST_ADDR) &&
+                                        (u_dut.state_reg != ST_DATA)) || (u_dut.push_return_reg != ST_END))))));
+            a_inv_pointer: assert ((wr_now < SIZE0) && (u_dut.held_end_reg[0] < SIZE0));
         end
     end
 `endif

@@ -109,6 +109,7 @@ module gv_odma_chk #(
 
 endmodule
 
+`ifndef GV_FORMAL_INVARIANTS
 bind gv_odma gv_odma_chk #(
     .NUM_STREAMS (NUM_STREAMS),
     .STREAM_W    (STREAM_W)
@@ -139,4 +140,121 @@ bind gv_odma gv_odma_chk #(
     .ring_size_flat   (ring_size_flat),
     .ring_rd_ptr_flat (ring_rd_ptr_flat),
     .frame_stream_reg (frame_stream_reg)
+);
+`endif
+
+// INDUCTION INVARIANTS
+// Written as single expressions, so that the formal harness reads this module too.
+module gv_odma_inv #(
+    parameter NUM_STREAMS = 16,
+    parameter STREAM_W    = 4
+) (
+    input wire                   clk,
+    input wire                   rst_n,
+    input wire [3:0]             state_reg,
+    input wire [3:0]             push_return_reg,
+    input wire [3:0]             send_return_reg,
+    input wire                   frame_active_reg,
+    input wire                   overflow_reg,
+    input wire                   killed_reg,
+    input wire [`GV_ADDR_W-1:0]  byte_addr,
+    input wire [15:0]            word_strb_reg,
+    input wire [`GV_ADDR_W-1:0]  word_addr_reg,
+    input wire [2:0]             burst_count_reg,
+    input wire [1:0]             beat_out_reg,
+    input wire [4:0]             chunk_len_reg,
+    input wire [3:0]             chunk_lane_reg,
+    input wire [`GV_ADDR_W-1:0]  chunk_addr_reg,
+    input wire [NUM_STREAMS-1:0] pending_reg,
+    input wire [STREAM_W-1:0]    frame_stream_reg,
+    input wire [2:0]             cfifo_wr_ptr,
+    input wire [2:0]             cfifo_rd_ptr,
+    input wire [3:0]             cfifo_count
+);
+
+    localparam [3:0] ST_IDLE    = 4'd0;
+    localparam [3:0] ST_START   = 4'd1;
+    localparam [3:0] ST_CALC    = 4'd2;
+    localparam [3:0] ST_PUT     = 4'd3;
+    localparam [3:0] ST_PUSH    = 4'd4;
+    localparam [3:0] ST_END     = 4'd5;
+    localparam [3:0] ST_ADDR    = 4'd6;
+    localparam [3:0] ST_DATA    = 4'd7;
+    localparam [3:0] ST_DISCARD = 4'd8;
+    localparam [3:0] ST_MARK    = 4'd9;
+
+    wire sending = (state_reg == ST_ADDR) || (state_reg == ST_DATA);
+    wire empty   = (word_strb_reg == 16'd0) && (burst_count_reg == 3'd0);
+    wire frame   = frame_active_reg && !overflow_reg;
+    wire waiting = (state_reg == ST_PUSH) || sending;
+    wire own     = pending_reg[(NUM_STREAMS == 1) ? 0 : frame_stream_reg];
+
+    // STATES
+    a_inv_state:   assert property (@(posedge clk) disable iff (!rst_n) state_reg <= ST_MARK);
+    a_inv_active:  assert property (@(posedge clk) disable iff (!rst_n)
+                                    (state_reg == ST_IDLE) || (state_reg == ST_START) || frame_active_reg);
+    a_inv_start:   assert property (@(posedge clk) disable iff (!rst_n) (state_reg != ST_START) || !frame_active_reg);
+    a_inv_return:  assert property (@(posedge clk) disable iff (!rst_n)
+                                    (!sending || (send_return_reg == ST_PUSH) || (send_return_reg == ST_END)) &&
+                                    ((push_return_reg == ST_CALC) || (push_return_reg == ST_END)));
+    a_inv_killed:  assert property (@(posedge clk) disable iff (!rst_n)
+                                    !killed_reg || !frame_active_reg || (state_reg == ST_END) || (state_reg == ST_MARK));
+    a_inv_dropped: assert property (@(posedge clk) disable iff (!rst_n)
+                                    !overflow_reg || !frame_active_reg || (state_reg == ST_DISCARD) ||
+                                    (state_reg == ST_MARK));
+    a_inv_pending: assert property (@(posedge clk) disable iff (!rst_n) !frame_active_reg || own);
+
+    // WORD AND BURST BUFFERS
+    // A dropped or finished frame holds no bytes, and a partial word ends just before the next byte.
+    a_inv_empty:   assert property (@(posedge clk) disable iff (!rst_n) frame || empty);
+    a_inv_drained: assert property (@(posedge clk) disable iff (!rst_n)
+                                    ((state_reg != ST_MARK) && (state_reg != ST_DISCARD)) || empty);
+    a_inv_flush:   assert property (@(posedge clk) disable iff (!rst_n)
+                                    !sending || (send_return_reg != ST_END) || (word_strb_reg == 16'd0));
+    a_inv_burst:   assert property (@(posedge clk) disable iff (!rst_n)
+                                    (burst_count_reg <= 3'd4) && (!sending || (burst_count_reg != 3'd0)) &&
+                                    ((state_reg != ST_DATA) || ({1'b0, beat_out_reg} < burst_count_reg)));
+    a_inv_partial: assert property (@(posedge clk) disable iff (!rst_n)
+                                    !frame || (word_strb_reg == 16'd0) || waiting ||
+                                    ((word_addr_reg == {byte_addr[`GV_ADDR_W-1:4], 4'd0}) &&
+                                     ((word_strb_reg & (16'hFFFF << byte_addr[3:0])) == 16'd0)));
+    a_inv_chunk:   assert property (@(posedge clk) disable iff (!rst_n)
+                                    !frame || (state_reg != ST_PUT) ||
+                                    ((chunk_lane_reg == byte_addr[3:0]) &&
+                                     (chunk_addr_reg == {byte_addr[`GV_ADDR_W-1:4], 4'd0}) &&
+                                     ({1'b0, chunk_lane_reg} + chunk_len_reg <= 5'd16)));
+
+    // COMPLETION FIFO
+    a_inv_fifo:    assert property (@(posedge clk) disable iff (!rst_n)
+                                    (cfifo_count <= 4'd8) &&
+                                    (({1'b0, cfifo_wr_ptr - cfifo_rd_ptr} == cfifo_count) ||
+                                     ((cfifo_count == 4'd8) && (cfifo_wr_ptr == cfifo_rd_ptr))));
+
+endmodule
+
+bind gv_odma gv_odma_inv #(
+    .NUM_STREAMS (NUM_STREAMS),
+    .STREAM_W    (STREAM_W)
+) u_gv_odma_inv (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .state_reg        (state_reg),
+    .push_return_reg  (push_return_reg),
+    .send_return_reg  (send_return_reg),
+    .frame_active_reg (frame_active_reg),
+    .overflow_reg     (overflow_reg),
+    .killed_reg       (killed_reg),
+    .byte_addr        (byte_addr),
+    .word_strb_reg    (word_strb_reg),
+    .word_addr_reg    (word_addr_reg),
+    .burst_count_reg  (burst_count_reg),
+    .beat_out_reg     (beat_out_reg),
+    .chunk_len_reg    (chunk_len_reg),
+    .chunk_lane_reg   (chunk_lane_reg),
+    .chunk_addr_reg   (chunk_addr_reg),
+    .pending_reg      (pending_reg),
+    .frame_stream_reg (frame_stream_reg),
+    .cfifo_wr_ptr     (u_cfifo.wr_ptr_reg),
+    .cfifo_rd_ptr     (u_cfifo.rd_ptr_reg),
+    .cfifo_count      (u_cfifo.count_reg)
 );
