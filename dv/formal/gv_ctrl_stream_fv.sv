@@ -14,7 +14,8 @@ module gv_ctrl_stream_fv (
     input wire                  cpl_en,
     input wire [3:0]            cpl_status,
     input wire [7:0]            watch_gen,
-    input wire [8:0]            watch_bit
+    input wire [8:0]            watch_bit,
+    input wire                  watch_pick
 );
 
     // SHADOW FIELDS OF THE STREAM CONTEXT
@@ -308,10 +309,27 @@ module gv_ctrl_stream_fv (
     reg  [CFG_W-1:0] snap_reg;
     reg              snap_valid_reg;
 
+`ifdef CHECK_ATOMIC
+    // One commit, chosen freely, is watched instead of one generation, because the generation
+    // wraps after 256 commits and an unbounded proof reaches that.
+    reg  pick_done_reg;
+    wire pick = commit && watch_pick && !pick_done_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            pick_done_reg <= 1'b0;
+        end else if (pick) begin
+            pick_done_reg <= 1'b1;
+        end
+    end
+`else
+    wire pick = commit && (gen + 8'd1 == watch_gen);
+`endif
+
     always @(posedge clk) begin
         if (!rst_n) begin
             snap_valid_reg <= 1'b0;
-        end else if (commit && (gen + 8'd1 == watch_gen)) begin
+        end else if (pick) begin
             snap_reg       <= shadow;
             snap_valid_reg <= (chk_result == 4'd0);
         end
@@ -387,6 +405,115 @@ module gv_ctrl_stream_fv (
             ring_watch_reg <= (desc_next[`GV_D_GEN_LSB +: 8] == watch_gen);
         end
     end
+
+`ifdef CHECK_ATOMIC
+    // JOBS OF THE WATCHED COMMIT
+    // A job belongs to the watched commit when that commit is the stream's generation at its push.
+    // The active word and the generation are followed as the context replaces them.
+    wire [1:0]  disp_at    = u_dut.disp_idx;
+    wire [2:0]  queued_now = u_dut.queued;
+    wire        pend       = u_dut.u_cfg.commit_pend_reg;
+    wire        taken      = u_dut.u_cfg.commit_taken_reg;
+    reg         gen_watched_reg;    // the stream's generation is the watched commit
+    reg         act_watched_reg;    // the active word holds the watched commit
+    reg  [3:0]  job_watched_reg;    // per job position
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            gen_watched_reg <= 1'b0;
+            act_watched_reg <= 1'b0;
+            job_watched_reg <= 4'd0;
+        end else begin
+            if (commit) begin
+                gen_watched_reg <= pick;
+            end
+            if (u_dut.finalize && u_dut.resetting_reg) begin
+                gen_watched_reg <= act_watched_reg;
+            end
+            if (disp_take && apply) begin
+                act_watched_reg <= gen_watched_reg;
+            end
+            if (u_dut.do_push) begin
+                job_watched_reg[u_dut.push_idx] <= gen_watched_reg;
+            end
+        end
+    end
+
+    wire [CFG_W-1:0]      act_cfg = u_act_ram.g_flops.mem[0][CFG_W-1:0];
+    wire [`GV_MBX_W-1:0]  act_wmb = u_act_ram.g_flops.mem[0][CFG_W +: `GV_MBX_W];
+    wire [`GV_MBY_W-1:0]  act_hmb = u_act_ram.g_flops.mem[0][CFG_W + `GV_MBX_W +: `GV_MBY_W];
+    wire [10:0]           sh_w    = shadow[C_WIDTH +: 11];
+    wire [10:0]           sh_h    = shadow[C_HEIGHT +: 11];
+    wire [`GV_MBX_W-1:0]  sh_wmb  = sh_w[10:4] + {6'd0, |sh_w[3:0]};
+    wire [`GV_MBY_W-1:0]  sh_hmb  = sh_h[10:4] + {6'd0, |sh_h[3:0]};
+
+    // per job position: queued, apply flag, rejected, generation, watched, flagged job ahead
+    wire [3:0] job_queued;
+    wire [3:0] job_flag;
+    wire [3:0] job_ok;
+    wire [3:0] job_behind;
+
+    genvar g;
+    generate
+        for (g = 0; g < 4; g = g + 1) begin : g_job
+            wire [JOB_W-1:0] word  = u_job_ram.g_flops.mem[g];
+            wire [1:0]       age   = g[1:0] - disp_at;
+            wire [3:0]       ahead;
+            assign job_queued[g] = ({1'b0, age} < queued_now);
+            assign job_flag[g]   = job_queued[g] && word[201];
+            for (genvar h = 0; h < 4; h = h + 1) begin : g_ahead
+                wire [1:0] other = h[1:0] - disp_at;
+                assign ahead[h] = job_flag[h] && (other < age);
+            end
+            assign job_behind[g] = (ahead != 4'd0);
+            wire             fresh = pend && taken && (word[199:192] == gen) &&
+                                     (job_watched_reg[g] == gen_watched_reg);
+            assign job_ok[g] = !job_queued[g] ||
+                               (word[201] ? (fresh && !word[200]) :
+                                            (word[200] || (job_behind[g] ? fresh :
+                                                                           (job_watched_reg[g] == act_watched_reg))));
+        end
+    endgenerate
+
+    wire [3:0] flag_count = {3'd0, job_flag[0]} + {3'd0, job_flag[1]} + {3'd0, job_flag[2]} + {3'd0, job_flag[3]};
+
+    wire [2:0] rd_at   = in_flight ? {1'b0, cpl_idx} : {1'b0, disp_idx};
+    wire       job_now = (job_rd_data == u_job_ram.g_flops.mem[rd_at[1:0]]);
+    wire       act_now = (act_rd_data == u_act_ram.g_flops.mem[0]);
+
+    always @(posedge clk) begin
+        if (rst_n && !first_reg) begin
+            if (disp_take && job_watched_reg[disp_at]) begin
+                a_atomic_desc: assert (snap_valid_reg &&
+                                       ((desc_next & desc_mask) == (expect_desc & desc_mask)) &&
+                                       (rc_cfg == expect_rc));
+            end
+            if (act_watched_reg) begin
+                a_atomic_ring: assert (ring_match);
+            end
+
+            // induction invariants
+            a_inv_shadow:  assert (!(pend && gen_watched_reg) || (snap_valid_reg && (shadow == snap_reg)));
+            a_inv_active:  assert (!act_watched_reg ||
+                                   (snap_valid_reg && u_dut.u_cfg.active_valid_reg && (act_cfg == snap_reg) &&
+                                    (act_wmb == snap_wmb) && (act_hmb == snap_hmb) && ring_match));
+            a_inv_picked:  assert (pick_done_reg ||
+                                   !(act_watched_reg || gen_watched_reg || (job_watched_reg != 4'd0) || snap_valid_reg));
+            a_inv_current: assert (pend || u_dut.u_cfg.gen_bad_reg || (gen_watched_reg == act_watched_reg));
+            a_inv_jobs:    assert (job_ok == 4'hF);
+            a_inv_flags:   assert (flag_count == {3'd0, pend && taken});
+            a_inv_job_rd:  assert (event_q || !(in_flight || (queued_now != 3'd0)) || job_now);
+            a_inv_act_rd:  assert (event_q || !u_dut.u_cfg.active_valid_reg || act_now);
+        end
+    end
+
+    always @(posedge clk) begin
+        if (rst_n && !first_reg) begin
+            cover (disp_take && job_watched_reg[disp_at] && apply);
+            cover (disp_take && job_watched_reg[disp_at] && !apply);
+        end
+    end
+`endif
 
     // RECORDS AGAINST ACCEPTED JOBS
     wire       accept   = wr_en && (wr_offset == 8'h88) && !wr_err;

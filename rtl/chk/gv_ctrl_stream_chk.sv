@@ -97,6 +97,7 @@ module gv_ctrl_stream_chk #(
 
 endmodule
 
+`ifndef GV_FORMAL_INVARIANTS
 bind gv_ctrl_stream gv_ctrl_stream_chk u_gv_ctrl_stream_chk (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -118,4 +119,62 @@ bind gv_ctrl_stream gv_ctrl_stream_chk u_gv_ctrl_stream_chk (
     .cancel_reg      (cancel_reg),
     .rec_wr_en       (rec_wr_en),
     .rec_wr_idx      (rec_wr_idx)
+);
+`endif
+
+// INDUCTION INVARIANTS
+// Written as single expressions, so that the formal harnesses read this module too.
+module gv_ctrl_stream_inv (
+    input wire        clk,
+    input wire        rst_n,
+    input wire [2:0]  push_ptr_reg,
+    input wire [2:0]  disp_ptr_reg,
+    input wire [2:0]  cpl_ptr_reg,
+    input wire [2:0]  pop_ptr_reg,
+    input wire        stopping_reg,
+    input wire        resetting_reg,
+    input wire        commit_pend_reg,
+    input wire        gen_bad_reg,
+    input wire [10:0] sh_width,
+    input wire [10:0] sh_height,
+    input wire [6:0]  sh_wmb_reg,
+    input wire [6:0]  sh_hmb_reg
+);
+
+    wire [2:0] held    = push_ptr_reg - pop_ptr_reg;
+    wire [2:0] queued  = push_ptr_reg - disp_ptr_reg;
+    wire [2:0] flight  = disp_ptr_reg - cpl_ptr_reg;
+    wire [2:0] records = cpl_ptr_reg - pop_ptr_reg;
+    wire [6:0] wmb     = sh_width[10:4] + {6'd0, |sh_width[3:0]};
+    wire [6:0] hmb     = sh_height[10:4] + {6'd0, |sh_height[3:0]};
+
+    // JOB POINTERS
+    a_inv_pointers:  assert property (@(posedge clk) disable iff (!rst_n)
+                                      (held <= 3'd4) && (flight <= 3'd1) &&
+                                      ({1'b0, queued} + {1'b0, flight} + {1'b0, records} == {1'b0, held}));
+    a_inv_resetting: assert property (@(posedge clk) disable iff (!rst_n) !resetting_reg || stopping_reg);
+
+    // PENDING COMMIT
+    // The shadow is frozen while a commit is pending, and the engine lets its sizes settle first.
+    a_inv_pending:   assert property (@(posedge clk) disable iff (!rst_n) !commit_pend_reg || !gen_bad_reg);
+    a_inv_sizes:     assert property (@(posedge clk) disable iff (!rst_n)
+                                      !commit_pend_reg || ((sh_wmb_reg == wmb) && (sh_hmb_reg == hmb)));
+
+endmodule
+
+bind gv_ctrl_stream gv_ctrl_stream_inv u_gv_ctrl_stream_inv (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .push_ptr_reg    (push_ptr_reg),
+    .disp_ptr_reg    (disp_ptr_reg),
+    .cpl_ptr_reg     (cpl_ptr_reg),
+    .pop_ptr_reg     (pop_ptr_reg),
+    .stopping_reg    (stopping_reg),
+    .resetting_reg   (resetting_reg),
+    .commit_pend_reg (u_cfg.commit_pend_reg),
+    .gen_bad_reg     (u_cfg.gen_bad_reg),
+    .sh_width        (u_cfg.shadow_reg[10:0]),
+    .sh_height       (u_cfg.shadow_reg[21:11]),
+    .sh_wmb_reg      (u_cfg.sh_wmb_reg),
+    .sh_hmb_reg      (u_cfg.sh_hmb_reg)
 );
