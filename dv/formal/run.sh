@@ -15,17 +15,35 @@ if [ "${1:-}" = "--task" ] ; then
     result=$(sed -n '1s/^\([A-Z]*\).*/\1/p' "$dir/status" 2>/dev/null)
     result=${result:-ERROR}
     took=$(( $(date +%s) - start ))
+
+    # how far the run went: induction length, pdr, or the depth of a bounded run
+    mode=$(sed -n 's/^mode //p' "$dir/config.sby" 2>/dev/null)
+    depth=$(sed -n 's/^depth //p' "$dir/config.sby" 2>/dev/null)
+    case $mode in
+        prove)
+            step=$(sed -n 's/.*Trying induction in step \([0-9]*\).*/\1/p' "$dir.log" | tail -1)
+            if grep -q "Temporal induction successful" "$dir.log" ; then
+                reach="k-induction of length $(( depth - step ))"
+            elif grep -q "abc pdr" "$dir/config.sby" ; then
+                reach="pdr, unbounded"
+            else
+                reach="induction not closed, depth ${depth:-unknown}"
+            fi ;;
+        cover) reach="covers within ${depth:-unknown} cycles" ;;
+        *)     reach="bounded to ${depth:-unknown} cycles" ;;
+    esac
+
     if [ "$known" = "no" ] ; then
         if [ "$result" = "$expect" ] ; then
-            echo "PASS ${file%.sby} $task ($result as required, $took s)"
+            echo "PASS ${file%.sby} $task ($result as required, $reach, $took s)"
         else
-            echo "FAIL ${file%.sby} $task ($result, $expect required, $took s)"
+            echo "FAIL ${file%.sby} $task ($result, $expect required, $reach, $took s)"
         fi
     else
         case $result in
-            "$expect") echo "KNOWN ${file%.sby} $task ($result as listed, $took s)" ;;
-            PASS|FAIL) echo "CHANGED ${file%.sby} $task ($result, listed as $expect, $took s)" ;;
-            *)         echo "FAIL ${file%.sby} $task ($result, $took s)" ;;
+            "$expect") echo "KNOWN ${file%.sby} $task ($result as listed, $reach, $took s)" ;;
+            PASS|FAIL) echo "CHANGED ${file%.sby} $task ($result, listed as $expect, $reach, $took s)" ;;
+            *)         echo "FAIL ${file%.sby} $task ($result, $reach, $took s)" ;;
         esac
     fi
     exit 0
@@ -46,6 +64,8 @@ jobs.sby records PASS
 jobs.sby records_reach PASS
 engine.sby slots_reach FAIL
 ring.sby prove PASS
+commit.sby atomic PASS
+commit.sby atomic_reach PASS
 ring.sby reach FAIL
 ring.sby wrap_reach FAIL
 commit.sby stream_reach FAIL
