@@ -124,9 +124,16 @@ bind gv_ctrl_stream gv_ctrl_stream_chk u_gv_ctrl_stream_chk (
 
 // INDUCTION INVARIANTS
 // Written as single expressions, so that the formal harnesses read this module too.
-module gv_ctrl_stream_inv (
+module gv_ctrl_stream_inv #(
+    parameter STALL_LIMIT = 120000000 // as the record progress limit
+) (
     input wire        clk,
     input wire        rst_n,
+    input wire        enable_reg,
+    input wire        disp_take,
+    input wire        disp_reject,
+    input wire        cpl_en,
+    input wire        finalize,
     input wire [2:0]  push_ptr_reg,
     input wire [2:0]  disp_ptr_reg,
     input wire [2:0]  cpl_ptr_reg,
@@ -154,6 +161,25 @@ module gv_ctrl_stream_inv (
                                       ({1'b0, queued} + {1'b0, flight} + {1'b0, records} == {1'b0, held}));
     a_inv_resetting: assert property (@(posedge clk) disable iff (!rst_n) !resetting_reg || stopping_reg);
 
+    // JOBS WITHOUT A RECORD
+    // Live cycles since the last dispatch, rejection, completion or cancel while a job has no
+    // record. A proof bounds it under fair units, and every job takes at most two such steps.
+    reg [31:0] stall_reg;
+
+    wire owed = (push_ptr_reg != cpl_ptr_reg);
+    wire step = disp_take || disp_reject || cpl_en || finalize;
+    wire live = enable_reg || stopping_reg || (flight != 3'd0);
+
+    always @(posedge clk) begin
+        if (!rst_n || step || !owed) begin
+            stall_reg <= 32'd0;
+        end else if (live && (stall_reg != 32'hFFFFFFFF)) begin
+            stall_reg <= stall_reg + 32'd1;
+        end
+    end
+
+    a_inv_stall:     assert property (@(posedge clk) disable iff (!rst_n) stall_reg < STALL_LIMIT);
+
     // PENDING COMMIT
     // The shadow is frozen while a commit is pending, and the engine lets its sizes settle first.
     a_inv_pending:   assert property (@(posedge clk) disable iff (!rst_n) !commit_pend_reg || !gen_bad_reg);
@@ -165,6 +191,11 @@ endmodule
 bind gv_ctrl_stream gv_ctrl_stream_inv u_gv_ctrl_stream_inv (
     .clk             (clk),
     .rst_n           (rst_n),
+    .enable_reg      (enable_reg),
+    .disp_take       (disp_take),
+    .disp_reject     (disp_reject),
+    .cpl_en          (cpl_en),
+    .finalize        (finalize),
     .push_ptr_reg    (push_ptr_reg),
     .disp_ptr_reg    (disp_ptr_reg),
     .cpl_ptr_reg     (cpl_ptr_reg),
