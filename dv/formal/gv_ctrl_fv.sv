@@ -3,7 +3,8 @@
 
 module gv_ctrl_fv #(
     parameter NUM_STREAMS = 1,
-    parameter WAIT_BOUND  = 64     // live cycles allowed between two records
+    parameter WAIT_BOUND  = 64,    // live cycles allowed between two records
+    parameter STALL_BOUND = 16     // live cycles allowed between two steps of a job
 ) (
     input wire                           clk,
     input wire                           rst_in_n,
@@ -174,6 +175,7 @@ module gv_ctrl_fv #(
     always @(*) begin
         if (first_reg) begin
             assume (!rst_in_n);
+            assume (!u_dut.rst_n);
         end else begin
             assume (rst_in_n);
         end
@@ -266,7 +268,30 @@ module gv_ctrl_fv #(
         end
     end
 
+`ifdef CHECK_STALL
+    // JOBS WITHOUT A RECORD MOVE ON
+    // The stream checker counts live cycles since the last step of such a job.
+    generate
+        for (g = 0; g < NS; g = g + 1) begin : g_stall
+            wire [31:0] stall = u_dut.g_stream[g].u_stream.u_gv_ctrl_stream_inv.stall_reg;
+
+            always @(posedge clk) begin
+                if (rst_n && !first_reg) begin
+                    a_stall: assert (stall < STALL_BOUND);
+                end
+            end
+        end
+    endgenerate
+`endif
+
+`ifdef CHECK_STALL
+`define FV_FAIR
+`endif
 `ifdef CHECK_PROGRESS
+`define FV_FAIR
+`endif
+
+`ifdef FV_FAIR
     // HOST WRITES AWAITING THEIR RESPONSE
     reg  [`GV_AXIL_ADDR_W-1:0] pend_addr_reg [0:1];
     reg  [1:0]                 pend_count_reg;
@@ -347,11 +372,98 @@ module gv_ctrl_fv #(
         end
 
         // frames of at most two by two macroblocks
-        if (u_dut.wr_req && (u_dut.wr_addr[7:0] == 8'h20)) begin
+        if (u_dut.wr_req && (u_dut.wr_addr[7:2] == 6'h08)) begin
             assume ((u_dut.wr_data[10:5] == 6'd0) && (u_dut.wr_data[26:21] == 6'd0));
         end
     end
 
+`endif
+
+`ifdef CHECK_STALL
+    // INDUCTION INVARIANTS OF ONE STREAM
+    localparam [3:0] E_CPL_DIV = 4'd3;
+    localparam [3:0] E_CPL_DO  = 4'd4;
+    localparam [3:0] E_D_SEL   = 4'd5;
+    localparam [3:0] E_D_REQ   = 4'd6;
+    localparam [3:0] E_D_WAIT  = 4'd7;
+    localparam [3:0] E_D_REJ   = 4'd9;
+
+    wire                    sel_on     = (eng_state == E_D_REQ) || (eng_state == E_D_WAIT) || dispatch ||
+                                         (eng_state == E_D_REJ);
+    wire                    st_elig    = u_dut.g_stream[0].u_stream.elig;
+    wire                    st_bad     = u_dut.g_stream[0].u_stream.job_bad;
+    wire                    st_flight  = u_dut.g_stream[0].u_stream.flight;
+    wire [`GV_SLOT_W-1:0]   st_slot    = u_dut.g_stream[0].u_stream.flight_slot_reg;
+    wire                    st_pend    = u_dut.g_stream[0].u_stream.u_cfg.commit_pend_reg;
+    wire                    st_act     = u_dut.g_stream[0].u_stream.u_cfg.active_valid_reg;
+    wire                    st_gen_bad = u_dut.g_stream[0].u_stream.u_cfg.gen_bad_reg;
+    wire [289:0]            st_shadow  = u_dut.g_stream[0].u_stream.u_cfg.shadow_reg;
+    wire [`GV_MBN_W-1:0]    st_sh_nmb  = u_dut.g_stream[0].u_stream.u_cfg.sh_nmb_reg;
+    wire [`GV_MBX_W-1:0]    st_sh_wmb  = u_dut.g_stream[0].u_stream.u_cfg.sh_wmb_reg;
+    wire [`GV_MBY_W-1:0]    st_sh_hmb  = u_dut.g_stream[0].u_stream.u_cfg.sh_hmb_reg;
+    wire [`GV_MBN_W-1:0]    act_nmb    = u_dut.u_act_ram.g_flops.mem[0][290 + `GV_MBX_W + `GV_MBY_W +: `GV_MBN_W];
+    wire [`GV_MBN_W-1:0]    sel_nmb    = u_dut.sel_desc_reg[`GV_D_NMB_LSB +: `GV_MBN_W];
+    wire [`GV_MBN_W-1:0]    seq_nmb    = u_dut.u_seq.nmb;
+    wire [NSL-1:0]          seq_queued = u_dut.u_seq.queued_reg;
+    wire [2:0]              st_queued  = u_dut.g_stream[0].u_stream.queued;
+    wire [1:0]              st_disp_at = u_dut.g_stream[0].u_stream.disp_idx;
+    wire [NSL-1:0]          slot_fit;
+    wire [NSL-1:0]          slot_toks;
+    wire [3:0]              job_fit;
+
+    function mb_fit;
+        input [`GV_MBN_W-1:0] count;
+        begin
+            mb_fit = (count != 0) && (count <= 4);
+        end
+    endfunction
+
+    generate
+        for (g = 0; g < NSL; g = g + 1) begin : g_slot_inv
+            wire [`GV_D_W-1:0] desc = u_dut.u_slots.desc_reg[g];
+            assign slot_fit[g]  = !slot_used[g] ||
+                                  (st_flight && (st_slot == g) && (u_dut.u_slots.slot_stream_reg[g] == 0) &&
+                                   mb_fit(desc[`GV_D_NMB_LSB +: `GV_MBN_W]));
+            assign slot_toks[g] = (!seq_queued[g] || (slot_used[g] && !toks_done_reg[g])) &&
+                                  (!slot_used[g] || slot_dead[g] || seq_queued[g] || toks_done_reg[g] ||
+                                   (u_dut.seq_start && (disp_slot == g)));
+        end
+        for (g = 0; g < 4; g = g + 1) begin : g_job_inv
+            wire [201:0] word = u_dut.u_job_ram.g_flops.mem[g];
+            wire [1:0]   age  = g[1:0] - st_disp_at;
+            assign job_fit[g] = ({1'b0, age} >= st_queued) || word[200] || st_act || (word[201] && st_pend);
+        end
+    endgenerate
+
+    always @(posedge clk) begin
+        if (!first_reg) begin
+            a_inv_reset: assert (u_dut.rst_n == rst_n);
+        end
+        if (rst_n && !first_reg) begin
+            a_inv_engine: assert (eng_state <= 4'd12);
+            a_inv_select: assert (!sel_on || (st_elig && !slot_used[disp_slot] && (u_dut.sel_stream_reg == 0) &&
+                                              ((eng_state == E_D_REJ) == st_bad)));
+            a_inv_rc:     assert ((eng_state == E_D_WAIT) ? (rc_req_valid != rc_open_reg) :
+                                                            (!rc_req_valid && !rc_open_reg));
+            a_inv_slots:  assert ((slot_fit == {NSL{1'b1}}) && (!st_flight || slot_used[st_slot]));
+            a_inv_cpl:    assert (((eng_state != E_CPL_DIV) && (eng_state != E_CPL_DO)) ||
+                                  (slot_used[u_dut.u_slots.cpl_slot_reg] && (u_dut.div_step_reg <= 3'd5) &&
+                                   ((eng_state != E_CPL_DO) || (u_dut.cpl_stream_reg == 0))));
+            a_inv_toks:   assert (slot_toks == {NSL{1'b1}});
+            a_inv_seq:    assert ((seq_queued == 0) ? (u_dut.u_seq.mb_n_reg == 0) :
+                                                      (mb_fit(seq_nmb) && (u_dut.u_seq.mb_n_reg < seq_nmb)));
+            a_inv_sel:    assert (!sel_on || (eng_state == E_D_REJ) || mb_fit(sel_nmb));
+            a_inv_act:    assert (!st_act || mb_fit(act_nmb));
+            a_inv_shadow: assert ((st_shadow[10:5] == 6'd0) && (st_shadow[21:16] == 6'd0));
+            a_inv_pend:   assert (!st_pend || (mb_fit(st_sh_nmb) && (st_sh_nmb == st_sh_wmb * st_sh_hmb) &&
+                                               (st_shadow[10:0] >= 11'd16) && (st_shadow[21:11] >= 11'd16)));
+            a_inv_jobs:   assert (job_fit == 4'hF);
+            a_inv_good:   assert (st_pend || st_gen_bad || st_act);
+        end
+    end
+`endif
+
+`ifdef CHECK_PROGRESS
     // RECORDS WITHIN A BOUND OF ACCEPTED JOBS
     generate
         for (g = 0; g < NS; g = g + 1) begin : g_jobs

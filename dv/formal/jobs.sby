@@ -3,6 +3,7 @@ records
 records_reach
 progress
 progress_reach
+stall
 
 [options]
 records: mode prove
@@ -13,22 +14,27 @@ progress: depth 41
 progress_reach: mode bmc
 progress_reach: depth 41
 progress_reach: aigsmt none
+stall: mode prove
+stall: depth 20
+stall: vcd off
 
 [engines]
 records: abc pdr
 records_reach: smtbmc yices
 progress: abc bmc3
 progress_reach: abc bmc3
+stall: smtbmc bitwuzla
 
 [script]
 records: read_slang -D CHECK_JOBS -I . gv_defs.vh gv_ram_1r1w.v gv_ctrl_cfg.v gv_ctrl_stream.v gv_ctrl_stream_fv.sv --top gv_ctrl_stream_fv
 records_reach: read_slang -D CHECK_JOBS -I . gv_defs.vh gv_ram_1r1w.v gv_ctrl_cfg.v gv_ctrl_stream.v gv_ctrl_stream_fv.sv --top gv_ctrl_stream_fv
 progress: read_slang -D CHECK_PROGRESS -G WAIT_BOUND=16 -I . gv_defs.vh gv_rst_pipe.v gv_ram_1r1w.v gv_ctrl.v gv_ctrl_axil.v gv_ctrl_regs.v gv_ctrl_seq.v gv_ctrl_slots.v gv_ctrl_cfg.v gv_ctrl_stream.v gv_ctrl_fv.sv --top gv_ctrl_fv
 progress_reach: read_slang -D CHECK_PROGRESS -D FV_REACH -G WAIT_BOUND=16 -I . gv_defs.vh gv_rst_pipe.v gv_ram_1r1w.v gv_ctrl.v gv_ctrl_axil.v gv_ctrl_regs.v gv_ctrl_seq.v gv_ctrl_slots.v gv_ctrl_cfg.v gv_ctrl_stream.v gv_ctrl_fv.sv --top gv_ctrl_fv
+stall: read_slang -D CHECK_STALL -D GV_FORMAL_INVARIANTS -G STALL_BOUND=16 -I . gv_defs.vh gv_rst_pipe.v gv_ram_1r1w.v gv_ctrl.v gv_ctrl_axil.v gv_ctrl_regs.v gv_ctrl_seq.v gv_ctrl_slots.v gv_ctrl_cfg.v gv_ctrl_stream.v gv_ctrl_stream_chk.sv gv_ctrl_fv.sv --top gv_ctrl_fv
 prep
 flatten
 memory_map -formal
-techmap
+~stall: techmap
 opt -fast
 setundef -anyseq
 
@@ -43,5 +49,6 @@ setundef -anyseq
 ../../rtl/ctrl/gv_ctrl_slots.v
 ../../rtl/ctrl/gv_ctrl_cfg.v
 ../../rtl/ctrl/gv_ctrl_stream.v
+../../rtl/chk/gv_ctrl_stream_chk.sv
 gv_ctrl_stream_fv.sv
 gv_ctrl_fv.sv

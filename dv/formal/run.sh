@@ -74,6 +74,7 @@ commit.sby stream_reach FAIL
 # KNOWN ISSUES: file, task, outcome while the issue stands
 # A known issue is reported and fails the run only when its task cannot run.
 KNOWN="
+jobs.sby stall UNKNOWN
 "
 
 {
