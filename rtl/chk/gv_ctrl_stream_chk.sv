@@ -163,7 +163,8 @@ module gv_ctrl_stream_inv #(
 
     // JOBS WITHOUT A RECORD
     // Live cycles since the last dispatch, rejection, completion or cancel while a job has no
-    // record. A proof bounds it under fair units, and every job takes at most two such steps.
+    // record. The control harness asserts a bound on it under fair units, and every job takes at
+    // most two such steps.
     reg [31:0] stall_reg;
 
     wire owed = (push_ptr_reg != cpl_ptr_reg);
@@ -178,7 +179,10 @@ module gv_ctrl_stream_inv #(
         end
     end
 
-    a_inv_stall:     assert property (@(posedge clk) disable iff (!rst_n) stall_reg < STALL_LIMIT);
+    // The proofs assert their own bound on the count, because this one holds only under fair units.
+`ifndef GV_FORMAL_INVARIANTS
+    a_stall_limit:   assert property (@(posedge clk) disable iff (!rst_n) stall_reg < STALL_LIMIT);
+`endif
 
     // PENDING COMMIT
     // The shadow is frozen while a commit is pending, and the engine lets its sizes settle first.
