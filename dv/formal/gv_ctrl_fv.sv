@@ -175,7 +175,10 @@ module gv_ctrl_fv #(
     always @(*) begin
         if (first_reg) begin
             assume (!rst_in_n);
+`ifdef GV_FORMAL_INVARIANTS
+            // the checker's invariants read the unit's own reset, so its stage starts low
             assume (!u_dut.rst_n);
+`endif
         end else begin
             assume (rst_in_n);
         end

@@ -442,10 +442,6 @@ module gv_ctrl_stream_fv (
     wire [CFG_W-1:0]      act_cfg = u_act_ram.g_flops.mem[0][CFG_W-1:0];
     wire [`GV_MBX_W-1:0]  act_wmb = u_act_ram.g_flops.mem[0][CFG_W +: `GV_MBX_W];
     wire [`GV_MBY_W-1:0]  act_hmb = u_act_ram.g_flops.mem[0][CFG_W + `GV_MBX_W +: `GV_MBY_W];
-    wire [10:0]           sh_w    = shadow[C_WIDTH +: 11];
-    wire [10:0]           sh_h    = shadow[C_HEIGHT +: 11];
-    wire [`GV_MBX_W-1:0]  sh_wmb  = sh_w[10:4] + {6'd0, |sh_w[3:0]};
-    wire [`GV_MBY_W-1:0]  sh_hmb  = sh_h[10:4] + {6'd0, |sh_h[3:0]};
 
     // per job position: queued, apply flag, rejected, generation, watched, flagged job ahead
     wire [3:0] job_queued;
@@ -459,6 +455,8 @@ module gv_ctrl_stream_fv (
             wire [JOB_W-1:0] word  = u_job_ram.g_flops.mem[g];
             wire [1:0]       age   = g[1:0] - disp_at;
             wire [3:0]       ahead;
+            wire             fresh = pend && taken && (word[199:192] == gen) &&
+                                     (job_watched_reg[g] == gen_watched_reg);
             assign job_queued[g] = ({1'b0, age} < queued_now);
             assign job_flag[g]   = job_queued[g] && word[201];
             for (genvar h = 0; h < 4; h = h + 1) begin : g_ahead
@@ -466,8 +464,6 @@ module gv_ctrl_stream_fv (
                 assign ahead[h] = job_flag[h] && (other < age);
             end
             assign job_behind[g] = (ahead != 4'd0);
-            wire             fresh = pend && taken && (word[199:192] == gen) &&
-                                     (job_watched_reg[g] == gen_watched_reg);
             assign job_ok[g] = !job_queued[g] ||
                                (word[201] ? (fresh && !word[200]) :
                                             (word[200] || (job_behind[g] ? fresh :

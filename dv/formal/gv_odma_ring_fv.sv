@@ -132,7 +132,10 @@ module gv_odma_ring_fv #(
     always @(*) begin
         if (first_reg) begin
             assume (!rst_in_n);
+`ifdef GV_FORMAL_INVARIANTS
+            // the checker's invariants read the unit's own reset, so its stage starts low
             assume (!u_dut.rst_n);
+`endif
         end else begin
             assume (rst_in_n);
         end
@@ -423,10 +426,12 @@ module gv_odma_ring_fv #(
 `endif
 
 `ifndef FV_REACH
+`ifndef FV_GUIDE
     // INDUCTION INVARIANTS
     // With these the room assertion closes by induction. A frame's bytes
     // run from the stream's write pointer up to offset_reg, and every byte
-    // held in the word or burst buffers is one of them.
+    // held in the word or burst buffers is one of them. The bounded tasks
+    // leave them out, because they slow the bounded check down.
     localparam [3:0] ST_IDLE  = 4'd0;
     localparam [3:0] ST_START = 4'd1;
     localparam [3:0] ST_PUT   = 4'd3;
@@ -579,6 +584,7 @@ module gv_odma_ring_fv #(
             a_inv_pointer: assert ((wr_now < SIZE0) && (u_dut.held_end_reg[0] < SIZE0));
         end
     end
+`endif
 `endif
 
 endmodule
