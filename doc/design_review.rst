@@ -193,3 +193,17 @@ the known-issues list there.
      - Resets of the minimum width with reads and writes outstanding and a
        register access open, and an access in the first cycle after each
        (e2e_reset_pending). Port rules on both interfaces in every test.
+   * - DR-21
+     - medium
+     - The three required properties were checked only to a bound and
+       partly on abstract stream contexts, so no run showed that the rings
+       never overrun or that a commit is never seen half-applied.
+     - Commit atomicity and ring room are proved by k-induction on the
+       stream context and the output DMA, with the strengthening
+       invariants as assertions of the bound checkers. The commit proof
+       watches a freely chosen commit, because the generation wraps. An
+       undecided task fails make formal, and each task prints its
+       induction length or depth. The bound on a job's progress did not
+       close after two attempts and is listed in the known issues.
+     - make formal (commit atomic, commit atomic_reach, ring prove, jobs
+       records, and jobs stall as a known issue).

@@ -762,91 +762,142 @@ Formal proofs
 -------------
 
 ``make formal`` runs SymbiYosys on the harnesses in ``dv/formal``, two tasks
-at a time. An undecided or crashed task fails the run. Each property is also
-a concurrent assertion of a bound checker, so it runs in every simulation. A
-reach task must fail, which shows one trace within the depth where the
-listed events happen.
+at a time, and prints each task's result with its induction length or
+depth. A task that ends undecided, crashes or runs past its limit of 1,200
+seconds fails the run, as a failed proof does. A reach task must fail,
+which shows one trace within the depth where the listed events happen. A
+cover task must reach every cover statement.
 
-The gv_ctrl and gv_odma harnesses hold the unit's reset input low in the
-first cycle and follow the unit's registered reset, one cycle behind it, so
-each depth counts one cycle more than the unit's run after reset.
+Commit atomicity and ring room are proved without a bound, by k-induction.
+Of the third required property, that every accepted job completes or is
+reported aborted, abc pdr proves without a bound that no record is lost,
+doubled or taken out of order. That the record comes has not closed by
+induction (see Known issues), so it rests on the bounded progress tasks.
+
+The strengthening invariants that hold in a unit whatever drives it are
+assertions of a second module in the unit's bound checker (``gv_odma_inv``
+and ``gv_ctrl_stream_inv``), so every simulation checks them too. They are
+single expressions, which is all that Yosys reads, and the proofs read that
+module with ``GV_FORMAL_INVARIANTS`` set, which leaves out the rest of the
+checker. The invariants that speak of a harness's own bookkeeping (the
+watched commit, the host's read pointer, the frames the bitstream writer has
+sent) stay in the harness.
+
+The harnesses hold the unit's reset input low in the first cycle. The gv_ctrl
+and gv_odma harnesses follow the unit's registered reset, one cycle behind
+it, so each depth counts one cycle more than the unit's run after reset.
+Where a task reads the checker invariants, the unit's reset stage also
+starts low, because those invariants follow the unit's own reset and would
+otherwise see one cycle of the unit running from its power-on state.
 
 .. list-table::
    :header-rows: 1
+   :widths: 30 18 26 26
 
    * - Property
      - Harness
-     - Depth
-     - Reach task shows
-     - Checker assertion
-   * - A dispatched job gets exactly the configuration committed as its
-       generation
+     - Method and reach (task)
+     - Assertions
+   * - A dispatched job gets exactly the configuration of the commit that
+       was its stream's generation at its push, and the active ring
+       changes with that configuration
      - gv_ctrl_stream, one stream, with its context RAMs
-     - 20 cycles
-     - a job that applies the watched commit, then a second job of the same
-       generation that does not
-     - a_commit_atomic
+     - k-induction of length 2 (``commit atomic``). Both covers, a watched
+       job dispatched with and without the apply, within 20 cycles
+       (``commit atomic_reach``)
+     - a_atomic_desc, a_atomic_ring, and the checker's a_commit_atomic in
+       simulation
+   * - The same on one watched generation
+     - as above
+     - 20 cycles, and 24 with the registers narrowed (``commit stream``,
+       ``commit known``). The reach task shows a job that applies the
+       watched commit, then a second job of the same generation that does
+       not
+     - as above
+   * - No ring write reaches the host read pointer
+     - gv_odma, one stream, 32-byte ring
+     - k-induction of length 2 (``ring prove``). The reach task shows a
+       frame written and reported DONE while the host moves its read
+       pointer, within 18 cycles
+     - a_ring_room in the harness and the checker
+   * - The same, with a prompt bus, 16-byte beats and no kills
+     - as above
+     - 31 cycles (``ring wrap``). The reach task shows a frame across the
+       ring end dropped as OVERFLOW
+     - as above
+   * - Every accepted job gets exactly one record, in push order
+     - gv_ctrl_stream, with its context RAMs
+     - abc pdr, unbounded (``jobs records``). The cover task shows a
+       CANCELLED pair, a CONFIG_ERROR with three records held and a
+       completion
+     - a_no_lost_or_extra, a_record_order
+   * - A job without a record is dispatched, rejected, completed or
+       cancelled within 16 live cycles of its last such step under fair
+       units
+     - gv_ctrl, one stream
+     - not closed, listed as a known issue (``jobs stall``)
+     - a_stall in the harness, on the stall count of the stream checker
+       (a_stall_limit in simulation)
+   * - A record follows within 16 live cycles under fair units
+     - gv_ctrl, one stream
+     - 41 cycles (``jobs progress``). The reach task shows a record of an
+       accepted job
+     - a_record_progress
    * - A descriptor slot is written only while no frame holds it, and every
        token names a slot in use
      - gv_ctrl, two abstract stream contexts
-     - 41 cycles
-     - a slot reused by the other stream after an aborted frame completed
+     - 41 cycles (``engine slots``). The reach task shows a slot reused by
+       the other stream after an aborted frame completed
      - a_desc_free, a_tok_slot
-   * - No ring write reaches the host read pointer
-     - gv_odma, one stream, 32-byte ring
-     - 18 cycles
-     - a frame written and reported DONE while the host moves its read
-       pointer
-     - a_ring_room
-   * - The same, with a prompt bus, 16-byte beats and no kills
-     - gv_odma, one stream, 32-byte ring
-     - 31 cycles
-     - a frame across the ring end dropped as OVERFLOW
-     - a_ring_room
-   * - Every accepted job gets exactly one record, in push order
-     - gv_ctrl_stream, with its context RAMs
-     - unbounded
-     - a CANCELLED pair, a CONFIG_ERROR with three records held, a
-       completion
-     - a_no_lost_or_extra, a_record_order
-   * - A record follows within 16 live cycles under fair units
-     - gv_ctrl, one stream
-     - 41 cycles
-     - a record of an accepted job
-     - a_record_progress
    * - A dispatched frame completes within 35 cycles under fair units, with
        an abort allowed in any cycle
      - gv_ctrl, two abstract stream contexts
-     - 61 cycles
-     - a frame in flight for 34 cycles, so the bound is exact
+     - 61 cycles (``engine progress``). The reach task shows a frame in
+       flight for 34 cycles, so the bound is exact
      - a_flight_progress
 
-The assumptions are written in the harness files. In short:
+Every harness replaces the rest of the block by free inputs under the rules
+that the block's own units keep, written as assumptions in the harness
+files. An abstraction adds behaviours and removes none, except where listed
+below as a restriction.
 
-* The abstract harnesses replace gv_ctrl_stream by a model with free
-  eligibility, descriptors and register responses, one frame in flight per
-  stream and a stop that an abort can raise in any cycle. Frames have one or
-  two macroblocks. The model neither writes nor uses the context RAMs, whose
-  words it replaces by free choices. The real context is covered by the
-  gv_ctrl_stream proofs.
-* The gv_ctrl_stream harness holds the stream's own job, record and
-  active-word RAMs. It lets a dispatch, a rejection or a completion through
-  only after a cycle in which nothing changed the stream, which the engine
-  always leaves in its read state. Register reads are not driven, so the
-  record RAM's read side is covered by the control unit test and the
-  checker, not by these proofs.
+* The gv_ctrl_stream harness stands in for the engine. It frees the order
+  and timing of register writes, dispatches, rejections and completions,
+  and the status of a completion. It keeps the engine's rules that a commit
+  comes at least four cycles after the last write and that a dispatch or
+  completion follows a cycle without an event, because the stream reads its
+  RAM words in that cycle. Register reads are not driven, which changes no
+  state, so the record RAM's read side is covered by the control unit test
+  and the checker.
+* The gv_odma harness stands in for the control unit, the bitstream writer
+  and the bus. It frees beats, sizes, slot kills, write responses and the
+  timing of completions and of the host's read pointer. It keeps the rules
+  that a completion follows the DMA's DONE, that a ring changes only on a
+  stopped stream, that a stream's next frame starts after the previous one
+  completed, and that the host moves its read pointer only forward and
+  never past RING_WR_PTR. The ring is 32 bytes, half the smallest legal
+  size, at a fixed base.
+* The abstract stream context of the engine harnesses frees eligibility,
+  descriptors, register responses and the cycle of an abort. It neither
+  writes nor reads the context RAMs, whose words it replaces by free
+  choices.
+* Restrictions: the engine harnesses hold frames to one or two macroblocks,
+  and the gv_ctrl harness holds frames to two by two macroblocks. In the
+  progress tasks every unit answers within two cycles of owing a report,
+  so those bounds hold only at these rates. The bounded ``commit stream``
+  task leaves out commits made while a job pushed under a pending commit is
+  queued, and ``commit known`` writes only the registers a commit, an
+  enable and a push need. The unbounded ``commit atomic`` task has neither
+  restriction.
+* Each unbounded proof has one stream. Frames of two streams interleaved in
+  the output DMA's completion FIFO are therefore left to simulation.
+* The bound checkers run in simulation with the limits of the real design
+  (``FLIGHT_LIMIT``, ``PROGRESS_LIMIT`` and ``STALL_LIMIT`` of 120,000,000
+  cycles), not the formal bounds.
 * No 35-cycle flight was found within 75 cycles (a bounded check of that
-  depth), and a 34-cycle flight is reached, so the progress bound is 35. It
+  depth), and a 34-cycle flight is reached, so the flight bound is 35. It
   was 36 before the context table moved to RAM, and why the extra read
   cycle of a dispatch made the longest flight shorter has not been traced.
-* In the progress tasks every unit answers within two cycles of owing a
-  report, so the bounds hold only under these rates.
-* The ring harness has one stream, a fixed base and a host that moves its
-  read pointer only forward and never past RING_WR_PTR. The ring is 32
-  bytes, half the smallest legal size, so that a wrap fits in the depth.
-* The bound checkers run in simulation with the limits of the real design
-  (``FLIGHT_LIMIT`` and ``PROGRESS_LIMIT`` of 120,000,000 cycles), not the
-  formal bounds.
 
 Mutants
 -------
@@ -1290,9 +1341,33 @@ Synthesis, netlist and layout:
 
 Testbench, proofs and regression:
 
-* The proofs of descriptor slots, ring room and frame progress are bounded
-  and on abstractions. abc pdr did not converge in two to five minutes, and
-  no strengthening invariants were written.
+* The job stall bound does not close by induction. With the stream
+  checker's invariants and 14 more in the harness (the engine's dispatch and
+  completion states, the slots against the frame in flight, the token
+  sequencer, the rate-control request, and the frame sizes in the shadow,
+  the active word and the slots), k-induction found a counterexample to
+  induction at length 20 with a bound of 16 cycles, at length 28 with a
+  bound of 32 (on the harness invariant a_inv_cpl) and at length 36 with a
+  bound of 48. The last two counterexamples were not read, because writing
+  their traces took longer than the runs. The base case reaches 20 cycles,
+  too few for the configuration writes, a push and a frame, so it shows
+  nothing on its own. That records are never lost, doubled or reordered is
+  proved (``jobs records``), but that each comes within a bound rests on
+  the bounded ``jobs progress`` and ``engine progress`` tasks.
+* The reach task of ``jobs progress`` shows a record of an accepted job
+  within 41 cycles. Register writes take seven cycles each, so that record
+  may be a CONFIG_ERROR rather than a completed frame, and which it is has
+  not been checked.
+* Descriptor slots and frame flight are proved only to 41 and 61 cycles, on
+  abstract stream contexts.
+* The commit proofs compare every descriptor field but the MB count,
+  because two products taken at different times stall the solver. Its
+  factors are compared.
+* The ring proof has one stream at one base.
+* The ring reach task runs without the reset-stage rule, and it finds its
+  trace within 18 cycles only when the unit runs the first cycle from its
+  power-on state. With the rule it finds none at that depth. Why that cycle
+  shortens the trace has not been traced.
 * A failing seed reproduces only in its own simulator, because the two solve
   the constraints and order the threads' draws differently.
 * reconf_random_1 no longer reaches ``c_abort_odma`` since its draws moved

@@ -120,8 +120,10 @@ What works, each figure with the make target that measured it:
 - Unit testbenches of every unit (`make unit`), the model's self-tests
   (`make model`), Verilator -Wall and slang on the three builds
   (`make lint`), synthesis lint (`make elab`), 44 mutants of which 42 are
-  killed or proved equivalent and 2 waived (`make mutants`), and bounded
-  proofs of commit atomicity, ring room and frame progress (`make formal`).
+  killed or proved equivalent and 2 waived (`make mutants`), and proofs by
+  induction of commit atomicity and ring room, an unbounded proof that no
+  job's record is lost, doubled or reordered, and bounded proofs of
+  descriptor slots and job and frame progress (`make formal`).
 - Line and branch coverage in Verilator: 99.3% of lines and 98.6% of
   branches in the default build, 98.0% and 96.3% in the intra-only build
   and 98.3% and 97.0% in the single-stream build, each from its own unit
