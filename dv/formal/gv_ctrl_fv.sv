@@ -386,7 +386,6 @@ module gv_ctrl_fv #(
     // INDUCTION INVARIANTS OF ONE STREAM
     localparam [3:0] E_CPL_DIV = 4'd3;
     localparam [3:0] E_CPL_DO  = 4'd4;
-    localparam [3:0] E_D_SEL   = 4'd5;
     localparam [3:0] E_D_REQ   = 4'd6;
     localparam [3:0] E_D_WAIT  = 4'd7;
     localparam [3:0] E_D_REJ   = 4'd9;
