@@ -304,3 +304,17 @@ the known-issues list there.
        in every simulation.
        Top-level test with 16 streams at full load and back-to-back STATUS
        reads and pops (e2e_reg_latency16).
+   * - DR-21
+     - medium
+     - The three required properties were checked only to a bound and
+       partly on abstract stream contexts, so no run showed that the rings
+       never overrun or that a commit is never seen half-applied.
+     - Commit atomicity and ring room are proved by k-induction on the
+       stream context and the output DMA, with the strengthening
+       invariants as assertions of the bound checkers. The commit proof
+       watches a freely chosen commit, because the generation wraps. An
+       undecided task fails make formal, and each task prints its
+       induction length or depth. The bound on a job's progress did not
+       close after two attempts and is listed in the known issues.
+     - make formal (commit atomic, commit atomic_reach, ring prove, jobs
+       records, and jobs stall as a known issue).
