@@ -988,14 +988,15 @@ below from the units' reports (``build/pnr/table.rst``, and
 its report check with the same aim, constraints and configuration, and from
 its RTL as it now stands.
 
-The first eight rows were written by ``make pnr_table PNR_UNITS="dbf fetch
-odma bsw wrarb md rc ctrl"`` from layouts with the registered reset and the
-final DRC, rate control and the control unit at four streams from the final
-RTL. The last four rows were laid out before the units registered their
-reset, with a false path on ``rst_n``, so their reset nets were not timed,
-and without the final DRC. Their final utilization was not recorded. Cells
-are the standard cells without fillers, and the area is that of the cells
-and macros.
+The rows of the nine units other than control and FME were written by ``make
+pnr_table PNR_UNITS="dbf fetch odma bsw wrarb md rc ime ram"`` from one run
+of each unit on its final RTL, with the registered reset and the final DRC.
+The two control rows are from an earlier run, before the latest change to
+the control unit, and are kept as they were. The FME row is older, from
+before the registered reset, with untimed reset nets and no final DRC, and
+its final utilization was not recorded. The ram wrapper has no reset, so its
+row has no reset path. Cells are the standard cells without fillers, and the
+area is that of the cells and macros.
 
 .. list-table::
    :header-rows: 1
@@ -1067,12 +1068,12 @@ and macros.
      - pass
      - ``make build/pnr/wrarb.ok``
    * - Mode decision (gv_md)
-     - 383,981, 17
-     - 56,314
-     - 40 / 43.8
-     - 333.8 / 873.0
-     - 50.7 / 6.0
-     - 1,124.3 / 185.0
+     - 409,765, 17
+     - 58,993
+     - 40 / 45.9
+     - 213.8 / 804.6
+     - 28.9 / 11.2
+     - 1,013.2 / 173.6
      - 0
      - 0, 0, 0
      - pass
@@ -1088,6 +1089,28 @@ and macros.
      - 0, 0, 0
      - pass
      - ``make build/pnr/rc.ok``
+   * - IME (gv_ime)
+     - 251,629, 2
+     - 34,151
+     - 40 / 43.3
+     - 361.9 / 994.0
+     - 31.6 / 18.5
+     - 1,845.6 / 96.0
+     - 0
+     - 0, 0, 0
+     - pass
+     - ``make build/pnr/ime.ok``
+   * - One RAM wrapper (gv_ram_1r1w, 128 bits by 256 words)
+     - 1,328, 4
+     - 1,195
+     - 30 / 31.7
+     - 1,433.3 / 1,674.2
+     - 123.4 / 119.6
+     - no reset stage
+     - 0
+     - 0, 0, 0
+     - pass
+     - ``make build/pnr/ram.ok``
    * - Control (gv_ctrl, 4 streams)
      - 63,283, none
      - 8,236
@@ -1111,17 +1134,6 @@ and macros.
      - 0, 0, 0
      - no answer (exit 2)
      - ``make build/pnr/ctrl16.ok``
-   * - IME (gv_ime), before the registered reset
-     - 251,312, 2
-     - 34,015
-     - 40 / not recorded
-     - 426.9 / 1,072.4
-     - 53.0 / 19.2
-     - not timed
-     - 0
-     - not run
-     - pass
-     - ``make build/pnr/ime.ok``
    * - FME (gv_fme), before the registered reset
      - 407,360, 30
      - 59,754
@@ -1133,26 +1145,68 @@ and macros.
      - not run
      - pass
      - ``make build/pnr/fme.ok``
-   * - One RAM wrapper (gv_ram_1r1w, 128 bits by 256 words), before the
-       registered reset
-     - 1,328, 4
-     - 1,195
-     - 40 / not recorded
-     - 1,433.3 / 1,674.2
-     - 123.4 / 119.6
-     - not timed
-     - 0
-     - not run
-     - pass
-     - ``make build/pnr/ram.ok``
 
-At the fast corner the reset paths of the output DMA and the writer have
-2,032.4 and 2,127.6 ps of setup slack and 39.2 and 58.0 ps of hold slack.
-Before the registered reset the final DRC also ran on the ram unit and found
-nothing. The wall time of each run of the first eight rows, synthesis and
-equivalence included, with two layouts side by side on the shared machine,
-was 2 minutes for the write arbiter, 4 for the writer, 10 for fetch, 11.5 for
-deblocking and 39 for mode decision, whose largest process took 8.1 GB.
+The table below gives, for the same runs, the reset paths at the fast corner
+and the hold buffers that repair inserted after the clock tree and after
+global routing. GNU time, run around each ``make build/pnr/UNIT.ok``, gave
+the wall time from synthesis to the equivalence check and the memory of the
+largest process. The runs went two at a time on the shared machine beside
+other jobs, so their times are only a rough guide.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Reset setup / hold BC (ps)
+     - Hold buffers
+     - Wall time (min)
+     - Peak memory (GiB)
+   * - Deblocking
+     - 2,089.2 / 43.4
+     - 1,303
+     - 29
+     - 1.6
+   * - Fetch
+     - 1,467.2 / 73.3
+     - 6,418
+     - 22
+     - 2.0
+   * - Output DMA
+     - 2,032.4 / 39.2
+     - 824
+     - 3.3
+     - 0.5
+   * - Writer
+     - 2,127.6 / 58.0
+     - 1,052
+     - 3.6
+     - 0.7
+   * - Write arbiter
+     - 1,818.0 / 44.0
+     - 1
+     - 1.7
+     - 0.4
+   * - Mode decision
+     - 1,817.4 / 67.8
+     - 48,395
+     - 103
+     - 7.3
+   * - Rate control
+     - 1,998.3 / 48.7
+     - 1,581
+     - 4.7
+     - 0.8
+   * - IME
+     - 2,215.7 / 31.1
+     - 10,095
+     - 53
+     - 5.0
+   * - One RAM wrapper
+     - no reset stage
+     - 1
+     - 1.8
+     - 0.4
+
 
 Known issues
 ------------
@@ -1266,19 +1320,30 @@ Synthesis, netlist and layout:
   the macro models unknown.
 * The macro simulation models follow the wrapper's rules, an assumption about
   the macros rather than a fact taken from them.
-* IME, FME and the ram unit were laid out before the registered reset (see
-  the layout table). IME and FME also predate the bounded array reads and
-  the split of the FME steps, and FME the synthesis aim.
+* FME has not been laid out from its final RTL. Its row in the layout table
+  predates the registered reset, the bounded array reads, the split of the
+  FME steps and the synthesis aim.
 * The final DRC uses the router's rule engine, so it misses the 131 pins of
   fakeregfile_128x64 that lie closer than the wide-metal spacing to a stripe.
 * The memory macros have no GDS to check, and no independent DRC of the
   merged GDS has been run.
 * The platform's KLayout deck had not finished rate control, the smallest
   unit, after 11 minutes on one of its front-end rules.
-* Mode decision meets hold at the fast corner with 6.0 ps, under the 20 ps
-  margin that hold repair aims at (``make build/pnr/md.ok``).
-* Hold repair adds about 4% buffers in IME and FME, and the worst FME setup
-  path runs through them (191 ps of slack, 3.9 ps before repair).
+* At the fast corner, hold slack is positive in every unit but under the
+  20 ps margin that hold repair aims at in seven of the nine units laid out
+  from their final RTL, lowest in mode decision (11.2 ps, ``make
+  build/pnr/md.ok``).
+* Every clock tree but those of the write arbiter and the ram unit reaches
+  its nearest registers at about 300 ps, the latency that the port
+  constraints give the launching registers, and in the large units the far
+  registers come much later. The skew at the slow corner is 324 ps in mode
+  decision (291 to 615 ps), 231 ps in fetch and 220 ps in IME, against 7 ps
+  or less in deblocking, the output DMA, the writer and rate control. Hold
+  repair then inserts 48,395 buffers in mode decision (12% of its cells),
+  10,095 in IME and 6,418 in fetch. After the clock tree, mode decision had
+  14,885 hold violations, the worst (-307 ps) from ``rst_in_n`` to its reset
+  stage. Whether the worst setup paths run through these buffers has not
+  been checked.
 * The port constraints assume a 300 ps clock tree for every launching
   register, so a neighbour with a shorter tree sees less hold margin.
 * A unit's RTL checksum would miss a module named only through a macro, but
