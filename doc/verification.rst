@@ -988,15 +988,13 @@ below from the units' reports (``build/pnr/table.rst``, and
 its report check with the same aim, constraints and configuration, and from
 its RTL as it now stands.
 
-The rows of the nine units other than control and FME were written by ``make
-pnr_table PNR_UNITS="dbf fetch odma bsw wrarb md rc ime ram"`` from one run
-of each unit on its final RTL, with the registered reset and the final DRC.
-The two control rows are from an earlier run, before the latest change to
-the control unit, and are kept as they were. The FME row is older, from
-before the registered reset, with untimed reset nets and no final DRC, and
-its final utilization was not recorded. The ram wrapper has no reset, so its
-row has no reset path. Cells are the standard cells without fillers, and the
-area is that of the cells and macros.
+The rows of the ten units other than control were written by ``make
+pnr_table PNR_UNITS="dbf fetch odma bsw wrarb md rc ime fme ram"`` from one
+run of each unit on its final RTL, with the registered reset and the final
+DRC. The two control rows are from an earlier run, before the latest change
+to the control unit, and are kept as they were. The ram wrapper has no
+reset, so its row has no reset path. Cells are the standard cells without
+fillers, and the area is that of the cells and macros.
 
 .. list-table::
    :header-rows: 1
@@ -1100,6 +1098,17 @@ area is that of the cells and macros.
      - 0, 0, 0
      - pass
      - ``make build/pnr/ime.ok``
+   * - FME (gv_fme)
+     - 414,323, 30
+     - 60,445
+     - 35 / 38.0
+     - 345.3 / 1,050.5
+     - 40.5 / 9.8
+     - 1,438.3 / 136.6
+     - 0
+     - 0, 0, 0
+     - pass
+     - ``make build/pnr/fme.ok``
    * - One RAM wrapper (gv_ram_1r1w, 128 bits by 256 words)
      - 1,328, 4
      - 1,195
@@ -1134,17 +1143,6 @@ area is that of the cells and macros.
      - 0, 0, 0
      - no answer (exit 2)
      - ``make build/pnr/ctrl16.ok``
-   * - FME (gv_fme), before the registered reset
-     - 407,360, 30
-     - 59,754
-     - 35 / not recorded
-     - 191.0 / 1,045.4
-     - 36.1 / 11.7
-     - not timed
-     - 0
-     - not run
-     - pass
-     - ``make build/pnr/fme.ok``
 
 The table below gives, for the same runs, the reset paths at the fast corner
 and the hold buffers that repair inserted after the clock tree and after
@@ -1201,12 +1199,16 @@ other jobs, so their times are only a rough guide.
      - 10,095
      - 53
      - 5.0
+   * - FME
+     - 2,038.7 / 44.4
+     - 21,634
+     - 35
+     - 8.8
    * - One RAM wrapper
      - no reset stage
      - 1
      - 1.8
      - 0.4
-
 
 Known issues
 ------------
@@ -1320,9 +1322,6 @@ Synthesis, netlist and layout:
   the macro models unknown.
 * The macro simulation models follow the wrapper's rules, an assumption about
   the macros rather than a fact taken from them.
-* FME has not been laid out from its final RTL. Its row in the layout table
-  predates the registered reset, the bounded array reads, the split of the
-  FME steps and the synthesis aim.
 * The final DRC uses the router's rule engine, so it misses the 131 pins of
   fakeregfile_128x64 that lie closer than the wide-metal spacing to a stripe.
 * The memory macros have no GDS to check, and no independent DRC of the
@@ -1330,16 +1329,16 @@ Synthesis, netlist and layout:
 * The platform's KLayout deck had not finished rate control, the smallest
   unit, after 11 minutes on one of its front-end rules.
 * At the fast corner, hold slack is positive in every unit but under the
-  20 ps margin that hold repair aims at in seven of the nine units laid out
-  from their final RTL, lowest in mode decision (11.2 ps, ``make
-  build/pnr/md.ok``).
-* Every clock tree but those of the write arbiter and the ram unit reaches
-  its nearest registers at about 300 ps, the latency that the port
-  constraints give the launching registers, and in the large units the far
-  registers come much later. The skew at the slow corner is 324 ps in mode
-  decision (291 to 615 ps), 231 ps in fetch and 220 ps in IME, against 7 ps
-  or less in deblocking, the output DMA, the writer and rate control. Hold
-  repair then inserts 48,395 buffers in mode decision (12% of its cells),
+  20 ps margin that hold repair aims at in eight of the ten units laid out
+  from their final RTL, lowest in FME (9.8 ps, ``make build/pnr/fme.ok``)
+  and mode decision (11.2 ps, ``make build/pnr/md.ok``).
+* Most clock trees reach their nearest registers at 240 to 300 ps, near the
+  latency that the port constraints give the launching registers, and in
+  the large units the far registers come much later. The skew at the slow
+  corner is 333 ps in FME (239 to 573 ps), 324 ps in mode decision (291 to
+  615 ps), 231 ps in fetch and 220 ps in IME, against 7 ps or less in
+  deblocking, the output DMA, the writer and rate control. Hold repair then
+  inserts 48,395 buffers in mode decision (12% of its cells), 21,634 in FME,
   10,095 in IME and 6,418 in fetch. After the clock tree, mode decision had
   14,885 hold violations, the worst (-307 ps) from ``rst_in_n`` to its reset
   stage. Whether the worst setup paths run through these buffers has not
