@@ -240,7 +240,11 @@ class gv_model_check;
         end
         for (int mb = 0; mb < wmb * hmb; mb++)
             if (gvm_dpi_mb_field(h, mb, "qp", 0) != gvm_dpi_frame_field(h, "qp")) mb_qp_moved++;
+        // A flattened netlist has no rate-control unit to probe, so its macroblock reports are
+        // checked only in the RTL run that make gls compares it with.
+`ifndef GV_NETLIST
         if (check_rc_reports(h, job.stream, wmb * hmb, where) != 0) diffs++;
+`endif
 
         // bitstream
         count = gvm_dpi_num_bytes(h);
