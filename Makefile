@@ -330,6 +330,8 @@ ASAP7_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdce
 GLS_BUILD ?= default
 GLS_TESTS ?= reg_basic e2e_qp0 e2e_narrow e2e_bus_error e2e_badcfg e2e_resize e2e_cbr
 GLS_START ?= unknown
+# e2e_cbr runs for more than an hour on the default netlist, past the runner's own limit
+GLS_TIMEOUT ?= 14400
 GLS_SIM_unknown = $(GLS_TOP)
 GLS_SIM_random  = $(GLS_TOP_RANDOM)
 GLS_DIR     = $(BUILD)/gls/$(1)
@@ -348,7 +350,7 @@ $(BUILD)/gls/%.ok: FORCE
 	@rm -f $@
 	@build=$(patsubst %/,%,$(dir $*)) ; test=$(notdir $*) ; dir=$(BUILD)/gls/$* ; rm -rf $$dir ; \
 	SIM_RUN='$(GLS_SIM_$(GLS_START))' python3 dv/scripts/run_top.py --test $$test --seed $(SEED) --rtl-list $(BUILD)/gls/$$build/netlist.f \
-	  --netlist --build-dir $$dir/netlist > $$dir.log 2>&1 && \
+	  --netlist --timeout $(GLS_TIMEOUT) --build-dir $$dir/netlist > $$dir.log 2>&1 && \
 	SIM_RUN='$(SIM_TOP)' python3 dv/scripts/run_top.py --test $$test --seed $(SEED) --build-dir $$dir/rtl >> $$dir.log 2>&1 || \
 	{ echo "FAIL gls $$test on the $$build netlist (log $$dir.log)" ; tail -20 $$dir.log ; exit 1 ; } ; \
 	if diff -r $$dir/rtl/$${test}_s*/out $$dir/netlist/$${test}_s*/out > /dev/null ; then \
