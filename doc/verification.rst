@@ -935,21 +935,28 @@ synth_intra`` and ``make synth_single`` do the same for the intra-only and
 single-stream builds. Each build has its own folder under ``build/synth``,
 where the synthesis also records a checksum of every RTL file of the build.
 
-========================================================  =======================  ====================
-Figure                                                    Result                   Make target
-========================================================  =======================  ====================
-Cells, registers, register-file macros                    1,110,616, 216,627, 171  ``make synth``
-Area                                                      201,817 um2              ``make synth``
-Slack at 2.604 ns, synthesis estimate                     +289 ps                  ``make synth``
-Intra-only build: cells, registers, register-file macros  525,606, 115,359, 39     ``make synth_intra``
-Intra-only build: area                                    87,685 um2               ``make synth_intra``
-Intra-only build: slack at 2.604 ns, synthesis estimate   +214 ps                  ``make synth_intra``
-========================================================  =======================  ====================
+===========================================================  =======================  =====================
+Figure                                                       Result                   Make target
+===========================================================  =======================  =====================
+Cells, registers, register-file macros                       1,123,401, 221,023, 165  ``make synth``
+Area                                                         203,764 um2              ``make synth``
+Slack at 2.604 ns, synthesis estimate                        +320 ps                  ``make synth``
+Intra-only build: cells, registers, register-file macros     472,829, 98,958, 61      ``make synth_intra``
+Intra-only build: area                                       85,835 um2               ``make synth_intra``
+Intra-only build: slack at 2.604 ns, synthesis estimate      +288 ps                  ``make synth_intra``
+Single-stream build: cells, registers, register-file macros  1,032,482, 203,649, 143  ``make synth_single``
+Single-stream build: area                                    185,187 um2              ``make synth_single``
+Single-stream build: slack at 2.604 ns, synthesis estimate   +327 ps                  ``make synth_single``
+===========================================================  =======================  =====================
 
-The default build was synthesized from the final RTL. The intra-only build
-was synthesized from the RTL before the units registered their reset, in 5
-minutes with ``JOBS=4`` and 2.0 GB of memory, and its latest path runs
-inside the macroblock law of rate control.
+All three builds were synthesized from the final RTL, beside other jobs on
+the machine. The default build took about 13 minutes, and its memory was not
+recorded. With ``JOBS=4`` the intra-only build took 6 minutes and 1.9 GB, and
+the single-stream build 22.5 minutes and 4.0 GB. In every build the latest
+path runs inside the DC transform of the coder in mode decision
+(``u_md.u_cand.u_code.u_tq.u_dc``). The netlist of ``make synth`` holds the
+ten unit reset stages as ten flops, each driving a net of its own, so the
+``keep`` attribute holds.
 
 ``make gls_reset`` runs ``tb_gls_reset`` on the synthesized netlist with the
 kit's cell models without timing and the macro models in ``dv/gls``. It
@@ -968,12 +975,14 @@ it on the netlists of the reduced builds, and ``make gls_reset_rtl`` on the
 RTL. A netlist whose recorded RTL checksums no longer match the RTL is
 refused.
 
-``make gls_reset_rtl`` passes all three runs. The same testbench on the RTL
-before the reset hold fails all three, with the read taken in cycle 3
-after every pulse of one or two cycles in mid-run and after the one-cycle
-pulse at power-on. ``make gls_reset`` has not been run on a
-netlist of the RTL with the reset hold. The netlist of the RTL before it
-passed the earlier check, which had three-cycle pulses only.
+``make gls_reset``, ``make gls_reset_intra`` and ``make gls_reset_single``
+pass all three runs on the netlists of the final RTL, and ``make
+gls_reset_rtl`` passes them on the RTL. The three runs took 7.4 minutes on
+the default and on the single-stream netlist, with 2.7 and 2.4 GB at most,
+and 2.4 minutes and 1.2 GB on the intra-only netlist. The same testbench on
+the RTL before the reset hold fails all three, with the read taken in cycle
+3 after every pulse of one or two cycles in mid-run and after the one-cycle
+pulse at power-on.
 
 ``make gls`` runs each test of ``GLS_TESTS`` on the netlist of ``GLS_BUILD``
 (the default build unless named) and requires the same streams,
