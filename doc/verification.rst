@@ -1049,6 +1049,12 @@ and without the final DRC. Their final utilization was not recorded. Cells
 are the standard cells without fillers, and the area is that of the cells
 and macros.
 
+The two control rows were written by ``make pnr_table PNR_UNITS="ctrl
+ctrl16"`` from layouts of the final RTL, in which register accesses take
+their own turn in the engine. At sixteen streams the active configuration
+words (16 by 246 bits) fit within the 4,096 bits kept in flops, so the unit
+holds only the six fakeregfile_64x64 macros of the job entries and records.
+
 .. list-table::
    :header-rows: 1
 
@@ -1141,27 +1147,26 @@ and macros.
      - pass
      - ``make build/pnr/rc.ok``
    * - Control (gv_ctrl, 4 streams)
-     - 63,283, none
-     - 8,236
-     - 20 / 21.9
-     - 713.3 / 1,373.4
-     - 63.9 / 19.3
-     - 1,098.4 / 189.0
+     - 63,316, none
+     - 8,308
+     - 20 / 22.0
+     - 671.5 / 1,346.6
+     - 57.4 / 19.0
+     - 1,047.8 / 186.4
      - 0
      - 0, 0, 0
      - pass
      - ``make build/pnr/ctrl.ok``
-   * - Control (gv_ctrl, 16 streams), final RTL, fails its check (see
-       Known issues)
-     - 126,001, 12
-     - 17,507
-     - 20 / 22.1
-     - 574.7 / 1,286.9
-     - 56.2 / 18.7
-     - 649.3 / 160.2
+   * - Control (gv_ctrl, 16 streams)
+     - 141,869, 6
+     - 19,381
+     - 20 / 22.4
+     - 554.8 / 1,304.7
+     - 61.7 / 13.8
+     - 811.6 / 165.3
      - 0
      - 0, 0, 0
-     - no answer (exit 2)
+     - pass
      - ``make build/pnr/ctrl16.ok``
    * - IME (gv_ime), before the registered reset
      - 251,312, 2
@@ -1205,6 +1210,10 @@ nothing. The wall time of each run of the first eight rows, synthesis and
 equivalence included, with two layouts side by side on the shared machine,
 was 2 minutes for the write arbiter, 4 for the writer, 10 for fetch, 11.5 for
 deblocking and 39 for mode decision, whose largest process took 8.1 GB.
+The control unit took 15 minutes at four streams and 49 at sixteen, with
+1.5 and 2.9 GB at most, one layout at a time beside layouts of other units.
+At sixteen streams placement and routing took 38 minutes and the
+equivalence check 8.
 
 Known issues
 ------------
@@ -1266,13 +1275,6 @@ Control and registers:
   host has popped the record and pushed again (``make top``). Every record
   of the load follows a coded frame, so completions that need no coding
   (CONFIG_ERROR, CANCELLED) and could come back to back are not part of it.
-* The active word in RAM holds an unread copy of the ring base and size.
-  Synthesis drops the one fakeregfile_32x46 tile column that holds only
-  those bits, so the equivalence check of the 16-stream control layout finds
-  no partner for that tile in the RTL and gives no answer (exit 2), and
-  ``make build/pnr/ctrl16.ok`` fails. The layout itself routes clean with
-  no DRC fault and meets setup, hold and reset timing at both corners.
-  Leaving the ring copy out of the active word would remove the tile.
 * The register read pipeline captures all sixteen stream pages (512 flops)
   before it selects one.
 * Each stream keeps its job staging, sequence state, counters, ring read
@@ -1326,17 +1328,20 @@ Reset:
 
 Synthesis, netlist and layout:
 
-* Synthesis meets the clock with 289 ps, 29 ps above the tenth of the period
-  aimed at for layout, and the figure moves by some 50 ps between runs.
+* Synthesis meets the clock with 320 ps, 60 ps above the tenth of the period
+  aimed at for layout, and the figure moves by some 50 ps between runs. The
+  intra-only build has 288 ps and the single-stream build 327 ps.
 * Synthesis leaves the reset-stage paths out of timing, so only the unit
   layouts time them.
-* Whether the whole-block synthesis keeps the ten equal reset stages apart
-  (they carry a ``keep`` attribute) has not been checked.
 * No top-level test has run on the netlist of the final RTL, and the list of
   ``make gls`` has never run as a whole.
 * e2e_cbr has never run on a netlist, because it takes 371,367 cycles on the
   RTL, an hour or more on the netlist.
-* The single-stream build has not been synthesized.
+* On a netlist the model comparison leaves out the macroblock reports of
+  rate control, which it takes from inside the RTL. The netlist run of a
+  test with the model is compared on frame QP, mean QP, bytes and
+  reconstruction, and the reports are checked in the RTL run that ``make
+  gls`` compares it with.
 * The netlist runs do not use the checked two-state random start, which had
   not started the testbench after 8 minutes, and ``GLS_START=random`` leaves
   the macro models unknown.
@@ -1353,6 +1358,9 @@ Synthesis, netlist and layout:
   unit, after 11 minutes on one of its front-end rules.
 * Mode decision meets hold at the fast corner with 6.0 ps, under the 20 ps
   margin that hold repair aims at (``make build/pnr/md.ok``).
+* The control unit meets hold at the fast corner with 13.8 ps at sixteen
+  streams and 19.0 ps at four, under the same margin
+  (``make build/pnr/ctrl16.ok``, ``make build/pnr/ctrl.ok``).
 * Hold repair adds about 4% buffers in IME and FME, and the worst FME setup
   path runs through them (191 ps of slack, 3.9 ps before repair).
 * The port constraints assume a 300 ps clock tree for every launching
