@@ -430,9 +430,9 @@ ram unit test checks each tile size on both builds of the wrappers.
    * - gv_ctrl
      - active configuration of every stream (``u_act_ram``)
      - 1
-     - 16 x 318
-     - 5,088
-     - 1 x 7 fakeregfile_32x46
+     - 16 x 246
+     - 3,936
+     - flops
    * - gv_dbf_work
      - luma working array, one bank a byte lane (``u_bank``)
      - 16
@@ -440,8 +440,9 @@ ram unit test checks each tile size on both builds of the wrappers.
      - 320
      - flops
 
-The grids are given as tile rows by tile columns. The default build holds 79
-fakeregfile_128x64, 44 fakeregfile_64x64 and 33 fakeregfile_32x46.
+The grids are given as tile rows by tile columns. The netlist of the default
+build holds 95 fakeregfile_128x64, 44 fakeregfile_64x64 and 26
+fakeregfile_32x46 (``make synth``).
 
 Deblocking working array
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -484,9 +485,10 @@ the two-bit job position, and an active word by the stream index.
      - one completion record
      - 1 x 2 fakeregfile_64x64
    * - ``u_act_ram``
-     - 16 x 318
-     - the active configuration with its width, height and count in MBs
-     - 1 x 7 fakeregfile_32x46
+     - 16 x 246
+     - the active configuration with its width, height and count in MBs,
+       without the ring
+     - flops
 
 Each stream keeps in flops what the scheduler, the interrupt and the
 register page read from every stream at once, and what the commit checks
@@ -580,8 +582,9 @@ Flops per stream context, counted by reading gv_ctrl_stream and gv_ctrl_cfg:
      - 2,448
      - 990
 
-Sixteen streams now hold 15,840 context flops instead of 39,168, and the
-three RAMs hold 24,544 bits in 13 macros.
+Sixteen streams now hold 15,840 context flops instead of 39,168. The three
+RAMs hold 23,392 bits, the job entries and records in six macros and the
+active words in 3,936 flops.
 
 Synthesis of gv_ctrl alone at 16 streams, at the slow corner with the
 platform's macros, as its layout synthesizes it
@@ -595,26 +598,25 @@ platform's macros, as its layout synthesizes it
      - Context in RAM
    * - cells
      - 176,688
-     - 96,753
+     - 111,768
    * - registers
      - 43,119
-     - 19,859
+     - 24,063
    * - area, um2 (macros included)
      - 25,421
-     - 15,254
+     - 17,340
    * - register-file macros
      - none
-     - 6 fakeregfile_64x64 and 6 fakeregfile_32x46 (1,870 um2)
+     - 6 fakeregfile_64x64 (1,376 um2)
    * - slack at 2.604 ns, by the synthesis estimate
      - 309 ps
-     - 286 ps
+     - 261 ps
 
-The first column is the same target run on the RTL before the move. The
-synthesized active-word grid keeps six of its seven fakeregfile_32x46 tiles,
-because one tile column (bits 230 to 275) holds only bits of the ring copy,
-which is never read. Both runs give the same worst path, from the completion's byte count
+The first column is the same target run on the RTL before the move, and the
+second on the final RTL, whose active words are built from flops. Both runs
+give the same worst path, from the completion's byte count
 into a stream's byte counter.
 
-The whole default build synthesizes to 216,627 registers and 201,817 um2
+The whole default build synthesizes to 221,023 registers and 203,764 um2
 (``make synth``), against 236,968 registers and 205,520 um2 with the
 context in flops and the earlier rate control.
