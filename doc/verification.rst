@@ -991,18 +991,36 @@ reg_basic, e2e_qp0, e2e_narrow, e2e_bus_error, e2e_badcfg, e2e_resize and
 e2e_cbr, the last with CBR rate control and the comparison with the
 reference model. Each test runs in its own folder, so ``make -j2 gls`` runs
 two at a time, and the target ends with the count of tests passed and
-failed. No top-level test has run on the netlist of the final RTL. On the
-netlist before the registered reset and the context table in RAM, reg_basic
-and e2e_qp0 gave output equal to the RTL's from unknown values. On the
-synthesis before that, reg_basic did so from a random start
-(``GLS_START=random``), and e2e_narrow, e2e_bus_error, e2e_badcfg and
-e2e_resize from unknown values (``make gls``, seed 1).
+failed. A netlist run is stopped after ``GLS_TIMEOUT`` seconds (four hours),
+because e2e_cbr needs far more than the runner's own hour.
 
-On the intra-only netlist the reset check of that time passed (30 s,
-1.3 GB), and e2e_intra_status wrote the same output as the RTL from unknown
-values (27,171 cycles in 176 s, ``make gls GLS_BUILD=intra
-GLS_TESTS=e2e_intra_status``). Told to expect the default build, the same
-reset check failed on that netlist on CAPS (``0x04040010``, no inter path).
+On the netlist of the final RTL, from unknown values at seed 1, the first
+six tests wrote the same output as the RTL (``make gls GLS_TESTS="reg_basic
+e2e_qp0 e2e_narrow e2e_bus_error e2e_badcfg e2e_resize"``, 6 passed). They
+ran one at a time in 58 minutes, the reset check included, with 2.7 GB at
+most, beside e2e_cbr and other jobs on the machine. The times below include
+the netlist's compilation.
+
+=============  =======  ====================  ======
+Test           Cycles   Netlist run (s)       Result
+=============  =======  ====================  ======
+reg_basic      22,524   517                   pass
+e2e_qp0        15,561   288                   pass
+e2e_narrow     39,685   809                   pass
+e2e_bus_error  50,520   487                   pass
+e2e_badcfg     19,280   274                   pass
+e2e_resize     58,200   690                   pass
+=============  =======  ====================  ======
+
+e2e_cbr (371,367 cycles on the RTL) was started alone through ``make
+build/gls/default/e2e_cbr.ok`` and had not finished after 130 minutes,
+with about 60 minutes of processor time, on the shared machine.
+
+On the intra-only netlist of an earlier RTL, e2e_intra_status wrote the
+same output as the RTL from unknown values (27,171 cycles in 176 s, ``make
+gls GLS_BUILD=intra GLS_TESTS=e2e_intra_status``). Told to expect the
+default build, the reset check failed on that netlist on CAPS
+(``0x04040010``, no inter path).
 
 ``make pnr`` lays out one unit at a time from the configuration and
 constraints in ``syn/``: synthesis, placement, clock tree, routing and the
@@ -1333,10 +1351,11 @@ Synthesis, netlist and layout:
   intra-only build has 288 ps and the single-stream build 327 ps.
 * Synthesis leaves the reset-stage paths out of timing, so only the unit
   layouts time them.
-* No top-level test has run on the netlist of the final RTL, and the list of
-  ``make gls`` has never run as a whole.
-* e2e_cbr has never run on a netlist, because it takes 371,367 cycles on the
-  RTL, an hour or more on the netlist.
+* e2e_cbr has not finished on a netlist. It takes 371,367 cycles on the
+  RTL, and on the default netlist it had not ended after 130 minutes on the
+  shared machine, so the list of ``make gls`` has not passed as a whole.
+* No top-level test has run on the single-stream netlist, which has passed
+  its reset check only.
 * On a netlist the model comparison leaves out the macroblock reports of
   rate control, which it takes from inside the RTL. The netlist run of a
   test with the model is compared on frame QP, mean QP, bytes and
