@@ -128,31 +128,32 @@ What works, each figure with the make target that measured it:
   and top-level runs, and 230 of 235 cover points hit, the other five
   unreachable (`make coverage`, floor 90%).
 - Synthesis of the default build at the slow corner with every array over
-  4,096 bits built from the platform's memory macros: 1,110,616 cells,
-  216,627 of them registers, 171 register-file macros, area 201,817 um2,
-  and the 2.604 ns clock met with 289 ps to spare by the synthesis estimate
-  (`make synth`). Its netlist, from the RTL before the reset hold, left
-  reset from unknown values with three-cycle pulses, kept every port closed
-  until cycle 5 and read its ID and CAPS registers back (`make gls_reset`).
-  The intra-only build gave 525,606 cells, 115,359 of them registers, 39
-  register-file macros and 87,685 um2 with 214 ps to spare
-  (`make synth_intra`), and its netlist passed its reset check and
-  e2e_intra_status, both from the RTL before the registered reset.
-  reg_basic and e2e_qp0 passed on the default netlist, and e2e_narrow,
-  e2e_bus_error, e2e_badcfg and e2e_resize on the one before it, from
-  unknown values and writing the same streams as the RTL (`make gls`), all
-  before the registered reset and the context table in RAM.
+  4,096 bits built from the platform's memory macros: 1,123,401 cells,
+  221,023 of them registers, 165 register-file macros, area 203,764 um2,
+  and the 2.604 ns clock met with 320 ps to spare by the synthesis estimate
+  (`make synth`). The intra-only build gave 472,829 cells, 98,958 of them
+  registers, 61 macros and 85,835 um2 with 288 ps to spare
+  (`make synth_intra`), and the single-stream build 1,032,482 cells,
+  203,649 of them registers, 143 macros and 185,187 um2 with 327 ps
+  (`make synth_single`), all from the final RTL.
+- The netlist of each build leaves reset from unknown values with pulses of
+  one, two and three cycles at power-on and in mid-run, keeps every port
+  closed until cycle 5 and reads its ID and CAPS registers back
+  (`make gls_reset`, `make gls_reset_intra`, `make gls_reset_single`).
+  reg_basic, e2e_qp0, e2e_narrow, e2e_bus_error, e2e_badcfg and e2e_resize
+  write the same streams, reconstruction and records on the default netlist
+  as on the RTL, from unknown values (`make gls`).
 - A `rst_n` pulse of one cycle or more resets the whole block. The reset is
   registered at the top and again in every unit, and no port drives or
   accepts a transfer from the first cycle of reset until the ports open in
   the fifth cycle with `rst_n` high, whatever the width. The reset check
   passes on the RTL from unknown values, with pulses of one, two and three
   cycles at power-on and in mid-run (`make gls_reset_rtl`).
-- The control unit at 16 streams, with its job entries, completion records
-  and active configurations in three RAMs (12 register-file macros),
-  synthesizes alone to 19,859 registers and 15,254 um2 against 43,119
-  registers and 25,421 um2 with them in flops, and meets the clock by the
-  synthesis estimate (`make synth_units`).
+- The control unit at 16 streams, with its job entries and completion
+  records in six register-file macros and its active configurations in
+  flops, synthesizes alone to 24,063 registers and 17,340 um2 against
+  43,119 registers and 25,421 um2 with the whole context in flops, and meets
+  the clock by the synthesis estimate (`make synth_units`).
 - Every frame from the eleventh of four 60-frame CBR runs with MB-level
   control is within 10% of TARGET, the frames right after a retarget
   included: 7.6%, 7.0% and 7.6% at the worst frame on testsrc2 at 176x144,
@@ -163,7 +164,8 @@ What works, each figure with the make target that measured it:
   each final layout for design rules, opens and antennas apart from the
   router's own count. Output DMA, the writer, the write arbiter,
   deblocking, fetch and mode decision were laid out with the registered
-  reset, and rate control and control at four streams from the final RTL.
+  reset, and rate control and control at four and at sixteen streams from
+  the final RTL.
   Each routes clean, meets setup and hold at both corners at 384 MHz, its
   reset nets included, and its routed netlist is proved equal to its RTL.
 
@@ -181,15 +183,10 @@ Stage cycles per macroblock, measured by the unit tests (`make unit`):
 Not met or not built, with the reasons in the known-issues list of
 `doc/verification.rst`:
 
-- No top-level test has run on the netlist of the final RTL, which has
-  passed only its reset check (`make gls_reset`). The single-stream build
-  has not been synthesized.
+- e2e_cbr, the CBR test of `make gls`, has not finished on the netlist,
+  and no top-level test has run on the single-stream netlist.
 - IME and FME have not been laid out from the final RTL, so their rows in
   `doc/verification.rst` date from before the registered reset, with
   untimed reset nets.
-- Control at 16 streams routes clean and meets timing from the final RTL,
-  but its equivalence check gives no answer, because synthesis drops a RAM
-  tile that holds only an unread copy of the ring fields
-  (`make build/pnr/ctrl16.ok` fails).
 
 Tools: `tools/README.rst` names the tool that runs each step.
