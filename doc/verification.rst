@@ -1017,8 +1017,8 @@ build/gls/default/e2e_cbr.ok`` and had not finished after 130 minutes,
 with about 60 minutes of processor time, on the shared machine.
 
 On the intra-only netlist of the final RTL, e2e_intra_status wrote the same
-output as the RTL from unknown values, its five DONE frames equal to the
-model (27,377 cycles in 81 s, ``make gls GLS_BUILD=intra
+output as the RTL from unknown values, and its five frames compared with the
+model matched (27,377 cycles in 81 s, ``make gls GLS_BUILD=intra
 GLS_TESTS=e2e_intra_status``, 3.6 minutes and 1.2 GB with the reset check).
 Told to expect the default build, the reset check failed on an earlier
 intra-only netlist on CAPS (``0x04040010``, no inter path).
