@@ -992,14 +992,16 @@ e2e_cbr, the last with CBR rate control and the comparison with the
 reference model. Each test runs in its own folder, so ``make -j2 gls`` runs
 two at a time, and the target ends with the count of tests passed and
 failed. A netlist run is stopped after ``GLS_TIMEOUT`` seconds (four hours),
-because e2e_cbr needs far more than the runner's own hour.
+because e2e_cbr runs well past the runner's own hour.
 
-On the netlist of the final RTL, from unknown values at seed 1, the first
-six tests wrote the same output as the RTL (``make gls GLS_TESTS="reg_basic
-e2e_qp0 e2e_narrow e2e_bus_error e2e_badcfg e2e_resize"``, 6 passed). They
-ran one at a time in 58 minutes, the reset check included, with 2.7 GB at
-most, beside e2e_cbr and other jobs on the machine. The times below include
-the netlist's compilation.
+On the netlist of the final RTL, from unknown values at seed 1, every test
+of the list wrote the same output as the RTL. The first six ran one at a
+time through ``make gls GLS_TESTS="reg_basic e2e_qp0 e2e_narrow
+e2e_bus_error e2e_badcfg e2e_resize"`` (6 passed) in 58 minutes, the reset
+check included, with 2.7 GB at most. e2e_cbr ran beside them through ``make
+build/gls/default/e2e_cbr.ok`` in 107 minutes with 2.2 GB, and its six
+frames matched the model. The times below include the netlist's
+compilation, on a machine shared with other jobs.
 
 =============  =======  ====================  ======
 Test           Cycles   Netlist run (s)       Result
@@ -1010,18 +1012,19 @@ e2e_narrow     39,685   809                   pass
 e2e_bus_error  50,520   487                   pass
 e2e_badcfg     19,280   274                   pass
 e2e_resize     58,200   690                   pass
+e2e_cbr        371,558  6,411                 pass
 =============  =======  ====================  ======
-
-e2e_cbr (371,367 cycles on the RTL) was started alone through ``make
-build/gls/default/e2e_cbr.ok`` and had not finished after 130 minutes,
-with about 60 minutes of processor time, on the shared machine.
 
 On the intra-only netlist of the final RTL, e2e_intra_status wrote the same
 output as the RTL from unknown values, and its five frames compared with the
 model matched (27,377 cycles in 81 s, ``make gls GLS_BUILD=intra
 GLS_TESTS=e2e_intra_status``, 3.6 minutes and 1.2 GB with the reset check).
-Told to expect the default build, the reset check failed on an earlier
-intra-only netlist on CAPS (``0x04040010``, no inter path).
+On the single-stream netlist, e2e_push_uncommitted_single wrote the same
+output as the RTL from unknown values, and its three frames compared with
+the model matched (30,303 cycles in 279 s, ``make
+build/gls/single/e2e_push_uncommitted_single.ok``, 2.4 GB). Told to expect
+the default build, the reset check failed on an earlier intra-only netlist
+on CAPS (``0x04040010``, no inter path).
 
 ``make pnr`` lays out one unit at a time from the configuration and
 constraints in ``syn/``: synthesis, placement, clock tree, routing and the
@@ -1352,11 +1355,11 @@ Synthesis, netlist and layout:
   intra-only build has 288 ps and the single-stream build 327 ps.
 * Synthesis leaves the reset-stage paths out of timing, so only the unit
   layouts time them.
-* e2e_cbr has not finished on a netlist. It takes 371,367 cycles on the
-  RTL, and on the default netlist it had not ended after 130 minutes on the
-  shared machine, so the list of ``make gls`` has not passed as a whole.
-* No top-level test has run on the single-stream netlist, which has passed
-  its reset check only.
+* ``make gls`` has not run as one command with e2e_cbr in its list. Its
+  seven tests passed on the netlist of the final RTL in two runs side by
+  side, as given above.
+* e2e_intra_status and e2e_push_uncommitted_single are the only top-level
+  tests run on the netlists of the reduced builds.
 * On a netlist the model comparison leaves out the macroblock reports of
   rate control, which it takes from inside the RTL. The netlist run of a
   test with the model is compared on frame QP, mean QP, bytes and

@@ -140,9 +140,11 @@ What works, each figure with the make target that measured it:
   one, two and three cycles at power-on and in mid-run, keeps every port
   closed until cycle 5 and reads its ID and CAPS registers back
   (`make gls_reset`, `make gls_reset_intra`, `make gls_reset_single`).
-  reg_basic, e2e_qp0, e2e_narrow, e2e_bus_error, e2e_badcfg and e2e_resize
-  write the same streams, reconstruction and records on the default netlist
-  as on the RTL, from unknown values (`make gls`).
+  reg_basic, e2e_qp0, e2e_narrow, e2e_bus_error, e2e_badcfg, e2e_resize
+  and e2e_cbr write the same streams, reconstruction and records on the
+  default netlist as on the RTL, from unknown values (`make gls`), and
+  e2e_intra_status and e2e_push_uncommitted_single do so on the netlists of
+  the reduced builds.
 - A `rst_n` pulse of one cycle or more resets the whole block. The reset is
   registered at the top and again in every unit, and no port drives or
   accepts a transfer from the first cycle of reset until the ports open in
@@ -183,8 +185,6 @@ Stage cycles per macroblock, measured by the unit tests (`make unit`):
 Not met or not built, with the reasons in the known-issues list of
 `doc/verification.rst`:
 
-- e2e_cbr, the CBR test of `make gls`, has not finished on the netlist,
-  and no top-level test has run on the single-stream netlist.
 - IME and FME have not been laid out from the final RTL, so their rows in
   `doc/verification.rst` date from before the registered reset, with
   untimed reset nets.
