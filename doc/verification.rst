@@ -1252,21 +1252,28 @@ synth_intra`` and ``make synth_single`` do the same for the intra-only and
 single-stream builds. Each build has its own folder under ``build/synth``,
 where the synthesis also records a checksum of every RTL file of the build.
 
-========================================================  =======================  ====================
-Figure                                                    Result                   Make target
-========================================================  =======================  ====================
-Cells, registers, register-file macros                    1,110,616, 216,627, 171  ``make synth``
-Area                                                      201,817 um2              ``make synth``
-Slack at 2.604 ns, synthesis estimate                     +289 ps                  ``make synth``
-Intra-only build: cells, registers, register-file macros  525,606, 115,359, 39     ``make synth_intra``
-Intra-only build: area                                    87,685 um2               ``make synth_intra``
-Intra-only build: slack at 2.604 ns, synthesis estimate   +214 ps                  ``make synth_intra``
-========================================================  =======================  ====================
+===========================================================  =======================  =====================
+Figure                                                       Result                   Make target
+===========================================================  =======================  =====================
+Cells, registers, register-file macros                       1,123,401, 221,023, 165  ``make synth``
+Area                                                         203,764 um2              ``make synth``
+Slack at 2.604 ns, synthesis estimate                        +320 ps                  ``make synth``
+Intra-only build: cells, registers, register-file macros     472,829, 98,958, 61      ``make synth_intra``
+Intra-only build: area                                       85,835 um2               ``make synth_intra``
+Intra-only build: slack at 2.604 ns, synthesis estimate      +288 ps                  ``make synth_intra``
+Single-stream build: cells, registers, register-file macros  1,032,482, 203,649, 143  ``make synth_single``
+Single-stream build: area                                    185,187 um2              ``make synth_single``
+Single-stream build: slack at 2.604 ns, synthesis estimate   +327 ps                  ``make synth_single``
+===========================================================  =======================  =====================
 
-The default build was synthesized from the final RTL. The intra-only build
-was synthesized from the RTL before the units registered their reset, in 5
-minutes with ``JOBS=4`` and 2.0 GB of memory, and its latest path runs
-inside the macroblock law of rate control.
+All three builds were synthesized from the final RTL, beside other jobs on
+the machine. The default build took about 13 minutes, and its memory was not
+recorded. With ``JOBS=4`` the intra-only build took 6 minutes and 1.9 GB, and
+the single-stream build 22.5 minutes and 4.0 GB. In every build the latest
+path runs inside the DC transform of the coder in mode decision
+(``u_md.u_cand.u_code.u_tq.u_dc``). The netlist of ``make synth`` holds the
+ten unit reset stages as ten flops, each driving a net of its own, so the
+``keep`` attribute holds.
 
 ``make gls_reset`` runs ``tb_gls_reset`` on the synthesized netlist with the
 kit's cell models without timing and the macro models in ``dv/gls``. It
@@ -1285,12 +1292,14 @@ it on the netlists of the reduced builds, and ``make gls_reset_rtl`` on the
 RTL. A netlist whose recorded RTL checksums no longer match the RTL is
 refused.
 
-``make gls_reset_rtl`` passes all three runs. The same testbench on the RTL
-before the reset hold fails all three, with the read taken in cycle 3
-after every pulse of one or two cycles in mid-run and after the one-cycle
-pulse at power-on. ``make gls_reset`` has not been run on a
-netlist of the RTL with the reset hold. The netlist of the RTL before it
-passed the earlier check, which had three-cycle pulses only.
+``make gls_reset``, ``make gls_reset_intra`` and ``make gls_reset_single``
+pass all three runs on the netlists of the final RTL, and ``make
+gls_reset_rtl`` passes them on the RTL. The three runs took 7.4 minutes on
+the default and on the single-stream netlist, with 2.7 and 2.4 GB at most,
+and 2.4 minutes and 1.2 GB on the intra-only netlist. The same testbench on
+the RTL before the reset hold fails all three, with the read taken in cycle
+3 after every pulse of one or two cycles in mid-run and after the one-cycle
+pulse at power-on.
 
 ``make gls`` runs each test of ``GLS_TESTS`` on the netlist of ``GLS_BUILD``
 (the default build unless named) and requires the same streams,
@@ -1299,18 +1308,40 @@ reg_basic, e2e_qp0, e2e_narrow, e2e_bus_error, e2e_badcfg, e2e_resize and
 e2e_cbr, the last with CBR rate control and the comparison with the
 reference model. Each test runs in its own folder, so ``make -j2 gls`` runs
 two at a time, and the target ends with the count of tests passed and
-failed. No top-level test has run on the netlist of the final RTL. On the
-netlist before the registered reset and the context table in RAM, reg_basic
-and e2e_qp0 gave output equal to the RTL's from unknown values. On the
-synthesis before that, reg_basic did so from a random start
-(``GLS_START=random``), and e2e_narrow, e2e_bus_error, e2e_badcfg and
-e2e_resize from unknown values (``make gls``, seed 1).
+failed. A netlist run is stopped after ``GLS_TIMEOUT`` seconds (four hours),
+because e2e_cbr runs well past the runner's own hour.
 
-On the intra-only netlist the reset check of that time passed (30 s,
-1.3 GB), and e2e_intra_status wrote the same output as the RTL from unknown
-values (27,171 cycles in 176 s, ``make gls GLS_BUILD=intra
-GLS_TESTS=e2e_intra_status``). Told to expect the default build, the same
-reset check failed on that netlist on CAPS (``0x04040010``, no inter path).
+On the netlist of the final RTL, from unknown values at seed 1, every test
+of the list wrote the same output as the RTL. The first six ran one at a
+time through ``make gls GLS_TESTS="reg_basic e2e_qp0 e2e_narrow
+e2e_bus_error e2e_badcfg e2e_resize"`` (6 passed) in 58 minutes, the reset
+check included, with 2.7 GB at most. e2e_cbr ran beside them through ``make
+build/gls/default/e2e_cbr.ok`` in 107 minutes with 2.2 GB, and its six
+frames matched the model. The times below include the netlist's
+compilation, on a machine shared with other jobs.
+
+=============  =======  ====================  ======
+Test           Cycles   Netlist run (s)       Result
+=============  =======  ====================  ======
+reg_basic      22,524   517                   pass
+e2e_qp0        15,561   288                   pass
+e2e_narrow     39,685   809                   pass
+e2e_bus_error  50,520   487                   pass
+e2e_badcfg     19,280   274                   pass
+e2e_resize     58,200   690                   pass
+e2e_cbr        371,558  6,411                 pass
+=============  =======  ====================  ======
+
+On the intra-only netlist of the final RTL, e2e_intra_status wrote the same
+output as the RTL from unknown values, and its five frames compared with the
+model matched (27,377 cycles in 81 s, ``make gls GLS_BUILD=intra
+GLS_TESTS=e2e_intra_status``, 3.6 minutes and 1.2 GB with the reset check).
+On the single-stream netlist, e2e_push_uncommitted_single wrote the same
+output as the RTL from unknown values, and its three frames compared with
+the model matched (30,303 cycles in 279 s, ``make
+build/gls/single/e2e_push_uncommitted_single.ok``, 2.4 GB). Told to expect
+the default build, the reset check failed on an earlier intra-only netlist
+on CAPS (``0x04040010``, no inter path).
 
 ``make pnr`` lays out one unit at a time from the configuration and
 constraints in ``syn/``: synthesis, placement, clock tree, routing and the
@@ -1355,6 +1386,12 @@ checked each unit's recorded RTL checksums against the RTL as it stands. The
 ram wrapper has no reset, so its row has no reset path. Cells are the
 standard cells without fillers, and the area is that of the cells and
 macros.
+
+The two control rows were written by ``make pnr_table PNR_UNITS="ctrl
+ctrl16"`` from layouts of the final RTL, in which register accesses take
+their own turn in the engine. At sixteen streams the active configuration
+words (16 by 246 bits) fit within the 4,096 bits kept in flops, so the unit
+holds only the six fakeregfile_64x64 macros of the job entries and records.
 
 .. list-table::
    :header-rows: 1
@@ -1726,17 +1763,21 @@ Reset:
 
 Synthesis, netlist and layout:
 
-* Synthesis meets the clock with 289 ps, 29 ps above the tenth of the period
-  aimed at for layout, and the figure moves by some 50 ps between runs.
+* Synthesis meets the clock with 320 ps, 60 ps above the tenth of the period
+  aimed at for layout, and the figure moves by some 50 ps between runs. The
+  intra-only build has 288 ps and the single-stream build 327 ps.
 * Synthesis leaves the reset-stage paths out of timing, so only the unit
   layouts time them.
-* Whether the whole-block synthesis keeps the ten equal reset stages apart
-  (they carry a ``keep`` attribute) has not been checked.
-* No top-level test has run on the netlist of the final RTL, and the list of
-  ``make gls`` has never run as a whole.
-* e2e_cbr has never run on a netlist, because it takes 371,367 cycles on the
-  RTL, an hour or more on the netlist.
-* The single-stream build has not been synthesized.
+* ``make gls`` has not run as one command with e2e_cbr in its list. Its
+  seven tests passed on the netlist of the final RTL in two runs side by
+  side, as given above.
+* e2e_intra_status and e2e_push_uncommitted_single are the only top-level
+  tests run on the netlists of the reduced builds.
+* On a netlist the model comparison leaves out the macroblock reports of
+  rate control, which it takes from inside the RTL. The netlist run of a
+  test with the model is compared on frame QP, mean QP, bytes and
+  reconstruction, and the reports are checked in the RTL run that ``make
+  gls`` compares it with.
 * The netlist runs do not use the checked two-state random start, which had
   not started the testbench after 8 minutes, and ``GLS_START=random`` leaves
   the macro models unknown.
@@ -1763,6 +1804,9 @@ Synthesis, netlist and layout:
   14,885 hold violations, the worst (-307 ps) from ``rst_in_n`` to its reset
   stage. Whether the worst setup paths run through these buffers has not
   been checked.
+* The control unit meets hold at the fast corner with 15.6 ps at sixteen
+  streams and 19.7 ps at four, under the same margin
+  (``make build/pnr/ctrl16.ok``, ``make build/pnr/ctrl.ok``).
 * The port constraints assume a 300 ps clock tree for every launching
   register, so a neighbour with a shorter tree sees less hold margin.
 * A unit's RTL checksum would miss a module named only through a macro, but
