@@ -172,9 +172,10 @@ task automatic reset_with_access_pending(int kind, output int accepted_after,
                     endcase
                     hit &= mem.reads.size() > 0 && mem.writes.size() + mem.responses.size() > 0;
                 end
+                // The pin falls at this falling edge, so the reset is taken at the next
+                // rising edge with the accesses just seen still pending.
                 if (hit) begin
                     burst_open = mem.writes.size() > 0 || (axi.awvalid && !axi.awready);
-                    @(posedge clk);
                     rst_n <= 0;
                     fired = 1;
                     repeat (width) @(posedge clk);
