@@ -1269,7 +1269,11 @@ Reset:
   copy, e2e_reset_busy run on a copy of the testbench with a one-cycle
   pulse failed twelve assertions in seven checkers, at the edge that ended
   the units' reset or in attempts that had started before it. With the
-  copy, the same run passed and matched the model.
+  copy, the same run passed and matched the model, and so did
+  e2e_reset_pending and e2e_push_uncommitted on a copy with every pulse of
+  ``ResetMinCycles`` cut to one cycle. In e2e_reset_pending each of the
+  nine accesses presented in the first cycle after a pulse was taken in
+  cycle 5.
 * A property that looks back with ``$past``, ``$rose`` or ``$fell`` at the
   first edge after a one-cycle unit reset compares with the values from
   before the reset. None was seen to fail, and none has been written to
