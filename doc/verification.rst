@@ -752,14 +752,14 @@ the lowest at which its cut frame fits within 10% at QP_MAX 48.
 RTL's streams with the model's pruned streams at QCIF. The larger sizes of
 the pruning figure are compared on the model alone.
 
-``make reset_seeds`` ran e2e_reset and e2e_reset_busy at seeds 1 to 8 in
-both simulators, and reconf_reset at seeds 1 to 8 in the simulator and 1 to 3
-in Verilator. Every run matched the model, reconf_reset at seed 6 in the
-simulator and seed 2 in Verilator after the testbench was fixed to drop the
-reference of a stream aborted with nothing in flight. Those two seeds were
-run again only in the simulator that had failed them. The streams of
-e2e_reset and e2e_reset_busy were equal byte for byte in the two simulators
-at every seed.
+``make reset_seeds`` runs e2e_reset, e2e_reset_busy and reconf_reset at
+each seed in both simulators, three runs at a time (``RESET_JOBS``). On the
+RTL with the reset hold it ran seeds 1 to 20 of all three tests in the
+simulator and in Verilator, and every run passed and matched the model.
+The streams, reconstruction and records of e2e_reset and e2e_reset_busy
+were equal byte for byte in the two simulators at every seed. The
+Verilator build of the testbench took 34 minutes. These tests use pulses
+of three cycles or more.
 
 Formal proofs
 -------------
@@ -1290,8 +1290,6 @@ Reset:
   the top-level tests), while the reset stages hold random values.
 * The top checker's reset assertions leave out gv_ime and gv_fme, which the
   intra-only build lacks. They leave reset in the same cycle as the others.
-* The block-reset runs reached seeds 1 to 8, not the 20 that ``make
-  reset_seeds`` is set for, because a Verilator build took about an hour.
 
 Synthesis, netlist and layout:
 
