@@ -904,6 +904,7 @@ matched the model on every frame it compared.
 RTL's streams with the model's pruned streams at QCIF. The larger sizes of
 the pruning figure are compared on the model alone.
 
+<<<<<<< HEAD
 Rate runs
 ~~~~~~~~~
 
@@ -1017,6 +1018,16 @@ reference of a stream aborted with nothing in flight. Those two seeds were
 run again only in the simulator that had failed them. The streams of
 e2e_reset and e2e_reset_busy were equal byte for byte in the two simulators
 at every seed.
+=======
+``make reset_seeds`` runs e2e_reset, e2e_reset_busy and reconf_reset at
+each seed in both simulators, three runs at a time (``RESET_JOBS``). On the
+RTL with the reset hold it ran seeds 1 to 20 of all three tests in the
+simulator and in Verilator, and every run passed and matched the model.
+The streams, reconstruction and records of e2e_reset and e2e_reset_busy
+were equal byte for byte in the two simulators at every seed. The
+Verilator build of the testbench took 34 minutes. These tests use pulses
+of three cycles or more.
+>>>>>>> rst
 
 Formal proofs
 -------------
@@ -1741,7 +1752,11 @@ Reset:
   copy, e2e_reset_busy run on a copy of the testbench with a one-cycle
   pulse failed twelve assertions in seven checkers, at the edge that ended
   the units' reset or in attempts that had started before it. With the
-  copy, the same run passed and matched the model.
+  copy, the same run passed and matched the model, and so did
+  e2e_reset_pending and e2e_push_uncommitted on a copy with every pulse of
+  ``ResetMinCycles`` cut to one cycle. In e2e_reset_pending each of the
+  nine accesses presented in the first cycle after a pulse was taken in
+  cycle 5.
 * A property that looks back with ``$past``, ``$rose`` or ``$fell`` at the
   first edge after a one-cycle unit reset compares with the values from
   before the reset. None was seen to fail, and none has been written to
@@ -1758,8 +1773,6 @@ Reset:
   the top-level tests), while the reset stages hold random values.
 * The top checker's reset assertions leave out gv_ime and gv_fme, which the
   intra-only build lacks. They leave reset in the same cycle as the others.
-* The block-reset runs reached seeds 1 to 8, not the 20 that ``make
-  reset_seeds`` is set for, because a Verilator build took about an hour.
 
 Synthesis, netlist and layout:
 
