@@ -904,7 +904,6 @@ matched the model on every frame it compared.
 RTL's streams with the model's pruned streams at QCIF. The larger sizes of
 the pruning figure are compared on the model alone.
 
-<<<<<<< HEAD
 Rate runs
 ~~~~~~~~~
 
@@ -1010,24 +1009,15 @@ frames land at 1.04, 1.01, 1.14 and 1.20 of their plan and the DR-10 frame
 at 1.08. The same test in Verilator (``make coverage``) draws other content
 and meets every bound.
 
-``make reset_seeds`` ran e2e_reset and e2e_reset_busy at seeds 1 to 8 in
-both simulators, and reconf_reset at seeds 1 to 8 in the simulator and 1 to 3
-in Verilator. Every run matched the model, reconf_reset at seed 6 in the
-simulator and seed 2 in Verilator after the testbench was fixed to drop the
-reference of a stream aborted with nothing in flight. Those two seeds were
-run again only in the simulator that had failed them. The streams of
-e2e_reset and e2e_reset_busy were equal byte for byte in the two simulators
-at every seed.
-=======
 ``make reset_seeds`` runs e2e_reset, e2e_reset_busy and reconf_reset at
-each seed in both simulators, three runs at a time (``RESET_JOBS``). On the
-RTL with the reset hold it ran seeds 1 to 20 of all three tests in the
-simulator and in Verilator, and every run passed and matched the model.
-The streams, reconstruction and records of e2e_reset and e2e_reset_busy
-were equal byte for byte in the two simulators at every seed. The
-Verilator build of the testbench took 34 minutes. These tests use pulses
-of three cycles or more.
->>>>>>> rst
+each seed in both simulators, three runs at a time (``RESET_JOBS``). It ran
+seeds 1 to 20 of all three tests in the simulator and in Verilator on the
+RTL with the reset hold, before the control unit's read turn, and every run
+passed and matched the model. The streams, reconstruction and records of
+e2e_reset and e2e_reset_busy were equal byte for byte in the two simulators
+at every seed. The Verilator build of the testbench took 34 minutes. These
+tests use pulses of three cycles or more. The seeds have not been run again
+on the final RTL.
 
 Formal proofs
 -------------
