@@ -8,22 +8,17 @@ all fixed in the plan before design work began. The second review found
 R2-1 to R2-5, which were settled in the specification as the units were
 built. A later review of the changed plan, with the control unit's context
 table in RAM and a registered reset, found DR-11 and DR-12 among its cases.
-DR-13 was found in a review of the code and of the CI run.
 
 DR-9 and DR-10 concern the rate-control law and were found when the plan's
 rate control was reviewed again after the first law missed the rate
 target. They are settled by the log-domain law of the algorithms note,
-section Rate control. DR-20 was found in a review of the control unit's
-code.
+section Rate control.
 
-DR-14 and DR-15 were found in a code review of the rate-control
-measurements. They concern what was measured and asserted, not the law.
-DR-19 was found in a review of the RTL, with the short resets that a reset
-controller or a software reset register gives.
-
-DR-16 to DR-18 were found in a review of the testbench code. They concern
-checks that had never been shown to fail and cases that the tests reached
-only by chance or no longer reached.
+DR-13 to DR-21 were found in a code review of the landed design before
+release. DR-13 concerns the time of CI, DR-14 and DR-15 what was measured
+and asserted of the rate law, not the law itself, DR-16 to DR-18 tests that
+could not fail, DR-19 and DR-20 the RTL of the top and the control unit,
+and DR-21 the proofs.
 
 The last column names the test or run that covers each case. Its state is
 given in doc/verification.rst, and a case whose test does not pass yet is in

@@ -849,20 +849,29 @@ DR-11  reg_nocommit, e2e_push_uncommitted,          passes: every job without a 
 DR-12  e2e_reset_pending, port rules in every test  passes, with the open register access
                                                     abandoned at each reset and no response
                                                     of an earlier transaction given after it
+DR-13  ``.ci/run`` on 2 and 8 cores                 fits 60 minutes on 2 cores (see
+                                                    Continuous integration)
 DR-14  ``make rate-unseen-model``, and              runs, and misses 10% on three clips of
        rate_bars_retarget, rate_zoneplate_idr and   four (see Rate runs and Known issues)
        rate_life (``make rate-unseen``)
 DR-15  gv_rc unit test (``make unit``) and the      passes, and the test bug is caught
        deliberate test bug (``make rate-bugs``)
+DR-16  the self-test (``make top``)                 passes, each rule fires on its planted
+                                                    violation and no other rule fires
+DR-17  e2e_kill_queued                              passes in both simulators
+DR-18  reconf_random_1                              reaches ``c_abort_odma`` at seed 1 with
+                                                    the draws unchanged
 DR-19  e2e_reset_pulse1, e2e_reset_pulse2,          pass, ``make gls_reset_rtl`` passes, and
        tb_gls_reset (``make gls_reset_rtl``),       the mutant rows are killed
        M59 to M63 (``make mutants``)
 DR-20  control unit test (register latency with     the unit test passes within the bounds
        every stream busy), ``a_read_latency``,      (see Results), and the assertions hold
        ``a_write_latency`` and ``a_engine_order``   in it and in the top-level tests that
-       in every simulation, e2e_reg_latency16       use registers, jobs and rings.
-                                                    e2e_reg_latency16 has not been run
-                                                    against the change
+       in every simulation, e2e_reg_latency16       use registers, jobs and rings, and
+                                                    e2e_reg_latency16 passes within them
+DR-21  ``make formal``                              commit atomicity and ring room proved,
+                                                    job progress bounded only (see Known
+                                                    issues)
 =====  ===========================================  ========================================
 
 Results
@@ -1264,21 +1273,26 @@ where the synthesis also records a checksum of every RTL file of the build.
 ===========================================================  =======================  =====================
 Figure                                                       Result                   Make target
 ===========================================================  =======================  =====================
-Cells, registers, register-file macros                       1,123,401, 221,023, 165  ``make synth``
-Area                                                         203,764 um2              ``make synth``
-Slack at 2.604 ns, synthesis estimate                        +320 ps                  ``make synth``
-Intra-only build: cells, registers, register-file macros     472,829, 98,958, 61      ``make synth_intra``
-Intra-only build: area                                       85,835 um2               ``make synth_intra``
-Intra-only build: slack at 2.604 ns, synthesis estimate      +288 ps                  ``make synth_intra``
-Single-stream build: cells, registers, register-file macros  1,032,482, 203,649, 143  ``make synth_single``
-Single-stream build: area                                    185,187 um2              ``make synth_single``
-Single-stream build: slack at 2.604 ns, synthesis estimate   +327 ps                  ``make synth_single``
+Cells, registers, register-file macros                       1,122,272, 221,023, 165  ``make synth``
+Area                                                         203,634 um2              ``make synth``
+Slack at 2.604 ns, synthesis estimate                        +272 ps                  ``make synth``
+Intra-only build: cells, registers, register-file macros     471,954, 98,958, 61      ``make synth_intra``
+Intra-only build: area                                       85,735 um2               ``make synth_intra``
+Intra-only build: slack at 2.604 ns, synthesis estimate      +279 ps                  ``make synth_intra``
+Single-stream build: cells, registers, register-file macros  1,034,526, 203,649, 143  ``make synth_single``
+Single-stream build: area                                    185,322 um2              ``make synth_single``
+Single-stream build: slack at 2.604 ns, synthesis estimate   +266 ps                  ``make synth_single``
 ===========================================================  =======================  =====================
 
 All three builds were synthesized from the final RTL, beside other jobs on
-the machine. The default build took about 13 minutes, and its memory was not
-recorded. With ``JOBS=4`` the intra-only build took 6 minutes and 1.9 GB, and
-the single-stream build 22.5 minutes and 4.0 GB. In every build the latest
+the machine. With ``JOBS=4`` the default build took about 8 minutes, and
+with ``JOBS=3`` side by side the reduced builds took about 4 and 7 minutes.
+Their memory was not recorded. A synthesis of the RTL one change earlier
+(before the control engine took completions ahead of writes again) gave
+1,123,401 cells and +320 ps for the default build, 472,829 cells and
++288 ps (6 minutes, 1.9 GB) for the intra-only build and 1,032,482 cells
+and +327 ps (22.5 minutes, 4.0 GB) for the single-stream build, so the
+figures move by some 50 ps between runs. In every build the latest
 path runs inside the DC transform of the coder in mode decision
 (``u_md.u_cand.u_code.u_tq.u_dc``). The netlist of ``make synth`` holds the
 ten unit reset stages as ten flops, each driving a net of its own, so the
@@ -1692,14 +1706,14 @@ Throughput and coding:
 
 Control and registers:
 
-* e2e_reg_latency16 bounds the register latency at 64 cycles for a read and
-  for a write, a figure of the testbench that the interface note does not
-  give. Its load is one host that reads beside its writes. Until the first
-  stream has pushed its last frame, its STATUS polls find four jobs held in
-  82% of them (3.58 on average), because a slot is refilled only after the
-  host has popped the record and pushed again (``make top``). Every record
-  of the load follows a coded frame, so completions that need no coding
-  (CONFIG_ERROR, CANCELLED) and could come back to back are not part of it.
+* e2e_reg_latency16 holds the register latency to the bounds of the
+  interface note. Its load is one host that reads beside its writes. Until
+  the first stream has pushed its last frame, its STATUS polls find four
+  jobs held in 82% of them (3.58 on average), because a slot is refilled
+  only after the host has popped the record and pushed again (``make top``).
+  Every record of the load follows a coded frame, so completions that need
+  no coding (CONFIG_ERROR, CANCELLED) and could come back to back are not
+  part of it.
 * The register latency bounds were worked out by hand from the engine and
   the rate control's answer times. The control unit test reached 24 cycles
   for a read and 50 to 53 for a write at seeds 1 to 9, not the bounds

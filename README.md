@@ -48,6 +48,9 @@ interrupt line.
   records and output ring. Configuration commits atomically at frame
   boundaries, and a stream can be added, retargeted, forced to IDR, reset or
   aborted while the others keep encoding.
+- A reset pulse of any width, with both AXI ports closed until a fixed
+  cycle after it, and register accesses with a latency bound under full
+  load.
 - Build options for an intra-only encoder (`INTER_ENABLE = 0`) and a
   single-stream encoder (`NUM_STREAMS = 1`).
 
@@ -106,105 +109,63 @@ or `single` for the reduced builds), `make gls_reset_rtl`, `make pnr`,
 
 ## Status
 
+The block has every feature of the requirements. Its sign-off is not
+complete: the coverage run and part of the netlist runs have not been
+repeated on the final RTL (see the last list below).
+
+| Target | Required | Measured | Make target |
+| --- | --- | --- | --- |
+| Cycles per MB, 1080p P frame at full search range | at most 720 | 619.5 | `make throughput` |
+| Cycles per MB in aggregate, sixteen 320x240 streams | at most 720 | 619.5 (about 620,000 MBs a second) | `make throughput` |
+| Abort and stream reset drain | 4,000 cycles, no frame of another stream lost | DRAIN_FIGURE | `make top` |
+| Frame size against TARGET from the 11th frame | within 10% | 7.6%, 7.0%, 7.6% and 9.6% at the worst frame of the four runs the law was chosen on | `make rate` |
+| The same on clips the law was not chosen on | within 10% | met on one clip of four, missed on three (see below) | `make rate-unseen-model` |
+| Bits of candidate pruning against exhaustive RDO at equal QP | at most 3% more | +2.40% at worst, 42 clip and QP pairs | `make pruning` |
+| Clock, 2.604 ns at the slow corner, whole block | met | +272 ps by the synthesis estimate | `make synth` |
+| Unit layouts at WC and BC, every unit from the final RTL | routed, no violation, no negative slack, equal to RTL | all 12 pass; worst setup 196.6 ps (fetch, WC), worst hold 9.8 ps (FME, BC) | `make pnr` |
+| Register read and write latency, 16 streams busy | 28 and 73 cycles, as the interface note gives | 24 and 53 (control unit test), 24 and 26 (e2e_reg_latency16) | `make unit`, `make top` |
+| Line and branch coverage | 90% | 99.3% and 98.6% (default build), measured before the reset hold and the read turn | `make coverage` |
+| Mutants | every one killed or proved equivalent, at most two waived | 69 rows: 61 killed, 4 proved equivalent, 2 waived, 2 gone with their lines | `make mutants` |
+| Commit atomicity, ring room, job completion | proved | commit and ring proved by k-induction, records by PDR; job progress bounded at 41 and 61 cycles, its induction not closed | `make formal` |
+| CI time | 60 minutes on 2 cores | CI_FIGURE | `.ci/run` |
+
 What works, each figure with the make target that measured it:
 
 - One stream and up to sixteen encode I and P frames end to end through the
   top level, in the default, intra-only and single-stream builds. Every
-  stream the regression suite produces is decoded by ffmpeg equal to the
+  stream of the regression suite is decoded by ffmpeg equal to the
   reconstruction the encoder wrote, ffprobe reports Constrained Baseline,
   and every slice header carries its own job's configuration (`make top`,
-  40 tests and the testbench self-test; the test list is in
-  `doc/verification.rst`).
-- Seventeen of those tests compare every frame with the bit-exact reference
-  model (bytes, reconstruction, frame QP and the macroblock QPs of rate
-  control) and find no difference, among them three random schedules of
+  48 tests and the testbench self-test; the list is in
+  `doc/verification.rst`). Thirty-one of them compare every frame with the
+  bit-exact reference model (bytes, reconstruction, frame QP and the
+  macroblock QPs of rate control), among them three random schedules of
   adds, retargets, resizes, forced IDRs, aborts, stream resets and block
-  resets over up to sixteen streams (`make top`; more seeds with
-  `make reconf_seeds`).
-- With every stream busy, a register read is answered within 28 cycles and
-  a write within 73, as the interface note gives and the control checker
-  asserts in every simulation. The control unit test measured 24 and 53
-  cycles with sixteen streams at full load, four completions at a time,
-  and the host reading STATUS and popping records back to back
-  (`make unit`).
-- Every abort and stream reset of the suite drains within the 4,000-cycle
-  bound, which the tests check, and the other streams lose no frame
-  (`make top`; the longest drain measured was 561 cycles).
-- A 1080p P frame takes 619.5 cycles per macroblock, and sixteen 320x240
-  streams take 619.5 cycles per macroblock in aggregate (about 620,000
-  macroblocks a second against the 489,600 required), both against 720,
-  under the throughput memory profile of 20 to 120 cycles read latency and
-  10% ready backpressure (`make throughput`).
-- Candidate pruning costs at most 2.40% more bits than the model's
-  exhaustive RDO at equal QP, over 42 clip and QP pairs from QCIF to 720p
-  and noise, and the RTL's streams equal the model's pruned streams on the
-  QCIF clips (`make pruning`).
-- Unit testbenches of every unit (`make unit`), the model's self-tests
-  (`make model`), Verilator -Wall and slang on the three builds
-  (`make lint`), synthesis lint (`make elab`), 44 mutants of which 42 are
-  killed or proved equivalent and 2 waived (`make mutants`), and proofs by
-  induction of commit atomicity and ring room, an unbounded proof that no
-  job's record is lost, doubled or reordered, and bounded proofs of
-  descriptor slots and job and frame progress (`make formal`).
-- Line and branch coverage in Verilator: 99.3% of lines and 98.6% of
-  branches in the default build, 98.0% and 96.3% in the intra-only build
-  and 98.3% and 97.0% in the single-stream build, each from its own unit
-  and top-level runs, and 230 of 235 cover points hit, the other five
-  unreachable (`make coverage`, floor 90%).
-- Synthesis of the default build at the slow corner with every array over
-  4,096 bits built from the platform's memory macros: 1,123,401 cells,
-  221,023 of them registers, 165 register-file macros, area 203,764 um2,
-  and the 2.604 ns clock met with 320 ps to spare by the synthesis estimate
-  (`make synth`). The intra-only build gave 472,829 cells, 98,958 of them
-  registers, 61 macros and 85,835 um2 with 288 ps to spare
-  (`make synth_intra`), and the single-stream build 1,032,482 cells,
-  203,649 of them registers, 143 macros and 185,187 um2 with 327 ps
-  (`make synth_single`), all from the final RTL.
-- The netlist of each build leaves reset from unknown values with pulses of
-  one, two and three cycles at power-on and in mid-run, keeps every port
-  closed until cycle 5 and reads its ID and CAPS registers back
-  (`make gls_reset`, `make gls_reset_intra`, `make gls_reset_single`).
-  reg_basic, e2e_qp0, e2e_narrow, e2e_bus_error, e2e_badcfg, e2e_resize
-  and e2e_cbr write the same streams, reconstruction and records on the
-  default netlist as on the RTL, from unknown values (`make gls`), and
-  e2e_intra_status and e2e_push_uncommitted_single do so on the netlists of
-  the reduced builds.
-- A `rst_n` pulse of one cycle or more resets the whole block. The reset is
-  registered at the top and again in every unit, and no port drives or
-  accepts a transfer from the first cycle of reset until the ports open in
-  the fifth cycle with `rst_n` high, whatever the width. The reset check
-  passes on the RTL from unknown values, with pulses of one, two and three
-  cycles at power-on and in mid-run (`make gls_reset_rtl`).
-- The control unit at 16 streams, with its job entries and completion
-  records in six register-file macros and its active configurations in
-  flops, synthesizes alone to 24,063 registers and 17,340 um2 against
-  43,119 registers and 25,421 um2 with the whole context in flops, and meets
-  the clock by the synthesis estimate (`make synth_units`).
-- Every frame from the eleventh of four 60-frame CBR runs with MB-level
-  control is within 10% of TARGET, the frames right after a retarget
-  included: 7.6%, 7.0% and 7.6% at the worst frame on testsrc2 at 176x144,
-  and 9.6% on a 320x240 clip with a cut without an IDR and a noise section
-  (`make rate`). The law's constants were chosen on these runs.
-- On four 60-frame clips that no constant was chosen on, the rate target is
-  met on one, Life at 640x360 (0.4% at the worst frame). A zone plate at
-  480x272 misses only on its requested IDR, which lands 127.2% over TARGET
-  at QP_MAX. Bars at 320x240 and a Sierpinski carpet at 1280x720 stay below
-  TARGET at QP_MIN on most frames, and the law itself misses on a few
-  frames of each (`make rate-unseen-model`). The runs up to 640x360 equal
-  the model in the simulator on every frame and macroblock QP
-  (`make rate-unseen`), and the 1280x720 clip has run on the model alone.
-- The gv_rc unit test asserts where content at 0.25 to 4 times the model
-  and a hot last row land against their plan (`make unit`), and it fails
-  on a copy of the law without its model error term (`make rate-bugs`).
-- Every unit is laid out on its own at the default build's sizes
-  (`make pnr`, table in `doc/verification.rst`), and `make pnr` also checks
-  each final layout for design rules, opens and antennas apart from the
-  router's own count. Output DMA, the writer, the write arbiter,
-  deblocking, fetch and mode decision were laid out with the registered
-  reset, and rate control and control at four and at sixteen streams from
-  the final RTL.
-  Each routes clean, meets setup and hold at both corners at 384 MHz, its
-  reset nets included, and its routed netlist is proved equal to its RTL.
+  resets over up to sixteen streams.
+- A `rst_n` pulse of one cycle or more resets the whole block, and the ports
+  open in cycle 5 after it whatever its width (e2e_reset_pulse1 and
+  e2e_reset_pulse2 in `make top`; `make gls_reset`, `make gls_reset_intra`
+  and `make gls_reset_single` on the netlists of the final RTL from unknown
+  values). Block resets passed over seeds 1 to 20 in both simulators
+  (`make reset_seeds`, on the RTL before the read turn).
+- A register read waits for at most one write and one completion or
+  dispatch, so its latency has a bound for any number of busy streams, and
+  the control checker asserts both bounds in every simulation.
+- The rate-control unit test asserts where content at 0.25 to 4 times the
+  model and a hot last row land against their plan, and it fails on a copy
+  of the law without its model error term (`make unit`, `make rate-bugs`).
+- Synthesis at the slow corner with every array over 4,096 bits built from
+  the platform's memory macros: 1,122,272 cells, 221,023 registers, 165
+  register-file macros and 203,634 um2 for the default build, 471,954 cells
+  and +279 ps for the intra-only build, and 1,034,526 cells and +266 ps for
+  the single-stream build (`make synth`, `make synth_intra`,
+  `make synth_single`).
+- Every unit is laid out on its own from the final RTL at the default
+  build's sizes, from one configuration and constraints, with its reset nets
+  timed (`make pnr`, table in `doc/verification.rst`). Each routes with no
+  violation, passes the final DRC, meets setup and hold at both corners and
+  is proved equal to its RTL.
+- GLS_FIGURE
 
 Stage cycles per macroblock, measured by the unit tests (`make unit`):
 
@@ -217,21 +178,20 @@ Stage cycles per macroblock, measured by the unit tests (`make unit`):
 | Writer, worst macroblock (I_PCM) | 640 | 590 |
 | DBF, between MB starts | 400 | 320 |
 
-Not met or not built, with the reasons in the known-issues list of
+Not met or not finished, with the reasons in the known-issues list of
 `doc/verification.rst`:
 
 - The rate target is missed on three of the four clips that the law's
-  constants were not chosen on (`make rate-unseen-model`).
-- No top-level test has run on the netlist of the final RTL, which has
-  passed only its reset check (`make gls_reset`). The single-stream build
-  has not been synthesized.
-- IME and FME have not been laid out from the final RTL, so their rows in
-  `doc/verification.rst` date from before the registered reset, with
-  untimed reset nets.
-- Control at 16 streams has not been laid out since the unread copy of the
-  ring fields left the active configuration word. Its last layout routed
-  clean and met timing, but its equivalence check gave no answer, because
-  synthesis dropped the RAM tile that held only that copy
-  (`make build/pnr/ctrl16.ok`).
+  constants were not chosen on (`make rate-unseen-model`): bars at 320x240
+  stay below TARGET at QP_MIN and overshoot by 136.8% where the content
+  jumps, a zone plate at 480x272 misses on its requested IDR by 127.2% at
+  QP_MAX, and a Sierpinski carpet at 1280x720 stays up to 99.5% below
+  TARGET at QP_MIN. Life at 640x360 meets it (0.4%). The law was not
+  changed for them.
+- `make coverage` has not been run through on the final RTL. e2e_reset_pulse1
+  and e2e_reg_latency16 do not pass in Verilator and are left out of it.
+- The induction of the job progress proof has not closed after two
+  attempts. The bounded proofs of 41 and 61 cycles stand.
+- GLS_OPEN
 
 Tools: `tools/README.rst` names the tool that runs each step.
