@@ -395,28 +395,33 @@ that remain, so we expect them to reach no burst length, ID,
 outstanding-read count, record type or ring position that the remaining
 frames miss.
 
-``make ci`` from a clean clone through ``.ci/run``, held to two cores with
-taskset, gave these figures. The machine was shared with other simulations,
-synthesis, layout and proofs (load average 27 to 39 on eight cores), so the
-wall times are longer than on a free machine. The processor time is the
-figure to compare.
+We timed ``make ci`` from a clean clone through ``.ci/run`` with an empty
+HOME twice, both times on a machine shared with other simulations,
+synthesis, layout and proofs, so the wall times are longer than on a free
+machine and the processor time is the figure to compare. The run held to
+two cores with taskset was made before the short-pulse, latency and kill
+tests joined the suite (45 runs). The run on eight cores was made on the
+final suite (48 tests and the self-test), beside three netlist simulations
+and a throughput run (load average 15 to 23).
 
-==================  ========  =============
-Step                Wall (s)  Processor (s)
-==================  ========  =============
-``make lint``       103       69
-``make elab``       13        7
-``make unit``       66        52
-``make model``      72        56
-``make top``        1,185     1,637
-``make known``      1         0
-``make ci``, all    1,185     1,821
-==================  ========  =============
+==================  ===============  ===============
+Step                2 cores, wall    8 cores, wall
+                    and processor    and processor
+                    (s)              (s)
+==================  ===============  ===============
+``make lint``       103, 69          110, 111
+``make elab``       13, 7            12, 11
+``make unit``       66, 52           101, 104
+``make model``      72, 56           158, 76
+``make top``        1,185, 1,637     420, 2,481
+``make known``      1, 0             2, 1
+``make ci``, all    1,185, 1,821     421, 2,784
+==================  ===============  ===============
 
-The whole ``.ci/run`` took 19 minutes 47 seconds, within the 60 minutes
-allowed on two cores. On eight free cores the 1,821 processor seconds come
-to under four minutes and the longest run took 143 s, so we expect that run
-to meet the aim of ten minutes, but it has not been timed since the change.
+The whole ``.ci/run`` took 19 minutes 47 seconds on two cores, within the 60
+minutes allowed, and 7 minutes 1 second on eight cores, within the aim of
+ten. The eight-core run's processor time is higher, partly because the
+suite has three more tests and partly from the load.
 
 Tests
 -----
@@ -883,9 +888,9 @@ Make target          Figure                                  Result             
 ``make throughput``  1080p P frame, throughput profile       619.5 cycles per MB (IDR 513.1)    720
 ``make throughput``  Sixteen 320x240 streams, one P frame    619.5 cycles per MB                720
                      each
-``make top``         Longest abort or reset drain in the     561 cycles (reconf_random_2)       4,000
+``make top``         Longest abort or reset drain in the     832 cycles (reconf_random_2)       4,000
                      regression suite
-``make top``         Worst register read and write latency   50 and 26 cycles                   64
+``make top``         Worst register read and write latency   24 and 26 cycles                   28, 73
                      with sixteen streams busy
                      (e2e_reg_latency16)
 ``make unit``        Writer, worst I_PCM macroblock          590 cycles                         640

@@ -92,13 +92,13 @@ times the processor time of `make ci`.
 
 | Run | Cores | Wall | Processor | Machine |
 | --- | --- | --- | --- | --- |
-| `.ci/run` (`make ci`) from a clean clone | 2 (taskset) | 19 min 47 s | 1,821 s | shared, load average 27 to 39 on 8 cores |
+| `.ci/run` (`make ci`) from a clean clone, final suite | 8 | 7 min 1 s | 2,784 s | shared, load average 15 to 23 |
+| `.ci/run` (`make ci`) from a clean clone, before the last three tests | 2 (taskset) | 19 min 47 s | 1,821 s | shared, load average 27 to 39 on 8 cores |
 
-The 2-core run fits the 60-minute limit with room, although other
-simulations, synthesis and layout shared the machine. The per-step figures
-are in the verification note, section Continuous integration. The 8-core
-run has not been timed since coverage, formal and mutants moved to
-`make signoff`.
+Both runs fit their limits (ten minutes on eight cores as the aim, 60 on
+two) with other simulations, synthesis and layout on the machine. The
+per-step figures are in the verification note, section Continuous
+integration.
 
 `make throughput`, `make synth` (`make synth_intra` and `make synth_single`
 for the reduced builds), `make gls_reset` and `make gls` (`GLS_BUILD=intra`
@@ -117,7 +117,7 @@ repeated on the final RTL (see the last list below).
 | --- | --- | --- | --- |
 | Cycles per MB, 1080p P frame at full search range | at most 720 | 619.5 | `make throughput` |
 | Cycles per MB in aggregate, sixteen 320x240 streams | at most 720 | 619.5 (about 620,000 MBs a second) | `make throughput` |
-| Abort and stream reset drain | 4,000 cycles, no frame of another stream lost | DRAIN_FIGURE | `make top` |
+| Abort and stream reset drain | 4,000 cycles, no frame of another stream lost | 832 cycles at the longest (a stream reset in reconf_random_2, harsh memory profile), no frame lost | `make top` |
 | Frame size against TARGET from the 11th frame | within 10% | 7.6%, 7.0%, 7.6% and 9.6% at the worst frame of the four runs the law was chosen on | `make rate` |
 | The same on clips the law was not chosen on | within 10% | met on one clip of four, missed on three (see below) | `make rate-unseen-model` |
 | Bits of candidate pruning against exhaustive RDO at equal QP | at most 3% more | +2.40% at worst, 42 clip and QP pairs | `make pruning` |
@@ -127,7 +127,7 @@ repeated on the final RTL (see the last list below).
 | Line and branch coverage | 90% | 99.3% and 98.6% (default build), measured before the reset hold and the read turn | `make coverage` |
 | Mutants | every one killed or proved equivalent, at most two waived | 69 rows: 61 killed, 4 proved equivalent, 2 waived, 2 gone with their lines | `make mutants` |
 | Commit atomicity, ring room, job completion | proved | commit and ring proved by k-induction, records by PDR; job progress bounded at 41 and 61 cycles, its induction not closed | `make formal` |
-| CI time | 60 minutes on 2 cores | CI_FIGURE | `.ci/run` |
+| CI time | 60 minutes on 2 cores, aim of 10 on 8 | 19 min 47 s on 2 cores, 7 min 1 s on 8, both on a shared machine | `.ci/run` |
 
 What works, each figure with the make target that measured it:
 
