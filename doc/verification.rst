@@ -1731,8 +1731,10 @@ Control and registers:
   the host, and an access presented before the previous one of its kind
   has been answered is counted from that answer.
 * A completion can now wait for one read (3 cycles) that it used to go
-  ahead of. The drains of the regression suite have not been measured
-  again since.
+  ahead of. The longest drain of the regression suite was 832 cycles
+  afterwards, against 778 and 561 in earlier runs without the read turn,
+  all in reconf_random_2 under the harsh memory profile, where a change of
+  timing anywhere moves the cycle at which each stop lands (``make top``).
 * The gv_ctrl proof harnesses drive no register reads, so the flight bound
   of 35 cycles and the record bound of 16 live cycles hold without reads.
   Each read in its turn can add 3 cycles to a flight, and neither proof
