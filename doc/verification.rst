@@ -1655,8 +1655,8 @@ Rate control:
 * Since the log-domain law, the model part of ``make pruning`` has run
   again (worst +2.40%, as before), but not its two RTL runs at constant QP,
   whose rate-control path the law does not change. ``make throughput`` ran
-  on the law before the context table moved to RAM, which adds one cycle
-  to each dispatch.
+  again on the final RTL and gave the same 619.5 cycles per macroblock for
+  both runs.
 * The rate target is missed on three of the four unseen clips
   (``make rate-unseen-model``, see Rate runs). Most of their misses measure
   the configuration. Bars and the Sierpinski carpet cost less than 64 bits
