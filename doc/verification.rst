@@ -1208,8 +1208,11 @@ The proof of M41 maps QP_pred onto 0..51. That QP_pred stays in range is
 asserted by ``gv_md_seq_chk`` in every simulation of mode decision and
 argued from the RTL, not proved.
 
-The table was last run as a whole before the units registered their reset.
-The rows of the other units have not been run since. Only these were:
+The table was run as a whole with ``make mutants`` on the RTL with the reset
+hold and the read turn, one change before the final order of the control
+engine (completions ahead of writes), and gave the outcome above. The
+control rows were run again on the final RTL, as the last item below says.
+How the rows were drawn and first run:
 
 * M45 and M46 were drawn (``draw.py --lines``) from the control unit's
   ``init_done`` flag, the only new unit code of the registered reset with a
