@@ -1325,9 +1325,10 @@ refused.
 
 ``make gls_reset``, ``make gls_reset_intra`` and ``make gls_reset_single``
 pass all three runs on the netlists of the final RTL, and ``make
-gls_reset_rtl`` passes them on the RTL. The three runs took 7.4 minutes on
-the default and on the single-stream netlist, with 2.7 and 2.4 GB at most,
-and 2.4 minutes and 1.2 GB on the intra-only netlist. The same testbench on
+gls_reset_rtl`` passes them on the RTL. On the netlists of the RTL one
+change earlier the three runs took 7.4 minutes on the default and on the
+single-stream netlist, with 2.7 and 2.4 GB at most, and 2.4 minutes and
+1.2 GB on the intra-only netlist. The same testbench on
 the RTL before the reset hold fails all three, with the read taken in cycle
 3 after every pulse of one or two cycles in mid-run and after the one-cycle
 pulse at power-on.
@@ -1342,8 +1343,27 @@ two at a time, and the target ends with the count of tests passed and
 failed. A netlist run is stopped after ``GLS_TIMEOUT`` seconds (four hours),
 because e2e_cbr runs well past the runner's own hour.
 
-On the netlist of the final RTL, from unknown values at seed 1, every test
-of the list wrote the same output as the RTL. The first six ran one at a
+On the netlist of the final RTL, from unknown values at seed 1, the first
+six tests of the list wrote the same output as the RTL, each through its own
+``make build/gls/default/TEST.ok``, two at a time. e2e_cbr was still running
+on it when these notes were written, so it has not passed on the final
+netlist.
+
+=============  =======  ====================  ======
+Test           Cycles   Run, netlist and RTL  Result
+                        (s wall)
+=============  =======  ====================  ======
+reg_basic      22,524   250                   pass
+e2e_qp0        15,561   227                   pass
+e2e_narrow     39,685   417                   pass
+e2e_bus_error  50,520   608                   pass
+e2e_badcfg     19,280   537                   pass
+e2e_resize     58,200   745                   pass
+=============  =======  ====================  ======
+
+On the netlist of the RTL one change earlier, before the control engine
+took completions ahead of writes again, every test of the list, e2e_cbr
+included, wrote the same output as the RTL. The first six ran one at a
 time through ``make gls GLS_TESTS="reg_basic e2e_qp0 e2e_narrow
 e2e_bus_error e2e_badcfg e2e_resize"`` (6 passed) in 58 minutes, the reset
 check included, with 2.7 GB at most. e2e_cbr ran beside them through ``make
@@ -1363,11 +1383,11 @@ e2e_resize     58,200   690                   pass
 e2e_cbr        371,558  6,411                 pass
 =============  =======  ====================  ======
 
-On the intra-only netlist of the final RTL, e2e_intra_status wrote the same
+On the intra-only netlist of that earlier RTL, e2e_intra_status wrote the same
 output as the RTL from unknown values, and its five frames compared with the
 model matched (27,377 cycles in 81 s, ``make gls GLS_BUILD=intra
 GLS_TESTS=e2e_intra_status``, 3.6 minutes and 1.2 GB with the reset check).
-On the single-stream netlist, e2e_push_uncommitted_single wrote the same
+On the single-stream netlist of that RTL, e2e_push_uncommitted_single wrote the same
 output as the RTL from unknown values, and its three frames compared with
 the model matched (30,303 cycles in 279 s, ``make
 build/gls/single/e2e_push_uncommitted_single.ok``, 2.4 GB). Told to expect
@@ -1798,16 +1818,20 @@ Reset:
 
 Synthesis, netlist and layout:
 
-* Synthesis meets the clock with 320 ps, 60 ps above the tenth of the period
+* Synthesis meets the clock with 272 ps, 12 ps above the tenth of the period
   aimed at for layout, and the figure moves by some 50 ps between runs. The
-  intra-only build has 288 ps and the single-stream build 327 ps.
+  intra-only build has 279 ps and the single-stream build 266 ps.
 * Synthesis leaves the reset-stage paths out of timing, so only the unit
   layouts time them.
-* ``make gls`` has not run as one command with e2e_cbr in its list. Its
-  seven tests passed on the netlist of the final RTL in two runs side by
-  side, as given above.
+* e2e_cbr has not finished on the netlist of the final RTL. It passed on
+  the netlist of the RTL one change earlier, and ``make gls`` has not run as
+  one command with e2e_cbr in its list. The other six tests of the list
+  passed on the final netlist, as given above.
+* e2e_intra_status and e2e_push_uncommitted_single ran on the reduced-build
+  netlists of the RTL one change earlier, not on those of the final RTL,
+  which have passed only their reset checks.
 * e2e_intra_status and e2e_push_uncommitted_single are the only top-level
-  tests run on the netlists of the reduced builds.
+  tests run on netlists of the reduced builds.
 * On a netlist the model comparison leaves out the macroblock reports of
   rate control, which it takes from inside the RTL. The netlist run of a
   test with the model is compared on frame QP, mean QP, bytes and

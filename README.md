@@ -165,7 +165,11 @@ What works, each figure with the make target that measured it:
   timed (`make pnr`, table in `doc/verification.rst`). Each routes with no
   violation, passes the final DRC, meets setup and hold at both corners and
   is proved equal to its RTL.
-- GLS_FIGURE
+- On the netlist of the final RTL, from unknown values, reg_basic, e2e_qp0,
+  e2e_narrow, e2e_bus_error, e2e_badcfg and e2e_resize write the same
+  streams, reconstruction and records as the RTL. All seven tests of the
+  list, the CBR test e2e_cbr included, passed on the netlist of the RTL one
+  change earlier (`make gls`).
 
 Stage cycles per macroblock, measured by the unit tests (`make unit`):
 
@@ -192,6 +196,7 @@ Not met or not finished, with the reasons in the known-issues list of
   and e2e_reg_latency16 do not pass in Verilator and are left out of it.
 - The induction of the job progress proof has not closed after two
   attempts. The bounded proofs of 41 and 61 cycles stand.
-- GLS_OPEN
+- e2e_cbr, the CBR test of `make gls`, has not finished on the netlist of
+  the final RTL.
 
 Tools: `tools/README.rst` names the tool that runs each step.
