@@ -205,6 +205,15 @@ class gv_axi_mem;
     bit         w_held;
     bit [144:0] w_payload;
 
+    // READY HOLDS
+    // A test sets a hold to keep that ready low from the next edge until it
+    // clears the hold. WREADY is held only while the burst at the head has
+    // taken hold_wready_beat beats or more and owes more, so the master is
+    // left in the middle of a burst.
+    bit         hold_arready;
+    bit         hold_awready;
+    int         hold_wready_beat;    // 0: no hold
+
     covergroup cg_read with function sample(int len, int id, int outstanding);
         cp_len: coverpoint len {
             bins single = {0};
@@ -571,8 +580,26 @@ class gv_axi_mem;
             sample_channels();
             drain_writes();
             drive_channels();
+            apply_holds();
         end
     endtask
+
+    // Runs after drive_channels, so the random draws of a run stay the same.
+    function bit mid_burst(int beat);
+        return writes.size() > 0 && writes[0].beat >= beat && beat > 0;
+    endfunction
+
+    function void apply_holds();
+        if (hold_arready) vif.arready <= 0;
+        if (hold_awready) vif.awready <= 0;
+        if (mid_burst(hold_wready_beat)) vif.wready <= 0;
+    endfunction
+
+    function void release_holds();
+        hold_arready = 0;
+        hold_awready = 0;
+        hold_wready_beat = 0;
+    endfunction
 
     function void sample_channels();
         // read address
