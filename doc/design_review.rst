@@ -18,7 +18,8 @@ DR-13 to DR-21 were found in a code review of the landed design before
 release. DR-13 concerns the time of CI, DR-14 and DR-15 what was measured
 and asserted of the rate law, not the law itself, DR-16 to DR-18 tests that
 could not fail, DR-19 and DR-20 the RTL of the top and the control unit,
-and DR-21 the proofs.
+and DR-21 the proofs. DR-23 is a gap in the reset tests that the known
+issues of the verification note listed.
 
 The last column names the test or run that covers each case. Its state is
 given in doc/verification.rst, and a case whose test does not pass yet is in
@@ -313,3 +314,14 @@ the known-issues list there.
        close after two attempts and is listed in the known issues.
      - make formal (commit atomic, commit atomic_reach, ring prove, jobs
        records, and jobs stall as a known issue).
+   * - DR-23
+     - medium
+     - A block reset had never cut an access of the master that waits for
+       AWREADY or WREADY, nor one that waits for ARREADY with a pulse
+       shorter than three cycles, so no test showed that such an access
+       is forgotten and that the encoder works on afterwards.
+     - No change of the RTL. The memory model can hold AR, AW or W ready
+       low on demand, W from a given beat of a burst, and a directed test
+       cuts each of the three with pulses of one to three cycles under
+       both memory profiles.
+     - e2e_reset_cut

@@ -35,7 +35,10 @@ Memory model              ``gv_axi_mem.svh``                   AXI slave on ``m_
                                                                on address ranges. At the first edge that samples
                                                                ``rst_n`` low it drops every outstanding read,
                                                                write and write response, so no R or B of an
-                                                               earlier transaction follows a reset
+                                                               earlier transaction follows a reset. A test can
+                                                               hold ARREADY or AWREADY low, or WREADY once the
+                                                               burst at the head has taken a given number of
+                                                               beats
 Register master           ``gv_axil_master.svh``               AXI4-Lite master on ``s_axil_*`` with random
                                                                address skew and random response-ready delays, and
                                                                a monitor of the response channels. An access
@@ -515,6 +518,21 @@ e2e_reset_pulse1, e2e_reset_pulse2   the same four resets and five pairs with pu
                                      global page and of all sixteen stream pages must read its
                                      reset value after each pulse, and the frames pushed after
                                      each pulse are compared with the model
+e2e_reset_cut                        two 64x48 streams and eighteen block resets, each cutting an
+                                     access of the encoder that waits for a ready the memory
+                                     model holds low: AWREADY, WREADY after one, two or three
+                                     beats of a burst, and ARREADY, with pulses of one, two and
+                                     three cycles, under the throughput and the harsh profile.
+                                     The hold starts at a random point of the frames in flight.
+                                     Every valid and ready of both ports and ``irq`` must be low
+                                     at each edge of the pulse and in cycles 1 to 4 after it, and
+                                     an ID read presented in cycle 1 must be taken in cycle 5 and
+                                     answered correctly. The master must drive no valid before
+                                     the next push, the memory model must see no W beat before a
+                                     new AW and offer no response before a new burst or read, and
+                                     the IDR and P frame pushed on each stream after every pulse
+                                     are compared with the model. The test fails unless all
+                                     eighteen cases are reached
 e2e_push_uncommitted                 from the random start state, every stream is enabled and
                                      given a job without any COMMIT, and each job must complete
                                      CONFIG_ERROR under GEN 0 with no memory access. A 64x48
@@ -808,11 +826,11 @@ Requirements
      - memory model in every test, e2e_axi_harsh, e2e_bus_error
    * - Reset in mid-traffic and an access in the first cycle after it
      - e2e_reset, e2e_reset_busy, e2e_reset_pending, e2e_reset_pulse1,
-       e2e_reset_pulse2, the port rules in every test, and
+       e2e_reset_pulse2, e2e_reset_cut, the port rules in every test, and
        ``tb_gls_reset`` with pulses of one to three cycles
    * - No port accepts a transfer while the logic behind it is in reset
      - port rules in every test, e2e_reset_pending, e2e_reset_pulse1,
-       e2e_reset_pulse2, ``gv_venc_top_chk``
+       e2e_reset_pulse2, e2e_reset_cut, ``gv_venc_top_chk``
    * - No result of an aborted macroblock reaches the next one
      - MD unit test, ``gv_md_drop_chk`` and ``gv_md_chk`` in every
        simulation
@@ -877,6 +895,8 @@ DR-20  control unit test (register latency with     the unit test passes within 
 DR-21  ``make formal``                              commit atomicity and ring room proved,
                                                     job progress bounded only (see Known
                                                     issues)
+DR-23  e2e_reset_cut                                passes at seeds 1 to 3, all eighteen
+                                                    cases reached
 =====  ===========================================  ========================================
 
 Results
@@ -1782,12 +1802,14 @@ Reset:
   valid and ready they cover.
 * A master port that opened late would show only as a slower test, because
   its first transfer follows the first push.
-* e2e_reset_pending uses the throughput profile only, cuts an access waiting
-  for ARREADY only by a second pulse and one waiting for AWREADY never.
-* The top-level tests in the suite use pulses of three cycles or more.
-  e2e_reset_pulse1 and e2e_reset_pulse2 are not in the suite yet, so until
-  then only ``tb_gls_reset`` gives the block pulses of one and two cycles,
-  on an idle block.
+* e2e_reset_pending uses the throughput profile only. e2e_reset_cut cuts
+  accesses waiting for AWREADY, WREADY and ARREADY under both profiles, but
+  each case cuts the first access that comes to wait once the hold starts,
+  in a 64x48 frame. At seeds 1 to 3 all 18 of its W cuts met reconstruction
+  writes (AWID 2), and 2 of its 18 AW cuts met an output DMA write, both of
+  one beat, so no burst of the output DMA has been cut in the middle.
+* Apart from e2e_reset_pulse1, e2e_reset_pulse2 and e2e_reset_cut, the
+  top-level tests in the suite use pulses of three cycles or more.
 * Each bound checker stays disabled at the edge where its unit took a
   reset, through a copy of the unit's reset registered in the checker,
   because ``disable iff`` reads the reset after the edge. Without that
