@@ -866,6 +866,7 @@ endtask
 `include "gv_cover_tests.svh"
 `include "gv_reset_tests.svh"
 `include "gv_latency_tests.svh"
+`include "gv_latency_burst_tests.svh"
 
 task automatic run_test(string name);
     case (name)
@@ -891,6 +892,7 @@ task automatic run_test(string name);
         "e2e_reset_pulse1": test_e2e_reset_pulse(1);
         "e2e_reset_pulse2": test_e2e_reset_pulse(2);
         "e2e_reg_latency16": test_e2e_reg_latency16();
+        "e2e_reg_burst16": test_e2e_reg_burst16();
         "e2e_push_uncommitted", "e2e_push_uncommitted_single": test_e2e_push_uncommitted();
         "e2e_axi_harsh":  test_e2e_axi_harsh();
         "e2e_bus_error":  test_e2e_bus_error();
