@@ -18,7 +18,8 @@ DR-13 to DR-21 were found in a code review of the landed design before
 release. DR-13 concerns the time of CI, DR-14 and DR-15 what was measured
 and asserted of the rate law, not the law itself, DR-16 to DR-18 tests that
 could not fail, DR-19 and DR-20 the RTL of the top and the control unit,
-and DR-21 the proofs.
+and DR-21 the proofs. DR-22 came from the known issues of the verification
+note, on a load that register latency had not been measured under.
 
 The last column names the test or run that covers each case. Its state is
 given in doc/verification.rst, and a case whose test does not pass yet is in
@@ -313,3 +314,15 @@ the known-issues list there.
        close after two attempts and is listed in the known issues.
      - make formal (commit atomic, commit atomic_reach, ring prove, jobs
        records, and jobs stall as a known issue).
+   * - DR-22
+     - medium
+     - Register latency was never measured under back-to-back completions
+       that need no coding. Records of jobs that are never coded
+       (CONFIG_ERROR, CANCELLED) can come one after another, while the
+       write bound allows one completion for each of the four frame slots,
+       and no load produced them together.
+     - None needed in the RTL. The directed test builds the bursts and
+       holds every access to the bounds of the interface note.
+     - Top-level test with sixteen streams, rejected jobs released
+       together by killed frames, and eight streams aborted or reset at
+       once (e2e_reg_burst16).

@@ -590,6 +590,15 @@ e2e_reg_latency16                    sixteen 16x16 streams with four jobs held w
                                      latency of every access is taken at the port, from ARVALID
                                      to RVALID and from the later of AWVALID and WVALID to
                                      BVALID, and the test fails above 64 cycles for either
+e2e_reg_burst16                      two 96x64 streams coding with four jobs held, six streams
+                                     whose four jobs each complete CONFIG_ERROR under a failing
+                                     commit, and eight streams that take four 32x32 jobs a round
+                                     and are then aborted or reset together, some of them with a
+                                     frame in flight, while a poller and a writer keep both
+                                     register channels busy back to back. Every record's status
+                                     is checked, every coded frame is compared with the model, and
+                                     every read and write is held to the bounds of the interface
+                                     note (see Results and Known issues)
 e2e_ring_end                         a 32x32 sequence coded one frame at a time until P frames J
                                      to K - 1 sum to a multiple of 64 bytes, which happens within
                                      128 P frames whatever the coded sizes, then a replay on a
@@ -877,6 +886,7 @@ DR-20  control unit test (register latency with     the unit test passes within 
 DR-21  ``make formal``                              commit atomicity and ring room proved,
                                                     job progress bounded only (see Known
                                                     issues)
+DR-22  e2e_reg_burst16                              passes within the bounds (see Results)
 =====  ===========================================  ========================================
 
 Results
@@ -893,6 +903,9 @@ Make target          Figure                                  Result             
 ``make top``         Worst register read and write latency   24 and 26 cycles                   28, 73
                      with sixteen streams busy
                      (e2e_reg_latency16)
+``make top``         Worst register read and write latency   24 and 35 cycles                   28, 73
+                     under bursts of records that need no
+                     coding (e2e_reg_burst16)
 ``make unit``        Writer, worst I_PCM macroblock          590 cycles                         640
                      (bsw_worst)
 ``make unit``        Writer, worst CAVLC macroblock          549 cycles                         640
@@ -1739,15 +1752,36 @@ Control and registers:
   the first stream has pushed its last frame, its STATUS polls find four
   jobs held in 82% of them (3.58 on average), because a slot is refilled
   only after the host has popped the record and pushed again (``make top``).
-  Every record of the load follows a coded frame, so completions that need
-  no coding (CONFIG_ERROR, CANCELLED) and could come back to back are not
-  part of it.
+  Every record of that load follows a coded frame.
+* e2e_reg_burst16 loads the register port with completions that need no
+  coding (CONFIG_ERROR, CANCELLED). Each round stops eight streams at once
+  with 29 or 30 jobs queued and 2 or 3 frames in flight under them. Every
+  other round first waits up to 60,000 cycles for all four slots to be held
+  (6 or 7 of the 7 such rounds got them) and fills the rejected queues, so
+  up to 24 rejected jobs follow the ABORTED and CANCELLED records. The poller saw up to 53 records of the rejected and
+  stopped streams in one burst, over 439 to 765 cycles, but it reads each
+  stream's STATUS only every 279 cycles, so how closely the engine wrote
+  them is not measured. Every read stayed within 24 cycles and every write
+  within 35 at seed 1 (``make top``) and within 24 at seeds 2 and 3 (the
+  test runner's ``--seed`` with the simulator of ``make top``). The seeds
+  change the register bus gaps, the order of the stops and the delay
+  before some of them, and the record counts are the same at each.
+* A rejected stream has one turn in each round-robin pass (interface note,
+  section Jobs), so a coded frame that ends frees its slot for one
+  rejection per rejected stream before the next coding stream takes it.
+  Only kills, which leave no coding stream eligible, release whole rejected
+  queues. The load kills at most three frames at once, because the two
+  coding streams hold the other slots, so four kill completions never meet
+  in it.
 * The register latency bounds were worked out by hand from the engine and
   the rate control's answer times. The control unit test reached 24 cycles
   for a read and 50 to 53 for a write at seeds 1 to 9, not the bounds
-  themselves, and no directed test builds the worst cases. The unit test
-  answers QP requests as the rate control would, and only the top-level
-  tests use the rate control itself.
+  themselves. e2e_reg_burst16 builds bursts of records without coding, but
+  no directed test builds the worst cases of the table in the interface
+  note, which need a write or read to arrive in the cycle a given dispatch
+  or completion is taken, and the host cannot time that from the ports. The
+  unit test answers QP requests as the rate control would, and only the
+  top-level tests use the rate control itself.
 * The single-stream build holds one frame at a time, so its run of the
   latency load has no burst of completions.
 * The latency assertions stop counting while a response is held back by
