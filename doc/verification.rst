@@ -1755,24 +1755,26 @@ Control and registers:
   Every record of that load follows a coded frame.
 * e2e_reg_burst16 loads the register port with completions that need no
   coding (CONFIG_ERROR, CANCELLED). Each round stops eight streams at once
-  with 29 or 30 jobs queued and 2 or 3 frames in flight under them. Every
-  other round first waits up to 60,000 cycles for all four slots to be held
-  (6 or 7 of the 7 such rounds got them) and fills the rejected queues, so
-  up to 24 rejected jobs follow the ABORTED and CANCELLED records. The poller saw up to 53 records of the rejected and
-  stopped streams in one burst, over 439 to 765 cycles, but it reads each
-  stream's STATUS only every 279 cycles, so how closely the engine wrote
-  them is not measured. Every read stayed within 24 cycles and every write
-  within 35 at seed 1 (``make top``) and within 24 at seeds 2 and 3 (the
-  test runner's ``--seed`` with the simulator of ``make top``). The seeds
-  change the register bus gaps, the order of the stops and the delay
-  before some of them, and the record counts are the same at each.
+  with 27 to 30 jobs queued and 2 to 4 frames in flight under them. Every
+  other round, and the two rounds after the coding streams' last frame,
+  first waits up to 60,000 cycles for all four slots to be held (8 or 9 of
+  those 9 rounds got them) and fills the rejected queues, so up to 24
+  rejected jobs follow the ABORTED and CANCELLED records. The poller saw up
+  to 53 records of the rejected and stopped streams in one burst, over 439
+  to 765 cycles, but it reads each stream's STATUS only every 282 cycles,
+  so how closely the engine wrote them is not measured. Every read stayed
+  within 24 cycles and every write within 35 at seed 1 (``make top``) and
+  within 28 at seeds 2 and 3 (the test runner's ``--seed`` with the
+  simulator of ``make top``). The seeds change the register bus gaps, the
+  order of the stops and the delay before some of them, and the record
+  counts are the same at each.
 * A rejected stream has one turn in each round-robin pass (interface note,
   section Jobs), so a coded frame that ends frees its slot for one
   rejection per rejected stream before the next coding stream takes it.
   Only kills, which leave no coding stream eligible, release whole rejected
-  queues. The load kills at most three frames at once, because the two
-  coding streams hold the other slots, so four kill completions never meet
-  in it.
+  queues. The two coding streams hold two slots while they run, so at most
+  three frames are killed at once until their last frame, and four kills
+  meet only in the two rounds after it.
 * The register latency bounds were worked out by hand from the engine and
   the rate control's answer times. The control unit test reached 24 cycles
   for a read and 50 to 53 for a write at seeds 1 to 9, not the bounds

@@ -212,6 +212,7 @@ task automatic test_e2e_reg_burst16();
     int              most_killed = 0;         // frames in flight under them
     int              held_rounds = 0;         // rounds stopped with all four slots held
     int              rounds = 0;
+    int              tail_rounds = 0;         // rounds after the coding streams have finished
     int              delay_before = master.response_delay_max;
     int              skew_before = master.address_skew_max;
     bit              loading = 1;
@@ -363,7 +364,11 @@ task automatic test_e2e_reg_burst16();
     join_none
 
     // ROUNDS
-    while (coding_left > 0 || rounds < 3) begin
+    // Two rounds follow the coding streams' last frame. With no coding stream
+    // left to take a slot, the stopped streams can hold all four, and four
+    // kills then meet.
+    while (tail_rounds < 2) begin
+        bit hold_slots;
         int queued[16];
         int queued_total = 0;
         int killed = 0;
@@ -372,6 +377,12 @@ task automatic test_e2e_reg_burst16();
         longint first_stop;
         longint last_stop;
         int waited = 0;
+
+        if (coding_left == 0 && rounds >= 3) begin
+            for (int s = 0; s < BurstCoding; s++) host.wait_idle(s);
+            tail_rounds++;
+        end
+        hold_slots = rounds % 2 == 1 || tail_rounds > 0;
 
         // A new rejected generation every third round
         if (rounds % 3 == 2)
@@ -407,7 +418,7 @@ task automatic test_e2e_reg_burst16();
         join
 
         // Slots held and rejected queues topped up before the stops
-        if (rounds % 2 == 1) begin
+        if (hold_slots) begin
             int held = 0;
             longint since = cycle;
             while (held < 4 && cycle - since < 60000) begin
@@ -459,7 +470,7 @@ task automatic test_e2e_reg_burst16();
 
         // Wait for a quiet line, then stop at the next record
         waited = 0;
-        if (rounds % 2 == 0) begin
+        if (!hold_slots) begin
             while (axil.irq === 1'b1 && waited < 20000) begin
                 @(posedge clk);
                 waited++;
