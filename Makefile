@@ -35,7 +35,7 @@ DUT_ram    := gv_ram_1r1w
 DUT_tables := gv_dbf_tab
 
 # UNIT TEST VARIANTS: the same testbench on the intra-only build
-UNIT_VARIANTS    := fetch_intra md_intra ctrl_single bsw_worst bsw_worst_cavlc bsw_worst_dense ram_macro
+UNIT_VARIANTS    := fetch_intra md_intra ctrl_single bsw_worst bsw_worst_cavlc bsw_worst_dense bsw_worst_mix ram_macro
 VDIR_fetch_intra := fetch
 VARGS_fetch_intra := -G INTER=0
 VDIR_md_intra    := md
@@ -48,6 +48,8 @@ VDIR_bsw_worst_cavlc  := bsw
 VARGS_bsw_worst_cavlc := +define+GV_TB_WORST +define+GV_TB_WORST_CAVLC
 VDIR_bsw_worst_dense  := bsw
 VARGS_bsw_worst_dense := +define+GV_TB_WORST +define+GV_TB_WORST_DENSE
+VDIR_bsw_worst_mix    := bsw
+VARGS_bsw_worst_mix   := +define+GV_TB_WORST +define+GV_TB_WORST_MIX
 VDIR_ram_macro   := ram
 VARGS_ram_macro  := +define+GV_RAM_MACROS
 unit_dir = $(or $(VDIR_$(1)),$(1))

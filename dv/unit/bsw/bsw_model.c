@@ -3,6 +3,8 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "../../model/gvm_internal.h"
+
 #ifdef __cplusplus
 extern "C" {
 #endif
@@ -260,6 +262,8 @@ static void nal_end(void)
 
 /* RESIDUAL BLOCK (clause 7.3.5.3.2 and 9.2) */
 
+static int escape_levels;               /* levels coded with level_prefix 15 */
+
 static void put_block(const int *coeff, int max_coeff, int nc)
 {
     int total = 0, ones = 0, last = -1;
@@ -331,6 +335,7 @@ static void put_block(const int *coeff, int max_coeff, int nc)
             fprintf(stderr, "bsw_model: level %d needs level_prefix %d\n", levels[i], prefix);
             exit(2);
         }
+        escape_levels += (prefix == 15);
         put_bits(0, prefix);
         put_bits(1, 1);
         put_bits((uint32_t)rest, suffix_size);
@@ -946,6 +951,7 @@ static void pack_record(int n)
 /* FRAME GENERATION */
 
 static void worst_mb(mb_t *m, int n);
+static void mix_mb(mb_t *m, int n);
 static int  worst_len;
 static int  dense_magnitude;
 
@@ -969,6 +975,8 @@ static void gen_mb(int n, int mode, int *qp_pred, int slice)
 
     if (mode == 5) {
         worst_mb(m, n);
+    } else if (mode == 7) {
+        mix_mb(m, n);
     } else if (mode == 6) {
         m->intra = 1;
         gen_i4_modes(m, n);
@@ -1401,6 +1409,258 @@ static void worst_mb(mb_t *m, int n)
     }
 }
 
+/* MIXED WORST MACROBLOCKS
+ * P_8x8 macroblocks at QP 0 with all 384 coefficients coded. Most blocks take the fewest bits that
+ * code every coefficient, so the writer spends a cycle on each coefficient and leaves its byte path
+ * idle. The bits left under the limit go to four mvd pairs and to the heaviest blocks, where the
+ * writer waits a cycle for each byte. Every level comes from the reference model's transform and
+ * quantizer on a residual of -255..255, which motion compensation from a reference of any content
+ * can leave. */
+
+#define MIX_TRIES 16
+
+static int mix_limit = 3200;
+static int mix_heavy_first = 1;         /* heavy blocks from luma block 0 up, else from 15 down */
+static int mix_ready;
+static int mix_cheap[16];
+static int mix_chroma_dc[4];
+static int mix_chroma_ac[4][15];
+static int mix_heavy[16];
+static int mix_part[16];
+static int mix_part_cap = -1;
+static int mix_heavy_count;             /* heavy blocks of the last macroblock, partial one included */
+static int mix_escape_count;            /* its escape-coded levels */
+
+static int clamp_sample(int value)
+{
+    return value > 255 ? 255 : (value < -255 ? -255 : value);
+}
+
+/* Levels of a luma residual block in scan order, or -1 where the reconstruction leaves its range */
+static int mix_luma_levels(const int *residual, int *levels)
+{
+    int src[16], pred[16], recon[16];
+    for (int i = 0; i < 16; i++) {
+        src[i] = residual[i] > 0 ? residual[i] : 0;
+        pred[i] = residual[i] < 0 ? -residual[i] : 0;
+    }
+    return gvm_tq_block(src, pred, 0, 0, -1, levels, recon);
+}
+
+/* Score of a luma block: cheap, every level nonzero at the fewest bits; heavy, the most bits up to cap */
+static int mix_luma_score(const int *residual, int cap, int *levels)
+{
+    int total, ones;
+    if (mix_luma_levels(residual, levels) < 0) {
+        return -1000000;
+    }
+    int bits = gvm_cavlc_bits(levels, 16, 16, &total, &ones);
+    if (bits < 0) {
+        return -1000000;
+    }
+    if (cap < 0) {
+        return -bits - 100 * (16 - total);
+    }
+    return bits <= cap ? bits : cap - bits;
+}
+
+static void mix_search_luma(int cap, int *best_levels)
+{
+    int best = -2000000;
+    for (int start = 0; start < MIX_TRIES; start++) {
+        int x[16], y[16], levels[16];
+        for (int i = 0; i < 16; i++) {
+            x[i] = (cap < 0) ? rnd_range(-3, 3) : ((rnd() & 1) ? 255 : -255);
+        }
+        int score = mix_luma_score(x, cap, levels);
+        for (int iter = 0; iter < 20000; iter++) {
+            memcpy(y, x, sizeof(y));
+            int k = rnd_range(0, 15);
+            y[k] = clamp_sample(y[k] + ((cap < 0) ? rnd_range(-2, 2) : rnd_range(-20, 20)));
+            int next = mix_luma_score(y, cap, levels);
+            if (next >= score) {
+                score = next;
+                memcpy(x, y, sizeof(x));
+            }
+        }
+        if (score > best) {
+            best = score;
+            mix_luma_score(x, cap, best_levels);
+        }
+    }
+}
+
+/* Chroma of one plane as gv_tq codes it: AC levels of each block, then the DC levels of the four */
+static int mix_chroma_levels(const int *residual, int qpc, int *dc_levels, int ac_levels[4][15])
+{
+    int coef[4][16], dc[4], dc_t[4], dcq[4], bad;
+    for (int b = 0; b < 4; b++) {
+        int diff[16];
+        for (int i = 0; i < 16; i++) {
+            diff[i] = residual[(4 * (b >> 1) + (i >> 2)) * 8 + 4 * (b & 1) + (i & 3)];
+        }
+        gvm_fwd4x4(diff, coef[b]);
+        dc[b] = coef[b][0];
+        for (int k = 1; k < 16; k++) {
+            ac_levels[b][k - 1] = gvm_quant(coef[b][gvm_zigzag[k]], qpc, gvm_zigzag[k], 0);
+        }
+    }
+    gvm_hadamard2x2(dc, dc_t);
+    for (int i = 0; i < 4; i++) {
+        dc_levels[i] = gvm_quant_dc_chroma(dc_t[i], qpc, 0);
+    }
+    bad = gvm_dequant_dc_chroma(dc_levels, qpc, dcq);
+    for (int b = 0; b < 4; b++) {
+        int deq[16], res[16];
+        deq[0] = dcq[b];
+        for (int k = 1; k < 16; k++) {
+            deq[gvm_zigzag[k]] = gvm_dequant(ac_levels[b][k - 1], qpc, gvm_zigzag[k]);
+        }
+        bad |= gvm_inv4x4(deq, res);
+    }
+    return bad ? -1 : 0;
+}
+
+static int mix_chroma_score(const int *residual, int *dc_levels, int ac_levels[4][15])
+{
+    int total, ones, bits, zeros = 0;
+    if (mix_chroma_levels(residual, 0, dc_levels, ac_levels) < 0) {
+        return -1000000;
+    }
+    bits = gvm_cavlc_bits(dc_levels, 4, -1, &total, &ones);
+    zeros += 4 - total;
+    for (int b = 0; b < 4; b++) {
+        bits += gvm_cavlc_bits(ac_levels[b], 15, 15, &total, &ones);
+        zeros += 15 - total;
+    }
+    return -bits - 100 * zeros;
+}
+
+static void mix_search_chroma(void)
+{
+    int best = -2000000;
+    for (int start = 0; start < MIX_TRIES / 2; start++) {
+        int x[64], y[64], dc_levels[4], ac_levels[4][15];
+        for (int i = 0; i < 64; i++) {
+            x[i] = rnd_range(-3, 3);
+        }
+        int score = mix_chroma_score(x, dc_levels, ac_levels);
+        for (int iter = 0; iter < 20000; iter++) {
+            memcpy(y, x, sizeof(y));
+            int k = rnd_range(0, 63);
+            y[k] = clamp_sample(y[k] + rnd_range(-2, 2));
+            int next = mix_chroma_score(y, dc_levels, ac_levels);
+            if (next >= score) {
+                score = next;
+                memcpy(x, y, sizeof(x));
+            }
+        }
+        if (score > best) {
+            best = score;
+            mix_chroma_score(x, mix_chroma_dc, mix_chroma_ac);
+        }
+    }
+}
+
+static int count_nonzero(const int *levels, int count)
+{
+    int total = 0;
+    for (int i = 0; i < count; i++) {
+        total += levels[i] != 0;
+    }
+    return total;
+}
+
+/* Lays out the macroblock with nheavy heavy luma blocks, the last of them the partial one when
+ * part is set, and returns its macroblock_layer bits */
+static int mix_layout(mb_t *m, int n, int nheavy, int part)
+{
+    memset(m->total, 0, sizeof(m->total));
+    memset(m->tc_luma, 0, sizeof(m->tc_luma));
+    memset(m->tc_chroma, 0, sizeof(m->tc_chroma));
+    memset(m->level, 0, sizeof(m->level));
+    for (int k = 0; k < 16; k++) {
+        int b = mix_heavy_first ? k : 15 - k;
+        const int *levels = (k < nheavy - part) ? mix_heavy : ((k < nheavy) ? mix_part : mix_cheap);
+        memcpy(m->level[b], levels, sizeof(m->level[b]));
+        m->total[b] = count_nonzero(levels, 16);
+    }
+    for (int b = 0; b < 16; b++) {
+        int x = block_x(b), y = block_y(b);
+        m->nc[b] = nc_luma(n, x, y);
+        m->tc_luma[4 * y + x] = m->total[b];
+    }
+    m->nc[16] = 0;
+    m->nc[17] = -1;
+    m->nc[18] = -1;
+    for (int c = 0; c < 2; c++) {
+        memcpy(m->level[17 + c], mix_chroma_dc, sizeof(mix_chroma_dc));
+        m->total[17 + c] = count_nonzero(mix_chroma_dc, 4);
+    }
+    for (int b = 19; b < 27; b++) {
+        int comp = (b >= 23);
+        int k = (b - 19) & 3;
+        memcpy(m->level[b], mix_chroma_ac[k], sizeof(mix_chroma_ac[k]));
+        m->total[b] = count_nonzero(mix_chroma_ac[k], 15);
+        m->nc[b] = nc_chroma(n, comp, k & 1, k >> 1);
+        m->tc_chroma[comp][k] = m->total[b];
+    }
+    int saved = rbsp_len;
+    put_mb(m);
+    int bits = rbsp_len - saved;
+    rbsp_len = saved;
+    return bits;
+}
+
+static void mix_mb(mb_t *m, int n)
+{
+    static const int mvd_x[4] = {256, 256, -256, -256};
+    static const int mvd_y[4] = {128, 128, -128, -128};
+
+    if (!mix_ready) {
+        mix_search_luma(-1, mix_cheap);
+        mix_search_luma(1000, mix_heavy);   /* no block reaches 1,000 bits */
+        mix_search_chroma();
+        mix_ready = 1;
+    }
+    m->mb_type = 3;
+    m->nmvd = 4;
+    for (int k = 0; k < 4; k++) {
+        m->sub[k] = 0;
+        m->mvd[k][0] = (n & 1) ? -mvd_x[k] : mvd_x[k];
+        m->mvd[k][1] = (n & 1) ? -mvd_y[k] : mvd_y[k];
+    }
+    m->cbp = 47;
+    m->dqp = 0;
+
+    /* as many heavy blocks as fit, then one partial block for the bits left */
+    int nheavy = 0;
+    while (nheavy < 16 && mix_layout(m, n, nheavy + 1, 0) <= mix_limit) {
+        nheavy++;
+    }
+    int part = 0;
+    int total, ones;
+    int cheap_bits = gvm_cavlc_bits(mix_cheap, 16, 16, &total, &ones);
+    int cap = cheap_bits + mix_limit - mix_layout(m, n, nheavy, 0);
+    while (nheavy < 16 && cap > cheap_bits) {
+        if (cap != mix_part_cap) {
+            mix_search_luma(cap, mix_part);
+            mix_part_cap = cap;
+        }
+        int bits = mix_layout(m, n, nheavy + 1, 1);
+        if (bits <= mix_limit) {
+            nheavy++;
+            part = 1;
+            break;
+        }
+        cap -= bits - mix_limit;
+    }
+    escape_levels = 0;
+    mix_layout(m, n, nheavy, part);
+    mix_heavy_count = nheavy;
+    mix_escape_count = escape_levels;
+}
+
 /* The worked example of "CAVLC bit-length estimation": with nC 7 the block
  * takes 73 bits. The first macroblock carries it in luma block 0. */
 static const int example_block[16] = {-2, -2, 1, 10, 0, 3, -1, 8, -4, 1, 5, -1, 4, 1, 0, 0};
@@ -1451,7 +1711,8 @@ int bsw_example_bits(int which)
  * 3: P frame with the worked example (nC not from the neighbours, so not decodable),
  * 4: I frame of I_PCM macroblocks with zero samples,
  * 5: I frame of CAVLC macroblocks at the bit limit with the most emulation prevention,
- * 6: I frame of CAVLC macroblocks at the bit limit with all 384 coefficients coded.
+ * 6: I frame of CAVLC macroblocks at the bit limit with all 384 coefficients coded,
+ * 7: P frame of mixed macroblocks, coefficient-bound and byte-bound blocks in each.
  * A negative slice_max sets the limit to the size of the first slice NAL unit. */
 int bsw_new_frame(int mode, int force_idr, int slice_max, int dbf_idc)
 {
@@ -1464,7 +1725,7 @@ int bsw_new_frame(int mode, int force_idr, int slice_max, int dbf_idc)
     frm.hmb = 9;
     frm.nmb = frm.wmb * frm.hmb;
     frm.idr = need_idr || force_idr;
-    frm.pframe = !frm.idr && mode < 4 && (mode == 1 || mode == 3 || rnd_range(0, 3) != 0);
+    frm.pframe = !frm.idr && (mode == 7 || (mode < 4 && (mode == 1 || mode == 3 || rnd_range(0, 3) != 0)));
     frm.frame_num = frm.idr ? 0 : next_frame_num;
     frm.idr_id = next_idr_id;
     frm.qp = rnd_range(10, 45);
@@ -1474,6 +1735,10 @@ int bsw_new_frame(int mode, int force_idr, int slice_max, int dbf_idc)
     frm.alpha = rnd_range(-6, 6);
     frm.beta = rnd_range(-6, 6);
     frm.cqp = rnd_range(-12, 12);
+    if (mode == 7) {
+        frm.qp = 0;
+        frm.cqp = 0;
+    }
 
     qp_pred = frm.qp;
     if (mode == 5) {
@@ -1482,10 +1747,10 @@ int bsw_new_frame(int mode, int force_idr, int slice_max, int dbf_idc)
         put_slice_header(0, qp_pred);
     }
     for (int n = 0; n < frm.nmb; n++) {
-        int start = (n == 0) || (mode < 5 && rnd_range(0, 9) == 0);
+        int start = (n == 0) || (mode < 5 && rnd_range(0, 9) == 0) || (mode == 7 && slice_max > 0);
         if (start && n != 0) {
             slice++;
-            qp_pred = rnd_range(4, 48);
+            qp_pred = (mode == 7) ? 0 : rnd_range(4, 48);
         }
         int saved_qp = qp_pred;
         dense_magnitude = 200;
@@ -1508,6 +1773,10 @@ int bsw_new_frame(int mode, int force_idr, int slice_max, int dbf_idc)
             rbsp_len = saved_len;
             if (bits <= 3200) {
                 break;
+            }
+            if (mode == 7) {
+                fprintf(stderr, "bsw_model: mixed macroblock of %d bits\n", bits);
+                exit(2);
             }
             qp_pred = saved_qp;
             dense_magnitude--;
@@ -1607,6 +1876,24 @@ int bsw_level(int mb, int blk, int index)
 int bsw_mb_bits(int mb)
 {
     return mbs[mb].est_bits;
+}
+
+/* Bit limit of the mixed macroblocks and where their heavy blocks go */
+void bsw_mix_setup(int limit, int heavy_first)
+{
+    mix_limit = limit;
+    mix_heavy_first = heavy_first;
+    mix_part_cap = -1;
+}
+
+int bsw_mix_heavy(void)
+{
+    return mix_heavy_count;
+}
+
+int bsw_mix_escapes(void)
+{
+    return mix_escape_count;
 }
 
 int bsw_exp_nbytes(void)

@@ -20,6 +20,9 @@ module tb_bsw;
     import "DPI-C" function int  bsw_close();
     import "DPI-C" function int  bsw_example_bits(input int which);
     import "DPI-C" function int  bsw_mb_bits(input int mb);
+    import "DPI-C" function void bsw_mix_setup(input int limit, input int heavy_first);
+    import "DPI-C" function int  bsw_mix_heavy();
+    import "DPI-C" function int  bsw_mix_escapes();
 
     localparam NUM_FRAMES  = 60;
     localparam KILL_FRAME  = 17;
@@ -377,9 +380,16 @@ module tb_bsw;
     localparam WORST_MODE = 5;
 `elsif GV_TB_WORST_DENSE
     localparam WORST_MODE = 6;
+`elsif GV_TB_WORST_MIX
+    localparam WORST_MODE = 7;
 `else
     localparam WORST_MODE = 4;
 `endif
+
+    // The mixed MBs miss the budget, a known issue of the writer's throughput
+    localparam bit MIX_BUDGET_KNOWN = 1'b1;
+    localparam int MIX_SLICE_MAX    = 100;
+    localparam int PCM_RATE_BITS    = 3081;
 
     int release_cycle [$];
 
@@ -389,13 +399,8 @@ module tb_bsw;
         end
     end
 
-    task automatic worst_case();
-        int slot = 0;
-        int longest = 0;
-        int total;
-        int mb_bytes;
-
-        load_frame(slot, WORST_MODE, 1, 0, 1, 1);
+    // Sends the loaded frame back to back and measures its MBs from release to release
+    task automatic send_frame(input int slot, output int longest, output int mean);
         to_file[slot] = 1'b1;
         in_flight[slot] = 1'b1;
         done_seen[slot] = 1'b0;
@@ -407,35 +412,93 @@ module tb_bsw;
         wait_idle();
         repeat (100) @(negedge clk);
 
+        longest = 0;
         for (int n = 1; n < release_cycle.size(); n++) begin
             if (release_cycle[n] - release_cycle[n-1] > longest) begin
                 longest = release_cycle[n] - release_cycle[n-1];
             end
         end
-        total = release_cycle[release_cycle.size()-1] - release_cycle[0];
-        mb_bytes = exp_total[slot] / nmb_of[slot];
-        $display("tb_bsw: worst MBs, %0d bytes out per MB with %0d emulation prevention bytes in the frame, %0d cycles per MB at most, %0d on average over %0d MBs (budget %0d)",
-                 mb_bytes, exp_ep[slot], longest, total / (release_cycle.size() - 1), release_cycle.size(), MB_BUDGET);
+        mean = (release_cycle[release_cycle.size()-1] - release_cycle[0]) / (release_cycle.size() - 1);
         if (release_cycle.size() != nmb_of[slot]) begin
             $error("tb_bsw: %0d of %0d MBs released", release_cycle.size(), nmb_of[slot]);
             errors++;
         end
-        if (WORST_MODE != 6 && exp_ep[slot] < nmb_of[slot] * (WORST_MODE == 5 ? 100 : 180)) begin
-            $error("tb_bsw: only %0d emulation prevention bytes in the worst frame", exp_ep[slot]);
+    endtask
+
+    task automatic check_budget(input string name, input int longest, input bit known);
+        if (longest <= MB_BUDGET && known) begin
+            $display("tb_bsw: %s now meet the budget and can leave the known issues", name);
+        end
+        if (longest > MB_BUDGET && known) begin
+            $display("KNOWN ISSUE tb_bsw: %s take %0d cycles, budget %0d", name, longest, MB_BUDGET);
+        end
+        if (longest > MB_BUDGET && !known) begin
+            $error("tb_bsw: %s take %0d cycles, budget %0d", name, longest, MB_BUDGET);
             errors++;
         end
+    endtask
+
+    // One P frame of mixed MBs, each at most limit bits in macroblock_layer
+    task automatic mix_frame(input string name, input int slot, input int limit, input int slice_max,
+                             input int heavy_first);
+        int longest;
+        int mean;
+
+        bsw_mix_setup(limit, heavy_first);
+        load_frame(slot, 7, 0, slice_max, 1, 1);
+        send_frame(slot, longest, mean);
+        $display("tb_bsw: %s, %0d bits at most, %0d heavy blocks and %0d escape-coded levels in the last, %0d bytes out per MB with %0d emulation prevention bytes in the frame, %0d cycles per MB at most, %0d on average (budget %0d)",
+                 name, limit, bsw_mix_heavy(), bsw_mix_escapes(), exp_total[slot] / nmb_of[slot], exp_ep[slot],
+                 longest, mean, MB_BUDGET);
+        if (bsw_mix_escapes() == 0) begin
+            $error("tb_bsw: %s have no escape-coded level", name);
+            errors++;
+        end
+        // A mixed MB's count holds its 1-bit mb_skip_run
         for (int n = 0; n < nmb_of[slot]; n++) begin
-            if (WORST_MODE != 4 && (bsw_mb_bits(n) < (WORST_MODE == 5 ? 3150 : 2850) || bsw_mb_bits(n) > 3200)) begin
-                $error("tb_bsw: worst MB %0d has %0d bits", n, bsw_mb_bits(n));
+            if (bsw_mb_bits(n) - 1 < limit - 40 || bsw_mb_bits(n) - 1 > limit) begin
+                $error("tb_bsw: mixed MB %0d has %0d bits in macroblock_layer, limit %0d", n, bsw_mb_bits(n) - 1, limit);
                 errors++;
             end
         end
-        if (longest > MB_BUDGET) begin
-            $error("tb_bsw: a worst MB took %0d cycles, budget %0d", longest, MB_BUDGET);
-            errors++;
+        check_budget(name, longest, MIX_BUDGET_KNOWN);
+    endtask
+
+    task automatic worst_case();
+        int slot = 0;
+        int longest;
+        int mean;
+        int frames;
+
+        if (WORST_MODE == 7) begin
+            // the IDR frame the P frames refer to
+            load_frame(slot, 0, 1, 0, 1, 1);
+            send_frame(slot, longest, mean);
+            mix_frame("mixed MBs", slot, 3200, 0, 1);
+            mix_frame("mixed MBs with the heavy blocks last", slot, 3200, 0, 0);
+            mix_frame("mixed MBs in a slice each", slot, 3200, MIX_SLICE_MAX, 1);
+            mix_frame("mixed MBs at the I_PCM rate", slot, PCM_RATE_BITS, 0, 1);
+            frames = 5;
+        end else begin
+            load_frame(slot, WORST_MODE, 1, 0, 1, 1);
+            send_frame(slot, longest, mean);
+            $display("tb_bsw: worst MBs, %0d bytes out per MB with %0d emulation prevention bytes in the frame, %0d cycles per MB at most, %0d on average over %0d MBs (budget %0d)",
+                     exp_total[slot] / nmb_of[slot], exp_ep[slot], longest, mean, release_cycle.size(), MB_BUDGET);
+            if ((WORST_MODE == 4 || WORST_MODE == 5) && exp_ep[slot] < nmb_of[slot] * (WORST_MODE == 5 ? 100 : 180)) begin
+                $error("tb_bsw: only %0d emulation prevention bytes in the worst frame", exp_ep[slot]);
+                errors++;
+            end
+            for (int n = 0; n < nmb_of[slot]; n++) begin
+                if (WORST_MODE != 4 && (bsw_mb_bits(n) < (WORST_MODE == 5 ? 3150 : 2850) || bsw_mb_bits(n) > 3200)) begin
+                    $error("tb_bsw: worst MB %0d has %0d bits", n, bsw_mb_bits(n));
+                    errors++;
+                end
+            end
+            check_budget("worst MBs", longest, 1'b0);
+            frames = 1;
         end
-        if (frames_done != 1 || frames_checked != 1) begin
-            $error("tb_bsw: %0d frames done, %0d checked, expected 1", frames_done, frames_checked);
+        if (frames_done != frames || frames_checked != frames) begin
+            $error("tb_bsw: %0d frames done, %0d checked, expected %0d", frames_done, frames_checked, frames);
             errors++;
         end
     endtask
@@ -451,6 +514,8 @@ module tb_bsw;
         if (!$value$plusargs("out_dir=%s", out_dir)) begin
 `ifdef GV_TB_WORST_CAVLC
             out_dir = "build/tb_bsw_worst_cavlc";
+`elsif GV_TB_WORST_MIX
+            out_dir = "build/tb_bsw_worst_mix";
 `elsif GV_TB_WORST_DENSE
             out_dir = "build/tb_bsw_worst_dense";
 `elsif GV_TB_WORST

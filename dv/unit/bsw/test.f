@@ -1,6 +1,9 @@
 +incdir+rtl/include
 dv/unit/bsw/tb_bsw.sv
 dv/unit/bsw/bsw_model.c
+dv/model/gvm_bitstream.c
+dv/model/gvm_tables.c
+dv/model/gvm_units.c
 rtl/bsw/gv_bsw.v
 rtl/bsw/gv_bsw_elem.v
 rtl/bsw/gv_bsw_resid.v
