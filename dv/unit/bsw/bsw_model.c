@@ -1417,7 +1417,7 @@ static void worst_mb(mb_t *m, int n)
  * quantizer on a residual of -255..255, which motion compensation from a reference of any content
  * can leave. */
 
-#define MIX_TRIES 16
+#define MIX_TRIES 16                    /* hill climbs a search, four times as many for light blocks */
 
 static int mix_limit = 3200;
 static int mix_heavy_first = 1;         /* heavy blocks from luma block 0 up, else from 15 down */
@@ -1467,16 +1467,20 @@ static int mix_luma_score(const int *residual, int cap, int *levels)
 static void mix_search_luma(int cap, int *best_levels)
 {
     int best = -2000000;
-    for (int start = 0; start < MIX_TRIES; start++) {
+    for (int start = 0; start < ((cap < 0) ? 4 * MIX_TRIES : MIX_TRIES); start++) {
         int x[16], y[16], levels[16];
         for (int i = 0; i < 16; i++) {
-            x[i] = (cap < 0) ? rnd_range(-3, 3) : ((rnd() & 1) ? 255 : -255);
+            x[i] = (cap < 0) ? rnd_range(-4, 4) : ((rnd() & 1) ? 255 : -255);
         }
         int score = mix_luma_score(x, cap, levels);
         for (int iter = 0; iter < 20000; iter++) {
             memcpy(y, x, sizeof(y));
             int k = rnd_range(0, 15);
             y[k] = clamp_sample(y[k] + ((cap < 0) ? rnd_range(-2, 2) : rnd_range(-20, 20)));
+            if (rnd_range(0, 3) == 0) {
+                k = rnd_range(0, 15);
+                y[k] = clamp_sample(y[k] + rnd_range(-1, 1));
+            }
             int next = mix_luma_score(y, cap, levels);
             if (next >= score) {
                 score = next;
@@ -1539,7 +1543,7 @@ static int mix_chroma_score(const int *residual, int *dc_levels, int ac_levels[4
 static void mix_search_chroma(void)
 {
     int best = -2000000;
-    for (int start = 0; start < MIX_TRIES / 2; start++) {
+    for (int start = 0; start < MIX_TRIES; start++) {
         int x[64], y[64], dc_levels[4], ac_levels[4][15];
         for (int i = 0; i < 64; i++) {
             x[i] = rnd_range(-3, 3);
@@ -1633,16 +1637,16 @@ static void mix_mb(mb_t *m, int n)
     m->cbp = 47;
     m->dqp = 0;
 
-    /* as many heavy blocks as fit, then one partial block for the bits left */
+    /* as many heavy blocks as fit, then one partial block for the bits left; none at limit 0 */
     int nheavy = 0;
-    while (nheavy < 16 && mix_layout(m, n, nheavy + 1, 0) <= mix_limit) {
+    while (mix_limit > 0 && nheavy < 16 && mix_layout(m, n, nheavy + 1, 0) <= mix_limit) {
         nheavy++;
     }
     int part = 0;
     int total, ones;
     int cheap_bits = gvm_cavlc_bits(mix_cheap, 16, 16, &total, &ones);
     int cap = cheap_bits + mix_limit - mix_layout(m, n, nheavy, 0);
-    while (nheavy < 16 && cap > cheap_bits) {
+    while (mix_limit > 0 && nheavy < 16 && cap > cheap_bits) {
         if (cap != mix_part_cap) {
             mix_search_luma(cap, mix_part);
             mix_part_cap = cap;
@@ -1878,7 +1882,7 @@ int bsw_mb_bits(int mb)
     return mbs[mb].est_bits;
 }
 
-/* Bit limit of the mixed macroblocks and where their heavy blocks go */
+/* Bit limit of the mixed macroblocks, 0 for no heavy block, and where their heavy blocks go */
 void bsw_mix_setup(int limit, int heavy_first)
 {
     mix_limit = limit;
@@ -1894,6 +1898,13 @@ int bsw_mix_heavy(void)
 int bsw_mix_escapes(void)
 {
     return mix_escape_count;
+}
+
+/* Bits of a light (0) or heavy (1) luma block at nC 16 */
+int bsw_mix_block_bits(int heavy)
+{
+    int total, ones;
+    return gvm_cavlc_bits(heavy ? mix_heavy : mix_cheap, 16, 16, &total, &ones);
 }
 
 int bsw_exp_nbytes(void)

@@ -23,6 +23,7 @@ module tb_bsw;
     import "DPI-C" function void bsw_mix_setup(input int limit, input int heavy_first);
     import "DPI-C" function int  bsw_mix_heavy();
     import "DPI-C" function int  bsw_mix_escapes();
+    import "DPI-C" function int  bsw_mix_block_bits(input int heavy);
 
     localparam NUM_FRAMES  = 60;
     localparam KILL_FRAME  = 17;
@@ -438,30 +439,40 @@ module tb_bsw;
         end
     endtask
 
-    // One P frame of mixed MBs, each at most limit bits in macroblock_layer
+    // One P frame of mixed MBs, each at most limit bits in macroblock_layer. At limit 0 every
+    // block is light, which gives the sequencer's own time.
     task automatic mix_frame(input string name, input int slot, input int limit, input int slice_max,
                              input int heavy_first);
         int longest;
         int mean;
+        int most_bits = 0;
 
         bsw_mix_setup(limit, heavy_first);
         load_frame(slot, 7, 0, slice_max, 1, 1);
         send_frame(slot, longest, mean);
-        $display("tb_bsw: %s, %0d bits at most, %0d heavy blocks and %0d escape-coded levels in the last, %0d bytes out per MB with %0d emulation prevention bytes in the frame, %0d cycles per MB at most, %0d on average (budget %0d)",
-                 name, limit, bsw_mix_heavy(), bsw_mix_escapes(), exp_total[slot] / nmb_of[slot], exp_ep[slot],
-                 longest, mean, MB_BUDGET);
-        if (bsw_mix_escapes() == 0) begin
-            $error("tb_bsw: %s have no escape-coded level", name);
-            errors++;
-        end
+
         // A mixed MB's count holds its 1-bit mb_skip_run
         for (int n = 0; n < nmb_of[slot]; n++) begin
-            if (bsw_mb_bits(n) - 1 < limit - 40 || bsw_mb_bits(n) - 1 > limit) begin
+            if (bsw_mb_bits(n) - 1 > most_bits) begin
+                most_bits = bsw_mb_bits(n) - 1;
+            end
+            if (limit != 0 && (bsw_mb_bits(n) - 1 < limit - 40 || bsw_mb_bits(n) - 1 > limit)) begin
                 $error("tb_bsw: mixed MB %0d has %0d bits in macroblock_layer, limit %0d", n, bsw_mb_bits(n) - 1, limit);
                 errors++;
             end
         end
-        check_budget(name, longest, MIX_BUDGET_KNOWN);
+        $display("tb_bsw: %s, %0d bits at most, %0d heavy blocks and %0d escape-coded levels in the last, %0d bytes out per MB with %0d emulation prevention bytes in the frame, %0d cycles per MB at most, %0d on average (budget %0d)",
+                 name, most_bits, bsw_mix_heavy(), bsw_mix_escapes(), exp_total[slot] / nmb_of[slot], exp_ep[slot],
+                 longest, mean, MB_BUDGET);
+        if (limit != 0 && bsw_mix_escapes() == 0) begin
+            $error("tb_bsw: %s have no escape-coded level", name);
+            errors++;
+        end
+        if (limit == 0 && bsw_mix_heavy() != 0) begin
+            $error("tb_bsw: %s have %0d heavy blocks", name, bsw_mix_heavy());
+            errors++;
+        end
+        check_budget(name, longest, MIX_BUDGET_KNOWN && limit != 0);
     endtask
 
     task automatic worst_case();
@@ -474,11 +485,14 @@ module tb_bsw;
             // the IDR frame the P frames refer to
             load_frame(slot, 0, 1, 0, 1, 1);
             send_frame(slot, longest, mean);
+            mix_frame("light MBs", slot, 0, 0, 1);
+            $display("tb_bsw: light luma blocks of %0d bits, heavy ones of %0d bits, at nC 16",
+                     bsw_mix_block_bits(0), bsw_mix_block_bits(1));
             mix_frame("mixed MBs", slot, 3200, 0, 1);
             mix_frame("mixed MBs with the heavy blocks last", slot, 3200, 0, 0);
             mix_frame("mixed MBs in a slice each", slot, 3200, MIX_SLICE_MAX, 1);
             mix_frame("mixed MBs at the I_PCM rate", slot, PCM_RATE_BITS, 0, 1);
-            frames = 5;
+            frames = 6;
         end else begin
             load_frame(slot, WORST_MODE, 1, 0, 1, 1);
             send_frame(slot, longest, mean);
