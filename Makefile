@@ -291,6 +291,7 @@ VLARGS_ctrl_single := --vflag=+define+GV_TB_SINGLE
 VLARGS_bsw_worst       := --vflag=+define+GV_TB_WORST
 VLARGS_bsw_worst_cavlc := --vflag=+define+GV_TB_WORST --vflag=+define+GV_TB_WORST_CAVLC
 VLARGS_bsw_worst_dense := --vflag=+define+GV_TB_WORST --vflag=+define+GV_TB_WORST_DENSE
+VLARGS_bsw_worst_mix   := --vflag=+define+GV_TB_WORST --vflag=+define+GV_TB_WORST_MIX
 VLARGS_ram_macro       := --vflag=+define+GV_RAM_MACROS
 # COV_BUILDS="intra single" measures the reduced builds alone
 COV_BUILDS    ?= default intra single

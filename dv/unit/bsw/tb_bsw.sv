@@ -393,6 +393,7 @@ module tb_bsw;
     localparam int PCM_RATE_BITS    = 3081;
 
     int release_cycle [$];
+    int longest_mb;                    // MB of the longest time in the last frame sent
 
     always @(posedge clk) begin
         if (rst_n && in_release) begin
@@ -414,9 +415,11 @@ module tb_bsw;
         repeat (100) @(negedge clk);
 
         longest = 0;
+        longest_mb = 0;
         for (int n = 1; n < release_cycle.size(); n++) begin
             if (release_cycle[n] - release_cycle[n-1] > longest) begin
                 longest = release_cycle[n] - release_cycle[n-1];
+                longest_mb = n;
             end
         end
         mean = (release_cycle[release_cycle.size()-1] - release_cycle[0]) / (release_cycle.size() - 1);
@@ -472,6 +475,8 @@ module tb_bsw;
             $error("tb_bsw: %s have %0d heavy blocks", name, bsw_mix_heavy());
             errors++;
         end
+        $display("tb_bsw: %s, the longest is MB %0d, released in cycle %0d", name, longest_mb,
+                 release_cycle[longest_mb]);
         check_budget(name, longest, MIX_BUDGET_KNOWN && limit != 0);
     endtask
 
