@@ -1415,9 +1415,12 @@ static void worst_mb(mb_t *m, int n)
  * idle. The bits left under the limit go to four mvd pairs and to the heaviest blocks, where the
  * writer waits a cycle for each byte. Every level comes from the reference model's transform and
  * quantizer on a residual of -255..255, which motion compensation from a reference of any content
- * can leave. */
+ * can leave. The searches weigh distortion as mode decision does at QP 0, 16 bits for each unit of
+ * SSD, so that the blocks reconstruct exactly and the macroblock is as cheap as I_PCM in its J when
+ * its bits are. */
 
-#define MIX_TRIES 16                    /* hill climbs a search, four times as many for light blocks */
+#define MIX_TRIES   16                  /* hill climbs a search, four times as many for light blocks */
+#define MIX_SSD_BITS 16                 /* 16 * SSD / LAMBDA_MODE_Q4[0] */
 
 static int mix_limit = 3200;
 static int mix_heavy_first = 1;         /* heavy blocks from luma block 0 up, else from 15 down */
@@ -1427,31 +1430,49 @@ static int mix_chroma_dc[4];
 static int mix_chroma_ac[4][15];
 static int mix_heavy[16];
 static int mix_part[16];
-static int mix_part_cap = -1;
+static int mix_pool[1000][16];          /* a block without distortion for each bit count the heavy */
+static int mix_pool_found[1000];        /* search met, for the partial block */
+static int mix_cheap_ssd, mix_chroma_ssd, mix_heavy_ssd;
 static int mix_heavy_count;             /* heavy blocks of the last macroblock, partial one included */
 static int mix_escape_count;            /* its escape-coded levels */
+static int mix_ssd;                     /* its SSD */
 
 static int clamp_sample(int value)
 {
     return value > 255 ? 255 : (value < -255 ? -255 : value);
 }
 
-/* Levels of a luma residual block in scan order, or -1 where the reconstruction leaves its range */
-static int mix_luma_levels(const int *residual, int *levels)
+/* A residual sample as source and prediction */
+static void split_sample(int residual, int *src, int *pred)
+{
+    *src = residual > 0 ? residual : 0;
+    *pred = residual < 0 ? -residual : 0;
+}
+
+/* Levels of a luma residual block in scan order and the SSD of its reconstruction, or -1 where the
+ * reconstruction leaves its range */
+static int mix_luma_levels(const int *residual, int *levels, int *ssd)
 {
     int src[16], pred[16], recon[16];
     for (int i = 0; i < 16; i++) {
-        src[i] = residual[i] > 0 ? residual[i] : 0;
-        pred[i] = residual[i] < 0 ? -residual[i] : 0;
+        split_sample(residual[i], &src[i], &pred[i]);
     }
-    return gvm_tq_block(src, pred, 0, 0, -1, levels, recon);
+    if (gvm_tq_block(src, pred, 0, 0, -1, levels, recon) < 0) {
+        return -1;
+    }
+    *ssd = 0;
+    for (int i = 0; i < 16; i++) {
+        *ssd += (src[i] - recon[i]) * (src[i] - recon[i]);
+    }
+    return 0;
 }
 
-/* Score of a luma block: cheap, every level nonzero at the fewest bits; heavy, the most bits up to cap */
-static int mix_luma_score(const int *residual, int cap, int *levels)
+/* Score of a luma block: light, every level nonzero at the fewest bits; heavy, the most bits up to
+ * cap. Distortion counts against both. */
+static int mix_luma_score(const int *residual, int cap, int *levels, int *ssd)
 {
     int total, ones;
-    if (mix_luma_levels(residual, levels) < 0) {
+    if (mix_luma_levels(residual, levels, ssd) < 0) {
         return -1000000;
     }
     int bits = gvm_cavlc_bits(levels, 16, 16, &total, &ones);
@@ -1459,20 +1480,25 @@ static int mix_luma_score(const int *residual, int cap, int *levels)
         return -1000000;
     }
     if (cap < 0) {
-        return -bits - 100 * (16 - total);
+        return -bits - 100 * (16 - total) - MIX_SSD_BITS * *ssd;
     }
-    return bits <= cap ? bits : cap - bits;
+    return (bits <= cap ? bits : cap - bits) - MIX_SSD_BITS * *ssd;
 }
 
-static void mix_search_luma(int cap, int *best_levels)
+static int mix_cheap_residual[16];      /* the light block's residual, a start for chroma */
+
+static void mix_search_luma(int cap, int *best_levels, int *best_ssd)
 {
     int best = -2000000;
     for (int start = 0; start < ((cap < 0) ? 4 * MIX_TRIES : MIX_TRIES); start++) {
-        int x[16], y[16], levels[16];
+        int x[16], y[16], levels[16], ssd;
+        /* heavy climbs start from the full range or, every other one, from a small residual, so
+         * that they pass blocks of every size on their way */
+        int amplitude = (start & 1) ? 8 << (start / 2 % 5) : 255;
         for (int i = 0; i < 16; i++) {
-            x[i] = (cap < 0) ? rnd_range(-4, 4) : ((rnd() & 1) ? 255 : -255);
+            x[i] = (cap < 0) ? rnd_range(-4, 4) : ((rnd() & 1) ? amplitude : -amplitude);
         }
-        int score = mix_luma_score(x, cap, levels);
+        int score = mix_luma_score(x, cap, levels, &ssd);
         for (int iter = 0; iter < 20000; iter++) {
             memcpy(y, x, sizeof(y));
             int k = rnd_range(0, 15);
@@ -1481,7 +1507,11 @@ static void mix_search_luma(int cap, int *best_levels)
                 k = rnd_range(0, 15);
                 y[k] = clamp_sample(y[k] + rnd_range(-1, 1));
             }
-            int next = mix_luma_score(y, cap, levels);
+            int next = mix_luma_score(y, cap, levels, &ssd);
+            if (cap >= 0 && ssd == 0 && next >= 0 && next < 1000 && !mix_pool_found[next]) {
+                memcpy(mix_pool[next], levels, sizeof(levels));
+                mix_pool_found[next] = 1;
+            }
             if (next >= score) {
                 score = next;
                 memcpy(x, y, sizeof(x));
@@ -1489,13 +1519,17 @@ static void mix_search_luma(int cap, int *best_levels)
         }
         if (score > best) {
             best = score;
-            mix_luma_score(x, cap, best_levels);
+            mix_luma_score(x, cap, best_levels, best_ssd);
+            if (cap < 0) {
+                memcpy(mix_cheap_residual, x, sizeof(x));
+            }
         }
     }
 }
 
-/* Chroma of one plane as gv_tq codes it: AC levels of each block, then the DC levels of the four */
-static int mix_chroma_levels(const int *residual, int qpc, int *dc_levels, int ac_levels[4][15])
+/* Chroma of one plane as gv_tq codes it: AC levels of each block, then the DC levels of the four,
+ * and the SSD of the reconstruction */
+static int mix_chroma_levels(const int *residual, int qpc, int *dc_levels, int ac_levels[4][15], int *ssd)
 {
     int coef[4][16], dc[4], dc_t[4], dcq[4], bad;
     for (int b = 0; b < 4; b++) {
@@ -1514,6 +1548,7 @@ static int mix_chroma_levels(const int *residual, int qpc, int *dc_levels, int a
         dc_levels[i] = gvm_quant_dc_chroma(dc_t[i], qpc, 0);
     }
     bad = gvm_dequant_dc_chroma(dc_levels, qpc, dcq);
+    *ssd = 0;
     for (int b = 0; b < 4; b++) {
         int deq[16], res[16];
         deq[0] = dcq[b];
@@ -1521,14 +1556,20 @@ static int mix_chroma_levels(const int *residual, int qpc, int *dc_levels, int a
             deq[gvm_zigzag[k]] = gvm_dequant(ac_levels[b][k - 1], qpc, gvm_zigzag[k]);
         }
         bad |= gvm_inv4x4(deq, res);
+        for (int i = 0; i < 16; i++) {
+            int src, pred;
+            split_sample(residual[(4 * (b >> 1) + (i >> 2)) * 8 + 4 * (b & 1) + (i & 3)], &src, &pred);
+            int error = src - gvm_clip(pred + res[i], 0, 255);
+            *ssd += error * error;
+        }
     }
     return bad ? -1 : 0;
 }
 
-static int mix_chroma_score(const int *residual, int *dc_levels, int ac_levels[4][15])
+static int mix_chroma_score(const int *residual, int *dc_levels, int ac_levels[4][15], int *ssd)
 {
     int total, ones, bits, zeros = 0;
-    if (mix_chroma_levels(residual, 0, dc_levels, ac_levels) < 0) {
+    if (mix_chroma_levels(residual, 0, dc_levels, ac_levels, ssd) < 0) {
         return -1000000;
     }
     bits = gvm_cavlc_bits(dc_levels, 4, -1, &total, &ones);
@@ -1537,23 +1578,32 @@ static int mix_chroma_score(const int *residual, int *dc_levels, int ac_levels[4
         bits += gvm_cavlc_bits(ac_levels[b], 15, 15, &total, &ones);
         zeros += 15 - total;
     }
-    return -bits - 100 * zeros;
+    return -bits - 100 * zeros - MIX_SSD_BITS * *ssd;
 }
 
 static void mix_search_chroma(void)
 {
     int best = -2000000;
     for (int start = 0; start < MIX_TRIES; start++) {
-        int x[64], y[64], dc_levels[4], ac_levels[4][15];
-        for (int i = 0; i < 64; i++) {
-            x[i] = rnd_range(-3, 3);
+        int x[64], y[64], dc_levels[4], ac_levels[4][15], ssd;
+        /* every block starts as the light luma block, whose AC levels are already light, moved by
+         * a small offset of its own for the DC levels */
+        for (int b = 0; b < 4; b++) {
+            int offset = rnd_range(-2, 2);
+            for (int i = 0; i < 16; i++) {
+                x[(4 * (b >> 1) + (i >> 2)) * 8 + 4 * (b & 1) + (i & 3)] = mix_cheap_residual[i] + offset;
+            }
         }
-        int score = mix_chroma_score(x, dc_levels, ac_levels);
-        for (int iter = 0; iter < 20000; iter++) {
+        int score = mix_chroma_score(x, dc_levels, ac_levels, &ssd);
+        for (int iter = 0; iter < 40000; iter++) {
             memcpy(y, x, sizeof(y));
             int k = rnd_range(0, 63);
             y[k] = clamp_sample(y[k] + rnd_range(-2, 2));
-            int next = mix_chroma_score(y, dc_levels, ac_levels);
+            if (rnd_range(0, 3) == 0) {
+                k = rnd_range(0, 63);
+                y[k] = clamp_sample(y[k] + rnd_range(-1, 1));
+            }
+            int next = mix_chroma_score(y, dc_levels, ac_levels, &ssd);
             if (next >= score) {
                 score = next;
                 memcpy(x, y, sizeof(x));
@@ -1561,7 +1611,7 @@ static void mix_search_chroma(void)
         }
         if (score > best) {
             best = score;
-            mix_chroma_score(x, mix_chroma_dc, mix_chroma_ac);
+            mix_chroma_score(x, mix_chroma_dc, mix_chroma_ac, &mix_chroma_ssd);
         }
     }
 }
@@ -1622,8 +1672,8 @@ static void mix_mb(mb_t *m, int n)
     static const int mvd_y[4] = {128, 128, -128, -128};
 
     if (!mix_ready) {
-        mix_search_luma(-1, mix_cheap);
-        mix_search_luma(1000, mix_heavy);   /* no block reaches 1,000 bits */
+        mix_search_luma(-1, mix_cheap, &mix_cheap_ssd);
+        mix_search_luma(1000, mix_heavy, &mix_heavy_ssd);   /* no block reaches 1,000 bits */
         mix_search_chroma();
         mix_ready = 1;
     }
@@ -1647,22 +1697,27 @@ static void mix_mb(mb_t *m, int n)
     int cheap_bits = gvm_cavlc_bits(mix_cheap, 16, 16, &total, &ones);
     int cap = cheap_bits + mix_limit - mix_layout(m, n, nheavy, 0);
     while (mix_limit > 0 && nheavy < 16 && cap > cheap_bits) {
-        if (cap != mix_part_cap) {
-            mix_search_luma(cap, mix_part);
-            mix_part_cap = cap;
+        int pick = cap < 1000 ? cap : 999;
+        while (pick > cheap_bits && !mix_pool_found[pick]) {
+            pick--;
         }
+        if (pick <= cheap_bits) {
+            break;
+        }
+        memcpy(mix_part, mix_pool[pick], sizeof(mix_part));
         int bits = mix_layout(m, n, nheavy + 1, 1);
         if (bits <= mix_limit) {
             nheavy++;
             part = 1;
             break;
         }
-        cap -= bits - mix_limit;
+        cap = pick - (bits - mix_limit);
     }
     escape_levels = 0;
     mix_layout(m, n, nheavy, part);
     mix_heavy_count = nheavy;
     mix_escape_count = escape_levels;
+    mix_ssd = (nheavy - part) * mix_heavy_ssd + (16 - nheavy) * mix_cheap_ssd + 2 * mix_chroma_ssd;
 }
 
 /* The worked example of "CAVLC bit-length estimation": with nC 7 the block
@@ -1887,7 +1942,6 @@ void bsw_mix_setup(int limit, int heavy_first)
 {
     mix_limit = limit;
     mix_heavy_first = heavy_first;
-    mix_part_cap = -1;
 }
 
 int bsw_mix_heavy(void)
@@ -1898,6 +1952,11 @@ int bsw_mix_heavy(void)
 int bsw_mix_escapes(void)
 {
     return mix_escape_count;
+}
+
+int bsw_mix_ssd(void)
+{
+    return mix_ssd;
 }
 
 /* Bits of a light (0) or heavy (1) luma block at nC 16 */

@@ -23,6 +23,7 @@ module tb_bsw;
     import "DPI-C" function void bsw_mix_setup(input int limit, input int heavy_first);
     import "DPI-C" function int  bsw_mix_heavy();
     import "DPI-C" function int  bsw_mix_escapes();
+    import "DPI-C" function int  bsw_mix_ssd();
     import "DPI-C" function int  bsw_mix_block_bits(input int heavy);
 
     localparam NUM_FRAMES  = 60;
@@ -454,19 +455,26 @@ module tb_bsw;
         load_frame(slot, 7, 0, slice_max, 1, 1);
         send_frame(slot, longest, mean);
 
-        // A mixed MB's count holds its 1-bit mb_skip_run
+        // A mixed MB's count holds its 1-bit mb_skip_run. It is full when one more heavy block in
+        // place of a light one would not fit.
         for (int n = 0; n < nmb_of[slot]; n++) begin
-            if (bsw_mb_bits(n) - 1 > most_bits) begin
-                most_bits = bsw_mb_bits(n) - 1;
+            int layer = bsw_mb_bits(n) - 1;
+            if (layer > most_bits) begin
+                most_bits = layer;
             end
-            if (limit != 0 && (bsw_mb_bits(n) - 1 < limit - 40 || bsw_mb_bits(n) - 1 > limit)) begin
-                $error("tb_bsw: mixed MB %0d has %0d bits in macroblock_layer, limit %0d", n, bsw_mb_bits(n) - 1, limit);
+            if (limit != 0 && (layer + bsw_mix_block_bits(1) - bsw_mix_block_bits(0) <= limit || layer > limit)) begin
+                $error("tb_bsw: mixed MB %0d has %0d bits in macroblock_layer, limit %0d", n, layer, limit);
                 errors++;
             end
         end
-        $display("tb_bsw: %s, %0d bits at most, %0d heavy blocks and %0d escape-coded levels in the last, %0d bytes out per MB with %0d emulation prevention bytes in the frame, %0d cycles per MB at most, %0d on average (budget %0d)",
-                 name, most_bits, bsw_mix_heavy(), bsw_mix_escapes(), exp_total[slot] / nmb_of[slot], exp_ep[slot],
-                 longest, mean, MB_BUDGET);
+        $display("tb_bsw: %s, %0d bits at most, %0d heavy blocks, %0d escape-coded levels and SSD %0d in the last, %0d bytes out per MB with %0d emulation prevention bytes in the frame, %0d cycles per MB at most, %0d on average (budget %0d)",
+                 name, most_bits, bsw_mix_heavy(), bsw_mix_escapes(), bsw_mix_ssd(), exp_total[slot] / nmb_of[slot],
+                 exp_ep[slot], longest, mean, MB_BUDGET);
+        // At the I_PCM rate and without distortion, J is no higher than I_PCM's, so mode decision keeps it
+        if (limit == PCM_RATE_BITS && bsw_mix_ssd() != 0) begin
+            $error("tb_bsw: %s have SSD %0d, so I_PCM would win", name, bsw_mix_ssd());
+            errors++;
+        end
         if (limit != 0 && bsw_mix_escapes() == 0) begin
             $error("tb_bsw: %s have no escape-coded level", name);
             errors++;
@@ -497,7 +505,8 @@ module tb_bsw;
             mix_frame("mixed MBs with the heavy blocks last", slot, 3200, 0, 0);
             mix_frame("mixed MBs in a slice each", slot, 3200, MIX_SLICE_MAX, 1);
             mix_frame("mixed MBs at the I_PCM rate", slot, PCM_RATE_BITS, 0, 1);
-            frames = 6;
+            mix_frame("mixed MBs in a slice each at the I_PCM rate", slot, PCM_RATE_BITS, MIX_SLICE_MAX, 1);
+            frames = 7;
         end else begin
             load_frame(slot, WORST_MODE, 1, 0, 1, 1);
             send_frame(slot, longest, mean);
