@@ -631,7 +631,7 @@ fetch_intra, md_intra                        fetch, md  the inter path left out
 ctrl_single                                  ctrl       one stream
 bsw_worst, bsw_worst_cavlc, bsw_worst_dense  bsw        99 worst I_PCM, CAVLC or fully coded
                                                         macroblocks back to back
-bsw_worst_mix                                bsw        an IDR frame, then four P frames of
+bsw_worst_mix                                bsw        an IDR frame, then six P frames of
                                                         99 mixed macroblocks back to back
 ram_macro                                    ram        the wrappers built as macro grids
 ===========================================  =========  ====================================
@@ -901,12 +901,14 @@ Make target          Figure                                  Result             
                      (bsw_worst_cavlc)
 ``make unit``        Writer, all 384 coefficients coded      538 cycles                         640
                      (bsw_worst_dense)
-``make unit``        Writer, mixed macroblocks, one slice    665 cycles, missed (known issue)   640
+``make unit``        Writer, mixed macroblocks, one slice    661 cycles, missed (known issue)   640
                      (bsw_worst_mix)
-``make unit``        Writer, mixed macroblocks, a slice      685 cycles, missed (known issue)   640
+``make unit``        Writer, mixed macroblocks, a slice      680 cycles, missed (known issue)   640
                      each (bsw_worst_mix)
-``make unit``        Writer, mixed macroblocks held to the   650 cycles, missed (known issue)   640
-                     I_PCM rate (bsw_worst_mix)
+``make unit``        Writer, mixed macroblocks at the I_PCM  654 cycles, missed (known issue)   640
+                     rate, one slice (bsw_worst_mix)
+``make unit``        Writer, mixed macroblocks at the I_PCM  673 cycles, missed (known issue)   640
+                     rate, a slice each (bsw_worst_mix)
 ``make rate``        Frame size from frame 11, worst and     see Rate runs below                10%
                      mean, seen and unseen clips
 ``make pruning``     Pruned against exhaustive RDO, 42 clip  +2.40% (testsrc2, 352x288, QP 34)  3%
@@ -920,16 +922,21 @@ Make target          Figure                                  Result             
 The writer variants send their worst macroblocks back to back with the
 output never stalled, bsw_worst_mix in P frames after an IDR frame. A mixed
 macroblock is P_8x8 at QP 0 with all 384 coefficients coded. Most of its
-blocks take the fewest bits that code every coefficient, and the bits left
-under its limit go to four mvd pairs of 256 and 128 quarter samples and to
-up to six luma blocks of the most bits that a residual of -255..255 gives,
-with about eight escape-coded levels each. Every level comes from the
-reference model's transform and quantizer, and the frames decode. The first
-frame holds the heavy blocks first and the second last, the third puts every
-macroblock in a slice of its own, and the fourth keeps macroblock_layer to
-3,081 bits, the least an I_PCM macroblock takes in its place, because mode
-decision cannot prefer a macroblock with more. The testbench lists their
-budget misses as known and fails on any other miss.
+blocks are light, with the fewest bits that code every coefficient, and the
+bits left under its limit go to four mvd pairs of 256 and 128 quarter
+samples and to heavy luma blocks, with the most bits that a residual of
+-255..255 gives and about eight escape-coded levels each. Every level comes
+from the reference model's transform and quantizer, and the frames decode.
+The block searches weigh distortion as mode decision does at QP 0, 16 bits
+for each unit of SSD, and every block of the frames reconstructs exactly.
+
+The first P frame has light blocks only. The next two hold the heavy blocks
+first and last under 3,200 bits, and the fourth puts every macroblock in a
+slice of its own. The last two keep macroblock_layer to 3,081 bits, the
+least an I_PCM macroblock takes in its place, in one slice and in a slice
+each. With no distortion their J is then no higher than that of I_PCM, so
+mode decision keeps them over I_PCM. The testbench asserts both and lists
+the budget misses as known, and it fails on any other miss.
 
 In the register latency run of the control unit test, sixteen streams keep
 their queues full with one-macroblock jobs, every fourth stream's jobs are
@@ -1740,26 +1747,26 @@ Throughput and coding:
 * MD's first decision takes up to 610 cycles against 640 in its unit test,
   and heavier FME window traffic than that test draws has not been tried.
 * The writer misses its 640-cycle budget on macroblocks that mix
-  coefficient-bound and byte-bound blocks, with 665 cycles in one slice, 685
-  with a slice per macroblock and 650 at the I_PCM rate (bsw_worst_mix,
-  ``make unit``). Its two paths work in series (architecture note, section
-  Bitstream and completion), so such a macroblock costs the cycles of its
-  light blocks plus the bytes of its heavy ones. With every coefficient
-  coded at the fewest bits (38 bits a luma block), the sequencer spends 496
-  cycles on 1,225 bits and 149 bytes. A heavy block at QP 0 carries 371
-  bits, so it puts out about 46 bytes in its 19 cycles, and almost six of
-  them fit in the 1,975 bits left under 3,200, which adds about 160 cycles.
-  A slice header per macroblock adds another 20 cycles and no macroblock
-  bits. The RTL is unchanged.
-* 685 cycles is the worst case built, not a proven maximum. The hill climbs
+  coefficient-bound and byte-bound blocks, with 661 cycles in one slice and
+  680 with a slice per macroblock, and 654 and 673 with the macroblock held
+  to the I_PCM rate (bsw_worst_mix, ``make unit``). Its two paths work in
+  series (architecture note, section Bitstream and completion), so such a
+  macroblock costs the cycles of its light blocks plus the bytes of its
+  heavy ones. With every block light (39 bits a luma block), the sequencer
+  spends 498 cycles on 1,179 bits and 143 bytes. A heavy block at QP 0
+  carries 368 bits, so it puts out 46 bytes in its 19 cycles, and about six
+  of them fit in the 2,021 bits left under 3,200, which adds about 160
+  cycles. A slice header per macroblock adds another 19 cycles and no
+  macroblock bits. The RTL is unchanged.
+* 680 cycles is the worst case built, not a proven maximum. The hill climbs
   that pick the light and heavy blocks maximize bits, not emulation
   prevention, and their result moves by a few cycles with the number of
   climbs. The first macroblock of a frame, which also pays the previous
-  frame's end and the parameter sets, is not measured. Whether mode decision
-  would choose such a macroblock is not shown. At QP 0 its rate term is
-  small, so I_PCM wins unless the reconstruction error is close to zero. The
-  figures stay below the 720 cycles a macroblock of the throughput
-  requirement, but no top-level run has tried such content.
+  frame's end and the parameter sets, is not measured. Mode decision keeps
+  the macroblocks at the I_PCM rate over I_PCM, but whether another
+  candidate of the same content would win is not shown. The figures stay
+  below the 720 cycles a macroblock of the throughput requirement, but no
+  top-level run has tried such content.
 * The model's exhaustive mode decides sub-macroblock vectors by FME's
   refinement and Intra 4x4 blocks one by one, not every combination.
 * The per-MB sizes of R2-3 come from the model, because no CAVLC parser is

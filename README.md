@@ -179,7 +179,7 @@ Stage cycles per macroblock, measured by the unit tests (`make unit`):
 | IME | 600 | 559 |
 | FME | 560 | 538 |
 | MD, first decision, worst and mean | 640 | 610 and 497 |
-| Writer, worst macroblock (mixed CAVLC, a slice each) | 640 | 685, missed |
+| Writer, worst macroblock (mixed CAVLC, a slice each) | 640 | 680, missed |
 | DBF, between MB starts | 400 | 320 |
 
 Not met or not finished, with the reasons in the known-issues list of
@@ -192,10 +192,11 @@ Not met or not finished, with the reasons in the known-issues list of
   QP_MAX, and a Sierpinski carpet at 1280x720 stays up to 99.5% below
   TARGET at QP_MIN. Life at 640x360 meets it (0.4%). The law was not
   changed for them.
-- The writer takes up to 685 cycles on macroblocks that mix blocks of one
-  coefficient a cycle with blocks of several bytes a cycle, against its
-  stage budget of 640 (`make unit`, bsw_worst_mix). Its worst I_PCM
-  macroblock takes 590. The RTL was not changed for it.
+- The writer takes up to 680 cycles on macroblocks that mix blocks of one
+  coefficient a cycle with blocks of several bytes a cycle, and 673 on such
+  macroblocks that mode decision keeps over I_PCM, against its stage
+  budget of 640 (`make unit`, bsw_worst_mix). Its worst I_PCM macroblock
+  takes 590. The RTL was not changed for it.
 - `make coverage` has not been run through on the final RTL. e2e_reset_pulse1
   and e2e_reg_latency16 do not pass in Verilator and are left out of it.
 - The induction of the job progress proof has not closed after two
