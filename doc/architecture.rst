@@ -211,18 +211,15 @@ Bitstream and completion
 * BSW sends Annex B bytes to the output DMA in beats of up to 16 bytes
   (``bs_nbytes``, the first byte in the low bits) with the frame slot. The
   beat with ``bs_last`` ends the frame and may carry no bytes.
-* BSW's time for a macroblock is set by two paths in series. The sequencer
-  issues one syntax element a cycle, a residual block takes TotalCoeff plus
-  three cycles (two when it has no coefficient, one when it is left out),
-  and four cycles pass between a release and the next macroblock's first
-  element. The packer takes an element only when at most 8 bits remain
-  after the byte it drains in that cycle, and the emulation prevention
-  stage passes one byte a cycle, an inserted byte taking a cycle of its
-  own. About 20 bytes are held between the two paths (the residual coder's
-  element, the packer's 72 bits and the 8-byte FIFO), and only they let
-  the two paths overlap. A macroblock therefore takes about the cycles of
-  its parts that carry under 8 bits a cycle plus the output bytes of its
-  parts that carry more, not the larger of its cycles and its bytes.
+* BSW works on a macroblock in two paths in series, the sequencer with the
+  residual coder, at one syntax element or coefficient a cycle, and the
+  packer with the emulation prevention stage, at one byte a cycle (rates in
+  the algorithms note, section Bitstream, Throughput). About 20 bytes are
+  held between them (the residual coder's element, the packer's 72 bits and
+  the 8-byte FIFO), and only they let the two paths overlap. A macroblock
+  therefore takes about the cycles of its parts that carry under 8 bits a
+  cycle plus the output bytes of its parts that carry more, not the larger
+  of its cycles and its bytes.
 * BSW, the output DMA and DBF each report a frame done with its slot. The
   control unit completes a frame when all three have reported.
 * The control unit's slot table (gv_ctrl_slots) holds the reports, kill
