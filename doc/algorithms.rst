@@ -1512,16 +1512,23 @@ offered to the output DMA stays offered, and the output DMA drops it.
 Throughput
 ~~~~~~~~~~
 
-The sequencer issues one syntax element a cycle. A residual block takes
-its TotalCoeff plus three cycles (read, load and the total_zeros and
-run_before element), so coefficients flow at one a cycle. The packer
-drains one byte a cycle, and the emulation prevention stage passes one
+The sequencer issues one syntax element a cycle, and four cycles pass
+between a macroblock's release and the next one's first element. A
+residual block takes its TotalCoeff plus three cycles (read, load and the
+total_zeros and run_before element), two with no coefficient and one when
+it is left out, so coefficients flow at one a cycle. The packer takes an
+element when at most 8 bits remain after the byte it drains in that cycle,
+and drains one byte a cycle. The emulation prevention stage passes one
 byte a cycle, its own inserted bytes included. A full 16-byte beat leaves
-for the output DMA in the cycle the next byte enters it. This bounds a
-macroblock to about its byte count in cycles. The 3,200-bit limit on
-macroblock_layer is 400 bytes, or 600 cycles even with an emulation
-prevention byte after every second payload byte, inside the 640-cycle
-stage budget. The bitstream writer's unit test (``make unit``, tb_bsw) ran
-58 frames of 99 macroblocks in 921,150 cycles, about 160 cycles per
-macroblock, with the output ready 70% of the time.
+for the output DMA in the cycle the next byte enters it. The two rates
+overlap only through the bytes held between them (architecture note,
+section Bitstream and completion), so a macroblock takes about the cycles
+of its blocks under 8 bits a cycle plus the bytes of its blocks above. The
+3,200-bit limit on macroblock_layer is 400 bytes, or 600 cycles even with
+an emulation prevention byte after every second payload byte, but a
+macroblock that mixes both kinds of block takes up to 680 cycles against
+the 640-cycle stage budget (verification note, Known issues). The
+bitstream writer's unit test (``make unit``, tb_bsw) ran 58 frames of 99
+macroblocks in 924,857 cycles, about 160 cycles per macroblock, with the
+output ready 70% of the time.
 This is random content, not the 1080p throughput run.
