@@ -1416,8 +1416,8 @@ static void worst_mb(mb_t *m, int n)
  * writer waits a cycle for each byte. Every level comes from the reference model's transform and
  * quantizer on a residual of -255..255, which motion compensation from a reference of any content
  * can leave. The searches weigh distortion as mode decision does at QP 0, 16 bits for each unit of
- * SSD, so that the blocks reconstruct exactly and the macroblock is as cheap as I_PCM in its J when
- * its bits are. */
+ * SSD, so that the blocks reconstruct exactly, and a macroblock of no more bits than I_PCM has no
+ * higher J. */
 
 #define MIX_TRIES   16                  /* hill climbs a search, four times as many for light blocks */
 #define MIX_SSD_BITS 16                 /* 16 * SSD / LAMBDA_MODE_Q4[0] */
@@ -1425,14 +1425,14 @@ static void worst_mb(mb_t *m, int n)
 static int mix_limit = 3200;
 static int mix_heavy_first = 1;         /* heavy blocks from luma block 0 up, else from 15 down */
 static int mix_ready;
-static int mix_cheap[16];
+static int mix_light[16];
 static int mix_chroma_dc[4];
 static int mix_chroma_ac[4][15];
 static int mix_heavy[16];
 static int mix_part[16];
-static int mix_pool[1000][16];          /* a block without distortion for each bit count the heavy */
-static int mix_pool_found[1000];        /* search met, for the partial block */
-static int mix_cheap_ssd, mix_chroma_ssd, mix_heavy_ssd;
+static int mix_pool[1000][16];          /* blocks without distortion by bit count, for the partial one */
+static int mix_pool_found[1000];
+static int mix_light_ssd, mix_chroma_ssd, mix_heavy_ssd;
 static int mix_heavy_count;             /* heavy blocks of the last macroblock, partial one included */
 static int mix_escape_count;            /* its escape-coded levels */
 static int mix_ssd;                     /* its SSD */
@@ -1485,7 +1485,7 @@ static int mix_luma_score(const int *residual, int cap, int *levels, int *ssd)
     return (bits <= cap ? bits : cap - bits) - MIX_SSD_BITS * *ssd;
 }
 
-static int mix_cheap_residual[16];      /* the light block's residual, a start for chroma */
+static int mix_light_residual[16];      /* the light block's residual, a start for chroma */
 
 static void mix_search_luma(int cap, int *best_levels, int *best_ssd)
 {
@@ -1521,7 +1521,7 @@ static void mix_search_luma(int cap, int *best_levels, int *best_ssd)
             best = score;
             mix_luma_score(x, cap, best_levels, best_ssd);
             if (cap < 0) {
-                memcpy(mix_cheap_residual, x, sizeof(x));
+                memcpy(mix_light_residual, x, sizeof(x));
             }
         }
     }
@@ -1591,7 +1591,7 @@ static void mix_search_chroma(void)
         for (int b = 0; b < 4; b++) {
             int offset = rnd_range(-2, 2);
             for (int i = 0; i < 16; i++) {
-                x[(4 * (b >> 1) + (i >> 2)) * 8 + 4 * (b & 1) + (i & 3)] = mix_cheap_residual[i] + offset;
+                x[(4 * (b >> 1) + (i >> 2)) * 8 + 4 * (b & 1) + (i & 3)] = mix_light_residual[i] + offset;
             }
         }
         int score = mix_chroma_score(x, dc_levels, ac_levels, &ssd);
@@ -1635,7 +1635,7 @@ static int mix_layout(mb_t *m, int n, int nheavy, int part)
     memset(m->level, 0, sizeof(m->level));
     for (int k = 0; k < 16; k++) {
         int b = mix_heavy_first ? k : 15 - k;
-        const int *levels = (k < nheavy - part) ? mix_heavy : ((k < nheavy) ? mix_part : mix_cheap);
+        const int *levels = (k < nheavy - part) ? mix_heavy : ((k < nheavy) ? mix_part : mix_light);
         memcpy(m->level[b], levels, sizeof(m->level[b]));
         m->total[b] = count_nonzero(levels, 16);
     }
@@ -1672,7 +1672,7 @@ static void mix_mb(mb_t *m, int n)
     static const int mvd_y[4] = {128, 128, -128, -128};
 
     if (!mix_ready) {
-        mix_search_luma(-1, mix_cheap, &mix_cheap_ssd);
+        mix_search_luma(-1, mix_light, &mix_light_ssd);
         mix_search_luma(1000, mix_heavy, &mix_heavy_ssd);   /* no block reaches 1,000 bits */
         mix_search_chroma();
         mix_ready = 1;
@@ -1694,14 +1694,14 @@ static void mix_mb(mb_t *m, int n)
     }
     int part = 0;
     int total, ones;
-    int cheap_bits = gvm_cavlc_bits(mix_cheap, 16, 16, &total, &ones);
-    int cap = cheap_bits + mix_limit - mix_layout(m, n, nheavy, 0);
-    while (mix_limit > 0 && nheavy < 16 && cap > cheap_bits) {
+    int light_bits = gvm_cavlc_bits(mix_light, 16, 16, &total, &ones);
+    int cap = light_bits + mix_limit - mix_layout(m, n, nheavy, 0);
+    while (mix_limit > 0 && nheavy < 16 && cap > light_bits) {
         int pick = cap < 1000 ? cap : 999;
-        while (pick > cheap_bits && !mix_pool_found[pick]) {
+        while (pick > light_bits && !mix_pool_found[pick]) {
             pick--;
         }
-        if (pick <= cheap_bits) {
+        if (pick <= light_bits) {
             break;
         }
         memcpy(mix_part, mix_pool[pick], sizeof(mix_part));
@@ -1717,7 +1717,8 @@ static void mix_mb(mb_t *m, int n)
     mix_layout(m, n, nheavy, part);
     mix_heavy_count = nheavy;
     mix_escape_count = escape_levels;
-    mix_ssd = (nheavy - part) * mix_heavy_ssd + (16 - nheavy) * mix_cheap_ssd + 2 * mix_chroma_ssd;
+    /* the partial block comes from the pool, which holds blocks without distortion only */
+    mix_ssd = (nheavy - part) * mix_heavy_ssd + (16 - nheavy) * mix_light_ssd + 2 * mix_chroma_ssd;
 }
 
 /* The worked example of "CAVLC bit-length estimation": with nC 7 the block
@@ -1963,7 +1964,7 @@ int bsw_mix_ssd(void)
 int bsw_mix_block_bits(int heavy)
 {
     int total, ones;
-    return gvm_cavlc_bits(heavy ? mix_heavy : mix_cheap, 16, 16, &total, &ones);
+    return gvm_cavlc_bits(heavy ? mix_heavy : mix_light, 16, 16, &total, &ones);
 }
 
 int bsw_exp_nbytes(void)

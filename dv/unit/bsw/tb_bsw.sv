@@ -376,7 +376,9 @@ module tb_bsw;
     // An I frame of worst MBs is sent back to back and the output never stalls. The time from one
     // MB's release to the next one's is the writer's own cost of a MB. The I_PCM MBs of zero samples
     // give the densest emulation prevention. The CAVLC MBs either sit at the 3,200-bit limit with the
-    // most emulation prevention the model's search finds, or have all 384 coefficients coded.
+    // most emulation prevention the model's search finds, or have all 384 coefficients coded. The
+    // mixed MBs come in P frames after an IDR frame. Most of their blocks cost the writer a cycle a
+    // coefficient and a few a cycle a byte, and it cannot overlap the two.
     localparam MB_BUDGET = 640;
 `ifdef GV_TB_WORST_CAVLC
     localparam WORST_MODE = 5;
