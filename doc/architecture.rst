@@ -211,6 +211,15 @@ Bitstream and completion
 * BSW sends Annex B bytes to the output DMA in beats of up to 16 bytes
   (``bs_nbytes``, the first byte in the low bits) with the frame slot. The
   beat with ``bs_last`` ends the frame and may carry no bytes.
+* BSW works on a macroblock in two paths in series, the sequencer with the
+  residual coder, at one syntax element or coefficient a cycle, and the
+  packer with the emulation prevention stage, at one byte a cycle (rates in
+  the algorithms note, section Bitstream, Throughput). About 20 bytes are
+  held between them (the residual coder's element, the packer's 72 bits and
+  the 8-byte FIFO), and only they let the two paths overlap. A macroblock
+  therefore takes about the cycles of its parts that carry under 8 bits a
+  cycle plus the output bytes of its parts that carry more, not the larger
+  of its cycles and its bytes.
 * BSW, the output DMA and DBF each report a frame done with its slot. The
   control unit completes a frame when all three have reported.
 * The control unit's slot table (gv_ctrl_slots) holds the reports, kill
