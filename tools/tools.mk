@@ -41,6 +41,8 @@ synth_summary = grep -E "FLOW-040|FLOW-046" $(1)
 # gls_run(filelist, top, log)
 gls_run = poppy sim -f $(1) --top $(2) -nospecify > $(3) 2>&1
 GLS_TOP        := poppy sim -f {filelist} --top {top} --seed {seed} -nospecify {plusargs}
+# A dump of the design takes its arrays as well (the unknown report of make gls_reset_rtl)
+GLS_DUMP_ARRAYS := +vcd_arrays
 GLS_TOP_RANDOM := poppy sim -f {filelist} --top {top} --seed {seed} -initreg random:{seed} -nospecify {plusargs}
 
 # LAYOUT OF ONE UNIT: synthesis, the router under OpenROAD-flow-scripts, DRC of the final database, equivalence
