@@ -415,10 +415,21 @@ gls_reset_%: $(BUILD)/synth/%/gv_venc_top.v FORCE
 	@printf "%s\n" +incdir+rtl/include $(BUILD)/synth/$*/gv_venc_top.v $(ASAP7_CELL_MODELS) $(addprefix dv/gls/,$(addsuffix .v,$(RAM_MACROS))) > $(call GLS_DIR,$*)/netlist.f
 	@$(call gls_reset_runs,$(call GLS_DIR,$*),$(TB_DEFINE_$*),$(call GLS_DIR,$*)/netlist.f,the $* netlist)
 
-# The same reset check on the RTL, from unknown values
+# The same reset check on the RTL, from unknown values. Two more runs dump the first cycles after
+# a one-cycle and a three-cycle power-on pulse, and the report lists the signals unknown after the
+# first and known after the second (build/gls_rtl/unknown.txt).
 gls_reset_rtl:
 	@mkdir -p $(BUILD)/gls_rtl
 	@$(call gls_reset_runs,$(BUILD)/gls_rtl,,rtl/gv_venc.f,the RTL)
+	@for w in 1 3 ; do \
+	  printf "%s\n" +define+GV_TB_POWER_ON_CYCLES=$$w "-f rtl/gv_venc.f" dv/gls/tb_gls_reset.sv \
+	    +unknown_vcd=$(BUILD)/gls_rtl/unknown_p$$w.vcd $(GLS_DUMP_ARRAYS) > $(BUILD)/gls_rtl/dump_p$$w.f ; \
+	  $(call gls_run,$(BUILD)/gls_rtl/dump_p$$w.f,tb_gls_reset,$(BUILD)/gls_rtl/dump_p$$w.log) ; rc=$$? ; \
+	  [ $$rc -eq 0 ] && grep -q "^DUMP tb_gls_reset" $(BUILD)/gls_rtl/dump_p$$w.log || \
+	    { echo "FAIL dump after the $$w-cycle pulse (exit $$rc, log $(BUILD)/gls_rtl/dump_p$$w.log)" ; exit 1 ; } ; \
+	done
+	@python3 dv/scripts/unknown_report.py $(BUILD)/gls_rtl/unknown_p1.vcd $(BUILD)/gls_rtl/unknown_p3.vcd > $(BUILD)/gls_rtl/unknown.txt ; \
+	rc=$$? ; tail -1 $(BUILD)/gls_rtl/unknown.txt ; test $$rc -eq 0
 
 # LAYOUT, UNIT BY UNIT (outside CI): top module, name in the results table, core utilization in
 # percent, parameters. Every unit takes the one configuration and constraints in syn/ and the
