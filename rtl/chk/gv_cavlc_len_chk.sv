@@ -30,8 +30,23 @@ module gv_cavlc_len_chk #(
 
     default disable iff (!rst_n || !rst_sampled_reg);
 
+    // EDGES SINCE RESET
+    // A look-back of N edges reaches values from before the reset until N
+    // edges after it, however short the reset. The cause checks need that
+    // many edges and otherwise require the output valid to be low, because
+    // the unit's reset clears the pipeline.
+    reg [3:0] since_reset_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            since_reset_reg <= 4'd0;
+        end else if (since_reset_reg != 4'hf) begin
+            since_reset_reg <= since_reset_reg + 4'd1;
+        end
+    end
+
     a_latency:   assert property (in_valid |-> ##6 out_valid && out_tag == $past(in_tag, 6));
-    a_cause:     assert property (out_valid |-> $past(in_valid, 6));
+    a_cause:     assert property (out_valid |-> since_reset_reg >= 4'd6 && $past(in_valid, 6));
     a_kind:      assert property (in_valid |-> in_kind != 2'd3);
     a_nc:        assert property (in_valid && in_kind != 2'd2 |-> in_nc >= 0 && in_nc <= 6'sd16);
     a_total:     assert property (out_valid |-> out_total_coeff <= 5'd16);

@@ -23,9 +23,24 @@ module gv_intra4_chk (
 
     default disable iff (!rst_n || !rst_sampled_reg);
 
+    // EDGES SINCE RESET
+    // A look-back of N edges reaches values from before the reset until N
+    // edges after it, however short the reset. The cause checks need that
+    // many edges and otherwise require the output valid to be low, because
+    // the unit's reset clears the pipeline.
+    reg [3:0] since_reset_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            since_reset_reg <= 4'd0;
+        end else if (since_reset_reg != 4'hf) begin
+            since_reset_reg <= since_reset_reg + 4'd1;
+        end
+    end
+
     a_pred_latency: assert property (i4_valid |-> ##2 i4_pred_valid);
     a_done_latency: assert property (i4_valid |-> ##8 i4_done);
-    a_done_cause:   assert property (i4_done |-> $past(i4_valid, 8));
+    a_done_cause:   assert property (i4_done |-> since_reset_reg >= 4'd8 && $past(i4_valid, 8));
     a_dc_always:    assert property (i4_done |-> i4_mode_avail[2] && i4_num_avail >= 4'd1);
     a_count:        assert property (i4_done |-> i4_num_avail == $countones(i4_mode_avail));
     a_first_avail:  assert property (i4_done |-> i4_mode_avail[i4_order_first]);

@@ -31,11 +31,26 @@ module gv_tq_chk #(
 
     default disable iff (!rst_n || !rst_sampled_reg);
 
+    // EDGES SINCE RESET
+    // A look-back of N edges reaches values from before the reset until N
+    // edges after it, however short the reset. The cause checks need that
+    // many edges and otherwise require the output valid to be low, because
+    // the unit's reset clears the pipeline.
+    reg [3:0] since_reset_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            since_reset_reg <= 4'd0;
+        end else if (since_reset_reg != 4'hf) begin
+            since_reset_reg <= since_reset_reg + 4'd1;
+        end
+    end
+
     a_lvl_latency: assert property (in_valid |-> ##6 lvl_valid && lvl_tag == $past(in_tag, 6));
     a_rec_latency: assert property (in_valid |-> ##12 rec_valid && rec_tag == $past(in_tag, 12));
     a_dc_latency:  assert property (dc_valid |-> ##8 dcq_valid && dcq_tag == $past(dc_tag, 8));
-    a_lvl_cause:   assert property (lvl_valid |-> $past(in_valid, 6));
-    a_dc_cause:    assert property (dcq_valid |-> $past(dc_valid, 8));
+    a_lvl_cause:   assert property (lvl_valid |-> since_reset_reg >= 4'd6 && $past(in_valid, 6));
+    a_dc_cause:    assert property (dcq_valid |-> since_reset_reg >= 4'd8 && $past(dc_valid, 8));
     a_lvl_total:   assert property (lvl_valid |-> lvl_total_coeff <= 5'd16);
     a_dc_total:    assert property (dcq_valid |-> dcq_total_coeff <= 5'd16);
 
