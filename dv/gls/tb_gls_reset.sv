@@ -614,10 +614,10 @@ module tb_gls_reset;
                                 r.offset, r.info, r.ref_tag));
                 continue;
             end
-            if (r.head[15:0] != f + 1 || r.head[19:16] != 4'd0 || r.head[20] != (f > 0) || r.head[21] != (f == 0)
-                || r.head[31:24] != 8'd1) begin
+            if (r.head[15:0] != f + 1 || r.head[19:16] != 4'd0 || r.head[20] != (f > 0 && BuildInter != 0)
+                || r.head[21] != (f == 0) || r.head[31:24] != 8'd1) begin
                 fault($sformatf("%s, frame %0d: CPL_HEAD %h, expected tag %0d, DONE, %s, generation 1", name, f,
-                                r.head, f + 1, f > 0 ? "P frame" : "IDR"));
+                                r.head, f + 1, f == 0 ? "IDR" : BuildInter != 0 ? "P frame" : "I frame"));
             end
             if (r.bytes == 0 || r.offset != (f == 0 ? 0 : records[run][f - 1].offset + records[run][f - 1].bytes)) begin
                 fault($sformatf("%s, frame %0d: CPL_BYTES %0d at CPL_OFFSET %0d", name, f, r.bytes, r.offset));
