@@ -275,12 +275,15 @@ the known-issues list there.
        width of one cycle or more resets the whole block and the ports open
        in cycle 5. Each bound checker also stays disabled at the edge where
        its unit took a reset, from a copy of the unit's reset registered in
-       the checker.
+       the checker, and the cause checks that look back several edges wait
+       until their look-back lies past the reset.
      - Pulses of one and two cycles at power-on and in mid-traffic with an
        access in the first cycle after each (e2e_reset_pulse1 and
        e2e_reset_pulse2, and tb_gls_reset in make gls_reset_rtl and make
-       gls_reset). Mutant rows M59 to M63 in the reset hold and the port
-       gate.
+       gls_reset, which also pushes two frames from the first cycle after
+       the power-on pulse). The registers left unknown longer after a
+       one-cycle pulse, traced to their valid bits (make gls_reset_rtl).
+       Mutant rows M59 to M63 in the reset hold and the port gate.
    * - DR-20
      - medium
      - Interrupt service reads STATUS and pops records while sixteen

@@ -1309,29 +1309,62 @@ ten unit reset stages as ten flops, each driving a net of its own, so the
 ``make gls_reset`` runs ``tb_gls_reset`` on the synthesized netlist with the
 kit's cell models without timing and the macro models in ``dv/gls``. It
 resets the netlist from unknown values with a pulse of one, two or three
-cycles, in one run for each width. Each run then resets it in mid-run with
-pulses of one, two and three cycles after a read has been taken, and with
-two one-cycle pulses, the second landing in the cycle in which the ports
-would have opened after the first. In every cycle of each reset every
-valid, ready and interrupt output must be low. A read of the ID register
-presented in the first cycle after each reset must be taken in cycle 5
-after reset and no earlier, and must return the ID. Every valid, ready and
-interrupt output must then be known and idle for 2,000 cycles, and CAPS is
-read back once after power-on, and its stream count and inter bit must
-match the build. ``make gls_reset_intra`` and ``make gls_reset_single`` run
-it on the netlists of the reduced builds, and ``make gls_reset_rtl`` on the
-RTL. A netlist whose recorded RTL checksums no longer match the RTL is
-refused.
+cycles, in one run for each width. A read of the ID register and the first
+register write are presented in the first cycle after the power-on pulse,
+and the read must be taken in cycle 5 and no earlier. The writes then
+configure stream 0 (48x32, level 3.0, QP 28) back to back and push two
+jobs, an IDR and a P frame (an I frame in the intra-only build) of a
+synthetic picture that moves by two columns and one row between them. The
+testbench answers the master port from a flat memory that keeps its
+contents through a reset. Both records must be DONE with the tag, type,
+generation, QP, offsets and reference release that the interface note gives,
+RING_WR_PTR must follow the last frame, each frame must begin with a start
+code and the NAL type of its first unit, and every byte of the streams and
+reconstructions must be known.
 
-``make gls_reset``, ``make gls_reset_intra`` and ``make gls_reset_single``
-pass all three runs on the netlists of the final RTL, and ``make
-gls_reset_rtl`` passes them on the RTL. On the netlists of the RTL one
-change earlier the three runs took 7.4 minutes on the default and on the
-single-stream netlist, with 2.7 and 2.4 GB at most, and 2.4 minutes and
-1.2 GB on the intra-only netlist. The same testbench on
-the RTL before the reset hold fails all three, with the read taken in cycle
-3 after every pulse of one or two cycles in mid-run and after the one-cycle
-pulse at power-on.
+Each run then resets the netlist in mid-run with pulses of one, two and
+three cycles after a read has been taken, and with two one-cycle pulses, the
+second landing in the cycle in which the ports would have opened after the
+first. In every cycle of each reset every valid, ready and interrupt output
+must be low. A read of the ID register presented in the first cycle after
+each reset must be taken in cycle 5 after reset and no earlier, and must
+return the ID. Every valid, ready and interrupt output must then be known
+and idle for 2,000 cycles, and CAPS is read back once after power-on, and
+its stream count and inter bit must match the build. Last, a pulse of three
+cycles resets the block, the same jobs are pushed again into new buffers,
+and both frames' bytes, records and reconstructions must equal those after
+the power-on pulse.
+
+Out of reset every valid, ready and interrupt output must be known in every
+cycle, and every field of a transfer must be known while its valid is high,
+the write data in the bytes that WSTRB marks. The address and data outputs
+of the master port are unknown while it is idle after a pulse of any width,
+which AXI allows. ``make gls_reset_intra`` and ``make gls_reset_single`` run
+the testbench on the netlists of the reduced builds, and ``make
+gls_reset_rtl`` on the RTL. A netlist whose recorded RTL checksums no longer
+match the RTL is refused.
+
+``make gls_reset_rtl`` passes all three runs on the final RTL. After every
+power-on width the first push is answered in cycle 144, the first read burst
+is issued in cycle 165 and both records have been read by cycle 9,838. The
+two frames take 718 bytes and equal those after the three-cycle reset. The
+target took 67 s of wall time, its two dump runs included, beside other
+simulations (load average 13 to 19). The intra-only and single-stream RTL
+passed the one-cycle run with their parameters set in a copy of the
+testbench. On copies of the testbench, an unknown forced for one cycle after
+power-on into the configuration generation of stream 0 failed the run on the
+register read data and on both records, and one unknown byte forced onto the
+first ring write failed it on the port check and on the stream's first byte.
+
+The netlists have passed only the testbench as it stood before the frames
+were added. ``make gls_reset``, ``make gls_reset_intra`` and ``make
+gls_reset_single`` passed all three runs of it on the netlists of the final
+RTL. On the netlists of the RTL one change earlier those runs took 7.4
+minutes on the default and on the single-stream netlist, with 2.7 and 2.4 GB
+at most, and 2.4 minutes and 1.2 GB on the intra-only netlist. The same
+testbench on the RTL before the reset hold fails all three, with the read
+taken in cycle 3 after every pulse of one or two cycles in mid-run and after
+the one-cycle pulse at power-on.
 
 ``make gls`` runs each test of ``GLS_TESTS`` on the netlist of ``GLS_BUILD``
 (the default build unless named) and requires the same streams,
@@ -1667,6 +1700,129 @@ other jobs, so their times are only a rough guide.
      - not recorded
      - not recorded
 
+Unknown values after a one-cycle pulse
+--------------------------------------
+
+After a one-cycle pulse every unit takes one reset edge, at the end of cycle
+2. A register without a reset that sits beside a valid pipeline takes an
+unknown value at that edge and a known one only at the next, and the unknown
+moves down the pipeline beside valid bits that the reset has cleared. After
+a pulse of three cycles the units take three reset edges, so these
+registers are known earlier. ``make gls_reset_rtl`` dumps the RTL from
+unknown values, arrays included, for 60 cycles after a one-cycle and a
+three-cycle power-on pulse, with the testbench's first writes presented from
+cycle 1. ``dv/scripts/unknown_report.py`` then lists the late signals, which
+are unknown in a cycle after the one-cycle pulse and known in the same cycle
+after the three-cycle one (``build/gls_rtl/unknown.txt``). The target fails
+if a late signal remains in cycle 20 or later.
+
+=====================  ==============  ==========
+Cycle after rst_n      Late registers  Late wires
+rises
+=====================  ==============  ==========
+3                      174             43
+4                      100             39
+5                      62              31
+8                      63              39
+10                     52              16
+12                     26              14
+15                     2               7
+16 to 60               0               0
+=====================  ==============  ==========
+
+Counted without arrays, 83 signals are late in cycle 3 and 37 in cycle 5.
+All 413 late registers (``make gls_reset_rtl``) belong to the groups below,
+and we traced each group in the RTL to the bits that qualify it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Late registers (cycles)
+     - Qualified by
+     - Where they are read
+   * - Control, each stream
+     - ``sh_nmb_reg`` (3)
+     - ``apply`` (a dispatch after a COMMIT)
+     - the size check, where it is ORed with a width below 16, which is 1
+       while the shadow holds its reset value, and the active word, written
+       only with ``apply``
+   * - IME
+     - row and offset tags of the source rows (3), the SAD stage's row,
+       offset and group fields (3 to 8), the minimum trees' partition and
+       offset pipelines (5 to 10)
+     - ``tag_valid_reg``, ``row_valid_reg``, ``slot_reg``,
+       ``valid_pipe_reg``
+     - writes of the current rows, the SAD sums and the best-cost table,
+       each enabled by its valid
+   * - FME
+     - row and tag pipelines of the luma and chroma rows and of the lanes
+       (3 to 14), the SATD stages' row and first and last flags (9 to 12),
+       the picked tag (14 and 15)
+     - the valid pipelines of each stage, ``c1_valid_reg``, the pick's
+       ``out_valid``
+     - the next stage's valid, taken as the AND of the field with its own
+       valid, and the release of a busy tag, enabled by the pick
+   * - Fetch window
+     - ``fme_s1_chroma_reg``, ``fme_chroma_reg`` (3 and 4)
+     - ``fme_s1_en_reg``, ``fme_en_reg``
+     - the alignment stage, enabled by ``fme_en_reg``
+   * - Mode decision
+     - the CAVLC length lanes of the rate unit (3 to 15), the transform's
+       tag, kind, DC input and rounding-offset pipelines and the DC
+       transform (3 to 13), the level RAM's write address (6 and 7), the
+       Intra 4x4 cost's mode and slot (13 and 14), the Intra 16x16 band
+       chroma flags (4 and 5)
+     - ``valid_reg`` of gv_cavlc_len, gv_tq and gv_tq_dc, ``wl_wr_en``,
+       ``cost_valid_reg``, ``band_valid_reg``
+     - outputs to the next unit with their valids, the level RAM write,
+       the best-trial update and the band sums, each enabled by its valid
+
+No late value is used before it is known. A register with a reset takes one
+only through an AND with its own valid bit, which is low, or in the control
+unit through an OR with a bit that is 1, and every decision and RAM write on
+one is enabled by a valid bit or state that the reset has set. No output
+port carries one, and the report finds none after cycle 15. The first
+register write is taken in cycle 5, and a job that reaches the pipeline
+needs at least six writes (size, level, ring size, COMMIT, ENABLE and the
+push). After a one-cycle pulse in mid-run the same registers hold values
+from before the reset instead of unknown ones, in the same cycles and behind
+the same qualifiers.
+
+The bound checkers were read for the first edge at which each is enabled
+after a one-cycle unit reset, where a look-back of one edge returns values
+from before the reset. Every property in ``rtl/chk`` and ``dv/`` that uses
+``$past``, ``$rose``, ``$fell`` or ``$stable`` falls into one of these
+cases:
+
+* The handshake holds and every other property that looks back only after
+  ``|=>`` or after a sequence of two edges compares values from after the
+  reset, because no attempt starts at the edge that took the reset. So do
+  the latency checks, which look back to their own antecedent, and the port
+  rules of the testbench interfaces, which follow the pin.
+* ``a_desc_frozen``, ``a_kill_no_token``, ``a_total_coeff`` and
+  ``a_block_time`` read registers in their antecedent that the reset has
+  cleared, so the antecedent is false at that edge, and ``a_ptr_moves``
+  requires the reset to have been high at the edge before.
+* ``a_abort_ends`` and ``a_drop_ends`` see a fall at that edge after a reset
+  during an abort, and then check the reset state (Intra 16x16 idle, no
+  search or block outstanding), which holds. They can neither fire falsely
+  nor miss the end of an abort there.
+* ``a_cause`` (CAVLC length), ``a_lvl_cause`` and ``a_dc_cause`` (transform)
+  and ``a_done_cause`` (Intra 4x4) look back 6 or 8 edges, which reaches
+  values from before the reset for as many edges after any reset, so an
+  output valid that the reset failed to clear was excused by a valid input
+  from before it. They now count the edges since the unit's reset in the
+  checker, and require the output valid to stay low until the look-back lies
+  past the reset. A copy of gv_cavlc_len whose last valid stage keeps its
+  value in reset, fed an input in every cycle across a one-cycle reset,
+  passed the old ``a_cause`` and fails the new one. The unit tests of the
+  transform, rate, Intra and MD units (their ``make unit`` runs) and
+  e2e_reset_pulse1, e2e_reset_pulse2, e2e_reset_busy and e2e_reset_pending,
+  each run alone with ``dv/scripts/run_top.py``, pass with the change.
+* The IME unit test's procedural check of a dropped output valid runs after
+  a reset of five cycles only.
+
 Known issues
 ------------
 
@@ -1799,18 +1955,23 @@ Reset:
   ``ResetMinCycles`` cut to one cycle. In e2e_reset_pending each of the
   nine accesses presented in the first cycle after a pulse was taken in
   cycle 5.
-* A property that looks back with ``$past``, ``$rose`` or ``$fell`` at the
-  first edge after a one-cycle unit reset compares with the values from
-  before the reset. None was seen to fail, and none has been written to
-  exclude that edge.
-* After a one-cycle pulse each unit is in reset for one cycle, so registers
-  without a reset that take their value from reset registers settle later
-  than after three cycles. From unknown values without traffic, 83 signals
-  were unknown in cycle 3 after a one-cycle pulse and known after a
-  three-cycle one, 37 in cycle 5 and none by cycle 40. All of them are in
-  data paths without a reset in IME, FME, the fetch window, mode decision
-  and the control unit's shadow configuration. They have not been traced
-  one by one to the valid bits that qualify them.
+* The frames pushed right after the one-cycle power-on pulse have run on
+  the RTL only (``make gls_reset_rtl``). The simulator takes the else branch
+  of an ``if`` on an unknown, so the RTL run cannot show an unknown valid bit
+  or enable. On a copy of the testbench, an unknown forced into the SAD
+  group timing of IME (``slot_reg``) for one cycle after power-on left the
+  RTL run passing. ``make gls_reset``, ``make gls_reset_intra`` and ``make
+  gls_reset_single`` would show such a use, and have not run the testbench
+  with the frames.
+* No run can use a late value in IME, FME or mode decision, because the
+  first job reaches the pipeline long after the last one is known (first
+  read burst in cycle 165, last late signal in cycle 15). The evidence
+  there is the trace of each group to its qualifier (see Unknown values
+  after a one-cycle pulse), which follows each group to the registers and
+  enables it reaches in the RTL, not through the netlist.
+* Of the look-back properties, only the four cause checks were changed, and
+  the change was shown on one planted copy (gv_cavlc_len). The others were
+  judged safe at the first edge after a one-cycle unit reset by reading them.
 * The bound checkers are held off for the first edge after power-on (two in
   the top-level tests), while the reset stages hold random values.
 * The top checker's reset assertions leave out gv_ime and gv_fme, which the
