@@ -659,18 +659,18 @@ module tb_gls_reset;
     endtask
 
     task automatic compare_frames();
-        if (streams[0] != streams[1]) begin
+        if (streams[0] !== streams[1]) begin
             fault($sformatf("the frames after power-on wrote %0d bytes, after the %0d-cycle reset %0d, and differ",
                             streams[0].size(), REFERENCE_CYCLES, streams[1].size()));
         end
         for (int f = 0; f < FRAMES; f++) begin
-            if (records[0][f] != records[1][f]) begin
+            if (records[0][f] !== records[1][f]) begin
                 fault($sformatf("frame %0d: record %h %h %h %h %h after power-on, %h %h %h %h %h after the reference reset",
                                 f, records[0][f].head, records[0][f].bytes, records[0][f].offset, records[0][f].info,
                                 records[0][f].ref_tag, records[1][f].head, records[1][f].bytes, records[1][f].offset,
                                 records[1][f].info, records[1][f].ref_tag));
             end
-            if (recons[0][f] != recons[1][f]) fault($sformatf("frame %0d: reconstructions differ", f));
+            if (recons[0][f] !== recons[1][f]) fault($sformatf("frame %0d: reconstructions differ", f));
         end
     endtask
 
