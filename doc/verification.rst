@@ -1309,10 +1309,13 @@ ten unit reset stages as ten flops, each driving a net of its own, so the
 ``make gls_reset`` runs ``tb_gls_reset`` on the synthesized netlist with the
 kit's cell models without timing and the macro models in ``dv/gls``. It
 resets the netlist from unknown values with a pulse of one, two or three
-cycles, in one run for each width. A read of the ID register and the first
-register write are presented in the first cycle after the power-on pulse,
-and the read must be taken in cycle 5 and no earlier. The writes then
-configure stream 0 (48x32, level 3.0, QP 28) back to back and push two
+cycles, in one run for each width. A read of the ID register and a COMMIT
+of stream 0 are presented in the first cycle after the power-on pulse, and
+the read must be taken in cycle 5 and no earlier. The COMMIT takes the
+configuration check as early as the ports allow, on the shadow as reset left
+it, and CFG_STATUS must then read back known, with generation 1 rejected on
+the size. Further writes configure stream 0 (48x32, level 3.0, QP 28) back
+to back, commit it again and push two
 jobs, an IDR and a P frame (an I frame in the intra-only build) of a
 synthetic picture that moves by two columns and one row between them. The
 testbench answers the master port from a flat memory that keeps its
@@ -1345,16 +1348,18 @@ gls_reset_rtl`` on the RTL. A netlist whose recorded RTL checksums no longer
 match the RTL is refused.
 
 ``make gls_reset_rtl`` passes all three runs on the final RTL. After every
-power-on width the first push is answered in cycle 144, the first read burst
-is issued in cycle 165 and both records have been read by cycle 9,838. The
+power-on width the first push is answered in cycle 173, the first read burst
+is issued in cycle 194 and both records have been read by cycle 9,867. The
 two frames take 718 bytes and equal those after the three-cycle reset. The
 target took 67 s of wall time, its two dump runs included, beside other
 simulations (load average 13 to 19). The intra-only and single-stream RTL
 passed the one-cycle run with their parameters set in a copy of the
 testbench. On copies of the testbench, an unknown forced for one cycle after
 power-on into the configuration generation of stream 0 failed the run on the
-register read data and on both records, and one unknown byte forced onto the
-first ring write failed it on the port check and on the stream's first byte.
+register read data, on CFG_STATUS after the first COMMIT and on both
+records, and one unknown byte forced onto the first ring write failed it on
+the port check, on the stream's first byte and on the comparison of the two
+encodings.
 
 The netlists have passed only the testbench as it stood before the frames
 were added. ``make gls_reset``, ``make gls_reset_intra`` and ``make
@@ -1781,7 +1786,11 @@ and we traced each group in the RTL to the bits that qualify it.
 No late value is used before it is known. A register with a reset takes one
 only through an AND with its own valid bit, which is low, or in the control
 unit through an OR with a bit that is 1, and every decision and RAM write on
-one is enabled by a valid bit or state that the reset has set. No output
+one is enabled by a valid bit or state that the reset has set. The size
+check of the control unit is the only such register without a valid bit of
+its own. Even where the OR would not hide the unknown, the check's result is
+known from cycle 6, and the testbench's COMMIT, taken in cycle 5, reads it
+at the end of cycle 12. No output
 port carries one, and the report finds none after cycle 15. The first
 register write is taken in cycle 5, and a job that reaches the pipeline
 needs at least six writes (size, level, ring size, COMMIT, ENABLE and the
@@ -1965,7 +1974,7 @@ Reset:
   with the frames.
 * No run can use a late value in IME, FME or mode decision, because the
   first job reaches the pipeline long after the last one is known (first
-  read burst in cycle 165, last late signal in cycle 15). The evidence
+  read burst in cycle 194, last late signal in cycle 15). The evidence
   there is the trace of each group to its qualifier (see Unknown values
   after a one-cycle pulse), which follows each group to the registers and
   enables it reaches in the RTL, not through the netlist.

@@ -6,8 +6,9 @@
 // two and three cycles. Every control output must be low from the first cycle
 // of each reset, a register read presented in the first cycle after each
 // reset must be taken exactly when the ports open, and the control outputs
-// must then stay known. Two frames pushed right after the power-on pulse
-// must come out known and equal to the same frames after a three-cycle reset
+// must then stay known. A COMMIT and two frames pushed right after the
+// power-on pulse must come out known, the frames equal to the same frames
+// after a three-cycle reset
 module tb_gls_reset;
 
 `ifndef GV_TB_POWER_ON_CYCLES
@@ -531,9 +532,26 @@ module tb_gls_reset;
         return STREAM_PAGE + offset;
     endfunction
 
+    // The shadow is committed as reset left it, with rst_n rising, so that
+    // the configuration check, whose size term reads a register that a
+    // one-cycle pulse leaves unknown until cycle 4, is taken as early as the
+    // ports allow. It must fail on the size.
+    task automatic early_commit();
+        write_register(stream_register(S_CMD), 32'd1);
+    endtask
+
+    task automatic check_early_commit(input string name);
+        logic [31:0] value;
+        read_register(stream_register(S_CFG_STATUS), value);
+        if (value !== 32'h0021_0001) begin
+            fault($sformatf("%s: CFG_STATUS %h after the first COMMIT, expected generation 1 rejected on the size",
+                            name, value));
+        end
+    endtask
+
     // Only the fields without a usable reset value are written: size,
     // level, QP and the ring. Every write is presented as soon as the
-    // previous one has been answered, the first with rst_n rising.
+    // previous one has been answered.
     task automatic push_frames(input int run);
         write_register(stream_register(S_CFG_SIZE), FRAME_WIDTH | (FRAME_HEIGHT << 16));
         write_register(stream_register(S_CFG_SEQ), 32'd30);
@@ -615,8 +633,8 @@ module tb_gls_reset;
                 continue;
             end
             if (r.head[15:0] != f + 1 || r.head[19:16] != 4'd0 || r.head[20] != (f > 0 && BuildInter != 0)
-                || r.head[21] != (f == 0) || r.head[31:24] != 8'd1) begin
-                fault($sformatf("%s, frame %0d: CPL_HEAD %h, expected tag %0d, DONE, %s, generation 1", name, f,
+                || r.head[21] != (f == 0) || r.head[31:24] != 8'd2) begin
+                fault($sformatf("%s, frame %0d: CPL_HEAD %h, expected tag %0d, DONE, %s, generation 2", name, f,
                                 r.head, f + 1, f == 0 ? "IDR" : BuildInter != 0 ? "P frame" : "I frame"));
             end
             if (r.bytes == 0 || r.offset != (f == 0 ? 0 : records[run][f - 1].offset + records[run][f - 1].bytes)) begin
@@ -709,8 +727,10 @@ module tb_gls_reset;
         powered_on = 1'b1;
         fork
             first_cycle_read("power-on");
-            push_frames(0);
+            early_commit();
         join
+        check_early_commit("after power-on");
+        push_frames(0);
         collect_frames(0, "after power-on");
         check_frames(0, "after power-on");
         watch("after power-on");
@@ -739,6 +759,8 @@ module tb_gls_reset;
         // THE SAME FRAMES AFTER A RESET OF THE MINIMUM WIDTH
         reset_pulse("reference", REFERENCE_CYCLES);
         run_now = 1;
+        early_commit();
+        check_early_commit("after the reference reset");
         push_frames(1);
         collect_frames(1, "after the reference reset");
         check_frames(1, "after the reference reset");
