@@ -1790,13 +1790,12 @@ one is enabled by a valid bit or state that the reset has set. The size
 check of the control unit is the only such register without a valid bit of
 its own. Even where the OR would not hide the unknown, the check's result is
 known from cycle 6, and the testbench's COMMIT, taken in cycle 5, reads it
-at the end of cycle 12. No output
-port carries one, and the report finds none after cycle 15. The first
-register write is taken in cycle 5, and a job that reaches the pipeline
-needs at least six writes (size, level, ring size, COMMIT, ENABLE and the
-push). After a one-cycle pulse in mid-run the same registers hold values
-from before the reset instead of unknown ones, in the same cycles and behind
-the same qualifiers.
+at the end of cycle 12. No output port carries one, and the report finds
+none after cycle 15. The first register write is taken in cycle 5, and a job
+that reaches the pipeline needs at least six writes (size, level, ring size,
+COMMIT, ENABLE and the push). After a one-cycle pulse in mid-run the same
+registers hold values from before the reset instead of unknown ones, in the
+same cycles and behind the same qualifiers.
 
 The bound checkers were read for the first edge at which each is enabled
 after a one-cycle unit reset, where a look-back of one edge returns values
