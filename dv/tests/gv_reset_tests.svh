@@ -186,6 +186,11 @@ task automatic reset_with_access_pending(int kind, output int accepted_after,
         join
         master.response_delay_max = saved_delay;
     end
+
+    // The join can end inside the master's thread at the edge that takes a
+    // one-cycle reset, before the memory model has taken that edge in its own
+    // thread. Its reset figures are read at the falling edge after it.
+    @(negedge clk);
     check(fired, $sformatf("reset case %0d: no reset landed on a pending access in %0d attempts",
                            kind, attempts));
     check(master.cut_by_reset, $sformatf("reset case %0d: the pending access was not abandoned",
