@@ -110,6 +110,12 @@ class gv_reg_latency;
     endfunction
 endclass
 
+function automatic bit streams_done(int streams, int frames);
+    for (int s = 0; s < streams; s++)
+        if (board.state(s).done_frames < frames) return 0;
+    return 1;
+endfunction
+
 // SIXTEEN STREAMS WITH THE HOST ON THE REGISTER PORT
 // Every stream codes 16x16 frames with its four job slots kept full, so the
 // control unit completes and dispatches frames as fast as the pipeline runs.
@@ -130,7 +136,6 @@ task automatic test_e2e_reg_latency16();
     int steady_full = 0;
     longint steady_jobs = 0;
     int pushers_done = 0;
-    bit polling = 1;
     bit poller_done = 0;
     longint start;
 
@@ -160,10 +165,13 @@ task automatic test_e2e_reg_latency16();
                 pushers_done++;
             end
         join_none
+    // The poller stops on the scoreboard, not on a flag of this task, because
+    // a process of fork..join_none gets its own copy in Verilator of a local
+    // that the process only reads.
     fork
         begin
-            while (polling) begin
-                for (int s = 0; s < 16 && polling; s++) begin
+            while (!streams_done(16, frames)) begin
+                for (int s = 0; s < 16 && !streams_done(16, frames); s++) begin
                     int unsigned value;
                     host.sread(s, "GV_S_STATUS", value);
                     polls++;
@@ -181,13 +189,15 @@ task automatic test_e2e_reg_latency16();
     join_none
 
     repeat (100) @(posedge clk);
-    for (int s = 0; s < 16; s++) while (board.state(s).done_frames < frames) @(posedge clk);
-    polling = 0;
     while (!poller_done) @(posedge clk);
     finish_streams();
 
+    // The watcher takes the edge that ends the last access in its own thread,
+    // which can run after this one, so the counts are compared at the falling
+    // edge after it.
     master.bus.get();
     master.read_bus.get();
+    @(negedge clk);
     check(watch.reads == master.reads - reads_before && watch.writes == master.writes - writes_before,
           $sformatf("latency taken of %0d reads and %0d writes, the master made %0d and %0d",
                     watch.reads, watch.writes, master.reads - reads_before,
