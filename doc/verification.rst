@@ -341,6 +341,13 @@ these rules, each forced by a Verilator 5.052 fault:
   temporary twice. ``vl_sim.py`` fails a build that holds such a call.
 * A task whose body forks is called from one thread only, because calls made
   at the same time shared their arguments.
+* A process started by ``fork ... join_none`` never waits on a local of the
+  task that the task changes later, because Verilator gives the process its
+  own copy of a local that the process only reads.
+* A value that another testbench thread updates at a clock edge is read at
+  the falling edge after it. When the last branch of a ``fork ... join``
+  ends, Verilator goes on with the parent inside that branch's thread, which
+  can run before the other threads have taken the same edge.
 
 The testbench has a self-test (``dv/tb/selftest.f``, top ``tb_selftest``,
 ``run_top.py --selftest``). It runs the register master against a
@@ -589,7 +596,8 @@ e2e_reg_latency16                    sixteen 16x16 streams with four jobs held w
                                      pointer writes, with reads allowed to overlap writes. The
                                      latency of every access is taken at the port, from ARVALID
                                      to RVALID and from the later of AWVALID and WVALID to
-                                     BVALID, and the test fails above 64 cycles for either
+                                     BVALID, and the test fails above the bounds of the
+                                     interface note (section Registers)
 e2e_ring_end                         a 32x32 sequence coded one frame at a time until P frames J
                                      to K - 1 sum to a multiple of 64 bytes, which happens within
                                      128 P frames whatever the coded sizes, then a replay on a
@@ -757,10 +765,11 @@ stream-count parameter and the control unit's single-stream variant.
 These figures were measured before the reset hold, the control unit's read
 turn and the tests added with them, and ``make coverage`` has not been run
 through on the final RTL (see Known issues). A run on the final RTL passed
-every unit run and every top-level run it reached, apart from the two tests
-below, before it was stopped. e2e_reset_pulse1 and e2e_reg_latency16 are
-marked ``no_coverage`` for that reason, and both run in the regression suite
-in the simulator.
+every unit run and every top-level run it reached, apart from
+e2e_reset_pulse1 and e2e_reg_latency16, before it was stopped. Both failed
+on faults of the testbench in Verilator (see Known issues). With these
+mended, both pass in Verilator with coverage, run on their own as ``make
+coverage`` runs them, and both are in its suite again.
 
 Every build passed the 90% floor. In the single-stream build ODMA and rate
 control are reached by reconf_single alone, since their unit tests set a
@@ -1784,10 +1793,6 @@ Reset:
   its first transfer follows the first push.
 * e2e_reset_pending uses the throughput profile only, cuts an access waiting
   for ARREADY only by a second pulse and one waiting for AWREADY never.
-* The top-level tests in the suite use pulses of three cycles or more.
-  e2e_reset_pulse1 and e2e_reset_pulse2 are not in the suite yet, so until
-  then only ``tb_gls_reset`` gives the block pulses of one and two cycles,
-  on an idle block.
 * Each bound checker stays disabled at the edge where its unit took a
   reset, through a copy of the unit's reset registered in the checker,
   because ``disable iff`` reads the reset after the edge. Without that
@@ -1883,16 +1888,34 @@ Testbench, proofs and regression:
   stopped after 24 of its runs, because the disk had filled under the
   layouts and two of its builds failed for that reason alone (the odma
   unit run and the reconf_random_2 build).
-* e2e_reset_pulse1 fails in Verilator with no access pending at its first
-  reset (``reset case 0: 0 reads and 0 writes pending at the reset``),
-  although it passes in the simulator and a change that drops the pin at the
-  falling edge where the accesses were seen made no difference there. The
-  cause has not been traced. The test is marked ``no_coverage``.
-* e2e_reg_latency16 codes all its 160 frames in Verilator, but the test
-  does not end after the last record, and the cycle watchdog stops it
-  1,500,000 cycles later. The design had no work left, so we take this to be
-  the latency watcher's or the split register master's end in Verilator,
-  which has not been traced. The test is marked ``no_coverage``.
+* e2e_reset_pulse1 failed in Verilator with no access pending at its first
+  reset (``reset case 0: 0 reads and 0 writes pending at the reset``). The
+  reset did land on the pending accesses, but the test read the memory
+  model's reset figures too early. With a one-cycle pulse the register
+  access is abandoned at the edge that takes the reset, so the ``fork ...
+  join`` around it ends in the register master's thread, and Verilator went
+  on with the test there before the memory model's thread had taken that
+  edge. A copy of the test that printed the figures at both points read the
+  power-on figures (0 and 0) right after the join, and 16 reads and 1 write
+  at the falling edge after it. With longer pulses the join ends at a later
+  edge, after the memory model has taken the reset. The test now reads the
+  figures at the falling edge after the pulse (see Running). It
+  passes in Verilator with coverage, run on its own as ``make coverage``
+  runs it, with the same figures and frames as in the simulator (``make
+  top``).
+* e2e_reg_latency16 did not end in Verilator after its last record. The
+  test waited for its STATUS poller, which ran on as long as a flag local to
+  the test task was set, and the task cleared the flag once every stream had
+  coded its frames. Verilator gives a process of ``fork ... join_none`` its
+  own copy of a local that the process only reads, so the poller never saw
+  the flag fall and polled until the cycle watchdog stopped the run. The
+  copy shows in the C++ that Verilator generated for the test. The poller
+  now stops on the scoreboard's count of DONE frames, and the access counts,
+  which the latency watcher takes in its own thread, are compared at the
+  falling edge after the last access. The test passes in Verilator with
+  coverage, run on its own as ``make coverage`` runs it, with the same worst
+  read and write latency (24 and 26 cycles) and the same 9,027 polls as in
+  the simulator (``make top``).
 
 * The job stall bound does not close by induction. With the stream
   checker's invariants and 14 more in the harness (the engine's dispatch and

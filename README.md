@@ -192,8 +192,7 @@ Not met or not finished, with the reasons in the known-issues list of
   QP_MAX, and a Sierpinski carpet at 1280x720 stays up to 99.5% below
   TARGET at QP_MIN. Life at 640x360 meets it (0.4%). The law was not
   changed for them.
-- `make coverage` has not been run through on the final RTL. e2e_reset_pulse1
-  and e2e_reg_latency16 do not pass in Verilator and are left out of it.
+- `make coverage` has not been run through on the final RTL.
 - The induction of the job progress proof has not closed after two
   attempts. The bounded proofs of 41 and 61 cycles stand.
 - e2e_cbr, the CBR test of `make gls`, has not finished on the netlist of
