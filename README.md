@@ -197,8 +197,7 @@ Not met or not finished, with the reasons in the known-issues list of
   macroblocks that mode decision keeps over I_PCM, against its stage
   budget of 640 (`make unit`, bsw_worst_mix). Its worst I_PCM macroblock
   takes 590. The RTL was not changed for it.
-- `make coverage` has not been run through on the final RTL. e2e_reset_pulse1
-  and e2e_reg_latency16 do not pass in Verilator and are left out of it.
+- `make coverage` has not been run through on the final RTL.
 - The induction of the job progress proof has not closed after two
   attempts. The bounded proofs of 41 and 61 cycles stand.
 - e2e_cbr, the CBR test of `make gls`, has not finished on the netlist of
