@@ -195,13 +195,7 @@ endtask
 task automatic test_e2e_reg_burst16();
     gv_burst_latency probe = new(axil, RegReadLatencyMax, RegWriteLatencyMax);
     gv_reg_latency   watch = new(axil);
-    gv_stream_cfg    good[16];
-    int              gen[16];                 // generation of the rejected jobs pushed now
-    bit              rejected_gen[16][int];   // every generation rejected on the stream
     bit [39:0]       unmapped;
-    int              frames = 12;
-    int              coding_left = BurstCoding;
-    int              frame_next[16];
     int              reads_before;
     int              writes_before;
     int              rejected_pushes = 0;
@@ -215,16 +209,42 @@ task automatic test_e2e_reg_burst16();
     int              tail_rounds = 0;         // rounds after the coding streams have finished
     int              delay_before = master.response_delay_max;
     int              skew_before = master.address_skew_max;
-    bit              loading = 1;
-    bit              poller_done = 0;
-    bit              writer_done = 0;
-    int              polls = 0;
-    int              left[16];                // jobs queued or in flight at the last poll
-    longint          last_poll[16];
-    longint          poll_gap_total = 0;
-    int              poll_gaps = 0;
-    longint          left_seen[$];            // cycle of each record the poller saw leave a queue
     longint          start;
+
+    // State shared with the forked pushers, poller and writer is static,
+    // because Verilator gives a join_none process its own copy of an
+    // automatic local.
+    static gv_stream_cfg good[16];
+    static int           gen[16];                 // generation of the rejected jobs pushed now
+    static bit           rejected_gen[16][int];   // every generation rejected on the stream
+    static int           frames;
+    static int           coding_left;
+    static int           frame_next[16];
+    static bit           loading;
+    static bit           poller_done;
+    static bit           writer_done;
+    static int           polls;
+    static int           left[16];                // jobs queued or in flight at the last poll
+    static longint       last_poll[16];
+    static longint       poll_gap_total;
+    static int           poll_gaps;
+    static longint       left_seen[$];            // cycle of each record the poller saw leave a queue
+
+    frames = 12;
+    coding_left = BurstCoding;
+    loading = 1;
+    poller_done = 0;
+    writer_done = 0;
+    polls = 0;
+    poll_gap_total = 0;
+    poll_gaps = 0;
+    left_seen.delete();
+    for (int s = 0; s < 16; s++) begin
+        gen[s] = 0;
+        rejected_gen[s].delete();
+        frame_next[s] = 0;
+        last_poll[s] = 0;
+    end
 
     // SETUP
     void'($value$plusargs("read_latency_max=%d", probe.read_max));
