@@ -3,6 +3,11 @@ slots
 slots_reach
 progress
 progress_reach
+reads
+reads_reach
+latency
+latency_reach
+write_reach
 
 [options]
 slots: mode bmc
@@ -13,23 +18,43 @@ slots_reach: mode bmc
 slots_reach: depth 41
 progress_reach: mode bmc
 progress_reach: depth 61
-aigsmt none
+reads: mode bmc
+reads: depth 80
+reads_reach: mode bmc
+reads_reach: depth 80
+latency: mode bmc
+latency: depth 130
+latency_reach: mode cover
+latency_reach: depth 32
+write_reach: mode bmc
+write_reach: depth 130
+~latency_reach: aigsmt none
 
 [engines]
 slots: abc bmc3
 progress: abc bmc3
 slots_reach: abc bmc3
 progress_reach: abc bmc3
+reads: abc bmc3
+reads_reach: abc bmc3
+latency: abc bmc3
+latency_reach: smtbmc yices
+write_reach: abc bmc3
 
 [script]
 slots: read_slang -D CHECK_SLOTS -I . gv_defs.vh gv_rst_pipe.v gv_ram_1r1w.v gv_ctrl.v gv_ctrl_axil.v gv_ctrl_regs.v gv_ctrl_seq.v gv_ctrl_slots.v gv_ctrl_stream_abs.sv gv_ctrl_engine_fv.sv --top gv_ctrl_engine_fv
 slots_reach: read_slang -D CHECK_SLOTS -D FV_REACH -I . gv_defs.vh gv_rst_pipe.v gv_ram_1r1w.v gv_ctrl.v gv_ctrl_axil.v gv_ctrl_regs.v gv_ctrl_seq.v gv_ctrl_slots.v gv_ctrl_stream_abs.sv gv_ctrl_engine_fv.sv --top gv_ctrl_engine_fv
 progress: read_slang -D CHECK_PROGRESS -G FLIGHT_BOUND=35 -I . gv_defs.vh gv_rst_pipe.v gv_ram_1r1w.v gv_ctrl.v gv_ctrl_axil.v gv_ctrl_regs.v gv_ctrl_seq.v gv_ctrl_slots.v gv_ctrl_stream_abs.sv gv_ctrl_engine_fv.sv --top gv_ctrl_engine_fv
 progress_reach: read_slang -D CHECK_PROGRESS -G FLIGHT_BOUND=34 -I . gv_defs.vh gv_rst_pipe.v gv_ram_1r1w.v gv_ctrl.v gv_ctrl_axil.v gv_ctrl_regs.v gv_ctrl_seq.v gv_ctrl_slots.v gv_ctrl_stream_abs.sv gv_ctrl_engine_fv.sv --top gv_ctrl_engine_fv
+reads: read_slang -D CHECK_PROGRESS -D FV_READS -G FLIGHT_BOUND=55 -I . gv_defs.vh gv_rst_pipe.v gv_ram_1r1w.v gv_ctrl.v gv_ctrl_axil.v gv_ctrl_regs.v gv_ctrl_seq.v gv_ctrl_slots.v gv_ctrl_stream_abs.sv gv_ctrl_engine_fv.sv --top gv_ctrl_engine_fv
+reads_reach: read_slang -D CHECK_PROGRESS -D FV_READS -G FLIGHT_BOUND=54 -I . gv_defs.vh gv_rst_pipe.v gv_ram_1r1w.v gv_ctrl.v gv_ctrl_axil.v gv_ctrl_regs.v gv_ctrl_seq.v gv_ctrl_slots.v gv_ctrl_stream_abs.sv gv_ctrl_engine_fv.sv --top gv_ctrl_engine_fv
+latency: read_slang -D CHECK_LATENCY -D FV_READS -G NUM_STREAMS=4 -I . gv_defs.vh gv_rst_pipe.v gv_ram_1r1w.v gv_ctrl.v gv_ctrl_axil.v gv_ctrl_regs.v gv_ctrl_seq.v gv_ctrl_slots.v gv_ctrl_stream_abs.sv gv_ctrl_engine_fv.sv --top gv_ctrl_engine_fv
+latency_reach: read_slang -D CHECK_LATENCY -D FV_READS -D FV_COVER -G NUM_STREAMS=4 -I . gv_defs.vh gv_rst_pipe.v gv_ram_1r1w.v gv_ctrl.v gv_ctrl_axil.v gv_ctrl_regs.v gv_ctrl_seq.v gv_ctrl_slots.v gv_ctrl_stream_abs.sv gv_ctrl_engine_fv.sv --top gv_ctrl_engine_fv
+write_reach: read_slang -D CHECK_LATENCY -D FV_READS -D FV_LONGEST -G NUM_STREAMS=4 -G WRITE_BOUND=68 -I . gv_defs.vh gv_rst_pipe.v gv_ram_1r1w.v gv_ctrl.v gv_ctrl_axil.v gv_ctrl_regs.v gv_ctrl_seq.v gv_ctrl_slots.v gv_ctrl_stream_abs.sv gv_ctrl_engine_fv.sv --top gv_ctrl_engine_fv
 prep
 flatten
 memory_map -formal
-techmap
+~latency_reach: techmap
 opt -fast
 setundef -undriven -anyseq
 

@@ -3,7 +3,9 @@
 
 module gv_ctrl_engine_fv #(
     parameter NUM_STREAMS  = 2,
-    parameter FLIGHT_BOUND = 36    // cycles from a dispatch to its completion
+    parameter FLIGHT_BOUND = 36,   // cycles from a dispatch to its completion
+    parameter READ_BOUND   = 28,   // cycles from the first ARVALID to RVALID
+    parameter WRITE_BOUND  = 73    // cycles from AWVALID and WVALID both seen to BVALID
 ) (
     input wire                           clk,
     input wire                           rst_in_n,
@@ -15,6 +17,11 @@ module gv_ctrl_engine_fv #(
     input wire [31:0]                    s_axil_wdata,
     input wire [3:0]                     s_axil_wstrb,
     input wire                           s_axil_bready,
+
+    // HOST READS
+    input wire                           s_axil_arvalid,
+    input wire [`GV_AXIL_ADDR_W-1:0]     s_axil_araddr,
+    input wire                           s_axil_rready,
 
     // UNITS
     input wire [`GV_NUM_SLOTS-1:0]       slot_busy,
@@ -49,6 +56,15 @@ module gv_ctrl_engine_fv #(
 
     integer k;
     genvar  g;
+
+    // Reads are driven only where the task asks for them
+`ifdef FV_READS
+    wire ar_valid = s_axil_arvalid;
+    wire r_ready  = s_axil_rready;
+`else
+    wire ar_valid = 1'b0;
+    wire r_ready  = 1'b1;
+`endif
 
     // DUT
     wire                              s_axil_awready;
@@ -100,12 +116,12 @@ module gv_ctrl_engine_fv #(
         .s_axil_bvalid     (s_axil_bvalid),
         .s_axil_bready     (s_axil_bready),
         .s_axil_bresp      (s_axil_bresp),
-        .s_axil_arvalid    (1'b0),
+        .s_axil_arvalid    (ar_valid),
         .s_axil_arready    (s_axil_arready),
-        .s_axil_araddr     ({`GV_AXIL_ADDR_W{1'b0}}),
+        .s_axil_araddr     (s_axil_araddr),
         .s_axil_arprot     (3'd0),
         .s_axil_rvalid     (s_axil_rvalid),
-        .s_axil_rready     (1'b1),
+        .s_axil_rready     (r_ready),
         .s_axil_rdata      (s_axil_rdata),
         .s_axil_rresp      (s_axil_rresp),
         .irq               (irq),
@@ -192,6 +208,9 @@ module gv_ctrl_engine_fv #(
     reg                       wready_q;
     reg [31:0]                wdata_q;
     reg [3:0]                 wstrb_q;
+    reg                       arvalid_q;
+    reg                       arready_q;
+    reg [`GV_AXIL_ADDR_W-1:0] araddr_q;
     reg [NSL-1:0]             busy_q;
     reg                       rc_open_reg;
 
@@ -203,6 +222,9 @@ module gv_ctrl_engine_fv #(
         wready_q     <= s_axil_wready;
         wdata_q      <= s_axil_wdata;
         wstrb_q      <= s_axil_wstrb;
+        arvalid_q    <= ar_valid;
+        arready_q    <= s_axil_arready;
+        araddr_q     <= s_axil_araddr;
         busy_q       <= slot_busy;
     end
 
@@ -252,6 +274,9 @@ module gv_ctrl_engine_fv #(
             end
             if (wvalid_q && !wready_q) begin
                 assume (s_axil_wvalid && (s_axil_wdata == wdata_q) && (s_axil_wstrb == wstrb_q));
+            end
+            if (arvalid_q && !arready_q) begin
+                assume (ar_valid && (s_axil_araddr == araddr_q));
             end
 
             // a killed slot drops busy for good once it is idle
@@ -384,6 +409,137 @@ module gv_ctrl_engine_fv #(
         end
     end
 `endif
+`endif
+
+`ifdef CHECK_LATENCY
+    // HOST OF THE LATENCY BOUNDS
+    // The host presents an access only after it has taken the previous response of its kind, and
+    // takes every response in the cycle it rises, as the bounds of the interface note assume. The
+    // units report at any time.
+    reg ar_taken_reg;   // read address taken, response not yet
+    reg aw_taken_reg;
+    reg w_taken_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            ar_taken_reg <= 1'b0;
+            aw_taken_reg <= 1'b0;
+            w_taken_reg  <= 1'b0;
+        end else begin
+            ar_taken_reg <= s_axil_rvalid ? 1'b0 : (ar_taken_reg || (ar_valid && s_axil_arready));
+            aw_taken_reg <= s_axil_bvalid ? 1'b0 : (aw_taken_reg || (s_axil_awvalid && s_axil_awready));
+            w_taken_reg  <= s_axil_bvalid ? 1'b0 : (w_taken_reg || (s_axil_wvalid && s_axil_wready));
+        end
+    end
+
+    // RATE CONTROL TIMING
+    // The answer comes in the cycle gv_rc would give it. Its sequencer takes a pending update ahead
+    // of a pending request, spends six states on an update and seven on a request, and answers from
+    // the last of them, so only the data of the answer is left free.
+    localparam [3:0] RC_IDLE   = 4'd0;
+    localparam [3:0] RC_LEARN  = 4'd6;
+    localparam [3:0] RC_DIST   = 4'd7;
+    localparam [3:0] RC_ANSWER = 4'd13;
+
+    reg       rcm_req_pend_reg;
+    reg       rcm_upd_pend_reg;
+    reg [3:0] rcm_state_reg;
+    reg       rcm_rsp_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            rcm_req_pend_reg <= 1'b0;
+            rcm_upd_pend_reg <= 1'b0;
+            rcm_state_reg    <= RC_IDLE;
+            rcm_rsp_reg      <= 1'b0;
+        end else begin
+            rcm_rsp_reg <= 1'b0;
+            if (rc_req_valid) begin
+                rcm_req_pend_reg <= 1'b1;
+            end
+            if (rc_upd_valid) begin
+                rcm_upd_pend_reg <= 1'b1;
+            end
+            case (rcm_state_reg)
+                RC_IDLE: begin
+                    if (rcm_upd_pend_reg) begin
+                        rcm_upd_pend_reg <= rc_upd_valid;
+                        rcm_state_reg    <= 4'd1;
+                    end else if (rcm_req_pend_reg) begin
+                        rcm_state_reg <= RC_DIST;
+                    end
+                end
+                RC_LEARN: begin
+                    rcm_state_reg <= RC_IDLE;
+                end
+                RC_ANSWER: begin
+                    rcm_rsp_reg      <= 1'b1;
+                    rcm_req_pend_reg <= rc_req_valid;
+                    rcm_state_reg    <= RC_IDLE;
+                end
+                default: begin
+                    rcm_state_reg <= rcm_state_reg + 4'd1;
+                end
+            endcase
+        end
+    end
+
+    always @(*) begin
+        if (!rst_n || first_reg) begin
+            assume (!ar_valid && !s_axil_awvalid && !s_axil_wvalid);
+        end else begin
+            assume (!(ar_valid && ar_taken_reg));
+            assume (!(s_axil_awvalid && aw_taken_reg));
+            assume (!(s_axil_wvalid && w_taken_reg));
+            assume (!s_axil_rvalid || r_ready);
+            assume (!s_axil_bvalid || s_axil_bready);
+        end
+        assume (rc_rsp_valid == rcm_rsp_reg);
+    end
+
+    // ACCESS LATENCY
+    // A read counts from its first ARVALID cycle and a write from the first cycle in which both AWVALID
+    // and WVALID have been seen, each up to the cycle its response rises, as in the control checker.
+    reg       rd_live_reg;
+    reg       wr_live_reg;
+    reg       aw_seen_reg;
+    reg       w_seen_reg;
+    reg [7:0] rd_age_reg;
+    reg [7:0] wr_age_reg;
+
+    wire wr_both = (aw_seen_reg || s_axil_awvalid) && (w_seen_reg || s_axil_wvalid);
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            rd_live_reg <= 1'b0;
+            wr_live_reg <= 1'b0;
+            aw_seen_reg <= 1'b0;
+            w_seen_reg  <= 1'b0;
+            rd_age_reg  <= 8'd0;
+            wr_age_reg  <= 8'd0;
+        end else begin
+            rd_live_reg <= s_axil_rvalid ? 1'b0 : (rd_live_reg || ar_valid);
+            wr_live_reg <= s_axil_bvalid ? 1'b0 : (wr_live_reg || wr_both);
+            aw_seen_reg <= s_axil_bvalid ? 1'b0 : (aw_seen_reg || s_axil_awvalid);
+            w_seen_reg  <= s_axil_bvalid ? 1'b0 : (w_seen_reg || s_axil_wvalid);
+            rd_age_reg  <= rd_live_reg ? rd_age_reg + 8'd1 : 8'd1;
+            wr_age_reg  <= wr_live_reg ? wr_age_reg + 8'd1 : 8'd1;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (rst_n && !first_reg) begin
+`ifdef FV_COVER
+            c_read_longest: cover (s_axil_rvalid && rd_live_reg && (rd_age_reg == READ_BOUND));
+`elsif FV_LONGEST
+            // Run as a bounded task that must fail, because a cover this deep is too slow for smtbmc
+            a_write_longest: assert (!(s_axil_bvalid && wr_live_reg && (wr_age_reg == WRITE_BOUND)));
+`else
+            a_read_latency:  assert (!rd_live_reg || (rd_age_reg <= READ_BOUND));
+            a_write_latency: assert (!wr_live_reg || (wr_age_reg <= WRITE_BOUND));
+`endif
+        end
+    end
 `endif
 
 `ifdef FV_REACH

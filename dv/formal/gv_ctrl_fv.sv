@@ -1,4 +1,4 @@
-// Record progress proof harness around gv_ctrl with free register writes and unit reports
+// Record progress proof harness around gv_ctrl with free register accesses and unit reports
 `include "gv_defs.vh"
 
 module gv_ctrl_fv #(
@@ -16,6 +16,11 @@ module gv_ctrl_fv #(
     input wire [31:0]                    s_axil_wdata,
     input wire [3:0]                     s_axil_wstrb,
     input wire                           s_axil_bready,
+
+    // HOST READS
+    input wire                           s_axil_arvalid,
+    input wire [`GV_AXIL_ADDR_W-1:0]     s_axil_araddr,
+    input wire                           s_axil_rready,
 
     // UNITS
     input wire [`GV_NUM_SLOTS-1:0]       slot_busy,
@@ -51,6 +56,15 @@ module gv_ctrl_fv #(
 
     integer k;
     genvar  g;
+
+    // Reads are driven only where the task asks for them
+`ifdef FV_READS
+    wire ar_valid = s_axil_arvalid;
+    wire r_ready  = s_axil_rready;
+`else
+    wire ar_valid = 1'b0;
+    wire r_ready  = 1'b1;
+`endif
 
     // DUT
     wire                              s_axil_awready;
@@ -102,12 +116,12 @@ module gv_ctrl_fv #(
         .s_axil_bvalid     (s_axil_bvalid),
         .s_axil_bready     (s_axil_bready),
         .s_axil_bresp      (s_axil_bresp),
-        .s_axil_arvalid    (1'b0),
+        .s_axil_arvalid    (ar_valid),
         .s_axil_arready    (s_axil_arready),
-        .s_axil_araddr     ({`GV_AXIL_ADDR_W{1'b0}}),
+        .s_axil_araddr     (s_axil_araddr),
         .s_axil_arprot     (3'd0),
         .s_axil_rvalid     (s_axil_rvalid),
-        .s_axil_rready     (1'b1),
+        .s_axil_rready     (r_ready),
         .s_axil_rdata      (s_axil_rdata),
         .s_axil_rresp      (s_axil_rresp),
         .irq               (irq),
@@ -192,6 +206,9 @@ module gv_ctrl_fv #(
     reg                       wready_q;
     reg [31:0]                wdata_q;
     reg [3:0]                 wstrb_q;
+    reg                       arvalid_q;
+    reg                       arready_q;
+    reg [`GV_AXIL_ADDR_W-1:0] araddr_q;
     reg                       rc_open_reg;
 
     always @(posedge clk) begin
@@ -202,6 +219,9 @@ module gv_ctrl_fv #(
         wready_q       <= s_axil_wready;
         wdata_q        <= s_axil_wdata;
         wstrb_q        <= s_axil_wstrb;
+        arvalid_q      <= ar_valid;
+        arready_q      <= s_axil_arready;
+        araddr_q       <= s_axil_araddr;
     end
 
     always @(posedge clk) begin
@@ -241,6 +261,9 @@ module gv_ctrl_fv #(
             end
             if (wvalid_q && !wready_q) begin
                 assume (s_axil_wvalid && (s_axil_wdata == wdata_q) && (s_axil_wstrb == wstrb_q));
+            end
+            if (arvalid_q && !arready_q) begin
+                assume (ar_valid && (s_axil_araddr == araddr_q));
             end
         end
 

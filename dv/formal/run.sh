@@ -52,6 +52,12 @@ fi
 # PROOF TASKS: file, task, expected outcome
 # A reach task run as a bounded check must fail: its assertion is the negation of the events it shows.
 TASKS="
+jobs.sby progress_reads PASS
+jobs.sby progress_reads_reach FAIL
+engine.sby reads PASS
+engine.sby reads_reach FAIL
+engine.sby latency PASS
+engine.sby write_reach FAIL
 engine.sby progress PASS
 engine.sby slots PASS
 ring.sby wrap PASS
@@ -69,6 +75,7 @@ commit.sby atomic_reach PASS
 ring.sby reach FAIL
 ring.sby wrap_reach FAIL
 commit.sby stream_reach FAIL
+engine.sby latency_reach PASS
 "
 
 # KNOWN ISSUES: file, task, outcome while the issue stands
