@@ -313,3 +313,18 @@ the known-issues list there.
        close after two attempts and is listed in the known issues.
      - make formal (commit atomic, commit atomic_reach, ring prove, jobs
        records, and jobs stall as a known issue).
+   * - DR-24
+     - medium
+     - The control proofs drove no register reads, so the flight bound of
+       35 cycles and the record bound of 16 live cycles held only for a
+       host that never reads, and the register latency bounds were worked
+       out by hand and asserted only in simulation.
+     - The gv_ctrl harnesses drive reads in any cycle with RREADY free.
+       With reads a frame completes within 55 cycles and a record follows
+       within 20 live cycles, both to a bound, and a record can wait 16.
+       The read and write latency bounds are checked to a bound on the
+       engine with the host of the interface note and the rate control's
+       answer timing, and a read of 28 cycles is reached.
+     - make formal (engine reads, engine reads_reach, engine latency,
+       engine latency_reach, engine write_reach, jobs progress_reads, jobs
+       progress_reads_reach).

@@ -877,6 +877,9 @@ DR-20  control unit test (register latency with     the unit test passes within 
 DR-21  ``make formal``                              commit atomicity and ring room proved,
                                                     job progress bounded only (see Known
                                                     issues)
+DR-24  ``make formal``                              flight, record and latency bounds with
+                                                    reads hold to their depths, the write
+                                                    bound is not reached (see Known issues)
 =====  ===========================================  ========================================
 
 Results
@@ -1051,6 +1054,13 @@ seconds fails the run, as a failed proof does. A reach task must fail,
 which shows one trace within the depth where the listed events happen. A
 cover task must reach every cover statement.
 
+With every task below, ``make formal`` took 18 minutes 40 seconds of wall
+time and 37 minutes of processor time on the shared machine. The two jobs
+tasks with reads took 416 and 375 seconds, longer than the few minutes we
+aim at for a task, because that harness holds the whole control unit and
+the trace of a record held back by reads is 57 cycles deep. The other
+tasks took between 4 seconds and 4 minutes.
+
 Commit atomicity and ring room are proved without a bound, by k-induction.
 Of the third required property, that every accepted job completes or is
 reported aborted, abc pdr proves without a bound that no record is lost,
@@ -1072,6 +1082,28 @@ it, so each depth counts one cycle more than the unit's run after reset.
 Where a task reads the checker invariants, the unit's reset stage also
 starts low, because those invariants follow the unit's own reset and would
 otherwise see one cycle of the unit running from its power-on state.
+
+The gv_ctrl harnesses drive register writes in every task, and register
+reads in the tasks with reads in their name and in the latency tasks. A
+read may be presented in any cycle, ARVALID and its address hold until
+ARREADY, and RREADY is free, so the host can hold a response for any time.
+A read changes no state, so it can only move the engine's work in time.
+
+The latency tasks keep the host that the interface note's bounds assume
+(section Registers). It presents an access only after it has taken the
+previous response of its kind, and it takes every response in the cycle it
+rises. A read counts from its first ARVALID cycle and a write from the
+first cycle in which both AWVALID and WVALID have been seen, up to the rise
+of the response, as in the control checker. The units report at any time.
+The rate control answers in the cycle gv_rc would, from a model of its
+sequencer's timing in the harness: a pending update goes first and takes
+six cycles, a request takes seven and is answered from the last, so the
+answer comes 9 cycles after the request, or 12 when the update of the
+completion just before the dispatch is still running. The latency tasks
+have four abstract stream contexts, so that every frame slot can hold a
+frame. The longest write is shown by a reach task rather than a cover,
+because with the cover smtbmc reached 61 cycles and btormc 30 cycles in
+three to four minutes, and the write needs about 120.
 
 .. list-table::
    :header-rows: 1
@@ -1138,6 +1170,28 @@ otherwise see one cycle of the unit running from its power-on state.
      - 61 cycles (``engine progress``). The reach task shows a frame in
        flight for 34 cycles, so the bound is exact
      - a_flight_progress
+   * - The same with register reads, within 55 cycles
+     - as above, with reads
+     - 80 cycles (``engine reads``). The reach task shows a frame in flight
+       for 54 cycles within 72 cycles (``engine reads_reach``)
+     - a_flight_progress
+   * - A record follows within 20 live cycles under fair units, with
+       register reads
+     - gv_ctrl, one stream, with reads
+     - 60 cycles (``jobs progress_reads``). The reach task shows 16 live
+       cycles without a record within 57 cycles (``jobs
+       progress_reads_reach``), so the bound without reads does not hold
+     - a_progress
+   * - A register read is answered within 28 cycles and a write within 73
+       cycles, the bounds of the interface note
+     - gv_ctrl, four abstract stream contexts, with reads, the note's host
+       and gv_rc's answer timing
+     - 130 cycles (``engine latency``). A read of 28 cycles is covered
+       within 32 cycles (``engine latency_reach``), so the read bound is
+       exact. The reach task shows a write of 68 cycles within 119 cycles
+       (``engine write_reach``)
+     - a_read_latency, a_write_latency in the harness, and the control
+       checker's assertions of the same names in simulation
 
 Every harness replaces the rest of the block by free inputs under the rules
 that the block's own units keep, written as assumptions in the harness
@@ -1171,7 +1225,11 @@ below as a restriction.
   task leaves out commits made while a job pushed under a pending commit is
   queued, and ``commit known`` writes only the registers a commit, an
   enable and a push need. The unbounded ``commit atomic`` task has neither
-  restriction.
+  restriction. The latency tasks have four streams, not sixteen. The
+  engine's operations take the same time for any number of streams and
+  the slots hold four frames at most, so more streams are not expected to
+  lengthen an access, but that is argued and not proved. A host that holds
+  a response back is left to the control checker in simulation.
 * Each unbounded proof has one stream. Frames of two streams interleaved in
   the output DMA's completion FIFO are therefore left to simulation.
 * The bound checkers run in simulation with the limits of the real design
@@ -1743,11 +1801,21 @@ Control and registers:
   no coding (CONFIG_ERROR, CANCELLED) and could come back to back are not
   part of it.
 * The register latency bounds were worked out by hand from the engine and
-  the rate control's answer times. The control unit test reached 24 cycles
-  for a read and 50 to 53 for a write at seeds 1 to 9, not the bounds
-  themselves, and no directed test builds the worst cases. The unit test
-  answers QP requests as the rate control would, and only the top-level
-  tests use the rate control itself.
+  the rate control's answer times. They hold to 130 cycles (``engine
+  latency``), and a read of 28 cycles is reached, but the longest write
+  found takes 68 cycles (``engine write_reach``), so the write bound of 73
+  is neither reached nor shown to be loose. In that trace the write
+  arrives two cycles after a dispatch is taken whose answer takes 9
+  cycles, and then waits for four completions and five reads in their
+  turns. The note's case adds the 12-cycle answer and those two cycles,
+  which needs a completion just ahead of the dispatch and so a fifth frame
+  before the write. No write of 71 cycles was found within 130 cycles, nor
+  one of 73 within 150 cycles, in bounded runs of the same harness outside
+  ``make formal`` (the second took about six minutes). The control unit
+  test reached 24 cycles for a read and 50 to 53 for a write at seeds 1 to
+  9, and no directed test builds the worst cases. The unit test answers QP
+  requests as the rate control would, and only the top-level tests use the
+  rate control itself.
 * The single-stream build holds one frame at a time, so its run of the
   latency load has no burst of completions.
 * The latency assertions stop counting while a response is held back by
@@ -1758,10 +1826,26 @@ Control and registers:
   afterwards, against 778 and 561 in earlier runs without the read turn,
   all in reconf_random_2 under the harsh memory profile, where a change of
   timing anywhere moves the cycle at which each stop lands (``make top``).
-* The gv_ctrl proof harnesses drive no register reads, so the flight bound
-  of 35 cycles and the record bound of 16 live cycles hold without reads.
-  Each read in its turn can add 3 cycles to a flight, and neither proof
-  covers that.
+* With register reads a frame can be in flight for 54 cycles, against 35
+  without, and the flight bound with reads is 55 cycles to a depth of 80
+  (``engine reads``). In the 52-cycle trace that was read, the frame's
+  completion waits behind a write, four reads in their turns, a dispatch
+  and two completions of the other stream's frames in the lower slot,
+  which the engine takes first. The dispatch comes in while the frame's
+  own slot, aborted after its reports, waits for its busy flag to drop.
+  The 54-cycle trace was not read.
+* With register reads a record can wait 16 live cycles (``jobs
+  progress_reads_reach``, 57 cycles), so the record bound of 16 holds only
+  without reads. A wait of 20 is not reached within 60 cycles (``jobs
+  progress_reads``). Waits of 17 to 19 cycles and deeper runs have not
+  been tried, because a run to 60 cycles already takes about six minutes.
+* The latency proofs rest on the harness's model of the rate control's
+  answer time, which was written from gv_rc's sequencer and is not checked
+  against it. With an answer of up to 12 cycles at any dispatch instead, a
+  read of 29 cycles was found within 32 cycles, with a 10-cycle answer (a
+  read that arrives with a write and waits for the write and then a
+  dispatch). The read bound of 28 therefore relies on the 9-cycle answer of
+  a dispatch that no completion has just preceded.
 * The register read pipeline captures all sixteen stream pages (512 flops)
   before it selects one.
 * Each stream keeps its job staging, sequence state, counters, ring read
@@ -1911,8 +1995,8 @@ Testbench, proofs and regression:
   within 41 cycles. Register writes take seven cycles each, so that record
   may be a CONFIG_ERROR rather than a completed frame, and which it is has
   not been checked.
-* Descriptor slots and frame flight are proved only to 41 and 61 cycles, on
-  abstract stream contexts.
+* Descriptor slots and frame flight are proved only to 41 and 61 cycles, and
+  frame flight with reads to 80 cycles, on abstract stream contexts.
 * The commit proofs compare every descriptor field but the MB count,
   because two products taken at different times stall the solver. Its
   factors are compared.
