@@ -6,6 +6,7 @@ progress_reach
 reads
 reads_reach
 latency
+latency_read
 latency_reach
 write_reach
 
@@ -24,6 +25,7 @@ reads_reach: mode bmc
 reads_reach: depth 80
 latency: mode bmc
 latency: depth 130
+latency_read: mode prove
 latency_reach: mode cover
 latency_reach: depth 32
 write_reach: mode bmc
@@ -38,6 +40,7 @@ progress_reach: abc bmc3
 reads: abc bmc3
 reads_reach: abc bmc3
 latency: abc bmc3
+latency_read: abc pdr
 latency_reach: smtbmc yices
 write_reach: abc bmc3
 
@@ -49,6 +52,7 @@ progress_reach: read_slang -D CHECK_PROGRESS -G FLIGHT_BOUND=34 -I . gv_defs.vh 
 reads: read_slang -D CHECK_PROGRESS -D FV_READS -G FLIGHT_BOUND=55 -I . gv_defs.vh gv_rst_pipe.v gv_ram_1r1w.v gv_ctrl.v gv_ctrl_axil.v gv_ctrl_regs.v gv_ctrl_seq.v gv_ctrl_slots.v gv_ctrl_stream_abs.sv gv_ctrl_engine_fv.sv --top gv_ctrl_engine_fv
 reads_reach: read_slang -D CHECK_PROGRESS -D FV_READS -G FLIGHT_BOUND=54 -I . gv_defs.vh gv_rst_pipe.v gv_ram_1r1w.v gv_ctrl.v gv_ctrl_axil.v gv_ctrl_regs.v gv_ctrl_seq.v gv_ctrl_slots.v gv_ctrl_stream_abs.sv gv_ctrl_engine_fv.sv --top gv_ctrl_engine_fv
 latency: read_slang -D CHECK_LATENCY -D FV_READS -G NUM_STREAMS=4 -I . gv_defs.vh gv_rst_pipe.v gv_ram_1r1w.v gv_ctrl.v gv_ctrl_axil.v gv_ctrl_regs.v gv_ctrl_seq.v gv_ctrl_slots.v gv_ctrl_stream_abs.sv gv_ctrl_engine_fv.sv --top gv_ctrl_engine_fv
+latency_read: read_slang -D CHECK_LATENCY -D FV_READS -D FV_READ_ONLY -I . gv_defs.vh gv_rst_pipe.v gv_ram_1r1w.v gv_ctrl.v gv_ctrl_axil.v gv_ctrl_regs.v gv_ctrl_seq.v gv_ctrl_slots.v gv_ctrl_stream_abs.sv gv_ctrl_engine_fv.sv --top gv_ctrl_engine_fv
 latency_reach: read_slang -D CHECK_LATENCY -D FV_READS -D FV_COVER -G NUM_STREAMS=4 -I . gv_defs.vh gv_rst_pipe.v gv_ram_1r1w.v gv_ctrl.v gv_ctrl_axil.v gv_ctrl_regs.v gv_ctrl_seq.v gv_ctrl_slots.v gv_ctrl_stream_abs.sv gv_ctrl_engine_fv.sv --top gv_ctrl_engine_fv
 write_reach: read_slang -D CHECK_LATENCY -D FV_READS -D FV_LONGEST -G NUM_STREAMS=4 -G WRITE_BOUND=68 -I . gv_defs.vh gv_rst_pipe.v gv_ram_1r1w.v gv_ctrl.v gv_ctrl_axil.v gv_ctrl_regs.v gv_ctrl_seq.v gv_ctrl_slots.v gv_ctrl_stream_abs.sv gv_ctrl_engine_fv.sv --top gv_ctrl_engine_fv
 prep

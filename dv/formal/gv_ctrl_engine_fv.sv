@@ -535,8 +535,12 @@ module gv_ctrl_engine_fv #(
             // Run as a bounded task that must fail, because a cover this deep is too slow for smtbmc
             a_write_longest: assert (!(s_axil_bvalid && wr_live_reg && (wr_age_reg == WRITE_BOUND)));
 `else
+`ifndef FV_WRITE_ONLY
             a_read_latency:  assert (!rd_live_reg || (rd_age_reg <= READ_BOUND));
+`endif
+`ifndef FV_READ_ONLY
             a_write_latency: assert (!wr_live_reg || (wr_age_reg <= WRITE_BOUND));
+`endif
 `endif
         end
     end

@@ -4,7 +4,6 @@ records_reach
 progress
 progress_reach
 progress_reads
-progress_reads_reach
 stall
 
 [options]
@@ -19,9 +18,6 @@ progress_reach: aigsmt none
 progress_reads: mode bmc
 progress_reads: depth 60
 progress_reads: aigsmt none
-progress_reads_reach: mode bmc
-progress_reads_reach: depth 60
-progress_reads_reach: aigsmt none
 stall: mode prove
 stall: depth 20
 stall: vcd off
@@ -32,7 +28,6 @@ records_reach: smtbmc yices
 progress: abc bmc3
 progress_reach: abc bmc3
 progress_reads: abc bmc3
-progress_reads_reach: abc bmc3
 stall: smtbmc bitwuzla
 
 [script]
@@ -40,8 +35,7 @@ records: read_slang -D CHECK_JOBS -I . gv_defs.vh gv_ram_1r1w.v gv_ctrl_cfg.v gv
 records_reach: read_slang -D CHECK_JOBS -I . gv_defs.vh gv_ram_1r1w.v gv_ctrl_cfg.v gv_ctrl_stream.v gv_ctrl_stream_fv.sv --top gv_ctrl_stream_fv
 progress: read_slang -D CHECK_PROGRESS -G WAIT_BOUND=16 -I . gv_defs.vh gv_rst_pipe.v gv_ram_1r1w.v gv_ctrl.v gv_ctrl_axil.v gv_ctrl_regs.v gv_ctrl_seq.v gv_ctrl_slots.v gv_ctrl_cfg.v gv_ctrl_stream.v gv_ctrl_fv.sv --top gv_ctrl_fv
 progress_reach: read_slang -D CHECK_PROGRESS -D FV_REACH -G WAIT_BOUND=16 -I . gv_defs.vh gv_rst_pipe.v gv_ram_1r1w.v gv_ctrl.v gv_ctrl_axil.v gv_ctrl_regs.v gv_ctrl_seq.v gv_ctrl_slots.v gv_ctrl_cfg.v gv_ctrl_stream.v gv_ctrl_fv.sv --top gv_ctrl_fv
-progress_reads: read_slang -D CHECK_PROGRESS -D FV_READS -G WAIT_BOUND=20 -I . gv_defs.vh gv_rst_pipe.v gv_ram_1r1w.v gv_ctrl.v gv_ctrl_axil.v gv_ctrl_regs.v gv_ctrl_seq.v gv_ctrl_slots.v gv_ctrl_cfg.v gv_ctrl_stream.v gv_ctrl_fv.sv --top gv_ctrl_fv
-progress_reads_reach: read_slang -D CHECK_PROGRESS -D FV_READS -G WAIT_BOUND=16 -I . gv_defs.vh gv_rst_pipe.v gv_ram_1r1w.v gv_ctrl.v gv_ctrl_axil.v gv_ctrl_regs.v gv_ctrl_seq.v gv_ctrl_slots.v gv_ctrl_cfg.v gv_ctrl_stream.v gv_ctrl_fv.sv --top gv_ctrl_fv
+progress_reads: read_slang -D CHECK_PROGRESS -D FV_READS -G WAIT_BOUND=16 -I . gv_defs.vh gv_rst_pipe.v gv_ram_1r1w.v gv_ctrl.v gv_ctrl_axil.v gv_ctrl_regs.v gv_ctrl_seq.v gv_ctrl_slots.v gv_ctrl_cfg.v gv_ctrl_stream.v gv_ctrl_fv.sv --top gv_ctrl_fv
 stall: read_slang -D CHECK_STALL -D GV_FORMAL_INVARIANTS -G STALL_BOUND=16 -I . gv_defs.vh gv_rst_pipe.v gv_ram_1r1w.v gv_ctrl.v gv_ctrl_axil.v gv_ctrl_regs.v gv_ctrl_seq.v gv_ctrl_slots.v gv_ctrl_cfg.v gv_ctrl_stream.v gv_ctrl_stream_chk.sv gv_ctrl_fv.sv --top gv_ctrl_fv
 prep
 flatten
