@@ -320,11 +320,13 @@ the known-issues list there.
        host that never reads, and the register latency bounds were worked
        out by hand and asserted only in simulation.
      - The gv_ctrl harnesses drive reads in any cycle with RREADY free.
-       With reads a frame completes within 55 cycles and a record follows
-       within 20 live cycles, both to a bound, and a record can wait 16.
-       The read and write latency bounds are checked to a bound on the
-       engine with the host of the interface note and the rate control's
-       answer timing, and a read of 28 cycles is reached.
-     - make formal (engine reads, engine reads_reach, engine latency,
-       engine latency_reach, engine write_reach, jobs progress_reads, jobs
-       progress_reads_reach).
+       With reads a frame completes within 55 cycles, to a bound. The
+       record bound of 16 live cycles fails with reads, and no bound has
+       been found, so it is listed in the known issues. The latency
+       bounds are checked on the engine with the host of the interface
+       note and the rate control's answer timing. The read bound is proved
+       without a bound and a read of 28 cycles is reached, and the write
+       bound holds to a bound.
+     - make formal (engine reads, engine reads_reach, engine latency_read,
+       engine latency, engine latency_reach, engine write_reach, and jobs
+       progress_reads as a known issue).

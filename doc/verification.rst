@@ -877,9 +877,10 @@ DR-20  control unit test (register latency with     the unit test passes within 
 DR-21  ``make formal``                              commit atomicity and ring room proved,
                                                     job progress bounded only (see Known
                                                     issues)
-DR-24  ``make formal``                              flight, record and latency bounds with
-                                                    reads hold to their depths, the write
-                                                    bound is not reached (see Known issues)
+DR-24  ``make formal``                              flight and latency bounds with reads
+                                                    hold to their depths, the write bound
+                                                    is not reached, and the record bound
+                                                    fails with reads (see Known issues)
 =====  ===========================================  ========================================
 
 Results
@@ -1054,12 +1055,13 @@ seconds fails the run, as a failed proof does. A reach task must fail,
 which shows one trace within the depth where the listed events happen. A
 cover task must reach every cover statement.
 
-With every task below, ``make formal`` took 18 minutes 40 seconds of wall
-time and 37 minutes of processor time on the shared machine. The two jobs
-tasks with reads took 416 and 375 seconds, longer than the few minutes we
-aim at for a task, because that harness holds the whole control unit and
-the trace of a record held back by reads is 57 cycles deep. The other
-tasks took between 4 seconds and 4 minutes.
+With every task below, ``make formal`` took 18 minutes 11 seconds of wall
+time and 34 minutes of processor time on the shared machine. ``jobs
+progress_reads`` took 372 seconds, longer than the few minutes we aim at
+for a task, because that harness holds the whole control unit and its
+trace is 57 cycles deep. It runs last, as a known issue, so it alone
+fills the last six minutes. The other tasks took between 4 seconds and
+4 minutes.
 
 Commit atomicity and ring room are proved without a bound, by k-induction.
 Of the third required property, that every accepted job completes or is
@@ -1084,10 +1086,12 @@ starts low, because those invariants follow the unit's own reset and would
 otherwise see one cycle of the unit running from its power-on state.
 
 The gv_ctrl harnesses drive register writes in every task, and register
-reads in the tasks with reads in their name and in the latency tasks. A
-read may be presented in any cycle, ARVALID and its address hold until
-ARREADY, and RREADY is free, so the host can hold a response for any time.
-A read changes no state, so it can only move the engine's work in time.
+reads in the tasks with reads in their name and in the latency tasks
+(``engine latency``, ``latency_read``, ``latency_reach`` and
+``write_reach``). A read may be presented in any cycle, ARVALID and its
+address hold until ARREADY, and RREADY is free, so the host can hold a
+response for any time. A read changes no state, so it can only move the
+engine's work in time.
 
 The latency tasks keep the host that the interface note's bounds assume
 (section Registers). It presents an access only after it has taken the
@@ -1101,9 +1105,10 @@ six cycles, a request takes seven and is answered from the last, so the
 answer comes 9 cycles after the request, or 12 when the update of the
 completion just before the dispatch is still running. The latency tasks
 have four abstract stream contexts, so that every frame slot can hold a
-frame. The longest write is shown by a reach task rather than a cover,
-because with the cover smtbmc reached 61 cycles and btormc 30 cycles in
-three to four minutes, and the write needs about 120.
+frame, except ``latency_read``, which has two. The longest write is shown
+by a reach task rather than a cover, because with the cover smtbmc reached
+61 cycles and btormc 30 cycles in three to four minutes, and the write
+needs about 120.
 
 .. list-table::
    :header-rows: 1
@@ -1175,23 +1180,26 @@ three to four minutes, and the write needs about 120.
      - 80 cycles (``engine reads``). The reach task shows a frame in flight
        for 54 cycles within 72 cycles (``engine reads_reach``)
      - a_flight_progress
-   * - A record follows within 20 live cycles under fair units, with
-       register reads
+   * - The record bound of 16 live cycles, with register reads
      - gv_ctrl, one stream, with reads
-     - 60 cycles (``jobs progress_reads``). The reach task shows 16 live
-       cycles without a record within 57 cycles (``jobs
-       progress_reads_reach``), so the bound without reads does not hold
+     - fails within 57 cycles (``jobs progress_reads``), listed as a known
+       issue
      - a_progress
-   * - A register read is answered within 28 cycles and a write within 73
-       cycles, the bounds of the interface note
-     - gv_ctrl, four abstract stream contexts, with reads, the note's host
+   * - A register read is answered within 28 cycles, the bound of the
+       interface note
+     - gv_ctrl, two abstract stream contexts, with reads, the note's host
        and gv_rc's answer timing
-     - 130 cycles (``engine latency``). A read of 28 cycles is covered
-       within 32 cycles (``engine latency_reach``), so the read bound is
-       exact. The reach task shows a write of 68 cycles within 119 cycles
-       (``engine write_reach``)
-     - a_read_latency, a_write_latency in the harness, and the control
-       checker's assertions of the same names in simulation
+     - abc pdr, unbounded (``engine latency_read``). A read of 28 cycles is
+       covered within 32 cycles with four streams (``engine
+       latency_reach``), so the bound is exact
+     - a_read_latency in the harness, and the control checker's assertion
+       of the same name in simulation
+   * - The same, and a register write is answered within 73 cycles
+     - as above, with four abstract stream contexts
+     - 130 cycles (``engine latency``). The reach task shows a write of 68
+       cycles within 119 cycles (``engine write_reach``)
+     - a_read_latency, a_write_latency, and the control checker's
+       assertions of the same names in simulation
 
 Every harness replaces the rest of the block by free inputs under the rules
 that the block's own units keep, written as assumptions in the harness
@@ -1225,10 +1233,10 @@ below as a restriction.
   task leaves out commits made while a job pushed under a pending commit is
   queued, and ``commit known`` writes only the registers a commit, an
   enable and a push need. The unbounded ``commit atomic`` task has neither
-  restriction. The latency tasks have four streams, not sixteen. The
-  engine's operations take the same time for any number of streams and
-  the slots hold four frames at most, so more streams are not expected to
-  lengthen an access, but that is argued and not proved. A host that holds
+  restriction. The latency tasks have two or four streams, not sixteen.
+  The engine's operations take the same time for any number of streams
+  and the slots hold four frames at most, so more streams are not
+  expected to lengthen an access, but that is argued and not proved. A host that holds
   a response back is left to the control checker in simulation.
 * Each unbounded proof has one stream. Frames of two streams interleaved in
   the output DMA's completion FIFO are therefore left to simulation.
@@ -1801,10 +1809,12 @@ Control and registers:
   no coding (CONFIG_ERROR, CANCELLED) and could come back to back are not
   part of it.
 * The register latency bounds were worked out by hand from the engine and
-  the rate control's answer times. They hold to 130 cycles (``engine
-  latency``), and a read of 28 cycles is reached, but the longest write
-  found takes 68 cycles (``engine write_reach``), so the write bound of 73
-  is neither reached nor shown to be loose. In that trace the write
+  the rate control's answer times. The read bound is proved without a
+  bound on two streams (``engine latency_read``) and reached, and both
+  hold to 130 cycles on four streams (``engine latency``), but the
+  longest write found takes 68 cycles (``engine write_reach``), so the
+  write bound of 73 is neither reached nor shown to be loose. In that
+  trace the write
   arrives two cycles after a dispatch is taken whose answer takes 9
   cycles, and then waits for four completions and five reads in their
   turns. The note's case adds the 12-cycle answer and those two cycles,
@@ -1834,11 +1844,20 @@ Control and registers:
   which the engine takes first. The dispatch comes in while the frame's
   own slot, aborted after its reports, waits for its busy flag to drop.
   The 54-cycle trace was not read.
-* With register reads a record can wait 16 live cycles (``jobs
-  progress_reads_reach``, 57 cycles), so the record bound of 16 holds only
-  without reads. A wait of 20 is not reached within 60 cycles (``jobs
-  progress_reads``). Waits of 17 to 19 cycles and deeper runs have not
-  been tried, because a run to 60 cycles already takes about six minutes.
+* With register reads no record bound has been found. A record waits 16
+  live cycles within 57 cycles (``jobs progress_reads``, a known-issue
+  task that fails), and in runs outside ``make formal`` it waits 18 within
+  59 cycles, while no wait of 20 was found within 60, so the longest wait
+  found grows with the depth. In the trace of 18 the host writes back to back
+  and turns ENABLE off and on. A write that disables the stream makes the
+  dispatch already picked abandon, which gives a read its turn. When the
+  next write enables the stream again, the read takes its turn in the
+  first cycle in which the stream is eligible, and when it ends the host's
+  next write is waiting and goes ahead of the dispatch, as the engine
+  order of the interface note says. Without reads the dispatch is taken
+  in that cycle, before the next write can be ready. Whether such a host
+  can hold a job off without bound has not been proved, and the pattern
+  was read from one trace.
 * The latency proofs rest on the harness's model of the rate control's
   answer time, which was written from gv_rc's sequencer and is not checked
   against it. With an answer of up to 12 cycles at any dispatch instead, a
@@ -1997,6 +2016,12 @@ Testbench, proofs and regression:
   not been checked.
 * Descriptor slots and frame flight are proved only to 41 and 61 cycles, and
   frame flight with reads to 80 cycles, on abstract stream contexts.
+* The flight bound with reads and the write latency bound were each tried
+  once by abc pdr, and neither closed within 15 minutes, so both stay
+  bounded. The write attempt had four streams and both latency bounds. The
+  read bound alone closed on two streams (``engine latency_read``, about
+  five minutes), but not within 6 minutes on four, when that run was
+  stopped.
 * The commit proofs compare every descriptor field but the MB count,
   because two products taken at different times stall the solver. Its
   factors are compared.

@@ -126,7 +126,7 @@ repeated on the final RTL (see the last list below).
 | Register read and write latency, 16 streams busy | 28 and 73 cycles, as the interface note gives | 24 and 53 (control unit test), 24 and 26 (e2e_reg_latency16) | `make unit`, `make top` |
 | Line and branch coverage | 90% | 99.3% and 98.6% (default build), measured before the reset hold and the read turn | `make coverage` |
 | Mutants | every one killed or proved equivalent, at most two waived | 69 rows: 61 killed, 4 proved equivalent, 2 waived, 2 gone with their lines | `make mutants` |
-| Commit atomicity, ring room, job completion | proved | commit and ring proved by k-induction, records by PDR; job progress bounded at 41 and 61 cycles without register reads and at 60 and 80 with them, its induction not closed | `make formal` |
+| Commit atomicity, ring room, job completion | proved | commit and ring proved by k-induction, records by PDR; job progress bounded at 41 and 61 cycles without register reads, frame flight at 80 cycles with them, the record bound failing with them, its induction not closed | `make formal` |
 | CI time | 60 minutes on 2 cores, aim of 10 on 8 | 19 min 47 s on 2 cores, 7 min 1 s on 8, both on a shared machine | `.ci/run` |
 
 What works, each figure with the make target that measured it:
