@@ -341,3 +341,20 @@ the known-issues list there.
        cuts each of the three with pulses of one to three cycles under
        both memory profiles.
      - e2e_reset_cut
+   * - DR-24
+     - medium
+     - The control proofs drove no register reads, so the flight bound of
+       35 cycles and the record bound of 16 live cycles held only for a
+       host that never reads, and the register latency bounds were worked
+       out by hand and asserted only in simulation.
+     - The gv_ctrl harnesses drive reads in any cycle with RREADY free.
+       With reads a frame completes within 55 cycles, to a bound. The
+       record bound of 16 live cycles fails with reads, and no bound has
+       been found, so it is listed in the known issues. The latency
+       bounds are checked on the engine with the host of the interface
+       note and the rate control's answer timing. The read bound is proved
+       without a bound and a read of 28 cycles is reached, and the write
+       bound holds to a bound.
+     - make formal (engine reads, engine reads_reach, engine latency_read,
+       engine latency, engine latency_reach, engine write_reach, and jobs
+       progress_reads as a known issue).
