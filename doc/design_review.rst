@@ -19,8 +19,10 @@ release. DR-13 concerns the time of CI, DR-14 and DR-15 what was measured
 and asserted of the rate law, not the law itself, DR-16 to DR-18 tests that
 could not fail, DR-19 and DR-20 the RTL of the top and the control unit,
 and DR-21 the proofs. DR-22 came from the known issues of the verification
-note, on a load that register latency had not been measured under, and
-DR-23 is a gap in the reset tests that those known issues listed.
+note, on a load that register latency had not been measured under, DR-23
+is a gap in the reset tests that those known issues listed, DR-24 the
+control proofs that drove no register reads, and DR-25 a writer budget that
+a directed worst case showed to be short.
 
 The last column names the test or run that covers each case. Its state is
 given in doc/verification.rst, and a case whose test does not pass yet is in
@@ -358,3 +360,16 @@ the known-issues list there.
      - make formal (engine reads, engine reads_reach, engine latency_read,
        engine latency, engine latency_reach, engine write_reach, and jobs
        progress_reads as a known issue).
+   * - DR-25
+     - medium
+     - The writer's budget took a macroblock to cost the larger of its
+       element cycles and its output bytes. The sequencer and the packer
+       run in series with about 20 bytes between them, so a macroblock
+       that mixes light blocks, one coefficient a cycle, with escape-coded
+       heavy blocks, one byte a cycle, costs their sum: 680 cycles against
+       the stage budget of 640.
+     - None in this release. The worst case stays under the 720 cycles a
+       macroblock of the throughput target, and a packer of two bytes a
+       cycle or a deeper element buffer would need the writer laid out and
+       signed off again. Listed in the known issues.
+     - Writer unit test variant bsw_worst_mix (make unit), a known issue.

@@ -344,9 +344,10 @@ these rules, each forced by a Verilator 5.052 fault:
   temporary twice. ``vl_sim.py`` fails a build that holds such a call.
 * A task whose body forks is called from one thread only, because calls made
   at the same time shared their arguments.
-* A process started by ``fork ... join_none`` never waits on a local of the
-  task that the task changes later, because Verilator gives the process its
-  own copy of a local that the process only reads.
+* A process started by ``fork ... join_none`` shares no automatic local
+  with its task. State that both use is declared static, because Verilator
+  gives the process its own copy of a local that the process only reads,
+  and a local that both write does not compile.
 * A value that another testbench thread updates at a clock edge is read at
   the falling edge after it. When the last branch of a ``fork ... join``
   ends, Verilator goes on with the parent inside that branch's thread, which
@@ -398,12 +399,9 @@ the test table says what each still covers. e2e_qcif encodes four P frames
 instead of eight, and e2e_reset encodes an IDR and one P frame after its
 resets instead of an IDR and two. Both pass, and their processor time fell
 from 77 s to 52 s and from 55 s to 44 s (``make top`` before, ``make
-top_times`` after, both on the loaded machine). Their cover points were not
-measured again, because ``make coverage`` was not run after the change. The
-frames taken out are P frames of the same clip and configuration as frames
-that remain, so we expect them to reach no burst length, ID,
-outstanding-read count, record type or ring position that the remaining
-frames miss.
+top_times`` after, both on the loaded machine). ``make coverage`` ran
+with the shortened tests, and the suite still hits every cover point that
+the interface note allows.
 
 We timed ``make ci`` from a clean clone through ``.ci/run`` with an empty
 HOME twice, both times on a machine shared with other simulations,
@@ -784,21 +782,23 @@ stream-count parameter and the control unit's single-stream variant.
    =============  ===============================  ======================  ======================
    Build          Top-level runs                   Lines                   Branches
    =============  ===============================  ======================  ======================
-   default        39 tests                         4,935 of 4,968 (99.3%)  4,369 of 4,429 (98.6%)
-   intra-only     reconf_intra, reconf_intra_2,    4,056 of 4,137 (98.0%)  3,699 of 3,842 (96.3%)
+   default        45 tests                         4,949 of 4,983 (99.3%)  4,370 of 4,430 (98.6%)
+   intra-only     reconf_intra, reconf_intra_2,    4,068 of 4,152 (98.0%)  3,700 of 3,843 (96.3%)
                   e2e_intra_status
-   single-stream  reconf_single,                   4,883 of 4,968 (98.3%)  4,295 of 4,429 (97.0%)
+   single-stream  reconf_single,                   4,898 of 4,983 (98.3%)  4,296 of 4,430 (97.0%)
                   e2e_push_uncommitted_single
    =============  ===============================  ======================  ======================
 
-These figures were measured before the reset hold, the control unit's read
-turn and the tests added with them, and ``make coverage`` has not been run
-through on the final RTL (see Known issues). A run on the final RTL passed
-every unit run and every top-level run it reached, apart from
-e2e_reset_pulse1 and e2e_reg_latency16, before it was stopped. Both failed
-on faults of the testbench in Verilator (see Known issues). With these
-mended, both pass in Verilator with coverage, run on their own as ``make
-coverage`` runs them, and both are in its suite again.
+These figures are those of the final RTL. ``make coverage`` ran its unit
+runs and its regression suite on it, with the testbench as it stood before
+e2e_reset_cut and e2e_reg_burst16 were written and before e2e_reset_pulse1
+and e2e_reg_latency16 were mended for Verilator (see Running). Those four
+tests then ran on the same RTL in the same way, one Verilator build of the
+testbench with coverage serving them all, and their data was merged into
+the same report. They add 2 lines and 1 branch to the default build. The
+checker changes made in between hold no cover point and no counted line.
+The whole suite with coverage took 6,814 processor seconds for its
+top-level runs, and the four later tests 1,381.
 
 Every build passed the 90% floor. In the single-stream build ODMA and rate
 control are reached by reconf_single alone, since their unit tests set a
@@ -922,6 +922,8 @@ DR-24  ``make formal``                              flight and latency bounds wi
                                                     hold to their depths, the write bound
                                                     is not reached, and the record bound
                                                     fails with reads (see Known issues)
+DR-25  bsw_worst_mix (``make unit``)               misses the writer's stage budget with
+                                                    680 cycles (see Known issues)
 =====  ===========================================  ========================================
 
 Results
@@ -1342,11 +1344,9 @@ The proof of M41 maps QP_pred onto 0..51. That QP_pred stays in range is
 asserted by ``gv_md_seq_chk`` in every simulation of mode decision and
 argued from the RTL, not proved.
 
-The table was run as a whole with ``make mutants`` on the RTL with the reset
-hold and the read turn, one change before the final order of the control
-engine (completions ahead of writes), and gave the outcome above. The
-control rows were run again on the final RTL, as the last item below says.
-How the rows were drawn and first run:
+The table was run as a whole with ``make mutants`` on the final RTL, two
+runs at a time, and gave the outcome above in about 12 minutes on the shared
+machine. How the rows were drawn and first run:
 
 * M45 and M46 were drawn (``draw.py --lines``) from the control unit's
   ``init_done`` flag, the only new unit code of the registered reset with a
@@ -1495,15 +1495,18 @@ records, and one unknown byte forced onto the first ring write failed it on
 the port check, on the stream's first byte and on the comparison of the two
 encodings.
 
-The netlists have passed only the testbench as it stood before the frames
-were added. ``make gls_reset``, ``make gls_reset_intra`` and ``make
-gls_reset_single`` passed all three runs of it on the netlists of the final
-RTL. On the netlists of the RTL one change earlier those runs took 7.4
-minutes on the default and on the single-stream netlist, with 2.7 and 2.4 GB
-at most, and 2.4 minutes and 1.2 GB on the intra-only netlist. The same
-testbench on the RTL before the reset hold fails all three, with the read
-taken in cycle 3 after every pulse of one or two cycles in mid-run and after
-the one-cycle pulse at power-on.
+``make gls_reset``, ``make gls_reset_intra`` and ``make gls_reset_single``
+pass all three runs on the netlists of the final RTL, the frames included.
+The three targets ran side by side and took 22, 5 and 20 minutes beside
+other simulations. On each netlist the first push is answered in cycle
+165 and the first read burst is issued in cycle 186, eight cycles earlier
+than on the RTL, after the power-on pulse and after the reference reset
+alike (see Known issues). The default and single-stream netlists wrote 718
+stream bytes, as many as the RTL, and the intra-only netlist 1,389.
+The testbench as it stood before the frames were added, run on the RTL
+before the reset hold, fails all three runs, with the read taken in cycle 3
+after every pulse of one or two cycles in mid-run and after the one-cycle
+pulse at power-on.
 
 ``make gls`` runs each test of ``GLS_TESTS`` on the netlist of ``GLS_BUILD``
 (the default build unless named) and requires the same streams,
@@ -1515,56 +1518,32 @@ two at a time, and the target ends with the count of tests passed and
 failed. A netlist run is stopped after ``GLS_TIMEOUT`` seconds (four hours),
 because e2e_cbr runs well past the runner's own hour.
 
-On the netlist of the final RTL, from unknown values at seed 1, the first
-six tests of the list wrote the same output as the RTL, each through its own
-``make build/gls/default/TEST.ok``, two at a time. e2e_cbr was still running
-on it when these notes were written, so it has not passed on the final
-netlist.
+On the netlist of the final RTL, from unknown values at seed 1, every test
+of the list wrote the same output as the RTL, each through its own ``make
+build/gls/default/TEST.ok``, two at a time beside other jobs. e2e_cbr's six
+frames matched the model as well. On the netlists of the reduced builds,
+e2e_intra_status (intra-only, five frames) and e2e_push_uncommitted_single
+(single-stream, three frames) wrote the same output as the RTL from unknown
+values, and their frames matched the model.
 
-=============  =======  ====================  ======
-Test           Cycles   Run, netlist and RTL  Result
-                        (s wall)
-=============  =======  ====================  ======
-reg_basic      22,524   250                   pass
-e2e_qp0        15,561   227                   pass
-e2e_narrow     39,685   417                   pass
-e2e_bus_error  50,520   608                   pass
-e2e_badcfg     19,280   537                   pass
-e2e_resize     58,200   745                   pass
-=============  =======  ====================  ======
+===========================  ============  =======  ====================  ======
+Test                         Netlist       Cycles   Run, netlist and RTL  Result
+                                                    (s wall)
+===========================  ============  =======  ====================  ======
+reg_basic                    default       22,524   250                   pass
+e2e_qp0                      default       15,561   227                   pass
+e2e_narrow                   default       39,685   417                   pass
+e2e_bus_error                default       50,520   608                   pass
+e2e_badcfg                   default       19,280   537                   pass
+e2e_resize                   default       58,200   745                   pass
+e2e_cbr                      default       371,558  7,767                 pass
+e2e_intra_status             intra-only    27,377   95                    pass
+e2e_push_uncommitted_single  single        30,303   822                   pass
+===========================  ============  =======  ====================  ======
 
-On the netlist of the RTL one change earlier, before the control engine
-took completions ahead of writes again, every test of the list, e2e_cbr
-included, wrote the same output as the RTL. The first six ran one at a
-time through ``make gls GLS_TESTS="reg_basic e2e_qp0 e2e_narrow
-e2e_bus_error e2e_badcfg e2e_resize"`` (6 passed) in 58 minutes, the reset
-check included, with 2.7 GB at most. e2e_cbr ran beside them through ``make
-build/gls/default/e2e_cbr.ok`` in 107 minutes with 2.2 GB, and its six
-frames matched the model. The times below include the netlist's
-compilation, on a machine shared with other jobs.
-
-=============  =======  ====================  ======
-Test           Cycles   Netlist run (s)       Result
-=============  =======  ====================  ======
-reg_basic      22,524   517                   pass
-e2e_qp0        15,561   288                   pass
-e2e_narrow     39,685   809                   pass
-e2e_bus_error  50,520   487                   pass
-e2e_badcfg     19,280   274                   pass
-e2e_resize     58,200   690                   pass
-e2e_cbr        371,558  6,411                 pass
-=============  =======  ====================  ======
-
-On the intra-only netlist of that earlier RTL, e2e_intra_status wrote the same
-output as the RTL from unknown values, and its five frames compared with the
-model matched (27,377 cycles in 81 s, ``make gls GLS_BUILD=intra
-GLS_TESTS=e2e_intra_status``, 3.6 minutes and 1.2 GB with the reset check).
-On the single-stream netlist of that RTL, e2e_push_uncommitted_single wrote the same
-output as the RTL from unknown values, and its three frames compared with
-the model matched (30,303 cycles in 279 s, ``make
-build/gls/single/e2e_push_uncommitted_single.ok``, 2.4 GB). Told to expect
-the default build, the reset check failed on an earlier intra-only netlist
-on CAPS (``0x04040010``, no inter path).
+``make gls`` has not run as one command with all seven tests of its list on
+the final netlist. Told to expect the default build, the reset check failed
+on an earlier intra-only netlist on CAPS (``0x04040010``, no inter path).
 
 ``make pnr`` lays out one unit at a time from the configuration and
 constraints in ``syn/``: synthesis, placement, clock tree, routing and the
@@ -2177,14 +2156,23 @@ Reset:
   ``ResetMinCycles`` cut to one cycle. In e2e_reset_pending each of the
   nine accesses presented in the first cycle after a pulse was taken in
   cycle 5.
-* The frames pushed right after the one-cycle power-on pulse have run on
-  the RTL only (``make gls_reset_rtl``). The simulator takes the else branch
-  of an ``if`` on an unknown, so the RTL run cannot show an unknown valid bit
-  or enable. On a copy of the testbench, an unknown forced into the SAD
-  group timing of IME (``slot_reg``) for one cycle after power-on left the
-  RTL run passing. ``make gls_reset``, ``make gls_reset_intra`` and ``make
-  gls_reset_single`` would show such a use, and have not run the testbench
-  with the frames.
+* The simulator takes the else branch of an ``if`` on an unknown, so the RTL
+  run of ``tb_gls_reset`` cannot show an unknown valid bit or enable. On a
+  copy of the testbench, an unknown forced into the SAD group timing of IME
+  (``slot_reg``) for one cycle after power-on left the RTL run passing. The
+  netlist runs (``make gls_reset``, ``make gls_reset_intra`` and ``make
+  gls_reset_single``) would show such a use, and they pass.
+* In ``tb_gls_reset`` the netlists answer the first push eight cycles
+  earlier than the RTL (cycle 165 against 173) and keep that lead to the
+  last record, after the power-on pulse and after the three-cycle reference
+  reset alike, with the same frames. In the top-level tests of ``make gls``
+  the netlist and the RTL write every record in the same cycle. The offset
+  has not been traced. It does not come from unknown values in the RTL,
+  because it persists after the reference reset and the RTL answers in
+  cycle 173 from a two-state random start as well (seeds 1 and 2, run by
+  hand). The testbench samples some of the ports at the rising edge, where
+  the cell models and the RTL may order their updates differently, but that
+  has not been shown to be the cause.
 * No run can use a late value in IME, FME or mode decision, because the
   first job reaches the pipeline long after the last one is known (first
   read burst in cycle 194, last late signal in cycle 15). The evidence
@@ -2206,15 +2194,10 @@ Synthesis, netlist and layout:
   intra-only build has 279 ps and the single-stream build 266 ps.
 * Synthesis leaves the reset-stage paths out of timing, so only the unit
   layouts time them.
-* e2e_cbr has not finished on the netlist of the final RTL. It passed on
-  the netlist of the RTL one change earlier, and ``make gls`` has not run as
-  one command with e2e_cbr in its list. The other six tests of the list
-  passed on the final netlist, as given above.
-* e2e_intra_status and e2e_push_uncommitted_single ran on the reduced-build
-  netlists of the RTL one change earlier, not on those of the final RTL,
-  which have passed only their reset checks.
 * e2e_intra_status and e2e_push_uncommitted_single are the only top-level
   tests run on netlists of the reduced builds.
+* ``make gls`` has run each test of its list through its own target, not as
+  one command.
 * On a netlist the model comparison leaves out the macroblock reports of
   rate control, which it takes from inside the RTL. The netlist run of a
   test with the model is compared on frame QP, mean QP, bytes and
@@ -2259,41 +2242,6 @@ Synthesis, netlist and layout:
   the ram unit test.
 
 Testbench, proofs and regression:
-
-* ``make coverage`` has not been run through on the final RTL, so the
-  line, branch and cover-point figures date from before the reset hold and
-  the control unit's read turn. A run was started on the final RTL and
-  stopped after 24 of its runs, because the disk had filled under the
-  layouts and two of its builds failed for that reason alone (the odma
-  unit run and the reconf_random_2 build).
-* e2e_reset_pulse1 failed in Verilator with no access pending at its first
-  reset (``reset case 0: 0 reads and 0 writes pending at the reset``). The
-  reset did land on the pending accesses, but the test read the memory
-  model's reset figures too early. With a one-cycle pulse the register
-  access is abandoned at the edge that takes the reset, so the ``fork ...
-  join`` around it ends in the register master's thread, and Verilator went
-  on with the test there before the memory model's thread had taken that
-  edge. A copy of the test that printed the figures at both points read the
-  power-on figures (0 and 0) right after the join, and 16 reads and 1 write
-  at the falling edge after it. With longer pulses the join ends at a later
-  edge, after the memory model has taken the reset. The test now reads the
-  figures at the falling edge after the pulse (see Running). It
-  passes in Verilator with coverage, run on its own as ``make coverage``
-  runs it, with the same figures and frames as in the simulator (``make
-  top``).
-* e2e_reg_latency16 did not end in Verilator after its last record. The
-  test waited for its STATUS poller, which ran on as long as a flag local to
-  the test task was set, and the task cleared the flag once every stream had
-  coded its frames. Verilator gives a process of ``fork ... join_none`` its
-  own copy of a local that the process only reads, so the poller never saw
-  the flag fall and polled until the cycle watchdog stopped the run. The
-  copy shows in the C++ that Verilator generated for the test. The poller
-  now stops on the scoreboard's count of DONE frames, and the access counts,
-  which the latency watcher takes in its own thread, are compared at the
-  falling edge after the last access. The test passes in Verilator with
-  coverage, run on its own as ``make coverage`` runs it, with the same worst
-  read and write latency (24 and 26 cycles) and the same 9,027 polls as in
-  the simulator (``make top``).
 
 * The job stall bound does not close by induction. With the stream
   checker's invariants and 14 more in the harness (the engine's dispatch and
@@ -2341,9 +2289,6 @@ Testbench, proofs and regression:
   but changed the draws, and reconf_random_1 then missed 11 of the
   per-stream record bins it hits now (e2e_status16 hits them all), so the
   stops stay in the middle of a frame.
-* ``make coverage`` has not run since the port rule plants, e2e_kill_queued
-  and the schedule's count of stops at ring writes, so the coverage figures
-  above date from before them.
 * e2e_ring_end fails after 136 frames with its own message if every later
   frame lands exactly on the ring end or is too large to wrap.
 * The ring check uses the host read pointer as written and the end of the
