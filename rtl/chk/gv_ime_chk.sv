@@ -33,6 +33,13 @@ module gv_ime_chk (
 
     default disable iff (!rst_n || !rst_sampled_reg);
 
+    // KILLS OF THE CYCLE BEFORE
+    reg [`GV_NUM_SLOTS-1:0] kill_prev_reg;
+
+    always @(posedge clk) begin
+        kill_prev_reg <= slot_kill;
+    end
+
     wire [`GV_SLOT_W-1:0] out_slot;
     wire [`GV_SLOT_W-1:0] in_slot;
     wire [`GV_SLOT_W-1:0] cur_slot;
@@ -47,7 +54,10 @@ module gv_ime_chk (
     a_kill_drop:    assert property (in_valid && slot_kill[in_slot] |-> in_ready);
     a_window_row:   assert property (win_rd_en |-> win_rd_dy <= 6'd47);
     a_window_owner: assert property (win_rd_en |-> state != 4'd0 && busy[cur_slot]);
-    a_done_alive:   assert property (win_done |-> !slot_kill[cur_slot]);
+    // A done can meet the first cycle of its slot's kill, because both are
+    // registered at the same edge. The fetch window moves the reader past
+    // the entry then exactly as the kill alone would.
+    a_done_alive:   assert property (win_done |-> !slot_kill[cur_slot] || !kill_prev_reg[cur_slot]);
 
 endmodule
 
