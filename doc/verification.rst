@@ -1106,14 +1106,22 @@ at 1.08. The same test in Verilator (``make coverage``) draws other content
 and meets every bound.
 
 ``make reset_seeds`` runs e2e_reset, e2e_reset_busy and reconf_reset at
-each seed in both simulators, three runs at a time (``RESET_JOBS``). It ran
-seeds 1 to 20 of all three tests in the simulator and in Verilator on the
-RTL with the reset hold, before the control unit's read turn, and every run
-passed and matched the model. The streams, reconstruction and records of
-e2e_reset and e2e_reset_busy were equal byte for byte in the two simulators
-at every seed. The Verilator build of the testbench took 34 minutes. These
-tests use pulses of three cycles or more. The seeds have not been run again
-on the final RTL.
+each seed in both simulators, three runs at a time (``RESET_JOBS``). On the
+final RTL it ran seeds 1 to 20 of all three tests in both simulators in
+about an hour, beside other jobs. All 60 runs in the simulator and 58 of 60
+in Verilator passed and matched the model. reconf_reset at seeds 3 and 12
+failed in Verilator on IME's checker (``a_done_alive``): IME raised its
+window done in the first cycle of a kill of its slot, because the done and
+the kill are registered at the same edge. The fetch window moves a reader
+past its entry in the cycle after a done or a kill, and with both in one
+cycle it moves it to the same entry as the kill alone, so the assertion
+was stricter than the window needs. It now allows a done in the first
+cycle of its slot's kill and no later. With that change both seeds pass in
+Verilator and match the model, and the four mutant rows of IME and the
+fetch unit are still killed (``make mutants MUTANT_UNITS="ime fetch"``).
+The streams, reconstruction and records of e2e_reset and e2e_reset_busy
+were equal byte for byte in the two simulators at every seed. These tests
+use pulses of three cycles or more.
 
 Formal proofs
 -------------
@@ -2182,6 +2190,12 @@ Reset:
 * Of the look-back properties, only the four cause checks were changed, and
   the change was shown on one planted copy (gv_cavlc_len). The others were
   judged safe at the first edge after a one-cycle unit reset by reading them.
+* IME can raise its window done in the first cycle of a kill of its slot
+  (``make reset_seeds``, reconf_reset at seeds 3 and 12 in Verilator). The
+  fetch window's comment says that readers never pulse done for a killed
+  macroblock, which is true from the second cycle of a kill only. The
+  comment was left as it is, because the RTL is frozen for this release, and
+  the checker allows the first cycle.
 * The bound checkers are held off for the first edge after power-on (two in
   the top-level tests), while the reset stages hold random values.
 * The top checker's reset assertions leave out gv_ime and gv_fme, which the
