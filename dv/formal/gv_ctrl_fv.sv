@@ -488,6 +488,41 @@ module gv_ctrl_fv #(
     end
 `endif
 
+`ifdef FV_HOLD_ENABLE
+    // HOST KEEPS THE STREAM ENABLED
+    // Once a stream has been enabled the host neither clears ENABLE nor aborts or resets the stream.
+    localparam [7:0] R_ENABLE = 8'h00;
+    localparam [7:0] R_CMD    = 8'h04;
+
+    generate
+        for (g = 0; g < NS; g = g + 1) begin : g_hold
+            wire       wr_en     = u_dut.g_stream[g].u_stream.wr_en;
+            wire [7:0] wr_offset = u_dut.g_stream[g].u_stream.wr_offset;
+            wire [3:0] wr_bits   = u_dut.g_stream[g].u_stream.wr_bits[3:0];
+            reg        enabled_reg;
+
+            always @(posedge clk) begin
+                if (!rst_n) begin
+                    enabled_reg <= 1'b0;
+                end else if (u_dut.g_stream[g].u_stream.enable_reg) begin
+                    enabled_reg <= 1'b1;
+                end
+            end
+
+            always @(*) begin
+                if (rst_n && !first_reg && wr_en) begin
+                    if (enabled_reg && (wr_offset == R_ENABLE)) begin
+                        assume (wr_bits[0]);
+                    end
+                    if (wr_offset == R_CMD) begin
+                        assume (wr_bits[3:2] == 2'b00);   // no abort or reset
+                    end
+                end
+            end
+        end
+    endgenerate
+`endif
+
 `ifdef CHECK_PROGRESS
     // RECORDS WITHIN A BOUND OF ACCEPTED JOBS
     generate

@@ -4,6 +4,7 @@ records_reach
 progress
 progress_reach
 progress_reads
+progress_reads_enabled
 stall
 
 [options]
@@ -18,6 +19,9 @@ progress_reach: aigsmt none
 progress_reads: mode bmc
 progress_reads: depth 60
 progress_reads: aigsmt none
+progress_reads_enabled: mode bmc
+progress_reads_enabled: depth 60
+progress_reads_enabled: aigsmt none
 stall: mode prove
 stall: depth 20
 stall: vcd off
@@ -28,6 +32,7 @@ records_reach: smtbmc yices
 progress: abc bmc3
 progress_reach: abc bmc3
 progress_reads: abc bmc3
+progress_reads_enabled: abc bmc3
 stall: smtbmc bitwuzla
 
 [script]
@@ -36,6 +41,7 @@ records_reach: read_slang -D CHECK_JOBS -I . gv_defs.vh gv_ram_1r1w.v gv_ctrl_cf
 progress: read_slang -D CHECK_PROGRESS -G WAIT_BOUND=16 -I . gv_defs.vh gv_rst_pipe.v gv_ram_1r1w.v gv_ctrl.v gv_ctrl_axil.v gv_ctrl_regs.v gv_ctrl_seq.v gv_ctrl_slots.v gv_ctrl_cfg.v gv_ctrl_stream.v gv_ctrl_fv.sv --top gv_ctrl_fv
 progress_reach: read_slang -D CHECK_PROGRESS -D FV_REACH -G WAIT_BOUND=16 -I . gv_defs.vh gv_rst_pipe.v gv_ram_1r1w.v gv_ctrl.v gv_ctrl_axil.v gv_ctrl_regs.v gv_ctrl_seq.v gv_ctrl_slots.v gv_ctrl_cfg.v gv_ctrl_stream.v gv_ctrl_fv.sv --top gv_ctrl_fv
 progress_reads: read_slang -D CHECK_PROGRESS -D FV_READS -G WAIT_BOUND=16 -I . gv_defs.vh gv_rst_pipe.v gv_ram_1r1w.v gv_ctrl.v gv_ctrl_axil.v gv_ctrl_regs.v gv_ctrl_seq.v gv_ctrl_slots.v gv_ctrl_cfg.v gv_ctrl_stream.v gv_ctrl_fv.sv --top gv_ctrl_fv
+progress_reads_enabled: read_slang -D CHECK_PROGRESS -D FV_READS -D FV_HOLD_ENABLE -G WAIT_BOUND=16 -I . gv_defs.vh gv_rst_pipe.v gv_ram_1r1w.v gv_ctrl.v gv_ctrl_axil.v gv_ctrl_regs.v gv_ctrl_seq.v gv_ctrl_slots.v gv_ctrl_cfg.v gv_ctrl_stream.v gv_ctrl_fv.sv --top gv_ctrl_fv
 stall: read_slang -D CHECK_STALL -D GV_FORMAL_INVARIANTS -G STALL_BOUND=16 -I . gv_defs.vh gv_rst_pipe.v gv_ram_1r1w.v gv_ctrl.v gv_ctrl_axil.v gv_ctrl_regs.v gv_ctrl_seq.v gv_ctrl_slots.v gv_ctrl_cfg.v gv_ctrl_stream.v gv_ctrl_stream_chk.sv gv_ctrl_fv.sv --top gv_ctrl_fv
 prep
 flatten

@@ -81,6 +81,7 @@ engine.sby latency_reach PASS
 # A known issue is reported and fails the run only when its task cannot run.
 KNOWN="
 jobs.sby progress_reads FAIL
+jobs.sby progress_reads_enabled FAIL
 jobs.sby stall UNKNOWN
 "
 
