@@ -2131,6 +2131,26 @@ Control and registers:
   in that cycle, before the next write can be ready. Whether such a host
   can hold a job off without bound has not been proved, and the pattern
   was read from one trace.
+
+  The stall does not need the host to turn ENABLE off. With the host
+  assumed never to clear ENABLE once it is set, nor to abort or reset the
+  stream, a record still waits 16 live cycles within 60 cycles (``jobs
+  progress_reads_enabled``, a second known-issue task that fails, which
+  took between 140 and 287 seconds in our runs of the task). In runs
+  outside ``make formal`` it waits 17 within 61 cycles, 18 within 62 and 20
+  within 64, while no wait of 21 was found within 70 cycles. In the trace
+  of 16 that was read, the host enables the stream without committing a
+  configuration and pushes jobs back to back with reads in between, so
+  every job is rejected at dispatch. After a reject the read turn is set,
+  but the next push is already waiting and goes ahead of the dispatch. The
+  read then takes its turn, and the push that arrived during the read goes
+  ahead as well, so each dispatch waits for two writes and a read. With
+  ENABLE held, nothing but a dispatch, reject or completion sets the turn
+  again, and the engine takes no write in the cycle after it has answered
+  one, so we expect the wait to stay near 20 live cycles. That is read
+  from the RTL and one trace and has not been proved. The 16-cycle record
+  bound therefore fails with register traffic alone, and whether it or a
+  larger bound is the one to keep is open.
 * The latency proofs rest on the harness's model of the rate control's
   answer time, which was written from gv_rc's sequencer and is not checked
   against it. With an answer of up to 12 cycles at any dispatch instead, a
