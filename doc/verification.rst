@@ -2138,7 +2138,7 @@ Control and registers:
   progress_reads_enabled``, a second known-issue task that fails, which
   took between 140 and 287 seconds in our runs of the task). In runs
   outside ``make formal`` it waits 17 within 61 cycles, 18 within 62 and 20
-  within 64, while no wait of 21 was found within 70 cycles. In the trace
+  within 64, while no wait of 21 was found within 76 cycles. In the trace
   of 16 that was read, the host enables the stream without committing a
   configuration and pushes jobs back to back with reads in between, so
   every job is rejected at dispatch. After a reject the read turn is set,
