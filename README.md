@@ -107,69 +107,52 @@ or `single` for the reduced builds), `make gls_reset_rtl`, `make pnr`,
 (`make rate-unseen-model` on the model alone), `make rate-bugs`, `make pruning`,
 `make reconf_seeds`, `make reset_seeds` and `make top_times` run outside CI.
 
-## Status
+## Release 1.0
 
-The block has every feature of the requirements. Its sign-off is not
-complete: the coverage run and part of the netlist runs have not been
-repeated on the final RTL (see the last list below).
+Release 1.0 has every feature of the requirements. The synthesized
+netlists, every unit layout and the netlist simulations below were made from
+its RTL as it stands. No known issue is a data corruption or a hang. Two
+figures are missed and listed: the rate target on three of the four clips
+that the rate law was not chosen on, and the writer's own stage budget on a
+constructed worst macroblock, which still fits the 720-cycle target. The
+proof that a job's record comes within a bound is bounded, not closed.
 
 | Target | Required | Measured | Make target |
 | --- | --- | --- | --- |
 | Cycles per MB, 1080p P frame at full search range | at most 720 | 619.5 | `make throughput` |
-| Cycles per MB in aggregate, sixteen 320x240 streams | at most 720 | 619.5 (about 620,000 MBs a second) | `make throughput` |
+| Cycles per MB in aggregate, sixteen 320x240 streams | at most 720 (489,600 MBs a second) | 619.5 (about 620,000 MBs a second at 384 MHz) | `make throughput` |
 | Abort and stream reset drain | 4,000 cycles, no frame of another stream lost | 832 cycles at the longest (a stream reset in reconf_random_2, harsh memory profile), no frame lost | `make top` |
 | Frame size against TARGET from the 11th frame | within 10% | 7.6%, 7.0%, 7.6% and 9.6% at the worst frame of the four runs the law was chosen on | `make rate` |
-| The same on clips the law was not chosen on | within 10% | met on one clip of four, missed on three (see below) | `make rate-unseen-model` |
+| The same on clips the law was not chosen on | within 10% | missed on three clips of four (see below), met on Life at 640x360 (0.4%) | `make rate-unseen-model` |
 | Bits of candidate pruning against exhaustive RDO at equal QP | at most 3% more | +2.40% at worst, 42 clip and QP pairs | `make pruning` |
 | Clock, 2.604 ns at the slow corner, whole block | met | +272 ps by the synthesis estimate | `make synth` |
-| Unit layouts at WC and BC, every unit from the final RTL | routed, no violation, no negative slack, equal to RTL | all 12 pass; worst setup 196.6 ps (fetch, WC), worst hold 9.8 ps (FME, BC) | `make pnr` |
-| Register read and write latency, 16 streams busy | 28 and 73 cycles, as the interface note gives | 24 and 53 (control unit test), 24 and 26 (e2e_reg_latency16) | `make unit`, `make top` |
-| Line and branch coverage | 90% | 99.3% and 98.6% (default build), measured before the reset hold and the read turn | `make coverage` |
+| Unit layouts at WC and BC | every net routed, no router or DRC violation, no negative slack, equal to RTL | all 12 units pass (table below); worst setup 196.6 ps (fetch, WC), worst hold 9.8 ps (FME, BC) | `make pnr` |
+| Netlist from unknown values | one top-level test, control outputs known after reset | seven tests on the default netlist, one on each reduced netlist, same output as the RTL; reset check with a frame coded after it on all three netlists | `make gls`, `make gls_reset` |
+| Register read and write latency, 16 streams busy | 28 and 73 cycles, as the interface note gives | 24 and 53 (control unit test), 24 and 26 (e2e_reg_latency16), 24 and 35 (e2e_reg_burst16); read bound proved, write bound held to 130 cycles, longest write found 68 | `make unit`, `make top`, `make formal` |
+| Line and branch coverage, cover points | 90%, the test plan's points | 99.3% and 98.6% (default), 98.0% and 96.3% (intra-only), 98.3% and 97.0% (single-stream); 230 of 235 points, the other five unreachable | `make coverage` |
 | Mutants | every one killed or proved equivalent, at most two waived | 69 rows: 61 killed, 4 proved equivalent, 2 waived, 2 gone with their lines | `make mutants` |
-| Commit atomicity, ring room, job completion | proved | commit and ring proved by k-induction, records by PDR; job progress bounded at 41 and 61 cycles without register reads, frame flight at 80 cycles with them, the record bound failing with them, its induction not closed | `make formal` |
-| CI time | 60 minutes on 2 cores, aim of 10 on 8 | 19 min 47 s on 2 cores, 7 min 1 s on 8, both on a shared machine | `.ci/run` |
+| Proofs | ordering, nothing lost or doubled, progress within a bound, depths stated | commit atomicity and ring room proved by k-induction, no record lost, doubled or reordered by PDR; job progress bounded at 41 and 61 cycles, frame flight with register reads at 55 cycles to a depth of 80; the record bound with reads fails (see below) | `make formal` |
+| CI time | 60 minutes on 2 cores, aim of 10 on 8 | 7 min 1 s on 8 cores and 19 min 47 s on 2 cores, on the suite before its last four tests, both on a shared machine | `.ci/run` |
 
-What works, each figure with the make target that measured it:
+Every unit is laid out on its own at the default build's sizes from one
+configuration and constraints (`syn/`), with its reset nets timed and the
+final DRC of the routed database run by `make pnr`. The table is written by
+`make pnr_table`.
 
-- One stream and up to sixteen encode I and P frames end to end through the
-  top level, in the default, intra-only and single-stream builds. Every
-  stream of the regression suite is decoded by ffmpeg equal to the
-  reconstruction the encoder wrote, ffprobe reports Constrained Baseline,
-  and every slice header carries its own job's configuration (`make top`,
-  48 tests and the testbench self-test; the list is in
-  `doc/verification.rst`). Thirty-one of them compare every frame with the
-  bit-exact reference model (bytes, reconstruction, frame QP and the
-  macroblock QPs of rate control), among them three random schedules of
-  adds, retargets, resizes, forced IDRs, aborts, stream resets and block
-  resets over up to sixteen streams.
-- A `rst_n` pulse of one cycle or more resets the whole block, and the ports
-  open in cycle 5 after it whatever its width (e2e_reset_pulse1 and
-  e2e_reset_pulse2 in `make top`; `make gls_reset`, `make gls_reset_intra`
-  and `make gls_reset_single` on the netlists of the final RTL from unknown
-  values). Block resets passed over seeds 1 to 20 in both simulators
-  (`make reset_seeds`, on the RTL before the read turn).
-- A register read waits for at most one write and one completion or
-  dispatch, so its latency has a bound for any number of busy streams, and
-  the control checker asserts both bounds in every simulation.
-- The rate-control unit test asserts where content at 0.25 to 4 times the
-  model and a hot last row land against their plan, and it fails on a copy
-  of the law without its model error term (`make unit`, `make rate-bugs`).
-- Synthesis at the slow corner with every array over 4,096 bits built from
-  the platform's memory macros: 1,122,272 cells, 221,023 registers, 165
-  register-file macros and 203,634 um2 for the default build, 471,954 cells
-  and +279 ps for the intra-only build, and 1,034,526 cells and +266 ps for
-  the single-stream build (`make synth`, `make synth_intra`,
-  `make synth_single`).
-- Every unit is laid out on its own from the final RTL at the default
-  build's sizes, from one configuration and constraints, with its reset nets
-  timed (`make pnr`, table in `doc/verification.rst`). Each routes with no
-  violation, passes the final DRC, meets setup and hold at both corners and
-  is proved equal to its RTL.
-- On the netlist of the final RTL, from unknown values, reg_basic, e2e_qp0,
-  e2e_narrow, e2e_bus_error, e2e_badcfg and e2e_resize write the same
-  streams, reconstruction and records as the RTL. All seven tests of the
-  list, the CBR test e2e_cbr included, passed on the netlist of the RTL one
-  change earlier (`make gls`).
+| Unit (top) | Cells, macros | Area (um2) | Utilization set / final (%) | Setup WC / BC (ps) | Hold WC / BC (ps) | Reset setup / hold WC (ps) | Router violations | Final DRC, opens, antennas | Equivalence | Make target |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| Deblocking (gv_dbf) | 70,102, 18 | 13,616 | 30 / 32.1 | 510.6 / 1,061.1 | 67.9 / 17.9 | 1,615.8 / 116.9 | 0 | 0, 0, 0 | pass | `make build/pnr/dbf.ok` |
+| Fetch (gv_fetch) | 93,985, 76 | 28,720 | 30 / 32.6 | 196.6 / 723.3 | 66.2 / 15.9 | 951.5 / 173.4 | 0 | 0, 0, 0 | pass | `make build/pnr/fetch.ok` |
+| Output DMA (gv_odma) | 19,382, none | 2,351 | 15 / 18.0 | 540.0 / 1,022.5 | 54.3 / 19.0 | 1,471.1 / 106.0 | 0 | 0, 0, 0 | pass | `make build/pnr/odma.ok` |
+| Writer (gv_bsw) | 15,937, none | 1,808 | 20 / 23.7 | 634.0 / 986.9 | 43.4 / 19.6 | 1,677.6 / 132.3 | 0 | 0, 0, 0 | pass | `make build/pnr/bsw.ok` |
+| Write arbiter (gv_axi_wr_arb) | 966, none | 76 | 15 / 41.4 | 1,020.4 / 1,122.8 | 78.7 / 25.1 | 1,587.8 / 125.7 | 0 | 0, 0, 0 | pass | `make build/pnr/wrarb.ok` |
+| Mode decision (gv_md) | 409,765, 17 | 58,993 | 40 / 45.9 | 213.8 / 804.6 | 28.9 / 11.2 | 1,013.2 / 173.6 | 0 | 0, 0, 0 | pass | `make build/pnr/md.ok` |
+| Rate control (gv_rc) | 29,923, 16 | 7,924 | 40 / 42.9 | 466.7 / 1,180.4 | 59.3 / 19.2 | 1,384.7 / 139.0 | 0 | 0, 0, 0 | pass | `make build/pnr/rc.ok` |
+| IME (gv_ime) | 251,629, 2 | 34,151 | 40 / 43.3 | 361.9 / 994.0 | 31.6 / 18.5 | 1,845.6 / 96.0 | 0 | 0, 0, 0 | pass | `make build/pnr/ime.ok` |
+| FME (gv_fme) | 414,323, 30 | 60,445 | 35 / 38.0 | 345.3 / 1,050.5 | 40.5 / 9.8 | 1,438.3 / 136.6 | 0 | 0, 0, 0 | pass | `make build/pnr/fme.ok` |
+| One RAM wrapper (gv_ram_1r1w, 128 bits by 256 words) | 1,328, 4 | 1,195 | 30 / 31.7 | 1,433.3 / 1,674.2 | 123.4 / 119.6 | no reset stage | 0 | 0, 0, 0 | pass | `make build/pnr/ram.ok` |
+| Control (gv_ctrl, 4 streams) | 64,141, none | 8,317 | 20 / 22.0 | 589.9 / 1,326.2 | 61.2 / 19.7 | 1,014.5 / 161.4 | 0 | 0, 0, 0 | pass | `make build/pnr/ctrl.ok` |
+| Control (gv_ctrl, 16 streams) | 142,132, 6 | 19,392 | 20 / 22.4 | 477.8 / 1,232.7 | 40.2 / 15.6 | 806.3 / 160.9 | 0 | 0, 0, 0 | pass | `make build/pnr/ctrl16.ok` |
 
 Stage cycles per macroblock, measured by the unit tests (`make unit`):
 
@@ -182,25 +165,74 @@ Stage cycles per macroblock, measured by the unit tests (`make unit`):
 | Writer, worst macroblock (mixed CAVLC, a slice each) | 640 | 680, missed |
 | DBF, between MB starts | 400 | 320 |
 
-Not met or not finished, with the reasons in the known-issues list of
-`doc/verification.rst`:
+What the figures rest on:
 
-- The rate target is missed on three of the four clips that the law's
-  constants were not chosen on (`make rate-unseen-model`): bars at 320x240
-  stay below TARGET at QP_MIN and overshoot by 136.8% where the content
-  jumps, a zone plate at 480x272 misses on its requested IDR by 127.2% at
-  QP_MAX, and a Sierpinski carpet at 1280x720 stays up to 99.5% below
-  TARGET at QP_MIN. Life at 640x360 meets it (0.4%). The law was not
-  changed for them.
-- The writer takes up to 680 cycles on macroblocks that mix blocks of one
-  coefficient a cycle with blocks of several bytes a cycle, and 673 on such
-  macroblocks that mode decision keeps over I_PCM, against its stage
-  budget of 640 (`make unit`, bsw_worst_mix). Its worst I_PCM macroblock
-  takes 590. The RTL was not changed for it.
-- `make coverage` has not been run through on the final RTL.
-- The induction of the job progress proof has not closed after two
-  attempts. The bounded proofs of 41 and 61 cycles stand.
-- e2e_cbr, the CBR test of `make gls`, has not finished on the netlist of
-  the final RTL.
+- One stream and up to sixteen encode I and P frames end to end through the
+  top level, in the default, intra-only and single-stream builds. Every
+  stream of the regression suite is decoded by ffmpeg equal to the
+  reconstruction the encoder wrote, ffprobe reports Constrained Baseline,
+  and every slice header carries its own job's configuration (`make top`,
+  50 tests and the testbench self-test; the list is in
+  `doc/verification.rst`). Thirty-three of them compare every frame with
+  the bit-exact reference model (bytes, reconstruction, frame QP and the
+  macroblock QPs of rate control), among them three random schedules of
+  adds, retargets, resizes, forced IDRs, aborts, stream resets and block
+  resets over up to sixteen streams.
+- A `rst_n` pulse of one cycle or more resets the whole block, and the ports
+  open in cycle 5 after it whatever its width. e2e_reset_pulse1,
+  e2e_reset_pulse2 and e2e_reset_cut (pulses of one to three cycles that
+  cut accesses waiting for AWREADY, WREADY and ARREADY) run in `make top`.
+  From unknown values, each netlist leaves a pulse of one, two or three
+  cycles with every control output known and then codes a frame with every
+  output byte known (`make gls_reset`, `make gls_reset_intra`,
+  `make gls_reset_single`).
+- Block resets over seeds 1 to 20 of e2e_reset, e2e_reset_busy and
+  reconf_reset pass in both simulators and match the model
+  (`make reset_seeds`, after one checker was corrected, see the
+  verification note).
+- A register read waits for at most one write and one completion or
+  dispatch, so its latency has a bound for any number of busy streams. The
+  control checker asserts both bounds in every simulation, and e2e_reg_burst16
+  holds them under bursts of records that need no coding.
+- The netlist runs: reg_basic, e2e_qp0, e2e_narrow, e2e_bus_error,
+  e2e_badcfg, e2e_resize and the CBR test e2e_cbr on the default netlist,
+  e2e_intra_status on the intra-only netlist and
+  e2e_push_uncommitted_single on the single-stream netlist, each from
+  unknown values, write the same streams, reconstruction and records as the
+  RTL (`make gls`).
+- Synthesis at the slow corner with every array over 4,096 bits built from
+  the platform's memory macros: 1,122,272 cells, 221,023 registers, 165
+  register-file macros and 203,634 um2 for the default build, 471,954 cells
+  and +279 ps for the intra-only build, and 1,034,526 cells and +266 ps for
+  the single-stream build (`make synth`, `make synth_intra`,
+  `make synth_single`).
+
+Missed, with the reasons in the known-issues list of `doc/verification.rst`:
+
+- The rate target on three of the four clips that the law's constants were
+  not chosen on (`make rate-unseen-model`). Bars at 320x240 stay below
+  TARGET at QP_MIN and overshoot by 136.8% where the content jumps, a zone
+  plate at 480x272 misses on its requested IDR by 127.2% at QP_MAX, and a
+  Sierpinski carpet at 1280x720 stays up to 99.5% below TARGET at QP_MIN.
+  Most of these misses come from the configuration's QP range, and the law
+  was not changed for them.
+- The writer takes up to 680 cycles on macroblocks that mix blocks limited
+  by the coefficient rate with blocks limited by the byte rate, and 673 on
+  such macroblocks that mode decision keeps over I_PCM, against its stage
+  budget of 640 (`make unit`, bsw_worst_mix). Both are under the 720 cycles
+  a macroblock of the throughput target. The RTL was not changed for it.
+- The proof that a job's record comes within a bound has not closed by
+  induction after two attempts, so it rests on bounded tasks of 41 and 61
+  cycles without register reads. With reads the record bound of 16 live
+  cycles fails. A host that keeps the stream enabled and pushes and reads
+  back to back makes a record wait up to 20 live cycles, and no wait of 21
+  was found within 76 cycles (`make formal`, `jobs
+  progress_reads_enabled`, and runs by hand). A host that also turns
+  ENABLE off and on makes the longest wait found grow with the depth (18
+  within 59 cycles, `jobs progress_reads`). Neither case is proved either
+  way, so we list it, although neither showed a job held off for good.
+- Hold slack at the fast corner is positive in every unit but under the
+  20 ps margin that hold repair aims at in eight units, lowest in FME
+  (9.8 ps).
 
 Tools: `tools/README.rst` names the tool that runs each step.
