@@ -404,32 +404,27 @@ with the shortened tests, and the suite still hits every cover point that
 the interface note allows.
 
 We timed ``make ci`` from a clean clone through ``.ci/run`` with an empty
-HOME twice, both times on a machine shared with other simulations,
-synthesis, layout and proofs, so the wall times are longer than on a free
-machine and the processor time is the figure to compare. The run held to
-two cores with taskset was made before the short-pulse, latency and kill
-tests joined the suite (45 runs). The run on eight cores was made on the
-final suite (48 tests and the self-test), beside three netlist simulations
-and a throughput run (load average 15 to 23).
+HOME twice on the release, the suite of 50 tests and the self-test. The run
+on eight cores had the machine nearly to itself. The run held to two cores
+with taskset shared the machine with ``make formal`` on the other six.
 
 ==================  ===============  ===============
 Step                2 cores, wall    8 cores, wall
                     and processor    and processor
                     (s)              (s)
 ==================  ===============  ===============
-``make lint``       103, 69          110, 111
-``make elab``       13, 7            12, 11
-``make unit``       66, 52           101, 104
-``make model``      72, 56           158, 76
-``make top``        1,185, 1,637     420, 2,481
-``make known``      1, 0             2, 1
-``make ci``, all    1,185, 1,821     421, 2,784
+``make lint``       72, 56           64, 80
+``make elab``       8, 5             7, 10
+``make unit``       67, 54           89, 91
+``make model``      59, 42           99, 64
+``make top``        964, 1,762       314, 2,237
+``make known``      1, 0             1, 1
+``make ci``, all    964, 1,919       314, 2,483
 ==================  ===============  ===============
 
-The whole ``.ci/run`` took 19 minutes 47 seconds on two cores, within the 60
-minutes allowed, and 7 minutes 1 second on eight cores, within the aim of
-ten. The eight-core run's processor time is higher, partly because the
-suite has three more tests and partly from the load.
+The whole ``.ci/run`` took 16 minutes 5 seconds on two cores, within the 60
+minutes allowed, and 5 minutes 15 seconds on eight cores, within the aim of
+ten.
 
 Tests
 -----
@@ -1133,13 +1128,14 @@ seconds fails the run, as a failed proof does. A reach task must fail,
 which shows one trace within the depth where the listed events happen. A
 cover task must reach every cover statement.
 
-With every task below, ``make formal`` took 18 minutes 11 seconds of wall
-time and 34 minutes of processor time on the shared machine. ``jobs
-progress_reads`` took 372 seconds, longer than the few minutes we aim at
-for a task, because that harness holds the whole control unit and its
-trace is 57 cycles deep. It runs last, as a known issue, so it alone
-fills the last six minutes. The other tasks took between 4 seconds and
-4 minutes.
+With every task below, ``make formal`` took 15 minutes 7 seconds of wall
+time on six cores of an otherwise quiet machine, and its tasks 1,807
+seconds in all. ``jobs progress_reads`` took 276 seconds, ``engine
+latency_read`` 302 seconds and ``jobs progress_reads_enabled`` 180
+seconds, longer than the few minutes we aim at for a task, because their
+harnesses hold the whole control unit or prove without a bound. The known
+issues run last, so ``jobs progress_reads`` alone fills the last minutes.
+The other tasks took between 4 seconds and 3 minutes.
 
 Commit atomicity and ring room are proved without a bound, by k-induction.
 Of the third required property, that every accepted job completes or is
@@ -2350,9 +2346,10 @@ Testbench, proofs and regression:
   catches one that a block reset fails to clear.
 * ``cg_access`` crosses direction with response only, so SLVERR is not
   counted per register page.
-* ``make ci`` has not been timed on eight cores since coverage, formal and
-  mutants moved to ``make signoff``, and ``make signoff`` has not been run
-  as a whole.
+* ``make signoff`` has not been run as one command on the release. Its
+  three steps ran one by one on the final RTL (``make coverage``, ``make
+  formal`` and ``make mutants``), with the additions to coverage described
+  in its section.
 * Processor times measured on a loaded machine vary by up to a third from
   run to run (e2e_status16 took 43 s and 61 s), so the order in
   ``dv/tests/top_times.txt`` is approximate, and it grows stale as tests

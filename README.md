@@ -92,13 +92,12 @@ times the processor time of `make ci`.
 
 | Run | Cores | Wall | Processor | Machine |
 | --- | --- | --- | --- | --- |
-| `.ci/run` (`make ci`) from a clean clone, final suite | 8 | 7 min 1 s | 2,784 s | shared, load average 15 to 23 |
-| `.ci/run` (`make ci`) from a clean clone, before the last three tests | 2 (taskset) | 19 min 47 s | 1,821 s | shared, load average 27 to 39 on 8 cores |
+| `.ci/run` (`make ci`) from a clean clone | 8 | 5 min 15 s | 2,483 s | nearly idle |
+| `.ci/run` (`make ci`) from a clean clone | 2 (taskset) | 16 min 5 s | 1,919 s | shared with `make formal` on the other six cores |
 
 Both runs fit their limits (ten minutes on eight cores as the aim, 60 on
-two) with other simulations, synthesis and layout on the machine. The
-per-step figures are in the verification note, section Continuous
-integration.
+two). The per-step figures are in the verification note, section
+Continuous integration.
 
 `make throughput`, `make synth` (`make synth_intra` and `make synth_single`
 for the reduced builds), `make gls_reset` and `make gls` (`GLS_BUILD=intra`
@@ -132,7 +131,7 @@ proof that a job's record comes within a bound is bounded, not closed.
 | Line and branch coverage, cover points | 90%, the test plan's points | 99.3% and 98.6% (default), 98.0% and 96.3% (intra-only), 98.3% and 97.0% (single-stream); 230 of 235 points, the other five unreachable | `make coverage` |
 | Mutants | every one killed or proved equivalent, at most two waived | 69 rows: 61 killed, 4 proved equivalent, 2 waived, 2 gone with their lines | `make mutants` |
 | Proofs | ordering, nothing lost or doubled, progress within a bound, depths stated | commit atomicity and ring room proved by k-induction, no record lost, doubled or reordered by PDR; job progress bounded at 41 and 61 cycles, frame flight with register reads at 55 cycles to a depth of 80; the record bound with reads fails (see below) | `make formal` |
-| CI time | 60 minutes on 2 cores, aim of 10 on 8 | 7 min 1 s on 8 cores and 19 min 47 s on 2 cores, on the suite before its last four tests, both on a shared machine | `.ci/run` |
+| CI time | 60 minutes on 2 cores, aim of 10 on 8 | 5 min 15 s on 8 cores, 16 min 5 s on 2 cores | `.ci/run` |
 
 Every unit is laid out on its own at the default build's sizes from one
 configuration and constraints (`syn/`), with its reset nets timed and the
