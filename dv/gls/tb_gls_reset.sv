@@ -140,6 +140,20 @@ module tb_gls_reset;
     int bad_cycles;
     reg [31:0] read_data;
 
+    // RESPONSE COUNT
+    // Every response on the slave must answer an access that the testbench
+    // saw taken. A read taken just before a mid-run reset is never answered
+    // and is not counted.
+    int writes_taken;
+    int reads_taken;
+    int write_responses;
+    int read_responses;
+
+    always @(negedge clk) begin
+        if (rst_n === 1'b1 && s_axil_bvalid === 1'b1) write_responses++;
+        if (rst_n === 1'b1 && s_axil_rvalid === 1'b1) read_responses++;
+    end
+
     task automatic fault(input string what);
         bad_cycles++;
         if (bad_cycles <= 10) $error("%s", what);
@@ -192,6 +206,7 @@ module tb_gls_reset;
         if (cycle != OPEN_CYCLE) begin
             fault($sformatf("%s: read taken in cycle %0d after reset, expected %0d", name, cycle, OPEN_CYCLE));
         end
+        if (s_axil_arready === 1'b1) reads_taken++;
         @(posedge clk);
         #0.5 arvalid = 1'b0;
         cycle = 0;
@@ -204,6 +219,7 @@ module tb_gls_reset;
             fault($sformatf("%s: ID read in the first cycle after reset returned %h", name, s_axil_rdata));
         end
         @(posedge clk);
+        #0.5;
     endtask
 
     // IDLE WATCH
@@ -221,6 +237,10 @@ module tb_gls_reset;
     endtask
 
     // REGISTER READ
+    // The task returns half a nanosecond after the edge, as the write does.
+    // A write presented at the edge itself is taken in that edge by the RTL
+    // and in the next by the netlist, and the RTL took it twice, because the
+    // write task saw the handshake only when the readies rose again.
     task automatic read_register(input [`GV_AXIL_ADDR_W-1:0] address, output [31:0] data);
         int wait_cycles;
         @(negedge clk);
@@ -231,6 +251,7 @@ module tb_gls_reset;
             @(posedge clk);
             wait_cycles++;
         end while (s_axil_arready !== 1'b1 && wait_cycles < 100);
+        if (s_axil_arready === 1'b1) reads_taken++;
         @(negedge clk);
         arvalid = 1'b0;
         wait_cycles = 0;
@@ -240,6 +261,7 @@ module tb_gls_reset;
         end
         data = (s_axil_rvalid === 1'b1) ? s_axil_rdata : 32'hxxxx_xxxx;
         @(posedge clk);
+        #0.5;
     endtask
 
     // REGISTER WRITE
@@ -276,6 +298,7 @@ module tb_gls_reset;
         end
         awvalid = 1'b0;
         wvalid  = 1'b0;
+        if (address_taken && data_taken) writes_taken++;
         wait_cycles = 0;
         do begin
             @(negedge clk);
@@ -765,6 +788,11 @@ module tb_gls_reset;
         collect_frames(1, "after the reference reset");
         check_frames(1, "after the reference reset");
         compare_frames();
+
+        if (write_responses != writes_taken || read_responses != reads_taken) begin
+            fault($sformatf("%0d write responses to %0d writes taken, %0d read responses to %0d reads taken",
+                            write_responses, writes_taken, read_responses, reads_taken));
+        end
 
         if (bad_cycles == 0) begin
             $display("PASS tb_gls_reset: outputs low through a %0d-cycle reset at power-on and 1, 2, 3 and 1 + 1-cycle resets in mid-run, first-cycle reads taken in cycle %0d, control outputs known for %0d cycles after each, two frames pushed from cycle 1 after power-on known and equal to those after a %0d-cycle reset (%0d stream bytes)",
