@@ -1478,35 +1478,71 @@ the power-on pulse.
 
 Out of reset every valid, ready and interrupt output must be known in every
 cycle, and every field of a transfer must be known while its valid is high,
-the write data in the bytes that WSTRB marks. The address and data outputs
-of the master port are unknown while it is idle after a pulse of any width,
-which AXI allows. ``make gls_reset_intra`` and ``make gls_reset_single`` run
-the testbench on the netlists of the reduced builds, and ``make
-gls_reset_rtl`` on the RTL. A netlist whose recorded RTL checksums no longer
-match the RTL is refused.
+the write data in the bytes that WSTRB marks. Every response on the slave
+must answer an access that the testbench saw taken. The address and data
+outputs of the master port are unknown while it is idle after a pulse of any
+width, which AXI allows. ``make gls_reset_intra`` and ``make
+gls_reset_single`` run the testbench on the netlists of the reduced builds,
+and ``make gls_reset_rtl`` on the RTL. A netlist whose recorded RTL
+checksums no longer match the RTL is refused.
 
 ``make gls_reset_rtl`` passes all three runs on the final RTL. After every
-power-on width the first push is answered in cycle 173, the first read burst
-is issued in cycle 194 and both records have been read by cycle 9,867. The
+power-on width the first push is answered in cycle 165, the first read burst
+is issued in cycle 186 and both records have been read by cycle 9,860. After
+the reference reset the same events fall in cycles 161, 182 and 9,856. The
 two frames take 718 bytes and equal those after the three-cycle reset. The
-target took 67 s of wall time, its two dump runs included, beside other
-simulations (load average 13 to 19). The intra-only and single-stream RTL
-passed the one-cycle run with their parameters set in a copy of the
-testbench. On copies of the testbench, an unknown forced for one cycle after
-power-on into the configuration generation of stream 0 failed the run on the
-register read data, on CFG_STATUS after the first COMMIT and on both
-records, and one unknown byte forced onto the first ring write failed it on
-the port check, on the stream's first byte and on the comparison of the two
-encodings.
+target took 78 s of wall time, its two dump runs included, beside other
+simulations. The intra-only RTL, with its parameters set in a copy of the
+testbench, passes the one-cycle run with the cycles of the intra-only
+netlist given below. The single-stream RTL passed the one-cycle run in such
+a copy before the fix described below and has not been run since. On copies
+of the testbench, an unknown forced for one cycle after power-on into the
+configuration generation of stream 0 failed the run on the register read
+data, on CFG_STATUS after the first COMMIT and on both records, and one
+unknown byte forced onto the first ring write failed it on the port check,
+on the stream's first byte and on the comparison of the two encodings.
 
 ``make gls_reset``, ``make gls_reset_intra`` and ``make gls_reset_single``
-pass all three runs on the netlists of the final RTL, the frames included.
-The three targets ran side by side and took 22, 5 and 20 minutes beside
-other simulations. On each netlist the first push is answered in cycle
-165 and the first read burst is issued in cycle 186, eight cycles earlier
-than on the RTL, after the power-on pulse and after the reference reset
-alike (see Known issues). The default and single-stream netlists wrote 718
-stream bytes, as many as the RTL, and the intra-only netlist 1,389.
+passed all three runs on the netlists of the final RTL, the frames included,
+with the testbench as it stood before the fix below. The three targets ran
+side by side and took 22, 5 and 20 minutes beside other simulations. On
+each netlist the first push was answered in cycle 165 and the first read
+burst issued in cycle 186 after the power-on pulse. The default and
+single-stream netlists wrote 718 stream bytes, as many as the RTL, and the
+intra-only netlist 1,389. With the fixed testbench, ``make gls_reset_intra``
+passes all three runs again in 4 minutes. After every power-on width the
+first push is answered in cycle 165, the first read burst is issued in cycle
+186 and both records have been read by cycle 7,827, and after the reference
+reset in cycles 161, 182 and 7,823. The default and single-stream netlists
+have not been run with the fixed testbench.
+
+Before the fix, the RTL answered the first push eight cycles after the
+netlists, in cycle 173 after power-on and 169 after the reference reset.
+The cause was in the testbench. The read task returned at the rising edge
+after the response, and the write of CFG_SIZE that follows the read of
+CFG_STATUS was presented at that edge itself, the one that ends cycle 25. Up
+to cycle 25 the register port showed the same values in both runs. The RTL
+took the write in that edge (``u_ctrl.u_axil.aw_full_reg`` set), so AWREADY
+and WREADY were low in cycles 26 to 33 and BVALID rose in cycle 34. The
+testbench saw the handshake only in cycle 34, when the readies rose again,
+and the RTL took the same write a second time and answered it in cycle 43.
+In the netlist the flop takes its input through cell models that update
+after the edge has been sampled, and it took the write once, at the end of
+cycle 26, and answered in cycle 35. The repeated write stored the same size
+and changed no frame. Each run kept the write latency of the interface note,
+counted from the edge at which it took the write. An input that changes at
+the sampling edge is a race in any simulation, and the offset is not a
+difference between the RTL and the netlist.
+
+The read tasks now return half a nanosecond after the edge, as the write
+task does, and the count of slave responses would have caught the repeated
+write. On a copy of the testbench with the read task as it was, the count
+failed the one-cycle RTL run with 48 write responses to 46 writes taken.
+With the fix, a trace in copies of the testbench showed the same valid and
+ready outputs, read data and burst addresses in every cycle of the one-cycle
+run on the intra-only RTL and netlist, and the unknown report of ``make
+gls_reset_rtl`` is unchanged.
+
 The testbench as it stood before the frames were added, run on the RTL
 before the reset hold, fails all three runs, with the read taken in cycle 3
 after every pulse of one or two cycles in mid-run and after the one-cycle
@@ -2186,20 +2222,18 @@ Reset:
   (``slot_reg``) for one cycle after power-on left the RTL run passing. The
   netlist runs (``make gls_reset``, ``make gls_reset_intra`` and ``make
   gls_reset_single``) would show such a use, and they pass.
-* In ``tb_gls_reset`` the netlists answer the first push eight cycles
-  earlier than the RTL (cycle 165 against 173) and keep that lead to the
-  last record, after the power-on pulse and after the three-cycle reference
-  reset alike, with the same frames. In the top-level tests of ``make gls``
-  the netlist and the RTL write every record in the same cycle. The offset
-  has not been traced. It does not come from unknown values in the RTL,
-  because it persists after the reference reset and the RTL answers in
-  cycle 173 from a two-state random start as well (seeds 1 and 2, run by
-  hand). The testbench samples some of the ports at the rising edge, where
-  the cell models and the RTL may order their updates differently, but that
-  has not been shown to be the cause.
+* ``tb_gls_reset`` samples the master port at the rising edge, in its
+  memory model and in the count of the first read burst. The language does
+  not fix the order of those samples against the updates that the cell
+  models make at the same edge. The intra-only RTL and netlist gave the same
+  burst addresses in the same cycles and the same frames, but that is shown
+  by the runs, not by construction.
+* The default and single-stream netlists have not been run with the
+  testbench that presents writes off the clock edge and counts responses
+  (see Synthesis and layout).
 * No run can use a late value in IME, FME or mode decision, because the
   first job reaches the pipeline long after the last one is known (first
-  read burst in cycle 194, last late signal in cycle 15). The evidence
+  read burst in cycle 186, last late signal in cycle 15). The evidence
   there is the trace of each group to its qualifier (see Unknown values
   after a one-cycle pulse), which follows each group to the registers and
   enables it reaches in the RTL, not through the netlist.
