@@ -868,6 +868,7 @@ endtask
 `include "gv_reset_cut_tests.svh"
 `include "gv_latency_tests.svh"
 `include "gv_latency_burst_tests.svh"
+`include "gv_jobs_tests.svh"
 
 task automatic run_test(string name);
     case (name)
@@ -929,6 +930,12 @@ task automatic run_test(string name);
         "e2e_reset_busy": test_e2e_reset_busy();
         "e2e_intra16_nc": test_e2e_intra16_nc();
         "e2e_intra_status": test_e2e_intra_status();
+        "e2e_jobs_queue": test_e2e_jobs_queue();
+        "e2e_jobs_irq":   test_e2e_jobs_irq();
+        "e2e_jobs_states": test_e2e_jobs_states();
+        "e2e_jobs_types": test_e2e_jobs_types();
+        "e2e_jobs_dispatch": test_e2e_jobs_dispatch();
+        "e2e_jobs_records": test_e2e_jobs_records();
         default: $fatal(1, "unknown test %s", name);
     endcase
 endtask
