@@ -339,6 +339,21 @@ task automatic test_e2e_jobs_queue();
         jobs_take_all(3);
     end
 
+    // records kept through an abort and a stream reset
+    jobs_push_rejected(3, first, "kept record");
+    jobs_push_rejected(3, second, "kept record");
+    jobs_wait_records(3, 2, "kept records");
+    jobs_write_expect(3, "GV_S_CMD", reg_const("GV_CMD_ABORT"), RESP_OKAY, "abort with two records");
+    jobs_expect_status(3, 0, 0, 2, 0, 2, 3, "two records through an abort");
+    jobs_write_expect(3, "GV_S_CMD", reg_const("GV_CMD_RESET"), RESP_OKAY, "reset with two records");
+    repeat (50) @(posedge clk);
+    jobs_expect_status(3, 0, 0, 2, 0, 2, 3, "two records through a stream reset");
+    host.sread(3, "GV_S_CPL_HEAD", value);
+    check((value & reg_const("GV_CPL_VALID")) != 0 && gv_regs_cpl_tag(value) == first.tag,
+          $sformatf("head %h after the stream reset, expected tag %0d", value, first.tag));
+    jobs_take_all(3);
+    board.stream_reset(3);
+
     // a rejected job behind a frame in flight, and a P frame after it
     jobs_service_paused = 0;
     start_stream(0, cfg);
@@ -974,7 +989,10 @@ task automatic test_e2e_jobs_records();
     gv_stream_cfg tiny = clip_cfg(1, 28, 64, 64);
     gv_stream_cfg short_ring;
     gv_stream_cfg long_ring;
+    gv_stream_cfg bad;
     gv_stream_state s;
+    gv_job job;
+    gv_job queued;
     int unsigned value;
     int errors_before;
     int result;
@@ -1049,5 +1067,36 @@ task automatic test_e2e_jobs_records();
     push_frame(0, 4, 0);
     jobs_wait_idle(0, "IDR after the dropped IDR");
     jobs_expect_idr_pending(0, 0, "IDR after the dropped IDR");
+
+    // FORCE_IDR is not consumed by a rejected job
+    bad = cfg.copy();
+    bad.width = 17;
+    host.swrite(0, "GV_S_CMD", reg_const("GV_CMD_FORCE_IDR"));
+    host.commit(0, bad, result, 1);
+    push_frame(0, 5, -1, reg_const("GV_ST_CONFIG_ERROR"));
+    jobs_wait_idle(0, "rejected job after FORCE_IDR");
+    jobs_read(0, "GV_S_CMD", value);
+    check(value == reg_const("GV_CMD_FORCE_IDR"), $sformatf("CMD %h after a rejected job", value));
+    host.commit(0, long_ring, result, 0);
+    push_frame(0, 6, 1);
+    jobs_wait_idle(0, "IDR requested before a rejected job");
+
+    // a rejected job queued behind a frame at an abort
+    host.push(0, 7, job);
+    job.expect_idr = 0;
+    job.allow[3] = 1;
+    jobs_wait_read(job, "abort with a rejected job queued");
+    host.commit(0, bad, result, 1);
+    host.push(0, 8, queued);
+    queued.expect_status = reg_const("GV_ST_CANCELLED");
+    queued.allow[reg_const("GV_ST_CONFIG_ERROR")] = 1;
+    host.swrite(0, "GV_S_CMD", reg_const("GV_CMD_ABORT"));
+    jobs_wait_idle(0, "abort with a rejected job queued");
+    $display("e2e_jobs_records: the rejected job queued at the abort ended %s",
+             jobs_count(0, 4) > 0 ? "CANCELLED" : "CONFIG_ERROR");
+    board.stop_drained(0);
+    host.commit(0, long_ring, result, 0);
+    host.enable(0);
+    push_frame(0, 9, 1);
     finish_streams();
 endtask
