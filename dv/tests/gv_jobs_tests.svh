@@ -601,6 +601,9 @@ task automatic test_e2e_jobs_states();
     int frame = 0;
     int reads;
     int done;
+    int result;
+    int unsigned gen_before;
+    gv_stream_cfg pending_cfg;
     bit [1:0] resp;
 
     jobs_exact_timing();
@@ -715,12 +718,23 @@ task automatic test_e2e_jobs_states();
     job.allow[3] = 1;
     queued.allow[3] = 1;
     queued.allow[4] = 1;
+    jobs_read(0, "GV_S_CFG_STATUS", value);
+    gen_before = gv_regs_cfg_gen(value);
+    pending_cfg = cfg.copy();
+    pending_cfg.dbf_alpha = 2;
+    host.commit(0, pending_cfg, result, 0);
     jobs_write_expect(0, "GV_S_CMD", reg_const("GV_CMD_ABORT"), RESP_OKAY, "abort before a reset");
     jobs_write_expect(0, "GV_S_CMD", reg_const("GV_CMD_RESET"), RESP_OKAY, "reset during an abort");
     jobs_wait_idle(0, "reset during an abort");
     board.stream_reset(0);
     board.stop_drained(0);
+    s.cfg = cfg.copy();
     jobs_expect_status(0, 0, 0, 0, 0, 0, 3, "reset during an abort");
+    jobs_read(0, "GV_S_CFG_STATUS", value);
+    check(gv_regs_cfg_gen(value) == gen_before && gv_regs_cfg_active_gen(value) == gen_before &&
+          (value & (reg_const("GV_CFG_COMMIT_PENDING") | reg_const("GV_CFG_GEN_REJECTED"))) == 0,
+          $sformatf("CFG_STATUS %h after a reset during an abort, GEN %0d before the dropped commit",
+                    value, gen_before));
     jobs_expect_counters(0, 0, 0, 0, "reset during an abort");
     jobs_read(0, "GV_S_RING_WR_PTR", value);
     check(value == 0, $sformatf("RING_WR_PTR %0d after a reset during an abort", value));
@@ -736,6 +750,11 @@ task automatic test_e2e_jobs_states();
     jobs_write_expect(0, "GV_S_CMD", reg_const("GV_CMD_RESET"), RESP_OKAY, "reset in flight");
     jobs_write_expect(0, "GV_S_CMD", reg_const("GV_CMD_RESET"), RESP_OKAY, "RESET during a reset");
     jobs_write_expect(0, "GV_S_CMD", reg_const("GV_CMD_ABORT"), RESP_OKAY, "ABORT during a reset");
+    jobs_write(0, "GV_S_ENABLE", 1, resp);
+    jobs_read(0, "GV_S_STATUS", value);
+    check(gv_regs_state(value) != 3 || resp == RESP_SLVERR,
+          $sformatf("ENABLE during a reset answered %0d", resp));
+    if (resp == RESP_OKAY) host.enable(0, 0);
     jobs_wait_idle(0, "reset during a reset");
     board.stream_reset(0);
     board.stop_drained(0);
@@ -755,6 +774,18 @@ task automatic jobs_recommit(int stream, gv_stream_cfg cfg, int expect_result = 
     int result;
     jobs_wait_idle(stream, "before a commit");
     host.commit(stream, cfg, result, expect_result);
+endtask
+
+// A new ring applies only to a stopped stream that holds no job.
+task automatic jobs_ring_change(int stream, gv_stream_cfg cfg, int size);
+    int result;
+    jobs_wait_idle(stream, "before a ring change");
+    host.enable(stream, 0);
+    jobs_wait_drained(stream);
+    cfg.ring_base = 0;
+    cfg.ring_size = size;
+    host.commit(stream, cfg, result, 0);
+    host.enable(stream);
 endtask
 
 task automatic jobs_push_types(int stream, inout int frame, input string types);
@@ -780,6 +811,15 @@ task automatic test_e2e_jobs_types();
     jobs_recommit(0, bad, 1);
     push_frame(0, frame++, -1, reg_const("GV_ST_CONFIG_ERROR"));
     jobs_recommit(0, cfg);
+    jobs_push_types(0, frame, "PIP");
+
+    // P frames dropped as OVERFLOW do not count. At QP 0 no P frame fits a ring of 64 bytes.
+    cfg.qp = 0;
+    jobs_ring_change(0, cfg, 64);
+    push_frame(0, frame++, 0, 1);
+    push_frame(0, frame++, 0, 1);
+    cfg.qp = 28;
+    jobs_ring_change(0, cfg, 256 * 1024);
     jobs_push_types(0, frame, "PIP");
 
     // FORCE_IDR starts the count again
@@ -816,7 +856,7 @@ task automatic test_e2e_jobs_types();
     jobs_recommit(0, cfg);
     jobs_push_types(0, frame, "PP");
     finish_streams();
-    check(jobs_count(0, 0) == 27, $sformatf("%0d frames DONE, expected 27", jobs_count(0, 0)));
+    check(jobs_count(0, 0) == 30, $sformatf("%0d frames DONE, expected 30", jobs_count(0, 0)));
 endtask
 
 // DISABLE AND STREAM RESET AGAINST A DISPATCH
