@@ -626,6 +626,45 @@ e2e_ring_end                         a 32x32 sequence coded one frame at a time 
 e2e_intra_status                     the intra-only build: I frames that end DONE, OVERFLOW,
                                      BUS_ERROR and ABORTED with both type bits 0, and a CANCELLED
                                      job
+e2e_jobs_queue                       pushes with a stride of 0 or 96 or an address off the
+                                     64-byte grid, a push against four unpopped records, a pop
+                                     and a push back to back, and on a stream whose jobs are
+                                     rejected a push 0 to 23 cycles after the previous push and
+                                     a pop 0 to 23 cycles after a push, two records kept through
+                                     an ABORT and a RESET, and a rejected job waiting behind a
+                                     frame in flight, with a P frame after it
+e2e_jobs_irq                         IRQ_STATUS and the ``irq`` line under several IRQ_ENABLE
+                                     masks, clears of bits not set and through lanes 0 and 1 or
+                                     2 and 3, a record left unpopped after its clear, a pop and
+                                     an abort with no job (no event), the bits of DONE, OVERFLOW,
+                                     BUS_ERROR and ABORTED records, and clears written back to
+                                     back while a frame ends, which must not lose its event
+e2e_jobs_states                      running, draining with two jobs that then stay queued and
+                                     unread while stopped, aborting with a second ABORT, an
+                                     ENABLE and a push during it, STOP_CAUSE kept once running
+                                     again, an abort with no job, an abort of a stream stopped
+                                     by a bus error, a RESET during an abort (which drops a
+                                     pending commit) and a RESET, an ABORT and an ENABLE during
+                                     a reset, with the counters, CMD, ENABLE and REF
+e2e_jobs_types                       16x16 frames under IDR_PERIOD 3 with a rejected job and a
+                                     commit of the same configuration inside a period, two P
+                                     frames dropped as OVERFLOW inside a period, FORCE_IDR
+                                     restarting the count, periods of 0, 4 and 1 committed
+                                     between frames, and changes of LEVEL_IDC, CQP_OFFSET and
+                                     fields below the sequence level. Each record's type and
+                                     AVG_QP are checked
+e2e_jobs_dispatch                    64 trials of a 16x16 frame B queued behind A, with ENABLE
+                                     0, ENABLE 0 with a FORCE_IDR written while A is in flight,
+                                     ENABLE 0 and 1 back to back, or RESET, written 0 to 15
+                                     cycles after A's last write response. B must be dispatched
+                                     wholly or stay queued and unread with the request kept, and
+                                     after a RESET end ABORTED or CANCELLED without any access
+e2e_jobs_records                     a read and a write error in a 64-byte ring, each ending
+                                     BUS_ERROR rather than OVERFLOW, then a requested IDR dropped
+                                     as OVERFLOW, after which IDR_PENDING and REF stay through a
+                                     ring change and the next frame is an IDR, a FORCE_IDR kept
+                                     through a rejected job, and a rejected job queued behind a
+                                     frame at an abort
 reconf_random_1                      the random schedule on the default build at seed 1, compared
                                      with the model
 reconf_random_2                      the same at seed 2 under the harsh profile
@@ -641,6 +680,24 @@ tp_1080p, tp_streams16               one 1080p stream, and sixteen 320x240 strea
                                      throughput profile, failing above 720 cycles per MB, in
                                      ``make throughput`` only
 ===================================  ============================================================
+
+The e2e_jobs tests check the job queue, the records, the stream states and
+the interrupt (interface note, sections Jobs, Completion record, Stream
+states and Interrupt) at the registers and the ``irq`` line. They take every
+record themselves, so besides the scoreboard's checks a record other than
+DONE must report CPL_OFFSET, AVG_QP and OVERSIZE of 0, and a DONE frame at
+constant QP must report its frame QP as AVG_QP. Jobs under a rejected
+generation need no buffers and no coding, so they carry the sweeps of
+e2e_jobs_queue.
+
+All six pass at seed 1 in the simulator (the test runner with the
+simulator of ``make top``), in 16 to 37 s of processor time each and 152 s
+together on the loaded machine, and in Verilator through
+``dv/scripts/vl_sim.py`` as ``make coverage`` builds it. We ran each with
+one to three of its expected values changed on a copy of the test file,
+fifteen changes in all, and every changed check failed. In e2e_jobs_dispatch
+at seed 1, B was in flight after 26 disables and still queued after 22, and
+a RESET left it ABORTED 5 times and CANCELLED 11 times.
 
 Unit tests
 ----------
@@ -2147,6 +2204,31 @@ Control and registers:
   pointer and active ring in flops (591 a stream, 9,456 at 16 streams), to
   keep the register page, the output DMA and the completion update off the
   RAM ports. Moving them has not been tried.
+* No test shows the counters wrap, because no run comes near 2^32 frames
+  or bytes of one stream.
+* e2e_jobs_irq cannot show at the ports that a clear met an event in the
+  same cycle. Its clears written back to back while a frame ends found the
+  bit clear after all eight frames, so each event had raised the line before
+  a clear took it. A clear that won over its event would have left the line
+  low and failed the test. The line is sampled from the third cycle after
+  the response of the write that changed it, because the interface note
+  gives no latency from a register write to ``irq``.
+* e2e_jobs_dispatch times its writes from the B handshake that leaves frame
+  A with its reconstruction and ring bytes written and no write
+  outstanding, which the ports give only as an estimate of A's completion.
+  The test fails unless some disable finds B in flight and some finds it
+  still queued after A's record.
+* The interface note does not say whether an abort of a stream that a bus
+  error has stopped sets STOP_CAUSE to ABORTED, nor whether a rejected job
+  consumes a FORCE_IDR request. e2e_jobs_states and e2e_jobs_records expect
+  ABORTED (step 5 of Abort) and the request kept (a rejected job completes
+  without changing the stream's state), and the design agrees. A rejected
+  job queued behind a frame at an abort could end CANCELLED or CONFIG_ERROR
+  under the note's two rules. It ended CANCELLED, and e2e_jobs_records
+  accepts either.
+* The e2e_jobs tests run on the default build only, and
+  ``dv/tests/top_times.txt`` does not name them until ``make top_times``
+  runs again.
 
 Reset:
 
