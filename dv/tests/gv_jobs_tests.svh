@@ -530,10 +530,9 @@ task automatic test_e2e_jobs_irq();
 
     // clear against a new event of the same bit
     // Clears of the completion and error bits of stream 0 are written back to
-    // back while a frame ends, DONE or BUS_ERROR, with only one of the bits
-    // enabled. A clear can take effect in the cycle of the event only if the
-    // event does not come through the register engine, and then the event
-    // must win. Either way the bit must end set or the line must have shown it.
+    // back while a frame ends DONE or BUS_ERROR, with one of the bits enabled.
+    // The bit must end set, or the line must have shown the event before a
+    // clear took it.
     for (int trial = 0; trial < 8; trial++) begin
         int unsigned bit_mask = (trial % 2 == 1) ? 32'h0001_0000 : 32'h0000_0001;
         longint storm_end;
@@ -615,7 +614,7 @@ task automatic test_e2e_jobs_states();
     start_stream(0, cfg);
     jobs_expect_status(0, 1, 0, 0, 0, 0, 0, "enabled");
 
-    // draining with a job queued, which stays queued while stopped
+    // draining with two jobs queued, which stay queued while stopped
     push_frame(0, frame++, 1);
     jobs_push_pair(0, frame, job, queued, "draining");
     job.expect_idr = 0;
