@@ -695,9 +695,10 @@ simulator of ``make top``), in 16 to 37 s of processor time each and 152 s
 together on the loaded machine, and in Verilator through
 ``dv/scripts/vl_sim.py`` as ``make coverage`` builds it. We ran each with
 one to three of its expected values changed on a copy of the test file,
-fifteen changes in all, and every changed check failed. In e2e_jobs_dispatch
-at seed 1, B was in flight after 26 disables and still queued after 22, and
-a RESET left it ABORTED 5 times and CANCELLED 11 times.
+fifteen changes in all, and every changed check failed. They pass at seeds
+2 and 3 in the simulator as well. In e2e_jobs_dispatch, B was in flight
+after 26 disables and still queued after 22, and a RESET left it ABORTED 5
+times and CANCELLED 11 times, at each of the three seeds.
 
 Unit tests
 ----------
