@@ -77,6 +77,7 @@ class gv_region;
     endfunction
 endclass
 
+// An EXOKAY range still reads and writes the memory.
 class gv_error_range;
     bit [39:0] base;
     longint unsigned size;
@@ -195,6 +196,12 @@ class gv_axi_mem;
     int     reset_write_data;    // writes among them still owed data beats
     bit     uninit_is_error = 1;
     bit     check_read_shape = 1;  // 64-byte start, length set by the plane's right edge
+    bit     check_roles = 1;       // each ID reaches only its own kind of buffer
+
+    // The encoder ends a reconstruction row that is not a multiple of 64 bytes
+    // with a beat that has no strobe set. Such a beat passes unless this is
+    // set, so that the rest of the suite still checks partial strobes.
+    bit     strict_recon_strobes;
     int     max_error_messages = 20;
 
     // stability of an address or beat held without ready
@@ -321,8 +328,10 @@ class gv_axi_mem;
             if (is_write ? !range.on_write : !range.on_read) continue;
             if (last < range.base || first >= range.base + range.size) continue;
             if (range.remaining > 0) range.remaining--;
-            error_responses++;
-            cg_event.sample(is_write ? 2 : 1);
+            if (range.resp[1]) begin
+                error_responses++;
+                cg_event.sample(is_write ? 2 : 1);
+            end
             return range.resp;
         end
         return 2'b00;
@@ -357,6 +366,24 @@ class gv_axi_mem;
         if (last[11:0] >= 12'hfc0 || addr[11:0] < 12'h040) cg_event.sample(3);
     endfunction
 
+    // ID ROLES
+    // ARID 0 reads source planes and ARID 1 references. AWID 2 writes
+    // reconstructions with full strobes and AWID 3 writes the ring.
+    function bit id_fits(bit is_write, bit [3:0] id, gv_region_kind_e kind);
+        if (is_write) return (id == 2 && kind == REGION_RECON) || (id == 3 && kind == REGION_RING);
+        return (id == 0 && kind == REGION_SOURCE) || (id == 1 && kind == REGION_RECON);
+    endfunction
+
+    function void check_write_range(bit [3:0] id, bit [39:0] addr, bit [7:0] len);
+        bit [39:0] last = {addr[39:4], 4'h0} + 40'((int'(len) + 1) * 16) - 1;
+        gv_region region = find_region(addr, last);
+        if (region == null)
+            fault($sformatf("AW id %0d %h..%h does not lie inside one buffer", id, addr, last));
+        else if (check_roles && !id_fits(1, id, region.kind))
+            fault($sformatf("AW id %0d addr %h reaches %s, a buffer of another ID", id, addr,
+                            region.name));
+    endfunction
+
     function void check_read_range(gv_read_burst burst);
         bit outside;
         bit [39:0] first = burst.addr;
@@ -371,6 +398,9 @@ class gv_axi_mem;
                             region.name));
         if (!region.readable)
             fault($sformatf("read id %0d %h..%h of write-only buffer %s", burst.id, first, last,
+                            region.name));
+        else if (check_roles && !id_fits(0, burst.id, region.kind))
+            fault($sformatf("AR id %0d addr %h reaches %s, a buffer of another ID", burst.id, first,
                             region.name));
         region.bytes_read += longint'(last - first + 1);
 
@@ -454,6 +484,10 @@ class gv_axi_mem;
                             burst.beat, burst.len + 1, beat.last));
             burst.bad_last = 1;
         end
+        if (check_roles && burst.id == 2 && beat.strb != 16'hffff &&
+            (beat.strb != 16'h0000 || strict_recon_strobes))
+            fault($sformatf("write id 2 addr %h beat %0d: WSTRB %h on a reconstruction", burst.addr,
+                            burst.beat, beat.strb));
         for (int i = 0; i < 16; i++) begin
             bit [39:0] a = beat_base + 40'(i);
             if (!beat.strb[i]) continue;
@@ -462,7 +496,7 @@ class gv_axi_mem;
                                 burst.addr));
                 continue;
             end
-            if (burst.resp == 2'b00) write_byte(burst, a, beat.data[i*8+:8]);
+            if (!burst.resp[1]) write_byte(burst, a, beat.data[i*8+:8]);
         end
         burst.beat++;
     endfunction
@@ -521,6 +555,13 @@ class gv_axi_mem;
             if (!blocked) return i;
         end
         return -1;
+    endfunction
+
+    // Write beats still queued when a run ends belong to no burst.
+    function void final_check();
+        drain_writes();
+        if (writes.size() == 0 && beats.size() > 0)
+            fault($sformatf("%0d write beats beyond the last burst", beats.size()));
     endfunction
 
     function void clear();
@@ -641,6 +682,7 @@ class gv_axi_mem;
             burst.addr = vif.awaddr;
             burst.len = vif.awlen;
             check_burst("AW", vif.awid, vif.awaddr, vif.awlen, vif.awsize, vif.awburst);
+            check_write_range(vif.awid, vif.awaddr, vif.awlen);
             burst.resp = injected(burst.addr, {burst.addr[39:4], 4'h0} +
                                   40'((burst.len + 1) * 16) - 1, 1);
             writes.push_back(burst);
@@ -710,7 +752,7 @@ class gv_axi_mem;
                 current_read = burst;
                 vif.rvalid <= 1;
                 vif.rid <= burst.id;
-                vif.rdata <= (burst.resp == 2'b00) ? beat_data(burst) : 128'd0;
+                vif.rdata <= burst.resp[1] ? 128'd0 : beat_data(burst);
                 vif.rresp <= burst.resp;
                 vif.rlast <= (burst.beat == burst.len);
             end

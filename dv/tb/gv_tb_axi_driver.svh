@@ -40,7 +40,8 @@ class gv_tb_axi_driver;
     endtask
 
     task write_burst(bit [3:0] id, bit [39:0] addr, int len, bit [15:0] first_strb, output bit [1:0] resp,
-                     input bit [2:0] size = 3'd4, input bit bad_last = 0);
+                     input bit [2:0] size = 3'd4, input bit bad_last = 0,
+                     input bit [15:0] other_strb = 16'hffff);
         vif.awid <= id;
         vif.awaddr <= addr;
         vif.awlen <= 8'(len);
@@ -51,7 +52,7 @@ class gv_tb_axi_driver;
         vif.awsize <= 3'd4;
         for (int beat = 0; beat <= len; beat++) begin
             bit [127:0] data;
-            bit [15:0]  strb = (beat == 0) ? first_strb : 16'hffff;
+            bit [15:0]  strb = (beat == 0) ? first_strb : other_strb;
             for (int i = 0; i < 16; i++) begin
                 data[i*8+:8] = 8'(gv_rng::range(0, 255));
                 if (strb[i]) shadow[{addr[39:4], 4'h0} + 40'(beat * 16 + i)] = data[i*8+:8];
@@ -117,7 +118,7 @@ class gv_tb_axi_driver;
                             if (vif.rresp != r.expect_resp)
                                 fault($sformatf("RID %0d addr %h: RRESP %0d, expected %0d", r.id,
                                                 r.addr, vif.rresp, r.expect_resp));
-                            if (r.expect_resp == 2'b00)
+                            if (!r.expect_resp[1])
                                 for (int i = 0; i < 16; i++)
                                     if (shadow.exists(base + 40'(i)) &&
                                         shadow[base + 40'(i)] != vif.rdata[i*8+:8]) begin
@@ -184,6 +185,17 @@ class gv_tb_axi_driver;
         vif.awvalid <= 0;
         vif.wvalid <= 0;
         @(posedge vif.clk);
+    endtask
+
+    // A single-beat burst, then one more beat with WLAST that no burst owns
+    task plant_extra_beat(bit [3:0] id, bit [39:0] addr, output bit [1:0] resp);
+        write_burst(id, addr, 0, 16'hffff, resp);
+        vif.wdata <= '0;
+        vif.wstrb <= 16'hffff;
+        vif.wlast <= 1;
+        vif.wvalid <= 1;
+        do @(posedge vif.clk); while (!vif.wready);
+        vif.wvalid <= 0;
     endtask
 
     // Raises BREADY or RREADY for a number of edges, with nothing to take.

@@ -203,9 +203,11 @@ endclass
 // runs past a buffer lands outside every region.
 class gv_allocator;
     bit [39:0] next_free = 40'h10_0000_0000;
+    bit [39:0] placed[$];         // bases a test sets by hand, taken first and with no guard
 
     function bit [39:0] take(longint unsigned size);
         bit [39:0] base = next_free;
+        if (placed.size() > 0) return placed.pop_front();
         next_free = next_free + 40'(((size + 4095) / 4096) * 4096) + 40'h1000;
         return base;
     endfunction
@@ -301,9 +303,17 @@ class gv_scoreboard;
 `endif
     endfunction
 
+    // With quiet set, faults are only counted, for the self-test.
+    bit    quiet;
+    string quiet_faults[$];
+
     function void fault(string text);
         errors++;
-        $error("scoreboard: %s", text);
+        if (quiet) begin
+            quiet_faults.push_back(text);
+            $display("scoreboard: expected fault: %s", text);
+        end
+        else $error("scoreboard: %s", text);
     endfunction
 
     function void open();
@@ -342,9 +352,22 @@ class gv_scoreboard;
         if (s.stream_fd == 0 || s.recon_fd == 0) $fatal(1, "cannot write into %s", outdir);
     endfunction
 
+    // A DONE frame must leave one byte of the ring free. The host read pointer
+    // is taken as last written, which can only give the frame more room than
+    // the output DMA saw.
+    function void check_ring_room(gv_stream_state s, gv_record record);
+        int size = s.ring.size;
+        int room = int'((longint'(s.ring_rd) - record.offset - 1 + 2 * longint'(size)) % size);
+        if (record.bytes > room)
+            fault($sformatf("stream %0d tag %0d: %0d bytes from ring offset %0d reach the read pointer %0d (room %0d of %0d)",
+                            s.stream, record.tag, record.bytes, record.offset, s.ring_rd, room,
+                            size));
+    endfunction
+
     function void extract_bitstream(gv_stream_state s, gv_record record,
                                     ref byte unsigned bytes[$]);
         int size = s.ring.size;
+        check_ring_room(s, record);
         if (record.offset != s.ring_wr)
             fault($sformatf("stream %0d tag %0d starts at ring offset %0d, expected %0d", s.stream,
                             record.tag, record.offset, s.ring_wr));
@@ -609,6 +632,7 @@ class gv_venc_host;
     int drains_dropped;           // pointer writes given up because a block reset came first
     bit [1:0] error_next_source;  // response planted on the next job's source reads
     bit [1:0] error_next_recon;   // response planted on the next job's reconstruction writes
+    int       next_src_stride;    // source stride of the next job, 0 for the smallest
     event record_seen;
     std::semaphore service;            // held while one record is read and popped
 
@@ -744,7 +768,7 @@ class gv_venc_host;
         int unsigned cfg_status;
         int w = (width > 0) ? width : s.cfg.width;
         int h = (height > 0) ? height : s.cfg.height;
-        int stride = ((w + 63) / 64) * 64;
+        int stride = (next_src_stride > 0) ? next_src_stride : ((w + 63) / 64) * 64;
         int rec_stride = gv_regs_rec_stride((w + 15) / 16);
         int hmb = (h + 15) / 16;
 
@@ -785,6 +809,7 @@ class gv_venc_host;
             mem.add_error(job.rec_y, rec_stride * 16 * hmb, error_next_recon, 0, 1, 1);
         error_next_source = RESP_OKAY;
         error_next_recon = RESP_OKAY;
+        next_src_stride = 0;
 
         swrite(stream, "GV_S_JOB_SRC_Y_LO", job.src_y[31:0]);
         swrite(stream, "GV_S_JOB_SRC_Y_HI", 32'(job.src_y[39:32]));

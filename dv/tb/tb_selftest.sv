@@ -139,6 +139,21 @@ module tb_selftest;
         check(resp == RESP_DECERR, $sformatf("injected write error answered %0d", resp));
         driver.write_burst(3, rw.base + 40'h9000, 3, 16'hffff, resp);
         check(resp == RESP_OKAY, "write error injected beyond its count");
+
+        // EXOKAY still carries the data both ways
+        mem.add_error(rw.base + 40'ha000, 4096, 2'b01, 1, 1, -1);
+        driver.write_burst(3, rw.base + 40'ha040, 3, 16'hffff, resp);
+        check(resp == 2'b01, $sformatf("EXOKAY write answered %0d", resp));
+        reads.delete();
+        begin
+            gv_tb_axi_driver::read_t r;
+            r.id = 1;
+            r.len = 3;
+            r.addr = rw.base + 40'ha040;
+            r.expect_resp = 2'b01;
+            reads.push_back(r);
+        end
+        driver.read_bursts(reads, 16);
     endtask
 
     // Each rule check must fire on a planted violation.
@@ -156,6 +171,85 @@ module tb_selftest;
             if (text.substr(i, i + keyword.len() - 1) == keyword) return 1;
         return 0;
     endfunction
+
+    // Every fault since the last call must carry the keyword, and one must.
+    task automatic expect_only(string name, string keyword);
+        bit found = 0;
+        foreach (mem.quiet_faults[i])
+            if (contains(mem.quiet_faults[i], keyword)) found = 1;
+            else check(0, $sformatf("check '%s': another check fired: %s", name, mem.quiet_faults[i]));
+        check(found, $sformatf("check '%s' did not fire", name));
+        if (found) $display("selftest: check '%s' fired alone", name);
+        mem.quiet_faults.delete();
+    endtask
+
+    task automatic expect_clean(string name);
+        check(mem.quiet_faults.size() == 0, $sformatf("%s faulted: %p", name, mem.quiet_faults));
+        mem.quiet_faults.delete();
+    endtask
+
+    // ID roles, write bursts that leave their buffer, strobes and write data
+    // with no burst
+    task automatic check_role_faults(gv_region source);
+        gv_region recon = mem.add_region("recon", REGION_RECON, 40'h31_0000_0000, 4096, 0);
+        gv_region ring = mem.add_region("ring_end", REGION_RING, 40'h32_0000_0800, 256, 0);
+        gv_tb_axi_driver::read_t r;
+        gv_tb_axi_driver::read_t reads[$];
+        bit [1:0] resp;
+
+        mem.check_roles = 1;
+        r.id = 1;
+        r.addr = source.base;
+        r.len = 3;
+        r.expect_resp = RESP_OKAY;
+        reads = '{r};
+        driver.read_bursts(reads, 16);
+        expect_only("ARID 1 of a source plane", "a buffer of another ID");
+
+        r.id = 0;
+        reads = '{r};
+        driver.read_bursts(reads, 16);
+        expect_clean("ARID 0 of a source plane");
+
+        driver.write_burst(3, recon.base, 0, 16'hffff, resp);
+        expect_only("AWID 3 into a reconstruction", "a buffer of another ID");
+
+        driver.write_burst(2, recon.base + 40'd64, 0, 16'h00ff, resp);
+        expect_only("reconstruction beat without full strobes", "on a reconstruction");
+
+        driver.write_burst(2, recon.base + 40'd192, 0, 16'h0000, resp);
+        expect_clean("reconstruction beat with no strobe");
+        mem.strict_recon_strobes = 1;
+        driver.write_burst(2, recon.base + 40'd192, 0, 16'h0000, resp);
+        mem.strict_recon_strobes = 0;
+        expect_only("reconstruction beat with no strobe, strict", "on a reconstruction");
+
+        driver.write_burst(3, ring.base + 40'd240, 1, 16'hffff, resp, 3'd4, 0, 16'h0000);
+        expect_only("ring burst past the buffer end with its strobes off", "not lie inside one buffer");
+
+        driver.write_burst(3, ring.base + 40'd4, 0, 16'hffff, resp);
+        expect_only("strobe below the start address", "strobe below the start address");
+
+        axi.awburst <= 2'b00;
+        driver.write_burst(3, ring.base + 40'd64, 0, 16'hffff, resp);
+        axi.awburst <= 2'b01;
+        expect_only("FIXED burst", "burst type 0");
+
+        driver.plant_extra_beat(3, ring.base + 40'd128, resp);
+        repeat (2) @(posedge clk);
+        mem.final_check();
+        mem.beats.delete();
+        expect_only("write beat beyond the last burst", "beyond the last burst");
+
+        driver.write_burst(2, recon.base + 40'd128, 3, 16'hffff, resp);
+        driver.write_burst(3, ring.base + 40'd192, 3, 16'h0ff0, resp, 3'd4, 0, 16'hffff);
+        repeat (2) @(posedge clk);
+        mem.final_check();
+        expect_clean("legal reconstruction and ring writes");
+        mem.check_roles = 0;
+        foreach (driver.shadow[a])
+            if (recon.contains(a, a) || ring.contains(a, a)) driver.shadow.delete(a);
+    endtask
 
     task automatic check_faults();
         gv_region source = mem.add_region("source", REGION_SOURCE, 40'h20_0000_0000, 8192, 0);
@@ -239,6 +333,8 @@ module tb_selftest;
 
         driver.write_burst(2, ring.base, 0, 16'hffff, resp, 3'd3);
         expect_fault("burst size", "size 3");
+
+        check_role_faults(source);
 
         ring.ring_guard = 1;
         ring.ring_rd = 100;
@@ -599,6 +695,7 @@ module tb_selftest;
         state.ring.ring_guard = 1;
         offset = ring_size - 100;
         state.ring_wr = offset;
+        state.ring_rd = offset;
         fd = $fopen({fixture, "/ring.bin"}, "rb");
         for (int i = 0; i < total; i++) mem.poke(ring_base + 40'((offset + i) % ring_size), 8'($fgetc(fd)));
         $fclose(fd);
@@ -640,6 +737,27 @@ module tb_selftest;
         check(state.reference != null && state.reference.tag == 2, "scoreboard reference");
         board.final_check();
         check(board.errors == 0, $sformatf("%0d scoreboard faults", board.errors));
+
+        // ring room: a DONE frame that fills the ring up to the read pointer
+        begin
+            gv_record record = new();
+            record.tag = 3;
+            record.offset = state.ring_wr;
+            state.ring_rd = (state.ring_wr + 200) % ring_size;
+            record.bytes = 199;
+            board.quiet = 1;
+            board.check_ring_room(state, record);
+            check(board.quiet_faults.size() == 0,
+                  $sformatf("a frame that leaves one byte free faulted: %p", board.quiet_faults));
+            record.bytes = 200;
+            board.check_ring_room(state, record);
+            check(board.quiet_faults.size() == 1 && contains(board.quiet_faults[0], "reach the read pointer"),
+                  $sformatf("a frame up to the read pointer: %p", board.quiet_faults));
+            if (board.quiet_faults.size() == 1) $display("selftest: check 'ring room' fired alone");
+            board.quiet = 0;
+            board.errors -= board.quiet_faults.size();
+            board.quiet_faults.delete();
+        end
     endtask
 
     initial begin : main
@@ -652,6 +770,7 @@ module tb_selftest;
         mem = new(axi, gv_mem_profile::make("throughput"));
         driver = new(axi);
         mem.check_read_shape = 0;
+        mem.check_roles = 0;
         axil.check_ports = 1;
         axil.open_cycles = u_regs.open_cycles;
         axi.check_ports = 1;

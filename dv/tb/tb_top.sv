@@ -273,6 +273,7 @@ module tb_top;
 
         repeat (200) @(posedge clk);
         board.final_check();
+        mem.final_check();
         check(mem.errors == 0, $sformatf("%0d memory model faults", mem.errors));
         check(master.errors == 0, $sformatf("%0d register bus faults", master.errors));
         check(host.errors == 0, $sformatf("%0d host faults", host.errors));
