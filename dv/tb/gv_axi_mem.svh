@@ -85,6 +85,7 @@ class gv_error_range;
     bit        on_read;
     bit        on_write;
     int        remaining;    // -1 = no limit
+    int        id = -1;      // -1 = any ID
 endclass
 
 class gv_mem_profile;
@@ -310,7 +311,7 @@ class gv_axi_mem;
     endfunction
 
     function void add_error(bit [39:0] base, longint unsigned size, bit [1:0] resp, bit on_read,
-                            bit on_write, int count);
+                            bit on_write, int count, int id = -1);
         gv_error_range range = new();
         range.base = base;
         range.size = size;
@@ -318,14 +319,16 @@ class gv_axi_mem;
         range.on_read = on_read;
         range.on_write = on_write;
         range.remaining = count;
+        range.id = id;
         error_ranges.push_back(range);
     endfunction
 
-    function bit [1:0] injected(bit [39:0] first, bit [39:0] last, bit is_write);
+    function bit [1:0] injected(bit [39:0] first, bit [39:0] last, bit is_write, bit [3:0] id);
         foreach (error_ranges[i]) begin
             gv_error_range range = error_ranges[i];
             if (range.remaining == 0) continue;
             if (is_write ? !range.on_write : !range.on_read) continue;
+            if (range.id >= 0 && range.id != id) continue;
             if (last < range.base || first >= range.base + range.size) continue;
             if (range.remaining > 0) range.remaining--;
             if (range.resp[1]) begin
@@ -658,7 +661,7 @@ class gv_axi_mem;
             check_burst("AR", vif.arid, vif.araddr, vif.arlen, vif.arsize, vif.arburst);
             check_read_range(burst);
             burst.resp = injected(burst.addr, {burst.addr[39:4], 4'h0} +
-                                  40'((burst.len + 1) * 16) - 1, 0);
+                                  40'((burst.len + 1) * 16) - 1, 0, burst.id);
             reads.push_back(burst);
             outstanding_reads++;
             read_bursts++;
@@ -684,7 +687,7 @@ class gv_axi_mem;
             check_burst("AW", vif.awid, vif.awaddr, vif.awlen, vif.awsize, vif.awburst);
             check_write_range(vif.awid, vif.awaddr, vif.awlen);
             burst.resp = injected(burst.addr, {burst.addr[39:4], 4'h0} +
-                                  40'((burst.len + 1) * 16) - 1, 1);
+                                  40'((burst.len + 1) * 16) - 1, 1, burst.id);
             writes.push_back(burst);
             write_bursts++;
             accesses_since_reset++;
