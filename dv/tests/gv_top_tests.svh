@@ -868,6 +868,7 @@ endtask
 `include "gv_reset_cut_tests.svh"
 `include "gv_latency_tests.svh"
 `include "gv_latency_burst_tests.svh"
+`include "gv_axi_tests.svh"
 
 task automatic run_test(string name);
     case (name)
@@ -897,6 +898,12 @@ task automatic run_test(string name);
         "e2e_reg_burst16": test_e2e_reg_burst16();
         "e2e_push_uncommitted", "e2e_push_uncommitted_single": test_e2e_push_uncommitted();
         "e2e_axi_harsh":  test_e2e_axi_harsh();
+        "e2e_axi_edges":  test_e2e_axi_edges();
+        "e2e_axi_ring_min": test_e2e_axi_ring_min();
+        "e2e_axi_recon_strobes": test_e2e_axi_recon_strobes();
+        "e2e_axi_exokay_ring": test_e2e_axi_exokay(3, -1);
+        "e2e_axi_exokay_recon": test_e2e_axi_exokay(2, -1);
+        "e2e_axi_exokay_read": test_e2e_axi_exokay(0, 1);
         "e2e_bus_error":  test_e2e_bus_error();
         "e2e_resize":     test_e2e_resize();
         "e2e_badcfg":     test_e2e_badcfg();
