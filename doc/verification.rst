@@ -31,8 +31,9 @@ Memory model              ``gv_axi_mem.svh``                   AXI slave on ``m_
                                                                memory, random read and write latency, AR, AW and
                                                                W backpressure, read data of different IDs
                                                                interleaved beat by beat, write responses
-                                                               reordered across IDs, and error responses planted
-                                                               on address ranges. At the first edge that samples
+                                                               reordered across IDs, and error or EXOKAY
+                                                               responses planted on address ranges, for every
+                                                               ID or one. At the first edge that samples
                                                                ``rst_n`` low it drops every outstanding read,
                                                                write and write response, so no R or B of an
                                                                earlier transaction follows a reset. A test can
@@ -73,7 +74,9 @@ Memory checks
 
 The host agent allocates fresh buffers for every job, each followed by an
 unmapped guard of 4 KB, and registers them with the memory model as
-regions. The model raises an error on any of these:
+regions. A test can instead place the buffers of its next push by hand,
+with no guard, and give a source stride above the smallest. The model
+raises an error on any of these:
 
 * an access outside every region, or into a region already released by a
   completion record,
@@ -91,8 +94,20 @@ regions. The model raises an error on any of these:
   16 * WMB for a reference plane),
 * more than 16 reads outstanding, WLAST on the wrong beat, or AR, AW or W
   changing while valid waits for ready,
+* an ID that reaches a buffer of another kind (ARID 0 only source planes,
+  ARID 1 and AWID 2 only reconstructions, AWID 3 only the ring),
+* a write burst whose addresses do not all lie inside one buffer, even where
+  its strobes are clear,
+* a reconstruction beat with some strobes clear and some set (a beat with
+  none set passes, see Known issues),
+* write beats left at the end of a run with no burst to take them,
 * any valid or ready of the encoder asserted during reset, from the second
   clock edge that samples reset low.
+
+The self-test plants a violation of each of the last four checks, and of
+the burst type and the strobe below the start address, through the burst
+master, and requires that check alone to fire. It also shows that a legal
+reconstruction and ring write raise nothing.
 
 The host fills each source row from WIDTH to the stride with a pattern
 unlike the picture, so a sample taken from there instead of the repeated last
@@ -200,7 +215,11 @@ Scoreboard checks
   Every other status releases its own buffer and reports zero bytes.
   CANCELLED and CONFIG_ERROR carry no frame type.
 * A DONE frame starts in the ring where the last DONE frame ended, and every
-  byte of it was written. The first DONE frame after a dropped IDR, a stop or
+  byte of it was written. It must leave at least one byte of the ring free,
+  counted from the host read pointer as last written, which can only give
+  it more room than the output DMA saw. The self-test shows this check
+  firing on a frame that ends at the read pointer, and quiet on one that
+  ends a byte short. The first DONE frame after a dropped IDR, a stop or
   a reset must be an IDR, and tests also state the expected type per job.
 * A DONE frame's whole MB-aligned reconstruction was written, and every
   visible byte of its source planes was read at least once.
@@ -542,6 +561,26 @@ e2e_push_uncommitted                 from the random start state, every stream i
                                      the model. e2e_push_uncommitted_single runs the same on the
                                      single-stream build
 e2e_axi_harsh                        three QCIF frames under the harsh memory profile
+e2e_axi_edges                        buffers packed with no guard from addresses 64 bytes
+                                     above and below 4 KB boundaries, an 88x40 stream with
+                                     strides of 128 and 192 bytes and a ring of 1,344 bytes
+                                     across a boundary that its six frames wrap, and a 32x32
+                                     stream coded one frame at a time, whose ring must hold
+                                     nothing past each frame's end and every earlier frame
+                                     unchanged, under the harsh profile
+e2e_axi_ring_min                     16x16 streams at QP 51 in the smallest ring (64 bytes,
+                                     just below a 4 KB boundary) and in a 128-byte ring across
+                                     a boundary. Frames pushed into a freed ring must end DONE,
+                                     two at QP 10 must overflow, and six more go back to back,
+                                     under the harsh profile
+e2e_axi_exokay_ring                  two 64x48 streams with every ring write answered EXOKAY,
+                                     three frames each compared with the model
+e2e_axi_exokay_recon                 the same with every reconstruction write answered EXOKAY,
+                                     in the known-issues suite
+e2e_axi_exokay_read                  the same with the first read answered EXOKAY, in the
+                                     known-issues suite
+e2e_axi_recon_strobes                a 48x32 stream with every reconstruction beat held to full
+                                     strobes, in the known-issues suite
 e2e_bus_error                        SLVERR on the last source row and DECERR on a reconstruction
                                      write, each giving BUS_ERROR, the queued job CANCELLED, an
                                      error interrupt, a released reference and an IDR after
@@ -641,6 +680,29 @@ tp_1080p, tp_streams16               one 1080p stream, and sixteen 320x240 strea
                                      throughput profile, failing above 720 cycles per MB, in
                                      ``make throughput`` only
 ===================================  ============================================================
+
+The e2e_axi tests place every buffer by hand and pack them with no guard,
+so that an access that runs past a plane lands in a neighbour that belongs
+to another ID, which the memory model faults. Placement starts 64 or 192
+bytes below a 4 KB boundary, and in e2e_axi_edges the first
+reconstruction crosses the 4 GB line. We ran each test at seed 1 with the
+test runner and the simulator of ``make top``. e2e_axi_edges peaked at 16
+reads outstanding, and its 88x40 stream wrote 1,921 bytes into a ring of
+1,344 while the 32x32 stream kept every earlier frame intact and wrote
+nothing past each frame's end. In e2e_axi_ring_min the 64-byte ring took
+twelve DONE frames (an IDR of 55 bytes and P frames of 11) and dropped the
+two frames at QP 10 as OVERFLOW, and the 128-byte ring took all twelve of
+its frames. e2e_axi_exokay_ring passes. e2e_axi_exokay_recon,
+e2e_axi_exokay_read and e2e_axi_recon_strobes fail on the design (see
+Known issues). The passing tests took 19 to 26 s of processor time each,
+about 70 s together, and the three failing ones 11 to 25 s. The CI timings
+above were taken before these tests were added.
+
+With the new memory model and scoreboard checks we also ran the self-test,
+e2e_axi_harsh, e2e_bus_error, e2e_ring_end, e2e_narrow, e2e_crop,
+e2e_overflow, e2e_overflow_slices, e2e_status16, e2e_reset_busy and
+e2e_reset_cut, which pass. The rest of the regression suite has not been
+run with them.
 
 Unit tests
 ----------
@@ -827,7 +889,8 @@ Requirements
      - stream check of every test, reconf_random_1 (eight P frames in a
        chain at 176x144), e2e_abort_md (fifteen at 16x64)
    * - No ring write passes the host's read pointer
-     - ring check of the memory model in every test, ``a_ring_room``
+     - ring check of the memory model and the scoreboard's ring room check
+       in every test, e2e_axi_ring_min, ``a_ring_room``
    * - No macroblock mixes old and new configuration
      - e2e_resize, e2e_reconfig, the reconf tests and the header check
    * - Streams added, retargeted, forced to IDR, reset or aborted while
@@ -838,7 +901,8 @@ Requirements
      - reconf_single, reconf_intra, reconf_intra_2, e2e_intra_status,
        e2e_push_uncommitted_single
    * - Burst rules, random latency and backpressure, error injection
-     - memory model in every test, e2e_axi_harsh, e2e_bus_error
+     - memory model in every test, e2e_axi_harsh, e2e_bus_error,
+       e2e_axi_edges, e2e_axi_ring_min, e2e_axi_exokay_ring
    * - Reset in mid-traffic and an access in the first cycle after it
      - e2e_reset, e2e_reset_busy, e2e_reset_pending, e2e_reset_pulse1,
        e2e_reset_pulse2, e2e_reset_cut, the port rules in every test, and
@@ -1951,8 +2015,43 @@ cases:
 Known issues
 ------------
 
-No top-level test is in the known-issues suite. The weaknesses we know of
-are listed by area.
+Three top-level tests are in the known-issues suite, all on the AXI master
+(see below). The weaknesses we know of are listed by area.
+
+AXI master:
+
+* e2e_axi_exokay_read: one source read answered EXOKAY stops the encoder.
+  At seed 1 the first read burst (ARID 0) gets EXOKAY with its data, the
+  encoder takes every beat of its first 48 read bursts and then issues no
+  further AR or AW, and no record arrives before the 400,000-cycle limit.
+  The interface note (section AXI master) says that EXOKAY is treated as
+  OKAY.
+* e2e_axi_exokay_recon: a reconstruction write (AWID 2) answered EXOKAY
+  ends its frame BUS_ERROR (stream 0 at cycle 7,826, seed 1), and the jobs
+  queued behind it are CANCELLED. Ring writes (AWID 3) answered EXOKAY are
+  taken as OKAY (e2e_axi_exokay_ring).
+* e2e_axi_recon_strobes: the reconstruction writer ends a row whose
+  MB-aligned width is not a multiple of 64 bytes with a four-beat burst
+  whose beats past the row end have WSTRB 0, in the stride padding. The
+  interface note says that the reconstruction is written with full
+  strobes. No byte outside the picture is written, so the note may only
+  mean that no byte is masked, and it does not say which reading holds.
+  Every other test lets such an empty beat pass and still faults a partial
+  one.
+* The interface note does not say whether a dropped frame may write the
+  byte just below the read pointer. The ring's free space includes it, but
+  a DONE frame must leave it free. The memory model's ring check protects
+  only the bytes from the read pointer to the end of the last popped frame,
+  so it does not fault that byte, and the scoreboard's ring room check sees
+  DONE frames only.
+* The ID roles tell a source plane from a reconstruction, but not one job's
+  plane from another's. A read of the wrong job's plane of the right kind
+  is caught only when that plane is released, never written or read outside
+  its bounds.
+* Extra write beats after a burst are caught at the end of a run only when
+  no later burst takes them. Otherwise they show as a WLAST fault on the
+  next burst.
+* The e2e_axi tests ran at seed 1 only.
 
 Rate control:
 
