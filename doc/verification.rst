@@ -575,10 +575,14 @@ e2e_axi_ring_min                     16x16 streams at QP 51 in the smallest ring
                                      under the harsh profile
 e2e_axi_exokay_ring                  two 64x48 streams with every ring write answered EXOKAY,
                                      three frames each compared with the model
-e2e_axi_exokay_recon                 the same with every reconstruction write answered EXOKAY,
+e2e_axi_error_ids                    SLVERR on the first reference read of a P frame and DECERR
+                                     on the first ring write of a later one, each ending
+                                     BUS_ERROR with a stop, an error event and RING_WR_PTR
+                                     unchanged, and an IDR after each re-enable
+e2e_axi_exokay_recon                 as e2e_axi_exokay_ring with every reconstruction write
+                                     answered EXOKAY, in the known-issues suite
+e2e_axi_exokay_read                  as e2e_axi_exokay_ring with the first read answered EXOKAY,
                                      in the known-issues suite
-e2e_axi_exokay_read                  the same with the first read answered EXOKAY, in the
-                                     known-issues suite
 e2e_axi_recon_strobes                a 48x32 stream with every reconstruction beat held to full
                                      strobes, in the known-issues suite
 e2e_bus_error                        SLVERR on the last source row and DECERR on a reconstruction
@@ -692,10 +696,12 @@ reads outstanding, and its 88x40 stream wrote 1,921 bytes into a ring of
 nothing past each frame's end. In e2e_axi_ring_min the 64-byte ring took
 twelve DONE frames (an IDR of 55 bytes and P frames of 11) and dropped the
 two frames at QP 10 as OVERFLOW, and the 128-byte ring took all twelve of
-its frames. e2e_axi_exokay_ring passes. e2e_axi_exokay_recon,
+its frames. e2e_axi_exokay_ring and e2e_axi_error_ids pass, the second
+with error responses on the two IDs that e2e_bus_error does not plant.
+e2e_axi_exokay_recon,
 e2e_axi_exokay_read and e2e_axi_recon_strobes fail on the design (see
 Known issues). The passing tests took 19 to 26 s of processor time each,
-about 70 s together, and the three failing ones 11 to 25 s. The CI timings
+about 95 s together, and the three failing ones 11 to 25 s. The CI timings
 above were taken before these tests were added.
 
 With the new memory model and scoreboard checks we also ran the self-test,
@@ -902,7 +908,8 @@ Requirements
        e2e_push_uncommitted_single
    * - Burst rules, random latency and backpressure, error injection
      - memory model in every test, e2e_axi_harsh, e2e_bus_error,
-       e2e_axi_edges, e2e_axi_ring_min, e2e_axi_exokay_ring
+       e2e_axi_edges, e2e_axi_ring_min, e2e_axi_exokay_ring,
+       e2e_axi_error_ids
    * - Reset in mid-traffic and an access in the first cycle after it
      - e2e_reset, e2e_reset_busy, e2e_reset_pending, e2e_reset_pulse1,
        e2e_reset_pulse2, e2e_reset_cut, the port rules in every test, and

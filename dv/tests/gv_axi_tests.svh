@@ -252,3 +252,55 @@ task automatic test_e2e_axi_exokay(int id, int count);
     $display("e2e_axi_exokay: R beats %0d EXOKAY and %0d other, B %0d EXOKAY and %0d other",
              exokay[0], other[0], exokay[1], other[1]);
 endtask
+
+// An SLVERR on the first reference read of a P frame, and later a DECERR
+// on the first ring write of another P frame, each of which must end its
+// frame BUS_ERROR, stop the stream and raise its error event. RING_WR_PTR
+// must stay where it was, and the next DONE frame starts there.
+task automatic test_e2e_axi_error_ids();
+    gv_stream_state s = board.state(0);
+    int unsigned value;
+    int unsigned pointer;
+
+    start_services();
+    start_stream(0, clip_cfg(0, 28, 64, 48));
+    push_frame(0, 0, 1);
+    host.wait_idle(0);
+
+    mem.add_error(40'h0, 40'hff_ffff_ffff, RESP_SLVERR, 1, 0, 1, 1);
+    push_frame(0, 1, 0, 2);
+    host.wait_idle(0);
+    axi_check_stopped("reference read error");
+
+    host.enable(0);
+    push_frame(0, 2, 1);
+    host.wait_idle(0);
+
+    value = s.ring_wr;
+    mem.add_error(40'h0, 40'hff_ffff_ffff, RESP_DECERR, 0, 1, 1, 3);
+    push_frame(0, 3, 0, 2);
+    host.wait_idle(0);
+    axi_check_stopped("ring write error");
+    host.sread(0, "GV_S_RING_WR_PTR", pointer);
+    check(pointer == value, $sformatf("RING_WR_PTR %0d after a ring write error, was %0d", pointer,
+                                      value));
+
+    host.enable(0);
+    push_frame(0, 4, 1);
+    push_frame(0, 5, 0);
+    finish_streams();
+    check(mem.error_ranges[0].remaining == 0 && mem.error_ranges[1].remaining == 0,
+          "a planted error response was never given");
+    check(host.error_events.exists(0) && host.error_events[0] == 2,
+          $sformatf("%0d error events, expected 2", host.error_events.exists(0) ?
+                    host.error_events[0] : 0));
+endtask
+
+task automatic axi_check_stopped(string what);
+    int unsigned value;
+    host.sread(0, "GV_S_STATUS", value);
+    check(gv_regs_state(value) == 0 && gv_regs_stop_cause(value) == 2,
+          $sformatf("STATUS %h after a %s", value, what));
+    host.sread(0, "GV_S_REF", value);
+    check((value & reg_const("GV_REF_VALID")) == 0, $sformatf("reference kept after a %s", what));
+endtask
