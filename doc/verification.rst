@@ -579,6 +579,10 @@ e2e_axi_error_ids                    SLVERR on the first reference read of a P f
                                      on the first ring write of a later one, each ending
                                      BUS_ERROR with a stop, an error event and RING_WR_PTR
                                      unchanged, and an IDR after each re-enable
+e2e_axi_alignment                    ring commits with the base 32 bytes off and sizes of 0, 32
+                                     and 96 bytes (RESULT 8), pushes with one address 1 to 48
+                                     bytes off or a stride of 0, 32, 65 or 96 (SLVERR, nothing
+                                     held and no memory access), then an IDR and a P frame
 e2e_axi_exokay_recon                 as e2e_axi_exokay_ring with every reconstruction write
                                      answered EXOKAY, in the known-issues suite
 e2e_axi_exokay_read                  as e2e_axi_exokay_ring with the first read answered EXOKAY,
@@ -696,12 +700,13 @@ reads outstanding, and its 88x40 stream wrote 1,921 bytes into a ring of
 nothing past each frame's end. In e2e_axi_ring_min the 64-byte ring took
 twelve DONE frames (an IDR of 55 bytes and P frames of 11) and dropped the
 two frames at QP 10 as OVERFLOW, and the 128-byte ring took all twelve of
-its frames. e2e_axi_exokay_ring and e2e_axi_error_ids pass, the second
-with error responses on the two IDs that e2e_bus_error does not plant.
+its frames. e2e_axi_exokay_ring, e2e_axi_error_ids and e2e_axi_alignment
+pass, the second with error responses on the two IDs that e2e_bus_error
+does not plant.
 e2e_axi_exokay_recon,
 e2e_axi_exokay_read and e2e_axi_recon_strobes fail on the design (see
-Known issues). The passing tests took 19 to 26 s of processor time each,
-about 95 s together, and the three failing ones 11 to 25 s. The CI timings
+Known issues). The passing tests took 14 to 26 s of processor time each,
+about 110 s together, and the three failing ones 11 to 25 s. The CI timings
 above were taken before these tests were added.
 
 With the new memory model and scoreboard checks we also ran the self-test,

@@ -304,3 +304,59 @@ task automatic axi_check_stopped(string what);
     host.sread(0, "GV_S_REF", value);
     check((value & reg_const("GV_REF_VALID")) == 0, $sformatf("reference kept after a %s", what));
 endtask
+
+// Rings and job buffers off their 64-byte alignment. Each bad ring commit
+// must fail with RESULT 8, and each push with one address or the stride
+// off must answer SLVERR with nothing queued and nothing fetched. A push
+// of the same job with every field aligned then encodes.
+task automatic test_e2e_axi_alignment();
+    gv_stream_cfg cfg = clip_cfg(0, 28, 32, 32);
+    gv_stream_cfg bad;
+    string fields[4] = '{"GV_S_JOB_SRC_Y_LO", "GV_S_JOB_SRC_UV_LO", "GV_S_JOB_REC_Y_LO",
+                         "GV_S_JOB_REC_UV_LO"};
+    int offsets[4] = '{16, 32, 48, 1};
+    int strides[4] = '{0, 32, 96, 65};
+    int sizes[3] = '{0, 96, 32};
+    int unsigned value;
+    int result;
+
+    start_services();
+    bad = cfg.copy();
+    bad.ring_base = 40'hf4_0000_0000 + 40'd32;
+    bad.ring_size = 4096;
+    host.commit(0, bad, result, 8);
+    foreach (sizes[i]) begin
+        bad.ring_base = 40'hf4_0000_0000;
+        bad.ring_size = sizes[i];
+        host.commit(0, bad, result, 8);
+    end
+    start_stream(0, cfg);
+
+    foreach (fields[i]) begin
+        axi_stage(64);
+        host.swrite(0, fields[i], 32'h0001_0000 + offsets[i]);
+        host.swrite(0, "GV_S_JOB_PUSH", 1, RESP_SLVERR);
+    end
+    foreach (strides[i]) begin
+        axi_stage(strides[i]);
+        host.swrite(0, "GV_S_JOB_PUSH", 1, RESP_SLVERR);
+    end
+    host.sread(0, "GV_S_STATUS", value);
+    check(gv_regs_jobs_held(value) == 0, $sformatf("STATUS %h after refused pushes", value));
+    repeat (2000) @(posedge clk);
+    check(mem.read_bursts == 0 && mem.write_bursts == 0,
+          $sformatf("%0d reads and %0d writes after refused pushes", mem.read_bursts,
+                    mem.write_bursts));
+
+    push_frame(0, 0, 1);
+    push_frame(0, 1, 0);
+    finish_streams();
+endtask
+
+// Staging registers of a job at 64-byte addresses, with the stride given
+task automatic axi_stage(int stride);
+    string fields[4] = '{"GV_S_JOB_SRC_Y_LO", "GV_S_JOB_SRC_UV_LO", "GV_S_JOB_REC_Y_LO",
+                         "GV_S_JOB_REC_UV_LO"};
+    foreach (fields[i]) host.swrite(0, fields[i], 32'h0001_0000 + i * 32'h1000);
+    host.swrite(0, "GV_S_JOB_SRC_STRIDE", stride);
+endtask

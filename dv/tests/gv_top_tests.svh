@@ -905,6 +905,7 @@ task automatic run_test(string name);
         "e2e_axi_exokay_recon": test_e2e_axi_exokay(2, -1);
         "e2e_axi_exokay_read": test_e2e_axi_exokay(0, 1);
         "e2e_axi_error_ids": test_e2e_axi_error_ids();
+        "e2e_axi_alignment": test_e2e_axi_alignment();
         "e2e_bus_error":  test_e2e_bus_error();
         "e2e_resize":     test_e2e_resize();
         "e2e_badcfg":     test_e2e_badcfg();
