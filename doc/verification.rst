@@ -705,9 +705,13 @@ pass, the second with error responses on the two IDs that e2e_bus_error
 does not plant.
 e2e_axi_exokay_recon,
 e2e_axi_exokay_read and e2e_axi_recon_strobes fail on the design (see
-Known issues). The passing tests took 14 to 26 s of processor time each,
-about 110 s together, and the three failing ones 11 to 25 s. The CI timings
-above were taken before these tests were added.
+Known issues). On the loaded machine the passing tests took 11 to 26 s of
+processor time each, and the known-issues suite 41 s for its three tests.
+The CI timings above were taken before these tests were added. We also ran
+all eight tests once in Verilator through ``dv/scripts/vl_sim.py``, as
+``make coverage`` does, with the reference model built in. The five
+regression tests pass there, and the three known issues fail there in the
+same way.
 
 With the new memory model and scoreboard checks we also ran the self-test,
 e2e_axi_harsh, e2e_bus_error, e2e_ring_end, e2e_narrow, e2e_crop,
