@@ -561,8 +561,8 @@ e2e_push_uncommitted                 from the random start state, every stream i
                                      the model. e2e_push_uncommitted_single runs the same on the
                                      single-stream build
 e2e_axi_harsh                        three QCIF frames under the harsh memory profile
-e2e_axi_edges                        buffers packed with no guard from addresses 64 bytes
-                                     above and below 4 KB boundaries, an 88x40 stream with
+e2e_axi_edges                        buffers packed with no guard from addresses 64 and 192
+                                     bytes below 4 KB boundaries, an 88x40 stream with
                                      strides of 128 and 192 bytes and a ring of 1,344 bytes
                                      across a boundary that its six frames wrap, and a 32x32
                                      stream coded one frame at a time, whose ring must hold
@@ -702,11 +702,10 @@ twelve DONE frames (an IDR of 55 bytes and P frames of 11) and dropped the
 two frames at QP 10 as OVERFLOW, and the 128-byte ring took all twelve of
 its frames. e2e_axi_exokay_ring, e2e_axi_error_ids and e2e_axi_alignment
 pass, the second with error responses on the two IDs that e2e_bus_error
-does not plant.
-e2e_axi_exokay_recon,
-e2e_axi_exokay_read and e2e_axi_recon_strobes fail on the design (see
-Known issues). On the loaded machine the passing tests took 11 to 26 s of
-processor time each, and the known-issues suite 41 s for its three tests.
+does not plant. e2e_axi_exokay_recon, e2e_axi_exokay_read and
+e2e_axi_recon_strobes fail on the design (see Known issues). On the loaded
+machine the passing tests took 11 to 26 s of processor time each, and the
+known-issues suite 41 s for its three tests.
 The CI timings above were taken before these tests were added. We also ran
 all eight tests once in Verilator through ``dv/scripts/vl_sim.py``, as
 ``make coverage`` does, with the reference model built in. The five
