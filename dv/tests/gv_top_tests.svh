@@ -868,6 +868,7 @@ endtask
 `include "gv_reset_cut_tests.svh"
 `include "gv_latency_tests.svh"
 `include "gv_latency_burst_tests.svh"
+`include "gv_reg_map_tests.svh"
 
 task automatic run_test(string name);
     case (name)
@@ -883,6 +884,10 @@ task automatic run_test(string name);
         "tp_streams16":   test_tp_streams16();
         "reg_basic":      test_reg_basic();
         "reg_nocommit":   test_reg_nocommit();
+        "reg_map_fields", "reg_map_fields_single": test_reg_map_fields();
+        "reg_map_handshake": test_reg_map_handshake();
+        "reg_map_one_at_a_time": test_reg_map_one_at_a_time();
+        "reg_map_enable_strobe": test_reg_map_enable_strobe();
         "e2e_qcif":       test_e2e_qcif();
         "e2e_mbrc":       test_e2e_mbrc();
         "e2e_crop":       test_e2e_crop();
