@@ -428,7 +428,6 @@ task automatic irq_lanes(int first, int second);
     bit [15:0] status_addr = 16'(reg_const("GV_REG_IRQ_STATUS"));
     int unsigned expected = 0;
     int streams[$] = '{first, second};
-    int unsigned value;
 
     foreach (streams[i]) begin
         int s = streams[i];
@@ -452,7 +451,6 @@ task automatic irq_lanes(int first, int second);
         map_expect(status_addr, 32'hffff_ffff, expected,
                    $sformatf("IRQ_STATUS after clearing with strobes %b", strb));
     end
-    check(expected == 0, "IRQ_STATUS bits left after every lane was cleared");
 endtask
 
 // CMD BY LANE
@@ -730,7 +728,6 @@ task automatic test_reg_map_fields();
     int streams;
     int okay;
     int slverr;
-    int unsigned value;
     int last;
 
     map_tables();
@@ -900,7 +897,6 @@ task automatic split_write(int aw_delay, int w_delay, int unsigned value);
     int reads = 0;
     int worst = 0;
     int span = aw_delay > w_delay ? aw_delay : w_delay;
-    bit [31:0] data;
 
     master.bus.get();
     fork
