@@ -446,6 +446,36 @@ reg_nocommit                         from random initial state, a stream enabled
                                      CONFIG_ERROR under generation 0 with no read or write on the
                                      master, and the stream then encodes an IDR and a P frame
                                      after its COMMIT
+reg_map_fields                       every storage register of the global page and of all
+                                     sixteen stream pages under full writes, each byte lane
+                                     alone, pairs of lanes, no lane and the unaligned addresses,
+                                     then one image over all pages that unmapped writes and
+                                     writes to the offsets between registers must leave as it
+                                     is. Writes to every read-only register answer SLVERR and
+                                     change nothing, reads of JOB_PUSH and CPL_POP give 0 and
+                                     neither push nor pop, and CMD, IRQ_STATUS, JOB_PUSH and
+                                     CPL_POP are written through single lanes. The SLVERR cases
+                                     of the register map are each followed by a read-back: CFG
+                                     writes and COMMIT with a commit pending, misaligned job
+                                     addresses and strides, ENABLE and JOB_PUSH during an abort
+                                     held open by ARREADY, and RING_RD_PTR at or above the ring
+                                     size. An IDR and a P frame are coded at the end. ENABLE
+                                     is walked only with strobes that include lane 0 (see
+                                     reg_map_enable_strobe)
+reg_map_fields_single                the same on the single-stream build, where the pages of
+                                     streams 1 to 15 are unmapped
+reg_map_handshake                    idle latencies of exactly 6 and 9 cycles, AW and W up to
+                                     400 cycles apart in either order with reads beside them,
+                                     BREADY and RREADY held low for 50 and 450 cycles while
+                                     three more accesses are presented, a read and a write of
+                                     one register 10 cycles apart either way, CPL_HEAD read
+                                     against a pop, and accesses presented in cycles 1 to 6
+                                     after pulses of one to three cycles
+reg_map_one_at_a_time                the held responses of reg_map_handshake, failing when the
+                                     slave takes a later access of the same kind while a response
+                                     is held (known issue)
+reg_map_enable_strobe                ENABLE written with 0 through strobes without lane 0 on
+                                     streams 0 and 15, which must leave it set (known issue)
 e2e_qcif                             one stream at 176x144, an IDR and four P frames of
                                      testsrc2, every frame compared with the model. Longer
                                      chains of P frames compared with the model are in
@@ -641,6 +671,30 @@ tp_1080p, tp_streams16               one 1080p stream, and sixteen 320x240 strea
                                      throughput profile, failing above 720 cycles per MB, in
                                      ``make throughput`` only
 ===================================  ============================================================
+
+The reg_map tests drive the register port pin by pin, so that AW, W and AR
+can be presented at any cycle and BREADY and RREADY held, and they take
+their expected values from the register map of the interface note through
+the software register header. reg_map_fields, reg_map_fields_single and
+reg_map_handshake pass in the simulator of ``make top`` at seeds 1, 2 and 3,
+each run alone with ``dv/scripts/run_top.py``. At seed 1 they took 140,674,
+27,752 and 18,472 cycles and 25, 10 and 16 processor seconds. reg_map_fields
+and reg_map_handshake also pass in Verilator at seed 1, run through
+``dv/scripts/vl_sim.py`` with the model build as ``make coverage`` runs
+them, in about 41 and 6 s of simulation after the build. The two known-issue
+tests fail in both simulators as Known issues describes.
+
+To show that the checks can fail, we changed the expected value of twenty of
+them for one run of reg_map_fields and reg_map_handshake and then restored
+the file (an idle read latency of 7, an inverted lane merge, a wrong value
+after an unaligned write, OKAY expected for unmapped, read-only,
+misaligned-push, pending-commit and abort-time writes, and wrong values for
+IRQ_STATUS, CMD, CPL_POP, RING_RD_PTR, CPL_HEAD, the held accesses, the
+split write and the port opening). Each change made its own check fail. The
+check that a read answered before its write is taken gives the old value did
+not fire at first, because no read had been answered that early, so the read
+was moved up to 10 cycles ahead of the write instead of 4, after which it
+fired 8 times.
 
 Unit tests
 ----------
@@ -1951,8 +2005,9 @@ cases:
 Known issues
 ------------
 
-No top-level test is in the known-issues suite. The weaknesses we know of
-are listed by area.
+Two top-level tests are in the known-issues suite, reg_map_enable_strobe
+and reg_map_one_at_a_time (see Control and registers). The weaknesses we
+know of are listed by area.
 
 Rate control:
 
@@ -2034,6 +2089,44 @@ Throughput and coding:
 
 Control and registers:
 
+* A write to ENABLE without the strobe of byte lane 0 clears ENABLE, and the
+  stream stops. ENABLE is a storage register, and the interface note
+  (section Registers) has storage registers honour WSTRB byte by byte, so
+  the bit must keep its value. The short case is a write of 1 to ENABLE of
+  stream 0 with all strobes, a write of 0 with WSTRB 0010, and a read of
+  ENABLE, which gives 0 instead of 1 and STATUS.STATE 0 instead of 1.
+  reg_map_enable_strobe fails on this with strobes 0010, 0100, 1000, 1110
+  and 0000 on streams 0 and 15. reg_map_fields walks ENABLE only with
+  strobes that include lane 0. A host that writes ENABLE through another
+  lane alone stops the stream.
+* The register slave takes one more write while the response of an earlier
+  write is held by BREADY low, and one more read while read data is held by
+  RREADY low. Of three further accesses presented during each hold, it took
+  exactly one. The interface note says that the slave accepts one write and
+  one read at a time, and does not say whether an access whose response the
+  host holds still counts, so this may be a gap in the note rather than in
+  the slave. reg_map_one_at_a_time fails on it. reg_map_handshake shows that
+  the held response does not change, that the access taken during the hold
+  is answered after it and in order, that every response carries the
+  expected value, and that no response comes for an access not taken.
+* The register map does not say how an offset between the registers of a
+  page answers. reg_map_fields counts the answers (every one was SLVERR,
+  with data 0 on reads) and only requires that writes there change no
+  register.
+* The bits outside a register's fields are not checked, because the
+  register map gives no value for them. reg_map_fields compares each
+  register under the mask of its fields.
+* The note does not say whether a strobed write to RING_RD_PTR is judged
+  against the ring size by the word written or by the value after the
+  merge, nor which size applies while a commit of a new ring is pending.
+  reg_map_fields writes only values on which the readings agree, on a
+  stream whose shadow and active ring are the same.
+* A write to JOB_PUSH or CPL_POP through one lane holding 0 pushes and pops,
+  as the note says. A write with no strobe at all is not tried, because the
+  note does not say whether it counts as a write.
+* After the last record is popped, CPL_HEAD has VALID 0, and the note gives
+  no value for its other fields, so the CPL_HEAD read against the last pop
+  of a round accepts any word with VALID 0.
 * e2e_reg_latency16 holds the register latency to the bounds of the
   interface note. Its load is one host that reads beside its writes. Until
   the first stream has pushed its last frame, its STATUS polls find four
