@@ -1214,6 +1214,27 @@ task automatic head_meets_pop(int stream, int offset, inout int before_seen, ino
                             offset, data, head, next_head));
 endtask
 
+// PROTECTION BITS
+// AWPROT and ARPROT are ignored, so every value gives the same answers.
+task automatic prot_ignored();
+    bit [15:0] skip_addr = 16'(host.sreg(5 % BuildStreams, "GV_S_CFG_SKIP"));
+    bit [15:0] id_addr = 16'(reg_const("GV_REG_ID"));
+    bit [31:0] data;
+
+    for (int prot = 1; prot < 8; prot++) begin
+        axil.awprot <= 3'(prot);
+        axil.arprot <= 3'(7 - prot);
+        map_write(skip_addr, 32'h0000_3300 + prot, 4'hf, RESP_OKAY, "CFG_SKIP with AWPROT set");
+        map_expect(skip_addr, 32'hffff, 32'h0000_3300 + prot, "CFG_SKIP with ARPROT set");
+        map_read(id_addr, data, RESP_OKAY, "ID with ARPROT set");
+        check(data == reg_const("GV_ID_VALUE"), $sformatf("ID %h with ARPROT %0d", data, 7 - prot));
+        map_write(16'h2044, 32'h1, 4'hf, RESP_SLVERR, "unmapped with AWPROT set");
+        map_read(16'h2044, data, RESP_SLVERR, "unmapped with ARPROT set");
+    end
+    axil.awprot <= 0;
+    axil.arprot <= 0;
+endtask
+
 // ACCESSES AS THE PORTS OPEN
 // Each case resets the block and presents a write and a read at given
 // cycles, counted from 1 at the first edge that samples rst_n high. No
@@ -1313,6 +1334,7 @@ task automatic test_reg_map_handshake();
     end
 
     idle_latency("after power-on");
+    prot_ignored();
 
     // address and data apart
     for (int i = 0; i < 8; i++) begin
