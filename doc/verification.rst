@@ -464,8 +464,9 @@ reg_map_fields                       every storage register of the global page a
                                      reg_map_enable_strobe)
 reg_map_fields_single                the same on the single-stream build, where the pages of
                                      streams 1 to 15 are unmapped
-reg_map_handshake                    idle latencies of exactly 6 and 9 cycles, AW and W up to
-                                     400 cycles apart in either order with reads beside them,
+reg_map_handshake                    idle latencies of exactly 6 and 9 cycles, every AWPROT and
+                                     ARPROT value, AW and W up to 400 cycles apart in either
+                                     order with reads beside them,
                                      BREADY and RREADY held low for 50 and 450 cycles while
                                      three more accesses are presented, a read and a write of
                                      one register 10 cycles apart either way, CPL_HEAD read
@@ -678,19 +679,20 @@ their expected values from the register map of the interface note through
 the software register header. reg_map_fields, reg_map_fields_single and
 reg_map_handshake pass in the simulator of ``make top`` at seeds 1, 2 and 3,
 each run alone with ``dv/scripts/run_top.py``. At seed 1 they took 140,674,
-27,752 and 18,472 cycles and 25, 10 and 16 processor seconds. reg_map_fields
-and reg_map_handshake also pass in Verilator at seed 1, run through
-``dv/scripts/vl_sim.py`` with the model build as ``make coverage`` runs
-them, in about 41 and 6 s of simulation after the build. The two known-issue
-tests fail in both simulators as Known issues describes.
+27,752 and 18,783 cycles and 25, 10 and 17 processor seconds. All three also
+pass in Verilator at seed 1, run through ``dv/scripts/vl_sim.py`` with the
+model build as ``make coverage`` runs them, in about 38, 10 and 6 s of
+simulation after the build. The two known-issue tests fail in both
+simulators as Known issues describes.
 
 To show that the checks can fail, we changed the expected value of twenty of
-them for one run of reg_map_fields and reg_map_handshake and then restored
-the file (an idle read latency of 7, an inverted lane merge, a wrong value
-after an unaligned write, OKAY expected for unmapped, read-only,
-misaligned-push, pending-commit and abort-time writes, and wrong values for
-IRQ_STATUS, CMD, CPL_POP, RING_RD_PTR, CPL_HEAD, the held accesses, the
-split write and the port opening). Each change made its own check fail. The
+them for one run of reg_map_fields and reg_map_handshake, and that of the
+AWPROT and ARPROT case for another, and restored the file after each (an
+idle read latency of 7, an inverted lane merge, a wrong value after an
+unaligned write, OKAY expected for unmapped, read-only, misaligned-push,
+pending-commit and abort-time writes, and wrong values for IRQ_STATUS, CMD,
+CPL_POP, RING_RD_PTR, CPL_HEAD, the held accesses, the split write, the port
+opening and CFG_SKIP under AWPROT). Each change made its own check fail. The
 check that a read answered before its write is taken gives the old value did
 not fire at first, because no read had been answered that early, so the read
 was moved up to 10 cycles ahead of the write instead of 4, after which it
