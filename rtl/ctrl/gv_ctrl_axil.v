@@ -58,11 +58,11 @@ module gv_ctrl_axil (
     reg [1:0]                 r_resp_reg;
 
     // Ready and valid are forced low while reset is asserted, before the first reset edge too
-    assign s_axil_awready = rst_n && !aw_full_reg;
-    assign s_axil_wready  = rst_n && !w_full_reg;
+    assign s_axil_awready = rst_n && !aw_full_reg && !b_valid_reg;
+    assign s_axil_wready  = rst_n && !w_full_reg && !b_valid_reg;
     assign s_axil_bvalid  = rst_n && b_valid_reg;
     assign s_axil_bresp   = b_resp_reg;
-    assign s_axil_arready = rst_n && !ar_full_reg;
+    assign s_axil_arready = rst_n && !ar_full_reg && !r_valid_reg;
     assign s_axil_rvalid  = rst_n && r_valid_reg;
     assign s_axil_rdata   = r_data_reg;
     assign s_axil_rresp   = r_resp_reg;

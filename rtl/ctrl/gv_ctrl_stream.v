@@ -442,7 +442,7 @@ module gv_ctrl_stream #(
             ring_clear <= 1'b0;
 
             // register writes
-            if (do_wr && (wr_offset == R_ENABLE)) begin
+            if (do_wr && (wr_offset == R_ENABLE) && wr_strb[0]) begin
                 enable_reg <= wr_bits[0];
             end
             if (do_wr) begin

@@ -374,7 +374,7 @@ module gv_dbf_wb (
                 b_out_reg[i] <= b_out_reg[i]
                                 + {4'd0, aw_fire && g_slot == i[1:0]}
                                 - {4'd0, m_bvalid && bq_valid && bq_slot == i[1:0]};
-                if (m_bvalid && bq_valid && bq_slot == i[1:0] && m_bresp != 2'b00) begin
+                if (m_bvalid && bq_valid && bq_slot == i[1:0] && (m_bresp >= 2'b10)) begin
                     err_reg[i] <= 1'b1;
                 end
                 if (frame_end_reg && end_slot_reg == i[1:0]) begin

@@ -402,7 +402,7 @@ module gv_fetch_rd #(
     wire [6:0]                rs_mbx   = {rs_group, rs_beat_reg};
     wire [10:0]               rs_fill  = rs_width - {rs_wmb - 7'd1, 4'd0};
     wire                      rs_edge  = (rs_mbx == rs_wmb - 7'd1) && (rs_fill < 11'd16);
-    wire                      rs_good  = src_tag_valid && !slot_kill[rs_slot] && (m_axi_rresp == 2'b00);
+    wire                      rs_good  = src_tag_valid && !slot_kill[rs_slot] && (m_axi_rresp < 2'b10);
     reg  [127:0]              rs_data;
 
     // columns past the source width repeat the last real column (luma) or pair (chroma)
@@ -452,7 +452,7 @@ module gv_fetch_rd #(
     wire [6:0]            rw_row   = win_tag[6:0];
     reg  [1:0]            rw_beat_reg;
     reg                   rw_err_reg;
-    wire                  rw_ok    = (m_axi_rresp == 2'b00);
+    wire                  rw_ok    = (m_axi_rresp < 2'b10);  // OKAY or EXOKAY
     wire                  rw_good  = win_tag_valid && !slot_kill[rw_slot] && rw_ok;
 
     always @(posedge clk) begin
