@@ -214,9 +214,9 @@ the known-issues list there.
        from their recorded processor times. e2e_qcif encodes four P frames
        instead of eight, and e2e_reset one P frame after its resets instead
        of two.
-     - .ci/run from a clean clone on 2 cores (taskset): 19 minutes 47
-       seconds and 1,821 processor seconds in make ci, with other work on
-       the machine.
+     - .ci/run from a clean clone on 2 cores (taskset): 16 minutes 5
+       seconds and 1,919 processor seconds in make ci, with make formal on
+       the other six cores.
    * - DR-14
      - medium
      - The five constants of the rate law were chosen on the four runs of

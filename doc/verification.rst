@@ -917,7 +917,7 @@ DR-24  ``make formal``                              flight and latency bounds wi
                                                     hold to their depths, the write bound
                                                     is not reached, and the record bound
                                                     fails with reads (see Known issues)
-DR-25  bsw_worst_mix (``make unit``)               misses the writer's stage budget with
+DR-25  bsw_worst_mix (``make unit``)                misses the writer's stage budget with
                                                     680 cycles (see Known issues)
 =====  ===========================================  ========================================
 
@@ -956,7 +956,7 @@ Make target          Figure                                  Result             
                      mean, seen and unseen clips
 ``make pruning``     Pruned against exhaustive RDO, 42 clip  +2.40% (testsrc2, 352x288, QP 34)  3%
                      and QP pairs, worst
-``make ci``          ``.ci/run`` from a clean clone on two   19 min 47 s, loaded machine        60 min
+``make ci``          ``.ci/run`` from a clean clone on two   16 min 5 s, shared machine         60 min
                      cores, wall time
 ``make unit``        Register read and write latency with    24 and 53 cycles                   28, 73
                      16 streams busy, worst (ctrl)
