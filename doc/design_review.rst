@@ -25,8 +25,8 @@ control proofs that drove no register reads, and DR-25 a writer budget that
 a directed worst case showed to be short.
 
 The last column names the test or run that covers each case. Its state is
-given in doc/verification.rst, and a case whose test does not pass yet is in
-the known-issues list there.
+given in the verification note, section Design review cases, and a case
+whose test does not pass yet is in its Known issues.
 
 .. list-table::
    :header-rows: 1
@@ -214,7 +214,7 @@ the known-issues list there.
        from their recorded processor times. e2e_qcif encodes four P frames
        instead of eight, and e2e_reset one P frame after its resets instead
        of two.
-     - .ci/run from a clean clone on 2 cores (taskset): 16 minutes 5
+     - .ci/run from a clean clone on 2 cores (taskset) took 16 minutes 5
        seconds and 1,919 processor seconds in make ci, with make formal on
        the other six cores.
    * - DR-14
@@ -264,8 +264,9 @@ the known-issues list there.
        at seed 1 again, by chance, and a draw that timed stops at ring
        writes lost other points of the run (see the known issues). The
        schedule now counts the stops that meet an outstanding ring write.
-     - reconf_random_1 in Verilator with coverage. make coverage has not
-       run since.
+     - reconf_random_1 in Verilator with coverage, run alone as make
+       coverage runs it. make coverage on the final RTL hits every
+       reachable cover point, this one included.
    * - DR-19
      - high
      - A rst_n pulse of one or two cycles. The ports opened from the
@@ -359,15 +360,15 @@ the known-issues list there.
        bound holds to a bound.
      - make formal (engine reads, engine reads_reach, engine latency_read,
        engine latency, engine latency_reach, engine write_reach, and jobs
-       progress_reads as a known issue).
+       progress_reads and jobs progress_reads_enabled as known issues).
    * - DR-25
      - medium
      - The writer's budget took a macroblock to cost the larger of its
        element cycles and its output bytes. The sequencer and the packer
        run in series with about 20 bytes between them, so a macroblock
        that mixes light blocks, one coefficient a cycle, with escape-coded
-       heavy blocks, one byte a cycle, costs their sum: 680 cycles against
-       the stage budget of 640.
+       heavy blocks, one byte a cycle, costs their sum, which reached 680
+       cycles against the stage budget of 640.
      - None in this release. The worst case stays under the 720 cycles a
        macroblock of the throughput target, and a packer of two bytes a
        cycle or a deeper element buffer would need the writer laid out and
