@@ -160,7 +160,7 @@ backpressure) with an IME model that takes 560 cycles per MB.
      - 546 on average
    * - Cycles IME waits for a token, per MB
      -
-     - 14.7 on average, nearly all at the frame's first MB
+     - 15.9 on average, nearly all at the frame's first MB
 
 Integer motion estimation
 -------------------------
@@ -392,8 +392,8 @@ completing row.
      - ``H + 5`` from row -2, output row ``k`` after input row ``k + 5``
      - ``H + 1`` from row 0, output row ``k`` after input row ``k + 1``
 
-The unit test (``make unit``, tb_fme) measured 332 cycles per macroblock
-with every sub-type 8x8 and 536 with every sub-type 4x4, the longest
+The unit test (``make unit``, tb_fme) measured 334 cycles per macroblock
+with every sub-type 8x8 and 538 with every sub-type 4x4, the longest
 schedule. The limit is 560.
 
 Transform and quantization
@@ -806,7 +806,7 @@ FME in bursts of 2 to 31 cycles, which leaves MD about one cycle in four.
      - Measured
    * - First decision, token acceptance to the final record
      - 640
-     - 610 largest and 497 mean (482 and 479 without the inter path)
+     - 610 largest and 505 mean (482 and 479 without the inter path)
    * - One Intra 4x4 block, search to choice
      - 36
      - 27 largest
@@ -1322,7 +1322,7 @@ burst already accepted, and reports nothing.
      - Measured (``make unit``, test dbf)
    * - Cycles between MB starts, AW and W ready 90%, B delay 0 to 40
      - 400
-     - 320 at most
+     - 327 at most
 
 Bitstream
 ---------
