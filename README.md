@@ -41,9 +41,9 @@ interrupt line.
   three inter candidates, two Intra 16x16 modes, four Intra 4x4 modes per
   block, two chroma modes, P_Skip and I_PCM.
 - In-loop deblocking with reference writeback, and rate control in the log
-  domain: a frame QP from each stream's learnt complexity under a leaky
-  bucket, and macroblock QPs with mb_qp_delta steered by a row plan and the
-  model error measured in the frame.
+  domain. The frame QP comes from the stream's learnt complexity under a
+  leaky bucket, and macroblock QPs with mb_qp_delta are steered by a row
+  plan and the model error measured in the frame.
 - Sixteen streams with their own configuration, four job slots, completion
   records and output ring. Configuration commits atomically at frame
   boundaries, and a stream can be added, retargeted, forced to IDR, reset or
@@ -87,8 +87,9 @@ NumPy, which `.ci/run` installs.
 `make signoff` runs `make coverage` (the unit tests and the regression suite
 again in Verilator, with line, branch and cover-point counts checked against
 a 90% floor), `make formal` and `make mutants` in the same way and with the
-same report. It runs outside CI, because coverage alone needs about six
-times the processor time of `make ci`.
+same report. It runs outside CI, because the top-level runs of
+`make coverage` alone took over 8,000 processor seconds, more than three
+times the 2,483 of `make ci` on eight cores.
 
 | Run | Cores | Wall | Processor | Machine |
 | --- | --- | --- | --- | --- |
@@ -125,13 +126,13 @@ proof that a job's record comes within a bound is bounded, not closed.
 | The same on clips the law was not chosen on | within 10% | missed on three clips of four (see below), met on Life at 640x360 (0.4%) | `make rate-unseen-model` |
 | Bits of candidate pruning against exhaustive RDO at equal QP | at most 3% more | +2.40% at worst, 42 clip and QP pairs | `make pruning` |
 | Clock, 2.604 ns at the slow corner, whole block | met | +272 ps by the synthesis estimate | `make synth` |
-| Unit layouts at WC and BC | every net routed, no router or DRC violation, no negative slack, equal to RTL | all 12 units pass (table below); worst setup 196.6 ps (fetch, WC), worst hold 9.8 ps (FME, BC) | `make pnr` |
-| Netlist from unknown values | one top-level test, control outputs known after reset | seven tests on the default netlist, one on each reduced netlist, same output as the RTL; reset check with a frame coded after it on all three netlists | `make gls`, `make gls_reset` |
-| Register read and write latency, 16 streams busy | 28 and 73 cycles, as the interface note gives | 24 and 53 (control unit test), 24 and 26 (e2e_reg_latency16), 24 and 35 (e2e_reg_burst16); read bound proved, write bound held to 130 cycles, longest write found 68 | `make unit`, `make top`, `make formal` |
-| Line and branch coverage, cover points | 90%, the test plan's points | 99.3% and 98.6% (default), 98.0% and 96.3% (intra-only), 98.3% and 97.0% (single-stream); 230 of 235 points, the other five unreachable | `make coverage` |
-| Mutants | every one killed or proved equivalent, at most two waived | 69 rows: 61 killed, 4 proved equivalent, 2 waived, 2 gone with their lines | `make mutants` |
-| Proofs | ordering, nothing lost or doubled, progress within a bound, depths stated | commit atomicity and ring room proved by k-induction, no record lost, doubled or reordered by PDR; job progress bounded at 41 and 61 cycles, frame flight with register reads at 55 cycles to a depth of 80; the record bound with reads fails (see below) | `make formal` |
-| CI time | 60 minutes on 2 cores, aim of 10 on 8 | 5 min 15 s on 8 cores, 16 min 5 s on 2 cores | `.ci/run` |
+| Unit layouts at WC and BC | every net routed, no router or DRC violation, no negative slack, equal to RTL | all 12 layouts pass (table below). Worst setup 196.6 ps (fetch, WC), worst hold 9.8 ps (FME, BC) | `make pnr` |
+| Netlist from unknown values | one top-level test, control outputs known after reset | seven tests on the default netlist and one on each reduced netlist, with the same output as the RTL. The reset check, with a frame coded after it, passes on all three netlists | `make gls` (each test through its own target), `make gls_reset` |
+| Register read and write latency, 16 streams busy | 28 and 73 cycles, as the interface note gives | 24 and 53 (control unit test), 24 and 26 (e2e_reg_latency16), 24 and 35 (e2e_reg_burst16). Read bound proved, write bound held to 130 cycles, longest write found 68 | `make unit`, `make top`, `make formal` |
+| Line and branch coverage, cover points | 90%, the test plan's points | 99.3% and 98.6% (default), 98.0% and 96.3% (intra-only), 98.3% and 97.0% (single-stream). 230 of 235 points, the other five unreachable | `make coverage` |
+| Mutants | every one killed or proved equivalent, at most two waived | 69 rows, of which 61 killed, 4 proved equivalent, 2 waived and 2 gone with their lines | `make mutants` |
+| Proofs | ordering, nothing lost or doubled, progress within a bound, depths stated | commit atomicity and ring room proved by k-induction, no record lost, doubled or reordered by PDR. Job progress bounded at 41 and 61 cycles, frame flight with register reads at 55 cycles to a depth of 80. The record bound with reads fails (see below) | `make formal` |
+| CI time | 60 minutes on 2 cores, aim of 10 on 8 | 5 min 15 s on 8 cores, 16 min 5 s on 2 cores | `make ci` (through `.ci/run`) |
 
 Every unit is laid out on its own at the default build's sizes from one
 configuration and constraints (`syn/`), with its reset nets timed and the
@@ -160,9 +161,9 @@ Stage cycles per macroblock, measured by the unit tests (`make unit`):
 | Fetch, read bursts per MB | 27 | 27.00 |
 | IME | 600 | 559 |
 | FME | 560 | 538 |
-| MD, first decision, worst and mean | 640 | 610 and 497 |
+| MD, first decision, worst and mean | 640 | 610 and 505 |
 | Writer, worst macroblock (mixed CAVLC, a slice each) | 640 | 680, missed |
-| DBF, between MB starts | 400 | 320 |
+| DBF, between MB starts | 400 | 327 |
 
 What the figures rest on:
 
@@ -171,10 +172,10 @@ What the figures rest on:
   stream of the regression suite is decoded by ffmpeg equal to the
   reconstruction the encoder wrote, ffprobe reports Constrained Baseline,
   and every slice header carries its own job's configuration (`make top`,
-  50 tests and the testbench self-test; the list is in
-  `doc/verification.rst`). Thirty-three of them compare every frame with
-  the bit-exact reference model (bytes, reconstruction, frame QP and the
-  macroblock QPs of rate control), among them three random schedules of
+  50 tests and the testbench self-test, listed in the verification note).
+  Thirty-three of them compare every frame with the bit-exact reference
+  model (bytes, reconstruction, frame QP and the macroblock QPs of rate
+  control), among them three random schedules of
   adds, retargets, resizes, forced IDRs, aborts, stream resets and block
   resets over up to sixteen streams.
 - A `rst_n` pulse of one cycle or more resets the whole block, and the ports
@@ -187,8 +188,9 @@ What the figures rest on:
   `make gls_reset_single`).
 - Block resets over seeds 1 to 20 of e2e_reset, e2e_reset_busy and
   reconf_reset pass in both simulators and match the model
-  (`make reset_seeds`, after one checker was corrected, see the
-  verification note).
+  (`make reset_seeds`). Two of the Verilator runs failed on a checker that
+  was stricter than the design needs, and passed when run again after it
+  was corrected (see the verification note).
 - A register read waits for at most one write and one completion or
   dispatch, so its latency has a bound for any number of busy streams. The
   control checker asserts both bounds in every simulation, and e2e_reg_burst16
@@ -206,7 +208,7 @@ What the figures rest on:
   the single-stream build (`make synth`, `make synth_intra`,
   `make synth_single`).
 
-Missed, with the reasons in the known-issues list of `doc/verification.rst`:
+Missed, with the reasons in the verification note, section Known issues:
 
 - The rate target on three of the four clips that the law's constants were
   not chosen on (`make rate-unseen-model`). Bars at 320x240 stay below
@@ -231,7 +233,8 @@ Missed, with the reasons in the known-issues list of `doc/verification.rst`:
   within 59 cycles, `jobs progress_reads`). Neither case is proved either
   way, so we list it, although neither showed a job held off for good.
 - Hold slack at the fast corner is positive in every unit but under the
-  20 ps margin that hold repair aims at in eight units, lowest in FME
-  (9.8 ps).
+  20 ps margin that hold repair aims at in ten of the twelve layouts,
+  both control layouts included, lowest in FME (9.8 ps, `make pnr`).
 
-Tools: `tools/README.rst` names the tool that runs each step.
+The tool that runs each step, and its version, is named in
+`tools/README.rst`.
