@@ -73,9 +73,13 @@ until the control unit has completed that frame.
 * A unit drops a killed slot's tokens from its inputs at once, without work
   and without output, and abandons a killed macroblock in progress at its
   next 4x4 block boundary.
-* A consumer never pulses a release or done for a macroblock whose slot is
-  killed in that cycle. The owner of a buffer frees every entry held for a
-  killed slot by itself, so nothing leaks and nothing is freed twice.
+* A consumer pulses no release or done for a macroblock whose slot is
+  killed in that cycle. IME is the exception, because its window done and
+  the kill are registered at the same edge, so the done can meet the first
+  cycle of its slot's kill. The fetch window then moves the reader to the
+  same entry as the kill alone does. The owner of a buffer frees every
+  entry held for a killed slot by itself, so nothing leaks and nothing is
+  freed twice.
 * The fetch unit issues no request for a killed slot and drops the data of
   its outstanding reads.
 * The control unit's token sequencer takes a killed frame that has not yet
