@@ -1376,16 +1376,25 @@ An IDR frame is preceded by an SPS and a PPS. The field values are:
    * - constrained_intra_pred_flag, redundant_pic_cnt_present_flag
      - 0, 0
 
-Slice header fields: first_mb_in_slice; slice_type 7 for I and 5 for P;
-pic_parameter_set_id 0; frame_num (0 at an IDR, then one more per
-completed frame, modulo 65,536); idr_pic_id on IDR slices (one more per
-completed IDR, modulo 65,536); num_ref_idx_active_override_flag 0 on P;
-ref_pic_list_modification_flag_l0 0 on P; dec_ref_pic_marking with
-no_output_of_prior_pics_flag 0 and long_term_reference_flag 0 on IDR, and
-adaptive_ref_pic_marking_mode_flag 0 otherwise; slice_qp_delta equal to
-the slice QP minus 26; disable_deblocking_filter_idc as configured, and the
-two offsets when it is not 1. The slice QP is the QP_pred of its first
-macroblock, which is the frame QP for every slice.
+Slice header fields:
+
+* first_mb_in_slice,
+* slice_type 7 for I and 5 for P,
+* pic_parameter_set_id 0,
+* frame_num, 0 at an IDR and then one more per completed frame, modulo
+  65,536,
+* idr_pic_id on IDR slices, one more per completed IDR, modulo 65,536,
+* num_ref_idx_active_override_flag 0 and ref_pic_list_modification_flag_l0
+  0 on P,
+* dec_ref_pic_marking with no_output_of_prior_pics_flag 0 and
+  long_term_reference_flag 0 on IDR, and adaptive_ref_pic_marking_mode_flag
+  0 otherwise,
+* slice_qp_delta equal to the slice QP minus 26,
+* disable_deblocking_filter_idc as configured, and the two offsets when it
+  is not 1.
+
+The slice QP is the QP_pred of its first macroblock, which is the frame QP
+for every slice.
 
 We derive the slice QP from the record of the slice's first macroblock as
 ``GV_R_QP - GV_R_DQP``. MD keeps ``GV_R_DQP`` at 0 when the macroblock has

@@ -33,12 +33,12 @@ Pipeline
        prediction
      - 560
    * - MD
-     - gv_md with gv_intra, gv_tq, gv_rate; gv_rc
+     - gv_md with gv_intra, gv_tq and gv_rate, and gv_rc
      - intra search, RDO of the shortlist, reconstruction, MB QP, slice fit
      - 640
    * - Entropy and deblocking
-     - gv_bsw with gv_odma; gv_dbf
-     - CAVLC writing and output; deblocking and reference writeback
+     - gv_bsw with gv_odma, and gv_dbf
+     - CAVLC writing and output, deblocking and reference writeback
      - 640 and 400
 
 Stages work on one macroblock at a time, in raster order within a frame and
@@ -149,9 +149,10 @@ Reads into the fetch unit
   ``16*mb_x - 32``, the first sample in the low byte, with the picture edge
   clamped. The macroblock is the oldest one IME holds.
 * Window, FME and MD ports: ``win_rd_dy`` and ``win_rd_dx`` are signed
-  offsets from the macroblock's top-left corner (luma rows -20..+35, columns
-  -48..+32; chroma rows -10..+17 and byte columns -48..+32 of the
-  interleaved Cb and Cr plane, relative to byte ``16*mb_x``). A read returns
+  offsets from the macroblock's top-left corner. Luma reads cover rows
+  -20..+35 and columns -48..+32. Chroma reads cover rows -10..+17 and byte
+  columns -48..+32 of the interleaved Cb and Cr plane, relative to byte
+  ``16*mb_x``. A read returns
   32 bytes, the first in the low byte. The fetch unit registers the column
   arithmetic and bank selection of both ports before it addresses the
   banks, so these ports have one more cycle of latency than the IME port's
