@@ -58,7 +58,7 @@ interrupt line.
 
 - `doc/interface.rst`: ports, registers, jobs, rings, AXI behaviour, reset.
 - `doc/architecture.rst`: pipeline, unit boundaries, memories and control.
-- `doc/algorithms.rst`: every encoder decision to the bit.
+- `doc/algorithms.rst`: the decisions of the encoder, to the bit.
 - `doc/design_review.rst`: review findings and the tests that cover them.
 - `doc/verification.rst`: test plan, cover points and known issues.
 - `sw/gv_venc_regs.h`: register header for software.
@@ -110,10 +110,10 @@ or `single` for the reduced builds), `make gls_reset_rtl`, `make pnr`,
 ## Release 1.0
 
 Release 1.0 has every feature of the requirements. The synthesized
-netlists, every unit layout and the netlist simulations below were made from
+netlists, the unit layouts and the netlist simulations below were made from
 its RTL as it stands. No known issue is a data corruption or a hang. Two
 figures are missed and listed: the rate target on three of the four clips
-that the rate law was not chosen on, and the writer's own stage budget on a
+that the rate law was not chosen on, and the writer's stage budget on a
 constructed worst macroblock, which still fits the 720-cycle target. The
 proof that a job's record comes within a bound is bounded, not closed.
 
@@ -127,14 +127,14 @@ proof that a job's record comes within a bound is bounded, not closed.
 | Bits of candidate pruning against exhaustive RDO at equal QP | at most 3% more | +2.40% at worst, 42 clip and QP pairs | `make pruning` |
 | Clock, 2.604 ns at the slow corner, whole block | met | +272 ps by the synthesis estimate | `make synth` |
 | Unit layouts at WC and BC | every net routed, no router or DRC violation, no negative slack, equal to RTL | all 12 layouts pass (table below). Worst setup 196.6 ps (fetch, WC), worst hold 9.8 ps (FME, BC) | `make pnr` |
-| Netlist from unknown values | one top-level test, control outputs known after reset | seven tests on the default netlist and one on each reduced netlist, with the same output as the RTL. The reset check, with a frame coded after it, passes on all three netlists | `make gls` (each test through its own target), `make gls_reset` |
+| Netlist from unknown values | one top-level test, control outputs known after reset | seven tests on the default netlist and one on each reduced netlist, with the same output as the RTL. The reset check, with a frame coded after it, passes on all three netlists | `make gls` (one target per test), `make gls_reset` |
 | Register read and write latency, 16 streams busy | 28 and 73 cycles, as the interface note gives | 24 and 53 (control unit test), 24 and 26 (e2e_reg_latency16), 24 and 35 (e2e_reg_burst16). Read bound proved, write bound held to 130 cycles, longest write found 68 | `make unit`, `make top`, `make formal` |
 | Line and branch coverage, cover points | 90%, the test plan's points | 99.3% and 98.6% (default), 98.0% and 96.3% (intra-only), 98.3% and 97.0% (single-stream). 230 of 235 points, the other five unreachable | `make coverage` |
 | Mutants | every one killed or proved equivalent, at most two waived | 69 rows, of which 61 killed, 4 proved equivalent, 2 waived and 2 gone with their lines | `make mutants` |
 | Proofs | ordering, nothing lost or doubled, progress within a bound, depths stated | commit atomicity and ring room proved by k-induction, no record lost, doubled or reordered by PDR. Job progress bounded at 41 and 61 cycles, frame flight with register reads at 55 cycles to a depth of 80. The record bound with reads fails (see below) | `make formal` |
 | CI time | 60 minutes on 2 cores, aim of 10 on 8 | 5 min 15 s on 8 cores, 16 min 5 s on 2 cores | `make ci` (through `.ci/run`) |
 
-Every unit is laid out on its own at the default build's sizes from one
+Each unit is laid out alone at the default build's sizes from one
 configuration and constraints (`syn/`), with its reset nets timed and the
 final DRC of the routed database run by `make pnr`. The table is written by
 `make pnr_table`.
@@ -171,7 +171,7 @@ What the figures rest on:
   top level, in the default, intra-only and single-stream builds. Every
   stream of the regression suite is decoded by ffmpeg equal to the
   reconstruction the encoder wrote, ffprobe reports Constrained Baseline,
-  and every slice header carries its own job's configuration (`make top`,
+  and each slice header carries the configuration of its job (`make top`,
   50 tests and the testbench self-test, listed in the verification note).
   Thirty-three of them compare every frame with the bit-exact reference
   model (bytes, reconstruction, frame QP and the macroblock QPs of rate
