@@ -95,8 +95,8 @@ regions. The model raises an error on any of these:
   clock edge that samples reset low.
 
 The host fills each source row from WIDTH to the stride with a pattern
-unlike the picture, so a sample taken from there instead of the repeated last
-column shows in the comparison with the model.
+unlike the picture. A sample taken from there instead of the repeated last
+column then shows in the comparison with the model.
 
 Memory profiles
 ~~~~~~~~~~~~~~~
@@ -251,8 +251,8 @@ ring and drain rate. Fifty times it draws one request for a random stream:
 * a block reset (in every run of reconf_reset), after which every stream is
   committed and enabled again.
 
-A request holds its stream's lock, so pushes and ring pointer writes of that
-stream never interleave with it. At the ports the schedule also checks that
+A request holds the lock of its stream, and pushes and ring pointer writes
+of that stream wait for it. At the ports the schedule also checks that
 every source read and reconstruction write lies in its own job's buffer and
 geometry, that the frames of one stream never overlap, that a reconstruction
 is never read as a reference before its last write, and that one of the two
@@ -295,10 +295,11 @@ Class                                  Rand fields                   Constraints
                                        next push
 =====================================  ============================  ========================================================
 
-Verilator 5.052 solves about 4 to 15 randomize() calls a second on a loaded
-machine, so no per-cycle choice is drawn that way. It picks a ``dist`` field
-before it solves the rest and fails the call when another constraint
-excludes that value, so no ``dist`` field is constrained elsewhere. Signed
+No per-cycle choice is drawn with randomize(), because Verilator 5.052
+solves only about 4 to 15 calls a second on a loaded machine. Verilator
+picks a ``dist`` field before it solves the rest and fails the call when
+another constraint excludes that value, so no ``dist`` field is
+constrained elsewhere. Signed
 ranges are written as two comparisons, because a signed ``inside`` under an
 implication failed or gave no negative value in small trials.
 
@@ -325,8 +326,8 @@ which builds once per set of sources with ``--binary --timing --assert`` and
 ``--x-assign unique --x-initial unique`` and runs with
 ``+verilator+rand+reset+2`` and the test's seed. For ``make coverage`` every
 top-level test is compiled with the reference model and a test that does not
-ask for the comparison passes ``+no_model``, so one build per shipped build
-serves the whole suite.
+ask for the comparison passes ``+no_model``. One build per shipped build
+then serves the whole suite.
 
 The testbenches hold no code for one simulator or the other. They follow
 these rules, each forced by a Verilator 5.052 fault:
@@ -1142,18 +1143,19 @@ seconds in all. ``jobs progress_reads`` took 276 seconds, ``engine
 latency_read`` 302 seconds and ``jobs progress_reads_enabled`` 180
 seconds, longer than the few minutes we aim at for a task, because their
 harnesses hold the whole control unit or prove without a bound. The known
-issues run last, so ``jobs progress_reads`` alone fills the last minutes.
+issues run last, and ``jobs progress_reads`` alone fills the last minutes.
 The other tasks took between 4 seconds and 3 minutes.
 
 Commit atomicity and ring room are proved without a bound, by k-induction.
 Of the third required property, that every accepted job completes or is
 reported aborted, abc pdr proves without a bound that no record is lost,
-doubled or taken out of order. That the record comes has not closed by
-induction (see Known issues), so it rests on the bounded progress tasks.
+doubled or taken out of order. That the record comes rests on the bounded
+progress tasks, because its proof has not closed by induction (see Known
+issues).
 
 The strengthening invariants that hold in a unit whatever drives it are
 assertions of a second module in the unit's bound checker (``gv_odma_inv``
-and ``gv_ctrl_stream_inv``), so every simulation checks them too. They are
+and ``gv_ctrl_stream_inv``), and the simulations check them too. They are
 single expressions, which is all that Yosys reads, and the proofs read that
 module with ``GV_FORMAL_INVARIANTS`` set, which leaves out the rest of the
 checker. The invariants that speak of a harness's own bookkeeping (the
@@ -1981,7 +1983,7 @@ Rate control:
   on clips it was not chosen on.
 * The rate target is met with little margin on rate_cut_noise, one of the
   seen runs.
-* The carpet at 1280x720 has run on the model alone, so its figures stand
+* The carpet at 1280x720 has run on the model alone. Its figures stand
   for the RTL only through the three unseen runs in the simulator and the
   regression suite's model comparisons.
 * The landing bounds of the unit test are first-order. They take the
@@ -2231,7 +2233,7 @@ Synthesis, netlist and layout:
   tenth of the period aimed at for layout, and the figure moves by some
   50 ps between runs. The intra-only build has 279 ps and the single-stream
   build 266 ps.
-* Synthesis leaves the reset-stage paths out of timing, so only the unit
+* Synthesis leaves the reset-stage paths out of timing, and only the unit
   layouts time them.
 * e2e_intra_status and e2e_push_uncommitted_single are the only top-level
   tests run on netlists of the reduced builds.
@@ -2247,8 +2249,8 @@ Synthesis, netlist and layout:
   the macro models unknown.
 * The macro simulation models follow the wrapper's rules, an assumption about
   the macros rather than a fact taken from them.
-* The final DRC uses the router's rule engine, so it misses the 131 pins of
-  fakeregfile_128x64 that lie closer than the wide-metal spacing to a stripe.
+* The final DRC uses the rule engine of the router and misses the 131 pins
+  of fakeregfile_128x64 that lie closer than the wide-metal spacing to a stripe.
 * The memory macros have no GDS to check, and no independent DRC of the
   merged GDS has been run.
 * The platform's KLayout deck had not finished rate control, the smallest
