@@ -2357,6 +2357,10 @@ Testbench, proofs and regression:
   catches one that a block reset fails to clear.
 * ``cg_access`` crosses direction with response only, so SLVERR is not
   counted per register page.
+* ``make coverage`` prints the hit count of every cover point but fails on
+  none of them. A point that a later change of the tests stops hitting
+  shows only in the printed list, which has to be read against the 230 of
+  235 above.
 * ``make signoff`` has not been run as one command on the release. Its
   three steps ran one by one on the final RTL (``make coverage``, ``make
   formal`` and ``make mutants``), with the additions to coverage described
