@@ -231,8 +231,9 @@ Missed, with the reasons in the verification note, section Known issues:
   back to back makes a record wait up to 20 live cycles, and no wait of 21
   was found within 76 cycles (`make formal`, `jobs
   progress_reads_enabled`, and runs by hand). A host that also turns
-  ENABLE off and on makes the longest wait found grow with the depth (18
-  within 59 cycles, `jobs progress_reads`). Neither case is proved either
+  ENABLE off and on makes the longest wait found grow with the depth (16
+  live cycles within 57 cycles in `jobs progress_reads`, and 18 within 59
+  in runs by hand). Neither case is proved either
   way, so we list it, although neither showed a job held off for good.
 - Hold slack at the fast corner is positive in every unit but under the
   20 ps margin that hold repair aims at in ten of the twelve layouts,
