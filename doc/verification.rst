@@ -2357,6 +2357,11 @@ Testbench, proofs and regression:
   catches one that a block reset fails to clear.
 * ``cg_access`` crosses direction with response only, so SLVERR is not
   counted per register page.
+* ``make mutants`` reports a row that does not build, whose line is gone,
+  or whose top-level run does not start or runs out of its hour, and counts
+  none of them as killed. It does not fail on them either, so a time-out
+  shows only in the printed outcome and the count of rows not built or
+  gone, which must be read against the two rows gone above.
 * ``make coverage`` prints the hit count of every cover point but fails on
   none of them. A point that a later change of the tests stops hitting
   shows only in the printed list, which has to be read against the 230 of
