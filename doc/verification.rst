@@ -1335,7 +1335,7 @@ below as a restriction.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 69 deliberate test bugs, one-line faults
+``dv/mutants/mutants.tsv`` contains 69 deliberate test bugs, one-line faults
 drawn with shuf, 45 in control logic and 24 in the data path, each with its
 old text, new text and the test that catches it. ``make mutants`` applies
 each to a copy of the RTL and runs that test. The rows of the top name a
@@ -1401,7 +1401,7 @@ machine. How the rows were drawn and first run:
 Rate law test bug
 -----------------
 
-``dv/rate_bugs/bugs.tsv`` holds a deliberate test bug of the rate law,
+``dv/rate_bugs/bugs.tsv`` contains a deliberate test bug of the rate law,
 chosen by hand and not drawn with shuf. ``make rate-bugs`` applies it to a
 copy of the RTL and of the reference model in the build folder and runs the
 gv_rc unit test on the copy. The bug is applied to both copies, so that they
@@ -1450,12 +1450,12 @@ Their memory was not recorded. A synthesis of the RTL one change earlier
 and +327 ps (22.5 minutes, 4.0 GB) for the single-stream build, so the
 figures move by some 50 ps between runs. In every build the latest
 path runs inside the DC transform of the coder in mode decision
-(``u_md.u_cand.u_code.u_tq.u_dc``). The netlist of ``make synth`` holds the
+(``u_md.u_cand.u_code.u_tq.u_dc``). The netlist of ``make synth`` contains the
 ten unit reset stages as ten flops, each driving a net of its own, so the
 ``keep`` attribute holds.
 
 ``make gls_reset`` runs ``tb_gls_reset`` on the synthesized netlist with the
-kit's cell models without timing and the macro models in ``dv/gls``. It
+PDK cell models without timing and the macro models in ``dv/gls``. It
 resets the netlist from unknown values with a pulse of one, two or three
 cycles, in one run for each width. A read of the ID register and a COMMIT
 of stream 0 are presented in the first cycle after the power-on pulse, and
