@@ -225,16 +225,16 @@ Missed, with the reasons in the verification note, section Known issues:
   budget of 640 (`make unit`, bsw_worst_mix). Both are under the 720 cycles
   a macroblock of the throughput target. The RTL was not changed for it.
 - The proof that a job's record comes within a bound has not closed by
-  induction after two attempts, so it rests on bounded tasks of 41 and 61
-  cycles without register reads. With reads the record bound of 16 live
-  cycles fails. A host that keeps the stream enabled and pushes and reads
-  back to back makes a record wait up to 20 live cycles, and no wait of 21
-  was found within 76 cycles (`make formal`, `jobs
-  progress_reads_enabled`, and runs by hand). A host that also turns
+  induction (see the verification note for the attempts), and it rests on
+  bounded tasks of 41 and 61 cycles without register reads. With reads the
+  record bound of 16 live cycles fails. A host that keeps the stream
+  enabled and pushes and reads back to back makes a record wait up to 20
+  live cycles, and no wait of 21 was found within 76 cycles (`make formal`,
+  `jobs progress_reads_enabled`, and runs by hand). A host that also turns
   ENABLE off and on makes the longest wait found grow with the depth (16
   live cycles within 57 cycles in `jobs progress_reads`, and 18 within 59
-  in runs by hand). Neither case is proved either
-  way, so we list it, although neither showed a job held off for good.
+  in runs by hand). Neither case is proved either way, and we list it,
+  although neither showed a job held off for good.
 - Hold slack at the fast corner is positive in every unit but under the
   20 ps margin that hold repair aims at in ten of the twelve layouts,
   both control layouts included, lowest in FME (9.8 ps, `make pnr`).
