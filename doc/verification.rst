@@ -1127,9 +1127,9 @@ Formal proofs
 at a time, and prints each task's result with its induction length or
 depth. Apart from the known-issue tasks, a task that ends undecided,
 crashes or runs past its limit of 1,200 seconds fails the run, as a failed
-proof does. A reach task must fail,
-which shows one trace within the depth where the listed events happen. A
-cover task must reach every cover statement.
+proof does. A reach task must fail, which shows one trace within the depth
+where the listed events happen. A cover task must reach every cover
+statement.
 
 The known-issue tasks are reported apart. ``jobs stall`` is listed as
 undecided, and ``jobs progress_reads`` and ``jobs progress_reads_enabled``
