@@ -44,8 +44,8 @@ interrupt line.
   domain. The frame QP comes from the stream's learnt complexity under a
   leaky bucket, and macroblock QPs with mb_qp_delta are steered by a row
   plan and the model error measured in the frame.
-- Sixteen streams with their own configuration, four job slots, completion
-  records and output ring. Configuration commits atomically at frame
+- Sixteen streams, each with a configuration, four job slots, completion
+  records and an output ring. Configuration commits atomically at frame
   boundaries, and a stream can be added, retargeted, forced to IDR, reset or
   aborted while the others keep encoding.
 - A reset pulse of any width, with both AXI ports closed until a fixed
