@@ -87,11 +87,11 @@ NumPy, which `.ci/run` installs.
 `make signoff` runs `make coverage` (the unit tests and the regression suite
 again in Verilator, with line and branch counts checked against a 90% floor
 and the hit count of each cover point printed), `make formal` and
-`make mutants` in the same way and with the same report. An unhit cover
-point does not fail `make coverage`, and the five unreachable points are
-listed in the verification note. It runs outside CI, because the top-level runs of
-`make coverage` alone took over 8,000 processor seconds, more than three
-times the 2,483 of `make ci` on eight cores.
+`make mutants` in the same way and with the same report. It runs outside
+CI, because the top-level runs of `make coverage` alone took over 8,000
+processor seconds, more than three times the 2,483 of `make ci` on eight
+cores. An unhit cover point does not fail `make coverage`, and the five
+unreachable points are listed in the verification note.
 
 | Run | Cores | Wall | Processor | Machine |
 | --- | --- | --- | --- | --- |
