@@ -1295,9 +1295,9 @@ below as a restriction.
   and the status of a completion. It keeps the engine's rules that a commit
   comes at least four cycles after the last write and that a dispatch or
   completion follows a cycle without an event, because the stream reads its
-  RAM words in that cycle. Register reads are not driven, which changes no
-  state, so the record RAM's read side is covered by the control unit test
-  and the checker.
+  RAM words in that cycle. Register reads are not driven, because a read
+  changes no state. The read side of the record RAM is left to the control
+  unit test and the checker in simulation.
 * The gv_odma harness stands in for the control unit, the bitstream writer
   and the bus. It frees beats, sizes, slot kills, write responses and the
   timing of completions and of the host's read pointer. It keeps the rules
