@@ -821,7 +821,7 @@ Requirements
    :header-rows: 1
 
    * - Requirement
-     - Covered by
+     - Checked by
    * - Streams that ffmpeg decodes equal to the reconstruction, reported as
        Constrained Baseline
      - stream check of every test
