@@ -1035,6 +1035,9 @@ Make target                 Run                   Seen    Clip and TARGET       
 ==========================  ====================  ======  =================================  ================
 
 The target is met on the four seen runs and on one of the four unseen clips.
+``make -j2 rate`` ran again on the final RTL, two runs at a time in 23
+minutes of wall time, and gave the figures of the table. Every frame, and
+every macroblock QP and rate-control request, equalled the model's.
 ``make rate-model`` runs the seen runs on the model alone and gives the same
 figures. Each run of ``make rate`` and ``make rate-unseen`` decodes in ffmpeg
 equal to its reconstruction. In the simulator rate_bars_retarget,
