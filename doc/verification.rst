@@ -299,9 +299,9 @@ No per-cycle choice is drawn with randomize(), because Verilator 5.052
 solves only about 4 to 15 calls a second on a loaded machine. Verilator
 picks a ``dist`` field before it solves the rest and fails the call when
 another constraint excludes that value, so no ``dist`` field is
-constrained elsewhere. Signed
-ranges are written as two comparisons, because a signed ``inside`` under an
-implication failed or gave no negative value in small trials.
+constrained elsewhere. Signed ranges are written as two comparisons,
+because a signed ``inside`` under an implication failed or gave no negative
+value in small trials.
 
 Running
 -------
@@ -383,9 +383,8 @@ processor seconds and a table of all runs at the end, and ``make unit`` does
 the same for the unit runs. On eight free cores the suite cannot end before
 its longest run, reconf_random_1 (140 processor seconds in ``make
 top_times``). The regression suite of ``make coverage`` runs beside its
-unit runs, and its three
-top-level Verilator builds compile with four jobs each, so that they fit in
-memory when they start together.
+unit runs, and its three top-level Verilator builds compile with four jobs
+each, so that they fit in memory when they start together.
 
 Every unit test runs in the simulator under ``make ci`` and again in
 Verilator for coverage under ``make signoff``. The simulator's run is kept
