@@ -2252,7 +2252,8 @@ Synthesis, netlist and layout:
 * The macro simulation models follow the wrapper's rules, an assumption about
   the macros rather than a fact taken from them.
 * The final DRC uses the rule engine of the router and misses the 131 pins
-  of fakeregfile_128x64 that lie closer than the wide-metal spacing to a stripe.
+  of fakeregfile_128x64 that lie closer than the wide-metal spacing to a
+  stripe.
 * The memory macros have no GDS to check, and no independent DRC of the
   merged GDS has been run.
 * The platform's KLayout deck had not finished rate control, the smallest
@@ -2264,10 +2265,10 @@ Synthesis, netlist and layout:
 * Most clock trees reach their nearest registers at 240 to 300 ps, near the
   latency that the port constraints give the launching registers, and in
   the large units the far registers come much later (``make pnr``). The
-  skew at the slow corner is 333 ps in FME (239 to 573 ps), 324 ps in mode decision (291 to
-  615 ps), 231 ps in fetch and 220 ps in IME, against 7 ps or less in
-  deblocking, the output DMA, the writer and rate control. Hold repair then
-  inserts 48,395 buffers in mode decision (12% of its cells), 21,634 in FME,
+  skew at the slow corner is 333 ps in FME (239 to 573 ps), 324 ps in mode
+  decision (291 to 615 ps), 231 ps in fetch and 220 ps in IME, against 7 ps
+  or less in deblocking, the output DMA, the writer and rate control. Hold
+  repair then inserts 48,395 buffers in mode decision (12% of its cells), 21,634 in FME,
   10,095 in IME and 6,418 in fetch. After the clock tree, mode decision had
   14,885 hold violations, the worst (-307 ps) from ``rst_in_n`` to its reset
   stage. Whether the worst setup paths run through these buffers has not
