@@ -177,9 +177,9 @@ What the figures rest on:
   50 tests and the testbench self-test, listed in the verification note).
   Thirty-three of them compare every frame with the bit-exact reference
   model (bytes, reconstruction, frame QP and the macroblock QPs of rate
-  control), among them three random schedules of
-  adds, retargets, resizes, forced IDRs, aborts, stream resets and block
-  resets over up to sixteen streams.
+  control), among them three random schedules of adds, retargets,
+  resizes, forced IDRs, aborts, stream resets and block resets over up to
+  sixteen streams.
 - A `rst_n` pulse of one cycle or more resets the whole block, and the ports
   open in cycle 5 after it whatever its width. e2e_reset_pulse1,
   e2e_reset_pulse2 and e2e_reset_cut (pulses of one to three cycles that
@@ -195,14 +195,15 @@ What the figures rest on:
   was corrected (see the verification note).
 - A register read waits for at most one write and one completion or
   dispatch, so its latency has a bound for any number of busy streams. The
-  control checker asserts both bounds in every simulation, and e2e_reg_burst16
-  holds them under bursts of records that need no coding.
+  control checker asserts both bounds in every simulation, and
+  e2e_reg_burst16 holds them under bursts of records that need no coding.
 - The netlist runs: reg_basic, e2e_qp0, e2e_narrow, e2e_bus_error,
   e2e_badcfg, e2e_resize and the CBR test e2e_cbr on the default netlist,
   e2e_intra_status on the intra-only netlist and
   e2e_push_uncommitted_single on the single-stream netlist, each from
   unknown values, write the same streams, reconstruction and records as the
-  RTL (`make gls`).
+  RTL (`make gls`, each test through its own target
+  `build/gls/BUILD/TEST.ok`).
 - Synthesis at the slow corner with every array over 4,096 bits built from
   the platform's memory macros: 1,122,272 cells, 221,023 registers, 165
   register-file macros and 203,634 um2 for the default build, 471,954 cells
