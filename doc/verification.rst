@@ -1035,8 +1035,8 @@ Make target                 Run                   Seen    Clip and TARGET       
 
 The target is met on the four seen runs and on one of the four unseen clips.
 ``make -j2 rate`` ran again on the final RTL, two runs at a time in 23
-minutes of wall time, and gave the figures of the table. Every frame, and
-every macroblock QP and rate-control request, equalled the model's.
+minutes of wall time, and gave the figures of the table. All frames,
+macroblock QPs and rate-control requests equalled the model's.
 ``make rate-model`` runs the seen runs on the model alone and gives the same
 figures. Each run of ``make rate`` and ``make rate-unseen`` decodes in ffmpeg
 equal to its reconstruction. In the simulator rate_bars_retarget,
@@ -2365,7 +2365,7 @@ Testbench, proofs and regression:
   none of them as killed. It does not fail on them either, so a time-out
   shows only in the printed outcome and the count of rows not built or
   gone, which must be read against the two rows gone above.
-* ``make coverage`` prints the hit count of every cover point but fails on
+* ``make coverage`` prints the hit count of each cover point but fails on
   none of them. A point that a later change of the tests stops hitting
   shows only in the printed list, which has to be read against the 230 of
   235 above.
