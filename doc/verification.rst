@@ -1969,10 +1969,13 @@ are listed by area.
 Rate control:
 
 * Since the log-domain law, the model part of ``make pruning`` has run
-  again (worst +2.40%, as before), but not its two RTL runs at constant QP,
-  whose rate-control path the law does not change. ``make throughput`` ran
-  again on the final RTL and gave the same 619.5 cycles per macroblock for
-  both runs.
+  again (worst +2.40%, as before). Its two RTL runs at constant QP ran on
+  the final RTL through their own targets (``make -j2
+  build/pruning/prune_rotation1.ok build/pruning/prune_rotation2.ok``),
+  and each matched the model on all 12 frames of its four streams.
+  ``make pruning`` has not run as one command since the law changed.
+  ``make throughput`` ran again on the final RTL and gave the same 619.5
+  cycles per macroblock for both runs.
 * The rate target is missed on three of the four unseen clips
   (``make rate-unseen-model``, see Rate runs). Most of their misses measure
   the configuration. Bars and the Sierpinski carpet cost less than 64 bits
