@@ -74,9 +74,9 @@ until the control unit has completed that frame.
   and without output, and abandons a killed macroblock in progress at its
   next 4x4 block boundary.
 * A consumer pulses no release or done for a macroblock whose slot is
-  killed in that cycle. IME is the exception, because its window done and
-  the kill are registered at the same edge, so the done can meet the first
-  cycle of its slot's kill. The fetch window then moves the reader to the
+  killed in that cycle. IME's window done is an exception. It and the kill
+  are registered at the same edge, and the done can meet the first cycle
+  of its slot's kill. The fetch window then moves the reader to the
   same entry as the kill alone does. The owner of a buffer frees every
   entry held for a killed slot by itself, so nothing leaks and nothing is
   freed twice.
@@ -152,10 +152,9 @@ Reads into the fetch unit
   offsets from the macroblock's top-left corner. Luma reads cover rows
   -20..+35 and columns -48..+32. Chroma reads cover rows -10..+17 and byte
   columns -48..+32 of the interleaved Cb and Cr plane, relative to byte
-  ``16*mb_x``. A read returns
-  32 bytes, the first in the low byte. The fetch unit registers the column
-  arithmetic and bank selection of both ports before it addresses the
-  banks, so these ports have one more cycle of latency than the IME port's
+  ``16*mb_x``. A read returns 32 bytes, the first in the low byte. The
+  fetch unit registers the column arithmetic and bank selection of both
+  ports before it addresses the banks, so these ports have one more cycle of latency than the IME port's
   ``GV_WIN_RD_LAT``. FME's data is back ``GV_WIN_FME_RD_LAT`` cycles after
   its request, and FME drives the request from registers. MD's port has a
   ready and yields to FME on a bank conflict. A request that MD hands over
