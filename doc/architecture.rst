@@ -154,9 +154,10 @@ Reads into the fetch unit
   columns -48..+32 of the interleaved Cb and Cr plane, relative to byte
   ``16*mb_x``. A read returns 32 bytes, the first in the low byte. The
   fetch unit registers the column arithmetic and bank selection of both
-  ports before it addresses the banks, so these ports have one more cycle of latency than the IME port's
-  ``GV_WIN_RD_LAT``. FME's data is back ``GV_WIN_FME_RD_LAT`` cycles after
-  its request, and FME drives the request from registers. MD's port has a
+  ports before it addresses the banks, so these ports have one more cycle
+  of latency than the IME port's ``GV_WIN_RD_LAT``. FME's data is back
+  ``GV_WIN_FME_RD_LAT`` cycles after its request, and FME drives the
+  request from registers. MD's port has a
   ready and yields to FME on a bank conflict. A request that MD hands over
   waits in the request stage until its banks are free, and its data comes
   with ``win_rd_rvalid``, ``GV_WIN_FME_RD_LAT`` or more cycles after the
