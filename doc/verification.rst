@@ -1036,7 +1036,12 @@ Make target                 Run                   Seen    Clip and TARGET       
 The target is met on the four seen runs and on one of the four unseen clips.
 ``make -j2 rate`` ran again on the final RTL, two runs at a time in 23
 minutes of wall time, and gave the figures of the table. All frames,
-macroblock QPs and rate-control requests equalled the model's.
+macroblock QPs and rate-control requests equalled the model's. ``make -j2
+-k rate-unseen`` then gave the figures of the table for rate_bars_retarget
+and rate_zoneplate_idr on the final RTL, again equal to the model. Its
+rate_life run was stopped after 40 minutes at the sixth of 60 frames,
+many times slower than its earlier run, so the rate_life figures of the
+table are those of that earlier run.
 ``make rate-model`` runs the seen runs on the model alone and gives the same
 figures. Each run of ``make rate`` and ``make rate-unseen`` decodes in ffmpeg
 equal to its reconstruction. In the simulator rate_bars_retarget,
