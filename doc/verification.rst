@@ -1040,8 +1040,8 @@ macroblock QPs and rate-control requests equalled the model's. ``make -j2
 -k rate-unseen`` then gave the figures of the table for rate_bars_retarget
 and rate_zoneplate_idr on the final RTL, again equal to the model. Its
 rate_life run was stopped after 40 minutes with six of its 60 frames
-done, many times slower than its earlier run, so the rate_life figures of the
-table are those of that earlier run.
+done, more than ten times slower per macroblock than the other two runs,
+so the rate_life figures of the table are those of its earlier run.
 ``make rate-model`` runs the seen runs on the model alone and gives the same
 figures. Each run of ``make rate`` and ``make rate-unseen`` decodes in ffmpeg
 equal to its reconstruction. In the simulator rate_bars_retarget,
