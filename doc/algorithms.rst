@@ -160,7 +160,7 @@ backpressure) with an IME model that takes 560 cycles per MB.
      - 546 on average
    * - Cycles IME waits for a token, per MB
      -
-     - 14.7 on average, nearly all at the frame's first MB
+     - 15.9 on average, nearly all at the frame's first MB
 
 Integer motion estimation
 -------------------------
@@ -392,8 +392,8 @@ completing row.
      - ``H + 5`` from row -2, output row ``k`` after input row ``k + 5``
      - ``H + 1`` from row 0, output row ``k`` after input row ``k + 1``
 
-The unit test (``make unit``, tb_fme) measured 332 cycles per macroblock
-with every sub-type 8x8 and 536 with every sub-type 4x4, the longest
+The unit test (``make unit``, tb_fme) measured 334 cycles per macroblock
+with every sub-type 8x8 and 538 with every sub-type 4x4, the longest
 schedule. The limit is 560.
 
 Transform and quantization
@@ -806,7 +806,7 @@ FME in bursts of 2 to 31 cycles, which leaves MD about one cycle in four.
      - Measured
    * - First decision, token acceptance to the final record
      - 640
-     - 610 largest and 497 mean (482 and 479 without the inter path)
+     - 610 largest and 505 mean (482 and 479 without the inter path)
    * - One Intra 4x4 block, search to choice
      - 36
      - 27 largest
@@ -1322,7 +1322,7 @@ burst already accepted, and reports nothing.
      - Measured (``make unit``, test dbf)
    * - Cycles between MB starts, AW and W ready 90%, B delay 0 to 40
      - 400
-     - 320 at most
+     - 327 at most
 
 Bitstream
 ---------
@@ -1376,16 +1376,25 @@ An IDR frame is preceded by an SPS and a PPS. The field values are:
    * - constrained_intra_pred_flag, redundant_pic_cnt_present_flag
      - 0, 0
 
-Slice header fields: first_mb_in_slice; slice_type 7 for I and 5 for P;
-pic_parameter_set_id 0; frame_num (0 at an IDR, then one more per
-completed frame, modulo 65,536); idr_pic_id on IDR slices (one more per
-completed IDR, modulo 65,536); num_ref_idx_active_override_flag 0 on P;
-ref_pic_list_modification_flag_l0 0 on P; dec_ref_pic_marking with
-no_output_of_prior_pics_flag 0 and long_term_reference_flag 0 on IDR, and
-adaptive_ref_pic_marking_mode_flag 0 otherwise; slice_qp_delta equal to
-the slice QP minus 26; disable_deblocking_filter_idc as configured, and the
-two offsets when it is not 1. The slice QP is the QP_pred of its first
-macroblock, which is the frame QP for every slice.
+Slice header fields:
+
+* first_mb_in_slice,
+* slice_type 7 for I and 5 for P,
+* pic_parameter_set_id 0,
+* frame_num, 0 at an IDR and then one more per completed frame, modulo
+  65,536,
+* idr_pic_id on IDR slices, one more per completed IDR, modulo 65,536,
+* num_ref_idx_active_override_flag 0 and ref_pic_list_modification_flag_l0
+  0 on P,
+* dec_ref_pic_marking with no_output_of_prior_pics_flag 0 and
+  long_term_reference_flag 0 on IDR, and adaptive_ref_pic_marking_mode_flag
+  0 otherwise,
+* slice_qp_delta equal to the slice QP minus 26,
+* disable_deblocking_filter_idc as configured, and the two offsets when it
+  is not 1.
+
+The slice QP is the QP_pred of its first macroblock, which is the frame QP
+for every slice.
 
 We derive the slice QP from the record of the slice's first macroblock as
 ``GV_R_QP - GV_R_DQP``. MD keeps ``GV_R_DQP`` at 0 when the macroblock has

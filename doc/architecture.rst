@@ -33,12 +33,12 @@ Pipeline
        prediction
      - 560
    * - MD
-     - gv_md with gv_intra, gv_tq, gv_rate; gv_rc
+     - gv_md with gv_intra, gv_tq and gv_rate, and gv_rc
      - intra search, RDO of the shortlist, reconstruction, MB QP, slice fit
      - 640
    * - Entropy and deblocking
-     - gv_bsw with gv_odma; gv_dbf
-     - CAVLC writing and output; deblocking and reference writeback
+     - gv_bsw with gv_odma, and gv_dbf
+     - CAVLC writing and output, deblocking and reference writeback
      - 640 and 400
 
 Stages work on one macroblock at a time, in raster order within a frame and
@@ -73,9 +73,13 @@ until the control unit has completed that frame.
 * A unit drops a killed slot's tokens from its inputs at once, without work
   and without output, and abandons a killed macroblock in progress at its
   next 4x4 block boundary.
-* A consumer never pulses a release or done for a macroblock whose slot is
-  killed in that cycle. The owner of a buffer frees every entry held for a
-  killed slot by itself, so nothing leaks and nothing is freed twice.
+* A consumer pulses no release or done for a macroblock whose slot is
+  killed in that cycle. IME's window done is an exception. It and the kill
+  are registered at the same edge, and the done can meet the first cycle
+  of its slot's kill. The fetch window then moves the reader to the
+  same entry as the kill alone does. The owner of a buffer frees every
+  entry held for a killed slot by itself, so nothing leaks and nothing is
+  freed twice.
 * The fetch unit issues no request for a killed slot and drops the data of
   its outstanding reads.
 * The control unit's token sequencer takes a killed frame that has not yet
@@ -145,14 +149,15 @@ Reads into the fetch unit
   ``16*mb_x - 32``, the first sample in the low byte, with the picture edge
   clamped. The macroblock is the oldest one IME holds.
 * Window, FME and MD ports: ``win_rd_dy`` and ``win_rd_dx`` are signed
-  offsets from the macroblock's top-left corner (luma rows -20..+35, columns
-  -48..+32; chroma rows -10..+17 and byte columns -48..+32 of the
-  interleaved Cb and Cr plane, relative to byte ``16*mb_x``). A read returns
-  32 bytes, the first in the low byte. The fetch unit registers the column
-  arithmetic and bank selection of both ports before it addresses the
-  banks, so these ports have one more cycle of latency than the IME port's
-  ``GV_WIN_RD_LAT``. FME's data is back ``GV_WIN_FME_RD_LAT`` cycles after
-  its request, and FME drives the request from registers. MD's port has a
+  offsets from the macroblock's top-left corner. Luma reads cover rows
+  -20..+35 and columns -48..+32. Chroma reads cover rows -10..+17 and byte
+  columns -48..+32 of the interleaved Cb and Cr plane, relative to byte
+  ``16*mb_x``. A read returns 32 bytes, the first in the low byte. The
+  fetch unit registers the column arithmetic and bank selection of both
+  ports before it addresses the banks, so these ports have one more cycle
+  of latency than the IME port's ``GV_WIN_RD_LAT``. FME's data is back
+  ``GV_WIN_FME_RD_LAT`` cycles after its request, and FME drives the
+  request from registers. MD's port has a
   ready and yields to FME on a bank conflict. A request that MD hands over
   waits in the request stage until its banks are free, and its data comes
   with ``win_rd_rvalid``, ``GV_WIN_FME_RD_LAT`` or more cycles after the

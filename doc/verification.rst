@@ -110,8 +110,8 @@ master, and requires that check alone to fire. It also shows that a legal
 reconstruction and ring write raise nothing.
 
 The host fills each source row from WIDTH to the stride with a pattern
-unlike the picture, so a sample taken from there instead of the repeated last
-column shows in the comparison with the model.
+unlike the picture. A sample taken from there instead of the repeated last
+column then shows in the comparison with the model.
 
 Memory profiles
 ~~~~~~~~~~~~~~~
@@ -270,8 +270,8 @@ ring and drain rate. Fifty times it draws one request for a random stream:
 * a block reset (in every run of reconf_reset), after which every stream is
   committed and enabled again.
 
-A request holds its stream's lock, so pushes and ring pointer writes of that
-stream never interleave with it. At the ports the schedule also checks that
+A request holds the lock of its stream, and pushes and ring pointer writes
+of that stream wait for it. At the ports the schedule also checks that
 every source read and reconstruction write lies in its own job's buffer and
 geometry, that the frames of one stream never overlap, that a reconstruction
 is never read as a reference before its last write, and that one of the two
@@ -314,12 +314,13 @@ Class                                  Rand fields                   Constraints
                                        next push
 =====================================  ============================  ========================================================
 
-Verilator 5.052 solves about 4 to 15 randomize() calls a second on a loaded
-machine, so no per-cycle choice is drawn that way. It picks a ``dist`` field
-before it solves the rest and fails the call when another constraint
-excludes that value, so no ``dist`` field is constrained elsewhere. Signed
-ranges are written as two comparisons, because a signed ``inside`` under an
-implication failed or gave no negative value in small trials.
+No per-cycle choice is drawn with randomize(), because Verilator 5.052
+solves only about 4 to 15 calls a second on a loaded machine. Verilator
+picks a ``dist`` field before it solves the rest and fails the call when
+another constraint excludes that value, so no ``dist`` field is
+constrained elsewhere. Signed ranges are written as two comparisons,
+because a signed ``inside`` under an implication failed or gave no negative
+value in small trials.
 
 Running
 -------
@@ -344,8 +345,8 @@ which builds once per set of sources with ``--binary --timing --assert`` and
 ``--x-assign unique --x-initial unique`` and runs with
 ``+verilator+rand+reset+2`` and the test's seed. For ``make coverage`` every
 top-level test is compiled with the reference model and a test that does not
-ask for the comparison passes ``+no_model``, so one build per shipped build
-serves the whole suite.
+ask for the comparison passes ``+no_model``. One build per shipped build
+then serves the whole suite.
 
 The testbenches hold no code for one simulator or the other. They follow
 these rules, each forced by a Verilator 5.052 fault:
@@ -399,10 +400,10 @@ file does not name starts before all of them. ``make top_times`` runs both
 suites and writes the file again. The runner prints each run's wall and
 processor seconds and a table of all runs at the end, and ``make unit`` does
 the same for the unit runs. On eight free cores the suite cannot end before
-its longest run, reconf_random_1 (140 processor seconds). The regression
-suite of ``make coverage`` runs beside its unit runs, and its three
-top-level Verilator builds compile with four jobs each, so that they fit in
-memory when they start together.
+its longest run, reconf_random_1 (140 processor seconds in ``make
+top_times``). The regression suite of ``make coverage`` runs beside its
+unit runs, and its three top-level Verilator builds compile with four jobs
+each, so that they fit in memory when they start together.
 
 Every unit test runs in the simulator under ``make ci`` and again in
 Verilator for coverage under ``make signoff``. The simulator's run is kept
@@ -461,7 +462,7 @@ reg_basic                            reset values of the global page and of stre
                                      stream, pop with no record, RING_RD_PTR at the ring size,
                                      and records collected by polling
 reg_nocommit                         from random initial state, a stream enabled and given a job
-                                     with no COMMIT after reset: the job must complete
+                                     with no COMMIT after reset. The job must complete
                                      CONFIG_ERROR under generation 0 with no read or write on the
                                      master, and the stream then encodes an IDR and a P frame
                                      after its COMMIT
@@ -1009,7 +1010,7 @@ Requirements
    :header-rows: 1
 
    * - Requirement
-     - Covered by
+     - Checked by
    * - Streams that ffmpeg decodes equal to the reconstruction, reported as
        Constrained Baseline
      - stream check of every test
@@ -1073,7 +1074,7 @@ DR-9   rate_cut_noise (``make rate``), gv_rc unit   the unit cases match the mod
        (``make unit``)                              meets 10% (see Results)
 DR-10  gv_rc unit case with a nearly free last row  matches the model and meets its landing
        that becomes expensive (``make unit``)       bound (see Results)
-DR-11  reg_nocommit, e2e_push_uncommitted,          passes: every job without a COMMIT
+DR-11  reg_nocommit, e2e_push_uncommitted,          passes. Every job without a COMMIT
        e2e_push_uncommitted_single                  completes CONFIG_ERROR with no read or
                                                     write, then the stream encodes after its
                                                     COMMIT
@@ -1110,7 +1111,7 @@ DR-24  ``make formal``                              flight and latency bounds wi
                                                     hold to their depths, the write bound
                                                     is not reached, and the record bound
                                                     fails with reads (see Known issues)
-DR-25  bsw_worst_mix (``make unit``)               misses the writer's stage budget with
+DR-25  bsw_worst_mix (``make unit``)                misses the writer's stage budget with
                                                     680 cycles (see Known issues)
 =====  ===========================================  ========================================
 
@@ -1149,7 +1150,7 @@ Make target          Figure                                  Result             
                      mean, seen and unseen clips
 ``make pruning``     Pruned against exhaustive RDO, 42 clip  +2.40% (testsrc2, 352x288, QP 34)  3%
                      and QP pairs, worst
-``make ci``          ``.ci/run`` from a clean clone on two   19 min 47 s, loaded machine        60 min
+``make ci``          ``.ci/run`` from a clean clone on two   16 min 5 s, shared machine         60 min
                      cores, wall time
 ``make unit``        Register read and write latency with    24 and 53 cycles                   28, 73
                      16 streams busy, worst (ctrl)
@@ -1226,6 +1227,14 @@ Make target                 Run                   Seen    Clip and TARGET       
 ==========================  ====================  ======  =================================  ================
 
 The target is met on the four seen runs and on one of the four unseen clips.
+``make -j2 rate`` ran again on the final RTL, two runs at a time in 23
+minutes of wall time, and gave the figures of the table. All frames,
+macroblock QPs and rate-control requests equalled the model's. ``make -j2
+-k rate-unseen`` then gave the figures of the table for rate_bars_retarget
+and rate_zoneplate_idr on the final RTL, again equal to the model. Its
+rate_life run was stopped after 40 minutes with six of its 60 frames
+done, more than ten times slower per macroblock than the other two runs,
+so the rate_life figures of the table are those of its earlier run.
 ``make rate-model`` runs the seen runs on the model alone and gives the same
 figures. Each run of ``make rate`` and ``make rate-unseen`` decodes in ffmpeg
 equal to its reconstruction. In the simulator rate_bars_retarget,
@@ -1298,7 +1307,7 @@ each seed in both simulators, three runs at a time (``RESET_JOBS``). On the
 final RTL it ran seeds 1 to 20 of all three tests in both simulators in
 about an hour, beside other jobs. All 60 runs in the simulator and 58 of 60
 in Verilator passed and matched the model. reconf_reset at seeds 3 and 12
-failed in Verilator on IME's checker (``a_done_alive``): IME raised its
+failed in Verilator on IME's checker (``a_done_alive``). IME raised its
 window done in the first cycle of a kill of its slot, because the done and
 the kill are registered at the same edge. The fetch window moves a reader
 past its entry in the cycle after a done or a kill, and with both in one
@@ -1316,10 +1325,17 @@ Formal proofs
 
 ``make formal`` runs SymbiYosys on the harnesses in ``dv/formal``, two tasks
 at a time, and prints each task's result with its induction length or
-depth. A task that ends undecided, crashes or runs past its limit of 1,200
-seconds fails the run, as a failed proof does. A reach task must fail,
-which shows one trace within the depth where the listed events happen. A
-cover task must reach every cover statement.
+depth. Apart from the known-issue tasks, a task that ends undecided,
+crashes or runs past its limit of 1,200 seconds fails the run, as a failed
+proof does. A reach task must fail, which shows one trace within the depth
+where the listed events happen. A cover task must reach every cover
+statement.
+
+The known-issue tasks are reported apart. ``jobs stall`` is listed as
+undecided, and ``jobs progress_reads`` and ``jobs progress_reads_enabled``
+as failing. A known-issue task that ends as listed prints KNOWN, and one
+that now passes or fails otherwise prints CHANGED. Any other end (an error,
+a time-out, or an undecided end where a failure is listed) fails the run.
 
 With every task below, ``make formal`` took 15 minutes 7 seconds of wall
 time on six cores of an otherwise quiet machine, and its tasks 1,807
@@ -1327,18 +1343,19 @@ seconds in all. ``jobs progress_reads`` took 276 seconds, ``engine
 latency_read`` 302 seconds and ``jobs progress_reads_enabled`` 180
 seconds, longer than the few minutes we aim at for a task, because their
 harnesses hold the whole control unit or prove without a bound. The known
-issues run last, so ``jobs progress_reads`` alone fills the last minutes.
+issues run last, and ``jobs progress_reads`` alone fills the last minutes.
 The other tasks took between 4 seconds and 3 minutes.
 
 Commit atomicity and ring room are proved without a bound, by k-induction.
 Of the third required property, that every accepted job completes or is
 reported aborted, abc pdr proves without a bound that no record is lost,
-doubled or taken out of order. That the record comes has not closed by
-induction (see Known issues), so it rests on the bounded progress tasks.
+doubled or taken out of order. That the record comes rests on the bounded
+progress tasks, because its proof has not closed by induction (see Known
+issues).
 
 The strengthening invariants that hold in a unit whatever drives it are
 assertions of a second module in the unit's bound checker (``gv_odma_inv``
-and ``gv_ctrl_stream_inv``), so every simulation checks them too. They are
+and ``gv_ctrl_stream_inv``), and the simulations check them too. They are
 single expressions, which is all that Yosys reads, and the proofs read that
 module with ``GV_FORMAL_INVARIANTS`` set, which leaves out the rest of the
 checker. The invariants that speak of a harness's own bookkeeping (the
@@ -1367,7 +1384,7 @@ rises. A read counts from its first ARVALID cycle and a write from the
 first cycle in which both AWVALID and WVALID have been seen, up to the rise
 of the response, as in the control checker. The units report at any time.
 The rate control answers in the cycle gv_rc would, from a model of its
-sequencer's timing in the harness: a pending update goes first and takes
+sequencer's timing in the harness. A pending update goes first and takes
 six cycles, a request takes seven and is answered from the last, so the
 answer comes 9 cycles after the request, or 12 when the update of the
 completion just before the dispatch is still running. The latency tasks
@@ -1478,9 +1495,9 @@ below as a restriction.
   and the status of a completion. It keeps the engine's rules that a commit
   comes at least four cycles after the last write and that a dispatch or
   completion follows a cycle without an event, because the stream reads its
-  RAM words in that cycle. Register reads are not driven, which changes no
-  state, so the record RAM's read side is covered by the control unit test
-  and the checker.
+  RAM words in that cycle. Register reads are not driven, because a read
+  changes no state. The read side of the record RAM is left to the control
+  unit test and the checker in simulation.
 * The gv_odma harness stands in for the control unit, the bitstream writer
   and the bus. It frees beats, sizes, slot kills, write responses and the
   timing of completions and of the host's read pointer. It keeps the rules
@@ -1518,7 +1535,7 @@ below as a restriction.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 69 deliberate test bugs, one-line faults
+``dv/mutants/mutants.tsv`` contains 69 deliberate test bugs, one-line faults
 drawn with shuf, 45 in control logic and 24 in the data path, each with its
 old text, new text and the test that catches it. ``make mutants`` applies
 each to a copy of the RTL and runs that test. The rows of the top name a
@@ -1584,7 +1601,7 @@ machine. How the rows were drawn and first run:
 Rate law test bug
 -----------------
 
-``dv/rate_bugs/bugs.tsv`` holds a deliberate test bug of the rate law,
+``dv/rate_bugs/bugs.tsv`` contains a deliberate test bug of the rate law,
 chosen by hand and not drawn with shuf. ``make rate-bugs`` applies it to a
 copy of the RTL and of the reference model in the build folder and runs the
 gv_rc unit test on the copy. The bug is applied to both copies, so that they
@@ -1594,7 +1611,7 @@ only when the test fails on a landing bound.
 =====  ==========================================  ==========================================
 Bug    Change                                      Outcome (``make rate-bugs``)
 =====  ==========================================  ==========================================
-B1     no model error term in the macroblock law   caught: the DR-9 cases at 0.25 and 0.4
+B1     no model error term in the macroblock law   caught. The DR-9 cases at 0.25 and 0.4
        (``model_reg`` held at 0 in gv_rc_mb,       land at 0.710 and 0.880 against 0.918,
        ``D = lr`` in the model)                    with no other error
 =====  ==========================================  ==========================================
@@ -1633,12 +1650,12 @@ Their memory was not recorded. A synthesis of the RTL one change earlier
 and +327 ps (22.5 minutes, 4.0 GB) for the single-stream build, so the
 figures move by some 50 ps between runs. In every build the latest
 path runs inside the DC transform of the coder in mode decision
-(``u_md.u_cand.u_code.u_tq.u_dc``). The netlist of ``make synth`` holds the
+(``u_md.u_cand.u_code.u_tq.u_dc``). The netlist of ``make synth`` contains the
 ten unit reset stages as ten flops, each driving a net of its own, so the
 ``keep`` attribute holds.
 
 ``make gls_reset`` runs ``tb_gls_reset`` on the synthesized netlist with the
-kit's cell models without timing and the macro models in ``dv/gls``. It
+PDK cell models without timing and the macro models in ``dv/gls``. It
 resets the netlist from unknown values with a pulse of one, two or three
 cycles, in one run for each width. A read of the ID register and a COMMIT
 of stream 0 are presented in the first cycle after the power-on pulse, and
@@ -2225,10 +2242,13 @@ know of are listed by area.
 Rate control:
 
 * Since the log-domain law, the model part of ``make pruning`` has run
-  again (worst +2.40%, as before), but not its two RTL runs at constant QP,
-  whose rate-control path the law does not change. ``make throughput`` ran
-  again on the final RTL and gave the same 619.5 cycles per macroblock for
-  both runs.
+  again (worst +2.40%, as before). Its two RTL runs at constant QP ran on
+  the final RTL through their own targets (``make -j2
+  build/pruning/prune_rotation1.ok build/pruning/prune_rotation2.ok``),
+  and each matched the model on all 12 frames of its four streams.
+  ``make pruning`` has not run as one command since the law changed.
+  ``make throughput`` ran again on the final RTL and gave the same 619.5
+  cycles per macroblock for both runs.
 * The rate target is missed on three of the four unseen clips
   (``make rate-unseen-model``, see Rate runs). Most of their misses measure
   the configuration. Bars and the Sierpinski carpet cost less than 64 bits
@@ -2241,7 +2261,7 @@ Rate control:
   on clips it was not chosen on.
 * The rate target is met with little margin on rate_cut_noise, one of the
   seen runs.
-* The carpet at 1280x720 has run on the model alone, so its figures stand
+* The carpet at 1280x720 has run on the model alone. Its figures stand
   for the RTL only through the three unseen runs in the simulator and the
   regression suite's model comparisons.
 * The landing bounds of the unit test are first-order. They take the
@@ -2254,7 +2274,7 @@ Rate control:
 * gv_rc reads a slot's sums a few cycles after its last report, so an update
   within two cycles of it would miss that report (``a_sums_final``).
 * gv_rc_mb keeps no queue, so a report inside the previous one's 16-cycle
-  sequence is lost (``a_engine_free``; MD reports once in 50 cycles at most).
+  sequence is lost (``a_engine_free``). MD reports once in 50 cycles at most.
 * The row profile uses 16 macros of 128x64 for 2,048 words of 24 bits, and 40
   bits of each word are unused, because the wrappers have no write mask.
 * The gv_rc unit test checks the MB QP in the cycle after each report and
@@ -2548,10 +2568,11 @@ Reset:
 
 Synthesis, netlist and layout:
 
-* Synthesis meets the clock with 272 ps, 12 ps above the tenth of the period
-  aimed at for layout, and the figure moves by some 50 ps between runs. The
-  intra-only build has 279 ps and the single-stream build 266 ps.
-* Synthesis leaves the reset-stage paths out of timing, so only the unit
+* Synthesis meets the clock with 272 ps (``make synth``), 12 ps above the
+  tenth of the period aimed at for layout, and the figure moves by some
+  50 ps between runs. The intra-only build has 279 ps and the single-stream
+  build 266 ps.
+* Synthesis leaves the reset-stage paths out of timing, and only the unit
   layouts time them.
 * e2e_intra_status and e2e_push_uncommitted_single are the only top-level
   tests run on netlists of the reduced builds.
@@ -2567,23 +2588,24 @@ Synthesis, netlist and layout:
   the macro models unknown.
 * The macro simulation models follow the wrapper's rules, an assumption about
   the macros rather than a fact taken from them.
-* The final DRC uses the router's rule engine, so it misses the 131 pins of
-  fakeregfile_128x64 that lie closer than the wide-metal spacing to a stripe.
+* The final DRC uses the rule engine of the router and misses the 131 pins
+  of fakeregfile_128x64 that lie closer than the wide-metal spacing to a
+  stripe.
 * The memory macros have no GDS to check, and no independent DRC of the
   merged GDS has been run.
 * The platform's KLayout deck had not finished rate control, the smallest
   unit, after 11 minutes on one of its front-end rules.
 * At the fast corner, hold slack is positive in every unit but under the
-  20 ps margin that hold repair aims at in eight of the ten units laid out
-  from their final RTL, lowest in FME (9.8 ps, ``make build/pnr/fme.ok``)
+  20 ps margin that hold repair aims at in eight of the ten units other
+  than control, lowest in FME (9.8 ps, ``make build/pnr/fme.ok``)
   and mode decision (11.2 ps, ``make build/pnr/md.ok``).
 * Most clock trees reach their nearest registers at 240 to 300 ps, near the
   latency that the port constraints give the launching registers, and in
-  the large units the far registers come much later. The skew at the slow
-  corner is 333 ps in FME (239 to 573 ps), 324 ps in mode decision (291 to
-  615 ps), 231 ps in fetch and 220 ps in IME, against 7 ps or less in
-  deblocking, the output DMA, the writer and rate control. Hold repair then
-  inserts 48,395 buffers in mode decision (12% of its cells), 21,634 in FME,
+  the large units the far registers come much later (``make pnr``). The
+  skew at the slow corner is 333 ps in FME (239 to 573 ps), 324 ps in mode
+  decision (291 to 615 ps), 231 ps in fetch and 220 ps in IME, against 7 ps
+  or less in deblocking, the output DMA, the writer and rate control. Hold
+  repair then inserts 48,395 buffers in mode decision (12% of its cells), 21,634 in FME,
   10,095 in IME and 6,418 in fetch. After the clock tree, mode decision had
   14,885 hold violations, the worst (-307 ps) from ``rst_in_n`` to its reset
   stage. Whether the worst setup paths run through these buffers has not
@@ -2675,6 +2697,15 @@ Testbench, proofs and regression:
   catches one that a block reset fails to clear.
 * ``cg_access`` crosses direction with response only, so SLVERR is not
   counted per register page.
+* ``make mutants`` reports a row that does not build, whose line is gone,
+  or whose top-level run does not start or runs out of its hour, and counts
+  none of them as killed. It does not fail on them either, so a time-out
+  shows only in the printed outcome and the count of rows not built or
+  gone, which must be read against the two rows gone above.
+* ``make coverage`` prints the hit count of each cover point but fails on
+  none of them. A point that a later change of the tests stops hitting
+  shows only in the printed list, which has to be read against the 230 of
+  235 above.
 * ``make signoff`` has not been run as one command on the release. Its
   three steps ran one by one on the final RTL (``make coverage``, ``make
   formal`` and ``make mutants``), with the additions to coverage described
