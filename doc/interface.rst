@@ -894,8 +894,10 @@ AXI master
   starts left of WIDTH, and a reference burst with the last beat of the
   MB-aligned row (16 * WMB bytes), so ARLEN is 0 to 3 there.
 * At most 16 reads are outstanding at any time.
-* The reconstruction is written with full strobes. The output DMA writes
-  with WSTRB set only on the bytes of the frame.
+* The reconstruction is written in four-beat bursts with every byte of the
+  MB-aligned picture strobed. Where a row ends inside a 64-byte block, the
+  beats of the burst that lie in the stride padding carry WSTRB 0. The
+  output DMA writes with WSTRB set only on the bytes of the frame.
 * An SLVERR or DECERR response (read or write) ends the frame it belongs to
   as BUS_ERROR. EXOKAY is treated as OKAY.
 

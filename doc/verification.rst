@@ -494,9 +494,9 @@ reg_map_handshake                    idle latencies of exactly 6 and 9 cycles, e
                                      after pulses of one to three cycles
 reg_map_one_at_a_time                the held responses of reg_map_handshake, failing when the
                                      slave takes a later access of the same kind while a response
-                                     is held (known issue)
+                                     is held
 reg_map_enable_strobe                ENABLE written with 0 through strobes without lane 0 on
-                                     streams 0 and 15, which must leave it set (known issue)
+                                     streams 0 and 15, which must leave it set
 e2e_qcif                             one stream at 176x144, an IDR and four P frames of
                                      testsrc2, every frame compared with the model. Longer
                                      chains of P frames compared with the model are in
@@ -616,11 +616,11 @@ e2e_axi_alignment                    ring commits with the base 32 bytes off and
                                      bytes off or a stride of 0, 32, 65 or 96 (SLVERR, nothing
                                      held and no memory access), then an IDR and a P frame
 e2e_axi_exokay_recon                 as e2e_axi_exokay_ring with every reconstruction write
-                                     answered EXOKAY, in the known-issues suite
-e2e_axi_exokay_read                  as e2e_axi_exokay_ring with the first read answered EXOKAY,
-                                     in the known-issues suite
+                                     answered EXOKAY
+e2e_axi_exokay_read                  as e2e_axi_exokay_ring with the first read answered EXOKAY
 e2e_axi_recon_strobes                a 48x32 stream with every reconstruction beat held to full
-                                     strobes, in the known-issues suite
+                                     strobes, a stricter rule than the interface note's, in the
+                                     known-issues suite
 e2e_bus_error                        SLVERR on the last source row and DECERR on a reconstruction
                                      write, each giving BUS_ERROR, the queued job CANCELLED, an
                                      error interrupt, a released reference and an IDR after
@@ -792,15 +792,15 @@ twelve DONE frames (an IDR of 55 bytes and P frames of 11) and dropped the
 two frames at QP 10 as OVERFLOW, and the 128-byte ring took all twelve of
 its frames. e2e_axi_exokay_ring, e2e_axi_error_ids and e2e_axi_alignment
 pass, the second with error responses on the two IDs that e2e_bus_error
-does not plant. e2e_axi_exokay_recon, e2e_axi_exokay_read and
-e2e_axi_recon_strobes fail on the design (see Known issues). On the loaded
-machine the passing tests took 11 to 26 s of processor time each, and the
-known-issues suite 41 s for its three tests.
-The CI timings above were taken before these tests were added. We also ran
+does not plant. e2e_axi_exokay_recon and e2e_axi_exokay_read
+failed on the RTL before the fix described below, and pass after it.
+e2e_axi_recon_strobes holds the design to a stricter rule than the
+interface note's (see Known issues). On the loaded machine the passing
+tests took 11 to 26 s of processor time each. Before the fix we also ran
 all eight tests once in Verilator through ``dv/scripts/vl_sim.py``, as
-``make coverage`` does, with the reference model built in. The five
-regression tests pass there, and the three known issues fail there in the
-same way.
+``make coverage`` does, with the reference model built in. The five tests
+that passed in the simulator passed there, and the other three failed there
+in the same way.
 
 With the new memory model and scoreboard checks we also ran the self-test,
 e2e_axi_harsh, e2e_bus_error, e2e_ring_end, e2e_narrow, e2e_crop,
@@ -817,8 +817,23 @@ each run alone with ``dv/scripts/run_top.py``. At seed 1 they took 140,674,
 27,752 and 18,783 cycles and 25, 10 and 17 processor seconds. All three also
 pass in Verilator at seed 1, run through ``dv/scripts/vl_sim.py`` with the
 model build as ``make coverage`` runs them, in about 38, 10 and 6 s of
-simulation after the build. The two known-issue tests fail in both
-simulators as Known issues describes.
+simulation after the build.
+
+reg_map_enable_strobe and reg_map_one_at_a_time failed on the RTL of the
+first release candidate, in both simulators, and e2e_axi_exokay_read and
+e2e_axi_exokay_recon with them. A write to ENABLE without the strobe of lane
+0 cleared ENABLE and stopped the stream. The slave took one more write while
+an earlier write's response was held by BREADY low, and one more read while
+read data was held by RREADY low, against the interface note's rule of one
+write and one read at a time. One source read answered EXOKAY stopped the
+encoder with no record (the fetch unit dropped the beat's data and raised no
+error), and a reconstruction write answered EXOKAY ended its frame
+BUS_ERROR. We fixed all four in the RTL. ENABLE is written only when lane 0
+is strobed, AWREADY and WREADY stay low while BVALID is high and ARREADY
+while RVALID is high, and the fetch and deblocking units take only bit 1 of
+a response as an error, as the output DMA already did. After the fix the
+four tests pass in the simulator at seed 1, and the unit tests of control
+(with ctrl_single), fetch (with fetch_intra) and deblocking pass.
 
 To show that the checks can fail, we changed the expected value of twenty of
 them for one run of reg_map_fields and reg_map_handshake, and that of the
@@ -2197,29 +2212,20 @@ cases:
 Known issues
 ------------
 
-Three top-level tests are in the known-issues suite, all on the AXI master
-(see below). The weaknesses we know of are listed by area.
+One top-level test is in the known-issues suite, e2e_axi_recon_strobes
+(see AXI master). The weaknesses we know of are listed by area.
 
 AXI master:
 
-* e2e_axi_exokay_read: one source read answered EXOKAY stops the encoder.
-  At seed 1 the first read burst (ARID 0) gets EXOKAY with its data, the
-  encoder takes every beat of its first 48 read bursts and then issues no
-  further AR or AW, and no record arrives before the 400,000-cycle limit.
-  The interface note (section AXI master) says that EXOKAY is treated as
-  OKAY.
-* e2e_axi_exokay_recon: a reconstruction write (AWID 2) answered EXOKAY
-  ends its frame BUS_ERROR (stream 0 at cycle 7,826, seed 1), and the jobs
-  queued behind it are CANCELLED. Ring writes (AWID 3) answered EXOKAY are
-  taken as OKAY (e2e_axi_exokay_ring).
-* e2e_axi_recon_strobes: the reconstruction writer ends a row whose
+* e2e_axi_recon_strobes fails. The reconstruction writer ends a row whose
   MB-aligned width is not a multiple of 64 bytes with a four-beat burst
-  whose beats past the row end have WSTRB 0, in the stride padding. The
-  interface note says that the reconstruction is written with full
-  strobes. No byte outside the picture is written, so the note may only
-  mean that no byte is masked, and it does not say which reading holds.
-  Every other test lets such an empty beat pass and still faults a partial
-  one.
+  whose beats past the row end have WSTRB 0, in the stride padding, and the
+  test holds every beat to full strobes. The interface note first said only
+  that the reconstruction is written with full strobes, and it now says
+  that every byte of the picture is strobed and the beats in the padding
+  carry WSTRB 0, which is what the design does. The test stays in the
+  known-issues suite with that stricter rule. Every other test lets such an
+  empty beat pass and still faults a partial one.
 * The interface note does not say whether a dropped frame may write the
   byte just below the read pointer. The ring's free space includes it, but
   a DONE frame must leave it free. The memory model's ring check protects
@@ -2234,10 +2240,6 @@ AXI master:
   no later burst takes them. Otherwise they show as a WLAST fault on the
   next burst.
 * The e2e_axi tests ran at seed 1 only.
-
-Two top-level tests are in the known-issues suite, reg_map_enable_strobe
-and reg_map_one_at_a_time (see Control and registers). The weaknesses we
-know of are listed by area.
 
 Rate control:
 
@@ -2322,26 +2324,6 @@ Throughput and coding:
 
 Control and registers:
 
-* A write to ENABLE without the strobe of byte lane 0 clears ENABLE, and the
-  stream stops. ENABLE is a storage register, and the interface note
-  (section Registers) has storage registers honour WSTRB byte by byte, so
-  the bit must keep its value. The short case is a write of 1 to ENABLE of
-  stream 0 with all strobes, a write of 0 with WSTRB 0010, and a read of
-  ENABLE, which gives 0 instead of 1 and STATUS.STATE 0 instead of 1.
-  reg_map_enable_strobe fails on this with strobes 0010, 0100, 1000, 1110
-  and 0000 on streams 0 and 15. reg_map_fields walks ENABLE only with
-  strobes that include lane 0. A host that writes ENABLE through another
-  lane alone stops the stream.
-* The register slave takes one more write while the response of an earlier
-  write is held by BREADY low, and one more read while read data is held by
-  RREADY low. Of three further accesses presented during each hold, it took
-  exactly one. The interface note says that the slave accepts one write and
-  one read at a time, and does not say whether an access whose response the
-  host holds still counts, so this may be a gap in the note rather than in
-  the slave. reg_map_one_at_a_time fails on it. reg_map_handshake shows that
-  the held response does not change, that the access taken during the hold
-  is answered after it and in order, that every response carries the
-  expected value, and that no response comes for an access not taken.
 * The register map does not say how an offset between the registers of a
   page answers. reg_map_fields counts the answers (every one was SLVERR,
   with data 0 on reads) and only requires that writes there change no
