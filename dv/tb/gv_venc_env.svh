@@ -226,6 +226,10 @@ class gv_stream_state;
     longint    bytes_since_reset;
     int        records;
     int        status_count[int];
+    int        slice_nals;        // slice NAL units of DONE frames
+    int        oversize_nals;     // OVERSIZE summed over DONE records
+    int        fewest_slices;     // fewest slices in one DONE frame
+    bit        qp_seen[int];      // AVG_QP values of DONE records
     int        stream_fd = 0;
     int        recon_fd = 0;
     int        next_tag;
@@ -367,6 +371,18 @@ class gv_scoreboard;
         s.consumed.push_back(s.ring_wr);
     endfunction
 
+    function void tally_frame(gv_stream_state s, gv_record record, byte unsigned bytes[$]);
+        int count = 0;
+        for (int i = 0; i + 4 < bytes.size(); i++)
+            if (bytes[i] == 0 && bytes[i + 1] == 0 && bytes[i + 2] == 0 && bytes[i + 3] == 1 &&
+                (bytes[i + 4] & 8'h1f) inside {1, 5})
+                count++;
+        if (s.slice_nals == 0 || count < s.fewest_slices) s.fewest_slices = count;
+        s.slice_nals += count;
+        s.oversize_nals += record.oversize;
+        s.qp_seen[record.avg_qp] = 1;
+    endfunction
+
     function void dump_recon(gv_stream_state s, gv_job job);
         int wmb = (job.width + 15) / 16;
         int hmb = (job.height + 15) / 16;
@@ -484,6 +500,7 @@ class gv_scoreboard;
             if (record.bytes > max_frame_bytes) max_frame_bytes = record.bytes;
             open_stream_files(s);
             extract_bitstream(s, record, bytes);
+            tally_frame(s, record, bytes);
             dump_recon(s, job);
 `ifdef GV_MODEL
             if (job.cfg != null && model_compare) model.check_frame(job, record, bytes);
