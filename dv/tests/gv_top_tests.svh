@@ -868,6 +868,7 @@ endtask
 `include "gv_reset_cut_tests.svh"
 `include "gv_latency_tests.svh"
 `include "gv_latency_burst_tests.svh"
+`include "gv_geom_tests.svh"
 
 task automatic run_test(string name);
     case (name)
@@ -929,6 +930,12 @@ task automatic run_test(string name);
         "e2e_reset_busy": test_e2e_reset_busy();
         "e2e_intra16_nc": test_e2e_intra16_nc();
         "e2e_intra_status": test_e2e_intra_status();
+        "e2e_geom_edges": test_e2e_geom_edges();
+        "e2e_geom_crop":  test_e2e_geom_crop();
+        "e2e_geom_slices": test_e2e_geom_slices();
+        "e2e_geom_qp":    test_e2e_geom_qp();
+        "e2e_geom_resize": test_e2e_geom_resize();
+        "e2e_geom_commit": test_e2e_geom_commit();
         default: $fatal(1, "unknown test %s", name);
     endcase
 endtask
