@@ -229,6 +229,7 @@ class gv_stream_state;
     int        slice_nals;        // slice NAL units of DONE frames
     int        oversize_nals;     // OVERSIZE summed over DONE records
     int        fewest_slices;     // fewest slices in one DONE frame
+    int        ep_bytes;          // emulation prevention bytes of DONE frames
     bit        qp_seen[int];      // AVG_QP values of DONE records
     int        stream_fd = 0;
     int        recon_fd = 0;
@@ -377,6 +378,8 @@ class gv_scoreboard;
             if (bytes[i] == 0 && bytes[i + 1] == 0 && bytes[i + 2] == 0 && bytes[i + 3] == 1 &&
                 (bytes[i + 4] & 8'h1f) inside {1, 5})
                 count++;
+        for (int i = 0; i + 2 < bytes.size(); i++)
+            if (bytes[i] == 0 && bytes[i + 1] == 0 && bytes[i + 2] == 3) s.ep_bytes++;
         if (s.slice_nals == 0 || count < s.fewest_slices) s.fewest_slices = count;
         s.slice_nals += count;
         s.oversize_nals += record.oversize;
