@@ -75,6 +75,36 @@ task automatic test_e2e_geom_slices();
     check(board.state(2).slice_nals > 3, "the 64-byte budget left by EP_RESERVE 255 cut no slice");
 endtask
 
+// Binary noise codes as I_PCM with many zero bytes, so emulation prevention
+// bytes come into every slice. A slice of several macroblocks must stay
+// within the limit without EP_RESERVE too, or be counted in OVERSIZE.
+task automatic test_e2e_geom_ep();
+    gv_stream_cfg bare = geom_cfg(0, 64, 48, 12);
+    gv_stream_cfg reserved = geom_cfg(1, 64, 48, 12);
+
+    bare.slice_max_bytes = 1600;
+    bare.ep_reserve = 0;
+    reserved.slice_max_bytes = 1600;
+    reserved.ep_reserve = 255;
+    start_services();
+    start_stream(0, bare);
+    start_stream(1, reserved);
+    for (int f = 0; f < 3; f++)
+        for (int stream = 0; stream < 2; stream++) push_frame(stream, f, f == 0);
+    finish_streams();
+
+    for (int stream = 0; stream < 2; stream++) begin
+        gv_stream_state s = board.state(stream);
+        expect_done(stream, 3);
+        $display("e2e_geom_ep: stream %0d, %0d slices in %0d frames, %0d emulation prevention bytes, %0d slices over the limit",
+                 stream, s.slice_nals, s.done_frames, s.ep_bytes, s.oversize_nals);
+        check(s.ep_bytes > 0, $sformatf("stream %0d: no emulation prevention byte", stream));
+        check(s.fewest_slices >= 2, $sformatf("stream %0d: a frame in one slice", stream));
+    end
+    check(board.state(0).oversize_nals > 0,
+          "no slice went over the limit through emulation prevention without EP_RESERVE");
+endtask
+
 // QP LIMITS
 // Constant QP 51 and 0 with I_QP_OFFSET pushing past the range and the
 // chroma offset at both ends, then CBR with QP_MIN equal to QP_MAX at 0 and
@@ -135,7 +165,8 @@ endtask
 // first resize is committed. They keep their size, and a push against the
 // full queue is refused. At 18x18 a change of LEVEL_IDC alone and of
 // CQP_OFFSET alone must give an IDR, while a change of QP and slice limit,
-// and a commit of the same configuration, must not.
+// and a commit of the same configuration, must not. 30x30 has the macroblocks
+// of 18x18 and only its cropping differs, which must still give an IDR.
 task automatic test_e2e_geom_resize();
     gv_stream_cfg cfg = geom_cfg(0, 1920, 16);
     gv_stream_cfg next;
@@ -183,6 +214,15 @@ task automatic test_e2e_geom_resize();
     push_frame(0, frame++, 0);
     host.wait_idle(0);
 
+    // same macroblocks, other cropping
+    next = next.copy();
+    next.width = 30;
+    next.height = 30;
+    host.commit(0, next, result, 0);
+    push_frame(0, frame++, 1);
+    push_frame(0, frame++, 0);
+    host.wait_idle(0);
+
     // single macroblock, cropped row, full row at level 10
     next = next.copy();
     next.width = 16;
@@ -212,10 +252,52 @@ task automatic test_e2e_geom_resize();
     expect_done(0, frame);
 endtask
 
+// IDR PERIOD
+// Stream 0 runs a period of 3 with a FORCE_IDR in the middle, which starts
+// the count again. Stream 1 has a period of 1. On stream 2 the noise P frame
+// overflows the ring, and a dropped frame must not count towards the period.
+task automatic test_e2e_geom_idr_period();
+    gv_stream_cfg periodic = geom_cfg(0, 32, 32);
+    gv_stream_cfg every = geom_cfg(1, 16, 16);
+    gv_stream_cfg dropping = geom_cfg(2, 64, 64, 16);
+    gv_job dropped;
+    int types[] = '{1, 0, 0, 1, 0};
+    int after_force[] = '{1, 0, 0, 1};
+
+    periodic.idr_period = 3;
+    every.idr_period = 1;
+    dropping.idr_period = 3;
+    dropping.ring_size = 4096;
+    start_services();
+    start_stream(0, periodic);
+    start_stream(1, every);
+    start_stream(2, dropping);
+
+    foreach (types[i]) push_frame(0, i, types[i]);
+    for (int f = 0; f < 4; f++) push_frame(1, f, 1);
+    push_frame(2, 0, 1);
+    push_frame(2, 2, 0);
+    host.push(2, 1, dropped);
+    dropped.expect_status = 1;
+    push_frame(2, 3, 0);
+    push_frame(2, 2, 1);
+    push_frame(2, 3, 0);
+    host.wait_idle(0);
+
+    host.swrite(0, "GV_S_CMD", reg_const("GV_CMD_FORCE_IDR"));
+    foreach (after_force[i]) push_frame(0, types.size() + i, after_force[i]);
+    finish_streams();
+
+    expect_done(0, types.size() + after_force.size());
+    expect_done(1, 4);
+    expect_done(2, 5);
+    check(dropped.was_p, "the noise frame was not dispatched as a P frame");
+endtask
+
 // COMMIT CHECKS AT THE LIMITS
 // Rejected values go to stream 0, whose shadow stays unlocked. An accepted
 // commit locks the shadow until a dispatch, so each one has a stream of its
-// own. Stream 0 encodes an IDR and a P frame at the end.
+// own. Stream 0 codes an IDR and a P frame at the end.
 task automatic geom_commit(int stream, gv_stream_cfg cfg, int expected, string label);
     int result;
     int unsigned value;
@@ -235,8 +317,6 @@ endtask
 task automatic test_e2e_geom_commit();
     gv_stream_cfg base = geom_cfg(0, 16, 16);
     gv_stream_cfg cfg;
-    int accepted = 1;
-    int result;
 
     start_services();
 
@@ -272,30 +352,26 @@ task automatic test_e2e_geom_commit();
     // accepted, one stream each
     cfg = base.copy(); cfg.level_idc = 10; cfg.qp = 51; cfg.qp_min = 51; cfg.qp_max = 51;
     cfg.slice_max_bytes = 64;
-    geom_commit(accepted++, cfg, 0, "16x16, level 10, QP 51..51, slice 64");
+    geom_commit(1, cfg, 0, "16x16, level 10, QP 51..51, slice 64");
     cfg = base.copy(); cfg.width = 1920; cfg.level_idc = 52; cfg.qp = 0; cfg.qp_min = 0;
     cfg.qp_max = 0; cfg.slice_max_bytes = 319; cfg.ep_reserve = 255;
-    geom_commit(accepted++, cfg, 0, "1920x16, level 52, QP 0..0, slice 319 reserve 255");
+    geom_commit(2, cfg, 0, "1920x16, level 52, QP 0..0, slice 319 reserve 255");
     cfg = base.copy(); cfg.height = 1920; cfg.cqp_offset = -12;
-    geom_commit(accepted++, cfg, 0, "16x1920, CQP_OFFSET -12");
+    geom_commit(3, cfg, 0, "16x1920, CQP_OFFSET -12");
     cfg = base.copy(); cfg.width = 1920; cfg.height = 1152;
-    geom_commit(accepted++, cfg, 0, "1920x1152, 8,640 MBs");
+    geom_commit(4, cfg, 0, "1920x1152, 8,640 MBs");
     cfg = base.copy(); cfg.width = 1152; cfg.height = 1920;
-    geom_commit(accepted++, cfg, 0, "1152x1920, 8,640 MBs");
+    geom_commit(5, cfg, 0, "1152x1920, 8,640 MBs");
     cfg = base.copy(); cfg.width = 1918; cfg.height = 18;
-    geom_commit(accepted++, cfg, 0, "1918x18");
+    geom_commit(6, cfg, 0, "1918x18");
     cfg = base.copy(); cfg.slice_max_bytes = 65535; cfg.ep_reserve = 255;
-    geom_commit(accepted++, cfg, 0, "slice 65535, reserve 255");
+    geom_commit(7, cfg, 0, "slice 65535, reserve 255");
     repeat (200) @(posedge clk);
-    for (int s = 1; s < accepted; s++)
+    for (int s = 1; s < 8; s++)
         check(!host.error_events.exists(s), $sformatf("stream %0d: error interrupt for an accepted commit", s));
 
-    // stream 0 still encodes
-    host.commit(0, base, result, 0);
-    host.enable(0);
-    fork
-        host.drain(0);
-    join_none
+    // stream 0 still codes
+    start_stream(0, base);
     push_frame(0, 0, 1);
     push_frame(0, 1, 0);
     finish_streams();
