@@ -230,6 +230,7 @@ class gv_stream_state;
     int        oversize_nals;     // OVERSIZE summed over DONE records
     int        fewest_slices;     // fewest slices in one DONE frame
     int        ep_bytes;          // emulation prevention bytes of DONE frames
+    int        last_mb_slices;    // DONE P frames whose last slice holds only the last macroblock
     bit        qp_seen[int];      // AVG_QP values of DONE records
     int        stream_fd = 0;
     int        recon_fd = 0;
@@ -372,12 +373,35 @@ class gv_scoreboard;
         s.consumed.push_back(s.ring_wr);
     endfunction
 
-    function void tally_frame(gv_stream_state s, gv_record record, byte unsigned bytes[$]);
+    // first_mb_in_slice of the slice whose header starts at byte start
+    function int slice_first_mb(byte unsigned bytes[$], int start);
+        int pos = 0;
+        int zeros = 0;
+        int value = 0;
+        while (start + pos / 8 < bytes.size() && zeros < 16 &&
+               ((bytes[start + pos / 8] >> (7 - pos % 8)) & 1) == 0) begin
+            zeros++;
+            pos++;
+        end
+        pos++;
+        for (int k = 0; k < zeros; k++) begin
+            if (start + pos / 8 < bytes.size())
+                value = (value << 1) | ((bytes[start + pos / 8] >> (7 - pos % 8)) & 1);
+            pos++;
+        end
+        return (1 << zeros) - 1 + value;
+    endfunction
+
+    function void tally_frame(gv_stream_state s, gv_record record, byte unsigned bytes[$], int mbs);
         int count = 0;
+        int last = -1;
         for (int i = 0; i + 4 < bytes.size(); i++)
             if (bytes[i] == 0 && bytes[i + 1] == 0 && bytes[i + 2] == 0 && bytes[i + 3] == 1 &&
-                (bytes[i + 4] & 8'h1f) inside {1, 5})
+                (bytes[i + 4] & 8'h1f) inside {1, 5}) begin
                 count++;
+                last = i + 5;
+            end
+        if (record.p_frame && last >= 0 && slice_first_mb(bytes, last) == mbs - 1) s.last_mb_slices++;
         for (int i = 0; i + 2 < bytes.size(); i++)
             if (bytes[i] == 0 && bytes[i + 1] == 0 && bytes[i + 2] == 3) s.ep_bytes++;
         if (s.slice_nals == 0 || count < s.fewest_slices) s.fewest_slices = count;
@@ -503,7 +527,7 @@ class gv_scoreboard;
             if (record.bytes > max_frame_bytes) max_frame_bytes = record.bytes;
             open_stream_files(s);
             extract_bitstream(s, record, bytes);
-            tally_frame(s, record, bytes);
+            tally_frame(s, record, bytes, ((job.width + 15) / 16) * ((job.height + 15) / 16));
             dump_recon(s, job);
 `ifdef GV_MODEL
             if (job.cfg != null && model_compare) model.check_frame(job, record, bytes);
