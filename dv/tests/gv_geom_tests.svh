@@ -105,6 +105,32 @@ task automatic test_e2e_geom_ep();
           "no slice went over the limit through emulation prevention without EP_RESERVE");
 endtask
 
+// Every macroblock but the last is noise and is coded alone as I_PCM. The
+// last one stays still, so in a P frame it is skipped and starts a slice of
+// its own. At 50x34 the last macroblock is mostly padding.
+task automatic test_e2e_geom_last_skip();
+    gv_stream_cfg full = geom_cfg(0, 64, 48, 12);
+    gv_stream_cfg cropped = geom_cfg(1, 50, 34, 12);
+
+    full.slice_max_bytes = 64;
+    cropped.slice_max_bytes = 64;
+    start_services();
+    start_stream(0, full);
+    start_stream(1, cropped);
+    for (int f = 0; f < 3; f++)
+        for (int stream = 0; stream < 2; stream++) push_frame(stream, f, f == 0);
+    finish_streams();
+
+    for (int stream = 0; stream < 2; stream++) begin
+        gv_stream_state s = board.state(stream);
+        expect_done(stream, 3);
+        $display("e2e_geom_last_skip: stream %0d, %0d slices in %0d frames, %0d P frames end in a slice of the last macroblock",
+                 stream, s.slice_nals, s.done_frames, s.last_mb_slices);
+        check(s.last_mb_slices == 2,
+              $sformatf("stream %0d: the P frames did not end in a slice of the last macroblock", stream));
+    end
+endtask
+
 // QP LIMITS
 // Constant QP 51 and 0 with I_QP_OFFSET pushing past the range and the
 // chroma offset at both ends, then CBR with QP_MIN equal to QP_MAX at 0 and

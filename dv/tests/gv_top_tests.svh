@@ -934,6 +934,7 @@ task automatic run_test(string name);
         "e2e_geom_crop":  test_e2e_geom_crop();
         "e2e_geom_slices": test_e2e_geom_slices();
         "e2e_geom_ep":    test_e2e_geom_ep();
+        "e2e_geom_last_skip": test_e2e_geom_last_skip();
         "e2e_geom_qp":    test_e2e_geom_qp();
         "e2e_geom_resize": test_e2e_geom_resize();
         "e2e_geom_idr_period": test_e2e_geom_idr_period();
