@@ -626,6 +626,58 @@ e2e_ring_end                         a 32x32 sequence coded one frame at a time 
 e2e_intra_status                     the intra-only build: I frames that end DONE, OVERFLOW,
                                      BUS_ERROR and ABORTED with both type bits 0, and a CANCELLED
                                      job
+e2e_geom_edges                       1920x16, 16x1920 and one macroblock of noise side by side,
+                                     an IDR and two P frames each, compared with the model
+e2e_geom_crop                        1858x30, 18x18 and 50x34, cropped on both axes, compared
+                                     with the model. At 1858 every source and reference row ends
+                                     in a burst of one beat, and the other two have chroma planes
+                                     of odd size
+e2e_geom_slices                      SLICE_MAX_BYTES 64 with EP_RESERVE 0, the smallest limit
+                                     allowed, on 1920x16 and on one macroblock of noise, and 319
+                                     with EP_RESERVE 255 on 64x48, compared with the model. Every
+                                     frame of the row must hold two slices or more and some
+                                     macroblock of it must go over the limit alone, the noise
+                                     macroblock must go over it in every frame, and the 64x48
+                                     stream must be cut somewhere
+e2e_geom_ep                          binary noise at 64x48, coded as I_PCM with many emulation
+                                     prevention bytes, with SLICE_MAX_BYTES 1600 and EP_RESERVE 0
+                                     or 255, compared with the model. Without the reserve, slices
+                                     of several macroblocks must go over the limit through
+                                     emulation prevention, and the stream check requires each to
+                                     be counted in OVERSIZE
+e2e_geom_last_skip                   binary noise at 64x48 and 50x34 whose last macroblock stays
+                                     still, with SLICE_MAX_BYTES 64, compared with the model.
+                                     Every other macroblock is coded alone as I_PCM, and each P
+                                     frame must end in a slice that holds only the last
+                                     macroblock, skipped
+e2e_geom_qp                          constant QP 51 with I_QP_OFFSET 7 and CQP_OFFSET 12,
+                                     constant QP 0 with I_QP_OFFSET -8 and CQP_OFFSET -12, and
+                                     CBR with MB_RC and QP_MIN equal to QP_MAX at 0 and at 51
+                                     against targets that pull the other way, compared with the
+                                     model. AVG_QP must keep the one value each stream allows
+e2e_geom_resize                      one stream through 1920x16, 18x18, 30x30, 16x16, 1858x30 and
+                                     1920x16 at level_idc 10, with four jobs held at the first
+                                     resize and a push against the full queue refused. At 18x18 a
+                                     change of LEVEL_IDC alone and of CQP_OFFSET alone must give
+                                     an IDR, while a change of QP and slice limit and a repeated
+                                     commit must not. 30x30 has the macroblocks of 18x18 and must
+                                     still start with an IDR. Compared with the model
+e2e_geom_idr_period                  IDR_PERIOD 3 with a FORCE_IDR that starts the count again,
+                                     IDR_PERIOD 1, and IDR_PERIOD 3 on a stream whose noise P
+                                     frame overflows a 4 KB ring and must not count towards the
+                                     period, each frame type stated per job and compared with the
+                                     model
+e2e_geom_commit                      the commit checks at their limits. On stream 0, sizes of 14,
+                                     17, 1919 and 1922, 0x0, 1920x1920 and 8,760 MBs either way
+                                     round, LEVEL_IDC 0, 14 and 53, QP or QP_MAX 52, QP_MIN above
+                                     QP_MAX, CQP_OFFSET -13, slice limits below EP_RESERVE + 64,
+                                     and two sets of faults that must report the smallest code,
+                                     are rejected and raise the error interrupt. 1920x1152 and
+                                     1152x1920 (8,640 MBs), 1920x16, 16x1920, 1918x18, level_idc
+                                     10 and 52, QP 0..0 and 51..51 and slice limits of
+                                     EP_RESERVE + 64 and 65,535 are accepted, each on a stream of
+                                     its own that raises no error. Stream 0 then codes an IDR and
+                                     a P frame at 16x16
 reconf_random_1                      the random schedule on the default build at seed 1, compared
                                      with the model
 reconf_random_2                      the same at seed 2 under the harsh profile
@@ -641,6 +693,26 @@ tp_1080p, tp_streams16               one 1080p stream, and sixteen 320x240 strea
                                      throughput profile, failing above 720 cycles per MB, in
                                      ``make throughput`` only
 ===================================  ============================================================
+
+The e2e_geom tests take frame size, cropping, slice limits, QP and the IDR
+rules to the ends of what the configuration allows (interface note, sections
+Configuration and Frame type). Every frame they code is compared with the
+model and goes through the stream and header checks, so it is decoded by
+ffmpeg and compared sample by sample with the reconstruction, ffprobe must
+report Constrained Baseline, and its SPS must carry the size and cropping of
+its job. The clips of one macroblock row and one column (testsrc_1920x32 and
+testsrc_16x1920) and the two binary noise clips have recipes of their own in
+``dv/tests/cases``.
+
+We ran the nine tests at seed 1 with the simulator of ``make top``
+(``run_top.py --test``), and each passed in 16 to 71 processor seconds.
+Their checks were shown to fail on a copy of the tests with one expectation
+changed at a time: RESULT 0 for width 1922, a P frame after the change of
+LEVEL_IDC alone, an OVERSIZE count of 2 for the noise macroblock, an IDR
+after the dropped frame of e2e_geom_idr_period, AVG_QP 50 with QP_MIN and
+QP_MAX at 51, and three P frames ending in a slice of the last macroblock.
+None of the tests found a fault in the design. What they leave out is listed
+under Known issues.
 
 Unit tests
 ----------
@@ -2031,6 +2103,34 @@ Throughput and coding:
   ``f + 7`` and on the DC path ``f - 2``, ``f + 3``.
 * The MD unit test checks the chosen candidate, not the shortlist. Only the
   drop assertions of MD's checkers would catch a missing drain.
+
+Frame geometry and slices:
+
+* The largest sizes the commit check accepts (1920x1152 and 1152x1920,
+  8,640 MBs) are committed in e2e_geom_commit but never coded. The largest
+  coded frame is 1920x1080 (8,160 MBs) in ``make throughput``, and in the
+  regression suite the widest frame is 1920x16 and the tallest 16x1920, so
+  PROGRESS and the macroblock count of the rate control are not taken near
+  8,704.
+* The commit check does not hold LEVEL_IDC against the frame size
+  (interface note, section Commit and generation). e2e_geom_resize codes
+  1920x16 at level_idc 10, whose 120 MBs exceed the 99 that level 1 allows
+  for a frame, and ffmpeg decodes it without a message. The host must choose
+  a level that fits its frames.
+* With EP_RESERVE 0, a slice of several macroblocks can go over
+  SLICE_MAX_BYTES through its emulation prevention bytes. In e2e_geom_ep
+  every frame of the stream without a reserve held three such NAL units (up
+  to 1,683 bytes against 1,600), and each was counted in OVERSIZE. The
+  interface note says that SLICE_MAX_BYTES limits every NAL unit and that
+  OVERSIZE counts those over it, but not which NAL units may go over. The
+  fit rule of the algorithms note (section Slice fit) accounts for them.
+* Noise at QP 12 and below is coded as I_PCM in the e2e_geom tests (a PSNR
+  of 99 dB), so the stream with QP_MIN and QP_MAX at 0 exercises the bounds
+  of the rate control but codes no coefficients at QP 0. The stream at
+  constant QP 0 (testsrc2) does.
+* e2e_geom_last_skip shows at the ports only that the last slice of each P
+  frame holds the last macroblock alone. That the macroblock was skipped
+  rests on the model comparison and on the slice's size (7 bytes).
 
 Control and registers:
 
