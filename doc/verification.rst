@@ -706,6 +706,10 @@ testsrc_16x1920) and the two binary noise clips have recipes of their own in
 
 We ran the nine tests at seed 1 with the simulator of ``make top``
 (``run_top.py --test``), and each passed in 16 to 71 processor seconds.
+e2e_geom_resize, e2e_geom_idr_period and e2e_geom_slices also passed at
+seeds 2 and 3. In Verilator, built by ``vl_sim.py`` with coverage and the
+model as ``make coverage`` builds it, all nine passed at seed 1 in 13 to 166
+processor seconds each, not counting the build.
 Their checks were shown to fail on a copy of the tests with one expectation
 changed at a time: RESULT 0 for width 1922, a P frame after the change of
 LEVEL_IDC alone, an OVERSIZE count of 2 for the noise macroblock, an IDR
