@@ -278,6 +278,65 @@ task automatic test_e2e_geom_resize();
     expect_done(0, frame);
 endtask
 
+// A resize to 1858x30 is pending when CMD.RESET stops a 1920x16 frame in
+// flight. The reset drops the commit, so the next job still codes 1920x16,
+// while CFG_SIZE keeps the shadow's 1858x30. Committed again, the new size
+// takes effect with an IDR.
+task automatic test_e2e_geom_reset_resize();
+    gv_stream_cfg cfg = geom_cfg(0, 1920, 16);
+    gv_stream_cfg resized;
+    gv_stream_state s;
+    gv_job jobs[3];
+    int unsigned value;
+    int unsigned gen_before;
+    int result;
+
+    start_services();
+    start_stream(0, cfg);
+    s = board.state(0);
+    push_frame(0, 0, 1);
+    host.wait_idle(0);
+    while (s.ring_rd != s.ring_wr || s.consumed.size() != 0) @(posedge clk);
+
+    for (int f = 0; f < 3; f++) host.push(0, 1 + f, jobs[f]);
+    jobs[0].expect_status = 3;
+    jobs[1].expect_status = 4;
+    jobs[2].expect_status = 4;
+    host.sread(0, "GV_S_CFG_STATUS", value);
+    gen_before = gv_regs_cfg_gen(value);
+    resized = cfg.copy();
+    resized.width = 1858;
+    resized.height = 30;
+    host.commit(0, resized, result, 0);
+    do begin
+        repeat (50) @(posedge clk);
+        host.sread(0, "GV_S_PROGRESS", value);
+    end while (gv_regs_progress_mbs(value) < 5);
+    host.swrite(0, "GV_S_CMD", reg_const("GV_CMD_RESET"));
+    host.wait_idle(0);
+
+    host.sread(0, "GV_S_CFG_STATUS", value);
+    check(gv_regs_cfg_gen(value) == gen_before && gv_regs_cfg_active_gen(value) == gen_before &&
+          (value & (reg_const("GV_CFG_COMMIT_PENDING") | reg_const("GV_CFG_GEN_REJECTED"))) == 0,
+          $sformatf("CFG_STATUS %h after the reset, generation before the dropped commit %0d",
+                    value, gen_before));
+    host.sread(0, "GV_S_CFG_SIZE", value);
+    check(value == gv_regs_cfg_size(1858, 30), $sformatf("CFG_SIZE %h after the reset", value));
+    board.stream_reset(0);
+    s.cfg = cfg.copy();
+
+    host.enable(0);
+    push_frame(0, 4, 1);
+    push_frame(0, 5, 0);
+    host.wait_idle(0);
+    host.commit(0, resized, result, 0);
+    push_frame(0, 6, 1);
+    finish_streams();
+    expect_done(0, 4);
+    check(s.status_count.exists(3) && s.status_count[3] == 1 && s.status_count.exists(4) &&
+          s.status_count[4] == 2, "expected one ABORTED and two CANCELLED records");
+endtask
+
 // IDR PERIOD
 // Stream 0 runs a period of 3 with a FORCE_IDR in the middle, which starts
 // the count again. Stream 1 has a period of 1. On stream 2 the noise P frame

@@ -937,6 +937,7 @@ task automatic run_test(string name);
         "e2e_geom_last_skip": test_e2e_geom_last_skip();
         "e2e_geom_qp":    test_e2e_geom_qp();
         "e2e_geom_resize": test_e2e_geom_resize();
+        "e2e_geom_reset_resize": test_e2e_geom_reset_resize();
         "e2e_geom_idr_period": test_e2e_geom_idr_period();
         "e2e_geom_commit": test_e2e_geom_commit();
         default: $fatal(1, "unknown test %s", name);
