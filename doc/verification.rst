@@ -662,6 +662,12 @@ e2e_geom_resize                      one stream through 1920x16, 18x18, 30x30, 1
                                      an IDR, while a change of QP and slice limit and a repeated
                                      commit must not. 30x30 has the macroblocks of 18x18 and must
                                      still start with an IDR. Compared with the model
+e2e_geom_reset_resize                CMD.RESET of a 1920x16 stream with a frame in flight, two
+                                     jobs queued and a resize to 1858x30 pending. The reset must
+                                     drop the commit, so the next IDR and P frame code 1920x16
+                                     while CFG_SIZE still reads 1858x30, and the size takes
+                                     effect with an IDR when it is committed again. Compared with
+                                     the model
 e2e_geom_idr_period                  IDR_PERIOD 3 with a FORCE_IDR that starts the count again,
                                      IDR_PERIOD 1, and IDR_PERIOD 3 on a stream whose noise P
                                      frame overflows a 4 KB ring and must not count towards the
@@ -704,19 +710,20 @@ its job. The clips of one macroblock row and one column (testsrc_1920x32 and
 testsrc_16x1920) and the two binary noise clips have recipes of their own in
 ``dv/tests/cases``.
 
-We ran the nine tests at seed 1 with the simulator of ``make top``
+We ran the ten tests at seed 1 with the simulator of ``make top``
 (``run_top.py --test``), and each passed in 16 to 71 processor seconds.
 e2e_geom_resize, e2e_geom_idr_period and e2e_geom_slices also passed at
 seeds 2 and 3. In Verilator, built by ``vl_sim.py`` with coverage and the
-model as ``make coverage`` builds it, all nine passed at seed 1 in 13 to 166
+model as ``make coverage`` builds it, all ten passed at seed 1 in 4 to 162
 processor seconds each, not counting the build.
-Their checks were shown to fail on a copy of the tests with one expectation
+
+The checks were shown to fail on a copy of the tests with one expectation
 changed at a time: RESULT 0 for width 1922, a P frame after the change of
 LEVEL_IDC alone, an OVERSIZE count of 2 for the noise macroblock, an IDR
 after the dropped frame of e2e_geom_idr_period, AVG_QP 50 with QP_MIN and
-QP_MAX at 51, and three P frames ending in a slice of the last macroblock.
-None of the tests found a fault in the design. What they leave out is listed
-under Known issues.
+QP_MAX at 51, three P frames ending in a slice of the last macroblock, and
+CFG_SIZE at the old size after the stream reset. None of the tests found a
+fault in the design. What they leave out is listed under Known issues.
 
 Unit tests
 ----------
