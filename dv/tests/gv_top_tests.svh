@@ -871,6 +871,7 @@ endtask
 `include "gv_jobs_tests.svh"
 `include "gv_axi_tests.svh"
 `include "gv_reg_map_tests.svh"
+`include "gv_geom_tests.svh"
 
 task automatic run_test(string name);
     case (name)
@@ -950,6 +951,16 @@ task automatic run_test(string name);
         "e2e_jobs_types": test_e2e_jobs_types();
         "e2e_jobs_dispatch": test_e2e_jobs_dispatch();
         "e2e_jobs_records": test_e2e_jobs_records();
+        "e2e_geom_edges": test_e2e_geom_edges();
+        "e2e_geom_crop":  test_e2e_geom_crop();
+        "e2e_geom_slices": test_e2e_geom_slices();
+        "e2e_geom_ep":    test_e2e_geom_ep();
+        "e2e_geom_last_skip": test_e2e_geom_last_skip();
+        "e2e_geom_qp":    test_e2e_geom_qp();
+        "e2e_geom_resize": test_e2e_geom_resize();
+        "e2e_geom_reset_resize": test_e2e_geom_reset_resize();
+        "e2e_geom_idr_period": test_e2e_geom_idr_period();
+        "e2e_geom_commit": test_e2e_geom_commit();
         default: $fatal(1, "unknown test %s", name);
     endcase
 endtask
