@@ -351,16 +351,17 @@ whose test does not pass yet is in its Known issues.
        host that never reads, and the register latency bounds were worked
        out by hand and asserted only in simulation.
      - The gv_ctrl harnesses drive reads in any cycle with RREADY free.
-       With reads a frame completes within 55 cycles, to a bound. The
-       record bound of 16 live cycles fails with reads, and no bound has
-       been found, so it is listed in the known issues. The latency
+       With reads a frame completes within 55 cycles, to a bound. With
+       reads and ENABLE held the record bound of 16 live cycles holds to
+       60 cycles. When the host also turns ENABLE off and on it fails, and
+       no bound has been found, so it is listed in the known issues. The latency
        bounds are checked on the engine with the host of the interface
        note and the rate control's answer timing. The read bound is proved
        without a bound and a read of 28 cycles is reached, and the write
        bound holds to a bound.
      - make formal (engine reads, engine reads_reach, engine latency_read,
-       engine latency, engine latency_reach, engine write_reach, and jobs
-       progress_reads and jobs progress_reads_enabled as known issues).
+       engine latency, engine latency_reach, engine write_reach, jobs
+       progress_reads_enabled, and jobs progress_reads as a known issue).
    * - DR-25
      - medium
      - The writer's budget took a macroblock to cost the larger of its

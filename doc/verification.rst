@@ -1208,7 +1208,9 @@ DR-23  e2e_reset_cut                                passes at seeds 1 to 3, all 
 DR-24  ``make formal``                              flight and latency bounds with reads
                                                     hold to their depths, the write bound
                                                     is not reached, and the record bound
-                                                    fails with reads (see Known issues)
+                                                    with reads holds to 60 cycles with
+                                                    ENABLE held and fails when the host
+                                                    toggles it (see Known issues)
 DR-25  bsw_worst_mix (``make unit``)                misses the writer's stage budget with
                                                     680 cycles (see Known issues)
 =====  ===========================================  ========================================
@@ -1430,8 +1432,7 @@ where the listed events happen. A cover task must reach every cover
 statement.
 
 The known-issue tasks are reported apart. ``jobs stall`` is listed as
-undecided, and ``jobs progress_reads`` and ``jobs progress_reads_enabled``
-as failing. A known-issue task that ends as listed prints KNOWN, and one
+undecided, and ``jobs progress_reads`` as failing. A known-issue task that ends as listed prints KNOWN, and one
 that now passes or fails otherwise prints CHANGED. Any other end (an error,
 a time-out, or an undecided end where a failure is listed) fails the run.
 
@@ -1565,7 +1566,8 @@ needs about 120.
    * - The record bound of 16 live cycles, with register reads
      - gv_ctrl, one stream, with reads
      - fails within 57 cycles (``jobs progress_reads``), listed as a known
-       issue
+       issue. With the host assumed to hold ENABLE once set, 60 cycles
+       (``jobs progress_reads_enabled``)
      - a_progress
    * - A register read is answered within 28 cycles, the bound of the
        interface note
@@ -2534,11 +2536,12 @@ Control and registers:
   can hold a job off without bound has not been proved, and the pattern
   was read from one trace.
 
-  The stall does not need the host to turn ENABLE off. With the host
-  assumed never to clear ENABLE once it is set, nor to abort or reset the
-  stream, a record still waits 16 live cycles within 60 cycles (``jobs
-  progress_reads_enabled``, a second known-issue task that fails, which
-  took between 140 and 287 seconds in our runs of the task). In runs
+  On the RTL of the first release candidate the stall did not need the
+  host to turn ENABLE off. With the host assumed never to clear ENABLE once
+  it is set, nor to abort or reset the stream, a record waited 16 live
+  cycles within 60 cycles (``jobs progress_reads_enabled``, then a second
+  known-issue task that failed, which took between 140 and 287 seconds in
+  our runs of the task). In runs
   outside ``make formal`` it waits 17 within 61 cycles, 18 within 62 and 20
   within 64, while no wait of 21 was found within 76 cycles. In the trace
   of 16 that was read, the host enables the stream without committing a
@@ -2552,7 +2555,16 @@ Control and registers:
   one, so we expect the wait to stay near 20 live cycles. That is read
   from the RTL and one trace and has not been proved. The 16-cycle record
   bound therefore fails with register traffic alone, and whether it or a
-  larger bound is the one to keep is open.
+  larger bound is the one to keep was open.
+
+  Since the register slave takes no access while a response of the same
+  kind is held, ``jobs progress_reads_enabled`` passes to its depth of 60
+  cycles (108 s in ``make formal`` on the final RTL), so it is now a
+  required task. We have not read which step of the earlier traces the
+  change removed, and no deeper run has been made since, so the record
+  bound with ENABLE held stands to 60 cycles only. ``jobs
+  progress_reads``, where the host also turns ENABLE off and on, still
+  fails at 16 live cycles.
 * The latency proofs rest on the harness's model of the rate control's
   answer time, which was written from gv_rc's sequencer and is not checked
   against it. With an answer of up to 12 cycles at any dispatch instead, a

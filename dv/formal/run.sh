@@ -75,13 +75,13 @@ ring.sby reach FAIL
 ring.sby wrap_reach FAIL
 commit.sby stream_reach FAIL
 engine.sby latency_reach PASS
+jobs.sby progress_reads_enabled PASS
 "
 
 # KNOWN ISSUES: file, task, outcome while the issue stands
 # A known issue is reported and fails the run only when its task cannot run.
 KNOWN="
 jobs.sby progress_reads FAIL
-jobs.sby progress_reads_enabled FAIL
 jobs.sby stall UNKNOWN
 "
 

@@ -133,7 +133,7 @@ proof that a job's record comes within a bound is bounded, not closed.
 | Register read and write latency, 16 streams busy | 28 and 73 cycles, as the interface note gives | 24 and 53 (control unit test), 24 and 26 (e2e_reg_latency16), 24 and 35 (e2e_reg_burst16). Read bound proved, write bound held to 130 cycles, longest write found 68 | `make unit`, `make top`, `make formal` |
 | Line and branch coverage, cover points | 90%, the test plan's points | 99.3% and 98.6% (default), 98.0% and 96.3% (intra-only), 98.3% and 97.0% (single-stream). 230 of 235 points, the other five unreachable | `make coverage` |
 | Mutants | every one killed or proved equivalent, at most two waived | 69 rows, of which 61 killed, 4 proved equivalent, 2 waived and 2 gone with their lines | `make mutants` |
-| Proofs | ordering, nothing lost or doubled, progress within a bound, depths stated | commit atomicity and ring room proved by k-induction, no record lost, doubled or reordered by PDR. Job progress bounded at 41 and 61 cycles, frame flight with register reads at 55 cycles to a depth of 80. The record bound with reads fails (see below) | `make formal` |
+| Proofs | ordering, nothing lost or doubled, progress within a bound, depths stated | commit atomicity and ring room proved by k-induction, no record lost, doubled or reordered by PDR. Job progress bounded at 41 and 61 cycles, frame flight with register reads at 55 cycles to a depth of 80. The record bound with reads holds to 60 cycles with ENABLE held and fails when the host toggles it (see below) | `make formal` |
 | CI time | 60 minutes on 2 cores, aim of 10 on 8 | 5 min 15 s on 8 cores, 16 min 5 s on 2 cores | `make ci` (through `.ci/run`) |
 
 Each unit is laid out alone at the default build's sizes from one
@@ -227,15 +227,15 @@ Missed, with the reasons in the verification note, section Known issues:
   a macroblock of the throughput target. The RTL was not changed for it.
 - The proof that a job's record comes within a bound has not closed by
   induction (see the verification note for the attempts), and it rests on
-  bounded tasks of 41 and 61 cycles without register reads. With reads the
-  record bound of 16 live cycles fails. A host that keeps the stream
-  enabled and pushes and reads back to back makes a record wait up to 20
-  live cycles, and no wait of 21 was found within 76 cycles (`make formal`,
-  `jobs progress_reads_enabled`, and runs by hand). A host that also turns
-  ENABLE off and on makes the longest wait found grow with the depth (16
-  live cycles within 57 cycles in `jobs progress_reads`, and 18 within 59
-  in runs by hand). Neither case is proved either way, and we list it,
-  although neither showed a job held off for good.
+  bounded tasks of 41 and 61 cycles without register reads. With reads
+  and a host that keeps the stream enabled, the record bound of 16 live
+  cycles holds to a depth of 60 cycles (`make formal`,
+  `jobs progress_reads_enabled`). A host that also turns ENABLE off and on
+  makes a record wait 16 live cycles within 57 cycles
+  (`jobs progress_reads`, a known-issue task), and 18 within 59 in runs by
+  hand on the RTL before the last register slave change. That case is not
+  proved either way, and we list it, although no run showed a job held off
+  for good.
 - Hold slack at the fast corner is positive in every unit but under the
   20 ps margin that hold repair aims at in ten of the twelve layouts,
   both control layouts included, lowest in FME (9.8 ps, `make pnr`).
