@@ -1729,30 +1729,31 @@ where the synthesis also records a checksum of every RTL file of the build.
 ===========================================================  =======================  =====================
 Figure                                                       Result                   Make target
 ===========================================================  =======================  =====================
-Cells, registers, register-file macros                       1,122,272, 221,023, 165  ``make synth``
-Area                                                         203,634 um2              ``make synth``
-Slack at 2.604 ns, synthesis estimate                        +272 ps                  ``make synth``
-Intra-only build: cells, registers, register-file macros     471,954, 98,958, 61      ``make synth_intra``
-Intra-only build: area                                       85,735 um2               ``make synth_intra``
-Intra-only build: slack at 2.604 ns, synthesis estimate      +279 ps                  ``make synth_intra``
-Single-stream build: cells, registers, register-file macros  1,034,526, 203,649, 143  ``make synth_single``
-Single-stream build: area                                    185,322 um2              ``make synth_single``
-Single-stream build: slack at 2.604 ns, synthesis estimate   +266 ps                  ``make synth_single``
+Cells, registers, register-file macros                       1,121,980, 221,023, 165  ``make synth``
+Area                                                         203,804 um2              ``make synth``
+Slack at 2.604 ns, synthesis estimate                        +300 ps                  ``make synth``
+Intra-only build: cells, registers, register-file macros     473,866, 98,958, 61      ``make synth_intra``
+Intra-only build: area                                       85,865 um2               ``make synth_intra``
+Intra-only build: slack at 2.604 ns, synthesis estimate      +298 ps                  ``make synth_intra``
+Single-stream build: cells, registers, register-file macros  1,034,343, 203,649, 143  ``make synth_single``
+Single-stream build: area                                    185,371 um2              ``make synth_single``
+Single-stream build: slack at 2.604 ns, synthesis estimate   +320 ps                  ``make synth_single``
 ===========================================================  =======================  =====================
 
 All three builds were synthesized from the final RTL, beside other jobs on
-the machine. With ``JOBS=4`` the default build took about 8 minutes, and
-with ``JOBS=3`` side by side the reduced builds took about 4 and 7 minutes.
-Their memory was not recorded. A synthesis of the RTL one change earlier
-(before the control engine took completions ahead of writes again) gave
-1,123,401 cells and +320 ps for the default build, 472,829 cells and
-+288 ps (6 minutes, 1.9 GB) for the intra-only build and 1,032,482 cells
-and +327 ps (22.5 minutes, 4.0 GB) for the single-stream build, so the
-figures move by some 50 ps between runs. In every build the latest
-path runs inside the DC transform of the coder in mode decision
-(``u_md.u_cand.u_code.u_tq.u_dc``). The netlist of ``make synth`` contains the
-ten unit reset stages as ten flops, each driving a net of its own, so the
-``keep`` attribute holds.
+the machine. With ``JOBS=4`` the default build took about 10 minutes, and
+with ``JOBS=2`` one after the other the reduced builds took about 4 and 10
+minutes. Their memory was not recorded. The synthesis of the RTL one change
+earlier, the first release candidate (before the register slave, EXOKAY and
+ENABLE fixes), gave 1,122,272 cells and +272 ps for the default build,
+471,954 cells and +279 ps for the intra-only build and 1,034,526 cells and
++266 ps for the single-stream build, so the figures move by some 50 ps
+between runs. In the reduced builds the latest path runs inside the DC
+transform of the coder in mode decision (``u_md.u_cand.u_code.u_tq.u_dc``),
+as it did in every build of the first candidate, and in the default build
+it now runs inside the rate control's row plan (``u_rc.u_mb.u_plan``). The
+netlist of ``make synth`` contains the ten unit reset stages as ten flops,
+so the ``keep`` attribute holds.
 
 ``make gls_reset`` runs ``tb_gls_reset`` on the synthesized netlist with the
 PDK cell models without timing and the macro models in ``dv/gls``. It
@@ -1801,30 +1802,28 @@ power-on width the first push is answered in cycle 165, the first read burst
 is issued in cycle 186 and both records have been read by cycle 9,860. After
 the reference reset the same events fall in cycles 161, 182 and 9,856. The
 two frames take 718 bytes and equal those after the three-cycle reset. The
-target took 78 s of wall time, its two dump runs included, beside other
-simulations. The intra-only RTL, with its parameters set in a copy of the
-testbench, passes the one-cycle run with the cycles of the intra-only
-netlist given below. The single-stream RTL passed the one-cycle run in such
-a copy before the fix described below and has not been run since. On copies
-of the testbench, an unknown forced for one cycle after power-on into the
-configuration generation of stream 0 failed the run on the register read
-data, on CFG_STATUS after the first COMMIT and on both records, and one
-unknown byte forced onto the first ring write failed it on the port check,
-on the stream's first byte and on the comparison of the two encodings.
+target took 42 s of wall time, its two dump runs included. The intra-only
+RTL of the first release candidate, with its parameters set in a copy of
+the testbench, passed the one-cycle run with the cycles of the intra-only
+netlist given below, and the single-stream RTL passed it before the
+testbench fix described below. Neither copy has been run on the final RTL.
+On copies of the testbench, an unknown forced for one cycle after power-on
+into the configuration generation of stream 0 failed the run on the
+register read data, on CFG_STATUS after the first COMMIT and on both
+records, and one unknown byte forced onto the first ring write failed it
+on the port check, on the stream's first byte and on the comparison of the
+two encodings.
 
 ``make gls_reset``, ``make gls_reset_intra`` and ``make gls_reset_single``
-passed all three runs on the netlists of the final RTL, the frames included,
-with the testbench as it stood before the fix below. The three targets ran
-side by side and took 22, 5 and 20 minutes beside other simulations. On
-each netlist the first push was answered in cycle 165 and the first read
-burst issued in cycle 186 after the power-on pulse. The default and
-single-stream netlists wrote 718 stream bytes, as many as the RTL, and the
-intra-only netlist 1,389. With the fixed testbench, ``make gls_reset_intra``
-passes all three runs again in 4 minutes. After every power-on width the
-first push is answered in cycle 165, the first read burst is issued in cycle
-186 and both records have been read by cycle 7,827, and after the reference
-reset in cycles 161, 182 and 7,823. The default and single-stream netlists
-have not been run with the fixed testbench.
+pass all three runs on the netlists of the final RTL, the frames included,
+with the fixed testbench. They took 16, 4 and 15 minutes beside other
+simulations. On each netlist, after every power-on width, the first push
+is answered in cycle 165 and the first read burst is issued in cycle 186,
+as on the RTL, and after the reference reset in cycles 161 and 182. Both
+records have been read by cycle 9,860 on the default and single-stream
+netlists, as on the RTL, and by 7,827 on the intra-only netlist. The
+default and single-stream netlists write 718 stream bytes, as many as the
+RTL, and the intra-only netlist 1,389.
 
 Before the fix, the RTL answered the first push eight cycles after the
 netlists, in cycle 173 after power-on and 169 after the reference reset.
@@ -2648,9 +2647,6 @@ Reset:
   models make at the same edge. The intra-only RTL and netlist gave the same
   burst addresses in the same cycles and the same frames, but that is shown
   by the runs, not by construction.
-* The default and single-stream netlists have not been run with the
-  testbench that presents writes off the clock edge and counts responses
-  (see Synthesis and layout).
 * No run can use a late value in IME, FME or mode decision, because the
   first job reaches the pipeline long after the last one is known (first
   read burst in cycle 186, last late signal in cycle 15). The evidence

@@ -127,7 +127,7 @@ proof that a job's record comes within a bound is bounded, not closed.
 | Frame size against TARGET from the 11th frame | within 10% | 7.6%, 7.0%, 7.6% and 9.6% at the worst frame of the four runs the law was chosen on | `make rate` |
 | The same on clips the law was not chosen on | within 10% | missed on three clips of four (see below), met on Life at 640x360 (0.4%) | `make rate-unseen-model` |
 | Bits of candidate pruning against exhaustive RDO at equal QP | at most 3% more | +2.40% at worst, 42 clip and QP pairs | `make pruning` |
-| Clock, 2.604 ns at the slow corner, whole block | met | +272 ps by the synthesis estimate | `make synth` |
+| Clock, 2.604 ns at the slow corner, whole block | met | +300 ps by the synthesis estimate | `make synth` |
 | Unit layouts at WC and BC | every net routed, no router or DRC violation, no negative slack, equal to RTL | all 12 layouts pass (table below). Worst setup 196.6 ps (fetch, WC), worst hold 9.8 ps (FME, BC) | `make pnr` |
 | Netlist from unknown values | one top-level test, control outputs known after reset | seven tests on the default netlist and one on each reduced netlist, with the same output as the RTL. The reset check, with a frame coded after it, passes on all three netlists | `make gls` (one target per test), `make gls_reset` |
 | Register read and write latency, 16 streams busy | 28 and 73 cycles, as the interface note gives | 24 and 53 (control unit test), 24 and 26 (e2e_reg_latency16), 24 and 35 (e2e_reg_burst16). Read bound proved, write bound held to 130 cycles, longest write found 68 | `make unit`, `make top`, `make formal` |
@@ -205,9 +205,9 @@ What the figures rest on:
   RTL (`make gls`, each test through its own target
   `build/gls/BUILD/TEST.ok`).
 - Synthesis at the slow corner with every array over 4,096 bits built from
-  the platform's memory macros: 1,122,272 cells, 221,023 registers, 165
-  register-file macros and 203,634 um2 for the default build, 471,954 cells
-  and +279 ps for the intra-only build, and 1,034,526 cells and +266 ps for
+  the platform's memory macros: 1,121,980 cells, 221,023 registers, 165
+  register-file macros and 203,804 um2 for the default build, 473,866 cells
+  and +298 ps for the intra-only build, and 1,034,343 cells and +320 ps for
   the single-stream build (`make synth`, `make synth_intra`,
   `make synth_single`).
 
