@@ -174,12 +174,20 @@ What the figures rest on:
   stream of the regression suite is decoded by ffmpeg equal to the
   reconstruction the encoder wrote, ffprobe reports Constrained Baseline,
   and each slice header carries the configuration of its job (`make top`,
-  50 tests and the testbench self-test, listed in the verification note).
-  Thirty-three of them compare every frame with the bit-exact reference
+  78 tests and the testbench self-test, listed in the verification note).
+  Forty-seven of them compare every frame with the bit-exact reference
   model (bytes, reconstruction, frame QP and the macroblock QPs of rate
   control), among them three random schedules of adds, retargets,
   resizes, forced IDRs, aborts, stream resets and block resets over up to
   sixteen streams.
+- Tests written from the interface note alone walk every field of the
+  register map under each byte strobe, hold the register responses back,
+  place buffers and the smallest rings against 4 KB boundaries with error
+  and EXOKAY responses, fill the job queues, check every record field and
+  the interrupt line, and code frames from one macroblock to 1920x16 and
+  16x1920 with the smallest slice limit (reg_map, e2e_axi, e2e_jobs and
+  e2e_geom tests in `make top`). They found four faults, which were fixed
+  in the RTL before the layouts and netlist runs above.
 - A `rst_n` pulse of one cycle or more resets the whole block, and the ports
   open in cycle 5 after it whatever its width. e2e_reset_pulse1,
   e2e_reset_pulse2 and e2e_reset_cut (pulses of one to three cycles that
