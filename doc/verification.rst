@@ -1436,14 +1436,17 @@ undecided, and ``jobs progress_reads`` as failing. A known-issue task that ends 
 that now passes or fails otherwise prints CHANGED. Any other end (an error,
 a time-out, or an undecided end where a failure is listed) fails the run.
 
-With every task below, ``make formal`` took 15 minutes 7 seconds of wall
-time on six cores of an otherwise quiet machine, and its tasks 1,807
-seconds in all. ``jobs progress_reads`` took 276 seconds, ``engine
-latency_read`` 302 seconds and ``jobs progress_reads_enabled`` 180
-seconds, longer than the few minutes we aim at for a task, because their
-harnesses hold the whole control unit or prove without a bound. The known
-issues run last, and ``jobs progress_reads`` alone fills the last minutes.
-The other tasks took between 4 seconds and 3 minutes.
+With every task below, ``make formal`` took 17 minutes 59 seconds of wall
+time on the final RTL, two tasks at a time beside layouts, synthesis and
+netlist simulations, and its tasks 2,129 seconds in all. ``engine reads``
+took 413 seconds, and ``engine reads_reach``, ``engine latency`` and ``jobs
+progress_reads`` between 206 and 217 seconds, longer than the few minutes
+we aim at for a task, because their harnesses hold the whole control unit
+or go deep. The other tasks took between 6 seconds and 3 minutes. On the
+first release candidate the target took 15 minutes 7 seconds on six cores
+of a quiet machine, and 2,572 seconds within ``make signoff`` on a loaded
+one, where ``jobs progress_reads`` took 1,147 seconds of its 1,200-second
+limit.
 
 Commit atomicity and ring room are proved without a bound, by k-induction.
 Of the third required property, that every accepted job completes or is
@@ -1658,9 +1661,12 @@ The proof of M41 maps QP_pred onto 0..51. That QP_pred stays in range is
 asserted by ``gv_md_seq_chk`` in every simulation of mode decision and
 argued from the RTL, not proved.
 
-The table was run as a whole with ``make mutants`` on the final RTL, two
-runs at a time, and gave the outcome above in about 12 minutes on the shared
-machine. How the rows were drawn and first run:
+The table was run as a whole with ``make mutants`` on the final RTL, eight
+runs at a time, and gave the outcome above in 55 seconds beside layouts and
+a synthesis. No row's line moved with the last fixes, which changed
+expressions in place. On the first release candidate the whole table gave
+the same outcome, in about 12 minutes two runs at a time and in 234 seconds
+within ``make signoff``. How the rows were drawn and first run:
 
 * M45 and M46 were drawn (``draw.py --lines``) from the control unit's
   ``init_done`` flag, the only new unit code of the registered reset with a
@@ -2807,10 +2813,12 @@ Testbench, proofs and regression:
   none of them. A point that a later change of the tests stops hitting
   shows only in the printed list, which has to be read against the 230 of
   235 above.
-* ``make signoff`` has not been run as one command on the release. Its
-  three steps ran one by one on the final RTL (``make coverage``, ``make
-  formal`` and ``make mutants``), with the additions to coverage described
-  in its section.
+* ``make signoff`` has not been run as one command on the final RTL. Its
+  three steps ran one by one on it (``make coverage``, ``make formal`` and
+  ``make mutants``). On the first release candidate ``make signoff`` ran as
+  one command on eight cores, and formal and mutants passed in 2,572 and 234
+  seconds. Its coverage step was stopped when the fixes described under
+  Tests began, so that run is not complete.
 * Processor times measured on a loaded machine vary by up to a third from
   run to run (e2e_status16 took 43 s and 61 s), so the order in
   ``dv/tests/top_times.txt`` is approximate, and it grows stale as tests
