@@ -1875,25 +1875,30 @@ because e2e_cbr runs well past the runner's own hour.
 
 On the netlist of the final RTL, from unknown values at seed 1, every test
 of the list wrote the same output as the RTL, each through its own ``make
-build/gls/default/TEST.ok``, two at a time beside other jobs. e2e_cbr's six
-frames matched the model as well. On the netlists of the reduced builds,
-e2e_intra_status (intra-only, five frames) and e2e_push_uncommitted_single
-(single-stream, three frames) wrote the same output as the RTL from unknown
-values, and their frames matched the model.
+build/gls/default/TEST.ok``, three at a time and e2e_cbr beside them, with
+layouts and coverage builds on the machine. e2e_cbr's six frames matched
+the model as well (its frames only, since the macroblock QPs are read from
+RTL signals that the netlist does not keep). On the netlists of the reduced
+builds, e2e_intra_status (intra-only, five frames) and
+e2e_push_uncommitted_single (single-stream, three frames) wrote the same
+output as the RTL from unknown values, and their frames matched the model.
+Each run took as many cycles as on the netlist of the first release
+candidate, where the seven tests and the two reduced ones had passed as
+well, e2e_cbr in 7,767 seconds on a busier machine.
 
 ===========================  ============  =======  ====================  ======
 Test                         Netlist       Cycles   Run, netlist and RTL  Result
                                                     (s wall)
 ===========================  ============  =======  ====================  ======
-reg_basic                    default       22,524   250                   pass
-e2e_qp0                      default       15,561   227                   pass
-e2e_narrow                   default       39,685   417                   pass
-e2e_bus_error                default       50,520   608                   pass
-e2e_badcfg                   default       19,280   537                   pass
-e2e_resize                   default       58,200   745                   pass
-e2e_cbr                      default       371,558  7,767                 pass
-e2e_intra_status             intra-only    27,377   95                    pass
-e2e_push_uncommitted_single  single        30,303   822                   pass
+reg_basic                    default       22,524   326                   pass
+e2e_qp0                      default       15,561   281                   pass
+e2e_narrow                   default       39,685   583                   pass
+e2e_bus_error                default       50,520   482                   pass
+e2e_badcfg                   default       19,280   200                   pass
+e2e_resize                   default       58,200   613                   pass
+e2e_cbr                      default       371,558  3,183                 pass
+e2e_intra_status             intra-only    27,377   78                    pass
+e2e_push_uncommitted_single  single        30,303   323                   pass
 ===========================  ============  =======  ====================  ======
 
 ``make gls`` has not run as one command with all seven tests of its list on
