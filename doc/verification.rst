@@ -1941,19 +1941,18 @@ below from the units' reports (``build/pnr/table.rst``, and
 its report check with the same aim, constraints and configuration, and from
 its RTL as it now stands.
 
-Every row was written by ``make pnr_table PNR_UNITS="dbf fetch odma bsw
-wrarb md rc ime fme ram ctrl ctrl16"`` from one run of each unit on its
-final RTL, with the registered reset and the final DRC, and the table script
-checked each unit's recorded RTL checksums against the RTL as it stands. The
-ram wrapper has no reset, so its row has no reset path. Cells are the
-standard cells without fillers, and the area is that of the cells and
-macros.
-
-The two control rows were written by ``make pnr_table PNR_UNITS="ctrl
-ctrl16"`` from layouts of the final RTL, in which register accesses take
-their own turn in the engine. At sixteen streams the active configuration
-words (16 by 246 bits) fit within the 4,096 bits kept in flops, so the unit
-holds only the six fakeregfile_64x64 macros of the job entries and records.
+Every row was written by ``make pnr_table`` from one run of each of the
+twelve units on the final RTL, with the registered reset and the final DRC,
+and the table script checked each unit's recorded RTL checksums against the
+RTL as it stands. The fixes to the register slave, EXOKAY and ENABLE
+touched fetch, deblocking and control only. The other eight units were laid
+out again from the same RTL as on the first release candidate and gave the
+same figures to the last digit. The ram wrapper has no reset, so its row
+has no reset path. Cells are the standard cells without fillers, and the
+area is that of the cells and macros. At sixteen streams the active
+configuration words (16 by 246 bits) fit within the 4,096 bits kept in
+flops, so the control unit holds only the six fakeregfile_64x64 macros of
+the job entries and records.
 
 .. list-table::
    :header-rows: 1
@@ -1970,27 +1969,49 @@ holds only the six fakeregfile_64x64 macros of the job entries and records.
      - Equivalence
      - Make target
    * - Deblocking (gv_dbf)
-     - 70,102, 18
-     - 13,616
-     - 30 / 32.1
-     - 510.6 / 1,061.1
-     - 67.9 / 17.9
-     - 1,615.8 / 116.9
+     - 69,455, 18
+     - 13,538
+     - 30 / 31.9
+     - 479.4 / 1,078.2
+     - 56.2 / 19.0
+     - 1,611.0 / 170.3
      - 0
      - 0, 0, 0
      - pass
      - ``make build/pnr/dbf.ok``
-   * - Fetch (gv_fetch)
-     - 93,985, 76
-     - 28,720
-     - 30 / 32.6
-     - 196.6 / 723.3
-     - 66.2 / 15.9
-     - 951.5 / 173.4
+   * - Control (gv_ctrl, 4 streams)
+     - 63,282, none
+     - 8,293
+     - 20 / 22.0
+     - 646.6 / 1,350.1
+     - 59.7 / 18.7
+     - 1,018.0 / 151.6
      - 0
      - 0, 0, 0
      - pass
-     - ``make build/pnr/fetch.ok``
+     - ``make build/pnr/ctrl.ok``
+   * - Control (gv_ctrl, 16 streams)
+     - 142,028, 6
+     - 19,390
+     - 20 / 22.4
+     - 473.4 / 1,225.2
+     - 60.1 / 17.9
+     - 711.6 / 155.1
+     - 0
+     - 0, 0, 0
+     - pass
+     - ``make build/pnr/ctrl16.ok``
+   * - Rate control (gv_rc)
+     - 29,923, 16
+     - 7,924
+     - 40 / 42.9
+     - 466.7 / 1,180.4
+     - 59.3 / 19.2
+     - 1,384.7 / 139.0
+     - 0
+     - 0, 0, 0
+     - pass
+     - ``make build/pnr/rc.ok``
    * - Output DMA (gv_odma)
      - 19,382, none
      - 2,351
@@ -2024,28 +2045,6 @@ holds only the six fakeregfile_64x64 macros of the job entries and records.
      - 0, 0, 0
      - pass
      - ``make build/pnr/wrarb.ok``
-   * - Mode decision (gv_md)
-     - 409,765, 17
-     - 58,993
-     - 40 / 45.9
-     - 213.8 / 804.6
-     - 28.9 / 11.2
-     - 1,013.2 / 173.6
-     - 0
-     - 0, 0, 0
-     - pass
-     - ``make build/pnr/md.ok``
-   * - Rate control (gv_rc)
-     - 29,923, 16
-     - 7,924
-     - 40 / 42.9
-     - 466.7 / 1,180.4
-     - 59.3 / 19.2
-     - 1,384.7 / 139.0
-     - 0
-     - 0, 0, 0
-     - pass
-     - ``make build/pnr/rc.ok``
    * - IME (gv_ime)
      - 251,629, 2
      - 34,151
@@ -2057,6 +2056,17 @@ holds only the six fakeregfile_64x64 macros of the job entries and records.
      - 0, 0, 0
      - pass
      - ``make build/pnr/ime.ok``
+   * - Fetch (gv_fetch)
+     - 95,388, 76
+     - 28,820
+     - 30 / 32.7
+     - 125.0 / 690.9
+     - 58.6 / 15.1
+     - 1,239.7 / 124.0
+     - 0
+     - 0, 0, 0
+     - pass
+     - ``make build/pnr/fetch.ok``
    * - FME (gv_fme)
      - 414,323, 30
      - 60,445
@@ -2068,6 +2078,17 @@ holds only the six fakeregfile_64x64 macros of the job entries and records.
      - 0, 0, 0
      - pass
      - ``make build/pnr/fme.ok``
+   * - Mode decision (gv_md)
+     - 409,765, 17
+     - 58,993
+     - 40 / 45.9
+     - 213.8 / 804.6
+     - 28.9 / 11.2
+     - 1,013.2 / 173.6
+     - 0
+     - 0, 0, 0
+     - pass
+     - ``make build/pnr/md.ok``
    * - One RAM wrapper (gv_ram_1r1w, 128 bits by 256 words)
      - 1,328, 4
      - 1,195
@@ -2079,35 +2100,17 @@ holds only the six fakeregfile_64x64 macros of the job entries and records.
      - 0, 0, 0
      - pass
      - ``make build/pnr/ram.ok``
-   * - Control (gv_ctrl, 4 streams)
-     - 64,141, none
-     - 8,317
-     - 20 / 22.0
-     - 589.9 / 1,326.2
-     - 61.2 / 19.7
-     - 1,014.5 / 161.4
-     - 0
-     - 0, 0, 0
-     - pass
-     - ``make build/pnr/ctrl.ok``
-   * - Control (gv_ctrl, 16 streams)
-     - 142,132, 6
-     - 19,392
-     - 20 / 22.4
-     - 477.8 / 1,232.7
-     - 40.2 / 15.6
-     - 806.3 / 160.9
-     - 0
-     - 0, 0, 0
-     - pass
-     - ``make build/pnr/ctrl16.ok``
 
 The table below gives, for the same runs, the reset paths at the fast corner
 and the hold buffers that repair inserted after the clock tree and after
-global routing. For the ten units other than control, GNU time, run
-around each ``make build/pnr/UNIT.ok``, gave the wall time from synthesis to the equivalence check and the memory of the
-largest process. The runs went two at a time on the shared machine beside
-other jobs, so their times are only a rough guide.
+global routing. The wall time from synthesis to the equivalence check is
+taken from the times of each run's files, to the minute. Fetch, deblocking
+and both control layouts ran side by side, then the small units one at a
+time and mode decision, IME and FME beside them and beside netlist
+simulations, so the times are only a rough guide. The memory of these runs
+was not recorded. On the first release candidate mode decision took 103
+minutes and 7.3 GiB, FME 35 minutes and 8.8 GiB and IME 53 minutes and
+5.0 GiB, two at a time on a busier machine.
 
 .. list-table::
    :header-rows: 1
@@ -2116,67 +2119,54 @@ other jobs, so their times are only a rough guide.
      - Reset setup / hold BC (ps)
      - Hold buffers
      - Wall time (min)
-     - Peak memory (GiB)
    * - Deblocking
-     - 2,089.2 / 43.4
-     - 1,303
-     - 29
-     - 1.6
+     - 2,109.4 / 69.2
+     - 1,195
+     - 10
    * - Fetch
-     - 1,467.2 / 73.3
-     - 6,418
-     - 22
-     - 2.0
+     - 1,601.3 / 50.3
+     - 7,427
+     - 11
    * - Output DMA
      - 2,032.4 / 39.2
      - 824
-     - 3.3
-     - 0.5
+     - 1
    * - Writer
      - 2,127.6 / 58.0
      - 1,052
-     - 3.6
-     - 0.7
+     - 2
    * - Write arbiter
      - 1,818.0 / 44.0
      - 1
-     - 1.7
-     - 0.4
+     - 1
    * - Mode decision
      - 1,817.4 / 67.8
      - 48,395
-     - 103
-     - 7.3
+     - 24
    * - Rate control
      - 1,998.3 / 48.7
      - 1,581
-     - 4.7
-     - 0.8
+     - 1
    * - IME
      - 2,215.7 / 31.1
      - 10,095
-     - 53
-     - 5.0
+     - 14
    * - FME
      - 2,038.7 / 44.4
      - 21,634
-     - 35
-     - 8.8
+     - 14
    * - One RAM wrapper
      - no reset stage
      - 1
-     - 1.8
-     - 0.4
+     - 1
    * - Control, 4 streams
-     - 1,527.0 / 66.7
-     - not recorded
-     - not recorded
-     - not recorded
+     - 1,570.3 / 61.9
+     - 1,853
+     - 7
    * - Control, 16 streams
-     - 1,411.3 / 75.7
-     - not recorded
-     - not recorded
-     - not recorded
+     - 1,351.7 / 58.4
+     - 7,491
+     - 14
 
 Unknown values after a one-cycle pulse
 --------------------------------------

@@ -128,7 +128,7 @@ proof that a job's record comes within a bound is bounded, not closed.
 | The same on clips the law was not chosen on | within 10% | missed on three clips of four (see below), met on Life at 640x360 (0.4%) | `make rate-unseen-model` |
 | Bits of candidate pruning against exhaustive RDO at equal QP | at most 3% more | +2.40% at worst, 42 clip and QP pairs | `make pruning` |
 | Clock, 2.604 ns at the slow corner, whole block | met | +300 ps by the synthesis estimate | `make synth` |
-| Unit layouts at WC and BC | every net routed, no router or DRC violation, no negative slack, equal to RTL | all 12 layouts pass (table below). Worst setup 196.6 ps (fetch, WC), worst hold 9.8 ps (FME, BC) | `make pnr` |
+| Unit layouts at WC and BC | every net routed, no router or DRC violation, no negative slack, equal to RTL | all 12 layouts pass (table below). Worst setup 125.0 ps (fetch, WC), worst hold 9.8 ps (FME, BC) | `make pnr` |
 | Netlist from unknown values | one top-level test, control outputs known after reset | seven tests on the default netlist and one on each reduced netlist, with the same output as the RTL. The reset check, with a frame coded after it, passes on all three netlists | `make gls` (one target per test), `make gls_reset` |
 | Register read and write latency, 16 streams busy | 28 and 73 cycles, as the interface note gives | 24 and 53 (control unit test), 24 and 26 (e2e_reg_latency16), 24 and 35 (e2e_reg_burst16). Read bound proved, write bound held to 130 cycles, longest write found 68 | `make unit`, `make top`, `make formal` |
 | Line and branch coverage, cover points | 90%, the test plan's points | 99.3% and 98.6% (default), 98.0% and 96.3% (intra-only), 98.3% and 97.0% (single-stream). 230 of 235 points, the other five unreachable | `make coverage` |
@@ -143,18 +143,18 @@ final DRC of the routed database run by `make pnr`. The table is written by
 
 | Unit (top) | Cells, macros | Area (um2) | Utilization set / final (%) | Setup WC / BC (ps) | Hold WC / BC (ps) | Reset setup / hold WC (ps) | Router violations | Final DRC, opens, antennas | Equivalence | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| Deblocking (gv_dbf) | 70,102, 18 | 13,616 | 30 / 32.1 | 510.6 / 1,061.1 | 67.9 / 17.9 | 1,615.8 / 116.9 | 0 | 0, 0, 0 | pass | `make build/pnr/dbf.ok` |
-| Fetch (gv_fetch) | 93,985, 76 | 28,720 | 30 / 32.6 | 196.6 / 723.3 | 66.2 / 15.9 | 951.5 / 173.4 | 0 | 0, 0, 0 | pass | `make build/pnr/fetch.ok` |
+| Deblocking (gv_dbf) | 69,455, 18 | 13,538 | 30 / 31.9 | 479.4 / 1,078.2 | 56.2 / 19.0 | 1,611.0 / 170.3 | 0 | 0, 0, 0 | pass | `make build/pnr/dbf.ok` |
+| Control (gv_ctrl, 4 streams) | 63,282, none | 8,293 | 20 / 22.0 | 646.6 / 1,350.1 | 59.7 / 18.7 | 1,018.0 / 151.6 | 0 | 0, 0, 0 | pass | `make build/pnr/ctrl.ok` |
+| Control (gv_ctrl, 16 streams) | 142,028, 6 | 19,390 | 20 / 22.4 | 473.4 / 1,225.2 | 60.1 / 17.9 | 711.6 / 155.1 | 0 | 0, 0, 0 | pass | `make build/pnr/ctrl16.ok` |
+| Rate control (gv_rc) | 29,923, 16 | 7,924 | 40 / 42.9 | 466.7 / 1,180.4 | 59.3 / 19.2 | 1,384.7 / 139.0 | 0 | 0, 0, 0 | pass | `make build/pnr/rc.ok` |
 | Output DMA (gv_odma) | 19,382, none | 2,351 | 15 / 18.0 | 540.0 / 1,022.5 | 54.3 / 19.0 | 1,471.1 / 106.0 | 0 | 0, 0, 0 | pass | `make build/pnr/odma.ok` |
 | Writer (gv_bsw) | 15,937, none | 1,808 | 20 / 23.7 | 634.0 / 986.9 | 43.4 / 19.6 | 1,677.6 / 132.3 | 0 | 0, 0, 0 | pass | `make build/pnr/bsw.ok` |
 | Write arbiter (gv_axi_wr_arb) | 966, none | 76 | 15 / 41.4 | 1,020.4 / 1,122.8 | 78.7 / 25.1 | 1,587.8 / 125.7 | 0 | 0, 0, 0 | pass | `make build/pnr/wrarb.ok` |
-| Mode decision (gv_md) | 409,765, 17 | 58,993 | 40 / 45.9 | 213.8 / 804.6 | 28.9 / 11.2 | 1,013.2 / 173.6 | 0 | 0, 0, 0 | pass | `make build/pnr/md.ok` |
-| Rate control (gv_rc) | 29,923, 16 | 7,924 | 40 / 42.9 | 466.7 / 1,180.4 | 59.3 / 19.2 | 1,384.7 / 139.0 | 0 | 0, 0, 0 | pass | `make build/pnr/rc.ok` |
 | IME (gv_ime) | 251,629, 2 | 34,151 | 40 / 43.3 | 361.9 / 994.0 | 31.6 / 18.5 | 1,845.6 / 96.0 | 0 | 0, 0, 0 | pass | `make build/pnr/ime.ok` |
+| Fetch (gv_fetch) | 95,388, 76 | 28,820 | 30 / 32.7 | 125.0 / 690.9 | 58.6 / 15.1 | 1,239.7 / 124.0 | 0 | 0, 0, 0 | pass | `make build/pnr/fetch.ok` |
 | FME (gv_fme) | 414,323, 30 | 60,445 | 35 / 38.0 | 345.3 / 1,050.5 | 40.5 / 9.8 | 1,438.3 / 136.6 | 0 | 0, 0, 0 | pass | `make build/pnr/fme.ok` |
+| Mode decision (gv_md) | 409,765, 17 | 58,993 | 40 / 45.9 | 213.8 / 804.6 | 28.9 / 11.2 | 1,013.2 / 173.6 | 0 | 0, 0, 0 | pass | `make build/pnr/md.ok` |
 | One RAM wrapper (gv_ram_1r1w, 128 bits by 256 words) | 1,328, 4 | 1,195 | 30 / 31.7 | 1,433.3 / 1,674.2 | 123.4 / 119.6 | no reset stage | 0 | 0, 0, 0 | pass | `make build/pnr/ram.ok` |
-| Control (gv_ctrl, 4 streams) | 64,141, none | 8,317 | 20 / 22.0 | 589.9 / 1,326.2 | 61.2 / 19.7 | 1,014.5 / 161.4 | 0 | 0, 0, 0 | pass | `make build/pnr/ctrl.ok` |
-| Control (gv_ctrl, 16 streams) | 142,132, 6 | 19,392 | 20 / 22.4 | 477.8 / 1,232.7 | 40.2 / 15.6 | 806.3 / 160.9 | 0 | 0, 0, 0 | pass | `make build/pnr/ctrl16.ok` |
 
 Stage cycles per macroblock, measured by the unit tests (`make unit`):
 
