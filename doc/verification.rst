@@ -2708,12 +2708,12 @@ Synthesis, netlist and layout:
   decision (291 to 615 ps), 231 ps in fetch and 220 ps in IME, against 7 ps
   or less in deblocking, the output DMA, the writer and rate control. Hold
   repair then inserts 48,395 buffers in mode decision (12% of its cells), 21,634 in FME,
-  10,095 in IME and 6,418 in fetch. After the clock tree, mode decision had
+  10,095 in IME and 7,427 in fetch. After the clock tree, mode decision had
   14,885 hold violations, the worst (-307 ps) from ``rst_in_n`` to its reset
   stage. Whether the worst setup paths run through these buffers has not
   been checked.
-* The control unit meets hold at the fast corner with 15.6 ps at sixteen
-  streams and 19.7 ps at four, under the same margin
+* The control unit meets hold at the fast corner with 17.9 ps at sixteen
+  streams and 18.7 ps at four, under the same margin
   (``make build/pnr/ctrl16.ok``, ``make build/pnr/ctrl.ok``).
 * The port constraints assume a 300 ps clock tree for every launching
   register, so a neighbour with a shorter tree sees less hold margin.
