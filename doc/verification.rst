@@ -2705,7 +2705,8 @@ Synthesis, netlist and layout:
   latency that the port constraints give the launching registers, and in
   the large units the far registers come much later (``make pnr``). The
   skew at the slow corner is 333 ps in FME (239 to 573 ps), 324 ps in mode
-  decision (291 to 615 ps), 231 ps in fetch and 220 ps in IME, against 7 ps
+  decision (291 to 615 ps), 231 ps in fetch (its layout of the first release
+  candidate) and 220 ps in IME, against 7 ps
   or less in deblocking, the output DMA, the writer and rate control. Hold
   repair then inserts 48,395 buffers in mode decision (12% of its cells), 21,634 in FME,
   10,095 in IME and 7,427 in fetch. After the clock tree, mode decision had
