@@ -206,8 +206,8 @@ whose test does not pass yet is in its Known issues.
    * - DR-13
      - high
      - CI took 43 minutes on 8 cores and about 16,000 processor seconds, of
-       which coverage took 11,400. On a 2-core machine it would pass its
-       120-minute limit, and nothing could land.
+       which coverage took 11,400. On a 2-core machine it would take over
+       two hours, far past the 60 minutes allowed there.
      - Coverage, formal and mutants moved to make signoff, outside CI.
        make ci keeps lint, elab, unit, model, top and known with the same
        tests, seeds and checks. The runner starts the longest runs first
