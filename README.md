@@ -89,14 +89,14 @@ again in Verilator, with line and branch counts checked against a 90% floor
 and the hit count of each cover point printed), `make formal` and
 `make mutants` in the same way and with the same report. It runs outside
 CI, because the top-level runs of `make coverage` alone took over 8,000
-processor seconds, more than three times the 2,483 of `make ci` on eight
-cores. An unhit cover point does not fail `make coverage`, and the five
+processor seconds on the first release candidate, more than three times
+the 2,483 of `make ci` on eight cores then. An unhit cover point does not fail `make coverage`, and the five
 unreachable points are listed in the verification note.
 
 | Run | Cores | Wall | Processor | Machine |
 | --- | --- | --- | --- | --- |
-| `.ci/run` (`make ci`) from a clean clone | 8 | 5 min 15 s | 2,483 s | nearly idle |
-| `.ci/run` (`make ci`) from a clean clone | 2 (taskset) | 16 min 5 s | 1,919 s | shared with `make formal` on the other six cores |
+| `.ci/run` (`make ci`) from a clean clone | 8 | 8 min 18 s | 2,769 s | shared with coverage builds |
+| `.ci/run` (`make ci`) from a clean clone | 2 (taskset) | 19 min 26 s | 2,308 s | shared with `make coverage` on the other cores |
 
 Both runs fit their limits (ten minutes on eight cores as the aim, 60 on
 two). The per-step figures are in the verification note, section
@@ -134,7 +134,7 @@ proof that a job's record comes within a bound is bounded, not closed.
 | Line and branch coverage, cover points | 90%, the test plan's points | 99.3% and 98.6% (default), 98.0% and 96.3% (intra-only), 98.3% and 97.0% (single-stream). 230 of 235 points, the other five unreachable | `make coverage` |
 | Mutants | every one killed or proved equivalent, at most two waived | 69 rows, of which 61 killed, 4 proved equivalent, 2 waived and 2 gone with their lines | `make mutants` |
 | Proofs | ordering, nothing lost or doubled, progress within a bound, depths stated | commit atomicity and ring room proved by k-induction, no record lost, doubled or reordered by PDR. Job progress bounded at 41 and 61 cycles, frame flight with register reads at 55 cycles to a depth of 80. The record bound with reads holds to 60 cycles with ENABLE held and fails when the host toggles it (see below) | `make formal` |
-| CI time | 60 minutes on 2 cores, aim of 10 on 8 | 5 min 15 s on 8 cores, 16 min 5 s on 2 cores | `make ci` (through `.ci/run`) |
+| CI time | 60 minutes on 2 cores, aim of 10 on 8 | 8 min 18 s on 8 cores, 19 min 26 s on 2 cores | `make ci` (through `.ci/run`) |
 
 Each unit is laid out alone at the default build's sizes from one
 configuration and constraints (`syn/`), with its reset nets timed and the
