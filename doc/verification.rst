@@ -1070,23 +1070,34 @@ stream-count parameter and the control unit's single-stream variant.
    =============  ===============================  ======================  ======================
    Build          Top-level runs                   Lines                   Branches
    =============  ===============================  ======================  ======================
-   default        45 tests                         4,949 of 4,983 (99.3%)  4,370 of 4,430 (98.6%)
+   default        72 tests                         4,952 of 4,983 (99.4%)  4,379 of 4,430 (98.8%)
    intra-only     reconf_intra, reconf_intra_2,    4,068 of 4,152 (98.0%)  3,700 of 3,843 (96.3%)
-                  e2e_intra_status
-   single-stream  reconf_single,                   4,898 of 4,983 (98.3%)  4,296 of 4,430 (97.0%)
-                  e2e_push_uncommitted_single
+                  e2e_intra_status                 (first candidate)       (first candidate)
+   single-stream  reconf_single,                   4,904 of 4,983 (98.4%)  4,308 of 4,430 (97.2%)
+                  e2e_push_uncommitted_single,
+                  reg_map_fields_single
    =============  ===============================  ======================  ======================
 
-These figures are those of the final RTL. ``make coverage`` ran its unit
-runs and its regression suite on it, with the testbench as it stood before
-e2e_reset_cut and e2e_reg_burst16 were written and before e2e_reset_pulse1
-and e2e_reg_latency16 were mended for Verilator (see Running). Those four
-tests then ran on the same RTL in the same way, one Verilator build of the
-testbench with coverage serving them all, and their data was merged into
-the same report. They add 2 lines and 1 branch to the default build. The
-checker changes made in between hold no cover point and no counted line.
-The whole suite with coverage took 6,814 processor seconds for its
-top-level runs, and the four later tests 1,381.
+The default and single-stream figures are those of the final RTL and the
+final suite. ``make coverage`` built the three testbenches in Verilator,
+which took over an hour each on the shared machine, and ran the unit runs
+and the default build's 72 top-level runs. The runner held some job slots
+waiting for the reduced builds, so we ran the default runs it had not
+reached and the three single-stream runs ourselves, each with the test
+runner and the Verilator template of ``make coverage``, and then ran
+``dv/scripts/coverage.py`` as ``make coverage`` calls it, with
+``COV_BUILDS="default single"``. Every run passed and the report passed the
+90% floor. The intra-only build had not finished compiling when this was
+written, so its figures are those of the first release candidate, whose
+intra-only RTL differs from the final one only in the expressions fixed
+in fetch, deblocking and control. Over the default and
+single-stream data, 226 of the 235 cover points are hit. The five
+unreachable points are among the nine missed, and the other four (DONE,
+OVERFLOW, BUS_ERROR and ABORTED with both type bits 0) are I frames of the
+intra-only build, which e2e_intra_status hit on the first candidate, where
+the three builds together hit 230. On the first candidate, without the
+tests added since, the default build had 99.3% of lines and 98.6% of
+branches and the single-stream build 98.3% and 97.0%.
 
 Every build passed the 90% floor. In the single-stream build ODMA and rate
 control are reached by reconf_single alone, since their unit tests set a
