@@ -878,7 +878,7 @@ reg_map_handshake pass in the simulator of ``make top`` at seeds 1, 2 and 3,
 each run alone with ``dv/scripts/run_top.py``. At seed 1 they took 140,674,
 27,752 and 18,783 cycles and 25, 10 and 17 processor seconds. All three also
 pass in Verilator at seed 1, run through ``dv/scripts/vl_sim.py`` with the
-model build as ``make coverage`` runs them, in about 38, 10 and 6 s of
+model build as ``make coverage`` runs them, in about 38, 6 and 6 s of
 simulation after the build.
 
 reg_map_enable_strobe and reg_map_one_at_a_time failed on the RTL of the
