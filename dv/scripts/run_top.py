@@ -246,6 +246,13 @@ def run(args):
     if code != 0:
         say(f"FAIL: header check of {args.test}")
         return 1
+    if test.get("mb_qp"):
+        code, text, _ = call([sys.executable, str(ROOT / "dv" / "scripts" / "check_mb_qp.py"),
+                              str(outdir)])
+        say(text, end="")
+        if code != 0:
+            say(f"FAIL: macroblock QP check of {args.test}")
+            return 1
     say(f"PASS {args.test} ({elapsed:.0f} s of simulation)")
     return 0
 
