@@ -872,6 +872,7 @@ endtask
 `include "gv_axi_tests.svh"
 `include "gv_reg_map_tests.svh"
 `include "gv_geom_tests.svh"
+`include "gv_edge_tests.svh"
 
 task automatic run_test(string name);
     case (name)
@@ -961,6 +962,12 @@ task automatic run_test(string name);
         "e2e_geom_reset_resize": test_e2e_geom_reset_resize();
         "e2e_geom_idr_period": test_e2e_geom_idr_period();
         "e2e_geom_commit": test_e2e_geom_commit();
+        "e2e_edge_slots": test_e2e_edge_slots(1);
+        "e2e_edge_slots_reuse": test_e2e_edge_slots(0);
+        "e2e_edge_error_abort": test_e2e_edge_error_abort();
+        "e2e_edge_handover": test_e2e_edge_handover();
+        "e2e_edge_qp":    test_e2e_edge_qp();
+        "e2e_edge_qp_commit": test_e2e_edge_qp_commit();
         default: $fatal(1, "unknown test %s", name);
     endcase
 endtask
