@@ -443,9 +443,16 @@ endtask
 // The abort is written a set number of cycles after the encoder has taken the
 // error response of a source read or of a reconstruction write, so the
 // bus-error stop has begun before the abort arrives. The frame must end
-// BUS_ERROR and raise the error event at every delay.
+// BUS_ERROR and raise the error event at every delay. A delay of -1 writes no
+// abort. The error kills the frame, so from 100 cycles after its response
+// nothing more of the frame may be read or written (its source, its
+// reconstruction and the stream's ring).
+function automatic longint unsigned edge_bytes_written(gv_job job);
+    return job_bytes_written(job) + board.state(job.stream).ring.bytes_written;
+endfunction
+
 task automatic test_e2e_edge_error_abort();
-    int delays[$] = '{0, 10, 40, 100, 300, 1500};
+    int delays[$] = '{-1, 0, 10, 40, 100, 300, 1500};
     gv_job job;
     gv_error_range planted;
     int unsigned value;
@@ -456,14 +463,16 @@ task automatic test_e2e_edge_error_abort();
     fork
         edge_watch_errors();
     join_none
-    start_stream(0, clip_cfg(0, 28, 32, 32));
+    start_stream(0, clip_cfg(0, 28, 32, 64));
     push_frame(0, frame++, 1);
     host.wait_idle(0);
 
     for (int kind = 0; kind < 2; kind++)
         foreach (delays[d]) begin
             longint taken = -1;
-            longint aborted;
+            longint aborted = -1;
+            longint unsigned read_at_kill;
+            longint unsigned written_at_kill;
             int errors = status_count(0, 2);
             int events = edge_error_events(0);
             int waited = 0;
@@ -483,20 +492,33 @@ task automatic test_e2e_edge_error_abort();
                 taken = edge_error_taken(planted);
             end
             check(taken >= 0, $sformatf("%s: no error response taken", label));
-            repeat (delays[d]) @(posedge clk);
-            host.swrite(0, "GV_S_CMD", reg_const("GV_CMD_ABORT"));
-            aborted = cycle;
+            fork
+                begin
+                    repeat (100) @(posedge clk);
+                    read_at_kill = job_bytes_read(job);
+                    written_at_kill = edge_bytes_written(job);
+                end
+                if (delays[d] >= 0) begin
+                    repeat (delays[d]) @(posedge clk);
+                    host.swrite(0, "GV_S_CMD", reg_const("GV_CMD_ABORT"));
+                    aborted = cycle;
+                end
+            join
             host.wait_idle(0);
             repeat (200) @(posedge clk);
             host.sread(0, "GV_S_STATUS", value);
-            $display("e2e_edge_error_abort: %s: error response at cycle %0d, abort answered at %0d, record %s, STOP_CAUSE %0d, %0d error events",
+            $display("e2e_edge_error_abort: %s: error response at cycle %0d, abort answered at %0d, record %s, STOP_CAUSE %0d, %0d error events, %0d bytes read and %0d written from 100 cycles after the error",
                      label, taken, aborted, status_count(0, 2) > errors ? "BUS_ERROR" : "ABORTED",
-                     gv_regs_stop_cause(value), edge_error_events(0) - events);
+                     gv_regs_stop_cause(value), edge_error_events(0) - events,
+                     job_bytes_read(job) - read_at_kill, edge_bytes_written(job) - written_at_kill);
             if (status_count(0, 2) != errors + 1) failed++;
             check(status_count(0, 2) == errors + 1,
                   $sformatf("%s: the frame took an error response and did not end BUS_ERROR", label));
             check(edge_error_events(0) == events + 1,
                   $sformatf("%s: %0d error events, expected one", label, edge_error_events(0) - events));
+            check(job_bytes_read(job) == read_at_kill && edge_bytes_written(job) == written_at_kill,
+                  $sformatf("%s: %0d bytes read and %0d written from 100 cycles after the error", label,
+                            job_bytes_read(job) - read_at_kill, edge_bytes_written(job) - written_at_kill));
             check(gv_regs_state(value) == 0, $sformatf("%s: STATUS %h", label, value));
             board.stop_drained(0);
             host.enable(0);
