@@ -27,6 +27,15 @@ int edge_error_aborts_raised;
 int edge_error_aborts;
 int edge_aborts_caught;
 
+// Tags of stream s start at 1000 * (s + 1), so a record shown on the wrong page
+// cannot carry the tag the scoreboard expects there.
+function automatic void edge_number_tags(int streams);
+    for (int s = 0; s < streams; s++) begin
+        gv_stream_state state = board.state(s);
+        state.next_tag = 1000 * (s + 1);
+    end
+endfunction
+
 function automatic edge_outcome_e edge_outcome(int stream, int round);
     int index = (5 * stream + round) % 25;
     return edge_outcome_e'(EdgeOrder[index]);
@@ -217,18 +226,14 @@ task automatic test_e2e_edge_slots(bit strict);
     int unsigned value;
 
     edge_strict = strict;
+    edge_number_tags(7);
     jobs_start_service();
     fork
         edge_watch_errors();
     join_none
-    for (int s = 0; s < EdgeWalkers; s++) begin
-        board.state(s).next_tag = 1000 * (s + 1);
-        start_stream(s, clip_cfg(s, 28, sizes[s][0], sizes[s][1]));
-    end
+    for (int s = 0; s < EdgeWalkers; s++) start_stream(s, clip_cfg(s, 28, sizes[s][0], sizes[s][1]));
     overflow.ring_size = 64;
-    board.state(EdgeOverflowStream).next_tag = 1000 * (EdgeOverflowStream + 1);
     start_stream(EdgeOverflowStream, overflow);
-    board.state(EdgeChainStream).next_tag = 1000 * (EdgeChainStream + 1);
     start_stream(EdgeChainStream, clip_cfg(EdgeChainStream, 30, 48, 48));
 
     edge_walkers_done = 0;
@@ -585,7 +590,7 @@ task automatic test_e2e_edge_handover();
     int handovers = 0;
 
     jobs_start_service();
-    for (int s = 0; s < 7; s++) board.state(s).next_tag = 1000 * (s + 1);
+    edge_number_tags(7);
     for (int s = 1; s <= EdgeLongStreams; s++) start_stream(s, clip_cfg(s, 28, 64, 32));
     start_stream(0, clip_cfg(0, 28, 16, 16));
     start_stream(4, clip_cfg(4, 28, 16, 16));
