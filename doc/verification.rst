@@ -935,6 +935,62 @@ QP_MAX at 51, three P frames ending in a slice of the last macroblock, and
 CFG_SIZE at the old size after the stream reset. None of the tests found a
 fault in the design. What they leave out is listed under Known issues.
 
+The e2e_edge tests take the completion record through frame slots that are
+freed by errors and stops and taken again at once by other streams, and the
+macroblock QP to the ends of its range (interface note, sections Completion
+record, Abort, Bus error and Requests that meet, and algorithms note,
+section Rate control). In the slot tests every record is read by the test
+itself, so besides the scoreboard's checks a record other than DONE must
+report no offset, QP or oversize count, and stream s numbers its jobs from
+1,000 (s + 1), so that a record shown on the wrong stream page cannot match.
+e2e_edge_slots_reuse walks five streams through ten endings each (DONE, a
+source read error with a job queued behind it, a reconstruction write error,
+an abort, and an error followed by an abort), in an order in which every
+ending follows every other one on some stream, beside a stream whose every
+frame overflows a 64-byte ring and a stream coding P frames, so the slot
+table is full most of the time. e2e_edge_handover holds ARREADY low until
+four frames hold the four slots and a fifth waits, ends the first frame
+OVERFLOW, BUS_ERROR or ABORTED, and then ends the frame that takes its slot
+in each of the four ways, twelve pairs in all. It shows the handover at the
+ports, because the three long frames still read IN_FLIGHT when the waiting
+frame is dispatched. e2e_edge_qp codes eight streams with CBR and MB_RC
+against budgets of 64 bits and of 2^24 - 1 bits a frame, with QP, QP_MIN and
+QP_MAX at 0 and 51 or just inside, DQP_MAX 0, 1 and 7, MB_RC without CBR,
+and I_QP_OFFSET at -32 and 31. Its streams are decoded again by
+``dv/scripts/check_mb_qp.py``, which reads every macroblock QP from ffmpeg's
+debug print and requires it to lie in the job's range, to step at most
+DQP_MAX from its predictor (the slice QP at the slice start), to stay at the
+slice QP without macroblock rate control, and to give the record's AVG_QP.
+The runner calls it for tests whose entry sets ``mb_qp``. e2e_edge_qp_commit
+commits QP fields just past their limits, alone and with a later check
+failing too, which must report RESULT 3, and seven configurations at the
+limits, each of which must be accepted and code its IDR at the frame QP of
+the algorithms note.
+
+All four pass at seeds 1, 2 and 3 with the simulator of ``make top``
+(``run_top.py --test``, with the model), each run alone in 13 to 55
+processor seconds on the loaded machine. At seed 1 they took 164,484
+(e2e_edge_slots_reuse), 239,777 (e2e_edge_handover), 228,784 (e2e_edge_qp)
+and 8,094 cycles (e2e_edge_qp_commit). We showed the checks failing on a
+copy of the tests with expectations changed: RESULT 0 for QP_MIN 52, AVG_QP
+0 for constant QP 51 over QP_MAX 0, an error event expected from an accepted
+commit, AVG_QP 50 at constant QP 51, ABORTED for a write error, two error
+events for one stop and a CNT_ERROR one higher. The macroblock QP check
+failed on a copy of a run's output with DQP_MAX 6 for a stream that stepped
+by 7, QP_MIN 46 for a stream that reached 45, an AVG_QP one higher,
+macroblock rate control marked off for a stream whose QP moved, a stream
+marked as moving whose QP did not, and the list of streams missing. On a
+copy of e2e_edge_handover that dispatched the long frames first and left
+ARREADY free, the handover check failed in all twelve pairs, because the
+short frame then waited behind the long ones in the pipeline.
+
+Two more tests fail on the design and are in the known-issues suite.
+e2e_edge_error_abort writes ABORT 0 to 1,500 cycles after the encoder has
+taken an error response of its frame, or writes none. e2e_edge_slots is
+e2e_edge_slots_reuse with the frame of each error followed by an abort held
+to BUS_ERROR. Both fail at seeds 1, 2 and 3, in 20 to 47 processor seconds a
+run. See Known issues.
+
 Unit tests
 ----------
 
@@ -2618,6 +2674,52 @@ Control and registers:
 * The e2e_jobs tests run on the default build only, and
   ``dv/tests/top_times.txt`` does not name them until ``make top_times``
   runs again.
+
+Records after errors and stops:
+
+* e2e_edge_error_abort and e2e_edge_slots fail and are in the known-issues
+  suite as well. A DECERR on a reconstruction write does not kill the frame.
+  At seed 1 the 32x64 frame went on to write 2,901 more bytes of
+  reconstruction and ring over about 3,500 cycles before it ended BUS_ERROR,
+  while a source read error ends its frame within about 160 cycles. An
+  ABORT written 0 to 1,500 cycles after the write error's response was
+  taken ended the frame ABORTED, with STOP_CAUSE ABORTED and no error event.
+  The interface note says that an error response kills the frame in the
+  same way as an abort and raises the error event (section Bus error), and
+  that a bus error against an abort of the same frame gives BUS_ERROR
+  (section Requests that meet). The RTL is frozen for this release, so the
+  tests stay in the known-issues suite.
+* In e2e_edge_slots at seed 1, 9 of the 10 frames with an error and an
+  abort ended ABORTED (8 at seeds 2 and 3). Five had a reconstruction write
+  error, as above. The other four had a source read error whose response
+  came after the abort had been answered, while the abort drained the
+  frame, and the one read error whose response came first ended BUS_ERROR.
+  The note does not say whether an error response that arrives while an
+  abort drains the frame is a bus error against the abort. We read the
+  meeting rule and the meaning of BUS_ERROR (an AXI read or write of the
+  frame got SLVERR or DECERR) as covering it. e2e_edge_slots_reuse runs the
+  same walk without that expectation and passes.
+* The note does not say which STOP_CAUSE an abort leaves when it meets a
+  bus-error stop in progress. With a read error, an abort answered up to 51
+  cycles after the error response left BUS_ERROR and later ones ABORTED, and
+  the tests accept either.
+* The note gives no time from an error response to the kill. e2e_edge_error_abort
+  allows 100 cycles, in which no read or write of the frame may start.
+* The ports do not show which slot a frame takes. Only e2e_edge_handover
+  shows that a frame took the slot of one that had just ended, once for each
+  of its twelve pairs, with ARREADY held. In e2e_edge_slots_reuse the reuse
+  comes from the timing of the run.
+* The macroblock QP check reads the QPs from ffmpeg's debug print, in which
+  an I_PCM macroblock shows 0, so it takes the predictor as the QP of such a
+  macroblock. It follows one frame size per stream, and only e2e_edge_qp
+  uses it. DQP_MAX 2 to 6 are left to e2e_mbrc, e2e_mbrc_model and the
+  rate runs.
+* The AVG_QP check of the e2e_jobs record reader takes QP plus I_QP_OFFSET
+  at constant QP without the clip to 0..51 of the algorithms note (section
+  Rate control, Frame QP), so it would fault a correct record of a
+  configuration whose sum leaves that range. No e2e_jobs test commits one,
+  and the e2e_edge tests that do take their records through the host
+  agent. The reader was left as it is.
 
 Reset:
 
