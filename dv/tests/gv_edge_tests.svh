@@ -538,13 +538,19 @@ endtask
 // With ARREADY held low, a frame of one macroblock is dispatched first and
 // three frames of eight macroblocks after it, so the four frame slots are
 // held, and a frame of a fourth stream is pushed and must wait. The first
-// frame then ends OVERFLOW, BUS_ERROR or ABORTED, and the waiting frame can
-// only take the slot it frees: when it is dispatched, STATUS of each long
-// stream still reads IN_FLIGHT, and each of them holds one job only. The
-// frame that took the slot then ends DONE, OVERFLOW, BUS_ERROR or ABORTED.
-// Every pair of endings is run, and the long frames run on as P frames
-// compared with the model.
+// frame then ends OVERFLOW, BUS_ERROR, ABORTED by an abort or ABORTED by a
+// stream reset, and the waiting frame can only take the slot it frees: when
+// it is dispatched, STATUS of each long stream still reads IN_FLIGHT, and
+// each of them holds one job only. The frame that took the slot then ends
+// DONE or in one of the four ways. Every pair of endings is run, and the
+// long frames run on as P frames compared with the model.
 localparam int EdgeLongStreams = 3;
+localparam int EdgeReset = 4;          // ending by CMD.RESET, recorded ABORTED
+localparam int EdgePairs = 20;
+
+function automatic string edge_ending_name(int ending);
+    return (ending == EdgeReset) ? "RESET" : status_name(ending);
+endfunction
 
 // Stream of each role: the frame that frees the slot, or the one that takes
 // it, with a 64-byte ring for OVERFLOW.
@@ -571,13 +577,19 @@ endtask
 task automatic edge_push_short(int stream, int ending, inout int frame, output gv_job job);
     if (ending == 2) host.error_next_source = RESP_SLVERR;
     host.push(stream, frame++, job);
-    job.expect_status = (ending == 0) ? -1 : ending;
+    job.expect_status = (ending == 0) ? -1 : (ending == EdgeReset) ? 3 : ending;
+endtask
+
+task automatic edge_stop_short(int stream, int ending);
+    if (ending == 3) host.swrite(stream, "GV_S_CMD", reg_const("GV_CMD_ABORT"));
+    if (ending == EdgeReset) host.swrite(stream, "GV_S_CMD", reg_const("GV_CMD_RESET"));
 endtask
 
 task automatic edge_restart_short(int stream, int ending, string label);
-    if (ending == 2 || ending == 3) begin
+    if (ending >= 2) begin
         jobs_wait_idle(stream, label, 200000);
-        edge_restart(stream, ending, label);
+        if (ending == EdgeReset) board.stream_reset(stream);
+        edge_restart(stream, ending == 2 ? 2 : 3, label);
     end
 endtask
 
@@ -600,13 +612,18 @@ task automatic test_e2e_edge_handover();
         start_stream(s, tiny);
     end
 
-    for (int ending_first = 1; ending_first < 4; ending_first++)
-        for (int ending_second = 0; ending_second < 4; ending_second++) begin
+    for (int ending_first = 1; ending_first <= EdgeReset; ending_first++)
+        for (int ending_second = 0; ending_second <= EdgeReset; ending_second++) begin
             int stream_first = edge_role_stream(0, ending_first);
             int stream_second = edge_role_stream(1, ending_second);
-            string label = $sformatf("%s then %s", status_name(ending_first), status_name(ending_second));
+            string label = $sformatf("%s then %s", edge_ending_name(ending_first),
+                                     edge_ending_name(ending_second));
             int unsigned value;
             bit held = 1;
+
+            // no ring pointer write of the host may meet a stream reset
+            jobs_wait_drained(stream_first);
+            jobs_wait_drained(stream_second);
 
             // four frames dispatched and one waiting
             mem.hold_arready = 1;
@@ -626,7 +643,7 @@ task automatic test_e2e_edge_handover();
                                                    stream_first, value));
 
             // the first frame ends, and the waiting one takes its slot
-            if (ending_first == 3) host.swrite(stream_first, "GV_S_CMD", reg_const("GV_CMD_ABORT"));
+            edge_stop_short(stream_first, ending_first);
             mem.hold_arready = 0;
             edge_wait_dispatch(stream_second, label);
             for (int s = 1; s <= EdgeLongStreams; s++) begin
@@ -636,7 +653,7 @@ task automatic test_e2e_edge_handover();
             check(held, $sformatf("%s: a long frame ended before stream %0d was dispatched", label,
                                   stream_second));
             if (held) handovers++;
-            if (ending_second == 3) host.swrite(stream_second, "GV_S_CMD", reg_const("GV_CMD_ABORT"));
+            edge_stop_short(stream_second, ending_second);
 
             edge_restart_short(stream_first, ending_first, label);
             edge_restart_short(stream_second, ending_second, label);
@@ -646,8 +663,8 @@ task automatic test_e2e_edge_handover();
 
     for (int s = 1; s <= EdgeLongStreams; s++) push_frame(s, frames[s]++);
     finish_streams();
-    check(handovers == 12, $sformatf("%0d of 12 handovers shown", handovers));
+    check(handovers == EdgePairs, $sformatf("%0d of %0d handovers shown", handovers, EdgePairs));
     for (int s = 1; s <= EdgeLongStreams; s++)
-        check(status_count(s, 0) == 13, $sformatf("stream %0d: %0d frames DONE, expected 13", s,
-                                                  status_count(s, 0)));
+        check(status_count(s, 0) == EdgePairs + 1,
+              $sformatf("stream %0d: %0d frames DONE, expected %0d", s, status_count(s, 0), EdgePairs + 1));
 endtask
