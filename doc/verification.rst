@@ -950,27 +950,27 @@ ending follows every other one on some stream, beside a stream whose every
 frame overflows a 64-byte ring and a stream coding P frames, so the slot
 table is full most of the time. e2e_edge_handover holds ARREADY low until
 four frames hold the four slots and a fifth waits, ends the first frame
-OVERFLOW, BUS_ERROR or ABORTED, and then ends the frame that takes its slot
-in each of the four ways, twelve pairs in all. It shows the handover at the
-ports, because the three long frames still read IN_FLIGHT when the waiting
-frame is dispatched. e2e_edge_qp codes eight streams with CBR and MB_RC
-against budgets of 64 bits and of 2^24 - 1 bits a frame, with QP, QP_MIN and
-QP_MAX at 0 and 51 or just inside, DQP_MAX 0, 1 and 7, MB_RC without CBR,
-and I_QP_OFFSET at -32 and 31. Its streams are decoded again by
-``dv/scripts/check_mb_qp.py``, which reads every macroblock QP from ffmpeg's
-debug print and requires it to lie in the job's range, to step at most
-DQP_MAX from its predictor (the slice QP at the slice start), to stay at the
-slice QP without macroblock rate control, and to give the record's AVG_QP.
-The runner calls it for tests whose entry sets ``mb_qp``. e2e_edge_qp_commit
-commits QP fields just past their limits, alone and with a later check
-failing too, which must report RESULT 3, and seven configurations at the
-limits, each of which must be accepted and code its IDR at the frame QP of
-the algorithms note.
+OVERFLOW, BUS_ERROR, ABORTED or through a stream reset, and then ends the
+frame that takes its slot DONE or in each of those four ways, twenty pairs
+in all. It shows the handover at the ports, because the three long frames
+still read IN_FLIGHT when the waiting frame is dispatched. e2e_edge_qp codes
+eight streams with CBR and MB_RC against budgets of 64 bits and of 2^24 - 1
+bits a frame, with QP, QP_MIN and QP_MAX at 0 and 51 or just inside, DQP_MAX
+0, 1 and 7, MB_RC without CBR, and I_QP_OFFSET at -32 and 31. Its streams
+are decoded again by ``dv/scripts/check_mb_qp.py``, which reads every
+macroblock QP from ffmpeg's debug print and requires it to lie in the job's
+range, to step at most DQP_MAX from its predictor (the slice QP at the slice
+start), to stay at the slice QP without macroblock rate control, and to give
+the record's AVG_QP. The runner calls it for tests whose entry sets
+``mb_qp``. e2e_edge_qp_commit commits QP fields just past their limits,
+alone and with a later check failing too, which must report RESULT 3, and
+seven configurations at the limits, each of which must be accepted and code
+its IDR at the frame QP of the algorithms note.
 
 All four pass at seeds 1, 2 and 3 with the simulator of ``make top``
-(``run_top.py --test``, with the model), each run alone in 13 to 55
+(``run_top.py --test``, with the model), each run alone in 13 to 69
 processor seconds on the loaded machine. At seed 1 they took 164,484
-(e2e_edge_slots_reuse), 239,777 (e2e_edge_handover), 228,784 (e2e_edge_qp)
+(e2e_edge_slots_reuse), 387,810 (e2e_edge_handover), 228,784 (e2e_edge_qp)
 and 8,094 cycles (e2e_edge_qp_commit). We showed the checks failing on a
 copy of the tests with expectations changed: RESULT 0 for QP_MIN 52, AVG_QP
 0 for constant QP 51 over QP_MAX 0, an error event expected from an accepted
@@ -981,8 +981,8 @@ by 7, QP_MIN 46 for a stream that reached 45, an AVG_QP one higher,
 macroblock rate control marked off for a stream whose QP moved, a stream
 marked as moving whose QP did not, and the list of streams missing. On a
 copy of e2e_edge_handover that dispatched the long frames first and left
-ARREADY free, the handover check failed in all twelve pairs, because the
-short frame then waited behind the long ones in the pipeline.
+ARREADY free, the handover check failed in all of its twelve pairs, because
+the short frame then waited behind the long ones in the pipeline.
 
 Two more tests fail on the design and are in the known-issues suite.
 e2e_edge_error_abort writes ABORT 0 to 1,500 cycles after the encoder has
@@ -2707,7 +2707,7 @@ Records after errors and stops:
   allows 100 cycles, in which no read or write of the frame may start.
 * The ports do not show which slot a frame takes. Only e2e_edge_handover
   shows that a frame took the slot of one that had just ended, once for each
-  of its twelve pairs, with ARREADY held. In e2e_edge_slots_reuse the reuse
+  of its twenty pairs, with ARREADY held. In e2e_edge_slots_reuse the reuse
   comes from the timing of the run.
 * The macroblock QP check reads the QPs from ffmpeg's debug print, in which
   an I_PCM macroblock shows 0, so it takes the predictor as the QP of such a
