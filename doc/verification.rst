@@ -971,18 +971,23 @@ All four pass at seeds 1, 2 and 3 with the simulator of ``make top``
 (``run_top.py --test``, with the model), each run alone in 13 to 69
 processor seconds on the loaded machine. At seed 1 they took 164,484
 (e2e_edge_slots_reuse), 387,810 (e2e_edge_handover), 228,784 (e2e_edge_qp)
-and 8,094 cycles (e2e_edge_qp_commit). We showed the checks failing on a
-copy of the tests with expectations changed: RESULT 0 for QP_MIN 52, AVG_QP
-0 for constant QP 51 over QP_MAX 0, an error event expected from an accepted
-commit, AVG_QP 50 at constant QP 51, ABORTED for a write error, two error
-events for one stop and a CNT_ERROR one higher. The macroblock QP check
-failed on a copy of a run's output with DQP_MAX 6 for a stream that stepped
-by 7, QP_MIN 46 for a stream that reached 45, an AVG_QP one higher,
-macroblock rate control marked off for a stream whose QP moved, a stream
-marked as moving whose QP did not, and the list of streams missing. On a
-copy of e2e_edge_handover that dispatched the long frames first and left
-ARREADY free, the handover check failed in all of its twelve pairs, because
-the short frame then waited behind the long ones in the pipeline.
+and 8,094 cycles (e2e_edge_qp_commit). In Verilator, through
+``dv/scripts/vl_sim.py`` with coverage and the model as ``make coverage``
+builds it, the testbench with these tests was translated without an error
+and without the awaited string hazard that ``vl_sim.py`` looks for, but its
+C++ compile had not finished after more than an hour on the loaded machine,
+so none of the e2e_edge tests has run in Verilator yet. We showed the checks
+failing on a copy of the tests with expectations changed: RESULT 0 for
+QP_MIN 52, AVG_QP 0 for constant QP 51 over QP_MAX 0, an error event
+expected from an accepted commit, AVG_QP 50 at constant QP 51, ABORTED for a
+write error, two error events for one stop and a CNT_ERROR one higher. The
+macroblock QP check failed on a copy of a run's output with DQP_MAX 6 for a
+stream that stepped by 7, QP_MIN 46 for a stream that reached 45, an AVG_QP
+one higher, macroblock rate control marked off for a stream whose QP moved,
+a stream marked as moving whose QP did not, and the list of streams missing.
+On a copy of e2e_edge_handover that dispatched the long frames first and
+left ARREADY free, the handover check failed in all of its twelve pairs,
+because the short frame then waited behind the long ones in the pipeline.
 
 Two more tests fail on the design and are in the known-issues suite.
 e2e_edge_error_abort writes ABORT 0 to 1,500 cycles after the encoder has
@@ -2714,6 +2719,11 @@ Records after errors and stops:
   macroblock. It follows one frame size per stream, and only e2e_edge_qp
   uses it. DQP_MAX 2 to 6 are left to e2e_mbrc, e2e_mbrc_model and the
   rate runs.
+* The e2e_edge tests have not run in Verilator, because their build had
+  not finished compiling in the time we had (see Tests). The test runner's
+  time-out of 3,600 seconds counts the Verilator build of a run's first
+  test, and on the loaded machine that build took longer, so the first run
+  was stopped as a time-out while the compile went on.
 * The AVG_QP check of the e2e_jobs record reader takes QP plus I_QP_OFFSET
   at constant QP without the clip to 0..51 of the algorithms note (section
   Rate control, Frame QP), so it would fault a correct record of a
