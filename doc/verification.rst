@@ -2686,7 +2686,8 @@ Records after errors and stops:
   suite as well. A DECERR on a reconstruction write does not kill the frame.
   At seed 1 the 32x64 frame went on to write 2,901 more bytes of
   reconstruction and ring over about 3,500 cycles before it ended BUS_ERROR,
-  while a source read error ends its frame within about 160 cycles. An
+  while the record of a source read error was taken about 160 cycles after
+  the error response. An
   ABORT written 0 to 1,500 cycles after the write error's response was
   taken ended the frame ABORTED, with STOP_CAUSE ABORTED and no error event.
   The interface note says that an error response kills the frame in the
@@ -2708,8 +2709,9 @@ Records after errors and stops:
   bus-error stop in progress. With a read error, an abort answered up to 51
   cycles after the error response left BUS_ERROR and later ones ABORTED, and
   the tests accept either.
-* The note gives no time from an error response to the kill. e2e_edge_error_abort
-  allows 100 cycles, in which no read or write of the frame may start.
+* The note gives no time from an error response to the kill.
+  e2e_edge_error_abort allows 100 cycles, after which no byte of the frame
+  may be read or written.
 * The ports do not show which slot a frame takes. Only e2e_edge_handover
   shows that a frame took the slot of one that had just ended, once for each
   of its twenty pairs, with ARREADY held. In e2e_edge_slots_reuse the reuse
@@ -2717,8 +2719,8 @@ Records after errors and stops:
 * The macroblock QP check reads the QPs from ffmpeg's debug print, in which
   an I_PCM macroblock shows 0, so it takes the predictor as the QP of such a
   macroblock. It follows one frame size per stream, and only e2e_edge_qp
-  uses it. DQP_MAX 2 to 6 are left to e2e_mbrc, e2e_mbrc_model and the
-  rate runs.
+  uses it. DQP_MAX 2 and 4 are run by e2e_mbrc, e2e_mbrc_model,
+  e2e_mbrc_slices and the rate runs, and 3, 5 and 6 by no top-level test.
 * The e2e_edge tests have not run in Verilator, because their build had
   not finished compiling in the time we had (see Tests). The test runner's
   time-out of 3,600 seconds counts the Verilator build of a run's first
