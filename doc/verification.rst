@@ -2722,10 +2722,10 @@ Records after errors and stops:
   uses it. DQP_MAX 2 and 4 are run by e2e_mbrc, e2e_mbrc_model,
   e2e_mbrc_slices and the rate runs, and 3, 5 and 6 by no top-level test.
 * The e2e_edge tests have not run in Verilator, because their build had
-  not finished compiling in the time we had (see Tests). The test runner's
-  time-out of 3,600 seconds counts the Verilator build of a run's first
-  test, and on the loaded machine that build took longer, so the first run
-  was stopped as a time-out while the compile went on.
+  not finished compiling in the time we had (see Tests). A test run alone
+  with ``run_top.py --test`` counts its Verilator build against the runner's
+  time-out of 3,600 seconds, and on the loaded machine that build took
+  longer, so the run was stopped as a time-out while the compile went on.
 * The AVG_QP check of the e2e_jobs record reader takes QP plus I_QP_OFFSET
   at constant QP without the clip to 0..51 of the algorithms note (section
   Rate control, Frame QP), so it would fault a correct record of a
