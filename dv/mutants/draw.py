@@ -23,7 +23,7 @@ OPERATORS = [
     (r"if \(", "if (!"),
 ]
 
-SKIP = re.compile(r"^\s*(//|`|for \(|module|endmodule|input|output|parameter|localparam|wire|reg|integer|genvar|end|begin|case|default|assign\s+\w+\s*=\s*\w+;)")
+SKIP = re.compile(r"^\s*(//|`|for \(|module|endmodule|input|output|parameter|localparam|wire|reg|integer|genvar|end(?!\s+else\s+if\b)|begin|case|default|assign\s+\w+\s*=\s*\w+;)")
 
 
 def added_lines(path, revision):
@@ -85,14 +85,15 @@ def main():
             existing = list(csv.DictReader(handle, delimiter="\t"))
     next_id = 1 + max([int(row["id"][1:]) for row in existing] or [0])
     with open(TABLE, "a", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         if not existing:
             writer.writeheader()
         for index in drawn:
             path, number, text, pattern, replacement = pool[int(index)]
             new_text = re.sub(pattern, replacement, text, count=1)
             writer.writerow({"id": "M%02d" % next_id, "unit": args.unit, "kind": args.kind, "file": path,
-                             "line": number, "old": text.strip(), "new": new_text.strip(), "test": args.test})
+                             "line": number, "old": text.strip(), "new": new_text.strip(), "test": args.test,
+                             "verdict": "test"})
             next_id += 1
 
 
