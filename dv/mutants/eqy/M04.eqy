@@ -1,18 +1,19 @@
-# The stream contexts are unchanged and identical on both sides, so they are read as black boxes.
-# The three slot flags are compared through the outputs only, and they start from their reset value
-# (zero) because the mutant differs from the original only in states that no sequence from reset reaches.
+# Only the slot table is compared, and every one of its inputs is left free.
+# The used, kill and err flags stay unmatched and start at their reset value (zero),
+# so the sequential proof keeps them as state of both sides.
+# The mutant sets err of a slot when it is freed. Err is read only under the kill flag,
+# kill is set only in a used slot, and a freed slot is used again only after a dispatch,
+# which clears err on both sides.
 
 [gold]
-read_verilog -sv -I rtl/include -lib rtl/ctrl/gv_ctrl_stream.v
-read_verilog -sv -I rtl/include rtl/ctrl/gv_ctrl_axil.v rtl/ctrl/gv_ctrl_regs.v rtl/ctrl/gv_ctrl_seq.v rtl/ctrl/gv_ctrl_slots.v rtl/ctrl/gv_ctrl.v
-prep -top gv_ctrl
+read_verilog -sv -I rtl/include rtl/ctrl/gv_ctrl_slots.v
+prep -top gv_ctrl_slots
 memory_map
 setattr -set init 4'b0000 w:slot_used_reg w:slot_kill_reg w:slot_err_reg
 
 [gate]
-read_verilog -sv -I build/eqy/M04/rtl/include -lib build/eqy/M04/rtl/ctrl/gv_ctrl_stream.v
-read_verilog -sv -I build/eqy/M04/rtl/include build/eqy/M04/rtl/ctrl/gv_ctrl_axil.v build/eqy/M04/rtl/ctrl/gv_ctrl_regs.v build/eqy/M04/rtl/ctrl/gv_ctrl_seq.v build/eqy/M04/rtl/ctrl/gv_ctrl_slots.v build/eqy/M04/rtl/ctrl/gv_ctrl.v
-prep -top gv_ctrl
+read_verilog -sv -I build/eqy/M04/rtl/include build/eqy/M04/rtl/ctrl/gv_ctrl_slots.v
+prep -top gv_ctrl_slots
 memory_map
 setattr -set init 4'b0000 w:slot_used_reg w:slot_kill_reg w:slot_err_reg
 
@@ -24,11 +25,21 @@ gate-nomatch slot_used_reg
 gate-nomatch slot_kill_reg
 gate-nomatch slot_err_reg
 
+# The port slot_used is the used flags under another name. It is bound so that it
+# never becomes a cut input, which would let the used flags change freely.
+[collect gv_ctrl_slots]
+bind slot_used
+
+[partition gv_ctrl_slots]
+name slot_flags slot_used
+
 [strategy sat]
 use sat
 depth 5
 timeout 120
 
+# The flag partition holds only with an invariant, so it goes to PDR directly
 [strategy pdr]
 use sby
 engine abc pdr
+pin gv_ctrl_slots.slot_flags
