@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Apply each mutant of the table to a copy of the RTL and run its test, which must fail."""
+"""Apply each mutant of the table to a copy of the RTL and run its test, which must fail, and the
+proof of each row that the table calls equivalent."""
 import argparse
 import concurrent.futures
 import csv
@@ -8,6 +9,8 @@ import shlex
 import shutil
 import subprocess
 import sys
+import threading
+import time
 
 HERE = os.path.dirname(__file__)
 sys.path.insert(0, os.path.join(HERE, "..", "scripts"))
@@ -15,33 +18,55 @@ from jobslots import JobSlots  # noqa: E402
 from run_top import BUILDS, load_tests  # noqa: E402
 TABLE = os.path.join(HERE, "mutants.tsv")
 MAX_WAIVED = 2
-TOP_TIMEOUT = 3600
-
-
+TIME_LIMIT = 3600
 ERROR_LIMIT = 50
+PROOF_BUILD = "build/eqy"  # the proof files read the mutated copy from here
 
 
-def run(command, log):
-    """Run a command into a log. A test that has reported ERROR_LIMIT errors has failed, so it is
-    stopped there: a mutant can make a checker fire every cycle and the log grow without end."""
+def run(command, log, time_limit=TIME_LIMIT):
+    """Run a command into a log and give its exit code, or None when it ran past its time limit.
+    A test that has reported ERROR_LIMIT errors has failed, so it is stopped there: a mutant can
+    make a checker fire every cycle and the log grow without end."""
     errors = 0
+    expired = threading.Event()
     with open(log, "w") as handle:
         process = subprocess.Popen(command, shell=True, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                                    text=True, errors="replace", start_new_session=True)
-        for line in process.stdout:
-            handle.write(line)
-            if line.startswith(("ERROR", "FATAL", "%Error")):
-                errors += 1
-                if errors >= ERROR_LIMIT:
-                    handle.write("mutant run stopped after %d errors\n" % errors)
-                    os.killpg(process.pid, 9)
-                    break
-        process.wait()
+
+        def expire():
+            expired.set()
+            stop(process)
+
+        timer = threading.Timer(time_limit, expire)
+        timer.daemon = True
+        timer.start()
+        try:
+            for line in process.stdout:
+                handle.write(line)
+                if line.startswith(("ERROR", "FATAL", "%Error")):
+                    errors += 1
+                    if errors >= ERROR_LIMIT:
+                        handle.write("mutant run stopped after %d errors\n" % errors)
+                        stop(process)
+                        break
+            process.wait()
+        finally:
+            timer.cancel()
+        if expired.is_set():
+            handle.write("mutant run stopped after %d s\n" % time_limit)
+            return None
     return 1 if errors >= ERROR_LIMIT else process.returncode
 
 
-def judge(row, build, sims):
-    work = os.path.join(build, row["id"])
+def stop(process):
+    try:
+        os.killpg(process.pid, 9)
+    except ProcessLookupError:
+        pass
+
+
+def apply(row, work):
+    """Copy the RTL into work and change the row's line there; False when the line is gone."""
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree("rtl", os.path.join(work, "rtl"))
     target = os.path.join(work, row["file"])
@@ -50,24 +75,46 @@ def judge(row, build, sims):
     # Edits above a drawn line move it: the nearest line with the same text is the one drawn
     places = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
     if not places:
-        return "GONE %s %s:%s" % (row["id"], row["file"], row["line"])
+        return False
     number = min(places, key=lambda index: abs(index - drawn))
     lines[number] = lines[number].replace(row["old"], row["new"])
     open(target, "w").write("\n".join(lines))
+    return True
 
+
+def gone(row):
+    return ("GONE", "GONE %s %s:%s" % (row["id"], row["file"], row["line"]))
+
+
+def survived(row):
+    return ("SURVIVED", "SURVIVED %s %s:%s  %s  ->  %s" % (row["id"], row["file"], row["line"], row["old"],
+                                                          row["new"]))
+
+
+def judge(row, build, sims):
+    work = os.path.join(build, row["id"])
+    if not apply(row, work):
+        return gone(row)
     test = row["test"]
     if not is_unit_test(test):
         return judge_top(row, work, test, sims["top"])
     flist = os.path.join(work, "test.f")
     copy_list(os.path.join("dv/unit", test, "test.f"), flist, work)
     base = "%s -f %s --top tb_%s --seed 1 +seed=1" % (sims["unit"], flist, test)
-    if run(base + " --lint-only", os.path.join(work, "build.log")) != 0:
-        return "NOBUILD %s" % row["id"]
+    code = run(base + " --lint-only", os.path.join(work, "build.log"))
+    if code != 0:
+        return timed_out(row, "build") if code is None else ("NOBUILD", "NOBUILD %s" % row["id"])
     log = os.path.join(work, "test.log")
     code = run(base, log)
+    if code is None:
+        return timed_out(row, test)
     if code == 0 and ("PASS tb_%s" % test) in open(log).read():
-        return "SURVIVED %s %s:%s  %s  ->  %s" % (row["id"], row["file"], row["line"], row["old"], row["new"])
-    return "KILLED %s by %s" % (row["id"], test)
+        return survived(row)
+    return ("KILLED", "KILLED %s by %s" % (row["id"], test))
+
+
+def timed_out(row, what):
+    return ("TIMEOUT", "TIMEOUT %s, its %s ran out of time" % (row["id"], what))
 
 
 def is_unit_test(test):
@@ -92,66 +139,128 @@ def judge_top(row, work, test, template):
     flist = os.path.join(work, "rtl.f")
     copy_list(BUILDS[load_tests()[test].get("build", "default")][0], flist, work)
     command = ("SIM_RUN=%s %s dv/scripts/run_top.py --test %s --seed 1 --rtl-list %s --timeout %d "
-               "--build-dir %s" % (shlex.quote(template), sys.executable, test, flist, TOP_TIMEOUT,
+               "--build-dir %s" % (shlex.quote(template), sys.executable, test, flist, TIME_LIMIT,
                                     os.path.join(work, "top")))
     log = os.path.join(work, "test.log")
-    code = run(command, log)
+    # The simulation has its own limit in run_top.py, and the build comes on top of it
+    code = run(command, log, 2 * TIME_LIMIT)
+    if code is None or (code == 2 and "simulation ran past" in open(log).read()):
+        return timed_out(row, test)
     if code == 0 and any(line.startswith("PASS %s (" % test) for line in open(log)):
-        return "SURVIVED %s %s:%s  %s  ->  %s" % (row["id"], row["file"], row["line"], row["old"], row["new"])
+        return survived(row)
     if code == 2:
-        return "NOBUILD %s" % row["id"]
-    return "KILLED %s by %s" % (row["id"], test)
+        return ("NOBUILD", "NOBUILD %s" % row["id"])
+    return ("KILLED", "KILLED %s by %s" % (row["id"], test))
 
 
-def judged(slots, row, build, sims):
-    with slots.slot():
-        return judge(row, build, sims)
+def prove(row, proof):
+    """Prove the row's mutant equivalent to the RTL with its eqy file."""
+    work = os.path.join(PROOF_BUILD, row["id"])
+    if not apply(row, work):
+        return gone(row)
+    name = os.path.relpath(proof)
+    problem = misfit(row, proof, work)
+    if problem is not None:
+        return ("NOT PROVED", "NOT PROVED %s: %s %s" % (row["id"], name, problem))
+    if shutil.which("eqy") is None:
+        return ("NOT PROVED", "NOT PROVED %s: eqy not found" % row["id"])
+    log = os.path.join(work, "eqy.log")
+    start = time.time()
+    code = run("eqy -f -j 1 -d %s %s" % (shlex.quote(os.path.join(work, "proof")), shlex.quote(proof)), log)
+    took = time.time() - start
+    if code == 0 and os.path.isfile(os.path.join(work, "proof", "PASS")):
+        return ("PROVED", "proved by %s in %.0f s" % (name, took))
+    reason = "ran past %d s" % TIME_LIMIT if code is None else "failed with exit %d" % code
+    return ("NOT PROVED", "NOT PROVED %s: %s %s, log in %s" % (row["id"], name, reason, log))
 
 
-def verdict_problem(row):
+def misfit(row, proof, work):
+    """A proof that reads the row's file only as a black box, or not at all, says nothing of the
+    mutant, so both sides must read that file in full: gold the original, gate the mutated copy."""
+    reads = {}
+    section = None
+    for line in open(proof):
+        words = line.split()
+        if words and words[0].startswith("["):
+            section = line.strip()
+        elif words and words[0] == "read_verilog" and "-lib" not in words:
+            reads.setdefault(section, set()).update(words[1:])
+    if row["file"] not in reads.get("[gold]", ()):
+        return "does not read %s on its gold side" % row["file"]
+    if os.path.join(work, row["file"]) not in reads.get("[gate]", ()):
+        return "does not read %s on its gate side" % os.path.join(work, row["file"])
+    return None
+
+
+def proof_file(row, table):
+    """The eqy file of an equivalent verdict, named from the table's folder."""
+    return os.path.join(os.path.dirname(table), row["verdict"][len("equivalent "):])
+
+
+def verdict_problem(row, table):
     verdict = row.get("verdict")
     if not verdict or verdict == "test":
         return None
     if verdict.startswith("equivalent "):
-        proof = os.path.join(HERE, verdict[len("equivalent "):])
+        proof = proof_file(row, table)
         return None if os.path.isfile(proof) else "proof %s missing" % proof
     if verdict.startswith("waived: ") and verdict[len("waived: "):].strip():
         return None
     return "unknown verdict '%s'" % verdict
 
 
-def settle(row, outcome):
-    """Weigh an outcome against the row's verdict; the second value says whether the run fails."""
+def settle(row, outcome, proof):
+    """Weigh an outcome and the row's proof against its verdict. Gives the row's state, its line
+    and whether the run fails."""
+    kind, line = outcome
     verdict = row.get("verdict") or ""
-    problem = verdict_problem(row)
-    if outcome.startswith("KILLED"):
-        if verdict.startswith("equivalent"):
-            return outcome + ", but its verdict is " + verdict, True
-        return outcome, False
-    if not outcome.startswith("SURVIVED"):
-        return outcome, False
-    if problem is not None:
-        return "%s (%s)" % (outcome, problem), True
-    if verdict.startswith("equivalent"):
-        return "EQUIVALENT %s, proof %s" % (row["id"], verdict[len("equivalent "):]), False
+    equivalent = verdict.startswith("equivalent")
+    if kind == "KILLED":
+        if equivalent:
+            return kind, "%s, but its verdict is %s" % (line, verdict), True
+        return kind, line, False
+    if kind == "NOBUILD" and proof is not None:
+        return kind, "%s, %s" % (line, proof[1]), False
+    if kind in ("GONE", "NOBUILD"):
+        return kind, line, False
+    if kind != "SURVIVED":
+        return kind, line, True
+    if equivalent:
+        if proof[0] == "PROVED":
+            return "EQUIVALENT", "EQUIVALENT %s, %s" % (row["id"], proof[1]), False
+        return kind, "%s, %s" % (line, proof[1]), True
     if verdict.startswith("waived"):
-        return "WAIVED %s, %s" % (row["id"], verdict[len("waived: "):]), False
-    return outcome, True
+        return "WAIVED", "WAIVED %s, %s" % (row["id"], verdict[len("waived: "):]), False
+    return kind, line, True
+
+
+def guarded(slots, task, row):
+    with slots.slot():
+        try:
+            return task(row)
+        except Exception as error:
+            return ("ERROR", "ERROR %s: %s" % (row["id"], error))
+
+
+def names(ids):
+    return " ".join(ids) if ids else "none"
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--table", default=TABLE, help="mutant table; proof files are named from its folder")
     parser.add_argument("--units", default="", help="units whose own tests pass; others are not run")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count(), help="mutants run side by side")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count(), help="mutants and proofs run side by side")
     args = parser.parse_args()
     # SIM_RUN runs a unit testbench, SIM_TOP_RUN is the template of a top-level test
     sims = {"unit": os.environ["SIM_RUN"], "top": os.environ.get("SIM_TOP_RUN")}
     units = set(args.units.split())
 
-    with open(TABLE) as handle:
+    # TABLE CHECKS
+    with open(args.table) as handle:
         rows = list(csv.DictReader(handle, delimiter="\t", quoting=csv.QUOTE_NONE))
-    bad = [(row["id"], verdict_problem(row)) for row in rows if verdict_problem(row)]
+    bad = [(row["id"], verdict_problem(row, args.table)) for row in rows if verdict_problem(row, args.table)]
     waived = [row["id"] for row in rows if (row.get("verdict") or "").startswith("waived")]
     if bad or len(waived) > MAX_WAIVED:
         for ident, problem in bad:
@@ -168,24 +277,36 @@ def main():
     if sims["top"] is None and any(not is_unit_test(row["test"]) for row in selected):
         print("TABLE: rows name top-level tests, and SIM_TOP_RUN gives no simulator template for them")
         sys.exit(1)
+
+    # RUNS AND PROOFS
+    # Every equivalent row is proved whatever its test gives. The proofs are the longest jobs, so
+    # they start first.
+    equivalent = [row for row in selected if row["verdict"].startswith("equivalent")]
+    tasks = [(lambda row: prove(row, proof_file(row, args.table)), row) for row in equivalent]
+    tasks += [(lambda row: judge(row, args.build, sims), row) for row in selected]
     slots = JobSlots(args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = list(pool.map(lambda row: judged(slots, row, args.build, sims), selected))
-    failed = False
-    settled = []
+        results = list(pool.map(lambda task: guarded(slots, *task), tasks))
+    proofs = {row["id"]: result for row, result in zip(equivalent, results)}
+    outcomes = results[len(equivalent):]
+
+    # OUTCOMES
+    states = {}
+    failing = []
     for row, outcome in zip(selected, outcomes):
-        line, fails = settle(row, outcome)
-        failed = failed or fails
-        settled.append(line)
+        state, line, fails = settle(row, outcome, proofs.get(row["id"]))
+        states.setdefault(state, []).append(row["id"])
+        if fails:
+            failing.append(row["id"])
         print(line)
-    killed = sum(line.startswith("KILLED") for line in outcomes)
-    survived = sum(line.startswith("SURVIVED") for line in outcomes)
-    unbuilt = len(outcomes) - killed - survived
-    equivalent = sum(line.startswith("EQUIVALENT") for line in settled)
-    waived = sum(line.startswith("WAIVED") for line in settled)
-    print("mutants: %d killed, %d survived (%d equivalent, %d waived), %d not built or gone"
-          % (killed, survived, equivalent, waived, unbuilt))
-    sys.exit(1 if failed else 0)
+    killed = len(states.get("KILLED", []))
+    survived = sum(len(states.get(state, [])) for state in ("SURVIVED", "EQUIVALENT", "WAIVED"))
+    print("mutants: %d killed, %d survived, proved: %s, waived: %s, not built: %s, gone: %s, timed out: %s"
+          % (killed, survived, names(states.get("EQUIVALENT")), names(states.get("WAIVED")),
+             names(states.get("NOBUILD")), names(states.get("GONE")), names(states.get("TIMEOUT"))))
+    if failing:
+        print("mutants failed: %s" % " ".join(failing))
+    sys.exit(1 if failing else 0)
 
 
 if __name__ == "__main__":
