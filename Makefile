@@ -268,7 +268,8 @@ formal:
 model:
 	BUILD_DIR=$(BUILD)/model dv/model/tests/run_model_tests.sh
 
-# MUTANTS of the units whose own tests pass, and of the top, whose rows name top-level tests
+# MUTANTS of the units whose own tests pass, and of the top, whose rows name top-level tests. The
+# equivalence proofs of the rows that the table calls equivalent run with them.
 MUTANT_UNITS ?= ctrl rc odma wrarb fetch dbf bsw tq rate intra ime fme interp md top
 mutants:
 	SIM_RUN="$(SIM_RUN_CMD)" SIM_TOP_RUN='$(SIM_TOP_MUTANT)' python3 dv/mutants/run.py --build $(BUILD)/mutants \
