@@ -324,7 +324,7 @@ coverage: $(COV)/top.ok $(foreach u,$(COV_UNIT_RUNS),$(COV)/unit/$(u).dat)
 
 $(COV)/top.ok: FORCE
 	@mkdir -p $(COV) ; rm -f $@
-	SIM_RUN='$(VL_TOP)' python3 dv/scripts/run_top.py --suite regression --coverage --model-build --jobs $(JOBS) --build-dir $(COV)/top \
+	SIM_RUN='$(VL_TOP)' python3 dv/scripts/run_top.py --suite regression --coverage --model-build --prebuild --jobs $(JOBS) --build-dir $(COV)/top \
 	  $(foreach b,$(COV_BUILDS),--list-build $(b))
 	@touch $@
 

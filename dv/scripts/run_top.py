@@ -170,6 +170,29 @@ def run_selftest(args):
     return 0
 
 
+def write_filelist(args, build_name, compare, filelist):
+    """File list of a top-level run of one build, or None when its RTL list is missing."""
+    list_name, build_define = BUILDS[build_name]
+    rtl_list = ROOT / (args.rtl_list or list_name)
+    if not rtl_list.exists():
+        say(f"FAIL: RTL file list {args.rtl_list} missing")
+        return None
+    tb_list = TB_MODEL_LIST if (compare or args.model_build) else TB_LIST
+    # every bound checker of a module in the build goes in, so that the run has
+    # the design's assertions on; a netlist has no modules to bind them to
+    modules = {pathlib.Path(line.strip()).stem for line in rtl_list.read_text().splitlines()
+               if line.strip().endswith(".v")}
+    checkers = [] if args.netlist else [path for path in sorted((ROOT / "rtl" / "chk").glob("gv_*_chk.sv"))
+                                        if bound_module(path) in modules]
+    filelist.parent.mkdir(parents=True, exist_ok=True)
+    filelist.write_text((f"+define+{build_define}\n" if build_define else "")
+                        + ("+define+GV_NETLIST\n" if args.netlist else "")
+                        + f"-f {rtl_list.relative_to(ROOT)}\n"
+                        + "".join(f"{path.relative_to(ROOT)}\n" for path in checkers)
+                        + f"-f {tb_list.relative_to(ROOT)}\n")
+    return filelist
+
+
 def run(args):
     tests = load_tests()
     if args.test not in tests:
@@ -183,12 +206,6 @@ def run(args):
     if build_name not in BUILDS:
         say(f"FAIL: {args.test} names an unknown build {build_name}")
         return NOT_RUN
-    list_name, build_define = BUILDS[build_name]
-    rtl_list = ROOT / (args.rtl_list or list_name)
-    if not rtl_list.exists():
-        say(f"FAIL: RTL file list {args.rtl_list} missing")
-        return NOT_RUN
-
     # a test with a seed of its own runs with it, so the suite keeps fixed seeds
     seed = test.get("seed", args.seed)
     build = ROOT / args.build_dir / f"{args.test}_s{seed}"
@@ -198,20 +215,10 @@ def run(args):
         old.unlink()
     clips = make_clips(test, ROOT / args.build_dir / "clips")
 
-    filelist = build / "run.f"
     compare = args.model or test.get("model")
-    tb_list = TB_MODEL_LIST if (compare or args.model_build) else TB_LIST
-    # every bound checker of a module in the build goes in, so that the run has
-    # the design's assertions on; a netlist has no modules to bind them to
-    modules = {pathlib.Path(line.strip()).stem for line in rtl_list.read_text().splitlines()
-               if line.strip().endswith(".v")}
-    checkers = [] if args.netlist else [path for path in sorted((ROOT / "rtl" / "chk").glob("gv_*_chk.sv"))
-                                        if bound_module(path) in modules]
-    filelist.write_text((f"+define+{build_define}\n" if build_define else "")
-                        + ("+define+GV_NETLIST\n" if args.netlist else "")
-                        + f"-f {rtl_list.relative_to(ROOT)}\n"
-                        + "".join(f"{path.relative_to(ROOT)}\n" for path in checkers)
-                        + f"-f {tb_list.relative_to(ROOT)}\n")
+    filelist = write_filelist(args, build_name, compare, build / "run.f")
+    if filelist is None:
+        return NOT_RUN
     plusargs = [f"+test={args.test}", f"+seed={seed}",
                 f"+outdir={outdir.relative_to(ROOT)}",
                 f"+max_cycles={test.get('max_cycles', 6000000)}"]
@@ -291,6 +298,39 @@ def write_times(path, timings):
     path.write_text("\n".join(lines) + "\n")
 
 
+# A suite's tests share one simulator build each, which every test but the first would wait for
+# on its own clock. With --prebuild the builds are made first, under a limit of their own.
+def prebuild(args, tests, names):
+    template = sim_template(args)
+    if template is None:
+        return False
+    kinds = sorted({(tests[name].get("build", "default"), bool(args.model or tests[name].get("model")
+                                                               or args.model_build))
+                    for name in names})
+
+    def build_one(kind):
+        build_name, model = kind
+        folder = ROOT / args.build_dir / f"prebuild_{build_name}{'_model' if model else ''}"
+        filelist = write_filelist(args, build_name, model, folder / "run.f")
+        if filelist is None:
+            return False
+        plusargs = f"+outdir={(folder / 'out').relative_to(ROOT)} +build_only"
+        command = template.format(filelist=filelist.relative_to(ROOT), top="tb_top", seed=args.seed,
+                                  plusargs=plusargs)
+        start = time.time()
+        with open(folder / "build.log", "w") as log:
+            code, _, expired = call(shlex.split(command), stdout=log, timeout=args.build_timeout)
+        text = (folder / "build.log").read_text(errors="replace")
+        ready = code == 0 and not expired and "vl_sim: build ready" in text.splitlines()
+        print(f"{'PASS' if ready else 'FAIL'}: build {build_name}{' with the model' if model else ''} "
+              f"({time.time() - start:.0f} s wall{', past the limit' if expired else ''}), "
+              f"log in {folder / 'build.log'}", flush=True)
+        return ready
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, min(args.jobs, len(kinds)))) as pool:
+        return all(list(pool.map(build_one, kinds)))
+
+
 # The regression suite fails on any failure. The known-issues suite reports
 # each test and fails only when a test cannot be run (no build, no start, a
 # time-out or a missing file list), and it names
@@ -306,6 +346,9 @@ def run_suite(args):
     make_clips({"clips": [SELFTEST_CLIP]}, ROOT / args.build_dir / "clips")
     for name in names:
         make_clips(tests[name], ROOT / args.build_dir / "clips")
+    if args.prebuild and not prebuild(args, tests, names):
+        print("FAIL: a simulator build of the suite failed, no test was run")
+        return 1
     times = load_times(TIMES)
     jobs = [(name, argparse.Namespace(**{**vars(args), "test": name}), run) for name in names]
     if args.suite == "regression":
@@ -367,6 +410,10 @@ def main():
                         "test or --model asks, so that one build serves the whole suite")
     parser.add_argument("--build-dir", default="build/top")
     parser.add_argument("--timeout", type=int, default=3600, help="seconds")
+    parser.add_argument("--prebuild", action="store_true",
+                        help="with --suite, build each simulator of the suite before the tests start "
+                        "(the simulator must take +build_only)")
+    parser.add_argument("--build-timeout", type=int, default=10800, help="seconds, for --prebuild")
     parser.add_argument("--suite", choices=["regression", "known"],
                         help="run a whole group of tests (the regression group with the self-test)")
     parser.add_argument("--jobs", type=int, default=1, help="tests run side by side")

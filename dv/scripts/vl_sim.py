@@ -151,6 +151,9 @@ def main():
     binary = build(args, extra)
     if binary is None:
         return 2
+    if "+build_only" in args.plusargs:
+        print("vl_sim: build ready")
+        return 0
     # random start state from the seed: every variable without a reset value gets a random value
     command = [str(binary), "+verilator+rand+reset+2", f"+verilator+seed+{args.seed}"]
     if args.coverage:
