@@ -76,6 +76,10 @@ ring.sby wrap_reach FAIL
 commit.sby stream_reach FAIL
 engine.sby latency_reach PASS
 jobs.sby progress_reads_enabled PASS
+qp.sby request PASS
+qp.sby rate PASS
+qp.sby slots PASS
+qp.sby md PASS
 "
 
 # KNOWN ISSUES: file, task, outcome while the issue stands
