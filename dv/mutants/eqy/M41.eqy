@@ -1,7 +1,8 @@
-# QP_pred never exceeds 51: the frame and slice QP come from a configuration whose QP, QP_MIN and QP_MAX
-# passed the commit check, and every later QP_pred is a bounded QP. The mutant differs only where QP_pred
-# is above 51 + DQP_MAX, so both sides are compared with QP_pred mapped onto 0..51, which leaves every
-# legal value as it is.
+# QP_pred never exceeds 51 from reset. The qp tasks of make formal prove it without a bound, in a chain
+# from the commit check through rate control and the frame slots to the bound's predictor input
+# (qp request, qp rate, qp slots and qp md). The mutant differs only where QP_pred is above
+# 51 + DQP_MAX, so both sides are compared with QP_pred mapped onto 0..51, which leaves every legal
+# value as it is.
 
 [gold]
 read_verilog -sv -I rtl/include rtl/md/gv_md_qpbound.v dv/mutants/eqy/gv_md_qpbound_legal.v
