@@ -105,14 +105,17 @@ module gv_md_qp_fv #(
     );
 
     // CYCLE ZERO IS RESET
-    // The reset input is free after the first cycle. The properties hold once the unit's own
-    // registered reset has been low at a clock edge, which in the top is the same edge for every unit.
-    reg first_reg = 1'b1;
+    // The reset input is free after the first cycle. The properties hold from the second cycle after
+    // the input was low, when the unit's registered reset has taken effect. The count starts at the
+    // input, which every unit of the top takes from the same net, so the chain's proofs start together.
+    reg first_reg      = 1'b1;
+    reg rst_low_reg    = 1'b0;   // the reset input was low in the cycle before
     reg reset_seen_reg = 1'b0;
 
     always @(posedge clk) begin
-        first_reg <= 1'b0;
-        if (!u_dut.rst_n) begin
+        first_reg   <= 1'b0;
+        rst_low_reg <= !rst_in_n;
+        if (rst_low_reg) begin
             reset_seen_reg <= 1'b1;
         end
     end
