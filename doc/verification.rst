@@ -1461,7 +1461,9 @@ or go deep. The other tasks took between 6 seconds and 3 minutes. On the
 first release candidate the target took 15 minutes 7 seconds on six cores
 of a quiet machine, and 2,572 seconds within ``make signoff`` on a loaded
 one, where ``jobs progress_reads`` took 1,147 seconds of its 1,200-second
-limit.
+limit. The four ``qp`` tasks came after these runs. Each was run on its own
+through ``dv/formal/run.sh``, two at a time, and together they took 367
+seconds (``qp slots`` 159 and ``qp request`` 118).
 
 Commit atomicity and ring room are proved without a bound, by k-induction.
 Of the third required property, that every accepted job completes or is
@@ -1602,6 +1604,21 @@ needs about 120.
        cycles within 119 cycles (``engine write_reach``)
      - a_read_latency, a_write_latency, and the control checker's
        assertions of the same names in simulation
+   * - QP_pred, the predictor that the macroblock QP bound of mode
+       decision takes, never exceeds 51
+     - a chain of four: gv_ctrl with sixteen streams (twice), gv_rc with
+       sixteen streams, and gv_md
+     - The request link assumes nothing and proves by k-induction of
+       length 4 that the QP, QP_MIN and QP_MAX sent to rate control are at
+       most 51 (``qp request``). Rate control, assuming that of QP_MIN and
+       QP_MAX, proves its answer in range by abc pdr (``qp rate``). The slot
+       table, assuming the answer in range, proves every descriptor QP in
+       range by abc pdr (``qp slots``). Mode decision, assuming every
+       descriptor QP in range, proves the bound's QP_pred in range in every
+       cycle by abc pdr (``qp md``)
+     - a_req_qp_range with five helper invariants, a_rsp_qp_range,
+       a_desc_qp_range, a_pred_range, and gv_md_seq_chk's range assertion
+       in simulation
 
 Every harness replaces the rest of the block by free inputs under the rules
 that the block's own units keep, written as assumptions in the harness
@@ -1624,6 +1641,13 @@ below as a restriction.
   completed, and that the host moves its read pointer only forward and
   never past RING_WR_PTR. The ring is 32 bytes, half the smallest legal
   size, at a fixed base.
+* The QP harnesses keep the whole unit except some internal outputs,
+  which they replace by free values: ``qp request`` and ``qp slots`` the
+  engine's read turn, the job word and the slot table's outputs, ``qp md``
+  the candidate, best-choice, output-buffer and record units. Without these
+  cuts abc pdr had not closed the request link after 25 minutes. That the
+  four units share the nets of the request, the answer, the descriptors and
+  the reset was read from the top's RTL and is not part of the proofs.
 * The abstract stream context of the engine harnesses frees eligibility,
   descriptors, register responses and the cycle of an abort. It neither
   writes nor reads the context RAMs, whose words it replaces by free
@@ -1653,35 +1677,79 @@ below as a restriction.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` contains 69 deliberate test bugs, one-line faults
-drawn with shuf, 45 in control logic and 24 in the data path, each with its
+``dv/mutants/mutants.tsv`` contains 73 deliberate test bugs, one-line faults
+drawn with shuf, 48 in control logic and 25 in the data path, each with its
 old text, new text and the test that catches it. ``make mutants`` applies
 each to a copy of the RTL and runs that test. The rows of the top name a
-top-level test, which runs with the design's bound checkers on. The run
-fails on a survivor that is not proved equivalent or waived, and on more
-than two waivers.
+top-level test, which runs with the design's bound checkers on. For every
+row whose verdict names an eqy proof, the same run applies the row to a copy
+and runs the proof, and the row counts as equivalent only if the proof
+passes there. The run fails on a survivor that is neither proved nor
+waived, on a failed, crashed or timed-out proof or test, on a killed row
+whose verdict is equivalent, and on more than two waivers. A row that does
+not build or whose line is gone does not fail the run, and the summary
+names it.
 
 ========================================  ==============================================
 Outcome                                   Rows
 ========================================  ==============================================
-killed                                    61
-proved equivalent by eqy                  M16, M20 and M21 (extra loop passes that write
-                                          only outside their vector), M41 (a QP_pred
-                                          above 51 that the commit check rules out)
-waived, with the reason in the table      M04, M19
+killed                                    65
+proved equivalent by eqy                  M16, M19, M20 and M21 (extra loop passes that
+                                          write only outside their vector), M04 (a freed
+                                          slot's error flag, read only under a kill flag
+                                          that a used slot alone can raise), M41 (a
+                                          QP_pred above 51, which the ``qp`` proofs rule
+                                          out)
+waived                                    none
 gone with the lines they were drawn from  M36, M38
 ========================================  ==============================================
 
-The proof of M41 maps QP_pred onto 0..51. That QP_pred stays in range is
-asserted by ``gv_md_seq_chk`` in every simulation of mode decision and
-argued from the RTL, not proved.
+How the proofs hold:
 
-The table was run as a whole with ``make mutants`` on the final RTL, eight
-runs at a time, and gave the outcome above in 55 seconds beside layouts and
-a synthesis. No row's line moved with the last fixes, which changed
-expressions in place. On the first release candidate the whole table gave
-the same outcome, in about 12 minutes two runs at a time and in 234 seconds
-within ``make signoff``. How the rows were drawn and first run:
+* M04 is proved on the slot table alone, with every input free and the
+  used, kill and error flags as state of both sides from their reset
+  value. The flag partition holds only with an invariant (a kill flag is set
+  only in a used slot, and a freed slot is used again only after a dispatch,
+  which clears the error flag on both sides), so it goes to abc pdr. A
+  variant that sets the error flag at dispatch fails the same proof.
+* M19's extra pass writes bit 6 of a vector declared ``[5:1]``, so both
+  sides elaborate to the same logic. The first proof split the two
+  suffixLength sums into two partitions that did not finish. Both sides now
+  give the same names to the unrolled partial sums, so each step is a
+  partition of its own, and all of them are proved by SAT. Variants with
+  the loop one pass short, a changed suffix threshold and a changed sum
+  operand fail the same proof.
+* M41's proof maps QP_pred onto 0..51, which is exact only if QP_pred never
+  leaves that range. The four ``qp`` tasks of ``make formal`` (see Formal
+  proofs) prove that without a bound, from the register interface's commit
+  check to the bound in mode decision, and ``gv_md_seq_chk`` asserts it in
+  every simulation of mode decision.
+* A proof must read the row's file in full on both sides, the original on
+  the gold side and the mutated copy on the gate side, which the runner
+  checks before it starts eqy. A copy of M16's proof pointed at M20 passed
+  eqy on its own, because it compared two unchanged files.
+
+The whole table ran with ``make mutants`` (``JOBS=6``) on the final RTL
+beside other jobs and gave the outcome above in 299 seconds. The proofs set
+that time: M20 took 299 seconds, M16 207, M21 138, M19 113, M04 55 and M41
+1. Before the runner ran the proofs, they were run by hand, and the moved
+lines of M16 and M21 could no longer be applied by the script of that time,
+so their proofs had not been run on the final RTL until this table was run.
+
+M36 and M38 left the RTL with the old rate law. Both were killed by the rc
+unit test at the last commit that had their lines. The decision M36
+inverted (whether the completed frame was intra) is still made in the
+completion path of gv_rc, where it now chooses which learnt complexity is
+updated, and the step count that M38 changed now ends the row plan's
+multiply in gv_rc_plan. M70 to M73 were drawn from that logic
+(``draw.py --lines``, one range per draw): M70 from the complexity update,
+M71 and M72 from the row plan's multiply, and M73 from the one line of the
+step count, which the drawing used to skip because it begins with ``end``.
+All four are killed by the rc unit test, M70 by its frame QP checks, M71 by
+the checker's ``a_plan_ready`` and ``a_qp_bounds``, and M72 and M73 by the
+model comparison and ``a_plan_total``.
+
+How the rows were drawn and first run:
 
 * M45 and M46 were drawn (``draw.py --lines``) from the control unit's
   ``init_done`` flag, the only new unit code of the registered reset with a
@@ -2815,11 +2883,20 @@ Testbench, proofs and regression:
   catches one that a block reset fails to clear.
 * ``cg_access`` crosses direction with response only, so SLVERR is not
   counted per register page.
-* ``make mutants`` reports a row that does not build, whose line is gone,
-  or whose top-level run does not start or runs out of its hour, and counts
-  none of them as killed. It does not fail on them either, so a time-out
-  shows only in the printed outcome and the count of rows not built or
-  gone, which must be read against the two rows gone above.
+* ``make mutants`` does not fail on a row that does not build or whose
+  line is gone, as the requirements let such a row leave the table. It
+  names them in its summary, which has to be read against the two rows gone
+  above.
+* When a row's line has moved and its text appears more than once in its
+  file, the runner takes the nearest line with that text, which need not be
+  the one drawn (the text of M16 appears on 23 lines of gv_tq, and those of
+  M01, M09 and M39 on two or three). Only M16 and M21 were checked against
+  their drawn context.
+* Mutants are not run in CI. The requirements have each unit's rows join CI
+  once its tests pass, and the team's CI leaves ``make mutants`` to ``make
+  signoff`` to keep CI near its ten minutes on eight cores. The whole table
+  takes about as long as its longest proof (M20, about five and a half
+  minutes on one job).
 * ``make coverage`` prints the hit count of each cover point but fails on
   none of them. A point that a later change of the tests stops hitting
   shows only in the printed list, which has to be read against the 230 of
