@@ -2755,8 +2755,10 @@ Records after errors and stops:
   The interface note says that an error response kills the frame in the
   same way as an abort and raises the error event (section Bus error), and
   that a bus error against an abort of the same frame gives BUS_ERROR
-  (section Requests that meet). The RTL is frozen for this release, so the
-  tests stay in the known-issues suite.
+  (section Requests that meet). The fix needs a kill path from the
+  deblocking unit's writer to the slot table, and with it new layouts of
+  both units and a new sign-off, so it has not been made, and the tests stay
+  in the known-issues suite.
 * In e2e_edge_slots at seed 1, 9 of the 10 frames with an error and an
   abort ended ABORTED (8 at seeds 2 and 3). Five had a reconstruction write
   error, as above. The other four had a source read error whose response

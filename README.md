@@ -117,7 +117,9 @@ its RTL as it stands. No known issue is a data corruption or a hang. Two
 figures are missed and listed: the rate target on three of the four clips
 that the rate law was not chosen on, and the writer's stage budget on a
 constructed worst macroblock, which still fits the 720-cycle target. The
-proof that a job's record comes within a bound is bounded, not closed.
+proof that a job's record comes within a bound is bounded, not closed. One
+rule of the interface note, the status of a frame whose bus error meets an
+abort, is not met and is listed.
 
 | Target | Required | Measured | Make target |
 | --- | --- | --- | --- |
@@ -244,6 +246,14 @@ Missed, with the reasons in the verification note, section Known issues:
   hand on the RTL before the last register slave change. That case is not
   proved either way, and we list it, although no run showed a job held off
   for good.
+- A reconstruction write answered SLVERR or DECERR does not kill its frame
+  at once. The frame writes on to its end and then completes BUS_ERROR, and
+  an abort in that window ends it ABORTED without the error event, where
+  the interface note gives BUS_ERROR. A source read error whose response
+  comes after the abort was answered also ends the frame ABORTED
+  (e2e_edge_error_abort and e2e_edge_slots, `make known`). The fix needs a
+  kill path from the deblocking unit's writer to the slot table and new
+  layouts of both units.
 - Hold slack at the fast corner is positive in every unit but under the
   20 ps margin that hold repair aims at in ten of the twelve layouts,
   both control layouts included, lowest in FME (9.8 ps, `make pnr`).
