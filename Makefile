@@ -268,7 +268,8 @@ formal:
 model:
 	BUILD_DIR=$(BUILD)/model dv/model/tests/run_model_tests.sh
 
-# MUTANTS of the units whose own tests pass, and of the top, whose rows name top-level tests
+# MUTANTS of the units whose own tests pass, and of the top, whose rows name top-level tests. The
+# equivalence proofs of the rows that the table calls equivalent run with them.
 MUTANT_UNITS ?= ctrl rc odma wrarb fetch dbf bsw tq rate intra ime fme interp md top
 mutants:
 	SIM_RUN="$(SIM_RUN_CMD)" SIM_TOP_RUN='$(SIM_TOP_MUTANT)' python3 dv/mutants/run.py --build $(BUILD)/mutants \
@@ -323,7 +324,7 @@ coverage: $(COV)/top.ok $(foreach u,$(COV_UNIT_RUNS),$(COV)/unit/$(u).dat)
 
 $(COV)/top.ok: FORCE
 	@mkdir -p $(COV) ; rm -f $@
-	SIM_RUN='$(VL_TOP)' python3 dv/scripts/run_top.py --suite regression --coverage --model-build --jobs $(JOBS) --build-dir $(COV)/top \
+	SIM_RUN='$(VL_TOP)' python3 dv/scripts/run_top.py --suite regression --coverage --model-build --prebuild --jobs $(JOBS) --build-dir $(COV)/top \
 	  $(foreach b,$(COV_BUILDS),--list-build $(b))
 	@touch $@
 
