@@ -2755,9 +2755,9 @@ Records after errors and stops:
   At seed 1 the 32x64 frame went on to write 2,901 more bytes of
   reconstruction and ring over about 3,500 cycles before it ended BUS_ERROR,
   while the record of a source read error was taken about 160 cycles after
-  the error response. An
-  ABORT written 0 to 1,500 cycles after the write error's response was
-  taken ended the frame ABORTED, with STOP_CAUSE ABORTED and no error event.
+  the error response. An ABORT written 0 to 1,500 cycles after the write
+  error's response was taken ended the frame ABORTED, with STOP_CAUSE
+  ABORTED and no error event.
   The interface note says that an error response kills the frame in the
   same way as an abort and raises the error event (section Bus error), and
   that a bus error against an abort of the same frame gives BUS_ERROR
