@@ -975,19 +975,20 @@ and 8,094 cycles (e2e_edge_qp_commit). In Verilator, through
 ``dv/scripts/vl_sim.py`` with coverage and the model as ``make coverage``
 builds it, the testbench with these tests was translated without an error
 and without the awaited string hazard that ``vl_sim.py`` looks for, but its
-C++ compile had not finished after more than an hour on the loaded machine,
-so none of the e2e_edge tests has run in Verilator yet. We showed the checks
-failing on a copy of the tests with expectations changed: RESULT 0 for
-QP_MIN 52, AVG_QP 0 for constant QP 51 over QP_MAX 0, an error event
-expected from an accepted commit, AVG_QP 50 at constant QP 51, ABORTED for a
-write error, two error events for one stop and a CNT_ERROR one higher. The
-macroblock QP check failed on a copy of a run's output with DQP_MAX 6 for a
-stream that stepped by 7, QP_MIN 46 for a stream that reached 45, an AVG_QP
-one higher, macroblock rate control marked off for a stream whose QP moved,
-a stream marked as moving whose QP did not, and the list of streams missing.
-On a copy of e2e_edge_handover that dispatched the long frames first and
-left ARREADY free, the handover check failed in all of its twelve pairs,
-because the short frame then waited behind the long ones in the pipeline.
+C++ compile had not finished after 94 minutes on the loaded machine, when we
+stopped it, so none of the e2e_edge tests has run in Verilator yet. We
+showed the checks failing on a copy of the tests with expectations changed:
+RESULT 0 for QP_MIN 52, AVG_QP 0 for constant QP 51 over QP_MAX 0, an error
+event expected from an accepted commit, AVG_QP 50 at constant QP 51, ABORTED
+for a write error, two error events for one stop and a CNT_ERROR one higher.
+The macroblock QP check failed on a copy of a run's output with DQP_MAX 6
+for a stream that stepped by 7, QP_MIN 46 for a stream that reached 45, an
+AVG_QP one higher, macroblock rate control marked off for a stream whose QP
+moved, a stream marked as moving whose QP did not, and the list of streams
+missing. On a copy of e2e_edge_handover that dispatched the long frames
+first and left ARREADY free, the handover check failed in all of its twelve
+pairs, because the short frame then waited behind the long ones in the
+pipeline.
 
 Two more tests fail on the design and are in the known-issues suite.
 e2e_edge_error_abort writes ABORT 0 to 1,500 cycles after the encoder has
