@@ -2442,8 +2442,9 @@ cases:
 Known issues
 ------------
 
-One top-level test is in the known-issues suite, e2e_axi_recon_strobes
-(see AXI master). The weaknesses we know of are listed by area.
+Three top-level tests are in the known-issues suite: e2e_axi_recon_strobes
+(see AXI master), and e2e_edge_error_abort and e2e_edge_slots (see Records
+after errors and stops). The weaknesses we know of are listed by area.
 
 AXI master:
 
