@@ -214,9 +214,10 @@ whose test does not pass yet is in its Known issues.
        from their recorded processor times. e2e_qcif encodes four P frames
        instead of eight, and e2e_reset one P frame after its resets instead
        of two.
-     - .ci/run from a clean clone on 2 cores (taskset) took 19 minutes 26
-       seconds and 2,308 processor seconds in make ci on the final suite of
-       78 tests, with make coverage on the other cores.
+     - .ci/run from a clean clone on 2 cores (taskset) took 22 minutes 5
+       seconds and 2,635 processor seconds in make ci on the final suite of
+       82 tests, with the Verilator builds of make signoff on the other
+       cores.
    * - DR-14
      - medium
      - The five constants of the rate law were chosen on the four runs of

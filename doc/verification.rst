@@ -424,31 +424,32 @@ with the shortened tests, and the suite still hits every cover point that
 the interface note allows.
 
 We timed ``make ci`` from a clean clone through ``.ci/run`` with an empty
-HOME twice on the final RTL, the suite of 78 tests and the self-test. The
-run on eight cores shared the machine with Verilator builds of ``make
-coverage``. The run held to two cores with taskset shared the machine with
-``make coverage`` on the other cores.
+HOME twice on the final RTL, the suite of 82 tests and the self-test. Both
+runs shared the machine with the Verilator builds of ``make signoff``, and
+the run held to two cores with taskset also with the run on eight cores for
+its first minutes and with Verilator builds of the e2e_edge tests.
 
 ==================  ===============  ===============
 Step                2 cores, wall    8 cores, wall
                     and processor    and processor
                     (s)              (s)
 ==================  ===============  ===============
-``make lint``       60, 47           78, 63
-``make elab``       5, 4             6, 5
-``make unit``       53, 42           67, 64
-``make model``      52, 38           118, 44
-``make top``        1,165, 2,169     497, 2,580
-``make known``      9, 8             10, 13
-``make ci``, all    1,165, 2,308     497, 2,769
+``make lint``       79, 60           65, 56
+``make elab``       6, 5             9, 5
+``make unit``       61, 50           77, 60
+``make model``      65, 48           116, 44
+``make top``        1,324, 2,421     521, 2,843
+``make known``      50, 51           43, 63
+``make ci``, all    1,324, 2,635     521, 3,071
 ==================  ===============  ===============
 
-The whole ``.ci/run`` took 19 minutes 26 seconds on two cores, within the
-60 minutes allowed, and 8 minutes 18 seconds on eight cores, within the aim
-of ten. On the first release candidate, with 50 tests, it took 16 minutes
-5 seconds and 5 minutes 15 seconds. The 28 tests added since have no
-recorded times in ``dv/tests/top_times.txt``, so the runner starts them
-first, ahead of the longest of the older runs.
+The whole ``.ci/run`` took 22 minutes 5 seconds on two cores, within the
+60 minutes allowed, and 8 minutes 41 seconds on eight cores, within the aim
+of ten. With 78 tests it took 19 minutes 26 seconds and 8 minutes 18
+seconds, and on the first release candidate, with 50 tests, 16 minutes
+5 seconds and 5 minutes 15 seconds. The 32 tests added since that
+candidate have no recorded times in ``dv/tests/top_times.txt``, so the
+runner starts them first, ahead of the longest of the older runs.
 
 Tests
 -----
@@ -1327,7 +1328,7 @@ Make target          Figure                                  Result             
                      mean, seen and unseen clips
 ``make pruning``     Pruned against exhaustive RDO, 42 clip  +2.40% (testsrc2, 352x288, QP 34)  3%
                      and QP pairs, worst
-``make ci``          ``.ci/run`` from a clean clone on two   19 min 26 s, shared machine        60 min
+``make ci``          ``.ci/run`` from a clean clone on two   22 min 5 s, shared machine         60 min
                      cores, wall time
 ``make unit``        Register read and write latency with    24 and 53 cycles                   28, 73
                      16 streams busy, worst (ctrl)

@@ -95,8 +95,8 @@ unreachable points are listed in the verification note.
 
 | Run | Cores | Wall | Processor | Machine |
 | --- | --- | --- | --- | --- |
-| `.ci/run` (`make ci`) from a clean clone | 8 | 8 min 18 s | 2,769 s | shared with coverage builds |
-| `.ci/run` (`make ci`) from a clean clone | 2 (taskset) | 19 min 26 s | 2,308 s | shared with `make coverage` on the other cores |
+| `.ci/run` (`make ci`) from a clean clone | 8 | 8 min 41 s | 3,071 s | shared with the Verilator builds of `make signoff` |
+| `.ci/run` (`make ci`) from a clean clone | 2 (taskset) | 22 min 5 s | 2,635 s | shared with the Verilator builds of `make signoff` on the other cores |
 
 Both runs fit their limits (ten minutes on eight cores as the aim, 60 on
 two). The per-step figures are in the verification note, section
@@ -136,7 +136,7 @@ abort, is not met and is listed.
 | Line and branch coverage, cover points | 90%, the test plan's points | 99.4% and 98.8% (default), 98.4% and 97.2% (single-stream) on the final RTL. 98.0% and 96.3% (intra-only) and 230 of 235 points, the other five unreachable, on the first release candidate (see the verification note) | `make coverage` |
 | Mutants | every one killed or proved equivalent, at most two waived | 73 rows, of which 65 killed and 6 proved equivalent by proofs run in the same target (M04, M16, M19, M20, M21, M41), none waived. M36 and M38 are gone with their lines, and M70 to M73, drawn from the logic that replaced them, are killed | `make mutants` |
 | Proofs | ordering, nothing lost or doubled, progress within a bound, depths stated | commit atomicity and ring room proved by k-induction, no record lost, doubled or reordered by PDR, QP_pred never above 51 by a chain of four unit proofs from the commit check. Job progress bounded at 41 and 61 cycles, frame flight with register reads at 55 cycles to a depth of 80. The record bound with reads holds to 60 cycles with ENABLE held and fails when the host toggles it (see below) | `make formal` |
-| CI time | 60 minutes on 2 cores, aim of 10 on 8 | 8 min 18 s on 8 cores, 19 min 26 s on 2 cores | `make ci` (through `.ci/run`) |
+| CI time | 60 minutes on 2 cores, aim of 10 on 8 | 8 min 41 s on 8 cores, 22 min 5 s on 2 cores | `make ci` (through `.ci/run`) |
 
 Each unit is laid out alone at the default build's sizes from one
 configuration and constraints (`syn/`), with its reset nets timed and the
