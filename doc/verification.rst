@@ -1111,7 +1111,11 @@ suite again in Verilator with ``--coverage-line --coverage-user``.
 ``dv/scripts/coverage.py`` merges the data of each build, writes annotated
 sources into ``build/coverage/report`` and fails when a build is below 90% of
 lines or of branches, when a data file is missing, or when a file with a
-procedural block has no points. The self-test's data is not counted.
+procedural block has no points. The self-test's data is not counted. The
+runner builds the three testbenches before any test starts, each under a
+limit of three hours, so that a test's limit of one hour does not count
+the wait for the build it shares with the others, which on a loaded
+machine once took over an hour and failed eight tests on their limit.
 
 A point counts as hit when any instance of its source line reached it. A
 branch is an arm of an ``if``, ``else`` or ``case`` item, the implicit arm of
@@ -1134,31 +1138,22 @@ stream-count parameter and the control unit's single-stream variant.
    Build          Top-level runs                   Lines                   Branches
    =============  ===============================  ======================  ======================
    default        72 tests                         4,952 of 4,983 (99.4%)  4,379 of 4,430 (98.8%)
-   intra-only     reconf_intra, reconf_intra_2,    4,068 of 4,152 (98.0%)  3,700 of 3,843 (96.3%)
-                  e2e_intra_status                 (first candidate)       (first candidate)
+   intra-only     reconf_intra, reconf_intra_2,    4,071 of 4,152 (98.0%)  3,701 of 3,843 (96.3%)
+                  e2e_intra_status
    single-stream  reconf_single,                   4,904 of 4,983 (98.4%)  4,308 of 4,430 (97.2%)
                   e2e_push_uncommitted_single,
                   reg_map_fields_single
    =============  ===============================  ======================  ======================
 
-The default and single-stream figures are those of the final RTL and the
-final suite. ``make coverage`` built the three testbenches in Verilator,
-which took over an hour each on the shared machine, and ran the unit runs
-and the default build's 72 top-level runs. The runner held some job slots
-waiting for the reduced builds, so we ran the default runs it had not
-reached and the three single-stream runs ourselves, each with the test
-runner and the Verilator template of ``make coverage``, and then ran
-``dv/scripts/coverage.py`` as ``make coverage`` calls it, with
-``COV_BUILDS="default single"``. Every run passed and the report passed the
-90% floor. The intra-only build had not finished compiling when this was
-written, so its figures are those of the first release candidate, whose
-intra-only RTL differs from the final one only in the expressions fixed
-in fetch, deblocking and control. Over the default and
-single-stream data, 226 of the 235 cover points are hit. The five
-unreachable points are among the nine missed, and the other four (DONE,
-OVERFLOW, BUS_ERROR and ABORTED with both type bits 0) are I frames of the
-intra-only build, which e2e_intra_status hit on the first candidate, where
-the three builds together hit 230. On the first candidate, without the
+All three builds were measured on the final RTL by one ``make signoff``
+run (``JOBS=6``) from a clean clone, with the suite as it stood before the
+e2e_edge tests were added, so those four tests are not counted. ``make
+coverage`` first built the three testbenches in Verilator, which took 68
+to 71 minutes each beside other jobs, and then ran the unit runs and the
+78 top-level runs, all of which passed. The step took 97 minutes and 18,004
+processor seconds, and every build passed the 90% floor. Over the three
+builds, 230 of the 235 cover points are hit, and the five missed ones are
+the unreachable points listed above. On the first candidate, without the
 tests added since, the default build had 99.3% of lines and 98.6% of
 branches and the single-stream build 98.3% and 97.0%.
 
