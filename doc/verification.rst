@@ -1509,19 +1509,14 @@ undecided, and ``jobs progress_reads`` as failing. A known-issue task that ends 
 that now passes or fails otherwise prints CHANGED. Any other end (an error,
 a time-out, or an undecided end where a failure is listed) fails the run.
 
-With every task below, ``make formal`` took 17 minutes 59 seconds of wall
-time on the final RTL, two tasks at a time beside layouts, synthesis and
-netlist simulations, and its tasks 2,129 seconds in all. ``engine reads``
-took 413 seconds, and ``engine reads_reach``, ``engine latency`` and ``jobs
-progress_reads`` between 206 and 217 seconds, longer than the few minutes
-we aim at for a task, because their harnesses hold the whole control unit
-or go deep. The other tasks took between 6 seconds and 3 minutes. On the
-first release candidate the target took 15 minutes 7 seconds on six cores
-of a quiet machine, and 2,572 seconds within ``make signoff`` on a loaded
-one, where ``jobs progress_reads`` took 1,147 seconds of its 1,200-second
-limit. The four ``qp`` tasks came after these runs. Each was run on its own
-through ``dv/formal/run.sh``, two at a time, and together they took 367
-seconds (``qp slots`` 159 and ``qp request`` 118).
+With every task below, ``make formal`` took 9 minutes of wall time on the
+final RTL within one ``make signoff`` run (``JOBS=6``), and its tasks 1,150
+seconds in all. ``qp slots`` took 101 seconds, ``jobs progress_reads`` 123
+and ``qp request`` 71. Before the ``qp`` tasks were added, the target took
+17 minutes 59 seconds beside layouts, synthesis and netlist simulations,
+where ``engine reads`` took 413 seconds, and 2,572 seconds within ``make
+signoff`` on the first release candidate, where ``jobs progress_reads``
+took 1,147 seconds of its 1,200-second limit on a loaded machine.
 
 Commit atomicity and ring room are proved without a bound, by k-induction.
 Of the third required property, that every accepted job completes or is
@@ -3015,12 +3010,11 @@ Testbench, proofs and regression:
   none of them. A point that a later change of the tests stops hitting
   shows only in the printed list, which has to be read against the 230 of
   235 above.
-* ``make signoff`` has not been run as one command on the final RTL. Its
-  three steps ran one by one on it (``make coverage``, ``make formal`` and
-  ``make mutants``). On the first release candidate ``make signoff`` ran as
-  one command on eight cores, and formal and mutants passed in 2,572 and 234
-  seconds. Its coverage step was stopped when the fixes described under
-  Tests began, so that run is not complete.
+* ``make signoff`` ran as one command on the final RTL (``JOBS=6``, from
+  a clean clone, beside CI runs and Verilator builds) and passed in 1 hour
+  50 minutes and 19,919 processor seconds: coverage 5,845 seconds, mutants
+  227 and formal 540. It ran before the e2e_edge tests were added, so
+  their coverage is not counted.
 * Processor times measured on a loaded machine vary by up to a third from
   run to run (e2e_status16 took 43 s and 61 s), so the order in
   ``dv/tests/top_times.txt`` is approximate, and it grows stale as tests

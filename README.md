@@ -97,6 +97,7 @@ unreachable points are listed in the verification note.
 | --- | --- | --- | --- | --- |
 | `.ci/run` (`make ci`) from a clean clone | 8 | 8 min 41 s | 3,071 s | shared with the Verilator builds of `make signoff` |
 | `.ci/run` (`make ci`) from a clean clone | 2 (taskset) | 22 min 5 s | 2,635 s | shared with the Verilator builds of `make signoff` on the other cores |
+| `make signoff` (`JOBS=6`) from a clean clone, before the e2e_edge tests | 8 | 1 h 50 min (coverage 97 min, mutants 4 min, formal 9 min) | 19,919 s | shared with both CI runs |
 
 Both runs fit their limits (ten minutes on eight cores as the aim, 60 on
 two). The per-step figures are in the verification note, section
