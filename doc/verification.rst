@@ -1785,7 +1785,7 @@ How the proofs hold:
 The whole table ran with ``make mutants`` (``JOBS=6``) on the final RTL
 beside other jobs and gave the outcome above in 299 seconds. The proofs set
 that time: M20 took 299 seconds, M16 207, M21 138, M19 113, M04 55 and M41
-1. Before the runner ran the proofs, they were run by hand, and the moved
+1. Within ``make signoff`` the same outcome came in 227 seconds. Before the runner ran the proofs, they were run by hand, and the moved
 lines of M16 and M21 could no longer be applied by the script of that time,
 so their proofs had not been run on the final RTL until this table was run.
 
