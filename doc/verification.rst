@@ -972,12 +972,10 @@ All four pass at seeds 1, 2 and 3 with the simulator of ``make top``
 (``run_top.py --test``, with the model), each run alone in 13 to 69
 processor seconds on the loaded machine. At seed 1 they took 164,484
 (e2e_edge_slots_reuse), 387,810 (e2e_edge_handover), 228,784 (e2e_edge_qp)
-and 8,094 cycles (e2e_edge_qp_commit). In Verilator, through
-``dv/scripts/vl_sim.py`` with coverage and the model as ``make coverage``
-builds it, the testbench with these tests was translated without an error
-and without the awaited string hazard that ``vl_sim.py`` looks for, but its
-C++ compile had not finished after 94 minutes on the loaded machine, when we
-stopped it, so none of the e2e_edge tests has run in Verilator yet. We
+and 8,094 cycles (e2e_edge_qp_commit). In Verilator the four pass at seed
+1 with the model, each run with ``run_top.py --test`` and ``vl_sim.py``
+without coverage, in 29 to 65 processor seconds after a build of 68
+minutes on the loaded machine. They have not run in a coverage build. We
 showed the checks failing on a copy of the tests with expectations changed:
 RESULT 0 for QP_MIN 52, AVG_QP 0 for constant QP 51 over QP_MAX 0, an error
 event expected from an accepted commit, AVG_QP 50 at constant QP 51, ABORTED
@@ -2784,11 +2782,12 @@ Records after errors and stops:
   macroblock. It follows one frame size per stream, and only e2e_edge_qp
   uses it. DQP_MAX 2 and 4 are run by e2e_mbrc, e2e_mbrc_model,
   e2e_mbrc_slices and the rate runs, and 3, 5 and 6 by no top-level test.
-* The e2e_edge tests have not run in Verilator, because their build had
-  not finished compiling in the time we had (see Tests). A test run alone
+* The e2e_edge tests have run in Verilator only at seed 1 and without
+  coverage, so ``make coverage`` has not counted them. A test run alone
   with ``run_top.py --test`` counts its Verilator build against the runner's
-  time-out of 3,600 seconds, and on the loaded machine that build took
-  longer, so the run was stopped as a time-out while the compile went on.
+  time-out of 3,600 seconds, and on a loaded machine that build takes
+  longer, so a first run there needs ``--timeout`` raised (``--prebuild``
+  covers the suite runs only).
 * The AVG_QP check of the e2e_jobs record reader takes QP plus I_QP_OFFSET
   at constant QP without the clip to 0..51 of the algorithms note (section
   Rate control, Frame QP), so it would fault a correct record of a
