@@ -974,8 +974,9 @@ processor seconds on the loaded machine. At seed 1 they took 164,484
 (e2e_edge_slots_reuse), 387,810 (e2e_edge_handover), 228,784 (e2e_edge_qp)
 and 8,094 cycles (e2e_edge_qp_commit). In Verilator the four pass at seed
 1 with the model, each run with ``run_top.py --test`` and ``vl_sim.py``
-without coverage, in 29 to 65 processor seconds after a build of 68
-minutes on the loaded machine. They have not run in a coverage build. We
+without coverage. e2e_edge_qp_commit ran first and made the build, which
+took 68 minutes on the loaded machine, and the other three then took 29 to
+65 processor seconds each. They have not run in a coverage build. We
 showed the checks failing on a copy of the tests with expectations changed:
 RESULT 0 for QP_MIN 52, AVG_QP 0 for constant QP 51 over QP_MAX 0, an error
 event expected from an accepted commit, AVG_QP 50 at constant QP 51, ABORTED
