@@ -16,6 +16,7 @@ extern "C" {
 #define GVM_BLK_CRAC0    23
 #define GVM_MB_LAYER_MAX 3200 /* macroblock_layer bit limit of a valid candidate */
 #define GVM_CAVLC_INVALID (-1)
+#define GVM_CABAC_CLASSES 12  /* signature classes of the CABAC bound checker */
 
 enum gvm_mb_kind {
     GVM_KIND_SKIP = 0,
@@ -26,6 +27,11 @@ enum gvm_mb_kind {
     GVM_KIND_I4,
     GVM_KIND_I16,
     GVM_KIND_PCM
+};
+
+enum gvm_entropy {
+    GVM_ENTROPY_CAVLC = 0,   /* Constrained Baseline */
+    GVM_ENTROPY_CABAC        /* Main */
 };
 
 enum gvm_frame_type {
@@ -60,12 +66,14 @@ typedef struct gvm_config {
     int dqp_max;            /* largest |mb_qp_delta| per MB */
     int mb_rc;              /* MB-level rate control (with CBR) */
     int inter_enable;       /* 0 = every frame intra, non-IDR frames are I */
+    int entropy;            /* enum gvm_entropy */
+    int cabac_init_idc;     /* 0..2, P slices of CABAC streams */
 } gvm_config;
 
 void gvm_config_default(gvm_config *config);
 /* Configuration check result of the control unit: 0 accepted, else the
    smallest failing check (1 size, 2 level, 3 QP, 4 CBR, 5 deblocking,
-   6 chroma QP offset, 7 slice limit); ring checks are not modelled */
+   6 chroma QP offset, 7 slice limit, 8 entropy coding); ring checks are not modelled */
 int gvm_config_check(const gvm_config *config);
 
 /* MACROBLOCK RESULT */
@@ -103,6 +111,12 @@ typedef struct gvm_mb {
     int64_t cost;           /* J of the chosen candidate, 16 * SSD + lambda * R */
     int ssd;
     int pcm[384];           /* I_PCM samples: luma raster, then Cb, then Cr */
+    int amvd[16][2];        /* |mvd| of the partition covering each 4x4 block, raster order */
+    int est_q8;             /* CABAC: estimated bits of the macroblock, 1/256 bit */
+    int est_bins;           /* CABAC: bins of the macroblock */
+    int est_cycles;         /* CABAC: writer cycles of the macroblock by the bin bound */
+    uint32_t cabac_sig[GVM_CABAC_CLASSES];      /* estimator signature per class */
+    int cabac_count[GVM_CABAC_CLASSES][3];      /* context-coded, bypass and terminate bins per class */
 } gvm_mb;
 
 /* Integer motion estimation result for one MB (diagnostics and unit checks) */
@@ -159,8 +173,11 @@ const gvm_fme_result *gvm_fme(const gvm_stream *stream, int mb);
 const uint8_t *gvm_bytes(const gvm_stream *stream, int *count);
 /* Deblocked MB-aligned reconstruction: plane 0 luma (16*WMB wide), 1 Cb, 2 Cr (8*WMB wide) */
 const uint8_t *gvm_recon(const gvm_stream *stream, int plane, int *stride);
-/* Writer bits minus estimated bits over the frame, 0 when the invariant holds */
+/* Writer bits minus estimated bits over the frame, 0 when the invariant holds. In CABAC
+   streams, the macroblocks whose coded bins differ from the estimator's in some class. */
 int gvm_bit_mismatch(const gvm_stream *stream);
+/* CABAC: slices of the frame, and the real slice data bits minus the estimate, summed and worst */
+void gvm_frame_cabac_error(const gvm_stream *stream, int *slices, long long *sum, int *worst);
 
 /* DPI-C ENTRY POINTS (chandle plus int arguments only) */
 void *gvm_dpi_new(void);

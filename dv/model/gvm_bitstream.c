@@ -66,8 +66,9 @@ void gvm_write_sps(gvm_bitwriter *bw, const gvm_config *config)
     int crop_right = (16 * wmb - config->width) / 2;
     int crop_bottom = (16 * hmb - config->height) / 2;
 
-    gvm_bw_put(bw, 66, 8);
-    gvm_bw_put(bw, 0xC0, 8);
+    /* Main sets constraint_set1_flag only, Constrained Baseline sets flags 0 and 1 */
+    gvm_bw_put(bw, config->entropy == GVM_ENTROPY_CABAC ? 77 : 66, 8);
+    gvm_bw_put(bw, config->entropy == GVM_ENTROPY_CABAC ? 0x40 : 0xC0, 8);
     gvm_bw_put(bw, (uint32_t)config->level_idc, 8);
     gvm_bw_ue(bw, 0);
     gvm_bw_ue(bw, 12);
@@ -95,7 +96,7 @@ void gvm_write_pps(gvm_bitwriter *bw, const gvm_config *config)
 {
     gvm_bw_ue(bw, 0);
     gvm_bw_ue(bw, 0);
-    gvm_bw_put(bw, 0, 1);
+    gvm_bw_put(bw, config->entropy == GVM_ENTROPY_CABAC, 1);
     gvm_bw_put(bw, 0, 1);
     gvm_bw_ue(bw, 0);
     gvm_bw_ue(bw, 0);
@@ -130,6 +131,8 @@ void gvm_write_slice_header(gvm_bitwriter *bw, const gvm_config *config, int fir
     } else {
         gvm_bw_put(bw, 0, 1);
     }
+    if (is_p && config->entropy == GVM_ENTROPY_CABAC)
+        gvm_bw_ue(bw, (unsigned)config->cabac_init_idc);
     gvm_bw_se(bw, slice_qp - 26);
     gvm_bw_ue(bw, (unsigned)config->dbf_idc);
     if (config->dbf_idc != 1) {

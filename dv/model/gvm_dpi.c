@@ -68,6 +68,8 @@ void gvm_dpi_set(void *handle, const char *field, int value)
         { "dqp_max", offsetof(gvm_config, dqp_max) },
         { "mb_rc", offsetof(gvm_config, mb_rc) },
         { "inter_enable", offsetof(gvm_config, inter_enable) },
+        { "entropy", offsetof(gvm_config, entropy) },
+        { "cabac_init_idc", offsetof(gvm_config, cabac_init_idc) },
     };
 
     if (!strcmp(field, "reset")) {
@@ -212,6 +214,9 @@ int gvm_dpi_mb_field(void *handle, int mb, const char *field, int index)
         return field[11] == 'r' ? closing->end_run : closing->end_bits;
     }
     if (!strcmp(field, "est_bits")) return m->est_bits;
+    if (!strcmp(field, "est_q8")) return m->est_q8;
+    if (!strcmp(field, "est_bins")) return m->est_bins;
+    if (!strcmp(field, "est_cycles")) return m->est_cycles;
     if (!strcmp(field, "rc_bits")) return m->rc_bits;
     if (!strcmp(field, "rc_request")) return m->rc_request;
     if (!strcmp(field, "end_bits")) return m->end_bits;

@@ -121,6 +121,8 @@ int gvm_config_check(const gvm_config *c)
         return 6;
     if (c->slice_max_bytes != 0 && c->slice_max_bytes < c->ep_reserve + 64)
         return 7;
+    if (c->entropy < 0 || c->entropy > 1 || c->cabac_init_idc < 0 || c->cabac_init_idc > 2)
+        return 8;
     return 0;
 }
 
@@ -142,6 +144,8 @@ static void free_frame_buffers(gvm_stream *s)
     free(s->ime);
     free(s->fme);
     free(s->have_search);
+    free(s->slice_info);
+    s->slice_info = NULL;
     s->mbs = NULL;
     s->ime = NULL;
     s->fme = NULL;
@@ -205,7 +209,8 @@ int gvm_stream_configure(gvm_stream *s, const gvm_config *config)
 
     sequence_change = !s->configured || config->width != s->config.width ||
                       config->height != s->config.height || config->level_idc != s->config.level_idc ||
-                      config->chroma_qp_offset != s->config.chroma_qp_offset;
+                      config->chroma_qp_offset != s->config.chroma_qp_offset ||
+                      config->entropy != s->config.entropy;
     s->config = *config;
     if (!sequence_change)
         return 0;
@@ -230,6 +235,7 @@ int gvm_stream_configure(gvm_stream *s, const gvm_config *config)
     s->ime = (gvm_ime_result *)calloc((size_t)s->nmb, sizeof(gvm_ime_result));
     s->fme = (gvm_fme_result *)calloc((size_t)s->nmb, sizeof(gvm_fme_result));
     s->have_search = (int *)calloc((size_t)s->nmb, sizeof(int));
+    s->slice_info = (gvm_slice_info *)calloc((size_t)s->nmb, sizeof(gvm_slice_info));
     s->configured = 1;
     s->have_ref = 0;
     s->idr_pending = 1;
@@ -336,6 +342,10 @@ typedef struct mbctx {
     int lambda_mode, lambda_motion;
     int k_inter, k_i16, k_c, k_i4;
     uint8_t sy[256], scb[64], scr[64];
+    int cabac;                      /* CABAC stream */
+    const gvm_cabac_ctx *committed; /* context states after the previous macroblock */
+    gvm_cabac_nbrs cnb;
+    gvm_cabac_ctx chosen;           /* states after the chosen candidate */
 } mbctx;
 
 typedef struct cand {
@@ -346,6 +356,7 @@ typedef struct cand {
     int rate;
     int ssd;
     int64_t cost;
+    gvm_cabac_sink sink;
 } cand;
 
 static int nb_in_picture(const gvm_stream *s, int mbx, int mby, int which)
@@ -371,6 +382,11 @@ static void setup_ctx(mbctx *c, gvm_stream *s, int n, int slice_first, int is_p)
         int m = nb_in_picture(s, c->mbx, c->mby, i);
         c->nb[i] = (m >= 0 && m >= slice_first) ? m : -1;
     }
+    c->cabac = s->config.entropy == GVM_ENTROPY_CABAC;
+    c->cnb.a = c->nb[0] >= 0 ? &s->mbs[c->nb[0]] : NULL;
+    c->cnb.b = c->nb[1] >= 0 ? &s->mbs[c->nb[1]] : NULL;
+    c->cnb.prev = n > slice_first ? &s->mbs[n - 1] : NULL;
+    c->cnb.is_p = is_p;
     for (int y = 0; y < 16; y++)
         memcpy(c->sy + 16 * y, s->src[0] + (16 * c->mby + y) * wy + 16 * c->mbx, 16);
     for (int y = 0; y < 8; y++) {
@@ -870,6 +886,30 @@ static int chroma_level_ok(const gvm_mb *mb, int cbp_chroma)
     return 1;
 }
 
+/* CABAC estimate of a finished candidate. An Intra 4x4 candidate brings the sink of its
+   block search, which has costed its modes and luma blocks already. */
+static void cabac_rate(const mbctx *c, cand *cd, int luma_done)
+{
+    gvm_mb *mb = &cd->mb;
+
+    if (!luma_done)
+        gvm_cabac_sink_init(&cd->sink, c->committed, NULL);
+    gvm_cabac_mb(&cd->sink, mb, &c->cnb, luma_done ? GVM_CABAC_I4_LUMA_DONE : 0, 0);
+    mb->est_q8 = cd->sink.cost;
+    mb->est_bins = cd->sink.bins;
+    mb->est_cycles = cd->sink.cycles;
+    memcpy(mb->cabac_sig, cd->sink.sig, sizeof(mb->cabac_sig));
+    memcpy(mb->cabac_count, cd->sink.count, sizeof(mb->cabac_count));
+    mb->est_bits = (cd->sink.cost + 128) >> 8;
+    mb->layer_bits = mb->est_bits;
+    cd->rate = mb->est_bits;
+}
+
+static int64_t cabac_cost(const mbctx *c, int ssd, int rate_q8)
+{
+    return 4096 * (int64_t)ssd + (int64_t)c->lambda_mode * rate_q8;
+}
+
 /* Cost of a finished candidate: QP, nC, bits, SSD and J */
 static void finish_cand(const mbctx *c, cand *cd)
 {
@@ -888,6 +928,17 @@ static void finish_cand(const mbctx *c, cand *cd)
     }
     luma_nc_all(c, mb);
     chroma_nc_all(c, mb);
+
+    if (c->cabac) {
+        cabac_rate(c, cd, mb->kind == GVM_KIND_I4);
+        cd->valid = !cd->range_error && mb->est_q8 <= GVM_CABAC_MB_BITS_Q8 && mb->est_cycles <= GVM_CABAC_BUDGET;
+        cd->ssd = gvm_ssd(cd->y, 16, c->sy, 16, 16, 16) + gvm_ssd(cd->cb, 8, c->scb, 8, 8, 8) +
+                  gvm_ssd(cd->cr, 8, c->scr, 8, 8, 8);
+        cd->cost = cabac_cost(c, cd->ssd, mb->est_q8);
+        mb->cost = cd->cost;
+        mb->ssd = cd->ssd;
+        return;
+    }
 
     gvm_bw_init(&bw, 1);
     bw.bits = c->slice_bits + (c->is_p ? gvm_ue_len((unsigned)c->skip_run) : 0);
@@ -946,6 +997,10 @@ static void eval_skip(const mbctx *c, cand *cd)
     cd->ssd = gvm_ssd(cd->y, 16, c->sy, 16, 16, 16) + gvm_ssd(cd->cb, 8, c->scb, 8, 8, 8) +
               gvm_ssd(cd->cr, 8, c->scr, 8, 8, 8);
     cd->cost = 16 * (int64_t)cd->ssd;
+    if (c->cabac) {
+        cabac_rate(c, cd, 0);
+        cd->cost = cabac_cost(c, cd->ssd, mb->est_q8);
+    }
     mb->cost = cd->cost;
     mb->ssd = cd->ssd;
 }
@@ -981,6 +1036,8 @@ static void eval_inter_with(const mbctx *c, int which, const int sub_type[4], co
         mb->mvd[i][1] = mb->mv[y * 4 + x][1] - pred_mv[1];
         for (int by = y; by < y + part_h[p]; by++)
             for (int bx = x; bx < x + part_w[p]; bx++) {
+                mb->amvd[by * 4 + bx][0] = gvm_abs(mb->mvd[i][0]);
+                mb->amvd[by * 4 + bx][1] = gvm_abs(mb->mvd[i][1]);
                 st.decoded[by * 4 + bx] = 1;
                 st.mv[by * 4 + bx][0] = mb->mv[by * 4 + bx][0];
                 st.mv[by * 4 + bx][1] = mb->mv[by * 4 + bx][1];
@@ -1124,11 +1181,24 @@ static void decide_chroma(const mbctx *c, cand *best, cand every[4])
         trial.range_error = 0;
         cbp_c = code_chroma(c, pcb, pcr, 1, &trial.mb, trial.cb, trial.cr, &trial.range_error);
         chroma_nc_all(c, &trial.mb);
-        if (!chroma_level_ok(&trial.mb, cbp_c) || trial.range_error)
-            continue;
-        bits = gvm_ue_len((unsigned)mode) + chroma_bits(&trial.mb, cbp_c);
-        cost = 16 * (int64_t)(gvm_ssd(trial.cb, 8, c->scb, 8, 8, 8) + gvm_ssd(trial.cr, 8, c->scr, 8, 8, 8)) +
-               (int64_t)c->lambda_mode * bits;
+        if (c->cabac) {
+            gvm_cabac_sink *sink = &trial.sink;
+            if (trial.range_error)
+                continue;
+            trial.mb.kind = GVM_KIND_I4;
+            trial.mb.cbp = cbp_c << 4;
+            gvm_cabac_sink_init(sink, c->committed, NULL);
+            gvm_cabac_chroma_mode(sink, mode, &c->cnb);
+            gvm_cabac_chroma(sink, &trial.mb, &c->cnb);
+            cost = cabac_cost(c, gvm_ssd(trial.cb, 8, c->scb, 8, 8, 8) + gvm_ssd(trial.cr, 8, c->scr, 8, 8, 8),
+                              sink->cost);
+        } else {
+            if (!chroma_level_ok(&trial.mb, cbp_c) || trial.range_error)
+                continue;
+            bits = gvm_ue_len((unsigned)mode) + chroma_bits(&trial.mb, cbp_c);
+            cost = 16 * (int64_t)(gvm_ssd(trial.cb, 8, c->scb, 8, 8, 8) + gvm_ssd(trial.cr, 8, c->scr, 8, 8, 8)) +
+                   (int64_t)c->lambda_mode * bits;
+        }
         if (every) {
             every[mode] = trial;
             every[mode].mb.chroma_mode = mode;
@@ -1236,9 +1306,15 @@ static void eval_i4(const mbctx *c, const cand *chroma, cand *cd)
     gvm_mb *mb = &cd->mb;
     int cur_mode[16], cur_tc[16];
     int cbp = 0;
+    int pending[4], pending_count = 0, group_coded = 0;
+    static const int zero_levels[16] = { 0 };
 
     memset(cd, 0, sizeof(*cd));
     cd->valid = 1;
+    if (c->cabac) {
+        mb->kind = GVM_KIND_I4;
+        gvm_cabac_sink_init(&cd->sink, c->committed, NULL);
+    }
     for (int blk = 0; blk < 16; blk++) {
         int bx = gvm_blk_x[blk], by = gvm_blk_y[blk];
         int x0 = 4 * bx, y0 = 4 * by;
@@ -1251,6 +1327,7 @@ static void eval_i4(const mbctx *c, const cand *chroma, cand *cd)
         int nc = luma_nc(c, cur_tc, bx, by);
         int64_t best_cost = -1;
         int best_mode = -1, best_levels[16], best_rec[16], best_tc = 0;
+        gvm_cabac_sink best_sink, trial_sink;
 
         /* NEIGHBOUR SAMPLES */
         have_top = by > 0 || c->nb[1] >= 0;
@@ -1306,17 +1383,36 @@ static void eval_i4(const mbctx *c, const cand *chroma, cand *cd)
             int range_error = 0;
             gvm_pred_intra4x4(mode, top, left, corner, have_top, have_tr, have_left, have_corner, pred);
             tc = code_block4(src, pred, c->qp, 1, levels, rec, &range_error);
-            bits = gvm_cavlc_bits(levels, 16, nc, NULL, NULL);
-            if (bits < 0 || range_error)
-                continue;
-            bits += mode == predicted ? 1 : 4;
             for (int i = 0; i < 16; i++)
                 ssd += (rec[i] - src[i]) * (rec[i] - src[i]);
-            cost = 16 * (int64_t)ssd + (int64_t)c->lambda_mode * bits;
+            if (c->cabac) {
+                /* The flags of zero blocks before the first coded block of the 8x8 are paid here */
+                if (range_error)
+                    continue;
+                trial_sink = cd->sink;
+                gvm_cabac_i4_mode(&trial_sink, mode == predicted ? 8 : (mode < predicted ? mode : mode - 1));
+                if (tc) {
+                    for (int i = 0; i < pending_count; i++)
+                        gvm_cabac_block(&trial_sink, 2, zero_levels, 16,
+                                        gvm_cabac_cbf_inc(mb, &c->cnb, 2, pending[i]));
+                    gvm_cabac_block(&trial_sink, 2, levels, 16, gvm_cabac_cbf_inc(mb, &c->cnb, 2, blk));
+                } else if (group_coded) {
+                    gvm_cabac_block(&trial_sink, 2, levels, 16, gvm_cabac_cbf_inc(mb, &c->cnb, 2, blk));
+                }
+                cost = cabac_cost(c, ssd, trial_sink.cost - cd->sink.cost);
+            } else {
+                bits = gvm_cavlc_bits(levels, 16, nc, NULL, NULL);
+                if (bits < 0 || range_error)
+                    continue;
+                bits += mode == predicted ? 1 : 4;
+                cost = 16 * (int64_t)ssd + (int64_t)c->lambda_mode * bits;
+            }
             if (best_cost < 0 || cost < best_cost) {
                 best_cost = cost;
                 best_mode = mode;
                 best_tc = tc;
+                if (c->cabac)
+                    best_sink = trial_sink;
                 memcpy(best_levels, levels, sizeof(levels));
                 memcpy(best_rec, rec, sizeof(rec));
             }
@@ -1337,6 +1433,21 @@ static void eval_i4(const mbctx *c, const cand *chroma, cand *cd)
             cbp |= 1 << (blk >> 2);
         for (int i = 0; i < 16; i++)
             cd->y[(y0 + (i >> 2)) * 16 + x0 + (i & 3)] = (uint8_t)best_rec[i];
+
+        /* PENDING FLAGS */
+        if (c->cabac) {
+            cd->sink = best_sink;
+            if (best_tc) {
+                group_coded = 1;
+                pending_count = 0;
+            } else if (!group_coded) {
+                pending[pending_count++] = blk;
+            }
+            if ((blk & 3) == 3) {
+                group_coded = 0;
+                pending_count = 0;
+            }
+        }
     }
 
     mb->kind = GVM_KIND_I4;
@@ -1377,6 +1488,10 @@ static void eval_pcm(const mbctx *c, cand *cd)
     cd->valid = 1;
     cd->ssd = 0;
     cd->cost = (int64_t)c->lambda_mode * cd->rate;
+    if (c->cabac) {
+        cabac_rate(c, cd, 0);
+        cd->cost = cabac_cost(c, 0, mb->est_q8);
+    }
     mb->cost = cd->cost;
 }
 
@@ -1506,6 +1621,8 @@ static void decide_mb(mbctx *c, gvm_mb *out, uint8_t *rec_y, uint8_t *rec_cb, ui
 
     *out = best.mb;
     out->early_skip = honour_skip;
+    if (c->cabac)
+        c->chosen = best.sink.ctx;
     memcpy(rec_y, best.y, 256);
     memcpy(rec_cb, best.cb, 64);
     memcpy(rec_cr, best.cr, 64);
@@ -1660,7 +1777,21 @@ static int closing_bytes(int bits, int pending_run, int is_p)
     return 1 + (total + 7) / 8;
 }
 
+/* CABAC: bytes of the slice NAL unit if it closed now, with the cabac_zero_words that the bin
+   rule asks for. bins and mbs count the slice's macroblocks including the current one. */
+static int cabac_closing_bytes(int header_bits, int est_q8, int bins, int mbs)
+{
+    int data_bits = (est_q8 + GVM_CABAC_FLUSH + 255) / 256;
+    int bytes = 1 + (header_bits + 7) / 8 + (data_bits + 7) / 8;
+    int need = 3 * bins - 288 * mbs;
+
+    if (32 * bytes < need)
+        bytes += 3 * ((need - 32 * bytes + 95) / 96);
+    return bytes;
+}
+
 static void write_frame(gvm_stream *s);
+static void write_frame_cabac(gvm_stream *s);
 
 int gvm_encode_frame(gvm_stream *s, const uint8_t *y, int y_stride,
                      const uint8_t *cb, const uint8_t *cr, int c_stride, int frame_type)
@@ -1669,6 +1800,9 @@ int gvm_encode_frame(gvm_stream *s, const uint8_t *y, int y_stride,
     int limit = s->config.slice_max_bytes > 0 ? s->config.slice_max_bytes - s->config.ep_reserve : 0;
     int search_qp;
     static uint8_t ry[256], rcb[64], rcr[64];
+    int cabac = s->config.entropy == GVM_ENTROPY_CABAC;
+    int slice_q8 = 0, slice_bins = 0, slice_mbs = 0;
+    gvm_cabac_ctx committed;
 
     if (!s->configured)
         return -1;
@@ -1711,6 +1845,8 @@ int gvm_encode_frame(gvm_stream *s, const uint8_t *y, int y_stride,
     slice_qp = s->frame_qp;
     qp_pred = slice_qp;
     slice_bits = slice_header_bits(s, 0, slice_qp);
+    if (cabac)
+        gvm_cabac_init_ctx(&committed, slice_qp, s->is_p, s->config.cabac_init_idc);
 
     /* MACROBLOCK LOOP */
     for (int n = 0; n < s->nmb; n++) {
@@ -1719,8 +1855,9 @@ int gvm_encode_frame(gvm_stream *s, const uint8_t *y, int y_stride,
         int attempt;
 
         for (attempt = 0; attempt < 2; attempt++) {
-            int after;
+            int after, fits;
             setup_ctx(&c, s, n, slice_first, s->is_p);
+            c.committed = &committed;
             set_qp(&c, rc_mb_qp(s, n, qp_pred));
             c.qp_pred = qp_pred;
             c.skip_run = skip_run;
@@ -1734,9 +1871,16 @@ int gvm_encode_frame(gvm_stream *s, const uint8_t *y, int y_stride,
 
             if (limit <= 0)
                 break;
-            after = result.kind == GVM_KIND_SKIP ? closing_bytes(slice_bits, skip_run + 1, s->is_p)
-                                                 : closing_bytes(slice_bits + result.est_bits, 0, s->is_p);
-            if (after <= limit)
+            if (cabac) {
+                after = cabac_closing_bytes(slice_bits, slice_q8 + result.est_q8, slice_bins + result.est_bins,
+                                            slice_mbs + 1);
+                fits = after <= limit - GVM_CABAC_MARGIN;
+            } else {
+                after = result.kind == GVM_KIND_SKIP ? closing_bytes(slice_bits, skip_run + 1, s->is_p)
+                                                     : closing_bytes(slice_bits + result.est_bits, 0, s->is_p);
+                fits = after <= limit;
+            }
+            if (fits)
                 break;
             if (n == slice_first) {
                 result.oversize = 1;
@@ -1753,12 +1897,24 @@ int gvm_encode_frame(gvm_stream *s, const uint8_t *y, int y_stride,
             qp_pred = slice_qp;
             skip_run = 0;
             slice_bits = slice_header_bits(s, n, slice_qp);
+            if (cabac) {
+                gvm_cabac_init_ctx(&committed, slice_qp, s->is_p, s->config.cabac_init_idc);
+                slice_q8 = 0;
+                slice_bins = 0;
+                slice_mbs = 0;
+            }
         }
 
         /* COMMIT */
         result.slice_index = slice_index;
         result.slice_start = n == slice_first;
-        if (result.kind == GVM_KIND_SKIP) {
+        if (cabac) {
+            result.skip_run = 0;
+            slice_q8 += result.est_q8;
+            slice_bins += result.est_bins;
+            slice_mbs++;
+            committed = c.chosen;
+        } else if (result.kind == GVM_KIND_SKIP) {
             result.skip_run = 0;
             result.est_bits = 0;
             skip_run++;
@@ -1786,7 +1942,10 @@ int gvm_encode_frame(gvm_stream *s, const uint8_t *y, int y_stride,
     s->slices = slice_index + 1;
 
     deblock_frame(s);
-    write_frame(s);
+    if (cabac)
+        write_frame_cabac(s);
+    else
+        write_frame(s);
 
     /* STREAM STATE */
     for (int p = 0; p < 3; p++)
@@ -1854,6 +2013,113 @@ static void write_frame(gvm_stream *s)
             s->config.slice_max_bytes > 0)
             s->oversize_nals++;
         gvm_bw_free(&bw);
+    }
+}
+
+/* CABAC BITSTREAM OF THE FRAME: the writer codes every macroblock with its own contexts and
+   compares its bins with the estimator's, class by class */
+static void write_frame_cabac(gvm_stream *s)
+{
+    int slice_qp = s->frame_qp;
+    int n = 0, index = 0;
+
+    s->nbytes = 0;
+    s->oversize_nals = 0;
+    s->bit_mismatch = 0;
+    if (s->is_idr) {
+        gvm_bitwriter bw;
+        gvm_bw_init(&bw, 0);
+        gvm_write_sps(&bw, &s->config);
+        gvm_nal_append(&s->bytes, &s->nbytes, &s->capacity, 7, bw.data, bw.bits / 8);
+        gvm_bw_free(&bw);
+        gvm_bw_init(&bw, 0);
+        gvm_write_pps(&bw, &s->config);
+        gvm_nal_append(&s->bytes, &s->nbytes, &s->capacity, 8, bw.data, bw.bits / 8);
+        gvm_bw_free(&bw);
+    }
+
+    while (n < s->nmb) {
+        gvm_slice_info *info = &s->slice_info[index++];
+        gvm_bitwriter bw;
+        gvm_cabac_engine engine;
+        gvm_cabac_ctx ctx;
+        gvm_cabac_sink sink;
+        int first = n, data_start, nal_bytes;
+        int64_t est_q8 = 0;
+
+        memset(info, 0, sizeof(*info));
+        info->first_mb = first;
+        gvm_bw_init(&bw, 0);
+        gvm_write_slice_header(&bw, &s->config, first, s->is_p, s->is_idr, s->frame_num, s->idr_pic_id, slice_qp);
+        while (bw.bits & 7)
+            gvm_bw_put(&bw, 1, 1);
+        data_start = bw.bits;
+        gvm_cabac_init_ctx(&ctx, slice_qp, s->is_p, s->config.cabac_init_idc);
+        gvm_cabac_engine_init(&engine, &bw);
+        gvm_cabac_sink_init(&sink, &ctx, &engine);
+
+        for (;; n++) {
+            gvm_mb *mb = &s->mbs[n];
+            gvm_cabac_nbrs nbrs;
+            int mbx = n % s->wmb;
+
+            nbrs.a = mbx > 0 && n - 1 >= first ? &s->mbs[n - 1] : NULL;
+            nbrs.b = n - s->wmb >= first ? &s->mbs[n - s->wmb] : NULL;
+            nbrs.prev = n > first ? &s->mbs[n - 1] : NULL;
+            nbrs.is_p = s->is_p;
+            gvm_cabac_sink_clear(&sink);
+            gvm_cabac_mb(&sink, mb, &nbrs, 0, mb->slice_end);
+            if (memcmp(sink.sig, mb->cabac_sig, sizeof(sink.sig)) ||
+                memcmp(sink.count, mb->cabac_count, sizeof(sink.count)))
+                s->bit_mismatch++;
+            info->bins += sink.bins;
+            info->mbs++;
+            est_q8 += mb->est_q8;
+            if (mb->slice_end) {
+                n++;
+                break;
+            }
+        }
+
+        /* The flush wrote the rbsp_stop_one_bit */
+        info->real_bits = bw.bits - data_start;
+        info->est_bits = (int)((est_q8 + GVM_CABAC_FLUSH + 255) / 256);
+        while (bw.bits & 7)
+            gvm_bw_put(&bw, 0, 1);
+        nal_bytes = gvm_nal_append(&s->bytes, &s->nbytes, &s->capacity, s->is_idr ? 5 : 1, bw.data, bw.bits / 8) - 4;
+
+        /* CABAC_ZERO_WORDS: each is 0x0000 in the RBSP and 00 00 03 in the NAL unit */
+        while (32 * nal_bytes + 288 * info->mbs < 3 * info->bins) {
+            if (s->nbytes + 3 > s->capacity) {
+                s->capacity = 2 * s->capacity + 3;
+                s->bytes = (uint8_t *)realloc(s->bytes, (size_t)s->capacity);
+            }
+            s->bytes[s->nbytes++] = 0;
+            s->bytes[s->nbytes++] = 0;
+            s->bytes[s->nbytes++] = 3;
+            nal_bytes += 3;
+            info->zero_words++;
+        }
+        info->nal_bytes = nal_bytes;
+        if (s->config.slice_max_bytes > 0 && nal_bytes > s->config.slice_max_bytes)
+            s->oversize_nals++;
+        gvm_bw_free(&bw);
+    }
+}
+
+void gvm_frame_cabac_error(const gvm_stream *s, int *slices, long long *sum, int *worst)
+{
+    *slices = 0;
+    *sum = 0;
+    *worst = 0;
+    if (s->config.entropy != GVM_ENTROPY_CABAC)
+        return;
+    *slices = s->slices;
+    for (int i = 0; i < s->slices; i++) {
+        int error = s->slice_info[i].real_bits - s->slice_info[i].est_bits;
+        *sum += error;
+        if (i == 0 || gvm_abs(error) > gvm_abs(*worst))
+            *worst = error;
     }
 }
 

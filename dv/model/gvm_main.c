@@ -14,6 +14,7 @@ static void usage(void)
             "           [-a alpha_div2] [-b beta_div2] [-c chroma_qp_offset] [-e]\n"
             "           [-B target_bits_per_frame] [-K bucket_bits] [-F fullness_bits]\n"
             "           [-I i_qp_offset] [-L qp_min] [-U qp_max] [-m] [-Q dqp_max] [-N]\n"
+            "           [-E] [-C cabac_init_idc]     (-E: CABAC, Main profile)\n"
             "           [-T target_bits:FRAME]   (new target from FRAME on)\n"
             "           [-J FRAME]                (IDR requested at FRAME)\n"
             "           [-z WIDTHxHEIGHT:FRAME]   (new size from FRAME on, at an IDR)\n"
@@ -62,6 +63,10 @@ int main(int argc, char **argv)
             config.mb_rc = 1;
             continue;
         }
+        if (!strcmp(arg, "-E")) {
+            config.entropy = GVM_ENTROPY_CABAC;
+            continue;
+        }
         if (!value || arg[0] != '-' || strlen(arg) != 2) {
             usage();
             return 2;
@@ -104,6 +109,7 @@ int main(int argc, char **argv)
             break;
         case 'J': idr_frame = atoi(value); break;
         case 'Q': config.dqp_max = atoi(value); break;
+        case 'C': config.cabac_init_idc = atoi(value); break;
         case 'L': config.qp_min = atoi(value); break;
         case 'U': config.qp_max = atoi(value); break;
         default: usage(); return 2;
@@ -235,6 +241,12 @@ int main(int argc, char **argv)
                        gvm_frame_qp(stream), gvm_frame_slices(stream), 8 * count, p[0], p[1], p[2],
                        kinds[0], kinds[1], kinds[2], kinds[3], kinds[4], kinds[5], kinds[6], kinds[7], oversize, early_skip,
                        plan, spent, scaled, gvm_frame_avg_qp(stream), gvm_bit_mismatch(stream) ? " BIT MISMATCH" : "");
+            }
+            if (config.entropy == GVM_ENTROPY_CABAC) {
+                int slices, worst;
+                long long sum;
+                gvm_frame_cabac_error(stream, &slices, &sum, &worst);
+                printf("cabac %3d slices %3d real minus estimate sum %lld worst %d\n", f, slices, sum, worst);
             }
             total_bits += 8 * count;
             coded++;

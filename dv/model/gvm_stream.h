@@ -2,6 +2,7 @@
 #define GVM_STREAM_H
 
 #include "gv_model.h"
+#include "gvm_cabac.h"
 
 /* Shortlist sizes of the pruned mode decision */
 #define GVM_K_INTER 3
@@ -10,6 +11,16 @@
 #define GVM_K_I4    4
 
 #define GVM_RC_ROWS 128
+
+/* Slice of the last frame as the writer closed it (CABAC streams) */
+typedef struct gvm_slice_info {
+    int first_mb, mbs;
+    int bins;
+    int nal_bytes;          /* NumBytesInNALunit with the cabac_zero_words */
+    int zero_words;
+    int est_bits;           /* ceil((sum of est_q8 + GVM_CABAC_FLUSH) / 256) */
+    int real_bits;          /* slice data from the first arithmetic bit to the end of the flush */
+} gvm_slice_info;
 
 typedef struct gvm_rc_state {
     int initialised;
@@ -96,6 +107,7 @@ struct gvm_stream {
     uint8_t *bytes;
     int nbytes, capacity;
     int bit_mismatch;
+    gvm_slice_info *slice_info;
 };
 
 void rc_init(gvm_stream *s);
