@@ -73,7 +73,7 @@ typedef struct gvm_config {
 void gvm_config_default(gvm_config *config);
 /* Configuration check result of the control unit: 0 accepted, else the
    smallest failing check (1 size, 2 level, 3 QP, 4 CBR, 5 deblocking,
-   6 chroma QP offset, 7 slice limit, 8 entropy coding); ring checks are not modelled */
+   6 chroma QP offset, 7 slice limit, 10 entropy coding); ring checks (8, 9) are not modelled */
 int gvm_config_check(const gvm_config *config);
 
 /* MACROBLOCK RESULT */
@@ -115,6 +115,7 @@ typedef struct gvm_mb {
     int est_q8;             /* CABAC: estimated bits of the macroblock, 1/256 bit */
     int est_bins;           /* CABAC: bins of the macroblock */
     int est_cycles;         /* CABAC: writer cycles of the macroblock by the bin bound */
+    int bound_rejects;      /* CABAC: candidates of the decision refused by the bin bound */
     uint32_t cabac_sig[GVM_CABAC_CLASSES];      /* estimator signature per class */
     int cabac_count[GVM_CABAC_CLASSES][3];      /* context-coded, bypass and terminate bins per class */
 } gvm_mb;
@@ -178,6 +179,8 @@ const uint8_t *gvm_recon(const gvm_stream *stream, int plane, int *stride);
 int gvm_bit_mismatch(const gvm_stream *stream);
 /* CABAC: slices of the frame, and the real slice data bits minus the estimate, summed and worst */
 void gvm_frame_cabac_error(const gvm_stream *stream, int *slices, long long *sum, int *worst);
+/* CABAC: one slice of the last frame as written; returns 0 past the last slice */
+int gvm_frame_slice(const gvm_stream *stream, int slice, int *mbs, int *bins, int *nal_bytes, int *zero_words);
 
 /* DPI-C ENTRY POINTS (chandle plus int arguments only) */
 void *gvm_dpi_new(void);

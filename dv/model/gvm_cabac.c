@@ -559,6 +559,38 @@ void gvm_cabac_chroma(gvm_cabac_sink *sink, const gvm_mb *mb, const gvm_cabac_nb
             gvm_cabac_block(sink, 4, mb->levels[b], 15, gvm_cabac_cbf_inc(mb, nb, 4, b));
 }
 
+/* INTRA 4x4 IN DECISION ORDER */
+void gvm_cabac_i4_block(gvm_cabac_sink *sink, const gvm_cabac_pending *pending, const gvm_mb *mb,
+                        const gvm_cabac_nbrs *nb, int blk, int code, const int levels[16], int total)
+{
+    static const int zero[16] = { 0 };
+
+    gvm_cabac_i4_mode(sink, code);
+    if (total) {
+        for (int i = 0; i < pending->count; i++)
+            gvm_cabac_block(sink, 2, zero, 16, gvm_cabac_cbf_inc(mb, nb, 2, pending->blocks[i]));
+        gvm_cabac_block(sink, 2, levels, 16, gvm_cabac_cbf_inc(mb, nb, 2, blk));
+    } else if (pending->coded) {
+        gvm_cabac_block(sink, 2, levels, 16, gvm_cabac_cbf_inc(mb, nb, 2, blk));
+    }
+}
+
+void gvm_cabac_pending_update(gvm_cabac_pending *pending, int blk, int total)
+{
+    if (total) {
+        pending->coded = 1;
+        pending->count = 0;
+    } else if (!pending->coded) {
+        pending->blocks[pending->count++] = blk;
+    }
+
+    /* An 8x8 that ends all zero drops its flags */
+    if ((blk & 3) == 3) {
+        pending->coded = 0;
+        pending->count = 0;
+    }
+}
+
 /* MACROBLOCK */
 void gvm_cabac_mb(gvm_cabac_sink *sink, const gvm_mb *mb, const gvm_cabac_nbrs *nb, int parts, int end_of_slice)
 {

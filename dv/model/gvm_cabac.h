@@ -57,6 +57,13 @@ typedef struct gvm_cabac_nbrs {
     int is_p;
 } gvm_cabac_nbrs;
 
+/* Flags of zero luma blocks held until their 8x8 has a coded block */
+typedef struct gvm_cabac_pending {
+    int blocks[4];
+    int count;
+    int coded;                  /* the 8x8 has a nonzero block so far */
+} gvm_cabac_pending;
+
 /* parts of gvm_cabac_mb */
 #define GVM_CABAC_I4_LUMA_DONE 1    /* Intra 4x4 modes and luma residual already costed */
 
@@ -82,6 +89,11 @@ void gvm_cabac_block(gvm_cabac_sink *sink, int cat, const int *levels, int max_c
 int gvm_cabac_cbf_inc(const gvm_mb *mb, const gvm_cabac_nbrs *nb, int cat, int blk);
 void gvm_cabac_chroma(gvm_cabac_sink *sink, const gvm_mb *mb, const gvm_cabac_nbrs *nb);
 void gvm_cabac_chroma_mode(gvm_cabac_sink *sink, int mode, const gvm_cabac_nbrs *nb);
+/* One Intra 4x4 block in decision order: its mode, then the pending flags and its own block.
+   mb holds the total_coeff of the blocks decided before it. */
+void gvm_cabac_i4_block(gvm_cabac_sink *sink, const gvm_cabac_pending *pending, const gvm_mb *mb,
+                        const gvm_cabac_nbrs *nb, int blk, int code, const int levels[16], int total);
+void gvm_cabac_pending_update(gvm_cabac_pending *pending, int blk, int total);
 /* mb_skip_flag (P slices), macroblock_layer and end_of_slice_flag */
 void gvm_cabac_mb(gvm_cabac_sink *sink, const gvm_mb *mb, const gvm_cabac_nbrs *nb, int parts, int end_of_slice);
 

@@ -122,7 +122,7 @@ int gvm_config_check(const gvm_config *c)
     if (c->slice_max_bytes != 0 && c->slice_max_bytes < c->ep_reserve + 64)
         return 7;
     if (c->entropy < 0 || c->entropy > 1 || c->cabac_init_idc < 0 || c->cabac_init_idc > 2)
-        return 8;
+        return 10;
     return 0;
 }
 
@@ -932,6 +932,8 @@ static void finish_cand(const mbctx *c, cand *cd)
     if (c->cabac) {
         cabac_rate(c, cd, mb->kind == GVM_KIND_I4);
         cd->valid = !cd->range_error && mb->est_q8 <= GVM_CABAC_MB_BITS_Q8 && mb->est_cycles <= GVM_CABAC_BUDGET;
+        if (!cd->range_error && mb->est_q8 <= GVM_CABAC_MB_BITS_Q8 && !cd->valid)
+            c->s->bound_rejects++;
         cd->ssd = gvm_ssd(cd->y, 16, c->sy, 16, 16, 16) + gvm_ssd(cd->cb, 8, c->scb, 8, 8, 8) +
                   gvm_ssd(cd->cr, 8, c->scr, 8, 8, 8);
         cd->cost = cabac_cost(c, cd->ssd, mb->est_q8);
@@ -1306,10 +1308,10 @@ static void eval_i4(const mbctx *c, const cand *chroma, cand *cd)
     gvm_mb *mb = &cd->mb;
     int cur_mode[16], cur_tc[16];
     int cbp = 0;
-    int pending[4], pending_count = 0, group_coded = 0;
-    static const int zero_levels[16] = { 0 };
+    gvm_cabac_pending pending;
 
     memset(cd, 0, sizeof(*cd));
+    memset(&pending, 0, sizeof(pending));
     cd->valid = 1;
     if (c->cabac) {
         mb->kind = GVM_KIND_I4;
@@ -1386,19 +1388,11 @@ static void eval_i4(const mbctx *c, const cand *chroma, cand *cd)
             for (int i = 0; i < 16; i++)
                 ssd += (rec[i] - src[i]) * (rec[i] - src[i]);
             if (c->cabac) {
-                /* The flags of zero blocks before the first coded block of the 8x8 are paid here */
                 if (range_error)
                     continue;
                 trial_sink = cd->sink;
-                gvm_cabac_i4_mode(&trial_sink, mode == predicted ? 8 : (mode < predicted ? mode : mode - 1));
-                if (tc) {
-                    for (int i = 0; i < pending_count; i++)
-                        gvm_cabac_block(&trial_sink, 2, zero_levels, 16,
-                                        gvm_cabac_cbf_inc(mb, &c->cnb, 2, pending[i]));
-                    gvm_cabac_block(&trial_sink, 2, levels, 16, gvm_cabac_cbf_inc(mb, &c->cnb, 2, blk));
-                } else if (group_coded) {
-                    gvm_cabac_block(&trial_sink, 2, levels, 16, gvm_cabac_cbf_inc(mb, &c->cnb, 2, blk));
-                }
+                gvm_cabac_i4_block(&trial_sink, &pending, mb, &c->cnb, blk,
+                                   mode == predicted ? 8 : (mode < predicted ? mode : mode - 1), levels, tc);
                 cost = cabac_cost(c, ssd, trial_sink.cost - cd->sink.cost);
             } else {
                 bits = gvm_cavlc_bits(levels, 16, nc, NULL, NULL);
@@ -1434,19 +1428,9 @@ static void eval_i4(const mbctx *c, const cand *chroma, cand *cd)
         for (int i = 0; i < 16; i++)
             cd->y[(y0 + (i >> 2)) * 16 + x0 + (i & 3)] = (uint8_t)best_rec[i];
 
-        /* PENDING FLAGS */
         if (c->cabac) {
             cd->sink = best_sink;
-            if (best_tc) {
-                group_coded = 1;
-                pending_count = 0;
-            } else if (!group_coded) {
-                pending[pending_count++] = blk;
-            }
-            if ((blk & 3) == 3) {
-                group_coded = 0;
-                pending_count = 0;
-            }
+            gvm_cabac_pending_update(&pending, blk, best_tc);
         }
     }
 
@@ -1501,6 +1485,7 @@ static void decide_mb(mbctx *c, gvm_mb *out, uint8_t *rec_y, uint8_t *rec_cb, ui
     gvm_stream *s = c->s;
     static cand best, trial, chroma, every_chroma[4], p8x8;
     int have_best = 0, honour_skip = 0;
+    int rejects = s->bound_rejects;
 
     c->lambda_motion = gvm_lambda_motion_q2[c->qp];
 
@@ -1621,6 +1606,7 @@ static void decide_mb(mbctx *c, gvm_mb *out, uint8_t *rec_y, uint8_t *rec_cb, ui
 
     *out = best.mb;
     out->early_skip = honour_skip;
+    out->bound_rejects = s->bound_rejects - rejects;
     if (c->cabac)
         c->chosen = best.sink.ctx;
     memcpy(rec_y, best.y, 256);
@@ -2105,6 +2091,17 @@ static void write_frame_cabac(gvm_stream *s)
             s->oversize_nals++;
         gvm_bw_free(&bw);
     }
+}
+
+int gvm_frame_slice(const gvm_stream *s, int slice, int *mbs, int *bins, int *nal_bytes, int *zero_words)
+{
+    if (s->config.entropy != GVM_ENTROPY_CABAC || slice < 0 || slice >= s->slices)
+        return 0;
+    *mbs = s->slice_info[slice].mbs;
+    *bins = s->slice_info[slice].bins;
+    *nal_bytes = s->slice_info[slice].nal_bytes;
+    *zero_words = s->slice_info[slice].zero_words;
+    return 1;
 }
 
 void gvm_frame_cabac_error(const gvm_stream *s, int *slices, long long *sum, int *worst)

@@ -243,10 +243,15 @@ int main(int argc, char **argv)
                        plan, spent, scaled, gvm_frame_avg_qp(stream), gvm_bit_mismatch(stream) ? " BIT MISMATCH" : "");
             }
             if (config.entropy == GVM_ENTROPY_CABAC) {
-                int slices, worst;
+                int slices, worst, mbs, bins, nal_bytes, words, all_words = 0, rejects = 0;
                 long long sum;
                 gvm_frame_cabac_error(stream, &slices, &sum, &worst);
-                printf("cabac %3d slices %3d real minus estimate sum %lld worst %d\n", f, slices, sum, worst);
+                for (int i = 0; gvm_frame_slice(stream, i, &mbs, &bins, &nal_bytes, &words); i++)
+                    all_words += words;
+                for (int n = 0; n < gvm_num_mbs(stream); n++)
+                    rejects += gvm_mb_result(stream, n)->bound_rejects;
+                printf("cabac %3d slices %3d real minus estimate sum %lld worst %d zero_words %d bound_rejects %d\n",
+                       f, slices, sum, worst, all_words, rejects);
             }
             total_bits += 8 * count;
             coded++;

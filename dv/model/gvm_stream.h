@@ -108,6 +108,7 @@ struct gvm_stream {
     int nbytes, capacity;
     int bit_mismatch;
     gvm_slice_info *slice_info;
+    int bound_rejects;
 };
 
 void rc_init(gvm_stream *s);
