@@ -613,7 +613,7 @@ void gvm_cabac_mb(gvm_cabac_sink *sink, const gvm_mb *mb, const gvm_cabac_nbrs *
                 gvm_bw_put(bw, (uint32_t)mb->pcm[i], 8);
             gvm_cabac_engine_init(sink->engine, bw);
         }
-        sink->cost += 256 * (GVM_CABAC_PCM_ALIGN + 3072);
+        sink->cost += 256 * (GVM_CABAC_PCM_EXTRA + 3072);
         sink->cycles += 384;
         goto end;
     }

@@ -6,13 +6,13 @@
 #define GVM_CABAC_CTX        276   /* ctxIdx 0..275, end_of_slice_flag (276) has no state */
 #define GVM_CABAC_TERM0      2     /* terminate bin 0, 1/256 bit */
 #define GVM_CABAC_FLUSH      2560  /* terminate bin 1, flush and the bit that ends it */
-#define GVM_CABAC_PCM_ALIGN  4     /* pcm_alignment_zero_bit as counted by the estimator */
+#define GVM_CABAC_PCM_EXTRA  6     /* pcm_alignment_zero_bit and the restart as counted by the estimator */
 #define GVM_CABAC_MB_BITS_Q8 (GVM_MB_LAYER_MAX * 256)
 #define GVM_CABAC_BUDGET     640   /* writer cycles per macroblock */
 #define GVM_CABAC_MB_CYCLES  4     /* writer cycles between two macroblocks */
 #define GVM_CABAC_CTX_RUN    4     /* bins a cycle along a run on one context */
 #define GVM_CABAC_BYPASS_RUN 8     /* bins a cycle along a bypass run */
-#define GVM_CABAC_MARGIN     4     /* arithmetic coder margin of the slice fit, bytes */
+#define GVM_CABAC_MARGIN     4     /* arithmetic coder margin of the slice fit, bytes, plus 1 per 4,096 bits */
 
 /* Signature classes, each with contexts of its own */
 enum gvm_cabac_class {

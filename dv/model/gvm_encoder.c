@@ -1763,12 +1763,13 @@ static int closing_bytes(int bits, int pending_run, int is_p)
     return 1 + (total + 7) / 8;
 }
 
-/* CABAC: bytes of the slice NAL unit if it closed now, with the cabac_zero_words that the bin
-   rule asks for. bins and mbs count the slice's macroblocks including the current one. */
+/* CABAC: bytes of the slice NAL unit if it closed now, with the arithmetic coder margin and the
+   cabac_zero_words that the bin rule asks for. bins and mbs count the slice's macroblocks
+   including the current one. */
 static int cabac_closing_bytes(int header_bits, int est_q8, int bins, int mbs)
 {
     int data_bits = (est_q8 + GVM_CABAC_FLUSH + 255) / 256;
-    int bytes = 1 + (header_bits + 7) / 8 + (data_bits + 7) / 8;
+    int bytes = 1 + (header_bits + 7) / 8 + (data_bits + 7) / 8 + GVM_CABAC_MARGIN + (data_bits >> 12);
     int need = 3 * bins - 288 * mbs;
 
     if (32 * bytes < need)
@@ -1860,7 +1861,7 @@ int gvm_encode_frame(gvm_stream *s, const uint8_t *y, int y_stride,
             if (cabac) {
                 after = cabac_closing_bytes(slice_bits, slice_q8 + result.est_q8, slice_bins + result.est_bins,
                                             slice_mbs + 1);
-                fits = after <= limit - GVM_CABAC_MARGIN;
+                fits = after <= limit;
             } else {
                 after = result.kind == GVM_KIND_SKIP ? closing_bytes(slice_bits, skip_run + 1, s->is_p)
                                                      : closing_bytes(slice_bits + result.est_bits, 0, s->is_p);

@@ -39,13 +39,33 @@ CASES = [
      ["-q", "24", "-B", "60000", "-K", "200000", "-F", "100000", "-m", "-Q", "4"]),
     ("mbrc_retarget", "testsrc_176x144", 176, 144, 4,
      ["-q", "30", "-B", "3000", "-K", "30000", "-F", "15000", "-m", "-Q", "3", "-T", "12000:2"]),
+    ("cabac_q20", "testsrc_176x144", 176, 144, 4, ["-E", "-q", "20"]),
+    ("cabac_q30_idc1", "testsrc_176x144", 176, 144, 4, ["-E", "-C", "1", "-q", "30"]),
+    ("cabac_q40_idc2", "testsrc_176x144", 176, 144, 4, ["-E", "-C", "2", "-q", "40"]),
+    ("cabac_qvga_q26", "testsrc2_320x240", 320, 240, 3, ["-E", "-q", "26"]),
+    ("cabac_qvga_q34_idc2", "testsrc2_320x240", 320, 240, 3, ["-E", "-C", "2", "-q", "34"]),
+    ("cabac_mandel_slices", "mandelbrot_176x144", 176, 144, 3, ["-E", "-C", "1", "-q", "26", "-s", "400"]),
+    ("cabac_noise_q24", "noise_176x144", 176, 144, 3, ["-E", "-q", "24"]),
+    ("cabac_noise_q36", "noise_176x144", 176, 144, 3, ["-E", "-C", "2", "-q", "36"]),
+    ("cabac_noise_q0_slices", "noise_176x144", 176, 144, 3, ["-E", "-q", "0", "-s", "1200", "-R", "20"]),
+    ("cabac_noise_q0_pcm", "noise_176x144", 176, 144, 3, ["-E", "-q", "0"]),
+    ("cabac_tiles_slices", "tiles_176x144", 176, 144, 2, ["-E", "-q", "22", "-s", "1400", "-R", "20"]),
+    ("cabac_exhaustive", "testsrc_176x144", 176, 144, 3, ["-E", "-q", "26", "-e"]),
+    ("cabac_size_100x60", "testsrc_100x60", 100, 60, 3, ["-E", "-q", "26", "-d", "2", "-a", "3", "-b", "-2", "-c", "5"]),
+    ("cabac_intra_only", "mandelbrot_88x72", 88, 72, 3, ["-E", "-q", "22", "-N"]),
+    ("cabac_mbrc_slices", "mandelbrot_176x144", 176, 144, 3,
+     ["-E", "-q", "26", "-B", "9000", "-K", "40000", "-F", "20000", "-I", "-2", "-L", "16", "-U", "42", "-m", "-Q", "4",
+      "-s", "400"]),
 ]
 
 # MB-level rate control must move the QP inside some frame of these cases
 MB_QP_MOVES = {"mbrc_dqp2", "mbrc_dqp4_slices", "mbrc_noise", "mbrc_retarget"}
 
 # I_PCM must win in every frame of these cases and in no frame of those
-PCM_EVERY_FRAME = {"noise_q0_pcm"}
+PCM_EVERY_FRAME = {"noise_q0_pcm", "cabac_noise_q0_pcm"}
+
+# The bin rule must add cabac_zero_words in these cases
+ZERO_WORDS = {"cabac_tiles_slices"}
 PCM_NEVER = {"qcif_q26", "mandel_q26", "exhaustive"}
 
 
@@ -101,7 +121,7 @@ class BitReader:
         return (k + 1) // 2 if k & 1 else -(k // 2)
 
 
-def check_headers(nals, log, dbf_idc):
+def check_headers(nals, log, dbf_idc, cabac_init_idc=None):
     """Checks NAL headers and slice header fields against the Bitstream section."""
     errors = []
     frames = [line.split() for line in log.splitlines() if line.startswith("frame ")]
@@ -150,6 +170,8 @@ def check_headers(nals, log, dbf_idc):
         marking = reader.bits(2) if kind == 5 else reader.bits(1)
         if marking != 0:
             errors.append(f"frame {frame} dec_ref_pic_marking {marking}")
+        if is_p and cabac_init_idc is not None and reader.ue() != cabac_init_idc:
+            errors.append(f"frame {frame} cabac_init_idc")
         slice_qp = 26 + reader.se()
         if first_mb == 0 and slice_qp != int(frames[frame][4]):
             errors.append(f"frame {frame} slice QP {slice_qp}, frame QP {frames[frame][4]}")
@@ -246,7 +268,7 @@ def check_case(model, cases_dir, out_dir, case):
     code, probe, err = run(["ffprobe", "-v", "error", "-select_streams", "v:0", "-show_entries",
                             "stream=profile,width,height", "-of", "default=nw=1", stream])
     fields = dict(line.split("=", 1) for line in probe.strip().splitlines() if "=" in line)
-    if fields.get("profile") != "Constrained Baseline":
+    if fields.get("profile") != ("Main" if "-E" in options else "Constrained Baseline"):
         errors.append(f"ffprobe profile {fields.get('profile')!r}")
     if fields.get("width") != str(width) or fields.get("height") != str(height):
         errors.append(f"ffprobe size {fields.get('width')}x{fields.get('height')}")
@@ -289,7 +311,8 @@ def check_case(model, cases_dir, out_dir, case):
     if len(slices) < frames:
         errors.append(f"only {len(slices)} slice NAL units for {frames} frames")
     dbf_idc = int(options[options.index("-d") + 1]) if "-d" in options else 0
-    errors += check_headers([n for n in nals if n], log, dbf_idc)
+    cabac_init_idc = (int(options[options.index("-C") + 1]) if "-C" in options else 0) if "-E" in options else None
+    errors += check_headers([n for n in nals if n], log, dbf_idc, cabac_init_idc)
 
     def total(key):
         return sum(int(line.split()[line.split().index(key) + 1]) for line in log.splitlines()
@@ -313,7 +336,22 @@ def check_case(model, cases_dir, out_dir, case):
                                    if line.startswith("frame ")):
         errors.append("the mean MB QP equals the frame QP in every frame")
     bits = sum(int(line.split()[8]) for line in log.splitlines() if line.startswith("frame "))
+
+    # CABAC: real minus estimated slice data bits, and the cabac_zero_words of the bin rule
+    cabac = [line.split() for line in log.splitlines() if line.startswith("cabac ")]
+    if "-E" in options:
+        if len(cabac) != frames:
+            errors.append(f"{len(cabac)} CABAC frame reports for {frames} frames")
+        words = sum(int(f[f.index("zero_words") + 1]) for f in cabac)
+        if name in ZERO_WORDS and words == 0:
+            errors.append("no cabac_zero_word written")
+        CABAC_ERRORS.append((name, sum(int(f[3]) for f in cabac), sum(int(f[8]) for f in cabac),
+                             max((int(f[10]) for f in cabac), key=abs), words))
     return errors, (psnrs, len(slices), bits), log
+
+
+# name, slices, summed error, worst error, zero words
+CABAC_ERRORS = []
 
 
 def main():
@@ -371,6 +409,15 @@ def main():
     else:
         print("ok   size_change        64x48 then 48x40 from frame 3, decoded frames equal")
 
+    if CABAC_ERRORS:
+        slices = sum(e[1] for e in CABAC_ERRORS)
+        total = sum(e[2] for e in CABAC_ERRORS)
+        worst = max((e[3] for e in CABAC_ERRORS), key=abs)
+        for name, count, summed, worst_case, words in CABAC_ERRORS:
+            print(f"info {name:22s} real minus estimated slice bits: mean {summed / count:7.2f} "
+                  f"worst {worst_case:5d} over {count:3d} slices, {words} cabac_zero_words")
+        print(f"info CABAC real minus estimated slice bits over {slices} slices: mean {total / slices:.2f}, "
+              f"worst {worst}")
     if "qcif_q26" in bits_of and "exhaustive" in bits_of:
         ratio = bits_of["qcif_q26"] / bits_of["exhaustive"]
         print(f"info pruned over exhaustive bits at QP 26: {ratio:.4f} (measured on 4 QCIF frames, not asserted)")

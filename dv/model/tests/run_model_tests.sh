@@ -24,9 +24,12 @@ cc=${CC:-gcc}
 $cc -std=c99 -O2 -Wall -Wextra -Werror -o "$build/gvm" $model_sources "$root/dv/model/gvm_main.c" -lm
 $cc -std=c99 -O2 -Wall -Wextra -Werror -I"$root/dv/model" -o "$build/gvm_selftest" \
     "$root/dv/model/tests/gvm_selftest.c" $model_sources -lm
+$cc -std=c99 -O2 -Wall -Wextra -Werror -I"$root/dv/model" -o "$build/gvm_cabac_selftest" \
+    "$root/dv/model/tests/gvm_cabac_selftest.c" $model_sources -lm
 
-# UNIT SELF-TEST
+# UNIT SELF-TESTS
 "$build/gvm_selftest"
+"$build/gvm_cabac_selftest"
 
 # DPI IMPORTS, compiled as C++ the way the simulator builds them
 rm -rf "$build/dpi"

@@ -19,6 +19,7 @@ clip mandelbrot_176x144 mandelbrot 176x144 3
 clip testsrc_100x60 testsrc 100x60 3
 clip mandelbrot_88x72 mandelbrot 88x72 3
 clip testsrc2_64x48 testsrc2 64x48 3
+clip testsrc2_320x240 testsrc2 320x240 3
 clip testsrc_48x40 testsrc 48x40 2
 cat "$out/testsrc2_64x48.yuv" "$out/testsrc_48x40.yuv" >"$out/size_change.yuv"
 ffmpeg -loglevel error -y -f rawvideo -pix_fmt yuv420p -s 176x144 -i "$out/testsrc_176x144.yuv" \
@@ -44,4 +45,13 @@ for name, (w, h, frames) in {"noise_176x144": (176, 144, 3), "noise_100x60": (10
             f.write(y.tobytes())
             f.write(np.ascontiguousarray(cb).tobytes())
             f.write(np.ascontiguousarray(cr).tobytes())
+
+# A 4x4 tile of +-8 repeated over the picture: its levels cost little a bin, so CABAC
+# slices need cabac_zero_words
+tile = np.array([1, -1, 1, 1, -1, -1, 1, -1, 1, 1, -1, 1, -1, 1, 1, -1]).reshape(4, 4)
+y = (128 + 8 * np.tile(tile, (36, 44))).astype(np.uint8)
+c = np.full((72, 88), 128, dtype=np.uint8)
+with open(f"{out}/tiles_176x144.yuv", "wb") as f:
+    for k in range(2):
+        f.write(y.tobytes() + c.tobytes() + c.tobytes())
 PY
