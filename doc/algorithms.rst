@@ -1541,3 +1541,407 @@ bitstream writer's unit test (``make unit``, tb_bsw) ran 58 frames of 99
 macroblocks in 924,857 cycles, about 160 cycles per macroblock, with the
 output ready 70% of the time.
 This is random content, not the 1080p throughput run.
+
+CABAC entropy coding
+--------------------
+
+A stream codes its slices with CAVLC (Constrained Baseline, profile_idc 66)
+or with CABAC (Main, profile_idc 77). Both kinds stay within the same
+bounds: I and P slices, one reference frame, 4:2:0, frame macroblocks, no
+weighted prediction and no 8x8 transform. Every decision of the sections
+above holds for CABAC streams too, except where this section replaces it:
+the rate of a candidate, the slice fit and the slice data. The reference
+model implements the section (``make model``). The RTL does not have it
+yet.
+
+The standard's clause 9.3 defines the coding. We give only what the
+encoder decides beyond it and the figures that verification needs.
+
+Configuration
+~~~~~~~~~~~~~
+
+ENTROPY is a PPS field, so a change takes effect only at an IDR with a new
+SPS and PPS, like a change of WIDTH or HEIGHT. CABAC_INIT_IDC is written
+in every P slice header and takes effect at any frame boundary. The fields
+below are planned for the interface note and are not in the RTL.
+
+.. list-table:: Planned register fields
+   :header-rows: 1
+
+   * - Register
+     - Field
+     - Meaning
+   * - CAPS (0x004)
+     - [9] CABAC
+     - the build codes CABAC streams
+   * - CFG_SEQ (0x24)
+     - [16] ENTROPY
+     - 0 CAVLC (Constrained Baseline), 1 CABAC (Main). A change is a
+       sequence-level change, so the frame it applies to is an IDR.
+   * - CFG_CABAC (0x58, new, RW, shadow, reset 0)
+     - [1:0] CABAC_INIT_IDC
+     - cabac_init_idc of P slices, 0 to 2
+   * - CFG_STATUS.RESULT
+     - code 10
+     - ENTROPY 1 in a build without CAPS.CABAC, or CABAC_INIT_IDC 3
+
+The SPS and PPS of a CABAC stream differ from the table of section
+Bitstream in three fields: profile_idc 77, constraint_set0_flag 0 with
+constraint_set1_flag 1, and entropy_coding_mode_flag 1. A P slice header
+carries cabac_init_idc after dec_ref_pic_marking, so the slice header
+length ``H`` of section Slice fit gains ``ue_len(CABAC_INIT_IDC)`` on P
+slices.
+
+Slice data
+~~~~~~~~~~
+
+* cabac_alignment_one_bit fills the slice header up to the next byte.
+* Every macroblock of a P slice starts with mb_skip_flag. There is no
+  mb_skip_run, so ``GV_R_SKIP_RUN``, ``GV_R_END_RUN`` and
+  ``GV_R_END_BITS`` are 0.
+* end_of_slice_flag follows every macroblock, skipped ones included. It is
+  1 after the slice's last macroblock, and the encoder then flushes
+  (clause 9.3.4.5). The flush writes the rbsp_stop_one_bit, and
+  rbsp_alignment_zero_bit follows.
+* I_PCM codes the terminate bin of its mb_type as 1 and flushes, then
+  writes pcm_alignment_zero_bit and the 384 samples, and restarts the
+  arithmetic encoder (clause 9.3.1.2). The contexts keep their states.
+* cabac_zero_words follow the slice when the bin rule of subsection Writer
+  requires them.
+
+Contexts
+~~~~~~~~
+
+The encoder uses 248 context variables: ctxIdx 3 to 23, 40 to 53, 60 to 69
+and 73 to 275. Each holds pStateIdx (6 bits) and valMPS. MD and the writer
+each hold a set. Both initialize every context at the start of every slice
+by clause 9.3.1.1 from the (m, n) of Tables 9-12, 9-13, 9-15 and 9-17 to
+9-21, with SliceQPY the slice QP, the I column in I slices and the column
+of CABAC_INIT_IDC in P slices. A slice that MD opens for slice fit
+initializes MD's set before the macroblock is decided again. Both units
+initialize four contexts a cycle, 62 cycles, which the slice header
+absorbs.
+
+Binarization and context selection
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every element follows clause 9.3.2 for its binarization and clause
+9.3.3.1 for its ctxIdx. The tables below name the bins the encoder codes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Element
+     - Bins and ctxIdx
+   * - mb_skip_flag
+     - one bin, ``11 + a + b``
+   * - mb_type, I slice
+     - Table 9-36. Bin 0 at ``3 + a + b``, the terminate bin, then 6 (luma
+       pattern 15), 7 (chroma pattern nonzero), 8 (chroma pattern 2, only
+       when the previous bin is 1), 9 and 10 (prediction mode, high bit
+       first)
+   * - mb_type, P slice
+     - prefix of Table 9-37 at 14, 15 and 16 (16x16 and 8x8) or 17 (16x8
+       and 8x16). An intra macroblock codes prefix 1 at 14 and the Table
+       9-36 string at 17, the terminate bin, 18, 19, 19 (chroma pattern 2)
+       and 20 for every later bin
+   * - sub_mb_type
+     - Table 9-38 at 21, 22, 23
+   * - prev_intra4x4_pred_mode_flag, rem_intra4x4_pred_mode
+     - 68, then three bins at 69, least significant bit first
+   * - intra_chroma_pred_mode
+     - truncated unary up to 3, bin 0 at ``64 + a + b``, later bins at 67
+   * - mvd_l0
+     - UEG3, uCoff 9, signed. Prefix bin 0 at ``40 + inc`` (x) or
+       ``47 + inc`` (y), bins 1, 2 and 3 at offset 3, 4 and 5, bins 4 to 8
+       at offset 6. Suffix and sign bypass.
+   * - coded_block_pattern
+     - four luma bins in 8x8 order at ``73 + a + 2b``, chroma bin 0 at
+       ``77 + a + 2b``, chroma bin 1 (pattern 2, coded when the pattern is
+       nonzero) at ``81 + a + 2b``
+   * - mb_qp_delta
+     - unary of the mapped value of Table 9-3, bin 0 at ``60 + p``, bin 1
+       at 62, later bins at 63
+   * - coded_block_flag
+     - ``85 + 4 * cat + a + 2b``
+   * - significant_coeff_flag, last_significant_coeff_flag
+     - ``105`` or ``166`` plus 0, 15, 29, 44, 47 for cat 0 to 4, plus the
+       scan position (``min(position, 2)`` for cat 3)
+   * - coeff_abs_level_minus1
+     - UEG0, uCoff 14. Prefix at ``227`` plus 0, 10, 20, 30, 39 for cat 0
+       to 4 plus the increment of clause 9.3.3.1.3. Suffix bypass.
+   * - coeff_sign_flag
+     - bypass
+   * - end_of_slice_flag
+     - terminate bin
+
+The block categories are 0 Intra 16x16 DC (16 coefficients), 1 Intra
+16x16 AC (15), 2 luma 4x4 (16), 3 chroma DC (4) and 4 chroma AC (15), in
+the levels layout of section Macroblock layer.
+
+``a`` comes from the left neighbour and ``b`` from the upper one.
+Neighbours in another slice or outside the picture are unavailable.
+``p`` comes from the previous macroblock in decoding order, when it is in
+the slice.
+
+.. list-table:: Neighbour terms (1 when the condition holds)
+   :header-rows: 1
+
+   * - Element
+     - Condition
+   * - mb_skip_flag
+     - the neighbour is available and not P_Skip
+   * - mb_type bin 0, I slice
+     - the neighbour is available and Intra 16x16 or I_PCM
+   * - intra_chroma_pred_mode
+     - the neighbour is available, Intra 4x4 or Intra 16x16, and its
+       chroma mode is not DC
+   * - coded_block_pattern, luma
+     - the neighbouring 8x8 (in the same macroblock or the neighbour) is
+       available, not in I_PCM, and its pattern bit is 0, P_Skip included
+   * - coded_block_pattern, chroma bin 0 (bin 1)
+     - the neighbour is available and I_PCM, or is neither P_Skip nor
+       I_PCM with a chroma pattern above 0 (equal to 2)
+   * - mb_qp_delta (``p``)
+     - the previous macroblock is neither P_Skip nor I_PCM, codes
+       mb_qp_delta, and its mb_qp_delta is not 0
+   * - coded_block_flag
+     - the neighbouring block's flag, with the cases below
+   * - mvd_l0 bin 0
+     - ``inc`` is 0 for ``s < 3``, 1 for ``s`` from 3 to 32 and 2 above,
+       where ``s`` is the sum of the absolute mvd of the same component of
+       the 4x4 blocks left of and above the partition's top-left block. A
+       block outside the slice, in P_Skip or in an intra macroblock counts
+       0.
+
+The flag of a neighbouring block for coded_block_flag is:
+
+* 1 for a block of I_PCM, and for an unavailable neighbour of an intra
+  macroblock,
+* 0 for an unavailable neighbour of an inter macroblock, for a block of
+  P_Skip, and for a block its macroblock does not code (an 8x8 whose
+  pattern bit is 0, an Intra 16x16 DC block of a macroblock that is not
+  Intra 16x16, chroma DC under chroma pattern 0, chroma AC under chroma
+  pattern below 2),
+* otherwise 1 when the block has a nonzero level.
+
+Inside the current macroblock every neighbouring block comes before the
+block in decoding order, so its flag is known when the block is costed.
+
+MD keeps these neighbour data in its line buffers for the macroblock above
+and to the left: the macroblock class (P_Skip, inter, Intra 4x4, Intra
+16x16, I_PCM), the coded_block_pattern, a chroma mode nonzero bit, the
+flags of the bottom row and right column of luma and chroma AC blocks and
+of the three DC blocks, and ``min(|mvd|, 33)`` of each component for the
+bottom row and right column of 4x4 blocks. Clipping at 33 leaves every
+``inc`` unchanged. The writer keeps the same data from the records on its
+own.
+
+Estimator
+~~~~~~~~~
+
+The rate of a candidate, ``R8``, is in 1/256 bit. It sums a cost over every
+bin the candidate codes: its mb_skip_flag in P slices, its
+macroblock_layer bins and its end_of_slice_flag, counted as 0.
+
+* A context-coded bin costs ``COST[2 * pStateIdx + (binVal != valMPS)]``
+  from the context's state before the bin. The state then moves by Table
+  9-45, as in the coder.
+* A bypass bin costs 256.
+* A terminate bin of value 0 costs 2.
+* The terminate bin of I_PCM costs 2,560 with the flush, and I_PCM adds
+  ``256 * (6 + 3072)`` for its alignment, the restart and the samples.
+
+``COST`` has 128 entries of 11 bits. Entry ``2σ`` is
+``round(-log2(1 - p(σ)) * 256)`` and entry ``2σ + 1`` is
+``round(-log2(p(σ)) * 256)``, with ``p(σ) = 0.5 * α^σ`` the LPS
+probability of state σ in the model behind Table 9-44,
+``α = (0.01875 / 0.5)^(1/63)``, and halves rounded up. The script
+``dv/scripts/cabac_cost_table.py`` generates the table below and the
+model's copy, and the model's self-test recomputes it.
+
+.. code-block:: text
+
+   pStateIdx  MPS  LPS   MPS  LPS   MPS  LPS   MPS  LPS
+    0.. 3     256  256   238  275   221  294   206  314
+    4.. 7     192  333   180  352   168  371   157  391
+    8..11     148  410   139  429   130  448   122  468
+   12..15     115  487   108  506   102  525    96  545
+   16..19      90  564    85  583    80  602    76  622
+   20..23      72  641    68  660    64  679    60  699
+   24..27      57  718    54  737    51  756    48  776
+   28..31      46  795    43  814    41  833    39  853
+   32..35      37  872    35  891    33  910    31  930
+   36..39      29  949    28  968    26  987    25 1007
+   40..43      24 1026    22 1045    21 1064    20 1084
+   44..47      19 1103    18 1122    17 1141    16 1161
+   48..51      15 1180    15 1199    14 1218    13 1238
+   52..55      12 1257    12 1276    11 1295    11 1315
+   56..59      10 1334    10 1353     9 1372     9 1392
+   60..63       8 1411     8 1430     7 1449     7 1469
+
+The estimate follows the writer's context states exactly. The state of
+every context-coded bin is the state the writer will have when it codes
+that bin. MD starts each macroblock from the committed set, the
+states after the previous macroblock's chosen bins. Each candidate works
+on its own copy of the contexts it changes, and its bins update that copy
+one by one, so a bin sees the candidate's own earlier bins of the same
+context. At the decision the chosen candidate's copy becomes the committed
+set. In the Intra 4x4 search the chosen trial's copy carries into the next
+block.
+
+The arithmetic coder's range cannot be known in decision order, because
+syntax order puts all sixteen Intra 4x4 modes, coded_block_pattern and
+mb_qp_delta ahead of the first residual block, which MD decides first.
+The contexts of mode, pattern, QP delta and residual elements are
+disjoint, so the states are exact in either order. The real bits of a
+slice differ from its estimate by the coder's rounding, which the
+verification note reports (section CABAC in the reference model).
+
+The mode cost of a candidate in a CABAC stream is
+``J = 4096 * SSD + LAMBDA_MODE_Q4[QP] * R8``, which is 256 times the CAVLC
+form. The per-block choices use the same form with the rate of their own
+bins:
+
+* An Intra 4x4 trial pays its prev_intra4x4_pred_mode_flag and
+  rem_intra4x4_pred_mode bins and its residual bins under the pending rule
+  below. The ranking by SATD is unchanged.
+* A chroma trial pays its intra_chroma_pred_mode bins and its chroma DC
+  and AC blocks under its chroma pattern. Its coded_block_pattern bins are
+  not charged, as in CAVLC.
+
+A candidate other than I_PCM is invalid when ``R8`` exceeds
+``3200 * 256``, the standard's macroblock limit, or when it fails the bin
+bound below. The 3,200-bit test of CAVLC and the level_prefix limit do not
+apply. ``GV_R_EST_BITS`` is ``(R8 + 128) >> 8``, and rate control takes it
+as ``mb_bits``, with no closing run.
+
+Pending coded_block_flag
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A luma 4x4 block's coded_block_flag is coded only when its 8x8 has a
+pattern bit of 1, which MD learns when the 8x8's last block is decided
+(DR-26). MD therefore holds the flag-0 bins of all-zero blocks within each
+8x8:
+
+#. A block with a nonzero level first codes, in block order, the held
+   flag-0 bins of the earlier blocks of its 8x8, each with its own
+   ``a`` and ``b``, and then its own flag and levels. Its trial pays for
+   all of them.
+#. An all-zero block after a nonzero block of the same 8x8 codes its flag
+   0 at once.
+#. An all-zero block before any nonzero block of its 8x8 is held and
+   costs nothing yet.
+#. When the 8x8 ends all zero, the held bins are dropped.
+
+The held bins belong to the trial's context copy, so they carry into the
+next block with the chosen trial. An Intra 16x16 candidate and the chroma
+blocks are costed once their patterns are known, which gives the same
+bins. An RTL that costs them earlier holds their flags the same way within
+the Intra 16x16 AC group and the chroma DC and AC groups.
+
+Bin bound
+~~~~~~~~~
+
+The writer codes one context-coded bin a cycle, and more along runs. MD
+bounds each candidate to what the writer codes in the 640-cycle stage
+budget (DR-29). The cycle count of a candidate is
+
+``W = 4 + (context-coded bins outside runs) + (terminate bins)
++ sum over context runs of ceil(k / 4) + sum over bypass runs of ceil(k / 8)
+(+ 384 for I_PCM)``,
+
+where a context run is bins 1 to 13 of one coeff_abs_level_minus1 prefix,
+bins 4 to 8 of one mvd prefix, or bins 2 and later of mb_qp_delta (each on
+one ctxIdx), and a bypass run is the suffix and sign of one level or of one
+mvd component. ``k`` is the number of bins in the run, and the 4 cycles
+are the gap between two macroblocks.
+
+A candidate with ``W > 640`` is invalid, so MD falls back to the next
+candidate by J, and I_PCM always remains. An Intra 4x4 candidate is tested
+as a whole. A block of sixteen levels of 15 takes 127 cycles, and a
+macroblock of sixteen such blocks needs 4,080 luma context-coded bins and
+2,049 cycles (``make model``, gvm_cabac_selftest), so it is never chosen.
+The bound also caps MD's own work per candidate.
+
+Slice closing
+~~~~~~~~~~~~~
+
+The closed size of the open slice, in bytes, is
+
+``C = 1 + ceil(H / 8) + ceil(D / 8) + 4 + floor(D / 4096)``,
+``D = ceil((S8 + 2560) / 256)``,
+
+where ``H`` is the slice header length (the alignment bits come from the
+rounding up), ``S8`` the sum of ``R8`` of the slice's macroblocks so far
+including the current one, 2,560 the last end_of_slice_flag with the
+flush, and ``4 + floor(D / 4096)`` bytes the arithmetic coder margin.
+
+The standard limits the bins of a picture to
+``(32 / 3) * NumBytesInVclNALunits + (RawMbBits * PicSizeInMbs) / 32``
+(clause 7.4.2.10), with RawMbBits 3,072. We apply the limit per slice with
+the slice's share of the picture term, which is sufficient for the
+picture. With ``B`` the bins and ``N`` the macroblocks of the slice so far,
+when ``32 * C < 3 * B - 288 * N`` the closed size grows by
+``3 * ceil((3 * B - 288 * N - 32 * C) / 96)`` bytes, the cabac_zero_words
+the writer will append (DR-28). The fit rule of section Slice fit then
+applies with the limit ``slice_max_bytes - EP_RES``. A new slice
+initializes MD's contexts before the macroblock is decided again.
+
+Writer
+~~~~~~
+
+gv_bsw gains a CABAC path beside the CAVLC one: a binarizer that reads the
+record, a context memory with its initialization, the ctxIdxInc logic on
+the writer's own neighbour data, and the arithmetic encoder of clause
+9.3.4.2 with outstanding bits, terminate and flush. Its bits enter the
+existing NAL, emulation prevention and packing stage. It codes any
+macroblock that passes the bin bound within the 640-cycle budget.
+
+After a slice's NAL unit is formed, with ``L`` its
+NumBytesInNALunit (header byte and emulation prevention bytes, no start
+code), the writer appends cabac_zero_words while
+``32 * L + 288 * N < 3 * B``. Each adds 00 00 03 to the NAL unit and 3 to
+``L``. OVERSIZE counts every NAL unit whose ``L``, words included, exceeds
+slice_max_bytes, as for CAVLC.
+
+Bound checker
+~~~~~~~~~~~~~
+
+For every macroblock of a CABAC stream, the writer must code exactly the
+bins that MD costed for the chosen candidate. MD costs in decision order
+and the writer codes in syntax order, so one running signature would
+differ (DR-30). The checker keeps one signature per class instead, and the
+classes have disjoint contexts:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Bins
+   * - 0
+     - mb_skip_flag, mb_type (with its terminate bin), end_of_slice_flag
+   * - 1
+     - sub_mb_type
+   * - 2
+     - prev_intra4x4_pred_mode_flag, rem_intra4x4_pred_mode
+   * - 3
+     - intra_chroma_pred_mode
+   * - 4
+     - mvd_l0
+   * - 5
+     - coded_block_pattern
+   * - 6
+     - mb_qp_delta
+   * - 7 to 11
+     - residual of block category 0 to 4
+
+A class signature is a CRC-32 (polynomial 0x04C11DB7, most significant
+bit first, initial value 0xFFFFFFFF, no final inversion) over one 17-bit
+word per context-coded bin, ``{ctxIdx[8:0], pStateIdx[5:0], valMPS,
+binVal}`` with the state before the bin, fed most significant bit first.
+Each class also counts its context-coded, bypass and terminate bins. MD
+hands the twelve signatures and counts to the checker with the record. The checker
+compares every class after the writer's end_of_slice_flag of the
+macroblock. The last end_of_slice_flag of a slice is 1 where MD costed 0,
+so terminate bins are compared by count only.

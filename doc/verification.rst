@@ -1045,6 +1045,97 @@ top-level tests compare every macroblock's reported bits, coded QP and
 rate-control request with the model through a monitor on gv_rc's report
 port.
 
+CABAC in the reference model
+----------------------------
+
+CABAC exists in the reference model and in the algorithms note (section
+CABAC entropy coding). ``make model`` builds a second self-test,
+gvm_cabac_selftest, and adds 16 CABAC cases to check_streams. The model
+switches to CABAC with ``-E`` and takes cabac_init_idc from ``-C``.
+
+The self-test checks:
+
+* the 128 entries of the cost table against the formula, worked again with
+  the C library,
+* context initialization for the I table and all three P tables at eight
+  QPs from 0 to 51 against clause 9.3.1.1 worked in the test, which tables
+  have entries, and six (m, n) pairs typed again from the standard,
+* the arithmetic encoder against a decoder written from clause 9.3.3.2
+  in the test, over 30,000 random context-coded, bypass and terminate bins
+  with a flush, raw bytes and a restart in the middle, including the bit
+  position after each flush,
+* an Intra 4x4 macroblock whose 8x8 blocks are zero, nonzero, zero, zero,
+  then all zero, then two mixed ones (DR-26). The bins costed in decision
+  order with the pending flags equal the bins of the syntax order in cost,
+  signature, count and final states, and the luma bin count equals an
+  independent count. Flags coded at once give four more bins and another
+  signature.
+* a block of sixteen levels of 15 and more, whose context-coded and bypass
+  bins and writer cycles equal independent counts, and a macroblock of
+  sixteen such blocks with 4,080 luma bins, over the bin bound (DR-29),
+* sub_mb_type and mvd bins, with components from 0 to 2,047 and the
+  Exp-Golomb suffix, against independent counts,
+* encodes of a moving pattern at QP 14, 29 and 44 with each table, where
+  some vector difference takes the suffix and the bin bound refuses some
+  candidate, and two slice-limited runs (DR-28): noise at QP 4 and a clip
+  of one 4x4 tile repeated at QP 22, whose slices need 838 cabac_zero_words.
+  In every frame the writer's bins equal the estimator's in every class of
+  every macroblock, every slice meets the bin rule with no word too many,
+  no slice of several macroblocks exceeds the limit, and no macroblock
+  exceeds the bin bound or 3,200 bits,
+* the configuration checks, and the Constrained Baseline SPS of a CAVLC
+  stream that sets cabac_init_idc.
+
+check_streams decodes each CABAC case with ffmpeg and requires every
+frame to equal the model's reconstruction, ffprobe to report Main, and the
+slice headers to carry the configured cabac_init_idc. The cases cover QCIF
+at QP 0 to 40, 320x240 at QP 26 and 34, all three tables, slice limits,
+noise, I_PCM in every frame at QP 0, the tile clip with cabac_zero_words,
+the exhaustive mode, cropping with deblocking offsets and chroma QP offset,
+intra-only, and CBR with MB_RC. In every case the model's own writer
+compares each macroblock's class signatures and counts with the
+estimator's, and the model fails on a mismatch. The CAVLC cases pass as
+before. We also compared the CAVLC streams of eight option sets on the QCIF
+testsrc and noise clips with those of the model before CABAC, and they
+were equal byte for byte. ``make model`` does not repeat that comparison.
+
+Real minus estimated slice data bits, from the first bit after
+cabac_alignment_one_bit to the stop bit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run (``make model``)
+     - Slices
+     - Mean
+     - Worst
+   * - check_streams, CABAC cases
+     - 191
+     - -10.80
+     - -74
+   * - gvm_cabac_selftest
+     - 98
+     - -5.94
+     - +46
+
+A positive difference is a slice that came out longer than its estimate.
+
+These tests do not show:
+
+* that two derivations agree. In the model the estimator and the writer
+  share the binarization and context selection code, and only the Intra
+  4x4 modes and luma residual are costed on a separate path. The class
+  check there covers the state flow (committed set, candidate copies,
+  slice restarts, I_PCM restarts) and decision against syntax order. The
+  binarizations, the context selection and the (m, n) values are checked
+  by ffmpeg decoding, and only for the contexts and QPs the cases reach.
+* that the slice fit's arithmetic coder margin always holds. It rests on
+  the measured differences above, not on a bound.
+* the writer's cycles. The bin bound is the model's formula, and no RTL
+  writer exists to measure against it.
+* a picture larger than 320x240, a dropped or repeated frame, or the DPI-C
+  path with CABAC (tb_gvm_dpi sets no entropy field).
+
 Cover points
 ------------
 
@@ -2436,6 +2527,9 @@ Three top-level tests are in the known-issues suite: e2e_axi_recon_strobes
 (see AXI master), and e2e_edge_error_abort and e2e_edge_slots (see Records
 after errors and stops). The weaknesses we know of are listed by area.
 
+CABAC is not yet built in the RTL. It exists in the reference model and
+the algorithms note only.
+
 AXI master:
 
 * e2e_axi_recon_strobes fails. The reconstruction writer ends a row whose
@@ -2508,6 +2602,14 @@ Rate control:
 
 Throughput and coding:
 
+* CABAC's bin bound costs compression. At one context-coded bin a cycle,
+  dense Intra 4x4 macroblocks need more than 640 writer cycles, and MD
+  codes them as I_PCM. The four QCIF testsrc frames at QP 26 take 1.32
+  times the bits of the CAVLC stream with five I_PCM macroblocks in the
+  IDR frame, and noise at QP 24 is all I_PCM at 1.94 times the CAVLC bits
+  (``make model``, check_streams info lines). For the same reason the noise
+  case of DR-28 (about 4,600 bins a macroblock) cannot arise, and the bin
+  rule is exercised on the tile clip instead.
 * tp_1080p measures one clip at one QP with early skip off, per frame from
   its first source read to the host's pop, not in steady state.
 * MD's first decision takes up to 610 cycles against 640 in its unit test,

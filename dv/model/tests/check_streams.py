@@ -39,7 +39,9 @@ CASES = [
      ["-q", "24", "-B", "60000", "-K", "200000", "-F", "100000", "-m", "-Q", "4"]),
     ("mbrc_retarget", "testsrc_176x144", 176, 144, 4,
      ["-q", "30", "-B", "3000", "-K", "30000", "-F", "15000", "-m", "-Q", "3", "-T", "12000:2"]),
+    ("noise_q24", "noise_176x144", 176, 144, 3, ["-q", "24"]),
     ("cabac_q20", "testsrc_176x144", 176, 144, 4, ["-E", "-q", "20"]),
+    ("cabac_q26", "testsrc_176x144", 176, 144, 4, ["-E", "-q", "26"]),
     ("cabac_q30_idc1", "testsrc_176x144", 176, 144, 4, ["-E", "-C", "1", "-q", "30"]),
     ("cabac_q40_idc2", "testsrc_176x144", 176, 144, 4, ["-E", "-C", "2", "-q", "40"]),
     ("cabac_qvga_q26", "testsrc2_320x240", 320, 240, 3, ["-E", "-q", "26"]),
@@ -346,11 +348,12 @@ def check_case(model, cases_dir, out_dir, case):
         if name in ZERO_WORDS and words == 0:
             errors.append("no cabac_zero_word written")
         CABAC_ERRORS.append((name, sum(int(f[3]) for f in cabac), sum(int(f[8]) for f in cabac),
-                             max((int(f[10]) for f in cabac), key=abs), words))
-    return errors, (psnrs, len(slices), bits), log
+                             max((int(f[10]) for f in cabac), key=abs), words,
+                             sum(int(f[f.index("bound_rejects") + 1]) for f in cabac)))
+    return errors, (psnrs, len(slices), bits, total("pcm")), log
 
 
-# name, slices, summed error, worst error, zero words
+# name, slices, summed error, worst error, zero words, candidates refused by the bin bound
 CABAC_ERRORS = []
 
 
@@ -365,8 +368,8 @@ def main():
             failed += 1
             print(f"FAIL {case[0]}: " + "; ".join(errors))
             continue
-        psnrs, slices, bits = info
-        bits_of[case[0]] = bits
+        psnrs, slices, bits, pcm = info
+        bits_of[case[0]] = (bits, pcm)
         print(f"ok   {case[0]:18s} slices {slices:3d} bits {bits:8d} PSNR-Y " +
               " ".join(f"{p:5.2f}" for p in psnrs))
 
@@ -413,13 +416,18 @@ def main():
         slices = sum(e[1] for e in CABAC_ERRORS)
         total = sum(e[2] for e in CABAC_ERRORS)
         worst = max((e[3] for e in CABAC_ERRORS), key=abs)
-        for name, count, summed, worst_case, words in CABAC_ERRORS:
+        for name, count, summed, worst_case, words, refused in CABAC_ERRORS:
             print(f"info {name:22s} real minus estimated slice bits: mean {summed / count:7.2f} "
-                  f"worst {worst_case:5d} over {count:3d} slices, {words} cabac_zero_words")
+                  f"worst {worst_case:5d} over {count:3d} slices, {words} cabac_zero_words, "
+                  f"{refused} candidates refused by the bin bound")
         print(f"info CABAC real minus estimated slice bits over {slices} slices: mean {total / slices:.2f}, "
               f"worst {worst}")
+    for cavlc, cabac in (("qcif_q26", "cabac_q26"), ("noise_q24", "cabac_noise_q24")):
+        if cavlc in bits_of and cabac in bits_of:
+            print(f"info CABAC over CAVLC bits, {cabac}: {bits_of[cabac][0] / bits_of[cavlc][0]:.4f}, I_PCM "
+                  f"macroblocks {bits_of[cabac][1]} against {bits_of[cavlc][1]} (not asserted)")
     if "qcif_q26" in bits_of and "exhaustive" in bits_of:
-        ratio = bits_of["qcif_q26"] / bits_of["exhaustive"]
+        ratio = bits_of["qcif_q26"][0] / bits_of["exhaustive"][0]
         print(f"info pruned over exhaustive bits at QP 26: {ratio:.4f} (measured on 4 QCIF frames, not asserted)")
     print(f"{'FAIL' if failed else 'PASS'} check_streams: {len(CASES) + 2 - failed} of {len(CASES) + 2} cases")
     return 1 if failed else 0
