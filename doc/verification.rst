@@ -1083,8 +1083,9 @@ The self-test checks:
   every macroblock, every slice meets the bin rule with no word too many,
   no slice of several macroblocks exceeds the limit, and no macroblock
   exceeds the bin bound or 3,200 bits,
-* the configuration checks, and the Constrained Baseline SPS of a CAVLC
-  stream that sets cabac_init_idc.
+* the configuration checks, the Constrained Baseline SPS of a CAVLC
+  stream that sets cabac_init_idc, and two CABAC frames through the DPI-C
+  entry points against the C interface.
 
 check_streams decodes each CABAC case with ffmpeg and requires every
 frame to equal the model's reconstruction, ffprobe to report Main, and the
@@ -1133,8 +1134,8 @@ These tests do not show:
   the measured differences above, not on a bound.
 * the writer's cycles. The bin bound is the model's formula, and no RTL
   writer exists to measure against it.
-* a picture larger than 320x240, a dropped or repeated frame, or the DPI-C
-  path with CABAC (tb_gvm_dpi sets no entropy field).
+* a picture larger than 320x240, or a dropped or repeated frame. The
+  DPI-C path is run from C only, and tb_gvm_dpi sets no entropy field.
 
 Cover points
 ------------

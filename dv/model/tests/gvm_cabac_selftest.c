@@ -585,6 +585,51 @@ static void test_streams(void)
     CHECK_EQ("cabac_init_idc 3 refused", gvm_config_check(&c), 10);
 }
 
+/* The DPI-C entry points set the entropy fields and give the C API's bytes */
+static void test_dpi(void)
+{
+    enum { W = 48, H = 32 };
+    static uint8_t y[W * H], u[W * H / 4], v[W * H / 4];
+    void *handle = gvm_dpi_new();
+    gvm_config c;
+    gvm_stream *s = gvm_stream_new();
+    int same = 1;
+
+    gvm_config_default(&c);
+    c.width = W;
+    c.height = H;
+    c.entropy = GVM_ENTROPY_CABAC;
+    c.cabac_init_idc = 1;
+    gvm_stream_configure(s, &c);
+    gvm_dpi_set(handle, "width", W);
+    gvm_dpi_set(handle, "height", H);
+    gvm_dpi_set(handle, "entropy", 1);
+    gvm_dpi_set(handle, "cabac_init_idc", 1);
+    for (int f = 0; f < 2; f++) {
+        int count;
+        const uint8_t *bytes;
+        fill_pattern(y, u, v, W, H, f, 0);
+        for (int i = 0; i < W * H; i++)
+            gvm_dpi_put_sample(handle, 0, i % W, i / W, y[i]);
+        for (int i = 0; i < W * H / 4; i++) {
+            gvm_dpi_put_sample(handle, 1, i % (W / 2), i / (W / 2), u[i]);
+            gvm_dpi_put_sample(handle, 2, i % (W / 2), i / (W / 2), v[i]);
+        }
+        CHECK_EQ("DPI CABAC encode", gvm_dpi_encode(handle, GVM_FRAME_AUTO), 0);
+        gvm_encode_frame(s, y, W, u, v, W / 2, GVM_FRAME_AUTO);
+        bytes = gvm_bytes(s, &count);
+        CHECK_EQ("DPI CABAC byte count", gvm_dpi_num_bytes(handle), count);
+        for (int i = 0; i < count && same; i++)
+            same = gvm_dpi_byte(handle, i) == bytes[i];
+        CHECK_EQ("DPI CABAC estimate", gvm_dpi_mb_field(handle, 2, "est_q8", 0), s->mbs[2].est_q8);
+        if (f == 0)
+            CHECK_EQ("DPI CABAC profile_idc", gvm_dpi_byte(handle, 5), 77);
+    }
+    CHECK_EQ("DPI CABAC bytes", same, 1);
+    gvm_dpi_free(handle);
+    gvm_stream_free(s);
+}
+
 int main(void)
 {
     test_cost_table();
@@ -594,6 +639,7 @@ int main(void)
     test_heavy_levels();
     test_mvd();
     test_streams();
+    test_dpi();
     if (error_slices)
         printf("info real minus estimated slice data bits over %lld slices: mean %.2f, worst %d\n", error_slices,
                (double)error_sum / (double)error_slices, error_worst);
