@@ -1083,6 +1083,9 @@ The self-test checks:
   every macroblock, every slice meets the bin rule with no word too many,
   no slice of several macroblocks exceeds the limit, and no macroblock
   exceeds the bin bound or 3,200 bits,
+* the writer's check itself: the records of a frame written again pass,
+  and a record changed after the decision (one Intra 4x4 mode, or one
+  level) fails,
 * the configuration checks, the Constrained Baseline SPS of a CAVLC
   stream that sets cabac_init_idc, and two CABAC frames through the DPI-C
   entry points against the C interface.
@@ -1096,7 +1099,7 @@ the exhaustive mode, cropping with deblocking offsets and chroma QP offset,
 intra-only, and CBR with MB_RC. In every case the model's own writer
 compares each macroblock's class signatures and counts with the
 estimator's, and the model fails on a mismatch. The CAVLC cases pass as
-before. We also compared the CAVLC streams of eight option sets on the QCIF
+before. We also compared the CAVLC streams of nine option sets on the QCIF
 testsrc and noise clips with those of the model before CABAC, and they
 were equal byte for byte. ``make model`` does not repeat that comparison.
 

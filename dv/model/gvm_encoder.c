@@ -1929,10 +1929,7 @@ int gvm_encode_frame(gvm_stream *s, const uint8_t *y, int y_stride,
     s->slices = slice_index + 1;
 
     deblock_frame(s);
-    if (cabac)
-        write_frame_cabac(s);
-    else
-        write_frame(s);
+    gvm_write_frame(s);
 
     /* STREAM STATE */
     for (int p = 0; p < 3; p++)
@@ -1948,6 +1945,14 @@ int gvm_encode_frame(gvm_stream *s, const uint8_t *y, int y_stride,
     s->frame_num = (s->frame_num + 1) & 0xFFFF;
     s->frame_count++;
     return 0;
+}
+
+void gvm_write_frame(gvm_stream *s)
+{
+    if (s->config.entropy == GVM_ENTROPY_CABAC)
+        write_frame_cabac(s);
+    else
+        write_frame(s);
 }
 
 /* BITSTREAM OF THE FRAME */

@@ -111,6 +111,9 @@ struct gvm_stream {
     int bound_rejects;
 };
 
+/* Writes the frame from the macroblock records again, with the writer's checks */
+void gvm_write_frame(gvm_stream *s);
+
 void rc_init(gvm_stream *s);
 int rc_frame_qp(gvm_stream *s);
 void rc_frame_start(gvm_stream *s);

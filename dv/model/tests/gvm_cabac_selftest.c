@@ -532,6 +532,33 @@ static void test_streams(void)
             gvm_stream_free(s);
         }
     CHECK_EQ("some vector difference takes the Exp-Golomb suffix", big_mvd > 0, 1);
+
+    /* The writer's check fails on a record that the estimator did not cost */
+    gvm_config_default(&c);
+    c.entropy = GVM_ENTROPY_CABAC;
+    c.qp = 30;
+    s = gvm_stream_new();
+    gvm_stream_configure(s, &c);
+    fill_pattern(y, u, v, W, H, 0, 0);
+    gvm_encode_frame(s, y, W, u, v, W / 2, GVM_FRAME_AUTO);
+    gvm_write_frame(s);
+    CHECK_EQ("writer again on the same records", gvm_bit_mismatch(s), 0);
+    for (int n = 40; n < s->nmb; n++)
+        if (s->mbs[n].kind == GVM_KIND_I4 && (s->mbs[n].cbp & 1)) {
+            s->mbs[n].i4_code[5] = s->mbs[n].i4_code[5] == 8 ? 0 : 8;
+            break;
+        }
+    gvm_write_frame(s);
+    CHECK_EQ("a changed Intra 4x4 mode fails the check", gvm_bit_mismatch(s) > 0, 1);
+    gvm_encode_frame(s, y, W, u, v, W / 2, GVM_FRAME_IDR);
+    for (int n = 30; n < s->nmb; n++)
+        if (s->mbs[n].kind == GVM_KIND_I4 && (s->mbs[n].cbp & 1)) {
+            s->mbs[n].levels[0][0] += 1;
+            break;
+        }
+    gvm_write_frame(s);
+    CHECK_EQ("a changed level fails the check", gvm_bit_mismatch(s) > 0, 1);
+    gvm_stream_free(s);
     CHECK_EQ("the bin bound refused some candidate", rejects > 0, 1);
 
     /* DR-28: NOISE AT LOW QP UNDER A SLICE LIMIT, AND A CLIP THAT NEEDS CABAC_ZERO_WORDS */
