@@ -24,6 +24,10 @@ is a gap in the reset tests that those known issues listed, DR-24 the
 control proofs that drove no register reads, and DR-25 a writer budget that
 a directed worst case showed to be short.
 
+DR-26 to DR-30 were found in a review of the plan for CABAC entropy coding.
+The RTL has no CABAC yet, so each is settled in the algorithms note,
+section CABAC entropy coding, and covered by the reference model's tests.
+
 The last column names the test or run that covers each case. Its state is
 given in the verification note, section Design review cases, and a case
 whose test does not pass yet is in its Known issues.
@@ -376,3 +380,46 @@ whose test does not pass yet is in its Known issues.
        cycle or a deeper element buffer would need the writer laid out and
        signed off again. Listed in the known issues.
      - Writer unit test variant bsw_worst_mix (make unit), a known issue.
+   * - DR-26
+     - high
+     - An Intra 4x4 macroblock whose 8x8 block 0 has block 0 all zero. The
+       writer codes that block's coded_block_flag 0 only if block 1, 2 or
+       3 turns out nonzero, which MD learns later.
+     - MD holds the flag-0 bins of zero blocks within each 8x8 (and within
+       the Intra 16x16 AC and chroma groups). The first nonzero block
+       applies and pays for them in block order, and an all-zero 8x8 drops
+       them.
+     - gvm_cabac_selftest, pending flags case (make model)
+   * - DR-27
+     - high
+     - An I_PCM macroblock mid-slice at QP_pred 30 beside an intra
+       neighbour at QP 30.
+     - The deblocking filter uses qP 0 on the I_PCM side of every edge,
+       and QP_pred carries on unchanged.
+     - check_streams case cabac_pcm_q30, decoded by ffmpeg (make model)
+   * - DR-28
+     - medium
+     - Noise in a P frame at low QP with slice_max_bytes 1,400, about
+       4,600 bins for 269 bytes a macroblock. No fixed reserve covers a
+       bin-rule shortfall that grows with the bins.
+     - MD sums the bins of each slice, and its closing cost is the larger
+       of the estimated bytes and the bytes the bin rule requires, applied
+       per slice with the slice's share of the picture term. The writer
+       stuffs by the same rule.
+     - gvm_cabac_selftest slice limit runs, check_streams case
+       cabac_tiles_slices (make model)
+   * - DR-29
+     - medium
+     - A macroblock of sixteen 4x4 blocks with sixteen levels of 15 each
+       has about 4,080 context-coded bins for about 720 bits.
+     - MD bounds a candidate's bins to what the writer codes in 640 cycles
+       and falls back to the next candidate or I_PCM. The writer codes
+       runs on one context and bypass runs several bins a cycle.
+     - gvm_cabac_selftest, heavy levels case and the encodes (make model)
+   * - DR-30
+     - medium
+     - MD costs in decision order and the writer codes in syntax order,
+       so one running signature differs.
+     - One signature and count per syntax class, whose contexts are
+       disjoint, compared per macroblock.
+     - the model's writer check in every CABAC encode of make model

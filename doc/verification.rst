@@ -1050,7 +1050,7 @@ CABAC in the reference model
 
 CABAC exists in the reference model and in the algorithms note (section
 CABAC entropy coding). ``make model`` builds a second self-test,
-gvm_cabac_selftest, and adds 16 CABAC cases to check_streams. The model
+gvm_cabac_selftest, and adds 17 CABAC cases to check_streams. The model
 switches to CABAC with ``-E`` and takes cabac_init_idc from ``-C``.
 
 The self-test checks:
@@ -1094,9 +1094,10 @@ check_streams decodes each CABAC case with ffmpeg and requires every
 frame to equal the model's reconstruction, ffprobe to report Main, and the
 slice headers to carry the configured cabac_init_idc. The cases cover QCIF
 at QP 0 to 40, 320x240 at QP 26 and 34, all three tables, slice limits,
-noise, I_PCM in every frame at QP 0, the tile clip with cabac_zero_words,
-the exhaustive mode, cropping with deblocking offsets and chroma QP offset,
-intra-only, and CBR with MB_RC. In every case the model's own writer
+noise, I_PCM in every frame at QP 0, I_PCM beside coded intra macroblocks
+at QP 30 (DR-27), the tile clip with cabac_zero_words, the exhaustive mode,
+cropping with deblocking offsets and chroma QP offset, intra-only, and CBR
+with MB_RC. In every case the model's own writer
 compares each macroblock's class signatures and counts with the
 estimator's, and the model fails on a mismatch. The CAVLC cases pass as
 before. We also compared the CAVLC streams of nine option sets on the QCIF
@@ -1114,8 +1115,8 @@ cabac_alignment_one_bit to the stop bit:
      - Mean
      - Worst
    * - check_streams, CABAC cases
-     - 191
-     - -10.80
+     - 194
+     - -10.76
      - -74
    * - gvm_cabac_selftest
      - 98
@@ -1380,6 +1381,17 @@ DR-24  ``make formal``                              flight and latency bounds wi
                                                     toggles it (see Known issues)
 DR-25  bsw_worst_mix (``make unit``)                misses the writer's stage budget with
                                                     680 cycles (see Known issues)
+DR-26  gvm_cabac_selftest, pending flags            passes in the model, no RTL yet
+       (``make model``)
+DR-27  check_streams cabac_pcm_q30                  passes in the model, decoded equal
+       (``make model``)
+DR-28  gvm_cabac_selftest slice limit runs,         passes in the model, no RTL yet. The
+       check_streams cabac_tiles_slices             noise case cannot arise under the bin
+       (``make model``)                             bound (see Known issues)
+DR-29  gvm_cabac_selftest heavy levels and          passes in the model, no RTL yet
+       encodes (``make model``)
+DR-30  writer check of every CABAC encode           passes in the model, no RTL yet
+       (``make model``)
 =====  ===========================================  ========================================
 
 Results

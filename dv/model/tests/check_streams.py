@@ -47,6 +47,7 @@ CASES = [
     ("cabac_qvga_q26", "testsrc2_320x240", 320, 240, 3, ["-E", "-q", "26"]),
     ("cabac_qvga_q34_idc2", "testsrc2_320x240", 320, 240, 3, ["-E", "-C", "2", "-q", "34"]),
     ("cabac_mandel_slices", "mandelbrot_176x144", 176, 144, 3, ["-E", "-C", "1", "-q", "26", "-s", "400"]),
+    ("cabac_pcm_q30", "mandelbrot_176x144", 176, 144, 3, ["-E", "-q", "30"]),
     ("cabac_noise_q24", "noise_176x144", 176, 144, 3, ["-E", "-q", "24"]),
     ("cabac_noise_q36", "noise_176x144", 176, 144, 3, ["-E", "-C", "2", "-q", "36"]),
     ("cabac_noise_q0_slices", "noise_176x144", 176, 144, 3, ["-E", "-q", "0", "-s", "1200", "-R", "20"]),
@@ -65,6 +66,9 @@ MB_QP_MOVES = {"mbrc_dqp2", "mbrc_dqp4_slices", "mbrc_noise", "mbrc_retarget"}
 
 # I_PCM must win in every frame of these cases and in no frame of those
 PCM_EVERY_FRAME = {"noise_q0_pcm", "cabac_noise_q0_pcm"}
+
+# I_PCM must win somewhere in these cases, beside coded intra macroblocks at the same QP (DR-27)
+PCM_SOME = {"cabac_pcm_q30"}
 
 # The bin rule must add cabac_zero_words in these cases
 ZERO_WORDS = {"cabac_tiles_slices"}
@@ -332,6 +336,8 @@ def check_case(model, cases_dir, out_dir, case):
                 errors.append(f"frame {fields[1]} ({fields[2]}) has no I_PCM macroblock")
             if name in PCM_NEVER and count != 0:
                 errors.append(f"frame {fields[1]} ({fields[2]}) has {count} I_PCM macroblocks")
+    if name in PCM_SOME and total("pcm") == 0:
+        errors.append("no I_PCM macroblock")
     if "-B" in options:
         errors += check_rate_control(options, log, ((width + 15) // 16) * ((height + 15) // 16))
     if name in MB_QP_MOVES and all(line.split()[4] == line.split()[-1] for line in log.splitlines()
