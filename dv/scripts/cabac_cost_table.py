@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Prints the CABAC rate estimator's cost table as C, or with --rst as the text block of the algorithms note."""
+
 import math
 import sys
 
