@@ -18,6 +18,16 @@ if ! python3 -c "import numpy" 2>/dev/null; then
 fi
 python3 -c "import numpy" 2>/dev/null || { echo "FAIL run_model_tests: NumPy not available" >&2; exit 1; }
 
+# GENERATED COST TABLE, in the model and in the algorithms note
+python3 "$root/dv/scripts/cabac_cost_table.py" | cmp -s - "$root/dv/model/gvm_cabac_cost.c" ||
+    { echo "FAIL gvm_cabac_cost.c differs from its generator" >&2; exit 1; }
+python3 "$root/dv/scripts/cabac_cost_table.py" --rst >"$build/cabac_cost.rst"
+python3 - "$build/cabac_cost.rst" "$root/doc/algorithms.rst" <<'PY' ||
+import sys
+sys.exit(0 if open(sys.argv[1]).read() in open(sys.argv[2]).read() else 1)
+PY
+    { echo "FAIL the algorithms note's cost table differs from its generator" >&2; exit 1; }
+
 # BUILD
 model_sources=$(ls "$root"/dv/model/*.c | grep -v gvm_main.c)
 cc=${CC:-gcc}
