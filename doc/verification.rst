@@ -1052,6 +1052,8 @@ CABAC exists in the reference model and in the algorithms note (section
 CABAC entropy coding). ``make model`` builds a second self-test,
 gvm_cabac_selftest, and adds 17 CABAC cases to check_streams. The model
 switches to CABAC with ``-E`` and takes cabac_init_idc from ``-C``.
+``make model`` also requires the model's cost table and the one in the
+algorithms note to equal the output of their generator.
 
 The self-test checks:
 
