@@ -19,8 +19,8 @@ fi
 python3 -c "import numpy" 2>/dev/null || { echo "FAIL run_model_tests: NumPy not available" >&2; exit 1; }
 
 # GENERATED COST TABLE, in the model and in the algorithms note
-python3 "$root/dv/scripts/cabac_cost_table.py" | cmp -s - "$root/dv/model/gvm_cabac_cost.c" ||
-    { echo "FAIL gvm_cabac_cost.c differs from its generator" >&2; exit 1; }
+python3 "$root/dv/scripts/cabac_cost_table.py" | cmp -s - "$root/dv/model/gvm_cabac_cost.h" ||
+    { echo "FAIL gvm_cabac_cost.h differs from its generator" >&2; exit 1; }
 python3 "$root/dv/scripts/cabac_cost_table.py" --rst >"$build/cabac_cost.rst"
 python3 - "$build/cabac_cost.rst" "$root/doc/algorithms.rst" <<'PY' ||
 import sys
