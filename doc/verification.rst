@@ -1127,9 +1127,9 @@ cabac_alignment_one_bit to the stop bit:
 
 A positive difference is a slice that came out longer than its estimate.
 
-With the CABAC tests ``make model`` took 60 s wall and 40 processor
-seconds on one job of a shared machine, against 32 s and 27 s just before
-them, so the CI times above are low for this step.
+With the CABAC tests ``make model`` took 51 to 60 s wall and about 40
+processor seconds on one job of a shared machine, against 32 s and 27 s
+just before them, so the CI times above are low for this step.
 
 These tests do not show:
 
