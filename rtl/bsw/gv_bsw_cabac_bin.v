@@ -1,0 +1,168 @@
+// CABAC bin entries split into steps, with the context read-modify-write
+module gv_bsw_cabac_bin (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         go,
+
+    input  wire         s_valid,
+    output wire         s_ready,
+    input  wire [1:0]   s_kind,
+    input  wire [8:0]   s_ctx,
+    input  wire [15:0]  s_bins,
+    input  wire [3:0]   s_count,
+    input  wire [5:0]   s_qp,
+    input  wire [1:0]   s_table,
+
+    output wire         init_start,
+    output wire [5:0]   init_qp,
+    output wire [1:0]   init_table,
+    input  wire         init_busy,
+    output wire [8:0]   rd_ctx,
+    input  wire [6:0]   rd_state,
+    output wire         wr_en,
+    output wire [8:0]   wr_ctx,
+    output wire [6:0]   wr_state,
+
+    output reg          step_valid,
+    output reg  [1:0]   step_kind,
+    output reg  [15:0]  step_bins,
+    output reg  [3:0]   step_count,
+    output reg  [3:0]   step_used,    // context bins of the step
+    output reg  [3:0]   step_lps,
+    output reg  [127:0] step_range,   // rangeTabLPS row of each bin
+    output reg  [143:0] step_norm,    // the same, shifted to 256..510
+    output reg  [47:0]  step_shift,   // and its shift
+    output wire         busy
+);
+
+    localparam KIND_CTX   = 2'd0;
+    localparam KIND_START = 2'd3;
+
+    // SPLIT INTO STEPS OF FOUR CONTEXT BINS
+    reg [1:0] part_reg;
+
+    wire is_ctx    = (s_kind == KIND_CTX);
+    wire part_last = !is_ctx || (part_reg == s_count[3:2]);
+    wire take      = go && s_valid && !init_busy;
+
+    assign s_ready    = take && part_last;
+    assign init_start = take && (s_kind == KIND_START);
+    assign init_qp    = s_qp;
+    assign init_table = s_table;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            part_reg <= 2'd0;
+        end else if (take) begin
+            part_reg <= part_last ? 2'd0 : part_reg + 2'd1;
+        end
+    end
+
+    wire [15:0] part_bins  = s_bins >> {part_reg, 2'b00};
+    wire [1:0]  part_count = (is_ctx && !part_last) ? 2'd3 : s_count[1:0];
+
+    // CONTEXT READ
+    reg         read_valid_reg;
+    reg [1:0]   read_kind_reg;
+    reg [8:0]   read_ctx_reg;
+    reg [6:0]   read_state_reg;
+    reg [15:0]  read_bins_reg;
+    reg [3:0]   read_count_reg;
+
+    wire [6:0]  final_state;
+    wire        forward = read_valid_reg && (read_kind_reg == KIND_CTX) && (read_ctx_reg == s_ctx);
+
+    assign rd_ctx = s_ctx;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            read_valid_reg <= 1'b0;
+        end else if (go) begin
+            read_valid_reg <= s_valid && !init_busy;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (go) begin
+            read_kind_reg  <= s_kind;
+            read_ctx_reg   <= s_ctx;
+            read_state_reg <= forward ? final_state : rd_state;
+            read_bins_reg  <= is_ctx ? part_bins : s_bins;
+            read_count_reg <= is_ctx ? {2'b00, part_count} : s_count;
+        end
+    end
+
+    // STATE CHAIN OVER THE STEP
+    wire [5:0] chain_state [0:4];
+    wire [4:0] chain_mps;
+    wire [3:0] used;
+    wire [3:0] lps;
+    wire [127:0] range_row;
+    wire [143:0] norm_row;
+    wire [47:0]  shift_row;
+
+    wire [3:0] count_mask = 4'b1111 >> (2'd3 - read_count_reg[1:0]);
+
+    assign chain_state[0] = read_state_reg[5:0];
+    assign chain_mps[0]   = read_state_reg[6];
+
+    genvar i, q;
+    generate
+        for (i = 0; i < 4; i = i + 1) begin : g_bin
+            wire [5:0]  next_lps;
+            wire [5:0]  next_mps;
+
+            gv_bsw_cabac_tab u_tab (
+                .state     (chain_state[i]),
+                .range_lps (range_row[32*i +: 32]),
+                .next_lps  (next_lps),
+                .next_mps  (next_mps)
+            );
+
+            assign used[i] = (read_kind_reg == KIND_CTX) && count_mask[i];
+            assign lps[i]  = read_bins_reg[i] ^ chain_mps[i];
+
+            assign chain_state[i+1] = !used[i] ? chain_state[i] :
+                                      lps[i]   ? next_lps : next_mps;
+            assign chain_mps[i+1]   = chain_mps[i] ^ (used[i] && lps[i] && chain_state[i] == 6'd0);
+
+            for (q = 0; q < 4; q = q + 1) begin : g_quarter
+                wire [7:0] value = range_row[32*i + 8*q +: 8];
+                wire [2:0] shift = value[7] ? 3'd1 : value[6] ? 3'd2 : value[5] ? 3'd3 :
+                                   value[4] ? 3'd4 : value[3] ? 3'd5 : value[2] ? 3'd6 : 3'd7;
+                assign shift_row[12*i + 3*q +: 3] = shift;
+                assign norm_row[36*i + 9*q +: 9]  = {1'b0, value} << shift;
+            end
+        end
+    endgenerate
+
+    assign final_state = {chain_mps[4], chain_state[4]};
+    assign busy        = read_valid_reg || step_valid;
+
+    assign wr_en    = go && read_valid_reg && (read_kind_reg == KIND_CTX);
+    assign wr_ctx   = read_ctx_reg;
+    assign wr_state = final_state;
+
+    // STEP OUT
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            step_valid <= 1'b0;
+        end else if (go) begin
+            step_valid <= read_valid_reg;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (go) begin
+            step_kind  <= read_kind_reg;
+            step_bins  <= read_bins_reg;
+            step_count <= read_count_reg;
+            step_used  <= used;
+            step_lps   <= lps;
+            step_range <= range_row;
+            step_norm  <= norm_row;
+            step_shift <= shift_row;
+        end
+    end
+
+endmodule
