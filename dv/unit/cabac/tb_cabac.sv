@@ -1,0 +1,744 @@
+`timescale 1ns / 1ps
+
+module tb_cabac;
+
+    localparam WATCHDOG = 20000;
+    localparam CONTEXTS = 276;
+
+    localparam [1:0] KIND_CTX    = 2'd0;
+    localparam [1:0] KIND_BYPASS = 2'd1;
+    localparam [1:0] KIND_TERM   = 2'd2;
+    localparam [1:0] KIND_START  = 2'd3;
+
+    reg clk = 1'b0;
+    reg rst_n = 1'b0;
+    always #1 clk = ~clk;
+
+    // DUT PORTS
+    reg         s_valid = 1'b0;
+    wire        s_ready;
+    reg  [1:0]  s_kind = 2'd0;
+    reg  [8:0]  s_ctx = 9'd0;
+    reg  [15:0] s_bins = 16'd0;
+    reg  [3:0]  s_count = 4'd0;
+    reg  [5:0]  s_qp = 6'd0;
+    reg  [1:0]  s_table = 2'd0;
+    wire        m_valid;
+    reg         m_ready = 1'b0;
+    wire [63:0] m_bits;
+    wire [6:0]  m_len;
+    wire        m_end;
+    wire        busy;
+
+    gv_bsw_cabac dut (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .s_valid (s_valid),
+        .s_ready (s_ready),
+        .s_kind  (s_kind),
+        .s_ctx   (s_ctx),
+        .s_bins  (s_bins),
+        .s_count (s_count),
+        .s_qp    (s_qp),
+        .s_table (s_table),
+        .m_valid (m_valid),
+        .m_ready (m_ready),
+        .m_bits  (m_bits),
+        .m_len   (m_len),
+        .m_end   (m_end),
+        .busy    (busy)
+    );
+
+    int errors = 0;
+    int cycle = 0;
+    int last_progress = 0;
+
+    // CHECK COUNTS BY KIND
+    int checks_init = 0;
+    int checks_ctx = 0;
+    int checks_bypass = 0;
+    int checks_term = 0;
+    int checks_flush = 0;
+    int checks_stream = 0;
+    int checks_rate = 0;
+
+    always @(posedge clk) begin
+        cycle <= cycle + 1;
+        if ((s_valid && s_ready) || (m_valid && m_ready)) begin
+            last_progress <= cycle;
+        end
+        if (cycle - last_progress > WATCHDOG) begin
+            $fatal(1, "tb_cabac: no progress for %0d cycles", WATCHDOG);
+        end
+    end
+
+    // STATE TABLES OF THE STANDARD, Tables 9-44 and 9-45
+    int range_tab [64][4] = '{
+        '{128, 176, 208, 240}, '{128, 167, 197, 227}, '{128, 158, 187, 216}, '{123, 150, 178, 205},
+        '{116, 142, 169, 195}, '{111, 135, 160, 185}, '{105, 128, 152, 175}, '{100, 122, 144, 166},
+        '{95, 116, 137, 158},  '{90, 110, 130, 150},  '{85, 104, 123, 142},  '{81, 99, 117, 135},
+        '{77, 94, 111, 128},   '{73, 89, 105, 122},   '{69, 85, 100, 116},   '{66, 80, 95, 110},
+        '{62, 76, 90, 104},    '{59, 72, 86, 99},     '{56, 69, 81, 94},     '{53, 65, 77, 89},
+        '{51, 62, 73, 85},     '{48, 59, 69, 80},     '{46, 56, 66, 76},     '{43, 53, 63, 72},
+        '{41, 50, 59, 69},     '{39, 48, 56, 65},     '{37, 45, 54, 62},     '{35, 43, 51, 59},
+        '{33, 41, 48, 56},     '{32, 39, 46, 53},     '{30, 37, 43, 50},     '{29, 35, 41, 48},
+        '{27, 33, 39, 45},     '{26, 31, 37, 43},     '{24, 30, 35, 41},     '{23, 28, 33, 39},
+        '{22, 27, 32, 37},     '{21, 26, 30, 35},     '{20, 24, 29, 33},     '{19, 23, 27, 31},
+        '{18, 22, 26, 30},     '{17, 21, 25, 28},     '{16, 20, 23, 27},     '{15, 19, 22, 25},
+        '{14, 18, 21, 24},     '{14, 17, 20, 23},     '{13, 16, 19, 22},     '{12, 15, 18, 21},
+        '{12, 14, 17, 20},     '{11, 14, 16, 19},     '{11, 13, 15, 18},     '{10, 12, 15, 17},
+        '{10, 12, 14, 16},     '{9, 11, 13, 15},      '{9, 11, 12, 14},      '{8, 10, 12, 14},
+        '{8, 9, 11, 13},       '{7, 9, 11, 12},       '{7, 9, 10, 12},       '{7, 8, 10, 11},
+        '{6, 8, 9, 11},        '{6, 7, 9, 10},        '{6, 7, 8, 9},         '{2, 2, 2, 2}
+    };
+    int trans_lps [64] = '{
+        0, 0, 1, 2, 2, 4, 4, 5, 6, 7, 8, 9, 9, 11, 11, 12, 13, 13, 15, 15, 16, 16, 18, 18, 19, 19,
+        21, 21, 22, 22, 23, 24, 24, 25, 26, 26, 27, 27, 28, 29, 29, 30, 30, 30, 31, 32, 32, 33, 33, 33,
+        34, 34, 35, 35, 35, 36, 36, 36, 37, 37, 37, 38, 38, 63
+    };
+
+    function automatic int trans_mps(input int state);
+        return (state < 62) ? state + 1 : state;
+    endfunction
+
+    // M AND N, read from the data file the RTL table is generated from
+    int  init_m [4][CONTEXTS];
+    int  init_n [4][CONTEXTS];
+    int  init_pairs = 0;
+
+    function automatic int kind_index(input string name);
+        if (name == "I")  return 0;
+        if (name == "P0") return 1;
+        if (name == "P1") return 2;
+        if (name == "P2") return 3;
+        return -1;
+    endfunction
+
+    task automatic read_init_file(input string path);
+        int    fd;
+        string line;
+        fd = $fopen(path, "r");
+        if (fd == 0) begin
+            $fatal(1, "tb_cabac: cannot open %s", path);
+        end
+        for (int k = 0; k < 4; k++) begin
+            for (int c = 0; c < CONTEXTS; c++) begin
+                init_m[k][c] = 0;
+                init_n[k][c] = 64;
+            end
+        end
+        while ($fgets(line, fd)) begin
+            string name;
+            int    numbers [$];
+            int    i, value, kind;
+            bit    negative, digits;
+            i = 0;
+            name = "";
+            while (i < line.len() && (line[i] == " " || line[i] == "\t")) i++;
+            if (i >= line.len() || line[i] == "#" || line[i] == "\n") continue;
+            while (i < line.len() && line[i] != " " && line[i] != "\t") begin
+                name = {name, string'(line[i])};
+                i++;
+            end
+            value = 0;
+            negative = 0;
+            digits = 0;
+            for (; i < line.len(); i++) begin
+                if (line[i] == "-") begin
+                    negative = 1;
+                end else if (line[i] >= "0" && line[i] <= "9") begin
+                    value = value * 10 + (line[i] - "0");
+                    digits = 1;
+                end else begin
+                    if (digits) numbers.push_back(negative ? -value : value);
+                    value = 0;
+                    negative = 0;
+                    digits = 0;
+                end
+            end
+            if (digits) numbers.push_back(negative ? -value : value);
+            kind = kind_index(name);
+            if (kind < 0 || numbers.size() < 3 || numbers.size() % 2 != 1) begin
+                $fatal(1, "tb_cabac: unparsed line in %s: %s", path, line);
+            end
+            for (int p = 0; p < (numbers.size() - 1) / 2; p++) begin
+                init_m[kind][numbers[0] + p] = numbers[1 + 2 * p];
+                init_n[kind][numbers[0] + p] = numbers[2 + 2 * p];
+                init_pairs++;
+            end
+        end
+        $fclose(fd);
+    endtask
+
+    // Section 9.3.1.1
+    function automatic void init_state(input int table_kind, input int qp, input int ctx,
+                                       output int state, output bit mps);
+        int pre, q;
+        q = (qp > 51) ? 51 : (qp < 0) ? 0 : qp;
+        pre = ((init_m[table_kind][ctx] * q) >>> 4) + init_n[table_kind][ctx];
+        pre = (pre < 1) ? 1 : (pre > 126) ? 126 : pre;
+        if (pre <= 63) begin
+            state = 63 - pre;
+            mps = 0;
+        end else begin
+            state = pre - 64;
+            mps = 1;
+        end
+    endfunction
+
+    // ENCODER MODEL, section 9.3.4.2, which steers the stimulus and gives the expected stream
+    int enc_state [CONTEXTS];
+    bit enc_mps [CONTEXTS];
+    int enc_low = 0;
+    int enc_range = 510;
+    int enc_outstanding = 0;
+    bit enc_first = 1;
+    int enc_max_outstanding = 0;
+    bit model_bits [$];
+
+    function automatic void put_bit(input bit b);
+        if (enc_first) begin
+            enc_first = 0;
+        end else begin
+            model_bits.push_back(b);
+        end
+        while (enc_outstanding > 0) begin
+            model_bits.push_back(!b);
+            enc_outstanding--;
+        end
+    endfunction
+
+    function automatic void renorm_e();
+        while (enc_range < 256) begin
+            if (enc_low < 256) begin
+                put_bit(0);
+            end else if (enc_low >= 512) begin
+                enc_low -= 512;
+                put_bit(1);
+            end else begin
+                enc_low -= 256;
+                enc_outstanding++;
+                if (enc_outstanding > enc_max_outstanding) enc_max_outstanding = enc_outstanding;
+            end
+            enc_range = enc_range << 1;
+            enc_low = enc_low << 1;
+        end
+    endfunction
+
+    function automatic void encode_decision(input int ctx, input bit bin);
+        int lps;
+        lps = range_tab[enc_state[ctx]][(enc_range >> 6) & 3];
+        enc_range -= lps;
+        if (bin != enc_mps[ctx]) begin
+            enc_low += enc_range;
+            enc_range = lps;
+            if (enc_state[ctx] == 0) enc_mps[ctx] = !enc_mps[ctx];
+            enc_state[ctx] = trans_lps[enc_state[ctx]];
+        end else begin
+            enc_state[ctx] = trans_mps(enc_state[ctx]);
+        end
+        renorm_e();
+    endfunction
+
+    function automatic void encode_bypass(input bit bin);
+        enc_low = enc_low << 1;
+        if (bin) enc_low += enc_range;
+        if (enc_low >= 1024) begin
+            put_bit(1);
+            enc_low -= 1024;
+        end else if (enc_low < 512) begin
+            put_bit(0);
+        end else begin
+            enc_low -= 512;
+            enc_outstanding++;
+            if (enc_outstanding > enc_max_outstanding) enc_max_outstanding = enc_outstanding;
+        end
+    endfunction
+
+    function automatic void encode_terminate(input bit bin);
+        enc_range -= 2;
+        if (bin) begin
+            enc_low += enc_range;
+            enc_range = 2;
+            renorm_e();
+            put_bit((enc_low >> 9) & 1);
+            model_bits.push_back((enc_low >> 8) & 1);
+            model_bits.push_back(1'b1);
+            enc_low = 0;
+            enc_range = 510;
+            enc_outstanding = 0;
+            enc_first = 1;
+        end else begin
+            renorm_e();
+        end
+    endfunction
+
+    // A bypass bin that keeps the model's bits outstanding, where one does
+    function automatic bit steer_bypass();
+        int low0, low1;
+        low0 = enc_low << 1;
+        low1 = (enc_low << 1) + enc_range;
+        if (low0 >= 512 && low0 < 1024 && low0 != 512) return 0;
+        if (low1 >= 512 && low1 < 1024 && low1 != 512) return 1;
+        return $urandom_range(1);
+    endfunction
+
+    // STIMULUS QUEUE
+    typedef struct {
+        bit [1:0]  kind;
+        int        ctx;
+        bit [15:0] values;
+        int        count;
+        int        qp;
+        int        table_kind;
+    } entry_t;
+
+    entry_t pending [$];
+    entry_t sent [$];
+    int gap_pct = 0;
+    int ready_pct = 100;
+    int slice_qp = 26;
+    int slice_table = 0;
+
+    function automatic void push(input entry_t e, input bit encoded = 0);
+        pending.push_back(e);
+        if (encoded) return;
+        case (e.kind)
+            KIND_CTX:    for (int i = 0; i < e.count; i++) encode_decision(e.ctx, e.values[i]);
+            KIND_BYPASS: for (int i = 0; i < e.count; i++) encode_bypass(e.values[i]);
+            KIND_TERM:   encode_terminate(e.values[0]);
+            default: begin
+                for (int c = 0; c < CONTEXTS; c++) begin
+                    init_state(e.table_kind, e.qp, c, enc_state[c], enc_mps[c]);
+                end
+                enc_low = 0;
+                enc_range = 510;
+                enc_outstanding = 0;
+                enc_first = 1;
+            end
+        endcase
+    endfunction
+
+    function automatic void push_start(input int qp, input int table_kind);
+        entry_t e;
+        e = '{kind: KIND_START, ctx: 0, values: 16'd0, count: 1, qp: qp, table_kind: table_kind};
+        slice_qp = qp;
+        slice_table = table_kind;
+        push(e);
+    endfunction
+
+    function automatic void push_term(input bit bin);
+        entry_t e;
+        e = '{kind: KIND_TERM, ctx: 0, values: {15'd0, bin}, count: 1, qp: 0, table_kind: 0};
+        push(e);
+    endfunction
+
+    function automatic void push_bins(input bit [1:0] kind, input int ctx, input bit [15:0] values, input int count,
+                                      input bit encoded = 0);
+        entry_t e;
+        e = '{kind: kind, ctx: ctx, values: values, count: count, qp: 0, table_kind: 0};
+        push(e, encoded);
+    endfunction
+
+    // A context entry whose values follow the model's MPS with probability mps_pct
+    function automatic void push_ctx(input int ctx, input int count, input int mps_pct);
+        bit [15:0] values;
+        int        state;
+        bit        mps;
+        state = enc_state[ctx];
+        mps = enc_mps[ctx];
+        for (int i = 0; i < count; i++) begin
+            values[i] = ($urandom_range(99) < mps_pct) ? mps : !mps;
+            if (values[i] != mps) begin
+                if (state == 0) mps = !mps;
+                state = trans_lps[state];
+            end else begin
+                state = trans_mps(state);
+            end
+        end
+        push_bins(KIND_CTX, ctx, values, count);
+    endfunction
+
+    function automatic void push_bypass(input int count, input bit steer);
+        bit [15:0] values;
+        // Each bin is drawn against the model state it meets, so the model codes it here
+        values = '0;
+        for (int i = 0; i < count; i++) begin
+            values[i] = steer ? steer_bypass() : 1'($urandom_range(1));
+            encode_bypass(values[i]);
+        end
+        push_bins(KIND_BYPASS, 0, values, count, 1);
+    endfunction
+
+    // DRIVER
+    entry_t current;
+    int     accepted = 0;
+
+    always @(posedge clk) begin
+        if (s_valid && s_ready) begin
+            sent.push_back(current);
+            accepted <= accepted + 1;
+            s_valid <= 1'b0;
+        end
+        if ((!s_valid || s_ready) && pending.size() != 0 && $urandom_range(99) >= gap_pct) begin
+            current = pending.pop_front();
+            s_valid <= 1'b1;
+            s_kind  <= current.kind;
+            s_ctx   <= current.ctx[8:0];
+            s_bins  <= current.values;
+            s_count <= 4'(current.count - 1);
+            s_qp    <= current.qp[5:0];
+            s_table <= current.table_kind[1:0];
+        end
+    end
+
+    // OUTPUT COLLECTOR
+    bit stream [$];
+    int flush_ends [$];
+    int max_pending = 0;
+
+    always @(posedge clk) begin
+        if (m_valid && m_ready) begin
+            for (int k = int'(m_len) - 1; k >= 0; k--) begin
+                stream.push_back(m_bits[k]);
+            end
+            if (m_end) flush_ends.push_back(stream.size());
+        end
+        if (rst_n && dut.u_low.pend_ones_reg > max_pending) begin
+            max_pending = dut.u_low.pend_ones_reg;
+        end
+        m_ready <= ($urandom_range(99) < ready_pct);
+    end
+
+    // DECODER, section 9.3.3.2
+    int dec_state [CONTEXTS];
+    bit dec_mps [CONTEXTS];
+    int dec_range;
+    int dec_offset;
+    int dec_pos = 0;
+    int dec_flush = 0;
+    bit dec_idle = 1;
+    int decoded = 0;
+    int model_pos = 0;
+
+    function automatic bit read_bit();
+        if (dec_pos >= stream.size()) begin
+            errors++;
+            $error("tb_cabac: decoder ran past the %0d bits of the stream", stream.size());
+            return 0;
+        end
+        dec_pos++;
+        return stream[dec_pos - 1];
+    endfunction
+
+    function automatic void dec_engine();
+        dec_range = 510;
+        dec_offset = 0;
+        for (int i = 0; i < 9; i++) dec_offset = (dec_offset << 1) | read_bit();
+        dec_idle = 0;
+    endfunction
+
+    function automatic bit decode_decision(input int ctx);
+        int lps;
+        bit bin;
+        lps = range_tab[dec_state[ctx]][(dec_range >> 6) & 3];
+        dec_range -= lps;
+        if (dec_offset >= dec_range) begin
+            bin = !dec_mps[ctx];
+            dec_offset -= dec_range;
+            dec_range = lps;
+            if (dec_state[ctx] == 0) dec_mps[ctx] = !dec_mps[ctx];
+            dec_state[ctx] = trans_lps[dec_state[ctx]];
+        end else begin
+            bin = dec_mps[ctx];
+            dec_state[ctx] = trans_mps(dec_state[ctx]);
+        end
+        while (dec_range < 256) begin
+            dec_range = dec_range << 1;
+            dec_offset = (dec_offset << 1) | read_bit();
+        end
+        return bin;
+    endfunction
+
+    function automatic bit decode_bypass();
+        dec_offset = (dec_offset << 1) | read_bit();
+        if (dec_offset >= dec_range) begin
+            dec_offset -= dec_range;
+            return 1;
+        end
+        return 0;
+    endfunction
+
+    function automatic bit decode_terminate();
+        dec_range -= 2;
+        if (dec_offset >= dec_range) return 1;
+        while (dec_range < 256) begin
+            dec_range = dec_range << 1;
+            dec_offset = (dec_offset << 1) | read_bit();
+        end
+        return 0;
+    endfunction
+
+    function automatic void expect_bin(input string what, input int index, input bit got, input bit want,
+                                       inout int count);
+        count++;
+        if (got !== want) begin
+            errors++;
+            if (errors < 20) $error("tb_cabac: %s bin of entry %0d decoded as %0d, sent %0d", what, index, got, want);
+        end
+    endfunction
+
+    // Decodes every entry sent since the last call and compares the stream with the model's
+    task automatic decode_sent();
+        while (decoded < sent.size()) begin
+            entry_t e;
+            e = sent[decoded];
+            if (e.kind == KIND_START) begin
+                if (!dec_idle) begin
+                    errors++;
+                    $error("tb_cabac: slice start %0d on an engine that was not flushed", decoded);
+                end
+                for (int c = 0; c < CONTEXTS; c++) init_state(e.table_kind, e.qp, c, dec_state[c], dec_mps[c]);
+            end else begin
+                if (dec_idle) dec_engine();
+                case (e.kind)
+                    KIND_CTX:    for (int i = 0; i < e.count; i++) expect_bin("context", decoded, decode_decision(e.ctx), e.values[i], checks_ctx);
+                    KIND_BYPASS: for (int i = 0; i < e.count; i++) expect_bin("bypass", decoded, decode_bypass(), e.values[i], checks_bypass);
+                    default: begin
+                        expect_bin("terminate", decoded, decode_terminate(), e.values[0], checks_term);
+                        if (e.values[0]) begin
+                            checks_flush++;
+                            if (dec_flush >= flush_ends.size() || flush_ends[dec_flush] != dec_pos) begin
+                                errors++;
+                                $error("tb_cabac: flush %0d ends at bit %0d of the decoder, not at its marked end", dec_flush, dec_pos);
+                            end
+                            dec_flush++;
+                            dec_idle = 1;
+                        end
+                    end
+                endcase
+            end
+            decoded++;
+        end
+        checks_stream++;
+        if (dec_pos != stream.size() || stream.size() != model_bits.size()) begin
+            errors++;
+            $error("tb_cabac: %0d bits out, %0d decoded, %0d from the encoder model", stream.size(), dec_pos, model_bits.size());
+        end
+        for (int i = model_pos; i < stream.size() && i < model_bits.size(); i++) begin
+            if (stream[i] != model_bits[i]) begin
+                errors++;
+                $error("tb_cabac: bit %0d of the stream differs from the encoder model", i);
+                break;
+            end
+        end
+        model_pos = stream.size();
+    endtask
+
+    // Runs the queue out, with the last entry a flush, then checks the stream
+    task automatic drain();
+        int quiet;
+        quiet = 0;
+        while (quiet < 4) begin
+            @(posedge clk);
+            quiet = (pending.size() == 0 && !s_valid && !busy) ? quiet + 1 : 0;
+        end
+        decode_sent();
+    endtask
+
+    // CONTEXT MEMORY AFTER A SLICE START
+    task automatic check_init(input int qp, input int table_kind);
+        push_start(qp, table_kind);
+        drain();
+        for (int c = 0; c < CONTEXTS; c++) begin
+            int state;
+            bit mps;
+            init_state(table_kind, qp, c, state, mps);
+            checks_init++;
+            if (dut.u_ctx.state_mem[c] !== {mps, 6'(state)}) begin
+                errors++;
+                if (errors < 20) $error("tb_cabac: context %0d after a start at QP %0d, table %0d is %b, expected %0d %0d",
+                                        c, qp, table_kind, dut.u_ctx.state_mem[c], mps, state);
+            end
+        end
+    endtask
+
+    // THROUGHPUT: entries accepted back to back against the cycles the rule gives
+    int rate_cycles;
+    int rate_entries;
+
+    task automatic measure(input string name, input int steps_per_entry, input int bins_per_entry, input int entries);
+        int first, last, count;
+        first = -1;
+        count = 0;
+        gap_pct = 0;
+        ready_pct = 100;
+        @(posedge clk);
+        while (count < entries) begin
+            @(posedge clk);
+            if (s_valid && s_ready) begin
+                if (first < 0) first = cycle;
+                last = cycle;
+                count++;
+            end
+        end
+        rate_cycles = last - first + steps_per_entry;
+        checks_rate++;
+        $display("tb_cabac: %s, %0d entries of %0d bins in %0d cycles, %0.2f bins a cycle", name, entries,
+                 bins_per_entry, rate_cycles, real'(entries * bins_per_entry) / real'(rate_cycles));
+        if (rate_cycles != entries * steps_per_entry) begin
+            errors++;
+            $error("tb_cabac: %s took %0d cycles, the rule gives %0d", name, rate_cycles, entries * steps_per_entry);
+        end
+    endtask
+
+    // RANDOM SLICE
+    function automatic void random_slice(input int entries, input int contexts_used);
+        int ctx_pool [$];
+        for (int i = 0; i < contexts_used; i++) ctx_pool.push_back($urandom_range(CONTEXTS - 1));
+        for (int i = 0; i < entries; i++) begin
+            int pick;
+            pick = $urandom_range(99);
+            if (pick < 55) begin
+                push_ctx(ctx_pool[$urandom_range(ctx_pool.size() - 1)], $urandom_range(1, 16), $urandom_range(40, 98));
+            end else if (pick < 85) begin
+                push_bypass($urandom_range(1, 16), $urandom_range(3) == 0);
+            end else if (pick < 97) begin
+                push_term(0);
+            end else begin
+                push_term(1);
+            end
+        end
+        push_term(1);
+    endfunction
+
+    // TEST SEQUENCE
+    int seed;
+    int init_qps [7] = '{0, 1, 17, 26, 38, 51, 63};
+
+    initial begin
+        if (!$value$plusargs("seed=%d", seed)) seed = 1;
+        void'($urandom(seed));
+        read_init_file("rtl/bsw/cabac_init_mn.txt");
+        if (init_pairs != 995) begin
+            errors++;
+            $error("tb_cabac: %0d m and n pairs read, 995 expected", init_pairs);
+        end
+
+        repeat (4) @(posedge clk);
+        rst_n <= 1'b1;
+        repeat (2) @(posedge clk);
+
+        // Initialization of every table kind at QPs across the range, and above it
+        gap_pct = 20;
+        ready_pct = 70;
+        for (int i = 0; i < 7; i++) begin
+            for (int t = 0; t < 4; t++) check_init(init_qps[i], t);
+        end
+
+        // Long runs on one context: MPS runs, LPS runs and mixed
+        push_start(30, 1);
+        for (int i = 0; i < 40; i++) push_ctx(230, 16, 100);
+        for (int i = 0; i < 20; i++) push_ctx(231, 16, 0);
+        for (int i = 0; i < 40; i++) push_ctx(232, $urandom_range(1, 16), 60);
+        for (int i = 0; i < 30; i++) push_ctx(233, 13, 85);
+        push_term(1);
+        drain();
+
+        // Alternating contexts, and single values back to back on one context
+        push_start(12, 0);
+        for (int i = 0; i < 300; i++) push_ctx((i % 2) ? 105 : 166, 1, 70);
+        for (int i = 0; i < 300; i++) push_ctx(60, 1, 50);
+        for (int i = 0; i < 300; i++) push_ctx(227 + (i % 3), $urandom_range(1, 5), 80);
+        push_term(1);
+        drain();
+
+        // Bypass runs, terminate 0, and flushes with a new engine inside the slice
+        push_start(40, 2);
+        for (int i = 0; i < 60; i++) push_bypass(16, 0);
+        for (int i = 0; i < 40; i++) begin
+            push_ctx(3 + (i % 8), 2, 70);
+            push_term(0);
+        end
+        for (int i = 0; i < 12; i++) begin
+            push_ctx(5, 3, 60);
+            push_bypass($urandom_range(1, 16), 0);
+            push_term(1);
+        end
+        push_term(1);
+        push_term(1);
+        drain();
+
+        // Many outstanding bits
+        push_start(22, 3);
+        for (int i = 0; i < 8; i++) push_ctx(70 + 3 + i, 4, 50);
+        for (int i = 0; i < 120; i++) push_bypass(16, 1);
+        for (int i = 0; i < 20; i++) begin
+            push_ctx(100, 1, 50);
+            push_bypass(16, 1);
+        end
+        push_term(1);
+        drain();
+        if (enc_max_outstanding < 100 || max_pending < 64) begin
+            errors++;
+            $error("tb_cabac: outstanding bits reached only %0d in the model and %0d in the coder", enc_max_outstanding, max_pending);
+        end
+
+        // Slice restarts at several QPs with every table kind, random content and backpressure
+        for (int s = 0; s < 24; s++) begin
+            gap_pct = $urandom_range(0, 40);
+            ready_pct = $urandom_range(20, 100);
+            push_start($urandom_range(0, 51), s % 4);
+            random_slice(250, (s % 3 == 0) ? 4 : 40);
+            drain();
+        end
+
+        // Throughput with no gaps and no backpressure
+        push_start(26, 1);
+        push_term(1);
+        drain();
+        fork
+            measure("runs of 13 context bins", 4, 13, 150);
+            for (int i = 0; i < 150; i++) push_ctx(240, 13, 75);
+        join
+        fork
+            measure("runs of 16 context bins", 4, 16, 100);
+            for (int i = 0; i < 100; i++) push_ctx(250, 16, 75);
+        join
+        fork
+            measure("bypass runs of 16 bins", 1, 16, 150);
+            for (int i = 0; i < 150; i++) push_bypass(16, 0);
+        join
+        fork
+            measure("single bins on one context", 1, 1, 300);
+            for (int i = 0; i < 300; i++) push_ctx(61, 1, 80);
+        join
+        fork
+            measure("single bins on alternating contexts", 1, 1, 300);
+            for (int i = 0; i < 300; i++) push_ctx((i % 2) ? 62 : 63, 1, 80);
+        join
+        push_term(1);
+        drain();
+
+        // RESULT
+        if (dut.u_gv_bsw_cabac_chk.failures != 0) begin
+            errors++;
+            $error("tb_cabac: %0d checker assertions failed", dut.u_gv_bsw_cabac_chk.failures);
+        end
+        if (checks_init != 28 * CONTEXTS || checks_ctx < 20000 || checks_bypass < 10000 || checks_term < 500 ||
+            checks_flush < 60 || checks_stream < 30 || checks_rate != 5) begin
+            errors++;
+            $error("tb_cabac: too few checks ran");
+        end
+        $display("tb_cabac: %0d init, %0d context, %0d bypass, %0d terminate, %0d flush, %0d stream and %0d rate checks, %0d bits, outstanding up to %0d (model %0d), %0d cycles",
+                 checks_init, checks_ctx, checks_bypass, checks_term, checks_flush, checks_stream, checks_rate,
+                 stream.size(), max_pending, enc_max_outstanding, cycle);
+        if (errors == 0) begin
+            $display("PASS tb_cabac");
+        end else begin
+            $display("FAIL tb_cabac: %0d errors", errors);
+        end
+        $finish;
+    end
+
+endmodule

@@ -1,0 +1,156 @@
+// Handshake, range, outstanding bit and bin count checks bound into gv_bsw_cabac
+module gv_bsw_cabac_chk (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        s_valid,
+    input wire        s_ready,
+    input wire [1:0]  s_kind,
+    input wire [8:0]  s_ctx,
+    input wire [15:0] s_bins,
+    input wire [3:0]  s_count,
+    input wire [5:0]  s_qp,
+    input wire [1:0]  s_table,
+    input wire        m_valid,
+    input wire        m_ready,
+    input wire [63:0] m_bits,
+    input wire [6:0]  m_len,
+    input wire        m_end,
+    input wire        busy,
+    input wire        go,
+    input wire        init_busy,
+    input wire        wr_en,
+    input wire [6:0]  wr_state,
+    input wire        step_valid,
+    input wire [1:0]  step_kind,
+    input wire [3:0]  step_used,
+    input wire [3:0]  step_count,
+    input wire [8:0]  range,
+    input wire [15:0] outstanding,
+    input wire        carry_first
+);
+
+    default clocking cb @(posedge clk); endclocking
+
+    // RESET AS THE UNIT TOOK IT
+    // disable iff reads rst_n after the edge, when a one-cycle reset has
+    // already ended. The copy taken at the edge turns that edge off as well.
+    reg rst_sampled_reg;
+
+    always @(posedge clk) begin
+        rst_sampled_reg <= rst_n;
+    end
+
+    default disable iff (!rst_n || !rst_sampled_reg);
+
+    int failures = 0;     // read by the unit testbench
+
+    localparam KIND_CTX    = 2'd0;
+    localparam KIND_BYPASS = 2'd1;
+    localparam KIND_TERM   = 2'd2;
+    localparam KIND_START  = 2'd3;
+
+    // HANDSHAKES
+    a_in_hold:   assert property (s_valid && !s_ready |=> s_valid && $stable(s_kind) && $stable(s_ctx) &&
+                                  $stable(s_bins) && $stable(s_count) && $stable(s_qp) && $stable(s_table))
+        else begin failures++; $error("%m"); end
+    a_in_ctx:    assert property (s_valid && s_kind == KIND_CTX |-> s_ctx < 9'd276)
+        else begin failures++; $error("%m"); end
+    a_out_hold:  assert property (m_valid && !m_ready |=> m_valid && $stable(m_bits) && $stable(m_len) &&
+                                  $stable(m_end))
+        else begin failures++; $error("%m"); end
+    a_out_len:   assert property (m_valid |-> m_len != 7'd0 && m_len <= 7'd64 && (m_bits >> m_len) == 64'd0)
+        else begin failures++; $error("%m"); end
+
+    // CODER INVARIANTS
+    a_range:     assert property (range >= 9'd256 && range <= 9'd510)
+        else begin failures++; $error("%m"); end
+    a_pending:   assert property (outstanding < 16'hffc0)
+        else begin failures++; $error("%m"); end
+    a_first_bit: assert property (!carry_first)
+        else begin failures++; $error("%m"); end
+    a_state:     assert property (wr_en |-> wr_state[5:0] <= 6'd62)
+        else begin failures++; $error("%m"); end
+    a_init_port: assert property (!(init_busy && wr_en))
+        else begin failures++; $error("%m"); end
+
+    // A SLICE START ONLY ON A FLUSHED ENGINE
+    reg open_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            open_reg <= 1'b0;
+        end else if (s_valid && s_ready) begin
+            open_reg <= !(s_kind == KIND_START || (s_kind == KIND_TERM && s_bins[0]));
+        end
+    end
+
+    a_start:     assert property (s_valid && s_kind == KIND_START |-> !open_reg)
+        else begin failures++; $error("%m"); end
+
+    // NO BIN LOST
+    // Every bin taken reaches the range stage, and none is left once the coder is idle. An entry
+    // is taken with its last step, so up to 12 of its bins are coded before it is counted.
+    longint taken_reg;
+    longint coded_reg;
+
+    function automatic int entry_bins(input [1:0] kind, input [3:0] count);
+        return (kind == KIND_START) ? 0 : (kind == KIND_TERM) ? 1 : int'(count) + 1;
+    endfunction
+
+    function automatic int step_bins(input [1:0] kind, input [3:0] used, input [3:0] count);
+        if (kind == KIND_CTX) begin
+            return int'(used[0]) + int'(used[1]) + int'(used[2]) + int'(used[3]);
+        end
+        return entry_bins(kind, count);
+    endfunction
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            taken_reg <= 0;
+            coded_reg <= 0;
+        end else begin
+            if (s_valid && s_ready) begin
+                taken_reg <= taken_reg + entry_bins(s_kind, s_count);
+            end
+            if (go && step_valid) begin
+                coded_reg <= coded_reg + step_bins(step_kind, step_used, step_count);
+            end
+        end
+    end
+
+    a_bins_order: assert property (coded_reg <= taken_reg + 12)
+        else begin failures++; $error("%m"); end
+    a_bins_idle:  assert property (!busy && !s_valid |-> coded_reg == taken_reg)
+        else begin failures++; $error("%m"); end
+
+endmodule
+
+bind gv_bsw_cabac gv_bsw_cabac_chk u_gv_bsw_cabac_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .s_valid     (s_valid),
+    .s_ready     (s_ready),
+    .s_kind      (s_kind),
+    .s_ctx       (s_ctx),
+    .s_bins      (s_bins),
+    .s_count     (s_count),
+    .s_qp        (s_qp),
+    .s_table     (s_table),
+    .m_valid     (m_valid),
+    .m_ready     (m_ready),
+    .m_bits      (m_bits),
+    .m_len       (m_len),
+    .m_end       (m_end),
+    .busy        (busy),
+    .go          (go),
+    .init_busy   (init_busy),
+    .wr_en       (wr_en),
+    .wr_state    (wr_state),
+    .step_valid  (step_valid),
+    .step_kind   (step_kind),
+    .step_used   (step_used),
+    .step_count  (step_count),
+    .range       (range),
+    .outstanding (outstanding),
+    .carry_first (carry_first)
+);
