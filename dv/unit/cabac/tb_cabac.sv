@@ -283,6 +283,80 @@ module tb_cabac;
         return $urandom_range(1);
     endfunction
 
+    // WINDOW MODEL FOR THE CARRY HUNT
+    // The coder keeps codILow as nine bits and the bits above them as a pending bit and its run of
+    // ones. A carry into a pending bit that has ones after it, with every bit shifted out in that
+    // step a one, is rare in random bins, so this model of the window steers bins towards it.
+    // It picks stimulus only, and checks nothing.
+    int shadow_low = 0;
+    bit shadow_bit = 0;
+    int shadow_ones = 0;
+
+    // 2 for a carry into a run of ones with an all-ones step, 1 for a carry that leaves a pending one
+    function automatic int shadow_step(input int ctx, input bit [3:0] values, input int count, input bit commit,
+                                       output int low_out, output int ones_out, output int range_out);
+        int     state, r, shift, trailing, total;
+        bit     mps, carry, pending;
+        longint add, x, high;
+        int     kind;
+        state = enc_state[ctx];
+        mps = enc_mps[ctx];
+        r = enc_range;
+        add = 0;
+        total = 0;
+        for (int i = 0; i < count; i++) begin
+            int lps, a;
+            lps = range_tab[state][(r >> 6) & 3];
+            a = 0;
+            if (values[i] != mps) begin
+                a = r - lps;
+                r = lps;
+                if (state == 0) mps = !mps;
+                state = trans_lps[state];
+            end else begin
+                r = r - lps;
+                state = trans_mps(state);
+            end
+            shift = 0;
+            while (r < 256) begin
+                r = r << 1;
+                shift++;
+            end
+            add = (add + a) << shift;
+            total += shift;
+        end
+        x = (longint'(shadow_low) << total) + add;
+        high = x >>> 9;
+        carry = (high >>> total) & 1;
+        trailing = 0;
+        while (trailing < total && ((high >>> trailing) & 1)) trailing++;
+        kind = 0;
+        pending = shadow_bit;
+        ones_out = shadow_ones;
+        if (trailing >= total) begin
+            if (carry && shadow_ones != 0) begin
+                kind = 2;
+                pending = 0;
+                ones_out = total;
+            end else begin
+                if (carry) kind = 1;
+                pending = shadow_bit | carry;
+                ones_out = shadow_ones + total;
+            end
+        end else begin
+            pending = 0;
+            ones_out = trailing;
+        end
+        low_out = int'(x & 511);
+        range_out = r;
+        if (commit) begin
+            shadow_low = low_out;
+            shadow_bit = pending;
+            shadow_ones = ones_out;
+        end
+        return kind;
+    endfunction
+
     // STIMULUS QUEUE
     typedef struct {
         bit [1:0]  kind;
@@ -370,6 +444,40 @@ module tb_cabac;
         push_bins(KIND_BYPASS, 0, values, count, 1);
     endfunction
 
+    // Context steps of one to four bins, each the best of a number of draws for the window model.
+    // Steps that leave ones pending lead to the first kind of carry, steps that leave none to the second.
+    function automatic void carry_hunt(input int steps, input bit after_ones, input int draws);
+        shadow_low = 0;
+        shadow_bit = 0;
+        shadow_ones = 0;
+        for (int n = 0; n < steps; n++) begin
+            int        best_score, best_ctx, best_count;
+            bit [3:0]  best_values;
+            best_score = -1;
+            for (int d = 0; d < draws; d++) begin
+                int       ctx, count, score, low, ones, range, kind;
+                bit [3:0] values;
+                ctx = 240 + $urandom_range(7);
+                count = $urandom_range(1, 4);
+                values = 4'($urandom_range(15));
+                kind = shadow_step(ctx, values, count, 0, low, ones, range);
+                if (after_ones) begin
+                    score = ((kind == 2) ? 1000 : 0) + ((ones != 0) ? 100 : 0) + low / 8 + $urandom_range(9);
+                end else begin
+                    score = ((kind == 1) ? 100000 : 0) + ((ones == 0) ? 10000 : 0) + low + range + $urandom_range(9);
+                end
+                if (score > best_score) begin
+                    best_score = score;
+                    best_ctx = ctx;
+                    best_count = count;
+                    best_values = values;
+                end
+            end
+            void'(shadow_step(best_ctx, best_values, best_count, 1, best_score, best_score, best_score));
+            push_bins(KIND_CTX, best_ctx, {12'd0, best_values}, best_count);
+        end
+    endfunction
+
     // DRIVER
     entry_t current;
     int     accepted = 0;
@@ -396,6 +504,9 @@ module tb_cabac;
     bit stream [$];
     int flush_ends [$];
     int max_pending = 0;
+    int carry_settle = 0;
+    int carry_hold = 0;
+    int carry_run = 0;
 
     always @(posedge clk) begin
         if (m_valid && m_ready) begin
@@ -403,6 +514,11 @@ module tb_cabac;
                 stream.push_back(m_bits[k]);
             end
             if (m_end) flush_ends.push_back(stream.size());
+        end
+        if (rst_n && dut.u_low.go && dut.u_low.top_valid_reg && dut.u_low.carry) begin
+            if (dut.u_low.settle) carry_settle++;
+            if (dut.u_low.hold) carry_hold++;
+            if (!dut.u_low.hold && dut.u_low.pend_ones_reg != 0) carry_run++;
         end
         if (rst_n && dut.u_low.pend_ones_reg > max_pending) begin
             max_pending = dut.u_low.pend_ones_reg;
@@ -684,6 +800,18 @@ module tb_cabac;
             $error("tb_cabac: outstanding bits reached only %0d in the model and %0d in the coder", enc_max_outstanding, max_pending);
         end
 
+        // Carries into runs of pending ones
+        push_start(33, 1);
+        carry_hunt(1500, 1, 60);
+        carry_hunt(1500, 0, 60);
+        push_term(1);
+        drain();
+        if (carry_settle < 20 || carry_hold < 20 || carry_run < 100) begin
+            errors++;
+            $error("tb_cabac: carries %0d into an all-ones step after ones, %0d held, %0d through a run",
+                   carry_settle, carry_hold, carry_run);
+        end
+
         // Slice restarts at several QPs with every table kind, random content and backpressure
         for (int s = 0; s < 24; s++) begin
             gap_pct = $urandom_range(0, 40);
@@ -730,9 +858,9 @@ module tb_cabac;
             errors++;
             $error("tb_cabac: too few checks ran");
         end
-        $display("tb_cabac: %0d init, %0d context, %0d bypass, %0d terminate, %0d flush, %0d stream and %0d rate checks, %0d bits, outstanding up to %0d (model %0d), %0d cycles",
+        $display("tb_cabac: %0d init, %0d context, %0d bypass, %0d terminate, %0d flush, %0d stream and %0d rate checks, %0d bits, outstanding up to %0d (model %0d), carries %0d %0d %0d, %0d cycles",
                  checks_init, checks_ctx, checks_bypass, checks_term, checks_flush, checks_stream, checks_rate,
-                 stream.size(), max_pending, enc_max_outstanding, cycle);
+                 stream.size(), max_pending, enc_max_outstanding, carry_settle, carry_hold, carry_run, cycle);
         if (errors == 0) begin
             $display("PASS tb_cabac");
         end else begin
