@@ -28,7 +28,7 @@ module gv_bsw_cabac_ctx (
     reg [1:0] table_reg;
 
     assign init_busy = busy_reg;
-    assign rd_state  = state_mem[rd_ctx];
+    assign rd_state  = (rd_ctx < CONTEXTS) ? state_mem[rd_ctx] : 7'd0;
 
     // GROUP SEQUENCE
     always @(posedge clk) begin

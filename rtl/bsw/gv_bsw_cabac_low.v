@@ -69,7 +69,7 @@ module gv_bsw_cabac_low (
     reg [15:0] pend_ones_reg;
     reg        first_reg;
 
-    wire        carry = top_bits_reg[top_count_reg];
+    wire        carry = |(top_bits_reg & (29'd1 << top_count_reg));
     wire [27:0] mask  = ~(28'hfffffff << top_count_reg);
     wire [27:0] chunk = top_bits_reg[27:0] & mask;
 
