@@ -100,7 +100,8 @@ $(BUILD)/%.step: FORCE
 	printf "%6d %7d\n" $$wall $$cpu | sed "s/^/$(*F) /" >> $(@D)/times ; echo "$$r $(*F) ($$wall s)"
 
 # LINT
-lint: $(foreach b,$(BUILDS),$(BUILD)/lint/$(b).verilator $(BUILD)/lint/$(b).slang)
+lint: $(foreach b,$(BUILDS),$(BUILD)/lint/$(b).verilator $(BUILD)/lint/$(b).slang) \
+      $(BUILD)/lint/cabac.verilator $(BUILD)/lint/cabac.slang
 
 $(BUILD)/lint/%.verilator: FORCE
 	@mkdir -p $(dir $@)
@@ -113,8 +114,27 @@ $(BUILD)/lint/%.slang: FORCE
 	@if grep -q ": warning:" $@.log; then cat $@.log; exit 1; fi
 	@touch $@
 
+# The CABAC coder, which the writer does not instantiate yet, on its own
+CABAC_FLIST := rtl/bsw/gv_bsw_cabac.f
+
+$(BUILD)/lint/cabac.verilator: FORCE
+	@mkdir -p $(dir $@)
+	verilator --lint-only -Wall -f $(CABAC_FLIST) --top-module gv_bsw_cabac > $@.log 2>&1 || (cat $@.log; exit 1)
+	@touch $@
+
+$(BUILD)/lint/cabac.slang: FORCE
+	@mkdir -p $(dir $@)
+	slang -f $(CABAC_FLIST) --top gv_bsw_cabac --error-limit=50 > $@.log 2>&1 || (cat $@.log; exit 1)
+	@if grep -q ": warning:" $@.log; then cat $@.log; exit 1; fi
+	@touch $@
+
 # SYNTHESIS LINT OF EACH BUILD
-elab: $(foreach b,$(BUILDS),$(BUILD)/elab/$(b).ok) $(BUILD)/elab/macros.ok
+elab: $(foreach b,$(BUILDS),$(BUILD)/elab/$(b).ok) $(BUILD)/elab/macros.ok $(BUILD)/elab/cabac.ok
+
+$(BUILD)/elab/cabac.ok: FORCE
+	@mkdir -p $(dir $@)
+	$(call elab_run,$(CABAC_FLIST),gv_bsw_cabac,,$(BUILD)/elab/cabac.log) || (cat $(BUILD)/elab/cabac.log; exit 1)
+	@touch $@
 
 $(BUILD)/elab/%.ok: FORCE
 	@mkdir -p $(dir $@)
@@ -362,7 +382,7 @@ synth_units: $(foreach u,$(SYNTH_UNITS),$(BUILD)/synth_unit/$(u).ok)
 $(BUILD)/synth_unit/%.ok: FORCE
 	@mkdir -p $(BUILD)/synth_unit/$*
 	@rm -f $@
-	$(call synth_run,rtl/gv_venc.f,$(PNR_TOP_$*),$(PNR_PARAMS_$*),$(BUILD)/synth_unit/$*/$(PNR_TOP_$*).v,$(BUILD)/synth_unit/$*/stat.txt,$(BUILD)/synth_unit/$*/synth.log) || (tail -20 $(BUILD)/synth_unit/$*/synth.log; exit 1)
+	$(call synth_run,$(or $(SYNTH_FLIST_$*),rtl/gv_venc.f),$(PNR_TOP_$*),$(PNR_PARAMS_$*),$(BUILD)/synth_unit/$*/$(PNR_TOP_$*).v,$(BUILD)/synth_unit/$*/stat.txt,$(BUILD)/synth_unit/$*/synth.log) || (tail -20 $(BUILD)/synth_unit/$*/synth.log; exit 1)
 	@$(call synth_summary,$(BUILD)/synth_unit/$*/synth.log)
 	@touch $@
 
@@ -452,6 +472,8 @@ PNR_TOP_fme   := gv_fme
 PNR_TOP_md    := gv_md
 PNR_TOP_ctrl16 := gv_ctrl
 PNR_TOP_ram   := gv_ram_1r1w
+PNR_TOP_cabac := gv_bsw_cabac
+SYNTH_FLIST_cabac := $(CABAC_FLIST)
 PNR_NAME_dbf    := Deblocking (gv_dbf)
 PNR_NAME_ctrl   := Control (gv_ctrl, 4 streams)
 PNR_NAME_ctrl16 := Control (gv_ctrl, 16 streams)
