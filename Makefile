@@ -291,7 +291,7 @@ model:
 
 # MUTANTS of the units whose own tests pass, and of the top, whose rows name top-level tests. The
 # equivalence proofs of the rows that the table calls equivalent run with them.
-MUTANT_UNITS ?= ctrl rc odma wrarb fetch dbf bsw tq rate intra ime fme interp md top
+MUTANT_UNITS ?= ctrl rc odma wrarb fetch dbf bsw tq rate intra ime fme interp md cabac top
 mutants:
 	SIM_RUN="$(SIM_RUN_CMD)" SIM_TOP_RUN='$(SIM_TOP_MUTANT)' python3 dv/mutants/run.py --build $(BUILD)/mutants \
 	  --units "$(MUTANT_UNITS)" --jobs $(JOBS)
