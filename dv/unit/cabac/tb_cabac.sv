@@ -480,12 +480,12 @@ module tb_cabac;
 
     // DRIVER
     entry_t current;
-    int     accepted = 0;
+    int     accept_cycle [$];
 
     always @(posedge clk) begin
         if (s_valid && s_ready) begin
             sent.push_back(current);
-            accepted <= accepted + 1;
+            accept_cycle.push_back(cycle);
             s_valid <= 1'b0;
         end
         if ((!s_valid || s_ready) && pending.size() != 0 && $urandom_range(99) >= gap_pct) begin
@@ -681,24 +681,13 @@ module tb_cabac;
 
     // THROUGHPUT: entries accepted back to back against the cycles the rule gives
     int rate_cycles;
-    int rate_entries;
+    int rate_base;
 
-    task automatic measure(input string name, input int steps_per_entry, input int bins_per_entry, input int entries);
-        int first, last, count;
-        first = -1;
-        count = 0;
-        gap_pct = 0;
-        ready_pct = 100;
-        @(posedge clk);
-        while (count < entries) begin
-            @(posedge clk);
-            if (s_valid && s_ready) begin
-                if (first < 0) first = cycle;
-                last = cycle;
-                count++;
-            end
-        end
-        rate_cycles = last - first + steps_per_entry;
+    // The driver records the cycle of every entry taken, and this reads them at the falling edge
+    task automatic measure(input string name, input int steps_per_entry, input int bins_per_entry, input int entries,
+                           input int base);
+        while (accept_cycle.size() < base + entries) @(negedge clk);
+        rate_cycles = accept_cycle[base + entries - 1] - accept_cycle[base] + steps_per_entry;
         checks_rate++;
         $display("tb_cabac: %s, %0d entries of %0d bins in %0d cycles, %0.2f bins a cycle", name, entries,
                  bins_per_entry, rate_cycles, real'(entries * bins_per_entry) / real'(rate_cycles));
@@ -822,29 +811,26 @@ module tb_cabac;
         end
 
         // Throughput with no gaps and no backpressure
+        gap_pct = 0;
+        ready_pct = 100;
         push_start(26, 1);
         push_term(1);
         drain();
-        fork
-            measure("runs of 13 context bins", 4, 13, 150);
-            for (int i = 0; i < 150; i++) push_ctx(240, 13, 75);
-        join
-        fork
-            measure("runs of 16 context bins", 4, 16, 100);
-            for (int i = 0; i < 100; i++) push_ctx(250, 16, 75);
-        join
-        fork
-            measure("bypass runs of 16 bins", 1, 16, 150);
-            for (int i = 0; i < 150; i++) push_bypass(16, 0);
-        join
-        fork
-            measure("single bins on one context", 1, 1, 300);
-            for (int i = 0; i < 300; i++) push_ctx(61, 1, 80);
-        join
-        fork
-            measure("single bins on alternating contexts", 1, 1, 300);
-            for (int i = 0; i < 300; i++) push_ctx((i % 2) ? 62 : 63, 1, 80);
-        join
+        rate_base = accept_cycle.size();
+        for (int i = 0; i < 150; i++) push_ctx(240, 13, 75);
+        measure("runs of 13 context bins", 4, 13, 150, rate_base);
+        rate_base = accept_cycle.size();
+        for (int i = 0; i < 100; i++) push_ctx(250, 16, 75);
+        measure("runs of 16 context bins", 4, 16, 100, rate_base);
+        rate_base = accept_cycle.size();
+        for (int i = 0; i < 150; i++) push_bypass(16, 0);
+        measure("bypass runs of 16 bins", 1, 16, 150, rate_base);
+        rate_base = accept_cycle.size();
+        for (int i = 0; i < 300; i++) push_ctx(61, 1, 80);
+        measure("single bins on one context", 1, 1, 300, rate_base);
+        rate_base = accept_cycle.size();
+        for (int i = 0; i < 300; i++) push_ctx((i % 2) ? 62 : 63, 1, 80);
+        measure("single bins on alternating contexts", 1, 1, 300, rate_base);
         push_term(1);
         drain();
 
