@@ -240,6 +240,107 @@ Bitstream and completion
   write arbiter, which grants a whole burst at a time and routes B
   responses by BID.
 
+CABAC coder
+~~~~~~~~~~~
+
+The arithmetic coder and context memory of the CABAC path are built as
+gv_bsw_cabac and its submodules, and gv_bsw does not instantiate them yet,
+which it will with the binarizer once the syntax decisions are specified.
+A binarizer sends bin entries on ``s_*``. The coder sends the bit stream on
+``m_*`` in transfers of up to 63 bits, right-aligned with the first bit
+most significant, which the packer takes as elements of ``m_len`` bits.
+
+=============  =====  ===================================================
+Port           Width  Meaning
+=============  =====  ===================================================
+``s_valid``    1      entry valid
+``s_ready``    1      entry taken (with its last step)
+``s_kind``     2      0 context, 1 bypass, 2 terminate, 3 slice start
+``s_ctx``      9      ctxIdx of a context entry, 0 to 275
+``s_bins``     16     bin values, the first bin in bit 0
+``s_count``    4      number of bins minus one (context and bypass)
+``s_qp``       6      SliceQPY of a slice start, clipped to 51
+``s_table``    2      table of a slice start: 0 for I, 1 to 3 for P with
+                      cabac_init_idc 0 to 2
+``m_valid``    1      transfer valid
+``m_ready``    1      transfer taken
+``m_bits``     64     the bits of the transfer
+``m_len``      7      number of bits, 1 to 63
+``m_end``      1      the transfer holds the last bit of a flush
+``busy``       1      an entry, a bit or the initialization is in the coder
+=============  =====  ===================================================
+
+A context entry codes ``s_count + 1`` bins on one context and a bypass entry
+codes that many bypass bins. A terminate entry codes ``s_bins[0]`` with the
+terminate process. A terminate bin of 1 flushes the engine and starts a new
+one, as end_of_slice_flag and an I_PCM mb_type need, and the pending bits of
+the flush leave with ``m_end``. A slice start sets every context from
+``s_qp`` and ``s_table`` and starts a new engine. It must come after reset
+or after a flush.
+
+With ``m_ready`` high the coder takes entries at this rate, whatever the
+contexts of consecutive entries:
+
+==================  ==================================================
+Entry               Cycles
+==================  ==================================================
+context, n bins     n / 4, rounded up (bins of one entry, four a cycle)
+bypass, 1 to 16     1
+terminate           1
+slice start         24 (the entry, then 23 cycles of initialization)
+==================  ==================================================
+
+``make build/unit/cabac.ok`` measures 3.25 bins a cycle on runs of 13
+context bins, 4 on runs of 16, 16 on bypass runs of 16, and one entry a
+cycle for single bins on one context and on alternating contexts. A transfer
+carries at most 32 bits that had been outstanding, so a longer run of them
+holds the coder for a cycle per further 32 bits.
+
+The coder is a pipeline of seven stages, all held by one enable when the
+output is full:
+
+==========  ==================  =============================================
+Stage       Module              Work
+==========  ==================  =============================================
+read        gv_bsw_cabac_bin    splits a context entry into steps of up to
+                                four bins and reads the context, or takes the
+                                state that the step ahead writes when it is
+                                the same context
+state       gv_bsw_cabac_bin    runs the state through the step's bins,
+                                writes it back, and looks up each bin's
+                                rangeTabLPS row with each value's shift
+range       gv_bsw_cabac_range  codIRange through the step's bins, with
+                                each bin's shift and addend to codILow
+sum         gv_bsw_cabac_range  one shift and one addend for the step, a
+                                product of codIRange for bypass bins
+low         gv_bsw_cabac_low    codILow, and the bits and carry it shifts out
+pending     gv_bsw_cabac_low    the pending bit and the count of outstanding
+                                bits, and the bits that are final
+output      gv_bsw_cabac_low    the final bits in transfers
+==========  ==================  =============================================
+
+The coder keeps codILow in nine bits. The bits above them that may still
+take a carry are a pending bit and a 16-bit count of ones after it, which
+hold the standard's first bit and bitsOutstanding. The output is the
+standard's bit for bit.
+
+The context memory holds a 6-bit pStateIdx and valMPS for ctxIdx 0 to 275
+in flops (gv_bsw_cabac_ctx), and a slice start writes twelve contexts a
+cycle. Of these, I and P slices of frame coding never code 24 to 39 (B
+slices) or 70 to 72 (mb_field_decoding_flag), and I slices never code 11
+to 59. The field and 8x8 transform contexts above 276 are not held, and
+276 itself is the terminate kind. The values of m and n are in
+``rtl/bsw/cabac_init_mn.txt``, from which
+``rtl/bsw/gen_gv_bsw_cabac_rom.py`` writes the constant table
+gv_bsw_cabac_rom. A context that the table of a kind does not list starts
+from m = 0 and n = 64. rangeTabLPS and transIdxLPS are in gv_bsw_cabac_tab.
+
+Synthesis of the coder alone at the slow corner (``make synth_units
+SYNTH_UNITS=cabac``) gives 17,690 cells, 2,579 of them registers, and an
+area of 2,314.6 um2, and meets the 2.604 ns clock with 284 ps to spare by
+the synthesis estimate of the layout. Its latest path is the codIRange loop
+over four bins. The coder has not been laid out.
+
 Rate control
 ~~~~~~~~~~~~
 
