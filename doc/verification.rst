@@ -1045,6 +1045,31 @@ top-level tests compare every macroblock's reported bits, coded QP and
 rate-control request with the model through a monitor on gv_rc's report
 port.
 
+The CABAC coder testbench drives gv_bsw_cabac alone and decodes its
+output with an arithmetic decoder of its own, written from section 9.3.3.2
+of the standard with its own copy of the state tables. Every bin must
+decode as sent, every flush must end where the decoder's terminate bin ends,
+and the stream must equal bit for bit that of an encoder model written from
+section 9.3.4.2. The testbench reads m and n from the data file that the
+RTL table is generated from, and after each slice start it compares all 276
+contexts with the initialization formula, for the four tables at QP 0, 1,
+17, 26, 38, 51 and 63. The stimulus holds runs of 16 MPS bins, of 16 LPS
+bins and of mixed bins on one context, alternating contexts, single bins
+back to back on one context, bypass runs, terminate bins of 0, flushes
+inside a slice, and 24 slices at random QPs over the four tables with random
+entries, gaps and backpressure. The encoder model steers bypass bins to keep
+bits outstanding (over 300 at seed 1), and a model of the coder's codILow
+window steers context steps to the two rare carries into a pending bit,
+after a run of outstanding ones and with none. The run fails when a count of
+checks, outstanding bits or carries falls below its floor. With no gaps and
+no backpressure it measures 150 runs of 13 context bins, 100 of 16, 150
+bypass runs of 16 bins and 300 single bins on one and on alternating
+contexts, and each must take exactly the cycles of the throughput rule
+(architecture note, section CABAC coder). The bound checker
+``gv_bsw_cabac_chk`` holds both handshakes, codIRange in 256 to 510, the
+outstanding count below 65,472, states up to 62, a slice start only after
+a flush, and the count of bins taken against the bins coded.
+
 Cover points
 ------------
 
@@ -1729,8 +1754,8 @@ below as a restriction.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` contains 73 deliberate test bugs, one-line faults
-drawn with shuf, 48 in control logic and 25 in the data path, each with its
+``dv/mutants/mutants.tsv`` contains 77 deliberate test bugs, one-line faults
+drawn with shuf, 50 in control logic and 27 in the data path, each with its
 old text, new text and the test that catches it. ``make mutants`` applies
 each to a copy of the RTL and runs that test. The rows of the top name a
 top-level test, which runs with the design's bound checkers on. For every
@@ -1745,7 +1770,7 @@ names it.
 ========================================  ==============================================
 Outcome                                   Rows
 ========================================  ==============================================
-killed                                    65
+killed                                    69
 proved equivalent by eqy                  M16, M19, M20 and M21 (extra loop passes that
                                           write only outside their vector), M04 (a freed
                                           slot's error flag, read only under a kill flag
@@ -1800,6 +1825,14 @@ step count, which the drawing used to skip because it begins with ``end``.
 All four are killed by the rc unit test, M70 by its frame QP checks, M71 by
 the checker's ``a_plan_ready`` and ``a_qp_bounds``, and M72 and M73 by the
 model comparison and ``a_plan_total``.
+
+M74 to M77 were drawn from the CABAC coder's files (two control rows from
+gv_bsw_cabac_bin, gv_bsw_cabac_low and gv_bsw_cabac_ctx, two data rows from
+those and gv_bsw_cabac_range) after the table above had run, and ran on
+their own with ``make mutants MUTANT_UNITS=cabac JOBS=2``. All four are
+killed by the cabac unit test: M74 and M76 by its decoder, M75 by the
+checker's range, outstanding and state assertions, and M77, which never
+ends the initialization, by the testbench's cycle watchdog.
 
 How the rows were drawn and first run:
 
@@ -2542,6 +2575,31 @@ Throughput and coding:
   ``f + 7`` and on the DC path ``f - 2``, ``f + 3``.
 * The MD unit test checks the chosen candidate, not the shortlist. Only the
   drop assertions of MD's checkers would catch a missing drain.
+
+CABAC:
+
+* The writer's arithmetic coder and context memory are built and
+  unit-tested but not yet part of the writer.
+* The throughput rule leaves the macroblock of sixteen 4x4 blocks with
+  sixteen levels of 15 far above 640 cycles. A block codes a
+  coded_block_flag, 30 significance and last flags on as many contexts and,
+  for each level, the first prefix bin, a run of 13 bins (four cycles) and
+  one bypass entry for the suffix and sign, which makes 127 cycles, or about
+  2,030 for the macroblock. This is worked from the rule, not measured. The
+  budget needs bins of different contexts in one cycle (a significance and
+  last flag pair, or a prefix's first bin with its run), which the coder does
+  not have. Its latest path is already the four-bin codIRange loop.
+* The outstanding count has 16 bits. A slice whose code value leaves more
+  than 65,471 bits undecided in one run would wrap it, which the checker's
+  ``a_pending`` catches first. The unit test reaches 311 at seed 1.
+* The unit test reads m and n from the same file as the generator, so it
+  checks the table and the formula but not the values of the file. The 995
+  values were compared once, value by value, with the tables of FFmpeg's
+  H.264 decoder, and all agree. No test repeats that comparison.
+* The coder runs in its unit test only. It is in no regression test, in
+  neither ``make synth`` nor the layout, and in no equivalence check or
+  gate-level simulation. Its timing is the synthesis estimate in the
+  architecture note.
 
 Frame geometry and slices:
 
