@@ -56,8 +56,9 @@ module gv_bsw_cabac (
     /* verilator lint_off UNUSEDSIGNAL */
     wire [8:0]   range;
     wire [15:0]  outstanding;
+    wire         pending_bit;
     wire         first_bit;
-    wire         carry_first;
+    wire         carry_in;
     /* verilator lint_on UNUSEDSIGNAL */
 
     gv_bsw_cabac_ctx u_ctx (
@@ -144,8 +145,9 @@ module gv_bsw_cabac (
         .m_len       (m_len),
         .m_end       (m_end),
         .outstanding (outstanding),
+        .pending_bit (pending_bit),
         .first_bit   (first_bit),
-        .carry_first (carry_first),
+        .carry_in    (carry_in),
         .busy        (low_busy)
     );
 

@@ -17,8 +17,9 @@ module gv_bsw_cabac_low (
     output wire         m_end,       // the last bit of a flush
 
     output wire [15:0]  outstanding,
+    output wire         pending_bit,
     output wire         first_bit,
-    output wire         carry_first,  // a carry into the dropped first bit
+    output wire         carry_in,     // a carry out of the window this cycle
     output wire         busy
 );
 
@@ -84,6 +85,8 @@ module gv_bsw_cabac_low (
         end
     end
 
+    // Bits that are all ones join the run, unless a carry turns the run into zeros. Then every bit
+    // but the last of those zeros is final, and that zero is the new pending bit.
     wire all_ones = (trailing >= top_count_reg);
     wire hold     = all_ones && (!carry || pend_ones_reg == 16'd0) && !top_flush_reg;
     wire settle   = all_ones && carry && pend_ones_reg != 16'd0 && !top_flush_reg;
@@ -119,8 +122,9 @@ module gv_bsw_cabac_low (
         end
     end
 
-    assign carry_first = go && top_valid_reg && !top_restart_reg && first_reg && carry;
+    assign carry_in    = go && top_valid_reg && !top_restart_reg && carry;
     assign outstanding = pend_ones_reg;
+    assign pending_bit = pend_bit_reg;
     assign first_bit   = first_reg;
 
     // OUTPUT SEGMENT

@@ -26,7 +26,9 @@ module gv_bsw_cabac_chk (
     input wire [3:0]  step_count,
     input wire [8:0]  range,
     input wire [15:0] outstanding,
-    input wire        carry_first
+    input wire        pending_bit,
+    input wire        first_bit,
+    input wire        carry_in
 );
 
     default clocking cb @(posedge clk); endclocking
@@ -66,7 +68,8 @@ module gv_bsw_cabac_chk (
         else begin failures++; $error("%m"); end
     a_pending:   assert property (outstanding < 16'hffc0)
         else begin failures++; $error("%m"); end
-    a_first_bit: assert property (!carry_first)
+    // A carry reaches only a pending zero, and never the bit a new engine drops
+    a_carry:     assert property (carry_in |-> !pending_bit && !first_bit)
         else begin failures++; $error("%m"); end
     a_state:     assert property (wr_en |-> wr_state[5:0] <= 6'd62)
         else begin failures++; $error("%m"); end
@@ -152,5 +155,7 @@ bind gv_bsw_cabac gv_bsw_cabac_chk u_gv_bsw_cabac_chk (
     .step_count  (step_count),
     .range       (range),
     .outstanding (outstanding),
-    .carry_first (carry_first)
+    .pending_bit (pending_bit),
+    .first_bit   (first_bit),
+    .carry_in    (carry_in)
 );
