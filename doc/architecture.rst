@@ -243,9 +243,9 @@ Bitstream and completion
 CABAC coder
 ~~~~~~~~~~~
 
-The arithmetic coder and context memory of the CABAC path are built as
-gv_bsw_cabac and its submodules, and gv_bsw does not instantiate them yet,
-which it will with the binarizer once the syntax decisions are specified.
+We have built the arithmetic coder and context memory of the CABAC path
+as gv_bsw_cabac and its submodules. gv_bsw does not instantiate them yet,
+and will do so with the binarizer once the syntax decisions are specified.
 A binarizer sends bin entries on ``s_*``. The coder sends the bit stream on
 ``m_*`` in transfers of up to 63 bits, right-aligned with the first bit
 most significant, which the packer takes as elements of ``m_len`` bits.
@@ -294,7 +294,9 @@ slice start         24 (the entry, then 23 cycles of initialization)
 context bins, 4 on runs of 16, 16 on bypass runs of 16, and one entry a
 cycle for single bins on one context and on alternating contexts. A transfer
 carries at most 32 bits that had been outstanding, so a longer run of them
-holds the coder for a cycle per further 32 bits.
+holds the coder for a cycle per further 32 bits. The packer drains a byte a
+cycle, so once the coder is placed in front of it, a stretch of more than 8
+bits a cycle (bypass runs, for example) will wait on the packer.
 
 The coder is a pipeline of seven stages, all held by one enable when the
 output is full:

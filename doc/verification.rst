@@ -1141,6 +1141,8 @@ suite again in Verilator with ``--coverage-line --coverage-user``.
 sources into ``build/coverage/report`` and fails when a build is below 90% of
 lines or of branches, when a data file is missing, or when a file with a
 procedural block has no points. The self-test's data is not counted. The
+CABAC coder, which no build holds yet, counts as a build of its own with
+the data of its unit test alone. The
 runner builds the three testbenches before any test starts, each under a
 limit of three hours, so that a test's limit of one hour does not count
 the wait for the build it shares with the others, which on a loaded
