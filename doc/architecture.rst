@@ -273,8 +273,8 @@ Port           Width  Meaning
 A context entry codes ``s_count + 1`` bins on one context and a bypass entry
 codes that many bypass bins. A terminate entry codes ``s_bins[0]`` with the
 terminate process. A terminate bin of 1 flushes the engine and starts a new
-one, as end_of_slice_flag and an I_PCM mb_type need, and the pending bits of
-the flush leave with ``m_end``. A slice start sets every context from
+one, as end_of_slice_flag and an I_PCM mb_type need, and ``m_end`` marks
+the transfer that carries the last bit of the flush. A slice start sets every context from
 ``s_qp`` and ``s_table`` and starts a new engine. It must come after reset
 or after a flush.
 
@@ -310,7 +310,8 @@ read        gv_bsw_cabac_bin    splits a context entry into steps of up to
                                 the same context
 state       gv_bsw_cabac_bin    runs the state through the step's bins,
                                 writes it back, and looks up each bin's
-                                rangeTabLPS row with each value's shift
+                                rangeTabLPS row, each value with the shift
+                                that renormalizes it
 range       gv_bsw_cabac_range  codIRange through the step's bins, with
                                 each bin's shift and addend to codILow
 sum         gv_bsw_cabac_range  one shift and one addend for the step, a
@@ -323,8 +324,8 @@ output      gv_bsw_cabac_low    the final bits in transfers
 
 The coder keeps codILow in nine bits. The bits above them that may still
 take a carry are a pending bit and a 16-bit count of ones after it, which
-hold the standard's first bit and bitsOutstanding. The output is the
-standard's bit for bit.
+hold the standard's first bit and bitsOutstanding. The output equals that
+of the standard's encoding process bit for bit.
 
 The context memory holds a 6-bit pStateIdx and valMPS for ctxIdx 0 to 275
 in flops (gv_bsw_cabac_ctx), and a slice start writes twelve contexts a
