@@ -1060,7 +1060,8 @@ inside a slice, and 24 slices at random QPs over the four tables with random
 entries, gaps and backpressure. The encoder model steers bypass bins to keep
 bits outstanding (over 300 at seed 1), and a model of the coder's codILow
 window steers context steps to the two rare carries into a pending bit,
-after a run of outstanding ones and with none. The run fails when a count of
+after a run of outstanding ones and with none, in blocks of 100 steps that
+each start a slice at a random QP and table. The run fails when a count of
 checks, outstanding bits or carries falls below its floor. With no gaps and
 no backpressure it measures 150 runs of 13 context bins, 100 of 16, 150
 bypass runs of 16 bins and 300 single bins on one and on alternating
@@ -1073,7 +1074,8 @@ against the bins coded. In Verilator
 the test reaches 313 of the coder's 315 lines and 365 of its 369 branches
 (``make coverage_cabac``, also reported by ``make coverage``). The points
 missed are pStateIdx 63 of the two tables, the shift of 7 that only its
-rLPS of 2 needs, and a ctxIdx past 275.
+rLPS of 2 needs, and a ctxIdx past 275. The test passed at seeds 1 to 60
+in the simulator and at seed 1 in Verilator.
 
 Cover points
 ------------

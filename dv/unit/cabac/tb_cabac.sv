@@ -444,20 +444,28 @@ module tb_cabac;
         push_bins(KIND_BYPASS, 0, values, count, 1);
     endfunction
 
-    // Context steps of one to four bins, each the best of a number of draws for the window model.
-    // Steps that leave ones pending lead to the first kind of carry, steps that leave none to the second.
-    function automatic void carry_hunt(input int steps, input bit after_ones, input int draws);
-        shadow_low = 0;
-        shadow_bit = 0;
-        shadow_ones = 0;
+    // Context steps of one to four bins, each the best of 60 draws for the window model. Steps that
+    // leave ones pending lead to the first kind of carry, steps that leave none to the second. The
+    // model starts from a new engine, so each block of 100 steps follows a flush and a slice start
+    // at a random QP and table, which also brings the contexts back to low states.
+    function automatic void carry_hunt(input int steps, input bit after_ones);
+        int pool [16];
+        foreach (pool[i]) pool[i] = $urandom_range(105, 226);
         for (int n = 0; n < steps; n++) begin
             int        best_score, best_ctx, best_count;
             bit [3:0]  best_values;
+            if (n % 100 == 0) begin
+                push_term(1);
+                push_start($urandom_range(0, 51), $urandom_range(3));
+                shadow_low = 0;
+                shadow_bit = 0;
+                shadow_ones = 0;
+            end
             best_score = -1;
-            for (int d = 0; d < draws; d++) begin
+            for (int d = 0; d < 60; d++) begin
                 int       ctx, count, score, low, ones, range, kind;
                 bit [3:0] values;
-                ctx = 240 + $urandom_range(7);
+                ctx = pool[$urandom_range(15)];
                 count = $urandom_range(1, 4);
                 values = 4'($urandom_range(15));
                 kind = shadow_step(ctx, values, count, 0, low, ones, range);
@@ -790,9 +798,8 @@ module tb_cabac;
         end
 
         // Carries into runs of pending ones
-        push_start(33, 1);
-        carry_hunt(1500, 1, 60);
-        carry_hunt(1500, 0, 60);
+        carry_hunt(1500, 1);
+        carry_hunt(1500, 0);
         push_term(1);
         drain();
         if (carry_settle < 20 || carry_hold < 20 || carry_run < 100) begin
