@@ -1069,8 +1069,10 @@ contexts, and each must take exactly the cycles of the throughput rule
 (architecture note, section CABAC coder). The bound checker
 ``gv_bsw_cabac_chk`` holds both handshakes, codIRange in 256 to 510, the
 outstanding count below 65,472, a carry only into a pending zero, states
-up to 62, a slice start only after a flush, and the count of bins taken
-against the bins coded. In Verilator
+up to 62, a slice start before any other entry and then only after a
+flush, ``busy`` (an idle coder sends nothing and stays idle until it takes
+an entry), and the count of bins taken against the bins coded. The
+testbench also requires the coder to be idle after reset. In Verilator
 the test reaches 313 of the coder's 315 lines and 365 of its 369 branches
 (``make coverage_cabac``, also reported by ``make coverage``). The points
 missed are pStateIdx 63 of the two tables, the shift of 7 that only its

@@ -76,18 +76,30 @@ module gv_bsw_cabac_chk (
     a_init_port: assert property (!(init_busy && wr_en))
         else begin failures++; $error("%m"); end
 
-    // A SLICE START ONLY ON A FLUSHED ENGINE
+    // A SLICE START FIRST, AND THEN ONLY ON A FLUSHED ENGINE
     reg open_reg;
+    reg started_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            open_reg <= 1'b0;
+            open_reg    <= 1'b0;
+            started_reg <= 1'b0;
         end else if (s_valid && s_ready) begin
-            open_reg <= !(s_kind == KIND_START || (s_kind == KIND_TERM && s_bins[0]));
+            open_reg    <= !(s_kind == KIND_START || (s_kind == KIND_TERM && s_bins[0]));
+            started_reg <= started_reg || (s_kind == KIND_START);
         end
     end
 
     a_start:     assert property (s_valid && s_kind == KIND_START |-> !open_reg)
+        else begin failures++; $error("%m"); end
+    a_started:   assert property (s_valid && s_kind != KIND_START |-> started_reg)
+        else begin failures++; $error("%m"); end
+
+    // BUSY
+    // An idle coder stays idle until it takes a step of an entry, and sends nothing meanwhile.
+    a_idle:      assert property (!busy && !(s_valid && go) |=> !busy)
+        else begin failures++; $error("%m"); end
+    a_idle_out:  assert property (!busy |-> !m_valid)
         else begin failures++; $error("%m"); end
 
     // NO BIN LOST

@@ -2,7 +2,8 @@
 
 module tb_cabac;
 
-    localparam WATCHDOG = 20000;
+    localparam WATCHDOG   = 20000;
+    localparam MAX_CYCLES = 150000;   // about five times a passing run
     localparam CONTEXTS = 276;
 
     localparam [1:0] KIND_CTX    = 2'd0;
@@ -61,6 +62,7 @@ module tb_cabac;
     int checks_flush = 0;
     int checks_stream = 0;
     int checks_rate = 0;
+    int checks_idle = 0;
 
     always @(posedge clk) begin
         cycle <= cycle + 1;
@@ -69,6 +71,9 @@ module tb_cabac;
         end
         if (cycle - last_progress > WATCHDOG) begin
             $fatal(1, "tb_cabac: no progress for %0d cycles", WATCHDOG);
+        end
+        if (cycle > MAX_CYCLES) begin
+            $fatal(1, "tb_cabac: still running after %0d cycles", MAX_CYCLES);
         end
     end
 
@@ -740,7 +745,14 @@ module tb_cabac;
 
         repeat (4) @(posedge clk);
         rst_n <= 1'b1;
-        repeat (2) @(posedge clk);
+        repeat (4) begin
+            @(negedge clk);
+            checks_idle++;
+            if (busy !== 1'b0 || m_valid !== 1'b0 || s_ready !== 1'b0) begin
+                errors++;
+                $error("tb_cabac: the coder is not idle after reset");
+            end
+        end
 
         // Initialization of every table kind at QPs across the range, and above it
         gap_pct = 20;
@@ -847,7 +859,7 @@ module tb_cabac;
             $error("tb_cabac: %0d checker assertions failed", dut.u_gv_bsw_cabac_chk.failures);
         end
         if (checks_init != 28 * CONTEXTS || checks_ctx < 20000 || checks_bypass < 10000 || checks_term < 500 ||
-            checks_flush < 60 || checks_stream < 30 || checks_rate != 5) begin
+            checks_flush < 60 || checks_stream < 30 || checks_rate != 5 || checks_idle != 4) begin
             errors++;
             $error("tb_cabac: too few checks ran");
         end
