@@ -5,8 +5,9 @@ module gv_bsw_cabac (
 
     input  wire         s_valid,
     output wire         s_ready,
-    input  wire [1:0]   s_kind,      // context, bypass, terminate, slice start
+    input  wire [2:0]   s_kind,      // context, bypass, terminate, slice start, pair
     input  wire [8:0]   s_ctx,       // ctxIdx 0 to 275
+    input  wire [8:0]   s_ctx_rest,  // ctxIdx of the second bin of a pair
     input  wire [15:0]  s_bins,      // first bin in bit 0
     input  wire [3:0]   s_count,     // bins minus one
     input  wire [5:0]   s_qp,        // SliceQPY, at a slice start
@@ -27,11 +28,11 @@ module gv_bsw_cabac (
     wire [5:0]   init_qp;
     wire [1:0]   init_table;
     wire         init_busy;
-    wire [8:0]   rd_ctx;
-    wire [6:0]   rd_state;
-    wire         wr_en;
-    wire [8:0]   wr_ctx;
-    wire [6:0]   wr_state;
+    wire [17:0]  rd_ctx;
+    wire [13:0]  rd_state;
+    wire [1:0]   wr_en;
+    wire [17:0]  wr_ctx;
+    wire [13:0]  wr_state;
 
     wire         step_valid;
     wire [1:0]   step_kind;
@@ -83,6 +84,7 @@ module gv_bsw_cabac (
         .s_ready    (s_ready),
         .s_kind     (s_kind),
         .s_ctx      (s_ctx),
+        .s_ctx_rest (s_ctx_rest),
         .s_bins     (s_bins),
         .s_count    (s_count),
         .s_qp       (s_qp),

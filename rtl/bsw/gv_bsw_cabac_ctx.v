@@ -8,12 +8,12 @@ module gv_bsw_cabac_ctx (
     input  wire [1:0]  init_table,   // I, then P with cabac_init_idc 0, 1 and 2
     output wire        init_busy,
 
-    input  wire [8:0]  rd_ctx,
-    output wire [6:0]  rd_state,     // valMPS, pStateIdx
+    input  wire [17:0] rd_ctx,       // two read ports, 9 bits each
+    output wire [13:0] rd_state,     // valMPS, pStateIdx of each
 
-    input  wire        wr_en,
-    input  wire [8:0]  wr_ctx,
-    input  wire [6:0]  wr_state
+    input  wire [1:0]  wr_en,        // two write ports, never on one context together
+    input  wire [17:0] wr_ctx,
+    input  wire [13:0] wr_state
 );
 
     localparam CONTEXTS = 276;
@@ -28,7 +28,15 @@ module gv_bsw_cabac_ctx (
     reg [1:0] table_reg;
 
     assign init_busy = busy_reg;
-    assign rd_state  = (rd_ctx < CONTEXTS) ? state_mem[rd_ctx] : 7'd0;
+
+    // READ PORTS
+    genvar p;
+    generate
+        for (p = 0; p < 2; p = p + 1) begin : g_read
+            wire [8:0] index = rd_ctx[9*p +: 9];
+            assign rd_state[7*p +: 7] = (index < CONTEXTS) ? state_mem[index] : 7'd0;
+        end
+    endgenerate
 
     // GROUP SEQUENCE
     always @(posedge clk) begin
@@ -89,8 +97,10 @@ module gv_bsw_cabac_ctx (
             always @(posedge clk) begin
                 if (busy_reg && group_reg == ROW[4:0]) begin
                     state_mem[c] <= init_state[7*(c % GROUP) +: 7];
-                end else if (wr_en && wr_ctx == c) begin
-                    state_mem[c] <= wr_state;
+                end else if (wr_en[0] && wr_ctx[8:0] == c) begin
+                    state_mem[c] <= wr_state[6:0];
+                end else if (wr_en[1] && wr_ctx[17:9] == c) begin
+                    state_mem[c] <= wr_state[13:7];
                 end
             end
         end

@@ -4,8 +4,9 @@ module gv_bsw_cabac_chk (
     input wire        rst_n,
     input wire        s_valid,
     input wire        s_ready,
-    input wire [1:0]  s_kind,
+    input wire [2:0]  s_kind,
     input wire [8:0]  s_ctx,
+    input wire [8:0]  s_ctx_rest,
     input wire [15:0] s_bins,
     input wire [3:0]  s_count,
     input wire [5:0]  s_qp,
@@ -18,8 +19,9 @@ module gv_bsw_cabac_chk (
     input wire        busy,
     input wire        go,
     input wire        init_busy,
-    input wire        wr_en,
-    input wire [6:0]  wr_state,
+    input wire [1:0]  wr_en,
+    input wire [17:0] wr_ctx,
+    input wire [13:0] wr_state,
     input wire        step_valid,
     input wire [1:0]  step_kind,
     input wire [3:0]  step_used,
@@ -46,16 +48,23 @@ module gv_bsw_cabac_chk (
 
     int failures = 0;     // read by the unit testbench
 
-    localparam KIND_CTX    = 2'd0;
-    localparam KIND_BYPASS = 2'd1;
-    localparam KIND_TERM   = 2'd2;
-    localparam KIND_START  = 2'd3;
+    localparam KIND_CTX    = 3'd0;
+    localparam KIND_BYPASS = 3'd1;
+    localparam KIND_TERM   = 3'd2;
+    localparam KIND_START  = 3'd3;
+    localparam KIND_PAIR   = 3'd4;
+
+    localparam STEP_CTX    = 2'd0;
 
     // HANDSHAKES
-    a_in_hold:   assert property (s_valid && !s_ready |=> s_valid && $stable(s_kind) && $stable(s_ctx) &&
+    a_in_hold:   assert property (s_valid && !s_ready |=> s_valid && $stable(s_kind) && $stable(s_ctx) && $stable(s_ctx_rest) &&
                                   $stable(s_bins) && $stable(s_count) && $stable(s_qp) && $stable(s_table))
         else begin failures++; $error("%m"); end
-    a_in_ctx:    assert property (s_valid && s_kind == KIND_CTX |-> s_ctx < 9'd276)
+    a_in_kind:   assert property (s_valid |-> s_kind <= KIND_PAIR)
+        else begin failures++; $error("%m"); end
+    a_in_ctx:    assert property (s_valid && (s_kind == KIND_CTX || s_kind == KIND_PAIR) |-> s_ctx < 9'd276)
+        else begin failures++; $error("%m"); end
+    a_in_rest:   assert property (s_valid && s_kind == KIND_PAIR |-> s_ctx_rest < 9'd276)
         else begin failures++; $error("%m"); end
     a_out_hold:  assert property (m_valid && !m_ready |=> m_valid && $stable(m_bits) && $stable(m_len) &&
                                   $stable(m_end))
@@ -71,9 +80,13 @@ module gv_bsw_cabac_chk (
     // A carry reaches only a pending zero, and never the bit a new engine drops
     a_carry:     assert property (carry_in |-> !pending_bit && !first_bit)
         else begin failures++; $error("%m"); end
-    a_state:     assert property (wr_en |-> wr_state[5:0] <= 6'd62)
+    a_state0:    assert property (wr_en[0] |-> wr_state[5:0] <= 6'd62)
         else begin failures++; $error("%m"); end
-    a_init_port: assert property (!(init_busy && wr_en))
+    a_state1:    assert property (wr_en[1] |-> wr_state[12:7] <= 6'd62)
+        else begin failures++; $error("%m"); end
+    a_wr_apart:  assert property (wr_en == 2'b11 |-> wr_ctx[8:0] != wr_ctx[17:9])
+        else begin failures++; $error("%m"); end
+    a_init_port: assert property (!(init_busy && wr_en != 2'b00))
         else begin failures++; $error("%m"); end
 
     // A SLICE START FIRST, AND THEN ONLY ON A FLUSHED ENGINE
@@ -108,15 +121,15 @@ module gv_bsw_cabac_chk (
     longint taken_reg;
     longint coded_reg;
 
-    function automatic int entry_bins(input [1:0] kind, input [3:0] count);
-        return (kind == KIND_START) ? 0 : (kind == KIND_TERM) ? 1 : int'(count) + 1;
+    function automatic int entry_bins(input [2:0] kind, input [3:0] count);
+        return (kind == KIND_START) ? 0 : (kind == KIND_TERM) ? 1 : (kind == KIND_PAIR) ? 2 : int'(count) + 1;
     endfunction
 
     function automatic int step_bins(input [1:0] kind, input [3:0] used, input [3:0] count);
-        if (kind == KIND_CTX) begin
+        if (kind == STEP_CTX) begin
             return int'(used[0]) + int'(used[1]) + int'(used[2]) + int'(used[3]);
         end
-        return entry_bins(kind, count);
+        return entry_bins({1'b0, kind}, count);
     endfunction
 
     always @(posedge clk) begin
@@ -147,6 +160,7 @@ bind gv_bsw_cabac gv_bsw_cabac_chk u_gv_bsw_cabac_chk (
     .s_ready     (s_ready),
     .s_kind      (s_kind),
     .s_ctx       (s_ctx),
+    .s_ctx_rest  (s_ctx_rest),
     .s_bins      (s_bins),
     .s_count     (s_count),
     .s_qp        (s_qp),
@@ -160,6 +174,7 @@ bind gv_bsw_cabac gv_bsw_cabac_chk u_gv_bsw_cabac_chk (
     .go          (go),
     .init_busy   (init_busy),
     .wr_en       (wr_en),
+    .wr_ctx      (wr_ctx),
     .wr_state    (wr_state),
     .step_valid  (step_valid),
     .step_kind   (step_kind),

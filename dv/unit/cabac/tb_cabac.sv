@@ -6,10 +6,11 @@ module tb_cabac;
     localparam MAX_CYCLES = 150000;   // about five times a passing run
     localparam CONTEXTS = 276;
 
-    localparam [1:0] KIND_CTX    = 2'd0;
-    localparam [1:0] KIND_BYPASS = 2'd1;
-    localparam [1:0] KIND_TERM   = 2'd2;
-    localparam [1:0] KIND_START  = 2'd3;
+    localparam [2:0] KIND_CTX    = 3'd0;
+    localparam [2:0] KIND_BYPASS = 3'd1;
+    localparam [2:0] KIND_TERM   = 3'd2;
+    localparam [2:0] KIND_START  = 3'd3;
+    localparam [2:0] KIND_PAIR   = 3'd4;
 
     reg clk = 1'b0;
     reg rst_n = 1'b0;
@@ -18,8 +19,9 @@ module tb_cabac;
     // DUT PORTS
     reg         s_valid = 1'b0;
     wire        s_ready;
-    reg  [1:0]  s_kind = 2'd0;
+    reg  [2:0]  s_kind = 3'd0;
     reg  [8:0]  s_ctx = 9'd0;
+    reg  [8:0]  s_ctx_rest = 9'd0;
     reg  [15:0] s_bins = 16'd0;
     reg  [3:0]  s_count = 4'd0;
     reg  [5:0]  s_qp = 6'd0;
@@ -38,6 +40,7 @@ module tb_cabac;
         .s_ready (s_ready),
         .s_kind  (s_kind),
         .s_ctx   (s_ctx),
+        .s_ctx_rest (s_ctx_rest),
         .s_bins  (s_bins),
         .s_count (s_count),
         .s_qp    (s_qp),
@@ -57,6 +60,7 @@ module tb_cabac;
     // CHECK COUNTS BY KIND
     int checks_init = 0;
     int checks_ctx = 0;
+    int checks_pair = 0;
     int checks_bypass = 0;
     int checks_term = 0;
     int checks_flush = 0;
@@ -364,8 +368,9 @@ module tb_cabac;
 
     // STIMULUS QUEUE
     typedef struct {
-        bit [1:0]  kind;
+        bit [2:0]  kind;
         int        ctx;
+        int        rest0;       // context of bin 1 of a pair
         bit [15:0] values;
         int        count;
         int        qp;
@@ -386,6 +391,10 @@ module tb_cabac;
             KIND_CTX:    for (int i = 0; i < e.count; i++) encode_decision(e.ctx, e.values[i]);
             KIND_BYPASS: for (int i = 0; i < e.count; i++) encode_bypass(e.values[i]);
             KIND_TERM:   encode_terminate(e.values[0]);
+            KIND_PAIR: begin
+                encode_decision(e.ctx, e.values[0]);
+                encode_decision(e.rest0, e.values[1]);
+            end
             default: begin
                 for (int c = 0; c < CONTEXTS; c++) begin
                     init_state(e.table_kind, e.qp, c, enc_state[c], enc_mps[c]);
@@ -400,7 +409,7 @@ module tb_cabac;
 
     function automatic void push_start(input int qp, input int table_kind);
         entry_t e;
-        e = '{kind: KIND_START, ctx: 0, values: 16'd0, count: 1, qp: qp, table_kind: table_kind};
+        e = '{kind: KIND_START, ctx: 0, rest0: 0, values: 16'd0, count: 1, qp: qp, table_kind: table_kind};
         slice_qp = qp;
         slice_table = table_kind;
         push(e);
@@ -408,15 +417,31 @@ module tb_cabac;
 
     function automatic void push_term(input bit bin);
         entry_t e;
-        e = '{kind: KIND_TERM, ctx: 0, values: {15'd0, bin}, count: 1, qp: 0, table_kind: 0};
+        e = '{kind: KIND_TERM, ctx: 0, rest0: 0, values: {15'd0, bin}, count: 1, qp: 0, table_kind: 0};
         push(e);
     endfunction
 
-    function automatic void push_bins(input bit [1:0] kind, input int ctx, input bit [15:0] values, input int count,
+    function automatic void push_bins(input bit [2:0] kind, input int ctx, input bit [15:0] values, input int count,
                                       input bit encoded = 0);
         entry_t e;
-        e = '{kind: kind, ctx: ctx, values: values, count: count, qp: 0, table_kind: 0};
+        e = '{kind: kind, ctx: ctx, rest0: 0, values: values, count: count, qp: 0, table_kind: 0};
         push(e, encoded);
+    endfunction
+
+    // A bin that follows the model's MPS of the context with probability mps_pct, coded by the model
+    function automatic bit draw_decision(input int ctx, input int mps_pct);
+        bit value;
+        value = ($urandom_range(99) < mps_pct) ? enc_mps[ctx] : !enc_mps[ctx];
+        encode_decision(ctx, value);
+        return value;
+    endfunction
+
+    function automatic void push_pair(input int ctx0, input int ctx1, input int mps_pct);
+        entry_t e;
+        e = '{kind: KIND_PAIR, ctx: ctx0, rest0: ctx1, values: 16'd0, count: 2, qp: 0, table_kind: 0};
+        e.values[0] = draw_decision(ctx0, mps_pct);
+        e.values[1] = draw_decision(ctx1, mps_pct);
+        push(e, 1);
     endfunction
 
     // A context entry whose values follow the model's MPS with probability mps_pct
@@ -506,6 +531,7 @@ module tb_cabac;
             s_valid <= 1'b1;
             s_kind  <= current.kind;
             s_ctx   <= current.ctx[8:0];
+            s_ctx_rest <= current.rest0[8:0];
             s_bins  <= current.values;
             s_count <= 4'(current.count - 1);
             s_qp    <= current.qp[5:0];
@@ -633,6 +659,10 @@ module tb_cabac;
                 case (e.kind)
                     KIND_CTX:    for (int i = 0; i < e.count; i++) expect_bin("context", decoded, decode_decision(e.ctx), e.values[i], checks_ctx);
                     KIND_BYPASS: for (int i = 0; i < e.count; i++) expect_bin("bypass", decoded, decode_bypass(), e.values[i], checks_bypass);
+                    KIND_PAIR: begin
+                        expect_bin("pair", decoded, decode_decision(e.ctx), e.values[0], checks_pair);
+                        expect_bin("pair", decoded, decode_decision(e.rest0), e.values[1], checks_pair);
+                    end
                     default: begin
                         expect_bin("terminate", decoded, decode_terminate(), e.values[0], checks_term);
                         if (e.values[0]) begin
@@ -717,8 +747,11 @@ module tb_cabac;
         for (int i = 0; i < entries; i++) begin
             int pick;
             pick = $urandom_range(99);
-            if (pick < 55) begin
+            if (pick < 45) begin
                 push_ctx(ctx_pool[$urandom_range(ctx_pool.size() - 1)], $urandom_range(1, 16), $urandom_range(40, 98));
+            end else if (pick < 60) begin
+                push_pair(ctx_pool[$urandom_range(ctx_pool.size() - 1)], ctx_pool[$urandom_range(ctx_pool.size() - 1)],
+                          $urandom_range(40, 98));
             end else if (pick < 85) begin
                 push_bypass($urandom_range(1, 16), $urandom_range(3) == 0);
             end else if (pick < 97) begin
@@ -775,6 +808,30 @@ module tb_cabac;
         for (int i = 0; i < 300; i++) push_ctx((i % 2) ? 105 : 166, 1, 70);
         for (int i = 0; i < 300; i++) push_ctx(60, 1, 50);
         for (int i = 0; i < 300; i++) push_ctx(227 + (i % 3), $urandom_range(1, 5), 80);
+        push_term(1);
+        drain();
+
+        // Pairs on one context and on two, back to back on the contexts that the step ahead writes,
+        // after context entries on the same contexts, and from a small pool
+        push_start(20, 2);
+        for (int i = 0; i < 200; i++) push_pair(105, 105, 70);
+        for (int i = 0; i < 200; i++) push_pair(106, 107, 70);
+        for (int i = 0; i < 200; i++) push_pair((i % 2) ? 108 : 109, (i % 2) ? 109 : 108, 70);
+        for (int i = 0; i < 200; i++) begin
+            case (i % 4)
+                0: push_ctx(110, $urandom_range(1, 16), 70);
+                1: push_pair(111, 110, 70);
+                2: push_pair(110, 110, 70);
+                default: push_pair(110, 111, 70);
+            endcase
+        end
+        for (int i = 0; i < 400; i++) begin
+            if ($urandom_range(2) == 0) begin
+                push_ctx(112 + $urandom_range(2), $urandom_range(1, 6), 60);
+            end else begin
+                push_pair(112 + $urandom_range(2), 112 + $urandom_range(2), 60);
+            end
+        end
         push_term(1);
         drain();
 
@@ -850,6 +907,12 @@ module tb_cabac;
         rate_base = accept_cycle.size();
         for (int i = 0; i < 300; i++) push_ctx((i % 2) ? 62 : 63, 1, 80);
         measure("single bins on alternating contexts", 1, 1, 300, rate_base);
+        rate_base = accept_cycle.size();
+        for (int i = 0; i < 300; i++) push_pair(64, 64, 80);
+        measure("pairs on one context", 1, 2, 300, rate_base);
+        rate_base = accept_cycle.size();
+        for (int i = 0; i < 300; i++) push_pair((i % 2) ? 65 : 66, (i % 2) ? 66 : 65, 80);
+        measure("pairs on two contexts written by the step ahead", 1, 2, 300, rate_base);
         push_term(1);
         drain();
 
@@ -859,12 +922,12 @@ module tb_cabac;
             $error("tb_cabac: %0d checker assertions failed", dut.u_gv_bsw_cabac_chk.failures);
         end
         if (checks_init != 28 * CONTEXTS || checks_ctx < 20000 || checks_bypass < 10000 || checks_term < 500 ||
-            checks_flush < 60 || checks_stream < 30 || checks_rate != 5 || checks_idle != 4) begin
+            checks_flush < 60 || checks_stream < 30 || checks_pair < 3000 || checks_rate != 7 || checks_idle != 4) begin
             errors++;
             $error("tb_cabac: too few checks ran");
         end
-        $display("tb_cabac: %0d init, %0d context, %0d bypass, %0d terminate, %0d flush, %0d stream and %0d rate checks, %0d bits, outstanding up to %0d (model %0d), carries %0d %0d %0d, %0d cycles",
-                 checks_init, checks_ctx, checks_bypass, checks_term, checks_flush, checks_stream, checks_rate,
+        $display("tb_cabac: %0d init, %0d context, %0d pair, %0d bypass, %0d terminate, %0d flush, %0d stream and %0d rate checks, %0d bits, outstanding up to %0d (model %0d), carries %0d %0d %0d, %0d cycles",
+                 checks_init, checks_ctx, checks_pair, checks_bypass, checks_term, checks_flush, checks_stream, checks_rate,
                  stream.size(), max_pending, enc_max_outstanding, carry_settle, carry_hold, carry_run, cycle);
         if (errors == 0) begin
             $display("PASS tb_cabac");
