@@ -5,11 +5,13 @@ module gv_bsw_cabac (
 
     input  wire         s_valid,
     output wire         s_ready,
-    input  wire [2:0]   s_kind,      // context, bypass, terminate, slice start, pair
+    input  wire [2:0]   s_kind,      // context, bypass, terminate, slice start, pair, level
     input  wire [8:0]   s_ctx,       // ctxIdx 0 to 275
-    input  wire [8:0]   s_ctx_rest,  // ctxIdx of the second bin of a pair
+    input  wire [8:0]   s_ctx_rest,  // ctxIdx of the second bin of a pair, of the later bins of a level
     input  wire [15:0]  s_bins,      // first bin in bit 0
     input  wire [3:0]   s_count,     // bins minus one
+    input  wire [15:0]  s_tail,      // bypass tail of a level, first bin in bit 0
+    input  wire [4:0]   s_tail_count,
     input  wire [5:0]   s_qp,        // SliceQPY, at a slice start
     input  wire [1:0]   s_table,     // I, then P with cabac_init_idc 0, 1 and 2
 
@@ -37,7 +39,7 @@ module gv_bsw_cabac (
     wire         step_valid;
     wire [1:0]   step_kind;
     wire [15:0]  step_bins;
-    wire [3:0]   step_count;
+    wire [4:0]   step_tail;
     wire [3:0]   step_used;
     wire [3:0]   step_lps;
     wire [127:0] step_range;
@@ -45,8 +47,8 @@ module gv_bsw_cabac (
     wire [47:0]  step_shift;
 
     wire         add_valid;
-    wire [4:0]   add_shift;
-    wire [36:0]  add_value;
+    wire [5:0]   add_shift;
+    wire [52:0]  add_value;
     wire         add_flush;
     wire         add_restart;
     wire         bin_busy;
@@ -87,6 +89,8 @@ module gv_bsw_cabac (
         .s_ctx_rest (s_ctx_rest),
         .s_bins     (s_bins),
         .s_count    (s_count),
+        .s_tail     (s_tail),
+        .s_tail_count (s_tail_count),
         .s_qp       (s_qp),
         .s_table    (s_table),
         .init_start (init_start),
@@ -101,7 +105,7 @@ module gv_bsw_cabac (
         .step_valid (step_valid),
         .step_kind  (step_kind),
         .step_bins  (step_bins),
-        .step_count (step_count),
+        .step_tail  (step_tail),
         .step_used  (step_used),
         .step_lps   (step_lps),
         .step_range (step_range),
@@ -117,7 +121,7 @@ module gv_bsw_cabac (
         .step_valid  (step_valid),
         .step_kind   (step_kind),
         .step_bins   (step_bins),
-        .step_count  (step_count),
+        .step_tail   (step_tail),
         .step_used   (step_used),
         .step_lps    (step_lps),
         .step_range  (step_range),

@@ -11,6 +11,8 @@ module gv_bsw_cabac_bin (
     input  wire [8:0]   s_ctx_rest,
     input  wire [15:0]  s_bins,
     input  wire [3:0]   s_count,
+    input  wire [15:0]  s_tail,
+    input  wire [4:0]   s_tail_count,
     input  wire [5:0]   s_qp,
     input  wire [1:0]   s_table,
 
@@ -26,8 +28,8 @@ module gv_bsw_cabac_bin (
 
     output reg          step_valid,
     output reg  [1:0]   step_kind,
-    output reg  [15:0]  step_bins,
-    output reg  [3:0]   step_count,
+    output reg  [15:0]  step_bins,    // bypass bins, or the terminate bin
+    output reg  [4:0]   step_tail,    // number of bypass bins, 0 to 16
     output reg  [3:0]   step_used,    // context bins of the step
     output reg  [3:0]   step_lps,
     output reg  [127:0] step_range,   // rangeTabLPS row of each bin
@@ -37,8 +39,10 @@ module gv_bsw_cabac_bin (
 );
 
     localparam KIND_CTX    = 3'd0;
+    localparam KIND_BYPASS = 3'd1;
     localparam KIND_START  = 3'd3;
     localparam KIND_PAIR   = 3'd4;
+    localparam KIND_LEVEL  = 3'd5;
 
     localparam STEP_CTX    = 2'd0;
 
@@ -47,6 +51,7 @@ module gv_bsw_cabac_bin (
 
     wire is_ctx    = (s_kind == KIND_CTX);
     wire is_pair   = (s_kind == KIND_PAIR);
+    wire is_level  = (s_kind == KIND_LEVEL);
     wire part_last = !is_ctx || (part_reg == s_count[3:2]);
     wire take      = go && s_valid && !init_busy;
 
@@ -63,16 +68,17 @@ module gv_bsw_cabac_bin (
         end
     end
 
-    wire [15:0] part_bins  = s_bins >> {part_reg, 2'b00};
+    wire [3:0]  part_bins  = s_bins[{part_reg, 2'b00} +: 4];
     wire [1:0]  part_count = (is_ctx && !part_last) ? 2'd3 : s_count[1:0];
 
     // LANES
     // Bin 0 takes the first context, and bins 1 to 3 one context between them, which is the first
     // again for a context entry. Bin 1 carries on from bin 0 when the two contexts are equal.
     wire [8:0] lane0_ctx = s_ctx;
-    wire [8:0] lane1_ctx = is_pair ? s_ctx_rest : s_ctx;
-    wire [3:0] lane_used = is_ctx  ? 4'b1111 >> (2'd3 - part_count) :
-                           is_pair ? 4'b0011 : 4'b0000;
+    wire [8:0] lane1_ctx = (is_pair || is_level) ? s_ctx_rest : s_ctx;
+    wire [3:0] lane_used = is_ctx   ? 4'b1111 >> (2'd3 - part_count) :
+                           is_pair  ? 4'b0011 :
+                           is_level ? 4'b1111 >> (2'd3 - s_count[1:0]) : 4'b0000;
     wire       lane_link = (lane1_ctx == lane0_ctx);
 
     // CONTEXT READ
@@ -84,8 +90,9 @@ module gv_bsw_cabac_bin (
     reg         read_link_reg;
     reg [6:0]   read_state0_reg;
     reg [6:0]   read_state1_reg;
-    reg [15:0]  read_bins_reg;
-    reg [3:0]   read_count_reg;
+    reg [3:0]   read_bins_reg;
+    reg [15:0]  read_tail_reg;
+    reg [4:0]   read_tail_count_reg;
 
     // The step ahead writes lane 0's context when bin 1 is on another one, and the context of
     // bins 1 to 3 with the state after the last of them.
@@ -118,8 +125,10 @@ module gv_bsw_cabac_bin (
             read_link_reg   <= lane_link;
             read_state0_reg <= forward00 ? lane0_state : forward01 ? final_state : rd_state[6:0];
             read_state1_reg <= forward10 ? lane0_state : forward11 ? final_state : rd_state[13:7];
-            read_bins_reg   <= is_ctx ? part_bins : s_bins;
-            read_count_reg  <= is_ctx ? {2'b00, part_count} : s_count;
+            read_bins_reg   <= is_ctx ? part_bins : s_bins[3:0];
+            read_tail_reg   <= is_level ? s_tail : s_bins;
+            read_tail_count_reg <= is_level ? s_tail_count :
+                                   (s_kind == KIND_BYPASS) ? {1'b0, s_count} + 5'd1 : 5'd0;
         end
     end
 
@@ -193,9 +202,9 @@ module gv_bsw_cabac_bin (
 
     always @(posedge clk) begin
         if (go) begin
-            step_kind  <= (read_kind_reg == KIND_PAIR) ? STEP_CTX : read_kind_reg[1:0];
-            step_bins  <= read_bins_reg;
-            step_count <= read_count_reg;
+            step_kind  <= read_kind_reg[2] ? STEP_CTX : read_kind_reg[1:0];
+            step_bins  <= read_tail_reg;
+            step_tail  <= read_tail_count_reg;
             step_used  <= used;
             step_lps   <= lps;
             step_range <= range_row;

@@ -7,7 +7,7 @@ module gv_bsw_cabac_range (
     input  wire         step_valid,
     input  wire [1:0]   step_kind,
     input  wire [15:0]  step_bins,
-    input  wire [3:0]   step_count,
+    input  wire [4:0]   step_tail,
     input  wire [3:0]   step_used,
     input  wire [3:0]   step_lps,
     input  wire [127:0] step_range,
@@ -15,8 +15,8 @@ module gv_bsw_cabac_range (
     input  wire [47:0]  step_shift,
 
     output reg          add_valid,
-    output reg  [4:0]   add_shift,    // codILow is shifted left by this
-    output reg  [36:0]  add_value,    // then this is added
+    output reg  [5:0]   add_shift,    // codILow is shifted left by this
+    output reg  [52:0]  add_value,    // then this is added
     output reg          add_flush,    // terminate bin 1: flush, then a new engine
     output reg          add_restart,  // slice start
     output wire [8:0]   range,        // codIRange between steps
@@ -24,7 +24,6 @@ module gv_bsw_cabac_range (
 );
 
     localparam KIND_CTX    = 2'd0;
-    localparam KIND_BYPASS = 2'd1;
     localparam KIND_TERM   = 2'd2;
     localparam KIND_START  = 2'd3;
 
@@ -61,6 +60,8 @@ module gv_bsw_cabac_range (
     wire       term_one   = step_bins[0];
 
     // BYPASS VALUE, first bin most significant
+    // A bypass entry and the tail of a level are the same bins, coded on the range that the
+    // context bins of the step leave.
     reg [15:0] reversed;
     integer b;
     always @(*) begin
@@ -68,7 +69,7 @@ module gv_bsw_cabac_range (
             reversed[15-b] = step_bins[b];
         end
     end
-    wire [15:0] bypass_value = reversed >> (4'd15 - step_count);
+    wire [15:0] bypass_value = reversed >> (5'd16 - step_tail);
 
     // RANGE REGISTER
     always @(posedge clk) begin
@@ -87,7 +88,6 @@ module gv_bsw_cabac_range (
 
     // STEP TERMS
     reg        term_valid_reg;
-    reg        term_bypass_reg;
     reg        term_flush_reg;
     reg        term_restart_reg;
     reg [35:0] term_add_reg;
@@ -106,12 +106,11 @@ module gv_bsw_cabac_range (
 
     always @(posedge clk) begin
         if (go) begin
-            term_bypass_reg  <= (step_kind == KIND_BYPASS);
             term_flush_reg   <= (step_kind == KIND_TERM) && term_one;
             term_restart_reg <= (step_kind == KIND_START);
-            term_range_reg   <= range_reg;
+            term_range_reg   <= chain_range[4];
             term_value_reg   <= bypass_value;
-            term_count_reg   <= {1'b0, step_count} + 5'd1;
+            term_count_reg   <= step_tail;
             if (step_kind == KIND_TERM) begin
                 term_add_reg   <= {27'd0, term_one ? term_range : 9'd0};
                 term_shift_reg <= {9'd0, term_one ? 3'd7 : {2'b00, !term_range[8]}};
@@ -126,16 +125,16 @@ module gv_bsw_cabac_range (
     end
 
     // SHIFT AND ADDEND OF THE STEP
-    // Bin i adds its term before its own shift and the shifts of the bins after it.
-    wire [4:0] after3 = {2'b00, term_shift_reg[11:9]};
-    wire [4:0] after2 = after3 + {2'b00, term_shift_reg[8:6]};
-    wire [4:0] after1 = after2 + {2'b00, term_shift_reg[5:3]};
-    wire [4:0] after0 = after1 + {2'b00, term_shift_reg[2:0]};
+    // Bin i adds its term before its own shift, the shifts of the bins after it and the bypass bins.
+    wire [5:0] after3 = {1'b0, term_count_reg} + {3'b000, term_shift_reg[11:9]};
+    wire [5:0] after2 = after3 + {3'b000, term_shift_reg[8:6]};
+    wire [5:0] after1 = after2 + {3'b000, term_shift_reg[5:3]};
+    wire [5:0] after0 = after1 + {3'b000, term_shift_reg[2:0]};
 
-    wire [36:0] decision_value = ({28'd0, term_add_reg[8:0]}   << after0) +
-                                 ({28'd0, term_add_reg[17:9]}  << after1) +
-                                 ({28'd0, term_add_reg[26:18]} << after2) +
-                                 ({28'd0, term_add_reg[35:27]} << after3);
+    wire [52:0] decision_value = ({44'd0, term_add_reg[8:0]}   << after0) +
+                                 ({44'd0, term_add_reg[17:9]}  << after1) +
+                                 ({44'd0, term_add_reg[26:18]} << after2) +
+                                 ({44'd0, term_add_reg[35:27]} << after3);
     wire [24:0] bypass_product = term_range_reg * term_value_reg;
 
     assign busy = term_valid_reg || add_valid;
@@ -150,8 +149,8 @@ module gv_bsw_cabac_range (
 
     always @(posedge clk) begin
         if (go) begin
-            add_shift   <= term_bypass_reg ? term_count_reg : after0;
-            add_value   <= term_bypass_reg ? {12'd0, bypass_product} : decision_value;
+            add_shift   <= after0;
+            add_value   <= decision_value + {28'd0, bypass_product};
             add_flush   <= term_flush_reg;
             add_restart <= term_restart_reg;
         end

@@ -9,6 +9,8 @@ module gv_bsw_cabac_chk (
     input wire [8:0]  s_ctx_rest,
     input wire [15:0] s_bins,
     input wire [3:0]  s_count,
+    input wire [15:0] s_tail,
+    input wire [4:0]  s_tail_count,
     input wire [5:0]  s_qp,
     input wire [1:0]  s_table,
     input wire        m_valid,
@@ -25,7 +27,7 @@ module gv_bsw_cabac_chk (
     input wire        step_valid,
     input wire [1:0]  step_kind,
     input wire [3:0]  step_used,
-    input wire [3:0]  step_count,
+    input wire [4:0]  step_tail,
     input wire [8:0]  range,
     input wire [15:0] outstanding,
     input wire        pending_bit,
@@ -53,23 +55,33 @@ module gv_bsw_cabac_chk (
     localparam KIND_TERM   = 3'd2;
     localparam KIND_START  = 3'd3;
     localparam KIND_PAIR   = 3'd4;
+    localparam KIND_LEVEL  = 3'd5;
 
-    localparam STEP_CTX    = 2'd0;
+    localparam STEP_TERM   = 2'd2;
+    localparam STEP_START  = 2'd3;
 
     // HANDSHAKES
     a_in_hold:   assert property (s_valid && !s_ready |=> s_valid && $stable(s_kind) && $stable(s_ctx) && $stable(s_ctx_rest) &&
-                                  $stable(s_bins) && $stable(s_count) && $stable(s_qp) && $stable(s_table))
+                                  $stable(s_bins) && $stable(s_count) && $stable(s_tail) && $stable(s_tail_count) &&
+                                  $stable(s_qp) && $stable(s_table))
         else begin failures++; $error("%m"); end
-    a_in_kind:   assert property (s_valid |-> s_kind <= KIND_PAIR)
+    a_in_kind:   assert property (s_valid |-> s_kind <= KIND_LEVEL)
         else begin failures++; $error("%m"); end
-    a_in_ctx:    assert property (s_valid && (s_kind == KIND_CTX || s_kind == KIND_PAIR) |-> s_ctx < 9'd276)
+    a_in_ctx:    assert property (s_valid && (s_kind == KIND_CTX || s_kind >= KIND_PAIR) |-> s_ctx < 9'd276)
         else begin failures++; $error("%m"); end
-    a_in_rest:   assert property (s_valid && s_kind == KIND_PAIR |-> s_ctx_rest < 9'd276)
+    a_in_rest:   assert property (s_valid && (s_kind == KIND_PAIR || (s_kind == KIND_LEVEL && s_count != 4'd0)) |->
+                                  s_ctx_rest < 9'd276)
+        else begin failures++; $error("%m"); end
+
+    // A level holds up to four prefix bins, and a tail only after a prefix that ends with a 0
+    a_level:     assert property (s_valid && s_kind == KIND_LEVEL |-> s_count <= 4'd3 && s_tail_count <= 5'd16)
+        else begin failures++; $error("%m"); end
+    a_level_end: assert property (s_valid && s_kind == KIND_LEVEL && s_tail_count != 5'd0 |-> !s_bins[s_count[1:0]])
         else begin failures++; $error("%m"); end
     a_out_hold:  assert property (m_valid && !m_ready |=> m_valid && $stable(m_bits) && $stable(m_len) &&
                                   $stable(m_end))
         else begin failures++; $error("%m"); end
-    a_out_len:   assert property (m_valid |-> m_len != 7'd0 && m_len <= 7'd64 && (m_bits >> m_len) == 64'd0)
+    a_out_len:   assert property (m_valid |-> m_len != 7'd0 && m_len <= 7'd63 && (m_bits >> m_len) == 64'd0)
         else begin failures++; $error("%m"); end
 
     // CODER INVARIANTS
@@ -121,15 +133,22 @@ module gv_bsw_cabac_chk (
     longint taken_reg;
     longint coded_reg;
 
-    function automatic int entry_bins(input [2:0] kind, input [3:0] count);
-        return (kind == KIND_START) ? 0 : (kind == KIND_TERM) ? 1 : (kind == KIND_PAIR) ? 2 : int'(count) + 1;
+    function automatic int entry_bins(input [2:0] kind, input [3:0] count, input [4:0] tail);
+        case (kind)
+            KIND_START: return 0;
+            KIND_TERM:  return 1;
+            KIND_PAIR:  return 2;
+            KIND_LEVEL: return int'(count) + 1 + int'(tail);
+            default:    return int'(count) + 1;
+        endcase
     endfunction
 
-    function automatic int step_bins(input [1:0] kind, input [3:0] used, input [3:0] count);
-        if (kind == STEP_CTX) begin
-            return int'(used[0]) + int'(used[1]) + int'(used[2]) + int'(used[3]);
-        end
-        return entry_bins({1'b0, kind}, count);
+    function automatic int step_bins(input [1:0] kind, input [3:0] used, input [4:0] tail);
+        case (kind)
+            STEP_START: return 0;
+            STEP_TERM:  return 1;
+            default:    return int'(used[0]) + int'(used[1]) + int'(used[2]) + int'(used[3]) + int'(tail);
+        endcase
     endfunction
 
     always @(posedge clk) begin
@@ -138,10 +157,10 @@ module gv_bsw_cabac_chk (
             coded_reg <= 0;
         end else begin
             if (s_valid && s_ready) begin
-                taken_reg <= taken_reg + entry_bins(s_kind, s_count);
+                taken_reg <= taken_reg + entry_bins(s_kind, s_count, s_tail_count);
             end
             if (go && step_valid) begin
-                coded_reg <= coded_reg + step_bins(step_kind, step_used, step_count);
+                coded_reg <= coded_reg + step_bins(step_kind, step_used, step_tail);
             end
         end
     end
@@ -163,6 +182,8 @@ bind gv_bsw_cabac gv_bsw_cabac_chk u_gv_bsw_cabac_chk (
     .s_ctx_rest  (s_ctx_rest),
     .s_bins      (s_bins),
     .s_count     (s_count),
+    .s_tail      (s_tail),
+    .s_tail_count (s_tail_count),
     .s_qp        (s_qp),
     .s_table     (s_table),
     .m_valid     (m_valid),
@@ -179,7 +200,7 @@ bind gv_bsw_cabac gv_bsw_cabac_chk u_gv_bsw_cabac_chk (
     .step_valid  (step_valid),
     .step_kind   (step_kind),
     .step_used   (step_used),
-    .step_count  (step_count),
+    .step_tail   (step_tail),
     .range       (range),
     .outstanding (outstanding),
     .pending_bit (pending_bit),

@@ -11,6 +11,7 @@ module tb_cabac;
     localparam [2:0] KIND_TERM   = 3'd2;
     localparam [2:0] KIND_START  = 3'd3;
     localparam [2:0] KIND_PAIR   = 3'd4;
+    localparam [2:0] KIND_LEVEL  = 3'd5;
 
     reg clk = 1'b0;
     reg rst_n = 1'b0;
@@ -24,6 +25,8 @@ module tb_cabac;
     reg  [8:0]  s_ctx_rest = 9'd0;
     reg  [15:0] s_bins = 16'd0;
     reg  [3:0]  s_count = 4'd0;
+    reg  [15:0] s_tail = 16'd0;
+    reg  [4:0]  s_tail_count = 5'd0;
     reg  [5:0]  s_qp = 6'd0;
     reg  [1:0]  s_table = 2'd0;
     wire        m_valid;
@@ -43,6 +46,8 @@ module tb_cabac;
         .s_ctx_rest (s_ctx_rest),
         .s_bins  (s_bins),
         .s_count (s_count),
+        .s_tail  (s_tail),
+        .s_tail_count (s_tail_count),
         .s_qp    (s_qp),
         .s_table (s_table),
         .m_valid (m_valid),
@@ -61,6 +66,8 @@ module tb_cabac;
     int checks_init = 0;
     int checks_ctx = 0;
     int checks_pair = 0;
+    int checks_level = 0;
+    int checks_tail = 0;
     int checks_bypass = 0;
     int checks_term = 0;
     int checks_flush = 0;
@@ -373,6 +380,8 @@ module tb_cabac;
         int        rest0;       // context of bin 1 of a pair
         bit [15:0] values;
         int        count;
+        bit [15:0] tail;        // bypass tail of a level
+        int        tail_count;
         int        qp;
         int        table_kind;
     } entry_t;
@@ -395,6 +404,10 @@ module tb_cabac;
                 encode_decision(e.ctx, e.values[0]);
                 encode_decision(e.rest0, e.values[1]);
             end
+            KIND_LEVEL: begin
+                for (int i = 0; i < e.count; i++) encode_decision((i == 0) ? e.ctx : e.rest0, e.values[i]);
+                for (int i = 0; i < e.tail_count; i++) encode_bypass(e.tail[i]);
+            end
             default: begin
                 for (int c = 0; c < CONTEXTS; c++) begin
                     init_state(e.table_kind, e.qp, c, enc_state[c], enc_mps[c]);
@@ -409,7 +422,7 @@ module tb_cabac;
 
     function automatic void push_start(input int qp, input int table_kind);
         entry_t e;
-        e = '{kind: KIND_START, ctx: 0, rest0: 0, values: 16'd0, count: 1, qp: qp, table_kind: table_kind};
+        e = '{kind: KIND_START, ctx: 0, rest0: 0, values: 16'd0, count: 1, tail: 16'd0, tail_count: 0, qp: qp, table_kind: table_kind};
         slice_qp = qp;
         slice_table = table_kind;
         push(e);
@@ -417,14 +430,14 @@ module tb_cabac;
 
     function automatic void push_term(input bit bin);
         entry_t e;
-        e = '{kind: KIND_TERM, ctx: 0, rest0: 0, values: {15'd0, bin}, count: 1, qp: 0, table_kind: 0};
+        e = '{kind: KIND_TERM, ctx: 0, rest0: 0, values: {15'd0, bin}, count: 1, tail: 16'd0, tail_count: 0, qp: 0, table_kind: 0};
         push(e);
     endfunction
 
     function automatic void push_bins(input bit [2:0] kind, input int ctx, input bit [15:0] values, input int count,
                                       input bit encoded = 0);
         entry_t e;
-        e = '{kind: kind, ctx: ctx, rest0: 0, values: values, count: count, qp: 0, table_kind: 0};
+        e = '{kind: kind, ctx: ctx, rest0: 0, values: values, count: count, tail: 16'd0, tail_count: 0, qp: 0, table_kind: 0};
         push(e, encoded);
     endfunction
 
@@ -436,9 +449,99 @@ module tb_cabac;
         return value;
     endfunction
 
+    // One coeff_abs_level_minus1 of value v and its sign: a level entry with the first four prefix
+    // bins, and when the prefix goes on, a context entry with the rest of it and a bypass entry with
+    // the suffix and sign. A prefix that ends within the level entry takes the sign and extra
+    // bypass bins as its tail, or leaves the sign to a bypass entry of its own (extra < 0).
+    function automatic void push_level(input int ctx0, input int ctx1, input int v, input int extra, input bit steer);
+        entry_t    e;
+        int        length;
+        bit [15:0] prefix;
+        prefix = '0;
+        length = (v < 14) ? v + 1 : 14;
+        for (int i = 0; i < v && i < 14; i++) prefix[i] = 1'b1;
+        e = '{kind: KIND_LEVEL, ctx: ctx0, rest0: ctx1, values: prefix & 16'h000f, count: (length < 4) ? length : 4,
+              tail: 16'd0, tail_count: 0, qp: 0, table_kind: 0};
+        for (int i = 0; i < e.count; i++) encode_decision((i == 0) ? ctx0 : ctx1, e.values[i]);
+        if (length <= 4 && extra >= 0) begin
+            e.tail_count = 1 + extra;
+            for (int i = 0; i < e.tail_count; i++) begin
+                e.tail[i] = steer ? steer_bypass() : 1'($urandom_range(1));
+                encode_bypass(e.tail[i]);
+            end
+        end
+        push(e, 1);
+        if (length > 4) begin
+            push_bins(KIND_CTX, ctx1, prefix >> 4, length - 4);
+        end
+        if (length > 4 || extra < 0) begin
+            bit [15:0] suffix;
+            int        count, x, k;
+            suffix = '0;
+            count = 0;
+            // UEG0 suffix, Exp-Golomb of order 0, then the sign
+            if (v >= 14) begin
+                x = v - 14;
+                k = 0;
+                while (x >= (1 << k)) begin
+                    suffix[count++] = 1'b1;
+                    x -= 1 << k;
+                    k++;
+                end
+                suffix[count++] = 1'b0;
+                while (k > 0) begin
+                    k--;
+                    suffix[count++] = (x >> k) & 1;
+                end
+            end
+            suffix[count++] = 1'($urandom_range(1));
+            push_bins(KIND_BYPASS, 0, suffix, count);
+        end
+    endfunction
+
+    // A level entry whose bins are each the LPS of its context where the checker's rule on a tail
+    // allows (the last bin is 0, an LPS on a context whose MPS is 1), and a random 16-bin tail, to
+    // bring more new bits than a transfer holds after a run
+    int split_ctx;
+
+    function automatic void push_level_lps(input int ctx0, input int ctx1);
+        entry_t e;
+        e = '{kind: KIND_LEVEL, ctx: ctx0, rest0: ctx1, values: 16'd0, count: 4, tail: 16'd0, tail_count: 16,
+              qp: 0, table_kind: 0};
+        for (int i = 0; i < 3; i++) begin
+            e.values[i] = !enc_mps[(i == 0) ? ctx0 : ctx1];
+            encode_decision((i == 0) ? ctx0 : ctx1, e.values[i]);
+        end
+        e.values[3] = 1'b0;
+        encode_decision(ctx1, 1'b0);
+        for (int i = 0; i < 16; i++) begin
+            e.tail[i] = 1'($urandom_range(1));
+            encode_bypass(e.tail[i]);
+        end
+        push(e, 1);
+    endfunction
+
+    // The levels of one block, with the contexts of clause 9.3.3.1.3 from the levels coded so far
+    int level_eq1 = 0;
+    int level_gt1 = 0;
+
+    function automatic void push_block(input int base, input int levels, input int max_value, input int max_extra,
+                                       input bit steer);
+        level_eq1 = 0;
+        level_gt1 = 0;
+        for (int n = 0; n < levels; n++) begin
+            int v, ctx0, ctx1;
+            v = ($urandom_range(3) == 0) ? $urandom_range(max_value) : $urandom_range((max_value < 2) ? max_value : 2);
+            ctx0 = base + ((level_gt1 != 0) ? 0 : ((1 + level_eq1 < 4) ? 1 + level_eq1 : 4));
+            ctx1 = base + 5 + ((level_gt1 < 4) ? level_gt1 : 4);
+            push_level(ctx0, ctx1, v, (max_extra < 0) ? -1 : $urandom_range(max_extra), steer);
+            if (v == 0) level_eq1++; else level_gt1++;
+        end
+    endfunction
+
     function automatic void push_pair(input int ctx0, input int ctx1, input int mps_pct);
         entry_t e;
-        e = '{kind: KIND_PAIR, ctx: ctx0, rest0: ctx1, values: 16'd0, count: 2, qp: 0, table_kind: 0};
+        e = '{kind: KIND_PAIR, ctx: ctx0, rest0: ctx1, values: 16'd0, count: 2, tail: 16'd0, tail_count: 0, qp: 0, table_kind: 0};
         e.values[0] = draw_decision(ctx0, mps_pct);
         e.values[1] = draw_decision(ctx1, mps_pct);
         push(e, 1);
@@ -532,6 +635,8 @@ module tb_cabac;
             s_kind  <= current.kind;
             s_ctx   <= current.ctx[8:0];
             s_ctx_rest <= current.rest0[8:0];
+            s_tail  <= current.tail;
+            s_tail_count <= 5'(current.tail_count);
             s_bins  <= current.values;
             s_count <= 4'(current.count - 1);
             s_qp    <= current.qp[5:0];
@@ -546,6 +651,7 @@ module tb_cabac;
     int carry_settle = 0;
     int carry_hold = 0;
     int carry_run = 0;
+    int out_splits = 0;
 
     always @(posedge clk) begin
         if (m_valid && m_ready) begin
@@ -558,6 +664,9 @@ module tb_cabac;
             if (dut.u_low.settle) carry_settle++;
             if (dut.u_low.hold) carry_hold++;
             if (!dut.u_low.hold && dut.u_low.pend_ones_reg != 0) carry_run++;
+        end
+        if (rst_n && m_valid && m_ready && !dut.u_low.out_final_reg && dut.u_low.out_short) begin
+            out_splits++;
         end
         if (rst_n && dut.u_low.pend_ones_reg > max_pending) begin
             max_pending = dut.u_low.pend_ones_reg;
@@ -663,6 +772,14 @@ module tb_cabac;
                         expect_bin("pair", decoded, decode_decision(e.ctx), e.values[0], checks_pair);
                         expect_bin("pair", decoded, decode_decision(e.rest0), e.values[1], checks_pair);
                     end
+                    KIND_LEVEL: begin
+                        for (int i = 0; i < e.count; i++) begin
+                            expect_bin("level", decoded, decode_decision((i == 0) ? e.ctx : e.rest0), e.values[i], checks_level);
+                        end
+                        for (int i = 0; i < e.tail_count; i++) begin
+                            expect_bin("tail", decoded, decode_bypass(), e.tail[i], checks_tail);
+                        end
+                    end
                     default: begin
                         expect_bin("terminate", decoded, decode_terminate(), e.values[0], checks_term);
                         if (e.values[0]) begin
@@ -749,9 +866,12 @@ module tb_cabac;
             pick = $urandom_range(99);
             if (pick < 45) begin
                 push_ctx(ctx_pool[$urandom_range(ctx_pool.size() - 1)], $urandom_range(1, 16), $urandom_range(40, 98));
-            end else if (pick < 60) begin
+            end else if (pick < 55) begin
                 push_pair(ctx_pool[$urandom_range(ctx_pool.size() - 1)], ctx_pool[$urandom_range(ctx_pool.size() - 1)],
                           $urandom_range(40, 98));
+            end else if (pick < 62) begin
+                push_level(ctx_pool[$urandom_range(ctx_pool.size() - 1)], ctx_pool[$urandom_range(ctx_pool.size() - 1)],
+                           $urandom_range(20), $urandom_range(4) - 1, 0);
             end else if (pick < 85) begin
                 push_bypass($urandom_range(1, 16), $urandom_range(3) == 0);
             end else if (pick < 97) begin
@@ -766,6 +886,7 @@ module tb_cabac;
     // TEST SEQUENCE
     int seed;
     int init_qps [7] = '{0, 1, 17, 26, 38, 51, 63};
+    int block_base [5] = '{0, 10, 20, 30, 39};
 
     initial begin
         if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -834,6 +955,45 @@ module tb_cabac;
         end
         push_term(1);
         drain();
+
+        // Levels of blocks of every category: tails of the sign and more bins, signs on their own,
+        // prefixes longer than the entry with their suffix, both prefix contexts the same, and
+        // long tails after outstanding bits
+        push_start(28, 0);
+        for (int b = 0; b < 100; b++) push_block(227 + block_base[b % 5], $urandom_range(1, 16), 20, 15, 0);
+        for (int b = 0; b < 40; b++) push_block(227 + block_base[b % 5], $urandom_range(1, 16), 40, -1, 0);
+        for (int i = 0; i < 200; i++) push_level(232, 232, $urandom_range(6), $urandom_range(3) - 1, 0);
+        for (int i = 0; i < 200; i++) begin
+            if (i % 2) begin
+                push_pair(237, 232, 70);
+            end else begin
+                push_level(232, 237, $urandom_range(6), 0, 0);
+            end
+        end
+        push_term(1);
+        drain();
+        push_start(33, 1);
+        for (int b = 0; b < 120; b++) begin
+            for (int i = 0; i < 8; i++) push_bypass(16, 1);
+            push_block(227 + block_base[b % 5], $urandom_range(1, 8), 3, 15, 1);
+        end
+        split_ctx = 241;
+        while (enc_mps[split_ctx] != 1'b1) split_ctx++;
+        for (int n = 0; n < 300; n++) begin
+            for (int i = 0; i < 4; i++) begin
+                push_ctx(240, 16, 100);
+                push_ctx(split_ctx, 16, 100);
+            end
+            push_bypass(16, 1);
+            push_bypass($urandom_range(14, 16), 1);
+            push_level_lps(240, split_ctx);
+        end
+        push_term(1);
+        drain();
+        if (out_splits < 20) begin
+            errors++;
+            $error("tb_cabac: only %0d level tails went out after their run", out_splits);
+        end
 
         // Bypass runs, terminate 0, and flushes with a new engine inside the slice
         push_start(40, 2);
@@ -913,6 +1073,9 @@ module tb_cabac;
         rate_base = accept_cycle.size();
         for (int i = 0; i < 300; i++) push_pair((i % 2) ? 65 : 66, (i % 2) ? 66 : 65, 80);
         measure("pairs on two contexts written by the step ahead", 1, 2, 300, rate_base);
+        rate_base = accept_cycle.size();
+        push_block(227, 300, 3, 6, 0);
+        measure("levels of up to 4 prefix bins with tails of up to 7 bins", 1, 4, 300, rate_base);
         push_term(1);
         drain();
 
@@ -922,13 +1085,14 @@ module tb_cabac;
             $error("tb_cabac: %0d checker assertions failed", dut.u_gv_bsw_cabac_chk.failures);
         end
         if (checks_init != 28 * CONTEXTS || checks_ctx < 20000 || checks_bypass < 10000 || checks_term < 500 ||
-            checks_flush < 60 || checks_stream < 30 || checks_pair < 3000 || checks_rate != 7 || checks_idle != 4) begin
+            checks_flush < 60 || checks_stream < 30 || checks_pair < 3000 || checks_level < 3000 ||
+            checks_tail < 3000 || checks_rate != 8 || checks_idle != 4) begin
             errors++;
             $error("tb_cabac: too few checks ran");
         end
-        $display("tb_cabac: %0d init, %0d context, %0d pair, %0d bypass, %0d terminate, %0d flush, %0d stream and %0d rate checks, %0d bits, outstanding up to %0d (model %0d), carries %0d %0d %0d, %0d cycles",
-                 checks_init, checks_ctx, checks_pair, checks_bypass, checks_term, checks_flush, checks_stream, checks_rate,
-                 stream.size(), max_pending, enc_max_outstanding, carry_settle, carry_hold, carry_run, cycle);
+        $display("tb_cabac: %0d init, %0d context, %0d pair, %0d level, %0d tail, %0d bypass, %0d terminate, %0d flush, %0d stream and %0d rate checks, %0d bits, outstanding up to %0d (model %0d), carries %0d %0d %0d, %0d split transfers, %0d cycles",
+                 checks_init, checks_ctx, checks_pair, checks_level, checks_tail, checks_bypass, checks_term, checks_flush, checks_stream, checks_rate,
+                 stream.size(), max_pending, enc_max_outstanding, carry_settle, carry_hold, carry_run, out_splits, cycle);
         if (errors == 0) begin
             $display("PASS tb_cabac");
         end else begin
