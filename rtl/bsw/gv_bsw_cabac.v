@@ -5,9 +5,9 @@ module gv_bsw_cabac (
 
     input  wire         s_valid,
     output wire         s_ready,
-    input  wire [2:0]   s_kind,      // context, bypass, terminate, slice start, pair, level
+    input  wire [2:0]   s_kind,      // context, bypass, terminate, slice start, pair, level, quad
     input  wire [8:0]   s_ctx,       // ctxIdx 0 to 275
-    input  wire [8:0]   s_ctx_rest,  // ctxIdx of the second bin of a pair, of the later bins of a level
+    input  wire [26:0]  s_ctx_rest,  // ctxIdx of bins 1 to 3 of a quad, [8:0] alone for a pair or level
     input  wire [15:0]  s_bins,      // first bin in bit 0
     input  wire [3:0]   s_count,     // bins minus one
     input  wire [15:0]  s_tail,      // bypass tail of a level, first bin in bit 0
@@ -30,11 +30,11 @@ module gv_bsw_cabac (
     wire [5:0]   init_qp;
     wire [1:0]   init_table;
     wire         init_busy;
-    wire [17:0]  rd_ctx;
-    wire [13:0]  rd_state;
-    wire [1:0]   wr_en;
-    wire [17:0]  wr_ctx;
-    wire [13:0]  wr_state;
+    wire [35:0]  rd_ctx;
+    wire [27:0]  rd_state;
+    wire [3:0]   wr_en;
+    wire [35:0]  wr_ctx;
+    wire [27:0]  wr_state;
 
     wire         step_valid;
     wire [1:0]   step_kind;

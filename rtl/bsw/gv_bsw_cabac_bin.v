@@ -8,7 +8,7 @@ module gv_bsw_cabac_bin (
     output wire         s_ready,
     input  wire [2:0]   s_kind,
     input  wire [8:0]   s_ctx,
-    input  wire [8:0]   s_ctx_rest,
+    input  wire [26:0]  s_ctx_rest,
     input  wire [15:0]  s_bins,
     input  wire [3:0]   s_count,
     input  wire [15:0]  s_tail,
@@ -20,11 +20,11 @@ module gv_bsw_cabac_bin (
     output wire [5:0]   init_qp,
     output wire [1:0]   init_table,
     input  wire         init_busy,
-    output wire [17:0]  rd_ctx,
-    input  wire [13:0]  rd_state,
-    output wire [1:0]   wr_en,
-    output wire [17:0]  wr_ctx,
-    output wire [13:0]  wr_state,
+    output wire [35:0]  rd_ctx,
+    input  wire [27:0]  rd_state,
+    output wire [3:0]   wr_en,
+    output wire [35:0]  wr_ctx,
+    output wire [27:0]  wr_state,
 
     output reg          step_valid,
     output reg  [1:0]   step_kind,
@@ -43,6 +43,7 @@ module gv_bsw_cabac_bin (
     localparam KIND_START  = 3'd3;
     localparam KIND_PAIR   = 3'd4;
     localparam KIND_LEVEL  = 3'd5;
+    localparam KIND_QUAD   = 3'd6;
 
     localparam STEP_CTX    = 2'd0;
 
@@ -52,6 +53,7 @@ module gv_bsw_cabac_bin (
     wire is_ctx    = (s_kind == KIND_CTX);
     wire is_pair   = (s_kind == KIND_PAIR);
     wire is_level  = (s_kind == KIND_LEVEL);
+    wire is_quad   = (s_kind == KIND_QUAD);
     wire part_last = !is_ctx || (part_reg == s_count[3:2]);
     wire take      = go && s_valid && !init_busy;
 
@@ -72,41 +74,83 @@ module gv_bsw_cabac_bin (
     wire [1:0]  part_count = (is_ctx && !part_last) ? 2'd3 : s_count[1:0];
 
     // LANES
-    // Bin 0 takes the first context, and bins 1 to 3 one context between them, which is the first
-    // again for a context entry. Bin 1 carries on from bin 0 when the two contexts are equal.
-    wire [8:0] lane0_ctx = s_ctx;
-    wire [8:0] lane1_ctx = (is_pair || is_level) ? s_ctx_rest : s_ctx;
-    wire [3:0] lane_used = is_ctx   ? 4'b1111 >> (2'd3 - part_count) :
-                           is_pair  ? 4'b0011 :
-                           is_level ? 4'b1111 >> (2'd3 - s_count[1:0]) : 4'b0000;
-    wire       lane_link = (lane1_ctx == lane0_ctx);
+    // Bin 0 takes the first context. Bins 1 to 3 take the first again in a context entry, the
+    // second in a pair or level, and a context each in a quad. A bin carries on from the latest
+    // earlier bin of the step on the same context, and reads its own context otherwise.
+    wire [35:0] lane_ctx;
+    wire [3:0]  lane_used = is_ctx   ? 4'b1111 >> (2'd3 - part_count) :
+                            is_pair  ? 4'b0011 :
+                            (is_level || is_quad) ? 4'b1111 >> (2'd3 - s_count[1:0]) : 4'b0000;
+
+    assign lane_ctx[8:0]   = s_ctx;
+    assign lane_ctx[17:9]  = (is_pair || is_level || is_quad) ? s_ctx_rest[8:0] : s_ctx;
+    assign lane_ctx[26:18] = is_quad ? s_ctx_rest[17:9]  : lane_ctx[17:9];
+    assign lane_ctx[35:27] = is_quad ? s_ctx_rest[26:18] : lane_ctx[17:9];
+
+    // Bit 4 * i + j: bin i carries on from bin j
+    wire [15:0] lane_link;
+    wire [3:0]  lane_last;
+
+    genvar i, j, q;
+    generate
+        for (i = 0; i < 4; i = i + 1) begin : g_link
+            for (j = 0; j < 4; j = j + 1) begin : g_from
+                if (j < i) begin : g_earlier
+                    wire same = lane_used[j] && (lane_ctx[9*i +: 9] == lane_ctx[9*j +: 9]);
+                    wire later;
+                    if (j + 1 < i) begin : g_between
+                        assign later = |lane_link[4*i + j + 1 +: i - j - 1];
+                    end else begin : g_next
+                        assign later = 1'b0;
+                    end
+                    assign lane_link[4*i + j] = same && !later;
+                end else begin : g_none
+                    assign lane_link[4*i + j] = 1'b0;
+                end
+            end
+        end
+
+        for (j = 0; j < 4; j = j + 1) begin : g_last
+            wire [3:0] taken;
+            for (i = 0; i < 4; i = i + 1) begin : g_by
+                assign taken[i] = lane_used[i] && lane_link[4*i + j];
+            end
+            assign lane_last[j] = lane_used[j] && !(|taken);
+        end
+    endgenerate
 
     // CONTEXT READ
     reg         read_valid_reg;
     reg [2:0]   read_kind_reg;
-    reg [8:0]   read_ctx0_reg;
-    reg [8:0]   read_ctx1_reg;
+    reg [35:0]  read_ctx_reg;
     reg [3:0]   read_used_reg;
-    reg         read_link_reg;
-    reg [6:0]   read_state0_reg;
-    reg [6:0]   read_state1_reg;
+    reg [15:0]  read_link_reg;
+    reg [3:0]   read_last_reg;
+    reg [27:0]  read_state_reg;
     reg [3:0]   read_bins_reg;
     reg [15:0]  read_tail_reg;
     reg [4:0]   read_tail_count_reg;
 
-    // The step ahead writes lane 0's context when bin 1 is on another one, and the context of
-    // bins 1 to 3 with the state after the last of them.
-    wire [6:0]  lane0_state;
-    wire [6:0]  final_state;
-    wire        write0 = read_valid_reg && read_used_reg[0] && !(read_used_reg[1] && read_link_reg);
-    wire        write1 = read_valid_reg && read_used_reg[1];
+    // The step ahead writes the context of each of its bins that no later bin of it carries on from,
+    // so at most one of them matches a context read here.
+    wire [27:0] lane_state;
+    wire [27:0] read_state;
 
-    wire forward00 = write0 && (read_ctx0_reg == lane0_ctx);
-    wire forward01 = write1 && (read_ctx1_reg == lane0_ctx);
-    wire forward10 = write0 && (read_ctx0_reg == lane1_ctx);
-    wire forward11 = write1 && (read_ctx1_reg == lane1_ctx);
+    generate
+        for (i = 0; i < 4; i = i + 1) begin : g_read
+            wire [3:0] forward;
+            wire [6:0] picked [0:4];
+            assign picked[0] = 7'd0;
+            for (j = 0; j < 4; j = j + 1) begin : g_from
+                assign forward[j]  = read_valid_reg && read_last_reg[j] &&
+                                     (read_ctx_reg[9*j +: 9] == lane_ctx[9*i +: 9]);
+                assign picked[j+1] = picked[j] | ({7{forward[j]}} & lane_state[7*j +: 7]);
+            end
+            assign read_state[7*i +: 7] = (|forward) ? picked[4] : rd_state[7*i +: 7];
+        end
+    endgenerate
 
-    assign rd_ctx = {lane1_ctx, lane0_ctx};
+    assign rd_ctx = lane_ctx;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -118,60 +162,55 @@ module gv_bsw_cabac_bin (
 
     always @(posedge clk) begin
         if (go) begin
-            read_kind_reg   <= s_kind;
-            read_ctx0_reg   <= lane0_ctx;
-            read_ctx1_reg   <= lane1_ctx;
-            read_used_reg   <= lane_used;
-            read_link_reg   <= lane_link;
-            read_state0_reg <= forward00 ? lane0_state : forward01 ? final_state : rd_state[6:0];
-            read_state1_reg <= forward10 ? lane0_state : forward11 ? final_state : rd_state[13:7];
-            read_bins_reg   <= is_ctx ? part_bins : s_bins[3:0];
-            read_tail_reg   <= is_level ? s_tail : s_bins;
+            read_kind_reg  <= s_kind;
+            read_ctx_reg   <= lane_ctx;
+            read_used_reg  <= lane_used;
+            read_link_reg  <= lane_link;
+            read_last_reg  <= lane_last;
+            read_state_reg <= read_state;
+            read_bins_reg  <= is_ctx ? part_bins : s_bins[3:0];
+            read_tail_reg  <= is_level ? s_tail : s_bins;
             read_tail_count_reg <= is_level ? s_tail_count :
                                    (s_kind == KIND_BYPASS) ? {1'b0, s_count} + 5'd1 : 5'd0;
         end
     end
 
     // STATE CHAIN OVER THE STEP
-    wire [5:0] chain_state [0:4];
-    wire [4:0] chain_mps;
-    wire [5:0] start_state [0:3];
-    wire [3:0] start_mps;
-    wire [3:0] used = read_used_reg;
-    wire [3:0] lps;
+    wire [3:0]   used = read_used_reg;
+    wire [3:0]   lps;
     wire [127:0] range_row;
     wire [143:0] norm_row;
     wire [47:0]  shift_row;
 
-    assign chain_state[0] = read_state0_reg[5:0];
-    assign chain_mps[0]   = read_state0_reg[6];
-
-    genvar i, q;
     generate
         for (i = 0; i < 4; i = i + 1) begin : g_bin
-            wire [5:0]  next_lps;
-            wire [5:0]  next_mps;
+            wire [6:0] from [0:4];
+            wire [6:0] start;
+            wire [5:0] next_lps;
+            wire [5:0] next_mps;
 
-            if (i == 1) begin : g_second
-                assign start_state[i] = read_link_reg ? chain_state[i] : read_state1_reg[5:0];
-                assign start_mps[i]   = read_link_reg ? chain_mps[i] : read_state1_reg[6];
-            end else begin : g_follow
-                assign start_state[i] = chain_state[i];
-                assign start_mps[i]   = chain_mps[i];
+            assign from[0] = 7'd0;
+            for (j = 0; j < 4; j = j + 1) begin : g_from
+                if (j < i) begin : g_earlier
+                    assign from[j+1] = from[j] | ({7{read_link_reg[4*i + j]}} & lane_state[7*j +: 7]);
+                end else begin : g_none
+                    assign from[j+1] = from[j];
+                end
             end
+            assign start = (|read_link_reg[4*i +: 4]) ? from[4] : read_state_reg[7*i +: 7];
 
             gv_bsw_cabac_tab u_tab (
-                .state     (start_state[i]),
+                .state     (start[5:0]),
                 .range_lps (range_row[32*i +: 32]),
                 .next_lps  (next_lps),
                 .next_mps  (next_mps)
             );
 
-            assign lps[i] = read_bins_reg[i] ^ start_mps[i];
+            assign lps[i] = read_bins_reg[i] ^ start[6];
 
-            assign chain_state[i+1] = !used[i] ? start_state[i] :
-                                      lps[i]   ? next_lps : next_mps;
-            assign chain_mps[i+1]   = start_mps[i] ^ (used[i] && lps[i] && start_state[i] == 6'd0);
+            assign lane_state[7*i +: 7] = !used[i] ? start :
+                                          lps[i]   ? {start[6] ^ (start[5:0] == 6'd0), next_lps} :
+                                                     {start[6], next_mps};
 
             for (q = 0; q < 4; q = q + 1) begin : g_quarter
                 wire [7:0] value = range_row[32*i + 8*q +: 8];
@@ -183,13 +222,11 @@ module gv_bsw_cabac_bin (
         end
     endgenerate
 
-    assign lane0_state = {chain_mps[1], chain_state[1]};
-    assign final_state = {chain_mps[4], chain_state[4]};
-    assign busy        = read_valid_reg || step_valid;
+    assign busy = read_valid_reg || step_valid;
 
-    assign wr_en    = {go && write1, go && write0};
-    assign wr_ctx   = {read_ctx1_reg, read_ctx0_reg};
-    assign wr_state = {final_state, lane0_state};
+    assign wr_en    = {4{go && read_valid_reg}} & read_last_reg;
+    assign wr_ctx   = read_ctx_reg;
+    assign wr_state = lane_state;
 
     // STEP OUT
     always @(posedge clk) begin

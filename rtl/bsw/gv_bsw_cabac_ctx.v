@@ -8,12 +8,12 @@ module gv_bsw_cabac_ctx (
     input  wire [1:0]  init_table,   // I, then P with cabac_init_idc 0, 1 and 2
     output wire        init_busy,
 
-    input  wire [17:0] rd_ctx,       // two read ports, 9 bits each
-    output wire [13:0] rd_state,     // valMPS, pStateIdx of each
+    input  wire [35:0] rd_ctx,       // four read ports, 9 bits each
+    output wire [27:0] rd_state,     // valMPS, pStateIdx of each
 
-    input  wire [1:0]  wr_en,        // two write ports, never on one context together
-    input  wire [17:0] wr_ctx,
-    input  wire [13:0] wr_state
+    input  wire [3:0]  wr_en,        // four write ports, never on one context together
+    input  wire [35:0] wr_ctx,
+    input  wire [27:0] wr_state
 );
 
     localparam CONTEXTS = 276;
@@ -32,7 +32,7 @@ module gv_bsw_cabac_ctx (
     // READ PORTS
     genvar p;
     generate
-        for (p = 0; p < 2; p = p + 1) begin : g_read
+        for (p = 0; p < 4; p = p + 1) begin : g_read
             wire [8:0] index = rd_ctx[9*p +: 9];
             assign rd_state[7*p +: 7] = (index < CONTEXTS) ? state_mem[index] : 7'd0;
         end
@@ -94,13 +94,20 @@ module gv_bsw_cabac_ctx (
         for (c = 0; c < CONTEXTS; c = c + 1) begin : g_mem
             localparam integer ROW = c / GROUP;
 
+            wire [3:0] hit;
+            wire [6:0] written [0:4];
+
+            assign written[0] = 7'd0;
+            for (p = 0; p < 4; p = p + 1) begin : g_port
+                assign hit[p]       = wr_en[p] && (wr_ctx[9*p +: 9] == c);
+                assign written[p+1] = written[p] | ({7{hit[p]}} & wr_state[7*p +: 7]);
+            end
+
             always @(posedge clk) begin
                 if (busy_reg && group_reg == ROW[4:0]) begin
                     state_mem[c] <= init_state[7*(c % GROUP) +: 7];
-                end else if (wr_en[0] && wr_ctx[8:0] == c) begin
-                    state_mem[c] <= wr_state[6:0];
-                end else if (wr_en[1] && wr_ctx[17:9] == c) begin
-                    state_mem[c] <= wr_state[13:7];
+                end else if (|hit) begin
+                    state_mem[c] <= written[4];
                 end
             end
         end

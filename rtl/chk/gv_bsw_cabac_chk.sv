@@ -6,7 +6,7 @@ module gv_bsw_cabac_chk (
     input wire        s_ready,
     input wire [2:0]  s_kind,
     input wire [8:0]  s_ctx,
-    input wire [8:0]  s_ctx_rest,
+    input wire [26:0] s_ctx_rest,
     input wire [15:0] s_bins,
     input wire [3:0]  s_count,
     input wire [15:0] s_tail,
@@ -21,9 +21,9 @@ module gv_bsw_cabac_chk (
     input wire        busy,
     input wire        go,
     input wire        init_busy,
-    input wire [1:0]  wr_en,
-    input wire [17:0] wr_ctx,
-    input wire [13:0] wr_state,
+    input wire [3:0]  wr_en,
+    input wire [35:0] wr_ctx,
+    input wire [27:0] wr_state,
     input wire        step_valid,
     input wire [1:0]  step_kind,
     input wire [3:0]  step_used,
@@ -56,6 +56,7 @@ module gv_bsw_cabac_chk (
     localparam KIND_START  = 3'd3;
     localparam KIND_PAIR   = 3'd4;
     localparam KIND_LEVEL  = 3'd5;
+    localparam KIND_QUAD   = 3'd6;
 
     localparam STEP_TERM   = 2'd2;
     localparam STEP_START  = 2'd3;
@@ -65,12 +66,17 @@ module gv_bsw_cabac_chk (
                                   $stable(s_bins) && $stable(s_count) && $stable(s_tail) && $stable(s_tail_count) &&
                                   $stable(s_qp) && $stable(s_table))
         else begin failures++; $error("%m"); end
-    a_in_kind:   assert property (s_valid |-> s_kind <= KIND_LEVEL)
+    a_in_kind:   assert property (s_valid |-> s_kind <= KIND_QUAD)
         else begin failures++; $error("%m"); end
     a_in_ctx:    assert property (s_valid && (s_kind == KIND_CTX || s_kind >= KIND_PAIR) |-> s_ctx < 9'd276)
         else begin failures++; $error("%m"); end
     a_in_rest:   assert property (s_valid && (s_kind == KIND_PAIR || (s_kind == KIND_LEVEL && s_count != 4'd0)) |->
-                                  s_ctx_rest < 9'd276)
+                                  s_ctx_rest[8:0] < 9'd276)
+        else begin failures++; $error("%m"); end
+    a_in_quad:   assert property (s_valid && s_kind == KIND_QUAD |-> s_count <= 4'd3 &&
+                                  (s_count < 4'd1 || s_ctx_rest[8:0] < 9'd276) &&
+                                  (s_count < 4'd2 || s_ctx_rest[17:9] < 9'd276) &&
+                                  (s_count < 4'd3 || s_ctx_rest[26:18] < 9'd276))
         else begin failures++; $error("%m"); end
 
     // A level holds up to four prefix bins, and a tail only after a prefix that ends with a 0
@@ -92,13 +98,20 @@ module gv_bsw_cabac_chk (
     // A carry reaches only a pending zero, and never the bit a new engine drops
     a_carry:     assert property (carry_in |-> !pending_bit && !first_bit)
         else begin failures++; $error("%m"); end
-    a_state0:    assert property (wr_en[0] |-> wr_state[5:0] <= 6'd62)
+    // Each write port writes a state up to 62, and no two of them one context
+    function automatic bit writes_ok(input [3:0] enable, input [35:0] ctx, input [27:0] state);
+        for (int p = 0; p < 4; p++) begin
+            if (enable[p] && state[7*p +: 6] > 6'd62) return 0;
+            for (int r = p + 1; r < 4; r++) begin
+                if (enable[p] && enable[r] && ctx[9*p +: 9] == ctx[9*r +: 9]) return 0;
+            end
+        end
+        return 1;
+    endfunction
+
+    a_state:     assert property (writes_ok(wr_en, wr_ctx, wr_state))
         else begin failures++; $error("%m"); end
-    a_state1:    assert property (wr_en[1] |-> wr_state[12:7] <= 6'd62)
-        else begin failures++; $error("%m"); end
-    a_wr_apart:  assert property (wr_en == 2'b11 |-> wr_ctx[8:0] != wr_ctx[17:9])
-        else begin failures++; $error("%m"); end
-    a_init_port: assert property (!(init_busy && wr_en != 2'b00))
+    a_init_port: assert property (!(init_busy && wr_en != 4'b0000))
         else begin failures++; $error("%m"); end
 
     // A SLICE START FIRST, AND THEN ONLY ON A FLUSHED ENGINE
@@ -139,6 +152,7 @@ module gv_bsw_cabac_chk (
             KIND_TERM:  return 1;
             KIND_PAIR:  return 2;
             KIND_LEVEL: return int'(count) + 1 + int'(tail);
+            KIND_QUAD:  return int'(count[1:0]) + 1;
             default:    return int'(count) + 1;
         endcase
     endfunction

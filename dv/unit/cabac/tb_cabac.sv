@@ -12,6 +12,7 @@ module tb_cabac;
     localparam [2:0] KIND_START  = 3'd3;
     localparam [2:0] KIND_PAIR   = 3'd4;
     localparam [2:0] KIND_LEVEL  = 3'd5;
+    localparam [2:0] KIND_QUAD   = 3'd6;
 
     reg clk = 1'b0;
     reg rst_n = 1'b0;
@@ -22,7 +23,7 @@ module tb_cabac;
     wire        s_ready;
     reg  [2:0]  s_kind = 3'd0;
     reg  [8:0]  s_ctx = 9'd0;
-    reg  [8:0]  s_ctx_rest = 9'd0;
+    reg  [26:0] s_ctx_rest = 27'd0;
     reg  [15:0] s_bins = 16'd0;
     reg  [3:0]  s_count = 4'd0;
     reg  [15:0] s_tail = 16'd0;
@@ -68,6 +69,7 @@ module tb_cabac;
     int checks_pair = 0;
     int checks_level = 0;
     int checks_tail = 0;
+    int checks_quad = 0;
     int checks_bypass = 0;
     int checks_term = 0;
     int checks_flush = 0;
@@ -377,7 +379,9 @@ module tb_cabac;
     typedef struct {
         bit [2:0]  kind;
         int        ctx;
-        int        rest0;       // context of bin 1 of a pair
+        int        rest0;       // context of bin 1 of a pair or quad, of bins 1 to 3 of a level
+        int        rest1;       // contexts of bins 2 and 3 of a quad
+        int        rest2;
         bit [15:0] values;
         int        count;
         bit [15:0] tail;        // bypass tail of a level
@@ -393,6 +397,10 @@ module tb_cabac;
     int slice_qp = 26;
     int slice_table = 0;
 
+    function automatic int quad_ctx(input entry_t e, input int i);
+        return (i == 0) ? e.ctx : (i == 1) ? e.rest0 : (i == 2) ? e.rest1 : e.rest2;
+    endfunction
+
     function automatic void push(input entry_t e, input bit encoded = 0);
         pending.push_back(e);
         if (encoded) return;
@@ -404,6 +412,7 @@ module tb_cabac;
                 encode_decision(e.ctx, e.values[0]);
                 encode_decision(e.rest0, e.values[1]);
             end
+            KIND_QUAD: for (int i = 0; i < e.count; i++) encode_decision(quad_ctx(e, i), e.values[i]);
             KIND_LEVEL: begin
                 for (int i = 0; i < e.count; i++) encode_decision((i == 0) ? e.ctx : e.rest0, e.values[i]);
                 for (int i = 0; i < e.tail_count; i++) encode_bypass(e.tail[i]);
@@ -422,7 +431,7 @@ module tb_cabac;
 
     function automatic void push_start(input int qp, input int table_kind);
         entry_t e;
-        e = '{kind: KIND_START, ctx: 0, rest0: 0, values: 16'd0, count: 1, tail: 16'd0, tail_count: 0, qp: qp, table_kind: table_kind};
+        e = '{kind: KIND_START, ctx: 0, rest0: 0, rest1: 0, rest2: 0, values: 16'd0, count: 1, tail: 16'd0, tail_count: 0, qp: qp, table_kind: table_kind};
         slice_qp = qp;
         slice_table = table_kind;
         push(e);
@@ -430,14 +439,14 @@ module tb_cabac;
 
     function automatic void push_term(input bit bin);
         entry_t e;
-        e = '{kind: KIND_TERM, ctx: 0, rest0: 0, values: {15'd0, bin}, count: 1, tail: 16'd0, tail_count: 0, qp: 0, table_kind: 0};
+        e = '{kind: KIND_TERM, ctx: 0, rest0: 0, rest1: 0, rest2: 0, values: {15'd0, bin}, count: 1, tail: 16'd0, tail_count: 0, qp: 0, table_kind: 0};
         push(e);
     endfunction
 
     function automatic void push_bins(input bit [2:0] kind, input int ctx, input bit [15:0] values, input int count,
                                       input bit encoded = 0);
         entry_t e;
-        e = '{kind: kind, ctx: ctx, rest0: 0, values: values, count: count, tail: 16'd0, tail_count: 0, qp: 0, table_kind: 0};
+        e = '{kind: kind, ctx: ctx, rest0: 0, rest1: 0, rest2: 0, values: values, count: count, tail: 16'd0, tail_count: 0, qp: 0, table_kind: 0};
         push(e, encoded);
     endfunction
 
@@ -460,7 +469,7 @@ module tb_cabac;
         prefix = '0;
         length = (v < 14) ? v + 1 : 14;
         for (int i = 0; i < v && i < 14; i++) prefix[i] = 1'b1;
-        e = '{kind: KIND_LEVEL, ctx: ctx0, rest0: ctx1, values: prefix & 16'h000f, count: (length < 4) ? length : 4,
+        e = '{kind: KIND_LEVEL, ctx: ctx0, rest0: ctx1, rest1: 0, rest2: 0, values: prefix & 16'h000f, count: (length < 4) ? length : 4,
               tail: 16'd0, tail_count: 0, qp: 0, table_kind: 0};
         for (int i = 0; i < e.count; i++) encode_decision((i == 0) ? ctx0 : ctx1, e.values[i]);
         if (length <= 4 && extra >= 0) begin
@@ -506,7 +515,7 @@ module tb_cabac;
 
     function automatic void push_level_lps(input int ctx0, input int ctx1);
         entry_t e;
-        e = '{kind: KIND_LEVEL, ctx: ctx0, rest0: ctx1, values: 16'd0, count: 4, tail: 16'd0, tail_count: 16,
+        e = '{kind: KIND_LEVEL, ctx: ctx0, rest0: ctx1, rest1: 0, rest2: 0, values: 16'd0, count: 4, tail: 16'd0, tail_count: 16,
               qp: 0, table_kind: 0};
         for (int i = 0; i < 3; i++) begin
             e.values[i] = !enc_mps[(i == 0) ? ctx0 : ctx1];
@@ -539,9 +548,24 @@ module tb_cabac;
         end
     endfunction
 
+    function automatic void push_quad(input int ctx0, input int ctx1, input int ctx2, input int ctx3, input int count,
+                                      input int mps_pct);
+        entry_t e;
+        e = '{kind: KIND_QUAD, ctx: ctx0, rest0: ctx1, rest1: ctx2, rest2: ctx3, values: 16'd0, count: count,
+              tail: 16'd0, tail_count: 0, qp: 0, table_kind: 0};
+        for (int i = 0; i < count; i++) e.values[i] = draw_decision(quad_ctx(e, i), mps_pct);
+        push(e, 1);
+    endfunction
+
+    // A quad of 1 to 4 bins on contexts drawn from a pool
+    function automatic void push_quad_pool(input int first, input int size, input int mps_pct);
+        push_quad(first + $urandom_range(size - 1), first + $urandom_range(size - 1), first + $urandom_range(size - 1),
+                  first + $urandom_range(size - 1), $urandom_range(1, 4), mps_pct);
+    endfunction
+
     function automatic void push_pair(input int ctx0, input int ctx1, input int mps_pct);
         entry_t e;
-        e = '{kind: KIND_PAIR, ctx: ctx0, rest0: ctx1, values: 16'd0, count: 2, tail: 16'd0, tail_count: 0, qp: 0, table_kind: 0};
+        e = '{kind: KIND_PAIR, ctx: ctx0, rest0: ctx1, rest1: 0, rest2: 0, values: 16'd0, count: 2, tail: 16'd0, tail_count: 0, qp: 0, table_kind: 0};
         e.values[0] = draw_decision(ctx0, mps_pct);
         e.values[1] = draw_decision(ctx1, mps_pct);
         push(e, 1);
@@ -634,7 +658,7 @@ module tb_cabac;
             s_valid <= 1'b1;
             s_kind  <= current.kind;
             s_ctx   <= current.ctx[8:0];
-            s_ctx_rest <= current.rest0[8:0];
+            s_ctx_rest <= {current.rest2[8:0], current.rest1[8:0], current.rest0[8:0]};
             s_tail  <= current.tail;
             s_tail_count <= 5'(current.tail_count);
             s_bins  <= current.values;
@@ -772,6 +796,9 @@ module tb_cabac;
                         expect_bin("pair", decoded, decode_decision(e.ctx), e.values[0], checks_pair);
                         expect_bin("pair", decoded, decode_decision(e.rest0), e.values[1], checks_pair);
                     end
+                    KIND_QUAD: for (int i = 0; i < e.count; i++) begin
+                        expect_bin("quad", decoded, decode_decision(quad_ctx(e, i)), e.values[i], checks_quad);
+                    end
                     KIND_LEVEL: begin
                         for (int i = 0; i < e.count; i++) begin
                             expect_bin("level", decoded, decode_decision((i == 0) ? e.ctx : e.rest0), e.values[i], checks_level);
@@ -844,13 +871,17 @@ module tb_cabac;
     int rate_base;
 
     // The driver records the cycle of every entry taken, and this reads them at the falling edge
-    task automatic measure(input string name, input int steps_per_entry, input int bins_per_entry, input int entries,
-                           input int base);
+    task automatic measure(input string name, input int steps_per_entry, input int entries, input int base);
+        int bin_total;
         while (accept_cycle.size() < base + entries) @(negedge clk);
         rate_cycles = accept_cycle[base + entries - 1] - accept_cycle[base] + steps_per_entry;
+        bin_total = 0;
+        for (int n = base; n < base + entries; n++) begin
+            bin_total += (sent[n].kind == KIND_PAIR) ? 2 : sent[n].count + sent[n].tail_count;
+        end
         checks_rate++;
-        $display("tb_cabac: %s, %0d entries of %0d bins in %0d cycles, %0.2f bins a cycle", name, entries,
-                 bins_per_entry, rate_cycles, real'(entries * bins_per_entry) / real'(rate_cycles));
+        $display("tb_cabac: %s, %0d entries, %0d bins in %0d cycles, %0.2f bins a cycle", name, entries,
+                 bin_total, rate_cycles, real'(bin_total) / real'(rate_cycles));
         if (rate_cycles != entries * steps_per_entry) begin
             errors++;
             $error("tb_cabac: %s took %0d cycles, the rule gives %0d", name, rate_cycles, entries * steps_per_entry);
@@ -869,6 +900,10 @@ module tb_cabac;
             end else if (pick < 55) begin
                 push_pair(ctx_pool[$urandom_range(ctx_pool.size() - 1)], ctx_pool[$urandom_range(ctx_pool.size() - 1)],
                           $urandom_range(40, 98));
+            end else if (pick < 58) begin
+                push_quad(ctx_pool[$urandom_range(ctx_pool.size() - 1)], ctx_pool[$urandom_range(ctx_pool.size() - 1)],
+                          ctx_pool[$urandom_range(ctx_pool.size() - 1)], ctx_pool[$urandom_range(ctx_pool.size() - 1)],
+                          $urandom_range(1, 4), $urandom_range(40, 98));
             end else if (pick < 62) begin
                 push_level(ctx_pool[$urandom_range(ctx_pool.size() - 1)], ctx_pool[$urandom_range(ctx_pool.size() - 1)],
                            $urandom_range(20), $urandom_range(4) - 1, 0);
@@ -887,6 +922,12 @@ module tb_cabac;
     int seed;
     int init_qps [7] = '{0, 1, 17, 26, 38, 51, 63};
     int block_base [5] = '{0, 10, 20, 30, 39};
+    // The 15 patterns of repeats among four bins, as the first bin of each context
+    int quad_patterns [15][4] = '{
+        '{0, 0, 0, 0}, '{0, 0, 0, 1}, '{0, 0, 1, 0}, '{0, 0, 1, 1}, '{0, 0, 1, 2},
+        '{0, 1, 0, 0}, '{0, 1, 0, 1}, '{0, 1, 0, 2}, '{0, 1, 1, 0}, '{0, 1, 1, 1},
+        '{0, 1, 1, 2}, '{0, 1, 2, 0}, '{0, 1, 2, 1}, '{0, 1, 2, 2}, '{0, 1, 2, 3}
+    };
 
     initial begin
         if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -995,6 +1036,30 @@ module tb_cabac;
             $error("tb_cabac: only %0d level tails went out after their run", out_splits);
         end
 
+        // Quads on one context, on four, in every pattern of repeats, back to back on the contexts
+        // that the step ahead writes, between pairs, levels and context entries on the same contexts,
+        // and from pools of two to five contexts
+        push_start(24, 3);
+        for (int i = 0; i < 100; i++) push_quad(120, 120, 120, 120, 4, 70);
+        for (int i = 0; i < 100; i++) push_quad(121, 122, 123, 124, 4, 70);
+        for (int i = 0; i < 400; i++) begin
+            int pattern, pick [4];
+            pattern = $urandom_range(14);
+            for (int k = 0; k < 4; k++) pick[k] = quad_patterns[pattern][k];
+            push_quad(125 + pick[0], 125 + pick[1], 125 + pick[2], 125 + pick[3], $urandom_range(2, 4), 65);
+        end
+        for (int i = 0; i < 400; i++) begin
+            case ($urandom_range(3))
+                0: push_ctx(130 + $urandom_range(2), $urandom_range(1, 9), 70);
+                1: push_pair(130 + $urandom_range(2), 130 + $urandom_range(2), 70);
+                2: push_level(130 + $urandom_range(2), 130 + $urandom_range(2), $urandom_range(5), $urandom_range(2) - 1, 0);
+                default: push_quad_pool(130, 3, 70);
+            endcase
+        end
+        for (int i = 0; i < 800; i++) push_quad_pool(135, 2 + (i / 200), 60);
+        push_term(1);
+        drain();
+
         // Bypass runs, terminate 0, and flushes with a new engine inside the slice
         push_start(40, 2);
         for (int i = 0; i < 60; i++) push_bypass(16, 0);
@@ -1054,28 +1119,34 @@ module tb_cabac;
         drain();
         rate_base = accept_cycle.size();
         for (int i = 0; i < 150; i++) push_ctx(240, 13, 75);
-        measure("runs of 13 context bins", 4, 13, 150, rate_base);
+        measure("runs of 13 context bins", 4, 150, rate_base);
         rate_base = accept_cycle.size();
         for (int i = 0; i < 100; i++) push_ctx(250, 16, 75);
-        measure("runs of 16 context bins", 4, 16, 100, rate_base);
+        measure("runs of 16 context bins", 4, 100, rate_base);
         rate_base = accept_cycle.size();
         for (int i = 0; i < 150; i++) push_bypass(16, 0);
-        measure("bypass runs of 16 bins", 1, 16, 150, rate_base);
+        measure("bypass runs of 16 bins", 1, 150, rate_base);
         rate_base = accept_cycle.size();
         for (int i = 0; i < 300; i++) push_ctx(61, 1, 80);
-        measure("single bins on one context", 1, 1, 300, rate_base);
+        measure("single bins on one context", 1, 300, rate_base);
         rate_base = accept_cycle.size();
         for (int i = 0; i < 300; i++) push_ctx((i % 2) ? 62 : 63, 1, 80);
-        measure("single bins on alternating contexts", 1, 1, 300, rate_base);
+        measure("single bins on alternating contexts", 1, 300, rate_base);
         rate_base = accept_cycle.size();
         for (int i = 0; i < 300; i++) push_pair(64, 64, 80);
-        measure("pairs on one context", 1, 2, 300, rate_base);
+        measure("pairs on one context", 1, 300, rate_base);
         rate_base = accept_cycle.size();
         for (int i = 0; i < 300; i++) push_pair((i % 2) ? 65 : 66, (i % 2) ? 66 : 65, 80);
-        measure("pairs on two contexts written by the step ahead", 1, 2, 300, rate_base);
+        measure("pairs on two contexts written by the step ahead", 1, 300, rate_base);
         rate_base = accept_cycle.size();
         push_block(227, 300, 3, 6, 0);
-        measure("levels of up to 4 prefix bins with tails of up to 7 bins", 1, 4, 300, rate_base);
+        measure("levels of up to 4 prefix bins with tails of up to 7 bins", 1, 300, rate_base);
+        rate_base = accept_cycle.size();
+        for (int i = 0; i < 300; i++) push_quad(67, 67, 67, 67, 4, 80);
+        measure("quads on one context", 1, 300, rate_base);
+        rate_base = accept_cycle.size();
+        for (int i = 0; i < 300; i++) push_quad_pool(68, 3, 80);
+        measure("quads of 1 to 4 bins on three contexts", 1, 300, rate_base);
         push_term(1);
         drain();
 
@@ -1086,12 +1157,12 @@ module tb_cabac;
         end
         if (checks_init != 28 * CONTEXTS || checks_ctx < 20000 || checks_bypass < 10000 || checks_term < 500 ||
             checks_flush < 60 || checks_stream < 30 || checks_pair < 3000 || checks_level < 3000 ||
-            checks_tail < 3000 || checks_rate != 8 || checks_idle != 4) begin
+            checks_tail < 3000 || checks_quad < 5000 || checks_rate != 10 || checks_idle != 4) begin
             errors++;
             $error("tb_cabac: too few checks ran");
         end
-        $display("tb_cabac: %0d init, %0d context, %0d pair, %0d level, %0d tail, %0d bypass, %0d terminate, %0d flush, %0d stream and %0d rate checks, %0d bits, outstanding up to %0d (model %0d), carries %0d %0d %0d, %0d split transfers, %0d cycles",
-                 checks_init, checks_ctx, checks_pair, checks_level, checks_tail, checks_bypass, checks_term, checks_flush, checks_stream, checks_rate,
+        $display("tb_cabac: %0d init, %0d context, %0d pair, %0d level, %0d tail, %0d quad, %0d bypass, %0d terminate, %0d flush, %0d stream and %0d rate checks, %0d bits, outstanding up to %0d (model %0d), carries %0d %0d %0d, %0d split transfers, %0d cycles",
+                 checks_init, checks_ctx, checks_pair, checks_level, checks_tail, checks_quad, checks_bypass, checks_term, checks_flush, checks_stream, checks_rate,
                  stream.size(), max_pending, enc_max_outstanding, carry_settle, carry_hold, carry_run, out_splits, cycle);
         if (errors == 0) begin
             $display("PASS tb_cabac");
