@@ -87,44 +87,31 @@ module gv_bsw_cabac_bin (
     assign lane_ctx[26:18] = is_quad ? s_ctx_rest[17:9]  : lane_ctx[17:9];
     assign lane_ctx[35:27] = is_quad ? s_ctx_rest[26:18] : lane_ctx[17:9];
 
-    // Bit 4 * i + j: bin i carries on from bin j
-    wire [15:0] lane_link;
-    wire [3:0]  lane_last;
+    // Bin i is on the context of an earlier used bin j (same_ij), and carries on from the latest of
+    // them (link_ij). A bin is the last on its context when no later used bin shares it.
+    wire same10 = lane_used[0] && (lane_ctx[17:9]  == lane_ctx[8:0]);
+    wire same20 = lane_used[0] && (lane_ctx[26:18] == lane_ctx[8:0]);
+    wire same21 = lane_used[1] && (lane_ctx[26:18] == lane_ctx[17:9]);
+    wire same30 = lane_used[0] && (lane_ctx[35:27] == lane_ctx[8:0]);
+    wire same31 = lane_used[1] && (lane_ctx[35:27] == lane_ctx[17:9]);
+    wire same32 = lane_used[2] && (lane_ctx[35:27] == lane_ctx[26:18]);
 
-    genvar i, j, q;
-    generate
-        for (i = 0; i < 4; i = i + 1) begin : g_link
-            for (j = 0; j < 4; j = j + 1) begin : g_from
-                if (j < i) begin : g_earlier
-                    wire same = lane_used[j] && (lane_ctx[9*i +: 9] == lane_ctx[9*j +: 9]);
-                    wire later;
-                    if (j + 1 < i) begin : g_between
-                        assign later = |lane_link[4*i + j + 1 +: i - j - 1];
-                    end else begin : g_next
-                        assign later = 1'b0;
-                    end
-                    assign lane_link[4*i + j] = same && !later;
-                end else begin : g_none
-                    assign lane_link[4*i + j] = 1'b0;
-                end
-            end
-        end
+    wire [5:0] lane_link = {same30 && !same31 && !same32, same31 && !same32, same32,
+                            same20 && !same21, same21, same10};
+    wire [3:0] lane_last;
 
-        for (j = 0; j < 4; j = j + 1) begin : g_last
-            wire [3:0] taken;
-            for (i = 0; i < 4; i = i + 1) begin : g_by
-                assign taken[i] = lane_used[i] && lane_link[4*i + j];
-            end
-            assign lane_last[j] = lane_used[j] && !(|taken);
-        end
-    endgenerate
+    assign lane_last[0] = lane_used[0] && !(lane_used[1] && same10) && !(lane_used[2] && same20) &&
+                          !(lane_used[3] && same30);
+    assign lane_last[1] = lane_used[1] && !(lane_used[2] && same21) && !(lane_used[3] && same31);
+    assign lane_last[2] = lane_used[2] && !(lane_used[3] && same32);
+    assign lane_last[3] = lane_used[3];
 
     // CONTEXT READ
     reg         read_valid_reg;
     reg [2:0]   read_kind_reg;
     reg [35:0]  read_ctx_reg;
     reg [3:0]   read_used_reg;
-    reg [15:0]  read_link_reg;
+    reg [5:0]   read_link_reg;     // link_10, 21, 20, 32, 31, 30
     reg [3:0]   read_last_reg;
     reg [27:0]  read_state_reg;
     reg [3:0]   read_bins_reg;
@@ -136,6 +123,7 @@ module gv_bsw_cabac_bin (
     wire [27:0] lane_state;
     wire [27:0] read_state;
 
+    genvar i, j, q;
     generate
         for (i = 0; i < 4; i = i + 1) begin : g_read
             wire [3:0] forward;
@@ -181,23 +169,21 @@ module gv_bsw_cabac_bin (
     wire [127:0] range_row;
     wire [143:0] norm_row;
     wire [47:0]  shift_row;
+    wire [27:0]  lane_start;
+
+    assign lane_start[6:0]   = read_state_reg[6:0];
+    assign lane_start[13:7]  = read_link_reg[0] ? lane_state[6:0] : read_state_reg[13:7];
+    assign lane_start[20:14] = read_link_reg[1] ? lane_state[13:7] :
+                               read_link_reg[2] ? lane_state[6:0] : read_state_reg[20:14];
+    assign lane_start[27:21] = read_link_reg[3] ? lane_state[20:14] :
+                               read_link_reg[4] ? lane_state[13:7] :
+                               read_link_reg[5] ? lane_state[6:0] : read_state_reg[27:21];
 
     generate
         for (i = 0; i < 4; i = i + 1) begin : g_bin
-            wire [6:0] from [0:4];
-            wire [6:0] start;
+            wire [6:0] start = lane_start[7*i +: 7];
             wire [5:0] next_lps;
             wire [5:0] next_mps;
-
-            assign from[0] = 7'd0;
-            for (j = 0; j < 4; j = j + 1) begin : g_from
-                if (j < i) begin : g_earlier
-                    assign from[j+1] = from[j] | ({7{read_link_reg[4*i + j]}} & lane_state[7*j +: 7]);
-                end else begin : g_none
-                    assign from[j+1] = from[j];
-                end
-            end
-            assign start = (|read_link_reg[4*i +: 4]) ? from[4] : read_state_reg[7*i +: 7];
 
             gv_bsw_cabac_tab u_tab (
                 .state     (start[5:0]),

@@ -70,6 +70,7 @@ module tb_cabac;
     int checks_level = 0;
     int checks_tail = 0;
     int checks_quad = 0;
+    int checks_spare = 0;
     int checks_bypass = 0;
     int checks_term = 0;
     int checks_flush = 0;
@@ -437,16 +438,21 @@ module tb_cabac;
         push(e);
     endfunction
 
+    // Contexts sent with bypass and terminate entries, which do not use them
+    int spare_ctx = 0;
+    int spare_rest = 0;
+
     function automatic void push_term(input bit bin);
         entry_t e;
-        e = '{kind: KIND_TERM, ctx: 0, rest0: 0, rest1: 0, rest2: 0, values: {15'd0, bin}, count: 1, tail: 16'd0, tail_count: 0, qp: 0, table_kind: 0};
+        e = '{kind: KIND_TERM, ctx: spare_ctx, rest0: spare_rest, rest1: spare_rest, rest2: spare_rest, values: {15'd0, bin}, count: 1, tail: 16'd0, tail_count: 0, qp: 0, table_kind: 0};
         push(e);
     endfunction
 
     function automatic void push_bins(input bit [2:0] kind, input int ctx, input bit [15:0] values, input int count,
                                       input bit encoded = 0);
         entry_t e;
-        e = '{kind: kind, ctx: ctx, rest0: 0, rest1: 0, rest2: 0, values: values, count: count, tail: 16'd0, tail_count: 0, qp: 0, table_kind: 0};
+        e = '{kind: kind, ctx: (kind == KIND_BYPASS) ? spare_ctx : ctx, rest0: spare_rest, rest1: spare_rest,
+              rest2: spare_rest, values: values, count: count, tail: 16'd0, tail_count: 0, qp: 0, table_kind: 0};
         push(e, encoded);
     endfunction
 
@@ -691,6 +697,17 @@ module tb_cabac;
         end
         if (rst_n && m_valid && m_ready && !dut.u_low.out_final_reg && dut.u_low.out_short) begin
             out_splits++;
+        end
+        // A read port reads 0 for a context past the memory
+        for (int p = 0; p < 4; p++) begin
+            if (rst_n && dut.u_ctx.rd_ctx[9*p +: 9] >= CONTEXTS) begin
+                checks_spare++;
+                if (dut.u_ctx.rd_state[7*p +: 7] !== 7'd0) begin
+                    errors++;
+                    if (errors < 20) $error("tb_cabac: read port %0d gives %b for context %0d", p,
+                                            dut.u_ctx.rd_state[7*p +: 7], dut.u_ctx.rd_ctx[9*p +: 9]);
+                end
+            end
         end
         if (rst_n && dut.u_low.pend_ones_reg > max_pending) begin
             max_pending = dut.u_low.pend_ones_reg;
@@ -1102,14 +1119,22 @@ module tb_cabac;
                    carry_settle, carry_hold, carry_run);
         end
 
-        // Slice restarts at several QPs with every table kind, random content and backpressure
+        // Slice restarts at several QPs with every table kind, random content and backpressure. The
+        // later slices send contexts past the memory, 276 among them, with their bypass and terminate
+        // entries.
         for (int s = 0; s < 24; s++) begin
             gap_pct = $urandom_range(0, 40);
             ready_pct = $urandom_range(20, 100);
             push_start($urandom_range(0, 51), s % 4);
+            if (s >= 12) begin
+                spare_ctx = (s % 3 == 0) ? CONTEXTS : $urandom_range(CONTEXTS, 511);
+                spare_rest = (s % 3 == 1) ? CONTEXTS : $urandom_range(CONTEXTS, 511);
+            end
             random_slice(250, (s % 3 == 0) ? 4 : 40);
             drain();
         end
+        spare_ctx = 0;
+        spare_rest = 0;
 
         // Throughput with no gaps and no backpressure
         gap_pct = 0;
@@ -1157,12 +1182,12 @@ module tb_cabac;
         end
         if (checks_init != 28 * CONTEXTS || checks_ctx < 20000 || checks_bypass < 10000 || checks_term < 500 ||
             checks_flush < 60 || checks_stream < 30 || checks_pair < 3000 || checks_level < 3000 ||
-            checks_tail < 3000 || checks_quad < 5000 || checks_rate != 10 || checks_idle != 4) begin
+            checks_tail < 3000 || checks_quad < 5000 || checks_spare < 1000 || checks_rate != 10 || checks_idle != 4) begin
             errors++;
             $error("tb_cabac: too few checks ran");
         end
-        $display("tb_cabac: %0d init, %0d context, %0d pair, %0d level, %0d tail, %0d quad, %0d bypass, %0d terminate, %0d flush, %0d stream and %0d rate checks, %0d bits, outstanding up to %0d (model %0d), carries %0d %0d %0d, %0d split transfers, %0d cycles",
-                 checks_init, checks_ctx, checks_pair, checks_level, checks_tail, checks_quad, checks_bypass, checks_term, checks_flush, checks_stream, checks_rate,
+        $display("tb_cabac: %0d init, %0d context, %0d pair, %0d level, %0d tail, %0d quad, %0d spare context, %0d bypass, %0d terminate, %0d flush, %0d stream and %0d rate checks, %0d bits, outstanding up to %0d (model %0d), carries %0d %0d %0d, %0d split transfers, %0d cycles",
+                 checks_init, checks_ctx, checks_pair, checks_level, checks_tail, checks_quad, checks_spare, checks_bypass, checks_term, checks_flush, checks_stream, checks_rate,
                  stream.size(), max_pending, enc_max_outstanding, carry_settle, carry_hold, carry_run, out_splits, cycle);
         if (errors == 0) begin
             $display("PASS tb_cabac");
