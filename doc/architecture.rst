@@ -250,33 +250,65 @@ A binarizer sends bin entries on ``s_*``. The coder sends the bit stream on
 ``m_*`` in transfers of up to 63 bits, right-aligned with the first bit
 most significant, which the packer takes as elements of ``m_len`` bits.
 
-=============  =====  ===================================================
-Port           Width  Meaning
-=============  =====  ===================================================
-``s_valid``    1      entry valid
-``s_ready``    1      entry taken (with its last step)
-``s_kind``     2      0 context, 1 bypass, 2 terminate, 3 slice start
-``s_ctx``      9      ctxIdx of a context entry, 0 to 275
-``s_bins``     16     bin values, the first bin in bit 0
-``s_count``    4      number of bins minus one (context and bypass)
-``s_qp``       6      SliceQPY of a slice start, clipped to 51
-``s_table``    2      table of a slice start: 0 for I, 1 to 3 for P with
-                      cabac_init_idc 0 to 2
-``m_valid``    1      transfer valid
-``m_ready``    1      transfer taken
-``m_bits``     64     the bits of the transfer
-``m_len``      7      number of bits, 1 to 63
-``m_end``      1      the transfer holds the last bit of a flush
-``busy``       1      an entry, a bit or the initialization is in the coder
-=============  =====  ===================================================
+=================  =====  ===============================================
+Port               Width  Meaning
+=================  =====  ===============================================
+``s_valid``        1      entry valid
+``s_ready``        1      entry taken (with its last step)
+``s_kind``         3      0 context, 1 bypass, 2 terminate, 3 slice start,
+                          4 pair, 5 level, 6 quad
+``s_ctx``          9      ctxIdx of the first bin, 0 to 275
+``s_ctx_rest``     27     ctxIdx of bins 1, 2 and 3 of a quad, 9 bits
+                          each from bit 0. A pair takes bin 1's and a
+                          level the later prefix bins' from ``[8:0]``.
+``s_bins``         16     bin values, the first bin in bit 0
+``s_count``        4      number of bins minus one (context, bypass,
+                          quad), or of prefix bins minus one (level)
+``s_tail``         16     bypass tail of a level, the first bin in bit 0
+``s_tail_count``   5      number of tail bins, 0 to 16
+``s_qp``           6      SliceQPY of a slice start, clipped to 51
+``s_table``        2      table of a slice start: 0 for I, 1 to 3 for P
+                          with cabac_init_idc 0 to 2
+``m_valid``        1      transfer valid
+``m_ready``        1      transfer taken
+``m_bits``         64     the bits of the transfer
+``m_len``          7      number of bits, 1 to 63
+``m_end``          1      the transfer holds the last bit of a flush
+``busy``           1      an entry, a bit or the initialization is in the
+                          coder
+=================  =====  ===============================================
 
-A context entry codes ``s_count + 1`` bins on one context and a bypass entry
-codes that many bypass bins. A terminate entry codes ``s_bins[0]`` with the
-terminate process. A terminate bin of 1 flushes the engine and starts a new
-one, as end_of_slice_flag and an I_PCM mb_type need, and ``m_end`` marks
-the transfer that carries the last bit of the flush. A slice start sets every context from
-``s_qp`` and ``s_table`` and starts a new engine. It must come after reset
-or after a flush.
+The entry kinds code these bins, in this order:
+
+=============  ============================================================
+Entry          Bins
+=============  ============================================================
+context        ``s_count + 1`` bins on ``s_ctx``
+bypass         ``s_count + 1`` bypass bins
+terminate      ``s_bins[0]`` with the terminate process
+slice start    none. Every context is set from ``s_qp`` and ``s_table``
+               and a new engine starts.
+pair           bin 0 on ``s_ctx``, then bin 1 on ``s_ctx_rest[8:0]``
+level          bin 0 on ``s_ctx``, bins 1 to ``s_count`` (up to 3) on
+               ``s_ctx_rest[8:0]``, then ``s_tail_count`` bypass bins of
+               ``s_tail``
+quad           ``s_count + 1`` bins (up to 4), bin i on the i-th context
+               of ``s_ctx`` and ``s_ctx_rest``
+=============  ============================================================
+
+Any context of a pair, level or quad may equal another one of the same
+entry, and each bin then codes on the state that the bin before it on that
+context left. A level entry carries the first four bins of a
+coeff_abs_level_minus1 prefix (bin 0 on its own context, the later bins on
+the second one). When the prefix ends within the entry, the tail can carry
+the sign, and the checker requires the last prefix bin to be 0 whenever the
+tail is not empty. A longer prefix continues as a context entry on the
+second context, and its suffix and sign follow as a bypass entry.
+
+A terminate bin of 1 flushes the engine and starts a new one, as
+end_of_slice_flag and an I_PCM mb_type need, and ``m_end`` marks the
+transfer that carries the last bit of the flush. A slice start must come
+after reset or after a flush.
 
 With ``m_ready`` high the coder takes entries at this rate, whatever the
 contexts of consecutive entries:
@@ -288,15 +320,27 @@ context, n bins     n / 4, rounded up (bins of one entry, four a cycle)
 bypass, 1 to 16     1
 terminate           1
 slice start         24 (the entry, then 23 cycles of initialization)
+pair                1
+level               1
+quad, 1 to 4 bins   1
 ==================  ==================================================
 
 ``make build/unit/cabac.ok`` measures 3.25 bins a cycle on runs of 13
-context bins, 4 on runs of 16, 16 on bypass runs of 16, and one entry a
-cycle for single bins on one context and on alternating contexts. A transfer
-carries at most 32 bits that had been outstanding, so a longer run of them
-holds the coder for a cycle per further 32 bits. The packer drains a byte a
-cycle, so once the coder is placed in front of it, a stretch of more than 8
-bits a cycle (bypass runs, for example) will wait on the packer.
+context bins, 4 on runs of 16, 16 on bypass runs of 16, one entry a cycle
+for single bins on one context and on alternating contexts, for pairs on one
+context and on two that the step ahead writes, for levels with tails of up
+to 7 bins, and for quads on one context and on three.
+
+A transfer carries the pending bit, at most 32 bits that had been
+outstanding and the new bits of a step, 63 bits in all. A longer run of
+outstanding bits holds the coder for a cycle per further 32 bits. A step
+brings at most 31 new bits, except a level with more than 7 tail bins,
+which can bring up to 40. When the rest of a run and such a step's bits do
+not fit in one transfer, the run goes first and the step's bits one cycle
+later, which holds the coder for that cycle. A sign alone never does. The
+packer drains a byte a cycle, so once the coder is placed in front of it, a
+stretch of more than 8 bits a cycle (bypass runs and quads, for example)
+will wait on the packer.
 
 The coder is a pipeline of seven stages, all held by one enable when the
 output is full:
@@ -305,22 +349,31 @@ output is full:
 Stage       Module              Work
 ==========  ==================  =============================================
 read        gv_bsw_cabac_bin    splits a context entry into steps of up to
-                                four bins and reads the context, or takes the
-                                state that the step ahead writes when it is
-                                the same context
-state       gv_bsw_cabac_bin    runs the state through the step's bins,
-                                writes it back, and looks up each bin's
-                                rangeTabLPS row, each value with the shift
-                                that renormalizes it
-range       gv_bsw_cabac_range  codIRange through the step's bins, with
-                                each bin's shift and addend to codILow
-sum         gv_bsw_cabac_range  one shift and one addend for the step, a
-                                product of codIRange for bypass bins
+                                four bins, finds for each bin the latest
+                                earlier bin of the step on the same context,
+                                and reads the context of every other bin,
+                                or takes the state that the step ahead
+                                writes when it is the same context
+state       gv_bsw_cabac_bin    runs each bin's state from its own read or
+                                from the bin it follows, writes back the
+                                last state of each context of the step, and
+                                looks up each bin's rangeTabLPS row, each
+                                value with the shift that renormalizes it
+range       gv_bsw_cabac_range  codIRange through the step's context bins,
+                                with each bin's shift and addend to codILow
+sum         gv_bsw_cabac_range  one shift and one addend for the step, with
+                                a product of codIRange for the bypass bins
+                                of a bypass entry or of a level's tail
 low         gv_bsw_cabac_low    codILow, and the bits and carry it shifts out
 pending     gv_bsw_cabac_low    the pending bit and the count of outstanding
                                 bits, and the bits that are final
 output      gv_bsw_cabac_low    the final bits in transfers
 ==========  ==================  =============================================
+
+A step writes at most four contexts, on four write ports, and never one
+context twice, because only the last bin of the step on a context writes
+it. Each of the four read ports therefore matches at most one write of the
+step ahead.
 
 The coder keeps codILow in nine bits. The bits above them that may still
 take a carry are a pending bit and a 16-bit count of ones after it, which
@@ -328,10 +381,11 @@ hold the standard's first bit and bitsOutstanding. The output equals that
 of the standard's encoding process bit for bit.
 
 The context memory holds a 6-bit pStateIdx and valMPS for ctxIdx 0 to 275
-in flops (gv_bsw_cabac_ctx), and a slice start writes twelve contexts a
-cycle. Of these, I and P slices of frame coding never code 24 to 39 (B
-slices) or 70 to 72 (mb_field_decoding_flag), and I slices never code 11
-to 59. The field and 8x8 transform contexts above 276 are not held, and
+in flops (gv_bsw_cabac_ctx), with four read and four write ports, and a
+slice start writes twelve contexts a cycle. A read of a ctxIdx past 275
+gives 0. Of these contexts, I and P slices of frame coding never code 24 to
+39 (B slices) or 70 to 72 (mb_field_decoding_flag), and I slices never code
+11 to 59. The field and 8x8 transform contexts above 276 are not held, and
 276 itself is the terminate kind. The values of m and n are in
 ``rtl/bsw/cabac_init_mn.txt``, from which
 ``rtl/bsw/gen_gv_bsw_cabac_rom.py`` writes the constant table
@@ -339,10 +393,12 @@ gv_bsw_cabac_rom. A context that the table of a kind does not list starts
 from m = 0 and n = 64. rangeTabLPS and transIdxLPS are in gv_bsw_cabac_tab.
 
 Synthesis of the coder alone at the slow corner (``make synth_units
-SYNTH_UNITS=cabac``) gives 17,690 cells, 2,579 of them registers, and an
-area of 2,314.6 um2, and meets the 2.604 ns clock with 284 ps to spare by
-the synthesis estimate of the layout. Its latest path is the codIRange loop
-over four bins. The coder has not been laid out.
+SYNTH_UNITS=cabac``) gives 29,812 cells, 2,698 of them registers, and an
+area of 3,668.9 um2, and meets the 2.604 ns clock with 314 ps to spare by
+the synthesis estimate of the layout, above the 260 ps (10% of the period)
+that our layouts aim for. Its latest path runs from ``s_kind`` through the
+choice of each bin's context and the match with the step ahead to the read
+state of bin 1. The coder has not been laid out.
 
 Rate control
 ~~~~~~~~~~~~

@@ -1053,31 +1053,61 @@ and the stream must equal bit for bit that of an encoder model written from
 section 9.3.4.2. The testbench reads m and n from the data file that the
 RTL table is generated from, and after each slice start it compares all 276
 contexts with the initialization formula, for the four tables at QP 0, 1,
-17, 26, 38, 51 and 63. The stimulus holds runs of 16 MPS bins, of 16 LPS
-bins and of mixed bins on one context, alternating contexts, single bins
-back to back on one context, bypass runs, terminate bins of 0, flushes
-inside a slice, and 24 slices at random QPs over the four tables with random
-entries, gaps and backpressure. The encoder model steers bypass bins to keep
-bits outstanding (over 300 at seed 1), and a model of the coder's codILow
-window steers context steps to the two rare carries into a pending bit,
-after a run of outstanding ones and with none, in blocks of 100 steps that
-each start a slice at a random QP and table. The run fails when a count of
-checks, outstanding bits or carries falls below its floor. With no gaps and
-no backpressure it measures 150 runs of 13 context bins, 100 of 16, 150
-bypass runs of 16 bins and 300 single bins on one and on alternating
-contexts, and each must take exactly the cycles of the throughput rule
-(architecture note, section CABAC coder). The bound checker
-``gv_bsw_cabac_chk`` holds both handshakes, codIRange in 256 to 510, the
-outstanding count below 65,472, a carry only into a pending zero, states
-up to 62, a slice start before any other entry and then only after a
-flush, ``busy`` (an idle coder sends nothing and stays idle until it takes
-an entry), and the count of bins taken against the bins coded. The
-testbench also requires the coder to be idle after reset. In Verilator
-the test reaches 313 of the coder's 315 lines and 365 of its 369 branches
-(``make coverage_cabac``, also reported by ``make coverage``). The points
-missed are pStateIdx 63 of the two tables, the shift of 7 that only its
-rLPS of 2 needs, and a ctxIdx past 275. The test passed at seeds 1 to 60
-in the simulator and at seed 1 in Verilator.
+17, 26, 38, 51 and 63.
+
+The stimulus holds:
+
+* runs of 16 MPS bins, of 16 LPS bins and of mixed bins on one context,
+  alternating contexts, and single bins back to back on one context,
+* pairs on one context and on two, back to back on the two contexts that
+  the step ahead writes (in the same and in swapped order), after context
+  entries on the same contexts, and drawn from a pool of three contexts,
+* levels of blocks of every category, with the contexts of clause
+  9.3.3.1.3 from the levels coded so far: tails of the sign and up to 15
+  more bypass bins, signs in a bypass entry of their own, prefixes longer
+  than the entry that go on as a context entry with the suffix and sign
+  after them, levels whose two contexts are the same, and levels after
+  pairs on their own contexts,
+* level entries whose bins are LPS after runs of about 30 outstanding bits,
+  so that a transfer cannot take the run and the 16-bin tail together (at
+  least 20 such split transfers, 47 at seed 1),
+* quads on one context, on four, in each of the 15 patterns of repeated
+  contexts among four bins, mixed with context entries, pairs and levels on
+  the same three contexts, and drawn from pools of two to five contexts,
+* bypass runs, terminate bins of 0, flushes inside a slice, and 24 slices
+  at random QPs over the four tables with random entries of every kind,
+  gaps and backpressure. The last 12 slices send ctxIdx 276 to 511 with
+  their bypass and terminate entries, which do not use them, and every
+  read port of the context memory must then read 0.
+
+The encoder model steers bypass bins to keep bits outstanding (over 300 at
+seed 1), and a model of the coder's codILow window steers context steps to
+the two rare carries into a pending bit, after a run of outstanding ones and
+with none, in blocks of 100 steps that each start a slice at a random QP and
+table. The run fails when a count of checks, outstanding bits, carries or
+split transfers falls below its floor. With no gaps and no backpressure it
+measures 150 runs of 13 context bins, 100 of 16, 150 bypass runs of 16 bins,
+300 single bins on one and on alternating contexts, 300 pairs on one
+context and on two that the step ahead writes, 300 levels with tails of up
+to 7 bins, and 300 quads on one context and on three, and each must take
+exactly the cycles of the throughput rule (architecture note, section CABAC
+coder).
+
+The bound checker ``gv_bsw_cabac_chk`` holds both handshakes, the entry
+kinds, the ctxIdx of every bin an entry codes below 276, at most four bins
+in a quad and four prefix bins in a level, a level tail of at most 16 bins
+and only after a last prefix bin of 0, transfers of 1 to 63 bits, codIRange
+in 256 to 510, the outstanding count below 65,472, a carry only into a
+pending zero, states up to 62 and no two write ports on one context, no
+write during the initialization, a slice start before any other entry and
+then only after a flush, ``busy`` (an idle coder sends nothing and stays
+idle until it takes an entry), and the count of bins taken against the bins
+coded. The testbench also requires the coder to be idle after reset.
+In Verilator the test reaches 314 of the coder's 316 lines and 392 of its
+395 branches (``make coverage_cabac``, also reported by ``make coverage``).
+The points missed are pStateIdx 63 of the two tables and the shift of 7
+that only its rLPS of 2 needs. The test passed at seeds 1 to 40 in the
+simulator and at seed 1 in Verilator.
 
 CABAC in the reference model
 ----------------------------
@@ -1958,6 +1988,16 @@ their own with ``make mutants MUTANT_UNITS=cabac JOBS=2``. All four are
 killed by the cabac unit test: M74 and M76 by its decoder, M75 by the
 checker's range, outstanding and state assertions, and M77, which never
 ends the initialization, by the testbench's cycle watchdog.
+
+M78 to M93 were drawn in one draw (``draw.py --since``) from the lines of
+the CABAC coder that the pair, level and quad entries changed, about one
+row per 15 changed lines, and ran with M74 to M77 in ``make mutants
+MUTANT_UNITS=cabac JOBS=2``. All twenty are killed by the cabac unit test.
+The checker kills M78, M79, M80, M82, M83, M84, M85 and M86 (bins taken
+against bins coded, a write during the initialization, and two write ports
+on one context), the decoder kills M87 and M90 to M93, and the testbench
+kills M81 by its check of the contexts after a slice start, M88 by its
+check of each flush's end and M89 by its check of reads past the memory.
 
 How the rows were drawn and first run:
 

@@ -11,7 +11,7 @@ module gv_bsw_cabac (
     input  wire [15:0]  s_bins,      // first bin in bit 0
     input  wire [3:0]   s_count,     // bins minus one
     input  wire [15:0]  s_tail,      // bypass tail of a level, first bin in bit 0
-    input  wire [4:0]   s_tail_count,
+    input  wire [4:0]   s_tail_count, // 0 to 16
     input  wire [5:0]   s_qp,        // SliceQPY, at a slice start
     input  wire [1:0]   s_table,     // I, then P with cabac_init_idc 0, 1 and 2
 
