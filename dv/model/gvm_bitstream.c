@@ -253,7 +253,9 @@ static const int sig_offset[5] = { 105, 120, 134, 149, 152 };
 static const int last_offset[5] = { 166, 181, 195, 210, 213 };
 static const int abs_offset[5] = { 227, 237, 247, 257, 266 };
 
-enum { RUN_NONE, RUN_CONTEXT, RUN_BYPASS };
+/* Bins the binarizer codes next, and the coder entry that holds them */
+enum { RUN_NONE, RUN_CONTEXT, RUN_BYPASS, RUN_LEVEL };
+enum { ENTRY_NONE, ENTRY_SINGLE, ENTRY_RUN, ENTRY_BYPASS, ENTRY_LEVEL };
 
 /* CONTEXT INITIALIZATION */
 void gvm_cabac_init_ctx(gvm_cabac_ctx *ctx, int slice_qp, int is_p, int cabac_init_idc)
@@ -368,16 +370,16 @@ void gvm_cabac_sink_clear(gvm_cabac_sink *sink)
     sink->bins = 0;
     sink->cycles = 0;
     sink->run = RUN_NONE;
-    sink->run_count = 0;
-    sink->run_ctx = -1;
+    sink->entry = ENTRY_NONE;
     memset(sink->sig, 0xFF, sizeof(sink->sig));
     memset(sink->count, 0, sizeof(sink->count));
 }
 
-void gvm_cabac_sink_init(gvm_cabac_sink *sink, const gvm_cabac_ctx *ctx, gvm_cabac_engine *engine)
+void gvm_cabac_sink_init(gvm_cabac_sink *sink, const gvm_cabac_ctx *ctx, gvm_cabac_engine *engine, int rule)
 {
     sink->ctx = *ctx;
     sink->engine = engine;
+    sink->rule = rule;
     gvm_cabac_sink_clear(sink);
 }
 
@@ -393,27 +395,71 @@ static uint32_t fold(uint32_t crc, uint32_t word)
     return crc;
 }
 
+/* WRITER CYCLES of the bin bound */
+static void open_entry(gvm_cabac_sink *sink, int entry, int ctx_idx)
+{
+    sink->cycles++;
+    sink->entry = entry;
+    sink->entry_bins = 1;
+    sink->entry_ctx = ctx_idx;
+    sink->entry_tail = 0;
+}
+
 static void count_cycle(gvm_cabac_sink *sink, int kind, int ctx_idx)
 {
-    if (sink->run == RUN_CONTEXT && kind == RUN_CONTEXT && (sink->run_ctx < 0 || sink->run_ctx == ctx_idx)) {
-        sink->run_ctx = ctx_idx;
-        if (sink->run_count++ % GVM_CABAC_CTX_RUN == 0)
-            sink->cycles++;
+    int rule = sink->rule;
+    int singles = rule <= GVM_BIN_RULE_R1 ? 1 : (rule <= GVM_BIN_RULE_R3 ? 2 : 4);
+    int bypass = rule == GVM_BIN_RULE_BASE ? GVM_CABAC_BYPASS_RUN : GVM_CABAC_BYPASS_ENTRY;
+    int level = rule >= GVM_BIN_RULE_R3;
+
+    /* Level entry. Its tail joins only when the prefix ended inside it. */
+    if (kind == RUN_LEVEL && level) {
+        open_entry(sink, ENTRY_LEVEL, ctx_idx);
         return;
     }
-    if (sink->run == RUN_BYPASS && kind == RUN_BYPASS) {
-        if (sink->run_count++ % GVM_CABAC_BYPASS_RUN == 0)
-            sink->cycles++;
-        return;
+    if (sink->entry == ENTRY_LEVEL) {
+        if (kind == RUN_CONTEXT && sink->entry_tail == 0 && sink->entry_bins < GVM_CABAC_LEVEL_PREFIX) {
+            sink->entry_bins++;
+            return;
+        }
+        if (kind == RUN_BYPASS && sink->entry_tail < GVM_CABAC_BYPASS_ENTRY) {
+            sink->entry_tail++;
+            return;
+        }
     }
-    sink->cycles++;
+
+    switch (kind) {
+    case RUN_CONTEXT:
+        if (sink->entry == ENTRY_RUN && sink->entry_ctx == ctx_idx && sink->entry_bins < GVM_CABAC_CTX_RUN)
+            sink->entry_bins++;
+        else
+            open_entry(sink, ENTRY_RUN, ctx_idx);
+        break;
+    case RUN_BYPASS:
+        if (sink->entry == ENTRY_BYPASS && sink->entry_bins < bypass)
+            sink->entry_bins++;
+        else
+            open_entry(sink, ENTRY_BYPASS, -1);
+        break;
+    default:
+        if (sink->entry == ENTRY_SINGLE && sink->entry_bins < singles)
+            sink->entry_bins++;
+        else
+            open_entry(sink, ENTRY_SINGLE, ctx_idx);
+        break;
+    }
+}
+
+/* Entries never span two syntax elements */
+static void element_start(gvm_cabac_sink *sink)
+{
+    sink->run = RUN_NONE;
+    sink->entry = ENTRY_NONE;
 }
 
 static void run_start(gvm_cabac_sink *sink, int kind)
 {
     sink->run = kind;
-    sink->run_count = 0;
-    sink->run_ctx = -1;
 }
 
 static void run_end(gvm_cabac_sink *sink)
@@ -429,7 +475,7 @@ void gvm_cabac_bin(gvm_cabac_sink *sink, int cls, int ctx_idx, int bin)
                                               ((uint32_t)*mps << 1) | (uint32_t)bin);
     sink->count[cls][0]++;
     sink->bins++;
-    count_cycle(sink, RUN_CONTEXT, ctx_idx);
+    count_cycle(sink, sink->run == RUN_BYPASS ? RUN_NONE : sink->run, ctx_idx);
     sink->cost += gvm_cabac_cost[2 * *state + (bin != *mps)];
     if (sink->engine) {
         encode_decision(sink->engine, state, mps, bin);
@@ -459,6 +505,7 @@ void gvm_cabac_terminate(gvm_cabac_sink *sink, int cls, int bin)
     sink->count[cls][2]++;
     sink->bins++;
     sink->cycles++;
+    sink->entry = ENTRY_NONE;
     sink->cost += bin ? GVM_CABAC_FLUSH : GVM_CABAC_TERM0;
     if (sink->engine)
         encode_terminate(sink->engine, bin);
@@ -501,6 +548,7 @@ static void skip_flag(gvm_cabac_sink *sink, int skipped, const gvm_cabac_nbrs *n
         const gvm_mb *n = nb_of(nb, left);
         inc += n && n->kind != GVM_KIND_SKIP;
     }
+    element_start(sink);
     gvm_cabac_bin(sink, GVM_CLS_MB_TYPE, 11 + inc, skipped);
 }
 
@@ -544,6 +592,7 @@ static void mb_type(gvm_cabac_sink *sink, const gvm_mb *mb, const gvm_cabac_nbrs
 {
     static const int bins[4][3] = { { 0, 0, 0 }, { 0, 1, 1 }, { 0, 1, 0 }, { 0, 0, 1 } };
 
+    element_start(sink);
     if (!nb->is_p) {
         intra_mb_type(sink, mb, nb);
         return;
@@ -564,6 +613,7 @@ static void mb_type(gvm_cabac_sink *sink, const gvm_mb *mb, const gvm_cabac_nbrs
 /* sub_mb_type of a P macroblock, Table 9-38 */
 static void sub_type(gvm_cabac_sink *sink, int type)
 {
+    element_start(sink);
     if (type == 0) {
         gvm_cabac_bin(sink, GVM_CLS_SUB_TYPE, 21, 1);
         return;
@@ -581,6 +631,7 @@ static void mvd(gvm_cabac_sink *sink, int comp, int value, int inc)
     int magnitude = gvm_abs(value);
     int prefix = magnitude < 9 ? magnitude : 9;
 
+    element_start(sink);
     for (int i = 0; i < prefix || (i == prefix && prefix < 9); i++) {
         int ctx = base + (i == 0 ? inc : (i < 4 ? i + 2 : 6));
         if (i == 4)
@@ -615,6 +666,7 @@ void gvm_cabac_chroma_mode(gvm_cabac_sink *sink, int mode, const gvm_cabac_nbrs 
         const gvm_mb *n = nb_of(nb, left);
         inc += n && (n->kind == GVM_KIND_I4 || n->kind == GVM_KIND_I16) && n->chroma_mode != 0;
     }
+    element_start(sink);
     gvm_cabac_bin(sink, GVM_CLS_CHROMA_MODE, 64 + inc, mode > 0);
     for (int i = 1; i < 3 && i <= mode; i++)
         gvm_cabac_bin(sink, GVM_CLS_CHROMA_MODE, 67, mode > i);
@@ -623,9 +675,11 @@ void gvm_cabac_chroma_mode(gvm_cabac_sink *sink, int mode, const gvm_cabac_nbrs 
 /* prev_intra4x4_pred_mode_flag and rem_intra4x4_pred_mode (FL, least significant bit first) */
 void gvm_cabac_i4_mode(gvm_cabac_sink *sink, int code)
 {
+    element_start(sink);
     gvm_cabac_bin(sink, GVM_CLS_LUMA_MODE, 68, code == 8);
     if (code == 8)
         return;
+    element_start(sink);
     for (int i = 0; i < 3; i++)
         gvm_cabac_bin(sink, GVM_CLS_LUMA_MODE, 69, (code >> i) & 1);
 }
@@ -635,6 +689,7 @@ static void cbp(gvm_cabac_sink *sink, const gvm_mb *mb, const gvm_cabac_nbrs *nb
 {
     int luma = mb->cbp & 15, chroma = mb->cbp >> 4;
 
+    element_start(sink);
     for (int b8 = 0; b8 < 4; b8++) {
         int cond[2];
         for (int left = 0; left < 2; left++) {
@@ -675,6 +730,7 @@ static void qp_delta(gvm_cabac_sink *sink, int delta, const gvm_cabac_nbrs *nb)
               (p->kind == GVM_KIND_I16 || p->cbp != 0) && p->qp_delta != 0;
     int mapped = delta > 0 ? 2 * delta - 1 : -2 * delta;
 
+    element_start(sink);
     for (int i = 0; i <= mapped; i++) {
         if (i == 2)
             run_start(sink, RUN_CONTEXT);
@@ -692,11 +748,13 @@ void gvm_cabac_block(gvm_cabac_sink *sink, int cat, const int *levels, int max_c
     for (int i = 0; i < max_coeff; i++)
         if (levels[i])
             last = i;
+    element_start(sink);
     gvm_cabac_bin(sink, cls, cbf_offset[cat] + cbf_inc, last >= 0);
     if (last < 0)
         return;
 
-    /* SIGNIFICANCE MAP */
+    /* SIGNIFICANCE MAP, one element */
+    element_start(sink);
     for (int i = 0; i < max_coeff - 1; i++) {
         int inc = cat == 3 ? (i < 2 ? i : 2) : i;
         gvm_cabac_bin(sink, cls, sig_offset[cat] + inc, levels[i] != 0);
@@ -714,7 +772,10 @@ void gvm_cabac_block(gvm_cabac_sink *sink, int cat, const int *levels, int max_c
             continue;
         value = gvm_abs(levels[i]) - 1;
         prefix = value < 14 ? value : 14;
+        element_start(sink);
+        run_start(sink, RUN_LEVEL);
         gvm_cabac_bin(sink, cls, abs_offset[cat] + (gt1 ? 0 : (eq1 + 1 < 4 ? eq1 + 1 : 4)), value > 0);
+        run_end(sink);
         if (value > 0) {
             int inc = 5 + (gt1 < 4 - (cat == 3) ? gt1 : 4 - (cat == 3));
             run_start(sink, RUN_CONTEXT);

@@ -11,7 +11,9 @@
 #define GVM_CABAC_BUDGET     640   /* writer cycles per macroblock */
 #define GVM_CABAC_MB_CYCLES  4     /* writer cycles between two macroblocks */
 #define GVM_CABAC_CTX_RUN    4     /* bins a cycle along a run on one context */
-#define GVM_CABAC_BYPASS_RUN 8     /* bins a cycle along a bypass run */
+#define GVM_CABAC_BYPASS_RUN 8     /* bins a cycle along a bypass run, base rule */
+#define GVM_CABAC_BYPASS_ENTRY 16  /* bins of one bypass entry of the coder */
+#define GVM_CABAC_LEVEL_PREFIX 4   /* prefix bins of a level entry */
 #define GVM_CABAC_MARGIN     4     /* arithmetic coder margin of the slice fit, bytes, plus 1 per 4,096 bits */
 
 /* Signature classes, each with contexts of its own */
@@ -45,7 +47,9 @@ typedef struct gvm_cabac_sink {
     int cost;                   /* 1/256 bit */
     int bins;
     int cycles;
-    int run, run_count, run_ctx;
+    int rule;                   /* enum gvm_bin_rule */
+    int run;                    /* kind of the bins the binarizer codes next */
+    int entry, entry_bins, entry_ctx, entry_tail;  /* the coder entry that is open */
     uint32_t sig[GVM_CABAC_CLASSES];
     int count[GVM_CABAC_CLASSES][3];  /* context-coded, bypass, terminate */
 } gvm_cabac_sink;
@@ -75,7 +79,7 @@ extern const uint8_t gvm_cabac_next_lps[64];
 int gvm_cabac_mn(int ctx_idx, int column, int *m, int *n);
 void gvm_cabac_init_ctx(gvm_cabac_ctx *ctx, int slice_qp, int is_p, int cabac_init_idc);
 
-void gvm_cabac_sink_init(gvm_cabac_sink *sink, const gvm_cabac_ctx *ctx, gvm_cabac_engine *engine);
+void gvm_cabac_sink_init(gvm_cabac_sink *sink, const gvm_cabac_ctx *ctx, gvm_cabac_engine *engine, int rule);
 void gvm_cabac_sink_clear(gvm_cabac_sink *sink);
 void gvm_cabac_engine_init(gvm_cabac_engine *engine, gvm_bitwriter *bw);
 

@@ -121,7 +121,8 @@ int gvm_config_check(const gvm_config *c)
         return 6;
     if (c->slice_max_bytes != 0 && c->slice_max_bytes < c->ep_reserve + 64)
         return 7;
-    if (c->entropy < 0 || c->entropy > 1 || c->cabac_init_idc < 0 || c->cabac_init_idc > 2)
+    if (c->entropy < 0 || c->entropy > 1 || c->cabac_init_idc < 0 || c->cabac_init_idc > 2 || c->bin_rule < 0 ||
+        c->bin_rule >= GVM_BIN_RULES)
         return 10;
     return 0;
 }
@@ -893,7 +894,7 @@ static void cabac_rate(const mbctx *c, cand *cd, int luma_done)
     gvm_mb *mb = &cd->mb;
 
     if (!luma_done)
-        gvm_cabac_sink_init(&cd->sink, c->committed, NULL);
+        gvm_cabac_sink_init(&cd->sink, c->committed, NULL, c->s->config.bin_rule);
     gvm_cabac_mb(&cd->sink, mb, &c->cnb, luma_done ? GVM_CABAC_I4_LUMA_DONE : 0, 0);
     mb->est_q8 = cd->sink.cost;
     mb->est_bins = cd->sink.bins;
@@ -931,7 +932,8 @@ static void finish_cand(const mbctx *c, cand *cd)
 
     if (c->cabac) {
         cabac_rate(c, cd, mb->kind == GVM_KIND_I4);
-        cd->valid = !cd->range_error && mb->est_q8 <= GVM_CABAC_MB_BITS_Q8 && mb->est_cycles <= GVM_CABAC_BUDGET;
+        cd->valid = !cd->range_error && mb->est_q8 <= GVM_CABAC_MB_BITS_Q8 &&
+                    (mb->est_cycles <= GVM_CABAC_BUDGET || c->s->config.bin_rule == GVM_BIN_RULE_NONE);
         if (!cd->range_error && mb->est_q8 <= GVM_CABAC_MB_BITS_Q8 && !cd->valid)
             c->s->bound_rejects++;
         cd->ssd = gvm_ssd(cd->y, 16, c->sy, 16, 16, 16) + gvm_ssd(cd->cb, 8, c->scb, 8, 8, 8) +
@@ -1189,7 +1191,7 @@ static void decide_chroma(const mbctx *c, cand *best, cand every[4])
                 continue;
             trial.mb.kind = GVM_KIND_I4;
             trial.mb.cbp = cbp_c << 4;
-            gvm_cabac_sink_init(sink, c->committed, NULL);
+            gvm_cabac_sink_init(sink, c->committed, NULL, c->s->config.bin_rule);
             gvm_cabac_chroma_mode(sink, mode, &c->cnb);
             gvm_cabac_chroma(sink, &trial.mb, &c->cnb);
             cost = cabac_cost(c, gvm_ssd(trial.cb, 8, c->scb, 8, 8, 8) + gvm_ssd(trial.cr, 8, c->scr, 8, 8, 8),
@@ -1315,7 +1317,7 @@ static void eval_i4(const mbctx *c, const cand *chroma, cand *cd)
     cd->valid = 1;
     if (c->cabac) {
         mb->kind = GVM_KIND_I4;
-        gvm_cabac_sink_init(&cd->sink, c->committed, NULL);
+        gvm_cabac_sink_init(&cd->sink, c->committed, NULL, c->s->config.bin_rule);
     }
     for (int blk = 0; blk < 16; blk++) {
         int bx = gvm_blk_x[blk], by = gvm_blk_y[blk];
@@ -2048,7 +2050,7 @@ static void write_frame_cabac(gvm_stream *s)
         data_start = bw.bits;
         gvm_cabac_init_ctx(&ctx, slice_qp, s->is_p, s->config.cabac_init_idc);
         gvm_cabac_engine_init(&engine, &bw);
-        gvm_cabac_sink_init(&sink, &ctx, &engine);
+        gvm_cabac_sink_init(&sink, &ctx, &engine, s->config.bin_rule);
 
         for (;; n++) {
             gvm_mb *mb = &s->mbs[n];
@@ -2062,7 +2064,7 @@ static void write_frame_cabac(gvm_stream *s)
             gvm_cabac_sink_clear(&sink);
             gvm_cabac_mb(&sink, mb, &nbrs, 0, mb->slice_end);
             if (memcmp(sink.sig, mb->cabac_sig, sizeof(sink.sig)) ||
-                memcmp(sink.count, mb->cabac_count, sizeof(sink.count)))
+                memcmp(sink.count, mb->cabac_count, sizeof(sink.count)) || sink.cycles != mb->est_cycles)
                 s->bit_mismatch++;
             info->bins += sink.bins;
             info->mbs++;

@@ -15,11 +15,14 @@ static void usage(void)
             "           [-B target_bits_per_frame] [-K bucket_bits] [-F fullness_bits]\n"
             "           [-I i_qp_offset] [-L qp_min] [-U qp_max] [-m] [-Q dqp_max] [-N]\n"
             "           [-E] [-C cabac_init_idc]     (-E: CABAC, Main profile)\n"
+            "           [-w base|r1|r2|r3|r4|none]  (bin bound rule, a study option)\n"
             "           [-T target_bits:FRAME]   (new target from FRAME on)\n"
             "           [-J FRAME]                (IDR requested at FRAME)\n"
             "           [-z WIDTHxHEIGHT:FRAME]   (new size from FRAME on, at an IDR)\n"
             "           [-D mb_decisions.csv]\n");
 }
+
+static const char *const bin_rule_names[GVM_BIN_RULES] = { "base", "r1", "r2", "r3", "r4", "none" };
 
 static double psnr(const uint8_t *a, int a_stride, const uint8_t *b, int b_stride, int w, int h)
 {
@@ -112,6 +115,16 @@ int main(int argc, char **argv)
         case 'C': config.cabac_init_idc = atoi(value); break;
         case 'L': config.qp_min = atoi(value); break;
         case 'U': config.qp_max = atoi(value); break;
+        case 'w':
+            config.bin_rule = -1;
+            for (int r = 0; r < GVM_BIN_RULES; r++)
+                if (!strcmp(value, bin_rule_names[r]))
+                    config.bin_rule = r;
+            if (config.bin_rule < 0) {
+                usage();
+                return 2;
+            }
+            break;
         default: usage(); return 2;
         }
     }
@@ -244,14 +257,22 @@ int main(int argc, char **argv)
             }
             if (config.entropy == GVM_ENTROPY_CABAC) {
                 int slices, worst, mbs, bins, nal_bytes, words, all_words = 0, rejects = 0;
-                long long sum;
+                int cycles_worst = 0, pcm_refused = 0;
+                long long sum, cycles_sum = 0;
                 gvm_frame_cabac_error(stream, &slices, &sum, &worst);
                 for (int i = 0; gvm_frame_slice(stream, i, &mbs, &bins, &nal_bytes, &words); i++)
                     all_words += words;
-                for (int n = 0; n < gvm_num_mbs(stream); n++)
-                    rejects += gvm_mb_result(stream, n)->bound_rejects;
-                printf("cabac %3d slices %3d real minus estimate sum %lld worst %d zero_words %d bound_rejects %d\n",
-                       f, slices, sum, worst, all_words, rejects);
+                for (int n = 0; n < gvm_num_mbs(stream); n++) {
+                    const gvm_mb *m = gvm_mb_result(stream, n);
+                    rejects += m->bound_rejects;
+                    cycles_sum += m->est_cycles;
+                    if (m->est_cycles > cycles_worst)
+                        cycles_worst = m->est_cycles;
+                    pcm_refused += m->kind == GVM_KIND_PCM && m->bound_rejects > 0;
+                }
+                printf("cabac %3d slices %3d real minus estimate sum %lld worst %d zero_words %d bound_rejects %d"
+                       " cycles_sum %lld cycles_worst %d pcm_refused %d\n",
+                       f, slices, sum, worst, all_words, rejects, cycles_sum, cycles_worst, pcm_refused);
             }
             total_bits += 8 * count;
             coded++;

@@ -193,7 +193,7 @@ static void test_engine(void)
     while (bw.bits & 7)
         gvm_bw_put(&bw, 1, 1);
     gvm_cabac_engine_init(&engine, &bw);
-    gvm_cabac_sink_init(&sink, &ctx, &engine);
+    gvm_cabac_sink_init(&sink, &ctx, &engine, GVM_BIN_RULE_BASE);
     for (int i = 0; i < COUNT; i++) {
         int skew = rnd(0, 99);
         kind[i] = i == restart || i == COUNT - 1 ? 2 : (skew < 70 ? 0 : (skew < 95 ? 1 : 2));
@@ -334,8 +334,8 @@ static void test_pending(void)
         }
 
     gvm_cabac_init_ctx(&ctx, 30, 0, 0);
-    gvm_cabac_sink_init(&decision, &ctx, NULL);
-    gvm_cabac_sink_init(&eager, &ctx, NULL);
+    gvm_cabac_sink_init(&decision, &ctx, NULL, GVM_BIN_RULE_BASE);
+    gvm_cabac_sink_init(&eager, &ctx, NULL, GVM_BIN_RULE_BASE);
     memset(&pending, 0, sizeof(pending));
     partial = mb;
     memset(partial.total_coeff, 0, sizeof(partial.total_coeff));
@@ -351,7 +351,7 @@ static void test_pending(void)
     }
     gvm_cabac_mb(&decision, &mb, &nb, GVM_CABAC_I4_LUMA_DONE, 0);
     gvm_cabac_mb(&eager, &mb, &nb, GVM_CABAC_I4_LUMA_DONE, 0);
-    gvm_cabac_sink_init(&syntax, &ctx, NULL);
+    gvm_cabac_sink_init(&syntax, &ctx, NULL, GVM_BIN_RULE_BASE);
     gvm_cabac_mb(&syntax, &mb, &nb, 0, 0);
 
     CHECK_EQ("DR-26 luma bins against an independent count", syntax.count[GVM_CLS_RESIDUAL + 2][0], expected_regular);
@@ -391,7 +391,7 @@ static void test_heavy_levels(void)
                   (suffix + 1 + GVM_CABAC_BYPASS_RUN - 1) / GVM_CABAC_BYPASS_RUN;
     }
     gvm_cabac_init_ctx(&ctx, 20, 1, 0);
-    gvm_cabac_sink_init(&sink, &ctx, NULL);
+    gvm_cabac_sink_init(&sink, &ctx, NULL, GVM_BIN_RULE_BASE);
     gvm_cabac_block(&sink, 2, levels, 16, 0);
     CHECK_EQ("16 levels of 15 or more: context-coded bins", sink.count[GVM_CLS_RESIDUAL + 2][0], regular);
     CHECK_EQ("16 levels of 15 or more: 255 context-coded bins", regular, 255);
@@ -406,7 +406,7 @@ static void test_heavy_levels(void)
     for (int blk = 0; blk < 16; blk++)
         for (int i = 0; i < 16; i++)
             mb.levels[blk][i] = 15;
-    gvm_cabac_sink_init(&sink, &ctx, NULL);
+    gvm_cabac_sink_init(&sink, &ctx, NULL, GVM_BIN_RULE_BASE);
     gvm_cabac_mb(&sink, &mb, &nb, 0, 0);
     CHECK_EQ("DR-29 luma bins of the macroblock", sink.count[GVM_CLS_RESIDUAL + 2][0], 16 * 255);
     CHECK_EQ("DR-29 macroblock over the writer budget", sink.cycles > GVM_CABAC_BUDGET, 1);
@@ -450,7 +450,7 @@ static void test_mvd(void)
             bypass += v != 0;
         }
     gvm_cabac_init_ctx(&ctx, 26, 1, 2);
-    gvm_cabac_sink_init(&sink, &ctx, NULL);
+    gvm_cabac_sink_init(&sink, &ctx, NULL, GVM_BIN_RULE_BASE);
     gvm_cabac_mb(&sink, &mb, &nb, 0, 0);
     CHECK_EQ("mvd context-coded bins", sink.count[GVM_CLS_MVD][0], regular);
     CHECK_EQ("mvd bypass bins with Exp-Golomb suffixes", sink.count[GVM_CLS_MVD][1], bypass);
@@ -657,6 +657,111 @@ static void test_dpi(void)
     gvm_stream_free(s);
 }
 
+/* BIN BOUND RULES: writer cycles of hand-counted blocks and macroblocks under every rule */
+static int block_cycles(int rule, const int *levels)
+{
+    gvm_cabac_ctx ctx;
+    gvm_cabac_sink sink;
+
+    gvm_cabac_init_ctx(&ctx, 26, 0, 0);
+    gvm_cabac_sink_init(&sink, &ctx, NULL, rule);
+    gvm_cabac_block(&sink, 2, levels, 16, 0);
+    return sink.cycles;
+}
+
+static void test_bin_rules(void)
+{
+    /* base, r1, r2, r3, r4, none */
+    static const int short_levels[GVM_BIN_RULES] = { 15, 15, 12, 8, 6, 6 };
+    static const int long_prefix[GVM_BIN_RULES] = { 9, 9, 8, 7, 7, 7 };
+    static const int long_suffix[GVM_BIN_RULES] = { 11, 10, 9, 8, 8, 8 };
+    static const int mvd_mb[GVM_BIN_RULES] = { 21, 21, 16, 16, 13, 13 };
+    int levels[16] = { 0 };
+    gvm_cabac_ctx ctx;
+    gvm_cabac_sink sink;
+    gvm_mb mb;
+    gvm_cabac_nbrs nb = { NULL, NULL, NULL, 1 };
+    char what[96];
+
+    for (int rule = 0; rule < GVM_BIN_RULES; rule++) {
+        /* cbf, 7 map bins, levels 1, -1 and 3 with one sign each */
+        memset(levels, 0, sizeof(levels));
+        levels[0] = 3;
+        levels[1] = -1;
+        levels[3] = 1;
+        snprintf(what, sizeof(what), "rule %d: block of levels 3, -1, 0, 1", rule);
+        CHECK_EQ(what, block_cycles(rule, levels), short_levels[rule]);
+
+        /* 14 prefix bins, 5 suffix bins and the sign */
+        memset(levels, 0, sizeof(levels));
+        levels[0] = 21;
+        snprintf(what, sizeof(what), "rule %d: block of one level 21", rule);
+        CHECK_EQ(what, block_cycles(rule, levels), long_prefix[rule]);
+
+        /* 14 prefix bins, 17 suffix bins and the sign */
+        levels[0] = 315;
+        snprintf(what, sizeof(what), "rule %d: block of one level 315", rule);
+        CHECK_EQ(what, block_cycles(rule, levels), long_suffix[rule]);
+
+        /* P_L0_16x16 with mvd (5, 0) and no residual */
+        memset(&mb, 0, sizeof(mb));
+        mb.kind = GVM_KIND_P16X16;
+        mb.n_mvd = 1;
+        mb.mvd[0][0] = 5;
+        gvm_cabac_init_ctx(&ctx, 26, 1, 0);
+        gvm_cabac_sink_init(&sink, &ctx, NULL, rule);
+        gvm_cabac_mb(&sink, &mb, &nb, 0, 0);
+        snprintf(what, sizeof(what), "rule %d: P_L0_16x16 with mvd (5, 0)", rule);
+        CHECK_EQ(what, sink.cycles, mvd_mb[rule]);
+    }
+}
+
+/* Each rule on clean and noise frames: the writer's cycles in syntax order equal MD's in
+   decision order, and only rule none lets a macroblock past the budget */
+static void test_bin_rule_streams(void)
+{
+    enum { W = 176, H = 144 };
+    static uint8_t y[W * H], u[W * H / 4], v[W * H / 4];
+    gvm_config c;
+    gvm_stream *s;
+    char what[96];
+
+    for (int rule = 0; rule < GVM_BIN_RULES; rule++) {
+        int over = 0, mismatch = 0, pcm = 0;
+        gvm_config_default(&c);
+        c.entropy = GVM_ENTROPY_CABAC;
+        c.qp = 22;
+        c.bin_rule = rule;
+        s = gvm_stream_new();
+        CHECK_EQ("configuration with a bin rule accepted", gvm_stream_configure(s, &c), 0);
+        for (int f = 0; f < 3; f++) {
+            fill_pattern(y, u, v, W, H, f, f == 2);
+            gvm_encode_frame(s, y, W, u, v, W / 2, GVM_FRAME_AUTO);
+            mismatch += gvm_bit_mismatch(s);
+            for (int n = 0; n < s->nmb; n++) {
+                over += s->mbs[n].est_cycles > GVM_CABAC_BUDGET;
+                pcm += s->mbs[n].kind == GVM_KIND_PCM;
+            }
+        }
+        snprintf(what, sizeof(what), "rule %d: writer cycles, bins and signatures equal MD's", rule);
+        CHECK_EQ(what, mismatch, 0);
+        snprintf(what, sizeof(what), "rule %d: macroblocks over the writer budget", rule);
+        CHECK_EQ(what, over > 0, rule == GVM_BIN_RULE_NONE);
+        printf("info bin rule %d: %d macroblocks over the budget, %d I_PCM\n", rule, over, pcm);
+
+        /* A cycle count that MD did not make fails the writer's check */
+        s->mbs[7].est_cycles++;
+        gvm_write_frame(s);
+        snprintf(what, sizeof(what), "rule %d: a changed cycle count fails the check", rule);
+        CHECK_EQ(what, gvm_bit_mismatch(s) > 0, 1);
+        gvm_stream_free(s);
+    }
+    gvm_config_default(&c);
+    c.entropy = GVM_ENTROPY_CABAC;
+    c.bin_rule = GVM_BIN_RULES;
+    CHECK_EQ("an unknown bin rule is refused", gvm_config_check(&c), 10);
+}
+
 int main(void)
 {
     test_cost_table();
@@ -666,6 +771,8 @@ int main(void)
     test_heavy_levels();
     test_mvd();
     test_streams();
+    test_bin_rules();
+    test_bin_rule_streams();
     test_dpi();
     if (error_slices)
         printf("info real minus estimated slice data bits over %lld slices: mean %.2f, worst %d\n", error_slices,
