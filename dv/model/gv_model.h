@@ -129,6 +129,7 @@ typedef struct gvm_mb {
     int est_bins;           /* CABAC: bins of the macroblock */
     int est_cycles;         /* CABAC: writer cycles of the macroblock by the bin bound */
     int bound_rejects;      /* CABAC: candidates of the decision refused by the bin bound */
+    int bound_pcm;          /* CABAC: I_PCM chosen where the bound refused a candidate of lower J */
     uint32_t cabac_sig[GVM_CABAC_CLASSES];      /* estimator signature per class */
     int cabac_count[GVM_CABAC_CLASSES][3];      /* context-coded, bypass and terminate bins per class */
 } gvm_mb;

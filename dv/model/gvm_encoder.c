@@ -934,11 +934,14 @@ static void finish_cand(const mbctx *c, cand *cd)
         cabac_rate(c, cd, mb->kind == GVM_KIND_I4);
         cd->valid = !cd->range_error && mb->est_q8 <= GVM_CABAC_MB_BITS_Q8 &&
                     (mb->est_cycles <= GVM_CABAC_BUDGET || c->s->config.bin_rule == GVM_BIN_RULE_NONE);
-        if (!cd->range_error && mb->est_q8 <= GVM_CABAC_MB_BITS_Q8 && !cd->valid)
-            c->s->bound_rejects++;
         cd->ssd = gvm_ssd(cd->y, 16, c->sy, 16, 16, 16) + gvm_ssd(cd->cb, 8, c->scb, 8, 8, 8) +
                   gvm_ssd(cd->cr, 8, c->scr, 8, 8, 8);
         cd->cost = cabac_cost(c, cd->ssd, mb->est_q8);
+        if (!cd->range_error && mb->est_q8 <= GVM_CABAC_MB_BITS_Q8 && !cd->valid) {
+            c->s->bound_rejects++;
+            if (cd->cost < c->s->refused_cost)
+                c->s->refused_cost = cd->cost;
+        }
         mb->cost = cd->cost;
         mb->ssd = cd->ssd;
         return;
@@ -1489,6 +1492,8 @@ static void decide_mb(mbctx *c, gvm_mb *out, uint8_t *rec_y, uint8_t *rec_cb, ui
     int have_best = 0, honour_skip = 0;
     int rejects = s->bound_rejects;
 
+    s->refused_cost = INT64_MAX;
+
     c->lambda_motion = gvm_lambda_motion_q2[c->qp];
 
 #define CONSIDER(candidate)                                                  \
@@ -1609,6 +1614,7 @@ static void decide_mb(mbctx *c, gvm_mb *out, uint8_t *rec_y, uint8_t *rec_cb, ui
     *out = best.mb;
     out->early_skip = honour_skip;
     out->bound_rejects = s->bound_rejects - rejects;
+    out->bound_pcm = best.mb.kind == GVM_KIND_PCM && s->refused_cost < best.cost;
     if (c->cabac)
         c->chosen = best.sink.ctx;
     memcpy(rec_y, best.y, 256);

@@ -257,7 +257,7 @@ int main(int argc, char **argv)
             }
             if (config.entropy == GVM_ENTROPY_CABAC) {
                 int slices, worst, mbs, bins, nal_bytes, words, all_words = 0, rejects = 0;
-                int cycles_worst = 0, pcm_refused = 0;
+                int cycles_worst = 0, bound_pcm = 0;
                 long long sum, cycles_sum = 0;
                 gvm_frame_cabac_error(stream, &slices, &sum, &worst);
                 for (int i = 0; gvm_frame_slice(stream, i, &mbs, &bins, &nal_bytes, &words); i++)
@@ -268,11 +268,11 @@ int main(int argc, char **argv)
                     cycles_sum += m->est_cycles;
                     if (m->est_cycles > cycles_worst)
                         cycles_worst = m->est_cycles;
-                    pcm_refused += m->kind == GVM_KIND_PCM && m->bound_rejects > 0;
+                    bound_pcm += m->bound_pcm;
                 }
                 printf("cabac %3d slices %3d real minus estimate sum %lld worst %d zero_words %d bound_rejects %d"
-                       " cycles_sum %lld cycles_worst %d pcm_refused %d\n",
-                       f, slices, sum, worst, all_words, rejects, cycles_sum, cycles_worst, pcm_refused);
+                       " cycles_sum %lld cycles_worst %d bound_pcm %d\n",
+                       f, slices, sum, worst, all_words, rejects, cycles_sum, cycles_worst, bound_pcm);
             }
             total_bits += 8 * count;
             coded++;

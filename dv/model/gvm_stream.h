@@ -109,6 +109,7 @@ struct gvm_stream {
     int bit_mismatch;
     gvm_slice_info *slice_info;
     int bound_rejects;
+    int64_t refused_cost;   /* lowest J the bin bound refused in the current decision */
 };
 
 /* Writes the frame from the macroblock records again, with the writer's checks */
