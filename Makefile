@@ -58,7 +58,7 @@ unit_dir = $(or $(VDIR_$(1)),$(1))
 # TOP-LEVEL TESTS
 TOP_TESTS  ?=
 
-.PHONY: all ci signoff lint elab test unit top known top_times model mutants synth synth_units coverage_cabac gls gls_reset gls_reset_rtl pnr pnr_table throughput reconf_seeds reset_seeds formal coverage rate rate-model rate-unseen rate-unseen-model rate-bugs pruning clean
+.PHONY: all ci signoff lint elab test unit top known top_times model cabac-rules mutants synth synth_units coverage_cabac gls gls_reset gls_reset_rtl pnr pnr_table throughput reconf_seeds reset_seeds formal coverage rate rate-model rate-unseen rate-unseen-model rate-bugs pruning clean
 all: lint test elab
 
 # CONTINUOUS INTEGRATION AND SIGNOFF
@@ -288,6 +288,10 @@ formal:
 # REFERENCE MODEL: builds and runs its own self-tests
 model:
 	BUILD_DIR=$(BUILD)/model dv/model/tests/run_model_tests.sh
+
+# BIN BOUND STUDY: CABAC under each writer cycle rule against CAVLC at equal QP (outside CI)
+cabac-rules: $(BUILD)/gvm/gvm
+	python3 dv/scripts/cabac_rules.py $(BUILD)/gvm/gvm $(BUILD)/cabac_rules --jobs $(JOBS)
 
 # MUTANTS of the units whose own tests pass, and of the top, whose rows name top-level tests. The
 # equivalence proofs of the rows that the table calls equivalent run with them.
