@@ -676,6 +676,8 @@ static void test_bin_rules(void)
     static const int long_prefix[GVM_BIN_RULES] = { 9, 9, 8, 7, 7, 7 };
     static const int long_suffix[GVM_BIN_RULES] = { 11, 10, 9, 8, 8, 8 };
     static const int mvd_mb[GVM_BIN_RULES] = { 21, 21, 16, 16, 13, 13 };
+    static const int full_block[GVM_BIN_RULES] = { 63, 63, 48, 32, 25, 25 };
+    static const int full_mb[GVM_BIN_RULES] = { 1025, 1025, 782, 526, 412, 412 };
     int levels[16] = { 0 };
     gvm_cabac_ctx ctx;
     gvm_cabac_sink sink;
@@ -713,6 +715,24 @@ static void test_bin_rules(void)
         gvm_cabac_mb(&sink, &mb, &nb, 0, 0);
         snprintf(what, sizeof(what), "rule %d: P_L0_16x16 with mvd (5, 0)", rule);
         CHECK_EQ(what, sink.cycles, mvd_mb[rule]);
+
+        /* 30 map bins and sixteen levels of 1, one sign each */
+        for (int i = 0; i < 16; i++)
+            levels[i] = i & 1 ? -1 : 1;
+        snprintf(what, sizeof(what), "rule %d: block of sixteen levels of 1", rule);
+        CHECK_EQ(what, block_cycles(rule, levels), full_block[rule]);
+
+        /* P_L0_16x16 with a zero mvd and sixteen such luma blocks */
+        mb.mvd[0][0] = 0;
+        mb.cbp = 15;
+        for (int blk = 0; blk < 16; blk++)
+            memcpy(mb.levels[blk], levels, sizeof(levels));
+        gvm_cabac_sink_init(&sink, &ctx, NULL, rule);
+        gvm_cabac_mb(&sink, &mb, &nb, 0, 0);
+        snprintf(what, sizeof(what), "rule %d: P_L0_16x16 of sixteen full blocks of 1", rule);
+        CHECK_EQ(what, sink.cycles, full_mb[rule]);
+        printf("info bin rule %d: a macroblock of sixteen full luma blocks of 1 takes %d writer cycles\n", rule,
+               sink.cycles);
     }
 }
 
@@ -727,7 +747,7 @@ static void test_bin_rule_streams(void)
     char what[96];
 
     for (int rule = 0; rule < GVM_BIN_RULES; rule++) {
-        int over = 0, mismatch = 0, pcm = 0;
+        int over = 0, mismatch = 0, pcm = 0, forced = 0, stray = 0;
         gvm_config_default(&c);
         c.entropy = GVM_ENTROPY_CABAC;
         c.qp = 22;
@@ -741,13 +761,22 @@ static void test_bin_rule_streams(void)
             for (int n = 0; n < s->nmb; n++) {
                 over += s->mbs[n].est_cycles > GVM_CABAC_BUDGET;
                 pcm += s->mbs[n].kind == GVM_KIND_PCM;
+                forced += s->mbs[n].bound_pcm;
+                stray += s->mbs[n].bound_pcm && (s->mbs[n].kind != GVM_KIND_PCM || s->mbs[n].bound_rejects == 0);
             }
         }
         snprintf(what, sizeof(what), "rule %d: writer cycles, bins and signatures equal MD's", rule);
         CHECK_EQ(what, mismatch, 0);
         snprintf(what, sizeof(what), "rule %d: macroblocks over the writer budget", rule);
         CHECK_EQ(what, over > 0, rule == GVM_BIN_RULE_NONE);
-        printf("info bin rule %d: %d macroblocks over the budget, %d I_PCM\n", rule, over, pcm);
+        snprintf(what, sizeof(what), "rule %d: I_PCM forced by the bound only where it refused", rule);
+        CHECK_EQ(what, stray, 0);
+        if (rule == GVM_BIN_RULE_BASE || rule == GVM_BIN_RULE_NONE) {
+            snprintf(what, sizeof(what), "rule %d: the noise frame has I_PCM forced by the bound", rule);
+            CHECK_EQ(what, forced > 0, rule == GVM_BIN_RULE_BASE);
+        }
+        printf("info bin rule %d: %d macroblocks over the budget, %d I_PCM, %d of them forced by the bound\n", rule,
+               over, pcm, forced);
 
         /* A cycle count that MD did not make fails the writer's check */
         s->mbs[7].est_cycles++;
