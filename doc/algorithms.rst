@@ -1864,6 +1864,12 @@ macroblock of sixteen such blocks needs 4,080 luma context-coded bins and
 2,049 cycles (``make model``, gvm_cabac_selftest), so it is never chosen.
 The bound also caps MD's own work per candidate.
 
+As a study option, the reference model counts ``W`` by another rule with
+``-w NAME``, where ``base`` is the rule above and the default, ``r1`` to
+``r4`` are the candidate rules of the architecture note (section CABAC
+coder, subsection Throughput rule), and ``none`` refuses no candidate.
+The option has no register, and MD keeps the rule above.
+
 Slice closing
 ~~~~~~~~~~~~~
 

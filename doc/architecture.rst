@@ -344,6 +344,157 @@ area of 2,314.6 um2, and meets the 2.604 ns clock with 284 ps to spare by
 the synthesis estimate of the layout. Its latest path is the codIRange loop
 over four bins. The coder has not been laid out.
 
+Throughput rule
+^^^^^^^^^^^^^^^
+
+MD refuses every candidate whose writer cycle count ``W`` exceeds the
+640-cycle budget (algorithms note, section Bin bound). That count charges
+a cycle for each context-coded bin outside a run, although the coder takes
+up to four bins of one context in a cycle and up to 16 bypass bins in one
+entry. We measured what the bound costs in compression under four
+candidate rules. Each rule groups the bins of a candidate, in syntax order,
+into coder entries of one cycle, and ``W`` is 4 plus the entries (plus 384
+for I_PCM). The grouping is the same for all of them:
+
+* An entry never holds bins of two syntax elements. The significance map
+  of a block (its significant_coeff_flag and last_significant_coeff_flag
+  bins) counts as one element, and a coeff_sign_flag goes with its
+  coeff_abs_level_minus1. The two components of an mvd are two elements,
+  and so are prev_intra4x4_pred_mode_flag and rem_intra4x4_pred_mode.
+* A context run (bins 1 to 13 of a level prefix, bins 4 to 8 of an mvd
+  prefix, bins 2 and later of mb_qp_delta) takes four bins an entry. A
+  bypass run (the suffix and sign of a level or of an mvd component) is cut
+  into entries of the rule's bypass size.
+* A terminate bin is an entry of its own.
+* Every other context-coded bin is a single bin. Consecutive single bins
+  of one element share an entry up to the rule's count, on any contexts.
+
+=====  ==========================  ====================  ===========
+Rule   Single bins an entry        Bypass bins an entry  Level entry
+=====  ==========================  ====================  ===========
+base   1                           8                     no
+R1     1                           16                    no
+R2     2                           16                    no
+R3     2                           16                    yes
+R4     4                           16                    yes
+=====  ==========================  ====================  ===========
+
+Rule base is the one the algorithms note specifies, and R1 corrects its
+bypass rate to the coder's. A level entry holds the first prefix bin of a
+coeff_abs_level_minus1 on its own context and up to three further prefix
+bins on the run's context. When the prefix ends inside the entry, the
+level's bypass tail (suffix and sign, up to 16 bins) is coded in the same
+cycle. Otherwise the rest of the prefix is a context run and the tail a
+bypass run. The coder above has neither pair nor level entries, and the
+timing of pair entries has not been measured yet.
+
+The reference model counts ``W`` by any rule with ``-w base``, ``-w r1``
+to ``-w r4``, and ``-w none``, which refuses no candidate and counts ``W``
+as R4 does. ``make cabac-rules`` (outside CI) codes every clip with CAVLC
+and with CABAC under each rule at the same constant QP and prints the
+tables below. The clips follow the recipes of dv/tests/cases: the testsrc,
+noise, mandelbrot and 320x240 testsrc2 clips of the model's cases (4, 3,
+3 and 3 frames), the 60-frame testsrc2 QCIF clip and the 1080p testsrc2
+pair (an IDR and a P frame). The whole run took about three minutes on two
+jobs. Every CABAC stream passed the model's writer check, which also
+recounts ``W`` in syntax order. The target does not decode the streams.
+
+CABAC over CAVLC bits, with the I_PCM macroblocks in parentheses. The
+CAVLC streams had no I_PCM macroblock, and in every CABAC run each I_PCM
+macroblock was forced by the bound, which had refused a candidate of lower
+J in it.
+
+================  ==  ===========  ===========  ===========  ===========  ===========  =====
+Clip              QP  base         R1           R2           R3           R4           none
+================  ==  ===========  ===========  ===========  ===========  ===========  =====
+testsrc QCIF      14  1.187 (8)    1.187 (8)    1.076 (6)    1.029 (5)    0.822        0.822
+testsrc QCIF      20  1.195 (6)    1.195 (6)    1.195 (6)    0.820        0.820        0.820
+testsrc QCIF      26  1.316 (5)    1.316 (5)    0.845        0.845        0.845        0.845
+testsrc QCIF      32  0.862        0.862        0.862        0.862        0.862        0.862
+testsrc QCIF      38  0.882        0.882        0.882        0.882        0.882        0.882
+testsrc2 QCIF     14  1.588 (325)  1.579 (321)  1.516 (297)  1.277 (194)  1.137 (121)  0.958
+testsrc2 QCIF     20  1.874 (293)  1.874 (293)  1.526 (198)  1.084 (57)   0.952 (6)    0.944
+testsrc2 QCIF     26  1.935 (191)  1.935 (191)  1.256 (67)   0.929 (1)    0.925        0.925
+testsrc2 QCIF     32  1.003 (8)    1.003 (8)    0.985 (5)    0.947        0.947        0.947
+testsrc2 QCIF     38  1.021 (3)    1.021 (3)    0.965        0.965        0.965        0.965
+noise QCIF        24  1.939 (297)  1.939 (297)  1.391 (188)  1.382 (186)  1.277 (156)  1.077
+noise QCIF        30  1.702 (188)  1.702 (188)  1.696 (187)  1.471 (148)  1.445 (143)  0.900
+noise QCIF        36  2.142 (187)  2.142 (187)  1.885 (156)  1.621 (117)  0.886        0.886
+mandelbrot QCIF   26  2.034 (17)   2.034 (17)   1.753 (13)   1.049 (2)    0.949        0.949
+testsrc2 320x240  26  1.648 (23)   1.648 (23)   1.190 (10)   0.916 (1)    0.886        0.886
+testsrc2 1080p    26  1.829 (406)  1.829 (406)  1.796 (394)  0.928 (47)   0.830        0.830
+testsrc2 1080p    20  1.471 (441)  1.471 (441)  1.398 (406)  1.395 (404)  0.955 (90)   0.847
+================  ==  ===========  ===========  ===========  ===========  ===========  =====
+
+Candidates refused by the bound:
+
+================  ==  ====  ====  ====  ====  ====
+Clip              QP  base  R1    R2    R3    R4
+================  ==  ====  ====  ====  ====  ====
+testsrc QCIF      14  159   151   81    69    38
+testsrc QCIF      20  76    76    72    12    0
+testsrc QCIF      26  68    65    35    0     0
+testsrc QCIF      32  15    15    0     0     0
+testsrc QCIF      38  0     0     0     0     0
+testsrc2 QCIF     14  6510  6427  4707  3045  2557
+testsrc2 QCIF     20  4777  4729  3181  2074  1162
+testsrc2 QCIF     26  3103  3097  2256  497   0
+testsrc2 QCIF     32  1829  1829  982   0     0
+testsrc2 QCIF     38  743   743   1     0     0
+noise QCIF        24  1482  1482  1156  1150  1062
+noise QCIF        30  1156  1156  1152  1045  1021
+noise QCIF        36  1152  1152  1059  974   0
+mandelbrot QCIF   26  171   171   129   18    0
+testsrc2 320x240  26  182   182   94    23    0
+testsrc2 1080p    26  1884  1881  1826  316   0
+testsrc2 1080p    20  2561  2544  1907  1836  453
+================  ==  ====  ====  ====  ====  ====
+
+Mean and worst ``W`` of the chosen macroblocks, P_Skip included:
+
+================  ==  =========  =========  =========  =========  =========  ==========
+Clip              QP  base       R1         R2         R3         R4         none
+================  ==  =========  =========  =========  =========  =========  ==========
+testsrc QCIF      14  76 / 635   75 / 635   65 / 566   56 / 594   53 / 625   53 / 625
+testsrc QCIF      20  64 / 534   64 / 532   54 / 442   49 / 570   43 / 489   43 / 489
+testsrc QCIF      26  54 / 633   54 / 631   47 / 597   38 / 435   33 / 364   33 / 364
+testsrc QCIF      32  47 / 559   47 / 559   38 / 439   31 / 322   27 / 262   27 / 262
+testsrc QCIF      38  36 / 436   36 / 436   29 / 333   24 / 242   21 / 186   21 / 186
+testsrc2 QCIF     14  87 / 640   87 / 640   75 / 629   66 / 640   61 / 640   71 / 1055
+testsrc2 QCIF     20  70 / 639   70 / 637   62 / 637   56 / 638   49 / 637   50 / 778
+testsrc2 QCIF     26  58 / 638   58 / 638   52 / 639   44 / 632   35 / 536   35 / 536
+testsrc2 QCIF     32  49 / 637   49 / 637   38 / 565   32 / 538   26 / 415   26 / 415
+testsrc2 QCIF     38  31 / 633   31 / 633   24 / 562   21 / 407   18 / 305   18 / 305
+noise QCIF        24  392 / 393  392 / 393  466 / 635  419 / 627  417 / 611  803 / 1215
+noise QCIF        30  467 / 637  467 / 637  426 / 541  389 / 636  359 / 596  538 / 805
+noise QCIF        36  432 / 550  432 / 550  410 / 609  360 / 640  377 / 571  377 / 571
+mandelbrot QCIF   26  82 / 629   82 / 629   73 / 629   65 / 613   54 / 592   54 / 592
+testsrc2 320x240  26  64 / 635   64 / 634   55 / 634   46 / 638   38 / 529   38 / 529
+testsrc2 1080p    26  37 / 594   37 / 594   32 / 640   33 / 639   28 / 608   28 / 608
+testsrc2 1080p    20  44 / 639   44 / 639   38 / 625   33 / 640   34 / 640   39 / 878
+================  ==  =========  =========  =========  =========  =========  ==========
+
+What the runs show:
+
+* No rule of R1 to R4 keeps CABAC at or below the CAVLC bits on every clean
+  clip (all but noise) at QP 20 and above without I_PCM that the bound
+  forced. R4 comes closest. Its bits stay below CAVLC on all of them, at
+  most 0.955 times on the 1080p pair at QP 20, but at QP 20 the bound still
+  forces 6 I_PCM macroblocks in the 60 testsrc2 QCIF frames and 90 in the
+  1080p pair.
+* From QP 26 up, R4 meets the criterion and is the cheapest rule that
+  does. It refuses no candidate there, so its streams equal those without
+  a bound. R3 misses at QP 26 with 1.049 times the CAVLC bits on
+  mandelbrot and with forced I_PCM in the testsrc2 clips of every size.
+* R1 codes the same bits as base in every run but one (testsrc2 QCIF at
+  QP 14). The bypass rate does not limit the bound. The single bins of the
+  significance maps and the two or three entries of each level do.
+* Noise does not fit under any rule. At QP 24 and 30, R4 still codes about
+  half of the macroblocks as I_PCM, and even without a bound CABAC takes
+  1.077 times the CAVLC bits at QP 24.
+
+MD and the model's default keep rule base until the rule is chosen.
+
 Rate control
 ~~~~~~~~~~~~
 

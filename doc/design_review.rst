@@ -27,6 +27,8 @@ a directed worst case showed to be short.
 DR-26 to DR-30 were found in a review of the plan for CABAC entropy coding.
 The RTL has no CABAC yet, so each is settled in the algorithms note,
 section CABAC entropy coding, and covered by the reference model's tests.
+DR-31 came from the compression that the model's CABAC streams lost to
+the bin bound once the coder's rates were known.
 
 The last column names the test or run that covers each case. Its state is
 given in the verification note, section Design review cases, and a case
@@ -423,3 +425,21 @@ whose test does not pass yet is in its Known issues.
      - One signature and count per syntax class, whose contexts are
        disjoint, compared per macroblock.
      - the model's writer check in every CABAC encode of make model
+   * - DR-31
+     - high
+     - QCIF testsrc at QP 26 takes 1.32 times the CAVLC bits, with 5 I_PCM
+       macroblocks in the IDR frame, and noise at QP 24 is I_PCM throughout
+       at 1.94 times. The bound charges a cycle for each single
+       context-coded bin and two or three for each level, so a dense
+       macroblock of sixteen luma blocks of sixteen levels of 1 needs 1,025
+       cycles for 764 context-coded and 256 bypass bins.
+     - Count the writer's cycles by rule R4 of the architecture note
+       (section CABAC coder, subsection Throughput rule), which packs up
+       to four single bins of one element and a whole short level into one
+       cycle. It keeps the measured clean clips below the CAVLC bits at QP
+       20 and above and forces no I_PCM from QP 26 up. At QP 20 it still forces a few,
+       and noise stays partly I_PCM under every rule. The rule is chosen
+       once the coder's timing for pair entries is known, and until then
+       MD keeps the note's rule.
+     - make cabac-rules (outside CI), gvm_cabac_selftest bin rule cases
+       (make model)

@@ -1122,6 +1122,15 @@ The self-test checks:
 * the writer's check itself: the records of a frame written again pass,
   and a record changed after the decision (one Intra 4x4 mode, or one
   level) fails,
+* the study rules of the bin bound (DR-31). Four blocks and two
+  macroblocks have hand-counted writer cycles under every rule, among
+  them a macroblock of sixteen full luma blocks of 1, with 1,025 cycles
+  under the note's rule and 412 under R4. Three frames under each rule,
+  two of a pattern and one of noise at QP 22, pass the writer check, which
+  also recounts each macroblock's cycles in syntax order and fails on a
+  count changed after the decision. Only rule none lets a macroblock past
+  the budget, and the bound forces I_PCM on the noise frame under the
+  note's rule but not under rule none,
 * the configuration checks, the Constrained Baseline SPS of a CAVLC
   stream that sets cabac_init_idc, and two CABAC frames through the DPI-C
   entry points against the C interface.
@@ -1163,7 +1172,9 @@ A positive difference is a slice that came out longer than its estimate.
 
 With the CABAC tests ``make model`` took 51 to 60 s wall and about 40
 processor seconds on one job of a shared machine, against 32 s and 27 s
-just before them, so the CI times above are low for this step.
+just before them, so the CI times above are low for this step. The bin
+rule cases of gvm_cabac_selftest add about 1.5 s, and ``make model`` took
+61 and 66 s wall with them on a machine shared with other builds.
 
 These tests do not show:
 
@@ -1435,6 +1446,8 @@ DR-29  gvm_cabac_selftest heavy levels and          passes in the model, no RTL 
        encodes (``make model``)
 DR-30  writer check of every CABAC encode           passes in the model, no RTL yet
        (``make model``)
+DR-31  gvm_cabac_selftest bin rule cases            open. The cases pass, and the note's
+       (``make model``), ``make cabac-rules``       rule still misses (see Known issues)
 =====  ===========================================  ========================================
 
 Results
@@ -2676,7 +2689,10 @@ Throughput and coding:
   IDR frame, and noise at QP 24 is all I_PCM at 1.94 times the CAVLC bits
   (``make model``, check_streams info lines). For the same reason the noise
   case of DR-28 (about 4,600 bins a macroblock) cannot arise, and the bin
-  rule is exercised on the tile clip instead.
+  rule is exercised on the tile clip instead. Of the candidate rules of
+  DR-31, none removes the forced I_PCM of every clean clip at QP 20, and
+  R4 removes it from QP 26 up (``make cabac-rules``, architecture note,
+  section CABAC coder).
 * tp_1080p measures one clip at one QP with early skip off, per frame from
   its first source read to the host's pop, not in steady state.
 * MD's first decision takes up to 610 cycles against 640 in its unit test,

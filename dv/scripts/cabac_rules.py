@@ -104,41 +104,52 @@ def main():
     # TABLES
     names = ["base", "R1", "R2", "R3", "R4", "none"]
     ratio_rows, reject_rows, cycle_rows = [], [], []
+    cavlc_pcm = 0
     for clip, qp in settings:
         cavlc = results[(clip[0], qp, None)]
-        row = [clip[0], qp, cavlc["pcm"]]
+        cavlc_pcm += cavlc["pcm"]
+        row = [clip[0], qp]
         for rule in RULES:
             r = results[(clip[0], qp, rule)]
-            row.append(f"{r['bits'] / cavlc['bits']:.3f} ({r['pcm']}, {r['bound_pcm']})")
+            cell = f"{r['bits'] / cavlc['bits']:.3f}"
+            if r["pcm"]:
+                cell += f" ({r['pcm']})" if r["pcm"] == r["bound_pcm"] else f" ({r['pcm']}, {r['bound_pcm']} forced)"
+            row.append(cell)
         ratio_rows.append(row)
         reject_rows.append([clip[0], qp] + [results[(clip[0], qp, rule)]["rejects"] for rule in RULES[:-1]])
-        cycle_rows.append([clip[0], qp] + [f"{results[(clip[0], qp, rule)]['cycles'] / results[(clip[0], qp, rule)]['mbs']:.1f}"
+        cycle_rows.append([clip[0], qp] + [f"{results[(clip[0], qp, rule)]['cycles'] / results[(clip[0], qp, rule)]['mbs']:.0f}"
                                            f" / {results[(clip[0], qp, rule)]['worst']}" for rule in RULES])
-    print("CABAC over CAVLC bits at equal QP, with (I_PCM macroblocks, I_PCM forced by the bound)")
-    print(table(["Clip", "QP", "CAVLC I_PCM"] + names, ratio_rows))
+    print("CABAC over CAVLC bits at equal QP, with the I_PCM macroblocks (and those the bound forced, where fewer)")
+    print(table(["Clip", "QP"] + names, ratio_rows))
+    print(f"CAVLC I_PCM macroblocks over all runs: {cavlc_pcm}")
     print("\nCandidates refused by the bin bound")
     print(table(["Clip", "QP"] + names[:-1], reject_rows))
     print("\nMean / worst W of the chosen macroblocks")
     print(table(["Clip", "QP"] + names, cycle_rows))
 
-    # CRITERION: clean clips at QP 20 and above
-    print()
-    passing = []
-    for rule, name in zip(RULES, names):
-        misses = []
+    # CRITERION: clean clips at and above a QP, at or below the CAVLC bits and no I_PCM the bound forced
+    def misses(rule, low_qp):
+        found = []
         for clip, qp in settings:
-            if not clip[7] or qp < 20:
+            if not clip[7] or qp < low_qp:
                 continue
             r, cavlc = results[(clip[0], qp, rule)], results[(clip[0], qp, None)]
             if r["bits"] > cavlc["bits"]:
-                misses.append(f"{clip[0]} QP {qp} at {r['bits'] / cavlc['bits']:.3f}")
+                found.append(f"{clip[0]} QP {qp} at {r['bits'] / cavlc['bits']:.3f}")
             if r["bound_pcm"]:
-                misses.append(f"{clip[0]} QP {qp} with {r['bound_pcm']} I_PCM forced by the bound")
-        if not misses:
-            passing.append(name)
-        print(f"rule {name:4s}: " + ("meets the criterion" if not misses else "misses: " + "; ".join(misses)))
-    cheapest = next((name for rule, name in zip(RULES, names) if rule in STUDY_RULES and name in passing), None)
-    print(f"cheapest study rule that meets the criterion: {cheapest or 'none of R1 to R4'}")
+                found.append(f"{clip[0]} QP {qp} with {r['bound_pcm']} I_PCM forced by the bound")
+        return found
+
+    for low_qp in (20, 26):
+        print(f"\nClean clips at QP {low_qp} and above")
+        passing = []
+        for rule, name in zip(RULES, names):
+            found = misses(rule, low_qp)
+            if not found:
+                passing.append(rule)
+            print(f"rule {name:4s}: " + ("meets the criterion" if not found else "misses: " + "; ".join(found)))
+        cheapest = next((name for rule, name in zip(RULES, names) if rule in STUDY_RULES and rule in passing), None)
+        print(f"cheapest study rule that meets the criterion: {cheapest or 'none of R1 to R4'}")
     return 0
 
 

@@ -731,6 +731,16 @@ static void test_bin_rules(void)
         gvm_cabac_mb(&sink, &mb, &nb, 0, 0);
         snprintf(what, sizeof(what), "rule %d: P_L0_16x16 of sixteen full blocks of 1", rule);
         CHECK_EQ(what, sink.cycles, full_mb[rule]);
+        if (rule == GVM_BIN_RULE_BASE) {
+            int regular = 0, bypass = 0;
+            for (int k = 0; k < GVM_CABAC_CLASSES; k++) {
+                regular += sink.count[k][0];
+                bypass += sink.count[k][1];
+            }
+            CHECK_EQ("full blocks of 1: context-coded bins", regular, 12 + 16 * 47);
+            printf("info a macroblock of sixteen full luma blocks of 1: %d context-coded and %d bypass bins\n",
+                   regular, bypass);
+        }
         printf("info bin rule %d: a macroblock of sixteen full luma blocks of 1 takes %d writer cycles\n", rule,
                sink.cycles);
     }
