@@ -34,14 +34,14 @@ enum gvm_entropy {
     GVM_ENTROPY_CABAC        /* Main */
 };
 
-/* Writer cycle counts of the bin bound. Only the first is the rule of the algorithms note, the others
-   are study rules that MD does not use unless asked. */
+/* Writer cycle counts of the bin bound. R4 is the rule of the algorithms note and the default, the
+   others are study rules that MD does not use unless asked. */
 enum gvm_bin_rule {
-    GVM_BIN_RULE_BASE = 0,   /* section Bin bound */
+    GVM_BIN_RULE_BASE = 0,   /* one single bin an entry, bypass entries of up to 8 bins */
     GVM_BIN_RULE_R1,         /* bypass entries of up to 16 bins */
     GVM_BIN_RULE_R2,         /* R1 and pairs of single context-coded bins */
     GVM_BIN_RULE_R3,         /* R2 and the level entry */
-    GVM_BIN_RULE_R4,         /* R3 with up to four single bins an entry */
+    GVM_BIN_RULE_R4,         /* R3 with up to four single bins an entry, section Bin bound */
     GVM_BIN_RULE_NONE,       /* no bound, cycles counted as by R4 */
     GVM_BIN_RULES
 };
@@ -80,7 +80,7 @@ typedef struct gvm_config {
     int inter_enable;       /* 0 = every frame intra, non-IDR frames are I */
     int entropy;            /* enum gvm_entropy */
     int cabac_init_idc;     /* 0..2, P slices of CABAC streams */
-    int bin_rule;           /* enum gvm_bin_rule, a study option with no register */
+    int bin_rule;           /* enum gvm_bin_rule, R4 unless a study asks for another, no register */
 } gvm_config;
 
 void gvm_config_default(gvm_config *config);

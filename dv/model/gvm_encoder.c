@@ -94,6 +94,7 @@ void gvm_config_default(gvm_config *config)
     config->qp_max = 51;
     config->dqp_max = 2;
     config->inter_enable = 1;
+    config->bin_rule = GVM_BIN_RULE_R4;
 }
 
 int gvm_config_check(const gvm_config *c)

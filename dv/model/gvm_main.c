@@ -15,7 +15,7 @@ static void usage(void)
             "           [-B target_bits_per_frame] [-K bucket_bits] [-F fullness_bits]\n"
             "           [-I i_qp_offset] [-L qp_min] [-U qp_max] [-m] [-Q dqp_max] [-N]\n"
             "           [-E] [-C cabac_init_idc]     (-E: CABAC, Main profile)\n"
-            "           [-w base|r1|r2|r3|r4|none]  (bin bound rule, a study option)\n"
+            "           [-w base|r1|r2|r3|r4|none]  (bin bound rule, r4 unless studied)\n"
             "           [-T target_bits:FRAME]   (new target from FRAME on)\n"
             "           [-J FRAME]                (IDR requested at FRAME)\n"
             "           [-z WIDTHxHEIGHT:FRAME]   (new size from FRAME on, at an IDR)\n"

@@ -47,7 +47,9 @@ CASES = [
     ("cabac_qvga_q26", "testsrc2_320x240", 320, 240, 3, ["-E", "-q", "26"]),
     ("cabac_qvga_q34_idc2", "testsrc2_320x240", 320, 240, 3, ["-E", "-C", "2", "-q", "34"]),
     ("cabac_mandel_slices", "mandelbrot_176x144", 176, 144, 3, ["-E", "-C", "1", "-q", "26", "-s", "400"]),
-    ("cabac_pcm_q30", "mandelbrot_176x144", 176, 144, 3, ["-E", "-q", "30"]),
+    # Rule R4 forces no I_PCM in this clip, so the case codes under the study rule base to keep its
+    # I_PCM macroblocks beside coded intra ones at QP 30.
+    ("cabac_pcm_q30", "mandelbrot_176x144", 176, 144, 3, ["-E", "-q", "30", "-w", "base"]),
     ("cabac_noise_q24", "noise_176x144", 176, 144, 3, ["-E", "-q", "24"]),
     ("cabac_noise_q36", "noise_176x144", 176, 144, 3, ["-E", "-C", "2", "-q", "36"]),
     ("cabac_noise_q0_slices", "noise_176x144", 176, 144, 3, ["-E", "-q", "0", "-s", "1200", "-R", "20"]),
@@ -71,7 +73,7 @@ PCM_EVERY_FRAME = {"noise_q0_pcm", "cabac_noise_q0_pcm"}
 PCM_SOME = {"cabac_pcm_q30"}
 
 # The bin rule must add cabac_zero_words in these cases
-ZERO_WORDS = {"cabac_tiles_slices"}
+ZERO_WORDS = {"cabac_tiles_slices", "cabac_noise_q24"}
 PCM_NEVER = {"qcif_q26", "mandel_q26", "exhaustive"}
 
 

@@ -372,8 +372,10 @@ static void test_heavy_levels(void)
     gvm_cabac_sink sink;
     gvm_mb mb;
     gvm_cabac_nbrs nb = { NULL, NULL, NULL, 1 };
-    int levels[16], regular, bypass, cycles = 1 + 30;
+    int levels[16], regular, bypass;
+    int base_cycles = 1 + 30, cycles = 1 + (30 + 3) / 4;
 
+    /* cbf and 30 map bins, then per level its first prefix bin, 13 more and a bypass tail */
     for (int i = 0; i < 16; i++)
         levels[i] = (i & 1 ? -1 : 1) * (15 + (i == 3) * 5 + (i == 9) * 200);
     block_bins(levels, 16, &regular, &bypass);
@@ -387,8 +389,12 @@ static void test_heavy_levels(void)
             suffix++;
         }
         suffix += 1 + k;
-        cycles += 1 + (13 + GVM_CABAC_CTX_RUN - 1) / GVM_CABAC_CTX_RUN +
-                  (suffix + 1 + GVM_CABAC_BYPASS_RUN - 1) / GVM_CABAC_BYPASS_RUN;
+        base_cycles += 1 + (13 + GVM_CABAC_CTX_RUN - 1) / GVM_CABAC_CTX_RUN +
+                       (suffix + 1 + GVM_CABAC_BYPASS_RUN - 1) / GVM_CABAC_BYPASS_RUN;
+
+        /* R4: a level entry of four prefix bins, ten more in runs of four, the tail in entries of 16 */
+        cycles += 1 + (10 + GVM_CABAC_CTX_RUN - 1) / GVM_CABAC_CTX_RUN +
+                  (suffix + 1 + GVM_CABAC_BYPASS_ENTRY - 1) / GVM_CABAC_BYPASS_ENTRY;
     }
     gvm_cabac_init_ctx(&ctx, 20, 1, 0);
     gvm_cabac_sink_init(&sink, &ctx, NULL, GVM_BIN_RULE_BASE);
@@ -396,9 +402,12 @@ static void test_heavy_levels(void)
     CHECK_EQ("16 levels of 15 or more: context-coded bins", sink.count[GVM_CLS_RESIDUAL + 2][0], regular);
     CHECK_EQ("16 levels of 15 or more: 255 context-coded bins", regular, 255);
     CHECK_EQ("16 levels of 15 or more: bypass bins", sink.count[GVM_CLS_RESIDUAL + 2][1], bypass);
+    CHECK_EQ("16 levels of 15 or more: writer cycles, rule base", sink.cycles, base_cycles);
+    gvm_cabac_sink_init(&sink, &ctx, NULL, GVM_BIN_RULE_R4);
+    gvm_cabac_block(&sink, 2, levels, 16, 0);
     CHECK_EQ("16 levels of 15 or more: writer cycles", sink.cycles, cycles);
 
-    /* A P_L0_16x16 of sixteen such blocks needs 4,080 luma bins and more than the budget */
+    /* A P_L0_16x16 of sixteen blocks of levels of 15 needs 4,080 luma bins and more than the budget */
     memset(&mb, 0, sizeof(mb));
     mb.kind = GVM_KIND_P16X16;
     mb.cbp = 15;
@@ -408,7 +417,15 @@ static void test_heavy_levels(void)
             mb.levels[blk][i] = 15;
     gvm_cabac_sink_init(&sink, &ctx, NULL, GVM_BIN_RULE_BASE);
     gvm_cabac_mb(&sink, &mb, &nb, 0, 0);
+    CHECK_EQ("DR-29 macroblock over the writer budget, rule base", sink.cycles > GVM_CABAC_BUDGET, 1);
+    printf("info DR-29 macroblock under rule base: %d writer cycles\n", sink.cycles);
+
+    /* R4 by hand: gap, mb_skip_flag, mb_type, two mvd components, cbp (5 bins), mb_qp_delta,
+       sixteen blocks of 1 + 8 + 16 * 5 entries, end_of_slice_flag */
+    gvm_cabac_sink_init(&sink, &ctx, NULL, GVM_BIN_RULE_R4);
+    gvm_cabac_mb(&sink, &mb, &nb, 0, 0);
     CHECK_EQ("DR-29 luma bins of the macroblock", sink.count[GVM_CLS_RESIDUAL + 2][0], 16 * 255);
+    CHECK_EQ("DR-29 macroblock: writer cycles", sink.cycles, 4 + 1 + 1 + 2 + 2 + 1 + 16 * (1 + 8 + 16 * 5) + 1);
     CHECK_EQ("DR-29 macroblock over the writer budget", sink.cycles > GVM_CABAC_BUDGET, 1);
     printf("info DR-29 macroblock: %d bins, %d writer cycles, %d estimated bits\n", sink.bins, sink.cycles,
            (sink.cost + 128) >> 8);
@@ -796,6 +813,7 @@ static void test_bin_rule_streams(void)
         gvm_stream_free(s);
     }
     gvm_config_default(&c);
+    CHECK_EQ("the default bin rule is R4", c.bin_rule, GVM_BIN_RULE_R4);
     c.entropy = GVM_ENTROPY_CABAC;
     c.bin_rule = GVM_BIN_RULES;
     CHECK_EQ("an unknown bin rule is refused", gvm_config_check(&c), 10);
