@@ -62,7 +62,9 @@ def run(model, cases, clip, qp, rule):
     label, name, width, height, frames, fmt, _, _ = clip
     command = [str(model), "-i", str(cases / name), "-W", str(width), "-H", str(height), "-n", str(frames),
                "-f", fmt, "-q", str(qp)]
-    if rule:
+    if rule == "default":
+        command += ["-E"]
+    elif rule:
         command += ["-E", "-w", rule]
     done = subprocess.run(command, capture_output=True, text=True)
     if done.returncode != 0:
@@ -95,9 +97,14 @@ def main():
     jobs = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for clip, qp in settings:
-            for rule in [None] + RULES:
+            for rule in [None] + RULES + ["default"]:
                 jobs[(clip[0], qp, rule)] = pool.submit(run, args.model, cases, clip, qp, rule)
         results = {key: job.result() for key, job in jobs.items()}
+
+    # The model without -w must code every run as rule R4 does
+    for clip, qp in settings:
+        if results[(clip[0], qp, "default")] != results[(clip[0], qp, "r4")]:
+            raise RuntimeError(f"{clip[0]} QP {qp}: the default rule codes differently from -w r4")
     (args.out / "results.json").write_text(json.dumps({f"{k[0]}|{k[1]}|{k[2] or 'cavlc'}": v
                                                        for k, v in results.items()}, indent=1))
 
@@ -126,6 +133,7 @@ def main():
     print(table(["Clip", "QP"] + names[:-1], reject_rows))
     print("\nMean / worst W of the chosen macroblocks")
     print(table(["Clip", "QP"] + names, cycle_rows))
+    print(f"\nThe model's default rule coded all {len(settings)} settings as -w r4 does")
 
     # CRITERION: clean clips at and above a QP, at or below the CAVLC bits and no I_PCM the bound forced
     def misses(rule, low_qp):
