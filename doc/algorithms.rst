@@ -1843,32 +1843,81 @@ the Intra 16x16 AC group and the chroma DC and AC groups.
 Bin bound
 ~~~~~~~~~
 
-The writer codes one context-coded bin a cycle, and more along runs. MD
-bounds each candidate to what the writer codes in the 640-cycle stage
-budget (DR-29). The cycle count of a candidate is
+MD bounds each candidate to what the writer codes in the 640-cycle stage
+budget (DR-29). The writer's binarizer groups the bins of a macroblock, in
+syntax order, into coder entries, and the coder takes each entry in one
+cycle (architecture note, section CABAC coder). The cycle count of a
+candidate is
 
-``W = 4 + (context-coded bins outside runs) + (terminate bins)
-+ sum over context runs of ceil(k / 4) + sum over bypass runs of ceil(k / 8)
-(+ 384 for I_PCM)``,
+``W = 4 + E (+ 384 for I_PCM)``,
 
-where a context run is bins 1 to 13 of one coeff_abs_level_minus1 prefix,
-bins 4 to 8 of one mvd prefix, or bins 2 and later of mb_qp_delta (each on
-one ctxIdx), and a bypass run is the suffix and sign of one level or of one
-mvd component. ``k`` is the number of bins in the run, and the 4 cycles
-are the gap between two macroblocks.
+where ``E`` is the number of entries of its bins from mb_skip_flag (in P
+slices) to end_of_slice_flag, 4 cycles are the gap between two
+macroblocks, and 384 cycles carry pcm_alignment_zero_bit and the samples
+of I_PCM. This is rule R4 of the architecture note (section CABAC coder,
+subsection Throughput rule).
 
-A candidate with ``W > 640`` is invalid, so MD falls back to the next
-candidate by J, and I_PCM always remains. An Intra 4x4 candidate is tested
-as a whole. A block of sixteen levels of 15 takes 127 cycles, and a
-macroblock of sixteen such blocks needs 4,080 luma context-coded bins and
-2,049 cycles (``make model``, gvm_cabac_selftest), so it is never chosen.
-The bound also caps MD's own work per candidate.
+An entry never holds bins of two syntax elements. Each element of the
+slice data is one, except for these groupings:
+
+* The significance map of a block, all its significant_coeff_flag and
+  last_significant_coeff_flag bins, is one element.
+* A coeff_sign_flag belongs to the coeff_abs_level_minus1 before it.
+* mb_type is one element, the prefix and suffix of an intra macroblock in
+  a P slice included.
+* coded_block_pattern, prefix and suffix, is one element.
+* Each component of an mvd_l0 is an element, and so are
+  prev_intra4x4_pred_mode_flag and rem_intra4x4_pred_mode.
+
+Within an element the bins form entries as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bins
+     - Entries
+   * - context run: bins 4 to 13 of a coeff_abs_level_minus1 prefix, bins
+       4 to 8 of an mvd_l0 prefix, bins 2 and later of mb_qp_delta (each
+       on one ctxIdx)
+     - ``ceil(k / 4)`` for a run of ``k`` bins
+   * - bypass run: the suffix and sign of an mvd_l0 component, or of a
+       coeff_abs_level_minus1 whose prefix has more than four bins
+     - ``ceil(k / 16)`` for a run of ``k`` bins
+   * - level entry: bins 0 to 3 of a coeff_abs_level_minus1 prefix, with
+       the coeff_sign_flag when the prefix ends within them (a magnitude
+       of at most 4)
+     - 1
+   * - terminate bin (of mb_type, and end_of_slice_flag)
+     - 1
+   * - single bins: every other context-coded bin. Consecutive single
+       bins of one element share an entry, up to four and on any contexts.
+       A run or a terminate bin ends the group.
+     - ``ceil(k / 4)`` for a group of ``k`` bins
+
+A coefficient of magnitude 1 to 4 therefore takes one entry, 5 to 8 three,
+9 to 12 four, 13 and 14 five, and 15 or more four plus the bypass entries
+of its suffix and sign. A coded_block_flag takes one entry, and a P_Skip
+macroblock has ``W = 6``. The binarizer sends each group of single bins as
+a quad entry and each level entry as a level entry. It may send a context
+run as context entries of up to 16 bins, and the coder takes an entry of
+``n`` bins in ``ceil(n / 4)`` cycles, which gives the same count. Because
+no entry spans two elements, ``W`` does not depend on the order in which
+MD costs the elements, and the held coded_block_flag bins of subsection
+Pending coded_block_flag count one entry each when they are applied.
+
+A candidate other than I_PCM with ``W > 640`` is invalid, so MD falls
+back to the next candidate by J, and I_PCM always remains. An Intra 4x4
+candidate is tested as a whole. A block of sixteen levels of 15 takes 89
+cycles, and a P_L0_16x16 macroblock of sixteen such blocks needs 4,080
+luma context-coded bins and 1,436 cycles (``make model``,
+gvm_cabac_selftest), so it is never chosen. The bound also caps MD's own
+work per candidate.
 
 As a study option, the reference model counts ``W`` by another rule with
-``-w NAME``, where ``base`` is the rule above and the default, ``r1`` to
-``r4`` are the candidate rules of the architecture note (section CABAC
-coder, subsection Throughput rule), and ``none`` refuses no candidate.
-The option has no register, and MD keeps the rule above.
+``-w NAME``, where ``r4`` is the rule above and the default, ``base`` and
+``r1`` to ``r3`` are the other rules of the architecture note (section
+CABAC coder, subsection Throughput rule), and ``none`` refuses no
+candidate. The option has no register, and MD keeps the rule above.
 
 Slice closing
 ~~~~~~~~~~~~~
