@@ -404,13 +404,14 @@ Throughput rule
 ^^^^^^^^^^^^^^^
 
 MD refuses every candidate whose writer cycle count ``W`` exceeds the
-640-cycle budget (algorithms note, section Bin bound). That count charges
-a cycle for each context-coded bin outside a run, although the coder takes
-up to four bins of one context in a cycle and up to 16 bypass bins in one
-entry. We measured what the bound costs in compression under four
-candidate rules. Each rule groups the bins of a candidate, in syntax order,
-into coder entries of one cycle, and ``W`` is 4 plus the entries (plus 384
-for I_PCM). The grouping is the same for all of them:
+640-cycle budget (algorithms note, section Bin bound). The first rule of
+that section, base below, charged a cycle for each context-coded bin
+outside a run, although the coder takes up to four bins of one context in
+a cycle and up to 16 bypass bins in one entry. We measured what the bound
+costs in compression under four candidate rules. Each rule groups the
+bins of a candidate, in syntax order, into coder entries of one cycle, and
+``W`` is 4 plus the entries (plus 384 for I_PCM). The grouping is the same
+for all of them:
 
 * An entry never holds bins of two syntax elements. The significance map
   of a block (its significant_coeff_flag and last_significant_coeff_flag
@@ -435,25 +436,33 @@ R3     2                           16                    yes
 R4     4                           16                    yes
 =====  ==========================  ====================  ===========
 
-Rule base is the one the algorithms note specifies, and R1 corrects its
-bypass rate to the coder's. A level entry holds the first prefix bin of a
-coeff_abs_level_minus1 on its own context and up to three further prefix
-bins on the run's context. When the prefix ends inside the entry, the
-level's bypass tail (suffix and sign, up to 16 bins) is coded in the same
-cycle. Otherwise the rest of the prefix is a context run and the tail a
-bypass run. The coder above has neither pair nor level entries, and the
-timing of pair entries has not been measured yet.
+R1 corrects the bypass rate of rule base to the coder's. A level entry
+holds the first prefix bin of a coeff_abs_level_minus1 on its own context
+and up to three further prefix bins on the run's context. When the prefix
+ends inside the entry, the level's bypass tail (suffix and sign, up to 16
+bins) is coded in the same cycle. Otherwise the rest of the prefix is a
+context run and the tail a bypass run.
+
+We chose R4. The algorithms note specifies it for MD and the writer's
+binarizer, and the reference model uses it by default. The coder above
+takes a pair, a level and a quad entry in one cycle each, so every entry
+of R4 is one cycle of the coder, and a context run of ``n`` bins takes
+``ceil(n / 4)``. With these entries the coder meets the 2.604 ns clock
+with 314 ps to spare by the synthesis estimate (``make synth_units
+SYNTH_UNITS=cabac``).
 
 The reference model counts ``W`` by any rule with ``-w base``, ``-w r1``
-to ``-w r4``, and ``-w none``, which refuses no candidate and counts ``W``
-as R4 does. ``make cabac-rules`` (outside CI) codes every clip with CAVLC
-and with CABAC under each rule at the same constant QP and prints the
-tables below. The clips follow the recipes of dv/tests/cases: the testsrc,
-noise, mandelbrot and 320x240 testsrc2 clips of the model's cases (4, 3,
-3 and 3 frames), the 60-frame testsrc2 QCIF clip and the 1080p testsrc2
-pair (an IDR and a P frame). The whole run took about three minutes on two
-jobs. Every CABAC stream passed the model's writer check, which also
-recounts ``W`` in syntax order. The target does not decode the streams.
+to ``-w r4`` (the default), and ``-w none``, which refuses no candidate
+and counts ``W`` as R4 does. ``make cabac-rules`` (outside CI) codes every
+clip with CAVLC and with CABAC under each rule at the same constant QP and
+prints the tables below. The clips follow the recipes of dv/tests/cases:
+the testsrc, noise, mandelbrot and 320x240 testsrc2 clips of the model's
+cases (4, 3, 3 and 3 frames), the 60-frame testsrc2 QCIF clip and the
+1080p testsrc2 pair (an IDR and a P frame). The whole run took about three
+minutes on two jobs. Every CABAC stream passed the model's writer check,
+which also recounts ``W`` in syntax order. The target also codes every
+clip and QP with the model's default rule and fails unless the result
+equals that of ``-w r4``. It does not decode the streams.
 
 CABAC over CAVLC bits, with the I_PCM macroblocks in parentheses. The
 CAVLC streams had no I_PCM macroblock, and in every CABAC run each I_PCM
@@ -549,7 +558,8 @@ What the runs show:
   half of the macroblocks as I_PCM, and even without a bound CABAC takes
   1.077 times the CAVLC bits at QP 24.
 
-MD and the model's default keep rule base until the rule is chosen.
+The remaining cost of R4 is the forced I_PCM at QP 20 and below and on
+noise, which the verification note lists (section Known issues).
 
 Rate control
 ~~~~~~~~~~~~

@@ -28,7 +28,8 @@ DR-26 to DR-30 were found in a review of the plan for CABAC entropy coding.
 The RTL has no CABAC yet, so each is settled in the algorithms note,
 section CABAC entropy coding, and covered by the reference model's tests.
 DR-31 came from the compression that the model's CABAC streams lost to
-the bin bound once the coder's rates were known.
+the bin bound once the coder's rates were known, and it is settled by the
+bound's rule R4.
 
 The last column names the test or run that covers each case. Its state is
 given in the verification note, section Design review cases, and a case
@@ -433,13 +434,18 @@ whose test does not pass yet is in its Known issues.
        context-coded bin and two or three for each level, so a dense
        macroblock of sixteen luma blocks of sixteen levels of 1 needs 1,025
        cycles for 764 context-coded and 256 bypass bins.
-     - Count the writer's cycles by rule R4 of the architecture note
-       (section CABAC coder, subsection Throughput rule), which packs up
-       to four single bins of one element and a whole short level into one
-       cycle. It keeps the measured clean clips below the CAVLC bits at QP
-       20 and above and forces no I_PCM from QP 26 up. At QP 20 it still forces a few,
-       and noise stays partly I_PCM under every rule. The rule is chosen
-       once the coder's timing for pair entries is known, and until then
-       MD keeps the note's rule.
-     - make cabac-rules (outside CI), gvm_cabac_selftest bin rule cases
+     - MD counts the writer's cycles by rule R4 (algorithms note, section
+       Bin bound), which puts up to four single bins of one element, the
+       first four prefix bins of a level with the sign of a short level,
+       or up to 16 bypass bins into one coder entry. The coder takes pair,
+       level and quad entries in one cycle each and meets the clock with
+       314 ps to spare by the synthesis estimate (make synth_units
+       SYNTH_UNITS=cabac). No clean clip from QP 26 up loses a candidate
+       to the bound, and every clean clip from QP 20 up stays below the
+       CAVLC bits. What remains is listed in the known issues: at QP 20
+       the bound still forces I_PCM on dense Intra 4x4 macroblocks (6 in
+       60 testsrc2 QCIF frames, 90 in the 1080p pair), more at QP 14, and
+       noise at QP 24 and 30 stays about half I_PCM.
+     - make cabac-rules (outside CI), gvm_cabac_selftest bin rule and
+       heavy levels cases and the CABAC cases of check_streams under R4
        (make model)

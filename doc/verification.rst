@@ -1137,8 +1137,10 @@ The self-test checks:
   independent count. Flags coded at once give four more bins and another
   signature.
 * a block of sixteen levels of 15 and more, whose context-coded and bypass
-  bins and writer cycles equal independent counts, and a macroblock of
-  sixteen such blocks with 4,080 luma bins, over the bin bound (DR-29),
+  bins equal independent counts and whose writer cycles equal hand counts
+  under R4 (89) and rule base, and a P_L0_16x16 macroblock of sixteen
+  blocks of levels of 15 with 4,080 luma bins and 1,436 cycles under R4,
+  equal to a hand count and over the bin bound (DR-29),
 * sub_mb_type and mvd bins, with components from 0 to 2,047 and the
   Exp-Golomb suffix, against independent counts,
 * encodes of a moving pattern at QP 14, 29 and 44 with each table, where
@@ -1155,29 +1157,33 @@ The self-test checks:
 * the study rules of the bin bound (DR-31). Four blocks and two
   macroblocks have hand-counted writer cycles under every rule, among
   them a macroblock of sixteen full luma blocks of 1, with 1,025 cycles
-  under the note's rule and 412 under R4. Three frames under each rule,
+  under rule base and 412 under R4. Three frames under each rule,
   two of a pattern and one of noise at QP 22, pass the writer check, which
   also recounts each macroblock's cycles in syntax order and fails on a
   count changed after the decision. Only rule none lets a macroblock past
-  the budget, and the bound forces I_PCM on the noise frame under the
-  note's rule but not under rule none,
+  the budget, and the bound forces I_PCM on the noise frame under rule
+  base but not under rule none,
 * the configuration checks, the Constrained Baseline SPS of a CAVLC
   stream that sets cabac_init_idc, and two CABAC frames through the DPI-C
-  entry points against the C interface.
+  entry points against the C interface, both under the default rule R4.
 
 check_streams decodes each CABAC case with ffmpeg and requires every
 frame to equal the model's reconstruction, ffprobe to report Main, and the
 slice headers to carry the configured cabac_init_idc. The cases cover QCIF
 at QP 0 to 40, 320x240 at QP 26 and 34, all three tables, slice limits,
 noise, I_PCM in every frame at QP 0, I_PCM beside coded intra macroblocks
-at QP 30 (DR-27), the tile clip with cabac_zero_words, the exhaustive mode,
-cropping with deblocking offsets and chroma QP offset, intra-only, and CBR
-with MB_RC. In every case the model's own writer
-compares each macroblock's class signatures and counts with the
+at QP 30 (DR-27), cabac_zero_words on the tile clip and on noise at QP 24,
+the exhaustive mode, cropping with deblocking offsets and chroma QP offset,
+intra-only, and CBR with MB_RC. Every case codes under the default rule
+R4 except the DR-27 case, cabac_pcm_q30, which codes under rule base
+because R4 forces no I_PCM in its clip. In every case the model's own
+writer compares each macroblock's class signatures and counts with the
 estimator's, and the model fails on a mismatch. The CAVLC cases pass as
 before. We also compared the CAVLC streams of nine option sets on the QCIF
 testsrc and noise clips with those of the model before CABAC, and they
-were equal byte for byte. ``make model`` does not repeat that comparison.
+were equal byte for byte. The 29 CAVLC streams of check_streams under the
+default rule R4 were also equal byte for byte to those under rule base.
+``make model`` repeats neither comparison.
 
 Real minus estimated slice data bits, from the first bit after
 cabac_alignment_one_bit to the stop bit:
@@ -1190,13 +1196,13 @@ cabac_alignment_one_bit to the stop bit:
      - Mean
      - Worst
    * - check_streams, CABAC cases
-     - 194
-     - -10.76
-     - -74
+     - 174
+     - -6.79
+     - +143
    * - gvm_cabac_selftest
      - 98
-     - -5.94
-     - +46
+     - -0.99
+     - +130
 
 A positive difference is a slice that came out longer than its estimate.
 
@@ -1217,8 +1223,9 @@ These tests do not show:
   by ffmpeg decoding, and only for the contexts and QPs the cases reach.
 * that the slice fit's arithmetic coder margin always holds. It rests on
   the measured differences above, not on a bound.
-* the writer's cycles. The bin bound is the model's formula, and no RTL
-  writer exists to measure against it.
+* the writer's cycles. The bin bound is the model's count of R4 entries.
+  The coder's rate of one entry a cycle is measured in its unit test, but
+  no binarizer exists to code a macroblock against the count.
 * a picture larger than 320x240, or a dropped or repeated frame. The
   DPI-C path is run from C only, and tb_gvm_dpi sets no entropy field.
 
@@ -1467,17 +1474,19 @@ DR-25  bsw_worst_mix (``make unit``)                misses the writer's stage bu
                                                     680 cycles (see Known issues)
 DR-26  gvm_cabac_selftest, pending flags            passes in the model, no RTL yet
        (``make model``)
-DR-27  check_streams cabac_pcm_q30                  passes in the model, decoded equal
-       (``make model``)
+DR-27  check_streams cabac_pcm_q30                  passes in the model, decoded equal,
+       (``make model``)                             under rule base (see Known issues)
 DR-28  gvm_cabac_selftest slice limit runs,         passes in the model, no RTL yet. The
-       check_streams cabac_tiles_slices             noise case cannot arise under the bin
-       (``make model``)                             bound (see Known issues)
+       check_streams cabac_tiles_slices and         noise case cannot arise under the bin
+       cabac_noise_q24 (``make model``)             bound (see Known issues)
 DR-29  gvm_cabac_selftest heavy levels and          passes in the model, no RTL yet
        encodes (``make model``)
 DR-30  writer check of every CABAC encode           passes in the model, no RTL yet
        (``make model``)
-DR-31  gvm_cabac_selftest bin rule cases            open. The cases pass, and the note's
-       (``make model``), ``make cabac-rules``       rule still misses (see Known issues)
+DR-31  gvm_cabac_selftest bin rule cases,           settled by R4 in the note and the
+       check_streams CABAC cases (``make model``),  model. The cases pass, and forced
+       ``make cabac-rules``                         I_PCM at QP 20 and below and on noise
+                                                    remains (see Known issues)
 =====  ===========================================  ========================================
 
 Results
@@ -2647,8 +2656,9 @@ Three top-level tests are in the known-issues suite: e2e_axi_recon_strobes
 (see AXI master), and e2e_edge_error_abort and e2e_edge_slots (see Records
 after errors and stops). The weaknesses we know of are listed by area.
 
-CABAC is not yet built in the RTL. It exists in the reference model and
-the algorithms note only.
+CABAC is not yet in the RTL's writer or mode decision. It exists in the
+reference model and the algorithms note, and in the RTL only as the
+writer's arithmetic coder (see CABAC below).
 
 AXI master:
 
@@ -2722,17 +2732,6 @@ Rate control:
 
 Throughput and coding:
 
-* CABAC's bin bound costs compression. At one context-coded bin a cycle,
-  dense Intra 4x4 macroblocks need more than 640 writer cycles, and MD
-  codes them as I_PCM. The four QCIF testsrc frames at QP 26 take 1.32
-  times the bits of the CAVLC stream with five I_PCM macroblocks in the
-  IDR frame, and noise at QP 24 is all I_PCM at 1.94 times the CAVLC bits
-  (``make model``, check_streams info lines). For the same reason the noise
-  case of DR-28 (about 4,600 bins a macroblock) cannot arise, and the bin
-  rule is exercised on the tile clip instead. Of the candidate rules of
-  DR-31, none removes the forced I_PCM of every clean clip at QP 20, and
-  R4 removes it from QP 26 up (``make cabac-rules``, architecture note,
-  section CABAC coder).
 * tp_1080p measures one clip at one QP with early skip off, per frame from
   its first source read to the host's pop, not in steady state.
 * MD's first decision takes up to 610 cycles against 640 in its unit test,
@@ -2771,16 +2770,31 @@ Throughput and coding:
 CABAC:
 
 * The writer's arithmetic coder and context memory are built and
-  unit-tested but not yet part of the writer.
-* The throughput rule leaves the macroblock of sixteen 4x4 blocks with
-  sixteen levels of 15 far above 640 cycles. A block codes a
-  coded_block_flag, 30 significance and last flags on as many contexts and,
-  for each level, the first prefix bin, a run of 13 bins (four cycles) and
-  one bypass entry for the suffix and sign, which makes 127 cycles, or about
-  2,030 for the macroblock. This is worked from the rule, not measured. The
-  budget needs bins of different contexts in one cycle (a significance and
-  last flag pair, or a prefix's first bin with its run), which the coder does
-  not have. Its latest path is already the four-bin codIRange loop.
+  unit-tested, but gv_bsw does not instantiate them, and the binarizer and
+  MD's estimator and bin bound are not in the RTL.
+* Under rule R4 the bin bound still forces I_PCM at QP 20 and below
+  (``make cabac-rules``). The 60 testsrc2 QCIF frames code 6 macroblocks as
+  I_PCM at QP 20, at 0.952 times the CAVLC bits, and 121 at QP 14, at
+  1.137 times. The 1080p testsrc2 pair codes 90 at QP 20, at 0.955 times.
+  These are dense Intra 4x4 macroblocks whose candidates of lower J need
+  more than 640 writer cycles, because a level of magnitude 5 or more takes
+  three or more entries and a significance map four bins an entry. The
+  four testsrc QCIF frames at QP 14 lose 38 candidates to the bound and no
+  macroblock to I_PCM. From QP 26 up no clean clip loses a candidate.
+* Noise does not fit under any rule. Under R4 the three noise QCIF frames
+  code 156 of 297 macroblocks as I_PCM at QP 24, at 1.277 times the CAVLC
+  bits, and 143 at QP 30, at 1.445 times, and none at QP 36. Without a
+  bound CABAC takes 1.077 times the CAVLC bits at QP 24
+  (``make cabac-rules``).
+* R4 forces no I_PCM in the clip of the DR-27 case (mandelbrot QCIF at
+  QP 30), so cabac_pcm_q30 codes under rule base, and no case of
+  ``make model`` places I_PCM beside coded intra macroblocks at QP 30
+  under R4.
+* The noise case of DR-28 (about 4,600 bins a macroblock under a slice
+  limit at low QP) cannot arise, because such a macroblock exceeds the bin
+  bound and is coded as I_PCM (cabac_noise_q0_slices). cabac_zero_words
+  are exercised on the tile clip (838 words) and on noise at QP 24 without
+  a slice limit (490 words, ``make model``).
 * The outstanding count has 16 bits. A slice whose code value leaves more
   than 65,471 bits undecided in one run would wrap it, which the checker's
   ``a_pending`` catches first. The unit test reaches 311 at seed 1.
