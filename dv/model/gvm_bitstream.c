@@ -257,6 +257,8 @@ static const int abs_offset[5] = { 227, 237, 247, 257, 266 };
 enum { RUN_NONE, RUN_CONTEXT, RUN_BYPASS, RUN_LEVEL };
 enum { ENTRY_NONE, ENTRY_SINGLE, ENTRY_RUN, ENTRY_BYPASS, ENTRY_LEVEL };
 
+void (*gvm_cabac_entry_hook)(int open, int entry, int cls, int ctx_idx, int bin, int bypass) = NULL;
+
 /* CONTEXT INITIALIZATION */
 void gvm_cabac_init_ctx(gvm_cabac_ctx *ctx, int slice_qp, int is_p, int cabac_init_idc)
 {
@@ -475,7 +477,12 @@ void gvm_cabac_bin(gvm_cabac_sink *sink, int cls, int ctx_idx, int bin)
                                               ((uint32_t)*mps << 1) | (uint32_t)bin);
     sink->count[cls][0]++;
     sink->bins++;
-    count_cycle(sink, sink->run == RUN_BYPASS ? RUN_NONE : sink->run, ctx_idx);
+    {
+        int cycles = sink->cycles;
+        count_cycle(sink, sink->run == RUN_BYPASS ? RUN_NONE : sink->run, ctx_idx);
+        if (sink->engine && gvm_cabac_entry_hook)
+            gvm_cabac_entry_hook(sink->cycles != cycles, sink->entry, cls, ctx_idx, bin, 0);
+    }
     sink->cost += gvm_cabac_cost[2 * *state + (bin != *mps)];
     if (sink->engine) {
         encode_decision(sink->engine, state, mps, bin);
@@ -494,7 +501,12 @@ void gvm_cabac_bypass(gvm_cabac_sink *sink, int cls, int bin)
 {
     sink->count[cls][1]++;
     sink->bins++;
-    count_cycle(sink, RUN_BYPASS, -1);
+    {
+        int cycles = sink->cycles;
+        count_cycle(sink, RUN_BYPASS, -1);
+        if (sink->engine && gvm_cabac_entry_hook)
+            gvm_cabac_entry_hook(sink->cycles != cycles, sink->entry, cls, -1, bin, 1);
+    }
     sink->cost += 256;
     if (sink->engine)
         encode_bypass(sink->engine, bin);
@@ -506,6 +518,8 @@ void gvm_cabac_terminate(gvm_cabac_sink *sink, int cls, int bin)
     sink->bins++;
     sink->cycles++;
     sink->entry = ENTRY_NONE;
+    if (sink->engine && gvm_cabac_entry_hook)
+        gvm_cabac_entry_hook(1, GVM_CABAC_HOOK_TERMINATE, cls, 276, bin, 0);
     sink->cost += bin ? GVM_CABAC_FLUSH : GVM_CABAC_TERM0;
     if (sink->engine)
         encode_terminate(sink->engine, bin);
@@ -903,6 +917,8 @@ void gvm_cabac_mb(gvm_cabac_sink *sink, const gvm_mb *mb, const gvm_cabac_nbrs *
     int luma_done = parts & GVM_CABAC_I4_LUMA_DONE;
 
     sink->cycles += GVM_CABAC_MB_CYCLES;
+    if (sink->engine && gvm_cabac_entry_hook)
+        gvm_cabac_entry_hook(1, -1, 0, 0, 0, 0);
     if (nb->is_p)
         skip_flag(sink, kind == GVM_KIND_SKIP, nb);
     if (kind == GVM_KIND_SKIP)

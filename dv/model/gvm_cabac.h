@@ -83,6 +83,11 @@ void gvm_cabac_sink_init(gvm_cabac_sink *sink, const gvm_cabac_ctx *ctx, gvm_cab
 void gvm_cabac_sink_clear(gvm_cabac_sink *sink);
 void gvm_cabac_engine_init(gvm_cabac_engine *engine, gvm_bitwriter *bw);
 
+/* Called with the writer's bins in syntax order when set (unit tests): open is 1 for the first bin of an
+   entry, entry is the entry kind of gvm_bitstream.c or -1 at a macroblock start, bypass marks a bypass bin */
+extern void (*gvm_cabac_entry_hook)(int open, int entry, int cls, int ctx_idx, int bin, int bypass);
+#define GVM_CABAC_HOOK_TERMINATE 5
+
 void gvm_cabac_bin(gvm_cabac_sink *sink, int cls, int ctx_idx, int bin);
 void gvm_cabac_bypass(gvm_cabac_sink *sink, int cls, int bin);
 void gvm_cabac_terminate(gvm_cabac_sink *sink, int cls, int bin);

@@ -2,6 +2,7 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "gvm_cabac.h"
 #include "gvm_internal.h"
 #include "gvm_stream.h"
 
@@ -119,6 +120,87 @@ void gvm_dpi_put_sample(void *handle, int plane, int x, int y, int value)
     h->plane[plane][y * (plane ? h->plane_w / 2 : h->plane_w) + x] = (uint8_t)value;
 }
 
+/* CABAC WRITER ENTRIES of the last frame, in syntax order, as coder entries (kind and fields of
+   gv_bsw_cabac's entry port). The hook sees only the writer's bins, never the estimator's. */
+typedef struct dpi_entry {
+    int kind, cls, ctx, rest[3], bins, count, tail, tail_count;
+} dpi_entry;
+
+static dpi_entry *entry_list;
+static int entry_count, entry_capacity;
+static int *entry_first;
+static int entry_mbs, entry_mb_capacity;
+
+static void entry_hook(int open, int entry, int cls, int ctx_idx, int bin, int bypass)
+{
+    /* model entry kinds: 1 single bins, 2 context run, 3 bypass run, 4 level, 5 terminate */
+    static const int coder_kind[6] = { -1, 6, 0, 1, 5, 2 };
+    dpi_entry *e;
+
+    if (entry < 0) {
+        if (entry_mbs == entry_mb_capacity) {
+            entry_mb_capacity = 2 * entry_mb_capacity + 64;
+            entry_first = (int *)realloc(entry_first, sizeof(int) * (size_t)entry_mb_capacity);
+        }
+        entry_first[entry_mbs++] = entry_count;
+        return;
+    }
+    if (open) {
+        if (entry_count == entry_capacity) {
+            entry_capacity = 2 * entry_capacity + 1024;
+            entry_list = (dpi_entry *)realloc(entry_list, sizeof(dpi_entry) * (size_t)entry_capacity);
+        }
+        e = &entry_list[entry_count++];
+        memset(e, 0, sizeof(*e));
+        e->kind = coder_kind[entry];
+        e->cls = cls;
+        e->ctx = bypass ? 0 : ctx_idx;
+        e->bins = bin;
+        return;
+    }
+    if (!entry_count)
+        return;
+    e = &entry_list[entry_count - 1];
+    if (e->kind == 5 && bypass) {
+        e->tail |= bin << e->tail_count;
+        e->tail_count++;
+        return;
+    }
+    e->count++;
+    e->bins |= bin << e->count;
+    if (e->kind == 6 && e->count <= 3)
+        e->rest[e->count - 1] = ctx_idx;
+    if (e->kind == 5)
+        e->rest[0] = ctx_idx;
+}
+
+int gvm_dpi_cabac_entries(void *handle, int mb)
+{
+    if (!handle || mb < 0 || mb >= entry_mbs)
+        return -1;
+    return (mb + 1 < entry_mbs ? entry_first[mb + 1] : entry_count) - entry_first[mb];
+}
+
+int gvm_dpi_cabac_entry(void *handle, int mb, int index, const char *field)
+{
+    const dpi_entry *e;
+
+    if (!handle || mb < 0 || mb >= entry_mbs || index < 0 || index >= gvm_dpi_cabac_entries(handle, mb))
+        return -1;
+    e = &entry_list[entry_first[mb] + index];
+    if (!strcmp(field, "kind")) return e->kind;
+    if (!strcmp(field, "class")) return e->cls;
+    if (!strcmp(field, "ctx")) return e->ctx;
+    if (!strcmp(field, "rest0")) return e->rest[0];
+    if (!strcmp(field, "rest1")) return e->rest[1];
+    if (!strcmp(field, "rest2")) return e->rest[2];
+    if (!strcmp(field, "bins")) return e->bins;
+    if (!strcmp(field, "count")) return e->count;
+    if (!strcmp(field, "tail")) return e->tail;
+    if (!strcmp(field, "tail_count")) return e->tail_count;
+    return -1;
+}
+
 /* frame_type: enum gvm_frame_type. Returns 0, or -1 on a rejected configuration */
 int gvm_dpi_encode(void *handle, int frame_type)
 {
@@ -132,7 +214,16 @@ int gvm_dpi_encode(void *handle, int frame_type)
     }
     if (!h->plane[0] || h->plane_w != h->config.width || h->plane_h != h->config.height)
         return -1;
-    return gvm_encode_frame(h->stream, h->plane[0], h->plane_w, h->plane[1], h->plane[2], h->plane_w / 2, frame_type);
+    {
+        int result;
+        entry_count = 0;
+        entry_mbs = 0;
+        gvm_cabac_entry_hook = entry_hook;
+        result = gvm_encode_frame(h->stream, h->plane[0], h->plane_w, h->plane[1], h->plane[2], h->plane_w / 2,
+                                  frame_type);
+        gvm_cabac_entry_hook = NULL;
+        return result;
+    }
 }
 
 int gvm_dpi_num_bytes(void *handle)
@@ -217,6 +308,8 @@ int gvm_dpi_mb_field(void *handle, int mb, const char *field, int index)
     if (!strcmp(field, "est_q8")) return m->est_q8;
     if (!strcmp(field, "est_bins")) return m->est_bins;
     if (!strcmp(field, "est_cycles")) return m->est_cycles;
+    if (!strcmp(field, "cabac_sig")) return (int)m->cabac_sig[i % GVM_CABAC_CLASSES];
+    if (!strcmp(field, "cabac_count")) return m->cabac_count[(i / 3) % GVM_CABAC_CLASSES][i % 3];
     if (!strcmp(field, "rc_bits")) return m->rc_bits;
     if (!strcmp(field, "rc_request")) return m->rc_request;
     if (!strcmp(field, "end_bits")) return m->end_bits;
@@ -266,6 +359,7 @@ int gvm_dpi_frame_field(void *handle, const char *field)
     if (!strcmp(field, "rc_fullness")) return (int)s->rc.fullness;
     if (!strcmp(field, "rc_plan")) return (int)s->rc_plan;
     if (!strcmp(field, "rc_initialised")) return s->rc.initialised;
+    if (!strcmp(field, "cabac_init_idc")) return s->config.cabac_init_idc;
     if (!strcmp(field, "config_result")) return gvm_config_check(&((dpi_handle *)handle)->config);
     return 0;
 }

@@ -14,6 +14,9 @@ package gvm_dpi_pkg;
   import "DPI-C" function int gvm_dpi_mb_field(input chandle handle, input int mb, input string field,
                                                input int index);
   import "DPI-C" function int gvm_dpi_frame_field(input chandle handle, input string field);
+  import "DPI-C" function int gvm_dpi_cabac_entries(input chandle handle, input int mb);
+  import "DPI-C" function int gvm_dpi_cabac_entry(input chandle handle, input int mb, input int index,
+                                                  input string field);
 
   // RATE CONTROL ALONE
   import "DPI-C" function chandle gvm_dpi_rc_new();
