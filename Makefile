@@ -34,6 +34,7 @@ DUT_md     := gv_md
 DUT_ram    := gv_ram_1r1w
 DUT_tables := gv_dbf_tab
 DUT_cabac  := gv_bsw_cabac
+DUT_cabacbins := gv_bsw_cabac_bins
 
 # UNIT TEST VARIANTS: the same testbench on the intra-only build
 UNIT_VARIANTS    := fetch_intra md_intra ctrl_single bsw_worst bsw_worst_cavlc bsw_worst_dense bsw_worst_mix ram_macro
