@@ -102,7 +102,8 @@ $(BUILD)/%.step: FORCE
 
 # LINT
 lint: $(foreach b,$(BUILDS),$(BUILD)/lint/$(b).verilator $(BUILD)/lint/$(b).slang) \
-      $(BUILD)/lint/cabac.verilator $(BUILD)/lint/cabac.slang
+      $(BUILD)/lint/cabac.verilator $(BUILD)/lint/cabac.slang \
+      $(BUILD)/lint/cabacbins.verilator $(BUILD)/lint/cabacbins.slang
 
 $(BUILD)/lint/%.verilator: FORCE
 	@mkdir -p $(dir $@)
@@ -129,8 +130,28 @@ $(BUILD)/lint/cabac.slang: FORCE
 	@if grep -q ": warning:" $@.log; then cat $@.log; exit 1; fi
 	@touch $@
 
+# The CABAC binarizer, which the writer does not instantiate yet, on its own
+CABACBINS_FLIST := rtl/bsw/gv_bsw_cabac_bins.f
+
+$(BUILD)/lint/cabacbins.verilator: FORCE
+	@mkdir -p $(dir $@)
+	verilator --lint-only -Wall -f $(CABACBINS_FLIST) --top-module gv_bsw_cabac_bins > $@.log 2>&1 || (cat $@.log; exit 1)
+	@touch $@
+
+$(BUILD)/lint/cabacbins.slang: FORCE
+	@mkdir -p $(dir $@)
+	slang -f $(CABACBINS_FLIST) --top gv_bsw_cabac_bins --error-limit=50 > $@.log 2>&1 || (cat $@.log; exit 1)
+	@if grep -q ": warning:" $@.log; then cat $@.log; exit 1; fi
+	@touch $@
+
 # SYNTHESIS LINT OF EACH BUILD
-elab: $(foreach b,$(BUILDS),$(BUILD)/elab/$(b).ok) $(BUILD)/elab/macros.ok $(BUILD)/elab/cabac.ok
+elab: $(foreach b,$(BUILDS),$(BUILD)/elab/$(b).ok) $(BUILD)/elab/macros.ok $(BUILD)/elab/cabac.ok \
+      $(BUILD)/elab/cabacbins.ok
+
+$(BUILD)/elab/cabacbins.ok: FORCE
+	@mkdir -p $(BUILD)/elab
+	$(call elab_run,$(CABACBINS_FLIST),gv_bsw_cabac_bins,,$(BUILD)/elab/cabacbins.log) || (cat $(BUILD)/elab/cabacbins.log; exit 1)
+	@touch $@
 
 $(BUILD)/elab/cabac.ok: FORCE
 	@mkdir -p $(dir $@)
@@ -296,7 +317,7 @@ cabac-rules: $(BUILD)/gvm/gvm
 
 # MUTANTS of the units whose own tests pass, and of the top, whose rows name top-level tests. The
 # equivalence proofs of the rows that the table calls equivalent run with them.
-MUTANT_UNITS ?= ctrl rc odma wrarb fetch dbf bsw tq rate intra ime fme interp md cabac top
+MUTANT_UNITS ?= ctrl rc odma wrarb fetch dbf bsw tq rate intra ime fme interp md cabac cabacbins top
 mutants:
 	SIM_RUN="$(SIM_RUN_CMD)" SIM_TOP_RUN='$(SIM_TOP_MUTANT)' python3 dv/mutants/run.py --build $(BUILD)/mutants \
 	  --units "$(MUTANT_UNITS)" --jobs $(JOBS)
@@ -485,6 +506,8 @@ PNR_TOP_ctrl16 := gv_ctrl
 PNR_TOP_ram   := gv_ram_1r1w
 PNR_TOP_cabac := gv_bsw_cabac
 SYNTH_FLIST_cabac := $(CABAC_FLIST)
+PNR_TOP_cabacbins := gv_bsw_cabac_bins
+SYNTH_FLIST_cabacbins := $(CABACBINS_FLIST)
 PNR_NAME_dbf    := Deblocking (gv_dbf)
 PNR_NAME_ctrl   := Control (gv_ctrl, 4 streams)
 PNR_NAME_ctrl16 := Control (gv_ctrl, 16 streams)

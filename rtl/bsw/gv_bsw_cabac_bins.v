@@ -84,19 +84,19 @@ module gv_bsw_cabac_bins (
     wire       is_intra = rec_reg[`GV_R_INTRA];
     wire       is_i16   = rec_reg[`GV_R_I16];
     wire       is_pcm   = rec_reg[`GV_R_PCM];
-    wire [4:0] mb_type  = rec_reg[`GV_R_MBTYPE_LSB +: 5];
+    wire [1:0] mb_type  = rec_reg[`GV_R_MBTYPE_LSB +: 2];   // P type, or the Intra 16x16 mode with an offset
     wire [7:0] sub_type = rec_reg[`GV_R_SUBTYPE_LSB +: 8];
     wire [1:0] cmode    = rec_reg[`GV_R_CMODE_LSB +: 2];
     wire [5:0] cbp      = rec_reg[`GV_R_CBP_LSB +: 6];
     wire [6:0] dqp      = rec_reg[`GV_R_DQP_LSB +: 7];
     wire       slice_start = rec_reg[`GV_R_SLICE_START];
     wire       slice_end   = rec_reg[`GV_R_SLICE_END];
-    wire [4:0] mvd_pairs   = rec_reg[`GV_R_NMVD_LSB +: 5];
+    wire [3:0] mvd_pairs   = rec_reg[`GV_R_NMVD_LSB +: 4];   // 16 pairs wrap to 0
 
     wire       is_i4    = is_intra && !is_i16 && !is_pcm;
     wire       is_inter = !is_skip && !is_intra;
-    wire       is_p8x8  = is_inter && mb_type[1:0] == 2'd3;
-    wire [1:0] i16_mode = p_reg ? (mb_type[1:0] + 2'd2) : (mb_type[1:0] - 2'd1);
+    wire       is_p8x8  = is_inter && mb_type == 2'd3;
+    wire [1:0] i16_mode = p_reg ? (mb_type + 2'd2) : (mb_type - 2'd1);
     wire [1:0] chroma   = cbp[5:4];
     wire [6:0] qpd_map  = dqp[6] ? {~dqp[5:0] + 6'd1, 1'b0} : ((dqp == 7'd0) ? 7'd0 : {dqp[5:0], 1'b0} - 7'd1);
 
@@ -223,12 +223,13 @@ module gv_bsw_cabac_bins (
     reg         src_suffix, src_sign, src_has_sign;
     reg  [3:0]  src_plen, src_ones, src_n;
     reg  [4:0]  src_k;
+    reg  [15:0] src_reversed;
     reg  [31:0] src_bypass;
     reg  [5:0]  src_blen;
     reg  [2:0]  src_runs, src_passes;
     reg  [2:0]  use_eq1, use_gt1;
     reg  [8:0]  abs_base;
-    integer     i, pos, nn, kk;
+    integer     i;
 
     always @(*) begin
         src_mvd   = rec_reg[`GV_R_MVD_LSB + 11*load_index +: 11];
@@ -257,28 +258,19 @@ module gv_bsw_cabac_bins (
         for (i = 0; i < 16; i = i + 1) begin
             if (src_w[i]) src_n = i[3:0];
         end
-        src_bypass = 32'd0;
-        nn = src_n;
-        kk = src_k;
-        if (src_suffix) begin
-            for (i = 0; i < 32; i = i + 1) begin
-                pos = 2 * nn - kk - i;
-                if (i < nn - kk) begin
-                    src_bypass[i] = 1'b1;
-                end else if (i == nn - kk) begin
-                    src_bypass[i] = 1'b0;
-                end else if (i <= 2 * nn - kk) begin
-                    src_bypass[i] = src_w[pos[3:0]];
-                end else if (i == 2 * nn - kk + 1) begin
-                    src_bypass[i] = src_sign;
-                end
-            end
-            src_blen = {1'b0, src_n, 1'b0} - {1'b0, src_k} + 6'd2;
-        end else begin
-            src_bypass[0] = src_sign;
-            src_blen      = {5'd0, src_has_sign};
+        for (i = 0; i < 16; i = i + 1) begin
+            src_reversed[i] = src_w[15 - i];
         end
-        src_runs   = (src_plen > 4'd4) ? {1'b0, (src_plen - 4'd1) >> 2} : 3'd0;
+        if (src_suffix) begin
+            src_bypass = ((32'd1 << ({1'b0, src_n} - src_k)) - 32'd1) |
+                         ({16'd0, src_reversed >> (5'd16 - {1'b0, src_n})} << ({1'b0, src_n} - src_k + 5'd1)) |
+                         ({31'd0, src_sign} << ({src_n, 1'b0} - src_k + 5'd1));
+            src_blen   = {1'b0, src_n, 1'b0} - {1'b0, src_k} + 6'd2;
+        end else begin
+            src_bypass = {31'd0, src_sign};
+            src_blen   = {5'd0, src_has_sign};
+        end
+        src_runs   = (src_plen > 4'd12) ? 3'd3 : ((src_plen > 4'd8) ? 3'd2 : ((src_plen > 4'd4) ? 3'd1 : 3'd0));
         src_passes = {1'b0, src_blen[5:4]} + {2'd0, src_blen[3:0] != 4'd0};
 
         case (head_cat)
@@ -417,9 +409,9 @@ module gv_bsw_cabac_bins (
                 end else begin
                     lane0     = 9'd14;
                     lane1     = 9'd15;
-                    lane2     = (mb_type[1:0] == 2'd1 || mb_type[1:0] == 2'd2) ? 9'd17 : 9'd16;
-                    e_bins[2:0] = {mb_type[1:0] == 2'd1 || mb_type[1:0] == 2'd3,
-                                   mb_type[1:0] == 2'd1 || mb_type[1:0] == 2'd2, 1'b0};
+                    lane2     = (mb_type == 2'd1 || mb_type == 2'd2) ? 9'd17 : 9'd16;
+                    e_bins[2:0] = {mb_type == 2'd1 || mb_type == 2'd3,
+                                   mb_type == 2'd1 || mb_type == 2'd2, 1'b0};
                     e_count   = 4'd2;
                 end
                 state_next = (is_i16 || is_pcm) ? ST_TERM : after_type;
@@ -534,7 +526,7 @@ module gv_bsw_cabac_bins (
                 if (value_last) begin
                     val_step   = 1'b1;
                     load_value = 1'b1;
-                    if (val_reg == {mvd_pairs[3:0] - 4'd1, 1'b1}) begin
+                    if (val_reg == {mvd_pairs - 4'd1, 1'b1}) begin
                         state_next = ST_CBP;
                     end
                 end
@@ -754,7 +746,7 @@ module gv_bsw_cabac_bins (
         .e_kind       (m_kind),
         .e_ctx        (m_ctx),
         .e_ctx_rest   (m_ctx_rest),
-        .e_bins       (m_bins),
+        .e_bins       (m_bins[3:0]),
         .e_count      (m_count),
         .e_tail_count (m_tail_count),
         .e_qp         (m_qp),

@@ -103,7 +103,10 @@ module gv_bsw_cabac_bins_blk (
     reg  [15:0]  nz;
     reg  [255:0] mag;
     reg  [15:0]  level;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // |level| - 1 is at most 32767, so bit 15 is always 0
     reg  [15:0]  level_less;
+    /* verilator lint_on UNUSEDSIGNAL */
     integer      i;
 
     wire [4:0] coeff_max = (read_cat_reg == 3'd3) ? 5'd4 :
@@ -177,7 +180,7 @@ module gv_bsw_cabac_bins_blk (
         done     = 1'b0;
         for (i = 0; i < 15; i = i + 1) begin
             position_inc = (map_cat_reg == 3'd3 && i > 2) ? 4'd2 : i[3:0];
-            if (!done && i < map_max - 1) begin
+            if (!done && i < {27'd0, map_max} - 32'd1) begin
                 sig_bins[fill]         = map_nz_reg[i];
                 sig_ctx[9*fill +: 9]   = sig_base + {5'd0, position_inc};
                 fill = fill + 5'd1;

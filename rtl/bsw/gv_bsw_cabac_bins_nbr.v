@@ -39,7 +39,7 @@ module gv_bsw_cabac_bins_nbr (
     wire       is_intra = rec[`GV_R_INTRA];
     wire       is_i16   = rec[`GV_R_I16];
     wire       is_pcm   = rec[`GV_R_PCM];
-    wire [4:0] mb_type  = rec[`GV_R_MBTYPE_LSB +: 5];
+    wire [1:0] mb_type  = rec[`GV_R_MBTYPE_LSB +: 2];   // the P types
     wire [7:0] sub_type = rec[`GV_R_SUBTYPE_LSB +: 8];
     wire [1:0] cmode    = rec[`GV_R_CMODE_LSB +: 2];
     wire [5:0] cbp      = rec[`GV_R_CBP_LSB +: 6];
@@ -98,7 +98,7 @@ module gv_bsw_cabac_bins_nbr (
             part_of[i]   = 4'd0;
             corner_of[i] = 4'd0;
         end
-        case (mb_type[1:0])
+        case (mb_type)
             2'd0: begin
                 part_count = 5'd1;
             end
@@ -119,9 +119,9 @@ module gv_bsw_cabac_bins_nbr (
                         c = 8 * (k / 2) + 2 * (k % 2) + 4 * (i / 2) + (i % 2);
                         case (sub_type[2*k +: 2])
                             2'd0: part_of[c] = part_count[3:0];
-                            2'd1: part_of[c] = part_count[3:0] + i / 2;
-                            2'd2: part_of[c] = part_count[3:0] + i % 2;
-                            default: part_of[c] = part_count[3:0] + i;
+                            2'd1: part_of[c] = part_count[3:0] + {3'd0, i[1]};
+                            2'd2: part_of[c] = part_count[3:0] + {3'd0, i[0]};
+                            default: part_of[c] = part_count[3:0] + i[3:0];
                         endcase
                         if ((sub_type[2*k +: 2] == 2'd0 && i == 0) ||
                             (sub_type[2*k +: 2] == 2'd1 && i % 2 == 0) ||
@@ -240,16 +240,16 @@ module gv_bsw_cabac_bins_nbr (
             cond_left  = is_intra;
             cond_above = is_intra;
             if (b < 16) begin
-                r = raster_of(b[3:0]);
+                r = {28'd0, raster_of(b[3:0])};
                 x = r % 4;
                 y = r / 4;
                 if (x > 0) begin
-                    cond_left = own_flag[raster_of(r[3:0] - 4'd1)];
+                    cond_left = own_flag[{1'b0, raster_of(r[3:0] - 4'd1)}];
                 end else if (left_ok) begin
                     cond_left = left_col[y];
                 end
                 if (y > 0) begin
-                    cond_above = own_flag[raster_of(r[3:0] - 4'd4)];
+                    cond_above = own_flag[{1'b0, raster_of(r[3:0] - 4'd4)}];
                 end else if (above_ok) begin
                     cond_above = above_row[x];
                 end
@@ -275,7 +275,7 @@ module gv_bsw_cabac_bins_nbr (
         end
 
         for (j = 0; j < 16; j = j + 1) begin
-            r = corner_of[j];
+            r = {28'd0, corner_of[j]};
             x = r % 4;
             y = r / 4;
             for (c = 0; c < 2; c = c + 1) begin

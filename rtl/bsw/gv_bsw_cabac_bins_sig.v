@@ -7,7 +7,7 @@ module gv_bsw_cabac_bins_sig (
     input  wire [2:0]   e_kind,
     input  wire [8:0]   e_ctx,
     input  wire [26:0]  e_ctx_rest,
-    input  wire [15:0]  e_bins,
+    input  wire [3:0]   e_bins,      // context bins are at most four an entry
     input  wire [3:0]   e_count,
     input  wire [4:0]   e_tail_count,
     input  wire [5:0]   e_qp,
@@ -86,7 +86,7 @@ module gv_bsw_cabac_bins_sig (
         if (e_valid) begin
             kind1_reg   <= e_kind;
             ctx1_reg    <= lanes;
-            bins1_reg   <= e_bins[3:0];
+            bins1_reg   <= e_bins;
             used1_reg   <= used;
             bypass1_reg <= bypass_bins;
             qp1_reg     <= e_qp;
@@ -102,24 +102,26 @@ module gv_bsw_cabac_bins_sig (
     wire [27:0] rd_state;
     reg  [3:0]  wr_en;
     reg  [27:0] wr_state;
-    wire        init_busy;
 
+    /* verilator lint_off PINCONNECTEMPTY */
+    // The coder takes no entry during its own initialization, which lasts as long as this one
     gv_bsw_cabac_ctx u_ctx (
         .clk        (clk),
         .rst_n      (rst_n),
         .init_start (valid1_reg && kind1_reg == KIND_START),
         .init_qp    (qp1_reg),
         .init_table (table1_reg),
-        .init_busy  (init_busy),
+        .init_busy  (),
         .rd_ctx     (ctx1_reg),
         .rd_state   (rd_state),
         .wr_en      (wr_en),
         .wr_ctx     (ctx1_reg),
         .wr_state   (wr_state)
     );
+    /* verilator lint_on PINCONNECTEMPTY */
 
-    reg  [6:0]  before [0:3];
-    reg  [6:0]  after  [0:3];
+    reg  [6:0]  state_in [0:3];
+    reg  [6:0]  state_out  [0:3];
     reg  [67:0] words;
 
     // transIdxLPS of Table 9-45
@@ -201,18 +203,18 @@ module gv_bsw_cabac_bins_sig (
         wr_state = 28'd0;
         words    = 68'd0;
         for (i = 0; i < 4; i = i + 1) begin
-            before[i] = rd_state[7*i +: 7];
+            state_in[i] = rd_state[7*i +: 7];
             for (j = 0; j < i; j = j + 1) begin
                 if (used1_reg[j] && ctx1_reg[9*j +: 9] == ctx1_reg[9*i +: 9]) begin
-                    before[i] = after[j];
+                    state_in[i] = state_out[j];
                 end
             end
-            if (bins1_reg[i] == before[i][6]) begin
-                after[i] = {before[i][6], (before[i][5:0] >= 6'd62) ? before[i][5:0] : before[i][5:0] + 6'd1};
+            if (bins1_reg[i] == state_in[i][6]) begin
+                state_out[i] = {state_in[i][6], (state_in[i][5:0] >= 6'd62) ? state_in[i][5:0] : state_in[i][5:0] + 6'd1};
             end else begin
-                after[i] = {before[i][6] ^ (before[i][5:0] == 6'd0), less_likely(before[i][5:0])};
+                state_out[i] = {state_in[i][6] ^ (state_in[i][5:0] == 6'd0), less_likely(state_in[i][5:0])};
             end
-            words[17*(3 - i) +: 17] = {ctx1_reg[9*i +: 9], before[i][5:0], before[i][6], bins1_reg[i]};
+            words[17*(3 - i) +: 17] = {ctx1_reg[9*i +: 9], state_in[i][5:0], state_in[i][6], bins1_reg[i]};
         end
         for (i = 0; i < 4; i = i + 1) begin
             wr_en[i] = valid1_reg && used1_reg[i];
@@ -221,7 +223,7 @@ module gv_bsw_cabac_bins_sig (
                     wr_en[i] = 1'b0;
                 end
             end
-            wr_state[7*i +: 7] = after[i];
+            wr_state[7*i +: 7] = state_out[i];
         end
     end
 
