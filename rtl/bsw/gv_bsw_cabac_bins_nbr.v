@@ -158,11 +158,13 @@ module gv_bsw_cabac_bins_nbr (
     // A neighbour entry holds the class, chroma mode bit, luma and chroma pattern, the luma flags
     // of its bottom row or right column, the three DC flags, the chroma AC flags and the clipped
     // mvd of its bottom row or right column.
-    reg  [LINE_W-1:0] line_mem [0:`GV_MAX_WIDTH_MBS-1];
-    reg  [LINE_W-1:0] above_reg;
+    reg  [47:0]       above_mvd_reg;
     reg  [LINE_W-1:0] left_reg;
     reg               prev_qpd_reg;
     reg  [7:0]        run_reg;       // macroblocks of the slice before this one, saturated
+    reg               forward_reg;
+    reg  [LINE_W-1:0] forward_data_reg;
+    wire [LINE_W-1:0] line_data;
 
     wire [LINE_W-1:0] own_bottom = {own_amvd[191:144],
                                     own_flag[26], own_flag[25], own_flag[22], own_flag[21],
@@ -175,12 +177,33 @@ module gv_bsw_cabac_bins_nbr (
                                     own_flag[15], own_flag[13], own_flag[7], own_flag[5],
                                     own_cbp_chroma, own_cbp_luma, own_cmode, cur_class};
 
+    gv_ram_1r1w #(
+        .WIDTH (LINE_W),
+        .DEPTH (`GV_MAX_WIDTH_MBS)
+    ) u_line (
+        .clk     (clk),
+        .wr_en   (commit),
+        .wr_addr (mb_x),
+        .wr_data (own_bottom),
+        .rd_en   (load),
+        .rd_addr (load_mb_x),
+        .rd_data (line_data)
+    );
+
+    // A frame one macroblock wide reads the column that the macroblock before it writes in the
+    // same cycle, and the RAM returns the old word, so that write is forwarded.
     always @(posedge clk) begin
-        if (commit) begin
-            line_mem[mb_x] <= own_bottom;
-        end
         if (load) begin
-            above_reg <= (commit && mb_x == load_mb_x) ? own_bottom : line_mem[load_mb_x];
+            forward_reg      <= commit && mb_x == load_mb_x;
+            forward_data_reg <= own_bottom;
+        end
+    end
+
+    wire [LINE_W-1:0] above_now = forward_reg ? forward_data_reg : line_data;
+
+    always @(posedge clk) begin
+        if (setup) begin
+            above_mvd_reg <= above_now[68:21];
         end
         if (commit) begin
             left_reg <= own_right;
@@ -211,14 +234,14 @@ module gv_bsw_cabac_bins_nbr (
     wire [3:0]  left_ac     = left_reg[20:17];   // Cb rows 0, 1, Cr rows 0, 1
     wire [47:0] left_mvd    = left_reg[68:21];   // rows 0 to 3, x then y
 
-    wire [2:0]  above_class  = above_reg[2:0];
-    wire        above_cmode  = above_reg[3];
-    wire [3:0]  above_luma   = above_reg[7:4];
-    wire [1:0]  above_chroma = above_reg[9:8];
-    wire [3:0]  above_row    = above_reg[13:10]; // raster columns 0 to 3
-    wire [2:0]  above_dc     = above_reg[16:14];
-    wire [3:0]  above_ac     = above_reg[20:17]; // Cb columns 0, 1, Cr columns 0, 1
-    wire [47:0] above_mvd    = above_reg[68:21];
+    wire [2:0]  above_class  = above_now[2:0];
+    wire        above_cmode  = above_now[3];
+    wire [3:0]  above_luma   = above_now[7:4];
+    wire [1:0]  above_chroma = above_now[9:8];
+    wire [3:0]  above_row    = above_now[13:10]; // raster columns 0 to 3
+    wire [2:0]  above_dc     = above_now[16:14];
+    wire [3:0]  above_ac     = above_now[20:17]; // Cb columns 0, 1, Cr columns 0, 1
+    wire [47:0] above_mvd    = above_mvd_reg;    // read a cycle later, by the mvd terms
 
     // TERMS OF THE MACROBLOCK
     reg        cond_left, cond_above;

@@ -4,7 +4,9 @@
 module tb_cabacbins;
     import gvm_dpi_pkg::*;
 
-    localparam WATCHDOG = 5000;   // cycles without an entry or a record
+    localparam WATCHDOG   = 5000;     // cycles without an entry or a record
+    localparam MAX_CYCLES = 1000000;  // about ten times a passing run
+    localparam MAX_ERRORS = 20;
     localparam MAX_MB   = 512;
 
     reg clk = 1'b0;
@@ -149,11 +151,19 @@ module tb_cabacbins;
     int         slices_seen = 0;
     int         worst_w = 0;
     longint     cycles_busy = 0;
+    longint     cycle = 0;
+    longint     accept_cycle = 0;
+    longint     last_taken = 0;
+    bit         first_pending = 1;
+    bit         after_last = 0;
+    int         start_min = 1000, start_max = 0;
+    int         gap_min = 1000, gap_max = 0;
     longint     entries_out = 0;
 
     task automatic fail(input string text);
         errors++;
-        if (errors <= 20) $error("tb_cabacbins: %s", text);
+        $error("tb_cabacbins: %s", text);
+        if (errors >= MAX_ERRORS) $fatal(1, "tb_cabacbins: stopped after %0d errors", errors);
     endtask
 
     task automatic check_field(input entry_t e, input string name, input int got, input int want);
@@ -264,6 +274,29 @@ module tb_cabacbins;
             end
         end
         if (rst_n && expect_q.size() != 0) cycles_busy++;
+
+        // cycles from a record's acceptance to its first entry, and from the last entry taken
+        // of one macroblock to the first entry of the next when the record was waiting
+        if (rst_n && first_pending && e_valid) begin
+            first_pending = 1'b0;
+            if (cycle - accept_cycle < start_min) start_min = cycle - accept_cycle;
+            if (cycle - accept_cycle > start_max) start_max = cycle - accept_cycle;
+            if (after_last && accept_cycle <= last_taken) begin
+                if (cycle - last_taken < gap_min) gap_min = cycle - last_taken;
+                if (cycle - last_taken > gap_max) gap_max = cycle - last_taken;
+
+            end
+        end
+        if (rst_n && in_valid && in_ready) begin
+            accept_cycle = cycle;
+        end
+        if (rst_n && e_valid && e_ready && e_last) begin
+            last_taken    = cycle;
+            after_last    = 1'b1;
+            first_pending = 1'b1;
+        end
+        cycle++;
+        if (cycle > MAX_CYCLES) $fatal(1, "tb_cabacbins: cycle limit of %0d reached", MAX_CYCLES);
     end
 
     // STIMULUS FROM THE MODEL
@@ -423,6 +456,9 @@ module tb_cabacbins;
         run_clip(1, 4, 2, 12, 2, 0, 0);
         run_clip(2, 6, 4, 32, 3, 200, 2);
         run_clip(1, 3, 3, 30, 2, 300, 1);
+        run_clip(2, 1, 4, 26, 3, 0, 1);
+        run_clip(2, 8, 6, 28, 3, 0, 0);
+        run_clip(0, 2, 5, 22, 3, 150, 2);
 
         repeat (40) @(posedge clk);
         if (expect_q.size() != 0) fail($sformatf("%0d expected entries never came", expect_q.size()));
@@ -437,6 +473,8 @@ module tb_cabacbins;
                  class_seen[5], class_seen[6], class_seen[7], slices_seen);
         $display("tb_cabacbins: entries by kind %0d context, %0d bypass, %0d terminate, %0d start, %0d level, %0d quad",
                  kind_seen[0], kind_seen[1], kind_seen[2], kind_seen[3], kind_seen[5], kind_seen[6]);
+        $display("tb_cabacbins: first entry %0d to %0d cycles after the record, %0d to %0d cycles after the last entry of the macroblock before",
+                 start_min, start_max, gap_min, gap_max);
         $display("tb_cabacbins: checks %0d entries, %0d fields, %0d W, %0d signatures, %0d counts; worst W %0d",
                  checks_entry, checks_field, checks_w, checks_sig, checks_count, worst_w);
         if (dut.u_gv_bsw_cabac_bins_chk.failures != 0 || u_coder.u_gv_bsw_cabac_chk.failures != 0)

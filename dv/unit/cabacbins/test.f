@@ -20,3 +20,4 @@ rtl/bsw/gv_bsw_cabac_range.v
 rtl/bsw/gv_bsw_cabac_low.v
 rtl/chk/gv_bsw_cabac_chk.sv
 rtl/chk/gv_bsw_cabac_bins_chk.sv
+rtl/common/gv_ram_1r1w.v
