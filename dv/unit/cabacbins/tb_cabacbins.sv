@@ -148,6 +148,11 @@ module tb_cabacbins;
     int         idle = 0;
     int         class_seen [0:9];
     int         kind_seen [0:6];
+    int         bypass_full = 0;      // bypass entries of 16 bins
+    int         bypass_split = 0;     // a bypass entry right after another one
+    int         mvd_suffix = 0;       // mvd bypass entries of more than the sign
+    int         level_long = 0;       // levels whose prefix goes on past the level entry
+    int         previous_kind = -1;
     int         slices_seen = 0;
     int         worst_w = 0;
     longint     cycles_busy = 0;
@@ -185,6 +190,11 @@ module tb_cabacbins;
                 e = expect_q.pop_front();
                 checks_entry++;
                 kind_seen[e_kind]++;
+                if (e.kind == 1 && e.count == 15) bypass_full++;
+                if (e.kind == 1 && previous_kind == 1) bypass_split++;
+                if (e.kind == 1 && e.cls == 4 && e.count > 0) mvd_suffix++;
+                if (e.kind == 0 && e.cls >= 7) level_long++;
+                previous_kind = e.kind;
                 check_field(e, "kind", e_kind, e.kind);
                 if (e_kind == e.kind) begin
                     n = e.count + 1;
@@ -307,6 +317,7 @@ module tb_cabacbins;
         case (kind)
             0: v = (x * 3 + y * 2 + frame * 5) % 256;
             1: v = $urandom_range(0, 255);
+            3: v = (((x / 16) + (y / 16) + frame) % 2 == 1) ? 250 : 5 + plane * 20;
             default: begin
                 int xs, ys;
                 xs = x - 2 * frame;
@@ -459,6 +470,7 @@ module tb_cabacbins;
         run_clip(2, 1, 4, 26, 3, 0, 1);
         run_clip(2, 8, 6, 28, 3, 0, 0);
         run_clip(0, 2, 5, 22, 3, 150, 2);
+        run_clip(3, 4, 3, 0, 2, 0, 1);
 
         repeat (40) @(posedge clk);
         if (expect_q.size() != 0) fail($sformatf("%0d expected entries never came", expect_q.size()));
@@ -473,6 +485,9 @@ module tb_cabacbins;
                  class_seen[5], class_seen[6], class_seen[7], slices_seen);
         $display("tb_cabacbins: entries by kind %0d context, %0d bypass, %0d terminate, %0d start, %0d level, %0d quad",
                  kind_seen[0], kind_seen[1], kind_seen[2], kind_seen[3], kind_seen[5], kind_seen[6]);
+        $display("tb_cabacbins: %0d bypass entries of 16 bins, %0d split bypass runs, %0d mvd suffixes, %0d level context runs",
+                 bypass_full, bypass_split, mvd_suffix, level_long);
+        if (bypass_split == 0 || mvd_suffix == 0 || level_long == 0) fail("a kind of run never came");
         $display("tb_cabacbins: first entry %0d to %0d cycles after the record, %0d to %0d cycles after the last entry of the macroblock before",
                  start_min, start_max, gap_min, gap_max);
         $display("tb_cabacbins: checks %0d entries, %0d fields, %0d W, %0d signatures, %0d counts; worst W %0d",
