@@ -244,9 +244,9 @@ CABAC coder
 ~~~~~~~~~~~
 
 We have built the arithmetic coder and context memory of the CABAC path
-as gv_bsw_cabac and its submodules. gv_bsw does not instantiate them yet,
-and will do so with the binarizer once the syntax decisions are specified.
-A binarizer sends bin entries on ``s_*``. The coder sends the bit stream on
+as gv_bsw_cabac and its submodules, and the binarizer that feeds it as
+gv_bsw_cabac_bins (subsection Binarizer below). gv_bsw does not
+instantiate either yet. A binarizer sends bin entries on ``s_*``. The coder sends the bit stream on
 ``m_*`` in transfers of up to 63 bits, right-aligned with the first bit
 most significant, which the packer takes as elements of ``m_len`` bits.
 
@@ -560,6 +560,113 @@ What the runs show:
 
 The remaining cost of R4 is the forced I_PCM at QP 20 and below and on
 noise, which the verification note lists (section Known issues).
+
+Binarizer
+^^^^^^^^^
+
+gv_bsw_cabac_bins takes one macroblock record and its levels and sends the
+coder its entries in syntax order, grouped by rule R4 of the algorithms
+note (section Bin bound). It holds its own neighbour data and derives every
+ctxIdxInc from it. Single bins go out as quad entries, the first four
+prefix bins of a level as a level entry, context runs as context entries of
+up to four bins and bypass runs as bypass entries of up to 16 bins, so every
+entry takes one cycle of the coder. A slice start entry comes before the
+first macroblock of each slice. After the terminate bin of an I_PCM
+mb_type the binarizer goes straight to end_of_slice_flag, and the writer
+will place pcm_alignment_zero_bit and the samples between the two (the
+point is marked in the RTL).
+
+==================  =====  ================================================
+Port                Width  Meaning
+==================  =====  ================================================
+``in_valid``        1      record valid
+``in_ready``        1      record taken. High when idle, and in the cycle
+                           the binarizer loads the macroblock's last entry
+``in_hdr``          808    the record, fields ``GV_R_*``
+``in_buf``          1      level buffer of the record
+``in_mb_x``         7      macroblock column
+``width_mbs``       7      frame width in macroblocks
+``p_slice``         1      P slice, taken with the record
+``slice_qp``        6      SliceQPY of the slice start entry
+``cabac_init_idc``  2      table of the slice start entry in P slices
+``lvl_rd_*``        \-     level reads as in gv_bsw, one block of 16 levels
+                           a cycle, data one cycle after ``lvl_rd_en``
+``in_release``      1      the level buffer is free, one cycle after the
+                           last entry is loaded
+``m_*``             \-     the coder's entry port (``s_*`` above)
+``m_class``         4      signature class of the entry's bins
+``m_last``          1      end_of_slice_flag, the macroblock's last entry
+``mb_done``         1      ``mb_w`` valid, with the last entry
+``mb_w``            12     ``W`` of the macroblock: 4 plus its entries,
+                           plus 384 for I_PCM. The slice start is not
+                           counted.
+``sig_valid``       1      signatures and counts valid, three cycles after
+                           the last entry is taken
+``sig_flat``        384    CRC-32 of each class, class 0 in bits 31:0
+``count_flat``      468    context, bypass and terminate bins of each
+                           class, 13 bits each, class 0 lowest
+==================  =====  ================================================
+
+The neighbour data of a macroblock take 69 bits. A line buffer of 120
+entries (gv_ram_1r1w) holds those of the row above, and registers hold
+those of the left neighbour. The values are stored as the terms need them,
+so that I_PCM and P_Skip need no case of their own later:
+
+==================  =====  ================================================
+Field               Bits   Value
+==================  =====  ================================================
+class               3      P_Skip, inter, Intra 4x4, Intra 16x16, I_PCM
+chroma mode         1      Intra 4x4 or 16x16 with intra_chroma_pred_mode
+                           not DC
+luma pattern        4      coded_block_pattern bits, 15 for I_PCM, 0 for
+                           P_Skip
+chroma pattern      2      2 for I_PCM, 0 for P_Skip
+luma flags          4      coded_block_flag of the bottom row (line buffer)
+                           or right column (left), 1 for I_PCM
+DC flags            3      Intra 16x16 DC, Cb DC and Cr DC
+chroma AC flags     4      bottom row or right column of each plane
+mvd                 48     ``min(|mvd|, 33)`` of both components of the
+                           bottom row or right column, 0 for P_Skip and
+                           intra
+==================  =====  ================================================
+
+Availability follows from the slice: the left neighbour is available when
+the macroblock is not in column 0 and does not start a slice, the upper one
+when the slice has already coded at least ``width_mbs`` macroblocks (a
+count saturated at 255). A bit of the previous macroblock gives ``p`` of
+mb_qp_delta. A frame one macroblock wide reads the line entry that the
+macroblock before writes in the same cycle, so that write is forwarded.
+
+The binarizer accepts a record in cycle 0 and reads the line buffer. In
+cycle 1 it computes the terms of the macroblock and starts to read the
+level blocks, and in cycle 2 it loads its first entry, which the coder sees
+in cycle 3. The mvd terms settle a cycle later, before the first mvd entry.
+Each coded block goes through a read, a stage that forms its significance
+map and the list of its levels in reverse scan order, and a queue of four
+blocks, so the reads run up to four blocks ahead of the entries. An mvd
+component or a level is sent from a descriptor (prefix, bypass bins of its
+Exp-Golomb suffix and sign, entry count) that is loaded in the cycle its
+first entry can go at the earliest. Within a macroblock the binarizer
+never leaves a cycle empty while the coder is ready, which the bound
+checker asserts. Between two macroblocks there is one empty cycle when the
+next record is waiting: the last entry is on ``m_valid`` in cycle 1 after
+it is loaded, the next record's first entry in cycle 3. This is within
+the 4 cycles that ``W`` charges for the gap. A slice start is followed by
+the coder's 23 cycles of initialization, which ``W`` does not count.
+
+The binarizer computes the signatures of the algorithms note (section
+Bound checker) from the entries the coder takes, on its own copy of the
+contexts (a gv_bsw_cabac_ctx initialized by each slice start entry). The
+copy reads, steps and writes back the states of an entry's bins in one
+cycle, and the fold follows a cycle later. Its initialization runs as long
+as the coder's, during which the coder takes no entry.
+
+Synthesis of the binarizer alone at the slow corner (``make synth_units
+SYNTH_UNITS=cabacbins``) gives 59,490 cells, 7,414 of them registers, and
+an area of 8,157.1 um2, and meets the 2.604 ns clock with 267 ps to spare
+by the synthesis estimate of the layout. Its latest path runs from the
+nonzero mask of a block to the queue, through the significance map. The
+binarizer has not been laid out.
 
 Rate control
 ~~~~~~~~~~~~

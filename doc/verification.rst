@@ -1109,6 +1109,35 @@ The points missed are pStateIdx 63 of the two tables and the shift of 7
 that only its rLPS of 2 needs. The test passed at seeds 1 to 40 in the
 simulator and at seed 1 in Verilator.
 
+The CABAC binarizer testbench (``make build/unit/cabacbins.ok``) feeds
+gv_bsw_cabac_bins the records and levels of macroblocks that the reference
+model coded with CABAC, and the binarizer drives the CABAC coder, whose
+entry port holds it back as the writer will (the coder's output is taken
+with random backpressure). Through DPI-C the model gives each macroblock's
+record fields, levels, class signatures and counts, ``W`` and the writer's
+entries in syntax order. A hook in the model's bin sink reports the entries
+of its writer, and it does not change what the model codes. Every entry
+must equal the model's in kind, class, contexts, bins, counts and tail,
+with a slice start before the first macroblock of each slice, and every
+macroblock's twelve signatures, 36 counts and ``W`` must equal the model's.
+The clips are eleven small frames at QPs 0 to 36 with cabac_init_idc 0 to
+2, slice limits of 120 to 300 bytes and widths of 1 to 8 macroblocks,
+among them noise (for I_PCM) and flat tiles of high contrast (for levels
+whose bypass run needs two entries). At seed 1 they give 427 macroblocks of
+every kind (7 P_Skip, 99 I_PCM), 130 slices and 75,099 entries. The run
+fails on a model writer mismatch, when a macroblock kind, a split bypass
+run, an mvd suffix or a level context run never came, when fewer than 10
+slices were coded, when a count of checks is 0, after 20 errors, at a
+watchdog of 5,000 cycles without progress and at a limit of one million
+cycles. The bound checker ``gv_bsw_cabac_bins_chk`` holds the handshake,
+the entry kinds and ranges, one entry a cycle within a macroblock while
+the coder takes them, ``W`` at most 640 and the signatures three cycles
+after the last entry. The test measures 3 cycles from a record to its
+first entry and 1 to 2 cycles from the last entry taken of one macroblock
+to the first entry of the next when the record was waiting. It passed at
+seeds 1 to 3. It does not compare the coder's bits with the model's slice
+data, and the binarizer is not yet in gv_bsw (see Known issues).
+
 CABAC in the reference model
 ----------------------------
 
@@ -1931,8 +1960,8 @@ below as a restriction.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` contains 77 deliberate test bugs, one-line faults
-drawn with shuf, 50 in control logic and 27 in the data path, each with its
+``dv/mutants/mutants.tsv`` contains 97 deliberate test bugs, one-line faults
+drawn with shuf, 70 in control logic and 27 in the data path, each with its
 old text, new text and the test that catches it. ``make mutants`` applies
 each to a copy of the RTL and runs that test. The rows of the top name a
 top-level test, which runs with the design's bound checkers on. For every
@@ -2020,6 +2049,15 @@ against bins coded, a write during the initialization, and two write ports
 on one context), the decoder kills M87 and M90 to M93, and the testbench
 kills M81 by its check of the contexts after a slice start, M88 by its
 check of each flush's end and M89 by its check of reads past the memory.
+
+M94 to M97 were drawn from the CABAC binarizer's four files (control rows)
+and ran with ``make mutants MUTANT_UNITS=cabacbins JOBS=2``. All four are
+killed by the cabacbins unit test: M94 (the signature stage loads its words
+in the wrong cycles) by the checker's ``a_sig`` and the signature
+comparison, M95 (the upper neighbour's availability inverted for a
+coded_block_flag) and M96 (a significance map that never advances) by the
+entry comparison, and M97 (Intra 16x16 and I_PCM without their terminate
+bin) by the entry comparison and the watchdog.
 
 How the rows were drawn and first run:
 
@@ -2658,7 +2696,7 @@ after errors and stops). The weaknesses we know of are listed by area.
 
 CABAC is not yet in the RTL's writer or mode decision. It exists in the
 reference model and the algorithms note, and in the RTL only as the
-writer's arithmetic coder (see CABAC below).
+writer's arithmetic coder and binarizer (see CABAC below).
 
 AXI master:
 
@@ -2769,9 +2807,11 @@ Throughput and coding:
 
 CABAC:
 
-* The writer's arithmetic coder and context memory are built and
-  unit-tested, but gv_bsw does not instantiate them, and the binarizer and
-  MD's estimator and bin bound are not in the RTL.
+* The writer's arithmetic coder, context memory and binarizer are built
+  and unit-tested, but gv_bsw does not instantiate them, and MD's
+  estimator and bin bound are not in the RTL. The binarizer's unit test
+  compares entries, signatures and ``W`` with the model, not the coded
+  bits with the model's slice data.
 * Under rule R4 the bin bound still forces I_PCM at QP 20 and below
   (``make cabac-rules``). The 60 testsrc2 QCIF frames code 6 macroblocks as
   I_PCM at QP 20, at 0.952 times the CAVLC bits, and 121 at QP 14, at
