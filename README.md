@@ -73,9 +73,10 @@ make -j$(nproc) ci
 ```
 
 It runs `make lint` (Verilator -Wall and slang on the default, intra-only
-and single-stream builds, and on the CABAC coder, which no build holds
-yet), `make elab` (synthesis lint of each build, of the default build with
-its RAMs built as macro grids, and of the CABAC coder, for latches, loops,
+and single-stream builds, and on the CABAC coder and binarizer, which no
+build holds yet), `make elab` (synthesis lint of each build, of the default
+build with its RAMs built as macro grids, and of the CABAC coder and
+binarizer, for latches, loops,
 undriven and multiply driven nets), `make unit`, `make model` (the reference
 model's self-tests), `make top` (the regression suite of self-checking
 top-level tests from random initial state with assertions on) and
