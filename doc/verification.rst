@@ -1131,8 +1131,9 @@ slices were coded, when a count of checks is 0, after 20 errors, at a
 watchdog of 5,000 cycles without progress and at a limit of one million
 cycles. The bound checker ``gv_bsw_cabac_bins_chk`` holds the handshake,
 the entry kinds and ranges, one entry a cycle within a macroblock while
-the coder takes them, ``W`` at most 640 and the signatures three cycles
-after the last entry. The test measures 3 cycles from a record to its
+the coder takes them, ``W`` at most 640, the signatures three cycles
+after the last entry and no entry taken in the 23 cycles after a slice
+start, while the binarizer's own contexts are initialized. The test measures 3 cycles from a record to its
 first entry and 1 to 2 cycles from the last entry taken of one macroblock
 to the first entry of the next when the record was waiting. It passed at
 seeds 1 to 3. It does not compare the coder's bits with the model's slice

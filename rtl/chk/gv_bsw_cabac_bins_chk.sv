@@ -76,6 +76,11 @@ module gv_bsw_cabac_bins_chk (
     a_sig:      assert property (m_valid && m_ready && m_last |-> ##3 sig_valid)
         else begin failures++; $error("%m"); end
 
+    // The signature's own contexts are initialized for 23 cycles after a slice start is taken,
+    // as the coder's are, and the coder takes no entry in that time.
+    a_start:    assert property (m_valid && m_ready && m_kind == KIND_START |=> !(m_valid && m_ready) [*23])
+        else begin failures++; $error("%m"); end
+
 endmodule
 
 bind gv_bsw_cabac_bins gv_bsw_cabac_bins_chk u_gv_bsw_cabac_bins_chk (
