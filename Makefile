@@ -59,7 +59,7 @@ unit_dir = $(or $(VDIR_$(1)),$(1))
 # TOP-LEVEL TESTS
 TOP_TESTS  ?=
 
-.PHONY: all ci signoff lint elab test unit top known top_times model cabac-rules mutants synth synth_units coverage_cabac gls gls_reset gls_reset_rtl pnr pnr_table throughput reconf_seeds reset_seeds formal coverage rate rate-model rate-unseen rate-unseen-model rate-bugs pruning clean
+.PHONY: all ci signoff lint elab test unit top known top_times model cabac-rules mutants synth synth_units coverage_cabac coverage_cabacbins gls gls_reset gls_reset_rtl pnr pnr_table throughput reconf_seeds reset_seeds formal coverage rate rate-model rate-unseen rate-unseen-model rate-bugs pruning clean
 all: lint test elab
 
 # CONTINUOUS INTEGRATION AND SIGNOFF
@@ -362,18 +362,22 @@ COV_UNITS_intra   := $(filter-out fetch md ime fme interp $(COV_UNIT_KNOWN),$(UN
 COV_UNITS_single  := $(filter-out odma rc ctrl $(COV_UNIT_KNOWN),$(UNIT_TESTS)) ctrl_single
 cov_build = '$(1)=$(FLIST_$(1))=$(call cov_list,$(foreach u,$(COV_UNITS_$(1)),$(COV)/unit/$(u).dat) $(call cov_top_data,$(1)))'
 
-# The CABAC coder, which no build holds yet, is measured on its own unit test
+# The CABAC coder and binarizer, which no build holds yet, are measured on their own unit tests
 cov_cabac := 'cabac=$(CABAC_FLIST)=$(COV)/unit/cabac.dat'
+cov_cabacbins := 'cabacbins=$(CABACBINS_FLIST)=$(COV)/unit/cabacbins.dat'
 
 # The regression suite runs beside the unit runs, not after them, and starts first.
 coverage: $(COV)/top.ok $(foreach u,$(COV_UNIT_RUNS),$(COV)/unit/$(u).dat)
 	python3 dv/scripts/coverage.py --out $(COV)/report \
-	  $(foreach b,$(COV_BUILDS),--build $(call cov_build,$(b))) --build $(cov_cabac) \
+	  $(foreach b,$(COV_BUILDS),--build $(call cov_build,$(b))) --build $(cov_cabac) --build $(cov_cabacbins) \
 	  $(foreach b,$(COV_REPORT_ONLY),--report-only $(b)) \
 	  --cover-data $(COV_TOP_DATA)
 
 coverage_cabac: $(COV)/unit/cabac.dat
 	python3 dv/scripts/coverage.py --out $(COV)/cabac_report --build $(cov_cabac)
+
+coverage_cabacbins: $(COV)/unit/cabacbins.dat
+	python3 dv/scripts/coverage.py --out $(COV)/cabacbins_report --build $(cov_cabacbins)
 
 $(COV)/top.ok: FORCE
 	@mkdir -p $(COV) ; rm -f $@

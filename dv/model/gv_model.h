@@ -206,6 +206,8 @@ int gvm_dpi_num_bytes(void *handle);
 int gvm_dpi_byte(void *handle, int index);
 int gvm_dpi_recon_sample(void *handle, int plane, int x, int y);
 int gvm_dpi_mb_field(void *handle, int mb, const char *field, int index);
+int gvm_dpi_cabac_entries(void *handle, int mb);
+int gvm_dpi_cabac_entry(void *handle, int mb, int index, const char *field);
 int gvm_dpi_frame_field(void *handle, const char *field);
 void *gvm_dpi_rc_new(void);
 void gvm_dpi_rc_free(void *handle);

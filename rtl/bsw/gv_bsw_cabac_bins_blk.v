@@ -5,8 +5,8 @@ module gv_bsw_cabac_bins_blk (
     input  wire                  clk,
     input  wire                  rst_n,
 
-    input  wire                  start,        // first cycle of a macroblock, with include and is_i16
-    input  wire [26:0]           coded_blocks,      // coded blocks in syntax order, I16 DC first
+    input  wire                  start,        // first cycle of a macroblock, with coded_blocks and is_i16
+    input  wire [26:0]           coded_blocks, // in syntax order, I16 DC first
     input  wire                  is_i16,
     input  wire                  buf_sel,
     input  wire [53:0]           cbf_inc,      // by block index, valid from the cycle after start

@@ -24,7 +24,6 @@ module gv_bsw_cabac_bins_sig (
     localparam [2:0] KIND_BYPASS = 3'd1;
     localparam [2:0] KIND_TERM   = 3'd2;
     localparam [2:0] KIND_START  = 3'd3;
-    localparam [2:0] KIND_PAIR   = 3'd4;
     localparam [2:0] KIND_LEVEL  = 3'd5;
     localparam [2:0] KIND_QUAD   = 3'd6;
 
@@ -53,10 +52,6 @@ module gv_bsw_cabac_bins_sig (
             KIND_CTX: begin
                 lanes = {4{e_ctx}};
                 for (i = 0; i < 4; i = i + 1) used[i] = i <= e_count;
-            end
-            KIND_PAIR: begin
-                lanes = {18'd0, e_ctx_rest[8:0], e_ctx};
-                used  = 4'b0011;
             end
             KIND_LEVEL: begin
                 lanes = {{3{e_ctx_rest[8:0]}}, e_ctx};

@@ -136,8 +136,8 @@ module tb_cabacbins;
 
     entry_t     expect_q [$];
     int         w_q [$];
-    int         sig_q [$][12];
-    int         count_q [$][36];
+    int         sig_q [$];            // 12 words a macroblock
+    int         count_q [$];          // 36 words a macroblock
     int         errors = 0;
     int         checks_entry = 0;
     int         checks_field = 0;
@@ -152,6 +152,7 @@ module tb_cabacbins;
     int         bypass_split = 0;     // a bypass entry right after another one
     int         mvd_suffix = 0;       // mvd bypass entries of more than the sign
     int         level_long = 0;       // levels whose prefix goes on past the level entry
+    int         qpd_run = 0;          // mb_qp_delta bins past the second
     int         previous_kind = -1;
     int         slices_seen = 0;
     int         worst_w = 0;
@@ -194,6 +195,7 @@ module tb_cabacbins;
                 if (e.kind == 1 && previous_kind == 1) bypass_split++;
                 if (e.kind == 1 && e.cls == 4 && e.count > 0) mvd_suffix++;
                 if (e.kind == 0 && e.cls >= 7) level_long++;
+                if (e.kind == 0 && e.cls == 6) qpd_run++;
                 previous_kind = e.kind;
                 check_field(e, "kind", e_kind, e.kind);
                 if (e_kind == e.kind) begin
@@ -256,23 +258,22 @@ module tb_cabacbins;
             end
         end
         if (rst_n && sig_valid) begin
-            if (sig_q.size() == 0 || count_q.size() == 0) begin
+            if (sig_q.size() < 12 || count_q.size() < 36) begin
                 fail("signature without an expected macroblock");
             end else begin
-                int s [12];
-                int c [36];
-                s = sig_q.pop_front();
-                c = count_q.pop_front();
+                int word;
                 for (int k = 0; k < 12; k++) begin
+                    word = sig_q.pop_front();
                     checks_sig++;
-                    if (sig_flat[32*k +: 32] != s[k])
-                        fail($sformatf("class %0d signature %08x, model %08x", k, sig_flat[32*k +: 32], s[k]));
+                    if (sig_flat[32*k +: 32] != word)
+                        fail($sformatf("class %0d signature %08x, model %08x", k, sig_flat[32*k +: 32], word));
                 end
                 for (int k = 0; k < 36; k++) begin
+                    word = count_q.pop_front();
                     checks_count++;
-                    if (count_flat[13*k +: 13] != c[k])
+                    if (count_flat[13*k +: 13] != word)
                         fail($sformatf("class %0d count %0d is %0d, model %0d", k / 3, k % 3,
-                                       count_flat[13*k +: 13], c[k]));
+                                       count_flat[13*k +: 13], word));
                 end
             end
         end
@@ -357,7 +358,7 @@ module tb_cabacbins;
         qp   = gvm_dpi_frame_field(h, "qp");
         for (int n = 0; n < nmb; n++) begin
             reg [`GV_R_W-1:0] hdr;
-            int mbkind, sig [12], cnt [36];
+            int mbkind;
             entry_t e;
             hdr    = '0;
             mbkind = gvm_dpi_mb_field(h, n, "kind", 0);
@@ -410,10 +411,8 @@ module tb_cabacbins;
                 expect_q.push_back(e);
             end
             w_q.push_back(gvm_dpi_mb_field(h, n, "est_cycles", 0));
-            for (int k = 0; k < 12; k++) sig[k] = gvm_dpi_mb_field(h, n, "cabac_sig", k);
-            for (int k = 0; k < 36; k++) cnt[k] = gvm_dpi_mb_field(h, n, "cabac_count", k);
-            sig_q.push_back(sig);
-            count_q.push_back(cnt);
+            for (int k = 0; k < 12; k++) sig_q.push_back(gvm_dpi_mb_field(h, n, "cabac_sig", k));
+            for (int k = 0; k < 36; k++) count_q.push_back(gvm_dpi_mb_field(h, n, "cabac_count", k));
             class_seen[mbkind]++;
 
             // the record waits for the binarizer, its levels go into the buffer it names
@@ -437,7 +436,7 @@ module tb_cabacbins;
     endtask
 
     task automatic run_clip(input int kind, input int wmb, input int hmb, input int qp, input int frames,
-                            input int slice_bytes, input int init_idc);
+                            input int slice_bytes, input int init_idc, input int target = 0);
         chandle h;
         wmb_cfg = wmb;
         hmb_cfg = hmb;
@@ -448,6 +447,15 @@ module tb_cabacbins;
         gvm_dpi_set(h, "entropy", 1);
         gvm_dpi_set(h, "cabac_init_idc", init_idc);
         gvm_dpi_set(h, "slice_max_bytes", slice_bytes);
+        if (target != 0) begin
+            // macroblock rate control, for mb_qp_delta of every size
+            gvm_dpi_set(h, "cbr", 1);
+            gvm_dpi_set(h, "mb_rc", 1);
+            gvm_dpi_set(h, "target_bits", target);
+            gvm_dpi_set(h, "bucket_bits", 4 * target);
+            gvm_dpi_set(h, "fullness_bits", 2 * target);
+            gvm_dpi_set(h, "dqp_max", 7);
+        end
         for (int f = 0; f < frames; f++) begin
             send_frame(h, kind, f, f == 0 ? GVM_FRAME_IDR : GVM_FRAME_P, init_idc);
         end
@@ -471,6 +479,8 @@ module tb_cabacbins;
         run_clip(2, 8, 6, 28, 3, 0, 0);
         run_clip(0, 2, 5, 22, 3, 150, 2);
         run_clip(3, 4, 3, 0, 2, 0, 1);
+        run_clip(2, 6, 4, 30, 5, 0, 1, 6000);
+        run_clip(0, 5, 4, 24, 4, 250, 2, 3000);
 
         repeat (40) @(posedge clk);
         if (expect_q.size() != 0) fail($sformatf("%0d expected entries never came", expect_q.size()));
@@ -485,9 +495,9 @@ module tb_cabacbins;
                  class_seen[5], class_seen[6], class_seen[7], slices_seen);
         $display("tb_cabacbins: entries by kind %0d context, %0d bypass, %0d terminate, %0d start, %0d level, %0d quad",
                  kind_seen[0], kind_seen[1], kind_seen[2], kind_seen[3], kind_seen[5], kind_seen[6]);
-        $display("tb_cabacbins: %0d bypass entries of 16 bins, %0d split bypass runs, %0d mvd suffixes, %0d level context runs",
-                 bypass_full, bypass_split, mvd_suffix, level_long);
-        if (bypass_split == 0 || mvd_suffix == 0 || level_long == 0) fail("a kind of run never came");
+        $display("tb_cabacbins: %0d bypass entries of 16 bins, %0d split bypass runs, %0d mvd suffixes, %0d level context runs, %0d mb_qp_delta runs",
+                 bypass_full, bypass_split, mvd_suffix, level_long, qpd_run);
+        if (bypass_split == 0 || mvd_suffix == 0 || level_long == 0 || qpd_run == 0) fail("a kind of run never came");
         $display("tb_cabacbins: first entry %0d to %0d cycles after the record, %0d to %0d cycles after the last entry of the macroblock before",
                  start_min, start_max, gap_min, gap_max);
         $display("tb_cabacbins: checks %0d entries, %0d fields, %0d W, %0d signatures, %0d counts; worst W %0d",
