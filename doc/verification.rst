@@ -1120,23 +1120,29 @@ of its writer, and it does not change what the model codes. Every entry
 must equal the model's in kind, class, contexts, bins, counts and tail,
 with a slice start before the first macroblock of each slice, and every
 macroblock's twelve signatures, 36 counts and ``W`` must equal the model's.
-The clips are eleven small frames at QPs 0 to 36 with cabac_init_idc 0 to
-2, slice limits of 120 to 300 bytes and widths of 1 to 8 macroblocks,
-among them noise (for I_PCM) and flat tiles of high contrast (for levels
-whose bypass run needs two entries). At seed 1 they give 427 macroblocks of
-every kind (7 P_Skip, 99 I_PCM), 130 slices and 75,099 entries. The run
+The clips are thirteen runs of small frames at QPs 0 to 36 with
+cabac_init_idc 0 to 2, slice limits of 120 to 300 bytes and widths of 1 to
+8 macroblocks, among them noise (for I_PCM), flat tiles of high contrast
+(for levels whose bypass run needs two entries) and two runs under
+macroblock rate control with DQP_MAX 7 (for mb_qp_delta runs). At seed 1
+they give 627 macroblocks of every kind (48 P_Skip, 100 I_PCM), 144
+slices and 94,710 entries. The run
 fails on a model writer mismatch, when a macroblock kind, a split bypass
-run, an mvd suffix or a level context run never came, when fewer than 10
+run, an mvd suffix, a level context run or an mb_qp_delta run never came, when fewer than 10
 slices were coded, when a count of checks is 0, after 20 errors, at a
 watchdog of 5,000 cycles without progress and at a limit of one million
 cycles. The bound checker ``gv_bsw_cabac_bins_chk`` holds the handshake,
 the entry kinds and ranges, one entry a cycle within a macroblock while
 the coder takes them, ``W`` at most 640, the signatures three cycles
 after the last entry and no entry taken in the 23 cycles after a slice
-start, while the binarizer's own contexts are initialized. The test measures 3 cycles from a record to its
-first entry and 1 to 2 cycles from the last entry taken of one macroblock
-to the first entry of the next when the record was waiting. It passed at
-seeds 1 to 3. It does not compare the coder's bits with the model's slice
+start, while the binarizer's own contexts are initialized. The test measures 3 to 4 cycles from a record to
+its first entry (3 when the coder takes the previous macroblock's last
+entry at once) and 1 to 2 cycles from the last entry taken of one
+macroblock to the first entry of the next when the record was waiting. It passed at
+seeds 1 to 3 in the simulator and at seed 1 in Verilator, where it reaches
+630 of the 634 lines and 577 of the 584 branches of the binarizer with the
+context memory it holds (``make coverage_cabacbins``, also reported by ``make
+coverage``). It does not compare the coder's bits with the model's slice
 data, and the binarizer is not yet in gv_bsw (see Known issues).
 
 CABAC in the reference model
