@@ -645,8 +645,8 @@ Each coded block goes through a read, a stage that forms its significance
 map and the list of its levels in reverse scan order, and a queue of four
 blocks, so the reads run up to four blocks ahead of the entries. An mvd
 component or a level is sent from a descriptor (prefix, bypass bins of its
-Exp-Golomb suffix and sign, entry count) that is loaded in the cycle its
-first entry can go at the earliest. Within a macroblock the binarizer
+Exp-Golomb suffix and sign, entry count) that is loaded a cycle before its
+first entry can go. Within a macroblock the binarizer
 never leaves a cycle empty while the coder is ready, which the bound
 checker asserts. Between two macroblocks there is one empty cycle when the
 next record is waiting: the last entry is on ``m_valid`` in cycle 1 after
@@ -662,10 +662,11 @@ cycle, and the fold follows a cycle later. Its initialization runs as long
 as the coder's, during which the coder takes no entry.
 
 Synthesis of the binarizer alone at the slow corner (``make synth_units
-SYNTH_UNITS=cabacbins``) gives 59,490 cells, 7,414 of them registers, and
-an area of 8,157.1 um2, and meets the 2.604 ns clock with 267 ps to spare
-by the synthesis estimate of the layout. Its latest path runs from the
-nonzero mask of a block to the queue, through the significance map. The
+SYNTH_UNITS=cabacbins``) gives 59,631 cells, 7,414 of them registers, and
+an area of 8,173.6 um2, and meets the 2.604 ns clock with 262 ps to spare
+by the synthesis estimate of the layout, just above the 260 ps that our
+layouts aim for. Its latest path runs from the mvd fields of the record
+through the clipped mvd and the neighbour sums to the mvd terms. The
 binarizer has not been laid out.
 
 Rate control
