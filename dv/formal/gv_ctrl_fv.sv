@@ -151,6 +151,11 @@ module gv_ctrl_fv #(
         .rc_frame_slot     (rc_frame_slot),
         .fetch_err_valid   (fetch_err_valid),
         .fetch_err_slot    (fetch_err_slot),
+        // the slot table takes the three error reports alike, so the free fetch report stands for all
+        .dbf_err_valid     (1'b0),
+        .dbf_err_slot      ({`GV_SLOT_W{1'b0}}),
+        .odma_err_valid    (1'b0),
+        .odma_err_slot     ({`GV_SLOT_W{1'b0}}),
         .bsw_done_valid    (bsw_done_valid),
         .bsw_done_slot     (bsw_done_slot),
         .bsw_done_bits     (32'd0),

@@ -87,6 +87,7 @@ module gv_odma_ring_fv #(
         .cpl_done_stream  (cpl_done_stream),
         .m_awvalid        (m_awvalid),
         .m_awready        (m_awready),
+        .m_awgrant        (1'b1),
         .m_awaddr         (m_awaddr),
         .m_awlen          (m_awlen),
         .m_wvalid         (m_wvalid),

@@ -8,6 +8,7 @@ module gv_axi_wr_arb (
     // CLIENT 0, DEBLOCKING WRITEBACK
     input  wire                        c0_awvalid,
     output wire                        c0_awready,
+    output wire                        c0_awgrant,
     input  wire [`GV_ADDR_W-1:0]       c0_awaddr,
     input  wire [7:0]                  c0_awlen,
     input  wire                        c0_wvalid,
@@ -22,6 +23,7 @@ module gv_axi_wr_arb (
     // CLIENT 1, OUTPUT DMA
     input  wire                        c1_awvalid,
     output wire                        c1_awready,
+    output wire                        c1_awgrant,
     input  wire [`GV_ADDR_W-1:0]       c1_awaddr,
     input  wire [7:0]                  c1_awlen,
     input  wire                        c1_wvalid,
@@ -70,7 +72,8 @@ module gv_axi_wr_arb (
     reg       last_reg;       // client granted last
 
     // ARBITRATION
-    wire pick_one = c1_awvalid && (!c0_awvalid || !last_reg);
+    wire pick_one      = c1_awvalid && (!c0_awvalid || !last_reg);
+    wire grant_awvalid = grant_reg ? c1_awvalid : c0_awvalid;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -87,8 +90,10 @@ module gv_axi_wr_arb (
                     end
                 end
                 ST_ADDR: begin
-                    if (m_axi_awready) begin
+                    if (m_axi_awvalid && m_axi_awready) begin
                         state_reg <= ST_DATA;
+                    end else if (!grant_awvalid) begin
+                        state_reg <= ST_IDLE;
                     end
                 end
                 ST_DATA: begin
@@ -104,17 +109,21 @@ module gv_axi_wr_arb (
     end
 
     // ADDRESS CHANNEL
+    // A client may take back an address of a killed frame while its grant is low, so AWVALID
+    // follows the granted client's request. Once AWVALID has been high the client holds it.
     wire addr_phase = (state_reg == ST_ADDR);
     wire data_phase = (state_reg == ST_DATA);
 
-    assign m_axi_awvalid = rst_n && addr_phase;
+    assign m_axi_awvalid = rst_n && addr_phase && grant_awvalid;
     assign m_axi_awid    = grant_reg ? `GV_AWID_ODMA : `GV_AWID_DBF;
     assign m_axi_awaddr  = grant_reg ? c1_awaddr : c0_awaddr;
     assign m_axi_awlen   = grant_reg ? c1_awlen : c0_awlen;
     assign m_axi_awsize  = 3'b100;
     assign m_axi_awburst = 2'b01;
-    assign c0_awready    = addr_phase && !grant_reg && m_axi_awready;
-    assign c1_awready    = addr_phase && grant_reg && m_axi_awready;
+    assign c0_awready    = addr_phase && !grant_reg && c0_awvalid && m_axi_awready;
+    assign c1_awready    = addr_phase && grant_reg && c1_awvalid && m_axi_awready;
+    assign c0_awgrant    = addr_phase && !grant_reg;
+    assign c1_awgrant    = addr_phase && grant_reg;
 
     // DATA CHANNEL
     assign m_axi_wvalid = rst_n && data_phase && (grant_reg ? c1_wvalid : c0_wvalid);

@@ -26,6 +26,12 @@ module gv_ctrl_chk #(
     input wire [`GV_NUM_SLOTS*`GV_D_W-1:0] desc_flat,
     input wire [`GV_NUM_SLOTS-1:0]         slot_used_reg,
     input wire [`GV_NUM_SLOTS-1:0]         slot_kill,
+    input wire                             fetch_err_valid,
+    input wire [`GV_SLOT_W-1:0]            fetch_err_slot,
+    input wire                             dbf_err_valid,
+    input wire [`GV_SLOT_W-1:0]            dbf_err_slot,
+    input wire                             odma_err_valid,
+    input wire [`GV_SLOT_W-1:0]            odma_err_slot,
     input wire                             tok_valid,
     input wire                             tok_ready,
     input wire [`GV_TOK_W-1:0]             tok_data,
@@ -307,6 +313,20 @@ module gv_ctrl_chk #(
 
     a_engine_order: assert property (eng_state_reg == E_IDLE |=> eng_state_reg == $past(eng_expect));
 
+    // ERROR REPORT TO KILL
+    // The slot of an error report is killed in the next cycle. With the unit's own register
+    // stage, the kill rises two cycles after the response.
+    genvar gk;
+    generate
+        for (gk = 0; gk < `GV_NUM_SLOTS; gk = gk + 1) begin : g_err_kill
+            wire hit = (fetch_err_valid && fetch_err_slot == gk) || (dbf_err_valid && dbf_err_slot == gk) ||
+                       (odma_err_valid && odma_err_slot == gk);
+
+            a_err_kill: assert property (hit && slot_used_reg[gk] |=> slot_kill[gk]);
+            a_err_used: assert property (hit |-> slot_used_reg[gk]);
+        end
+    endgenerate
+
 endmodule
 
 bind gv_ctrl gv_ctrl_chk #(
@@ -333,6 +353,12 @@ bind gv_ctrl gv_ctrl_chk #(
     .desc_flat      (desc_flat),
     .slot_used_reg  (slot_used),
     .slot_kill      (slot_kill),
+    .fetch_err_valid(fetch_err_valid),
+    .fetch_err_slot (fetch_err_slot),
+    .dbf_err_valid  (dbf_err_valid),
+    .dbf_err_slot   (dbf_err_slot),
+    .odma_err_valid (odma_err_valid),
+    .odma_err_slot  (odma_err_slot),
     .tok_valid      (tok_valid),
     .tok_ready      (tok_ready),
     .tok_data       (tok_data),

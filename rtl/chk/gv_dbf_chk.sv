@@ -6,6 +6,7 @@ module gv_dbf_chk (
     input wire                     rst_n,
     input wire                     m_awvalid,
     input wire                     m_awready,
+    input wire                     m_awgrant,
     input wire [`GV_ADDR_W-1:0]    m_awaddr,
     input wire [7:0]               m_awlen,
     input wire                     m_wvalid,
@@ -15,6 +16,8 @@ module gv_dbf_chk (
     input wire                     m_wlast,
     input wire                     m_bvalid,
     input wire                     m_bready,
+    input wire [1:0]               m_bresp,
+    input wire                     err_valid,
     input wire                     done_valid,
     input wire [3:0]               done_status,
     input wire                     in_ready,
@@ -46,12 +49,15 @@ module gv_dbf_chk (
         end
     end
 
-    a_aw_stable:  assert property (m_awvalid && !m_awready |=> m_awvalid && $stable(m_awaddr) && $stable(m_awlen));
+    // an address of a killed frame is taken back only while the arbiter does not present it
+    a_aw_stable:  assert property (m_awvalid && !m_awready |=> m_awvalid ? ($stable(m_awaddr) && $stable(m_awlen))
+                                                                         : !$past(m_awgrant));
     a_aw_format:  assert property (m_awvalid |-> m_awlen == 8'd3 && m_awaddr[5:0] == 6'd0);
     a_w_stable:   assert property (m_wvalid && !m_wready |=> m_wvalid && $stable(m_wdata) && $stable(m_wstrb)
                                    && $stable(m_wlast));
     a_w_after_aw: assert property (m_wvalid |-> writes_reg != 6'd0);
     a_b_ready:    assert property (m_bvalid |-> m_bready);
+    a_err_report: assert property (m_bvalid && m_bready && m_bresp[1] |=> err_valid);
     a_status:     assert property (done_valid |-> done_status == `GV_ST_DONE || done_status == `GV_ST_BUS_ERROR);
     a_release:    assert property (in_release |-> !in_ready);
 
@@ -67,6 +73,7 @@ bind gv_dbf gv_dbf_chk u_gv_dbf_chk (
     .rst_n       (rst_n),
     .m_awvalid   (m_awvalid),
     .m_awready   (m_awready),
+    .m_awgrant   (m_awgrant),
     .m_awaddr    (m_awaddr),
     .m_awlen     (m_awlen),
     .m_wvalid    (m_wvalid),
@@ -76,6 +83,8 @@ bind gv_dbf gv_dbf_chk u_gv_dbf_chk (
     .m_wlast     (m_wlast),
     .m_bvalid    (m_bvalid),
     .m_bready    (m_bready),
+    .m_bresp     (m_bresp),
+    .err_valid   (err_valid),
     .done_valid  (done_valid),
     .done_status (done_status),
     .in_ready     (in_ready),

@@ -13,6 +13,7 @@ module gv_odma_chk #(
     input wire [4:0]                bs_nbytes,
     input wire                      m_awvalid,
     input wire                      m_awready,
+    input wire                      m_awgrant,
     input wire [`GV_ADDR_W-1:0]     m_awaddr,
     input wire [7:0]                m_awlen,
     input wire                      m_wvalid,
@@ -20,6 +21,10 @@ module gv_odma_chk #(
     input wire [127:0]              m_wdata,
     input wire [15:0]               m_wstrb,
     input wire                      m_wlast,
+    input wire                      m_bvalid,
+    input wire                      m_bready,
+    input wire [1:0]                m_bresp,
+    input wire                      err_valid,
     input wire                      done_valid,
     input wire [`GV_SLOT_W-1:0]     done_slot,
     input wire [3:0]                done_status,
@@ -52,12 +57,16 @@ module gv_odma_chk #(
     a_aw_block:  assert property (m_awvalid |-> m_awaddr[3:0] == 4'd0 && m_awlen <= 8'd3 &&
                                   ({1'b0, m_awaddr[5:4]} + m_awlen[2:0]) <= 3'd3)
         else begin failures++; $error("%m"); end
-    a_aw_stable: assert property (m_awvalid && !m_awready |=> m_awvalid && $stable(m_awaddr) && $stable(m_awlen))
+    // an address of a killed frame is taken back only while the arbiter does not present it
+    a_aw_stable: assert property (m_awvalid && !m_awready |=> m_awvalid ? ($stable(m_awaddr) && $stable(m_awlen))
+                                                                        : !$past(m_awgrant))
         else begin failures++; $error("%m"); end
     a_w_stable:  assert property (m_wvalid && !m_wready |=> m_wvalid && $stable(m_wdata) && $stable(m_wstrb) &&
                                   $stable(m_wlast))
         else begin failures++; $error("%m"); end
     a_w_strobe:  assert property (m_wvalid |-> m_wstrb != 16'd0)
+        else begin failures++; $error("%m"); end
+    a_err_report: assert property (m_bvalid && m_bready && m_bresp[1] |=> err_valid)
         else begin failures++; $error("%m"); end
 
     // INPUT AND COMPLETION
@@ -132,6 +141,7 @@ bind gv_odma gv_odma_chk #(
     .bs_nbytes        (bs_nbytes),
     .m_awvalid        (m_awvalid),
     .m_awready        (m_awready),
+    .m_awgrant        (m_awgrant),
     .m_awaddr         (m_awaddr),
     .m_awlen          (m_awlen),
     .m_wvalid         (m_wvalid),
@@ -139,6 +149,10 @@ bind gv_odma gv_odma_chk #(
     .m_wdata          (m_wdata),
     .m_wstrb          (m_wstrb),
     .m_wlast          (m_wlast),
+    .m_bvalid         (m_bvalid),
+    .m_bready         (m_bready),
+    .m_bresp          (m_bresp),
+    .err_valid        (err_valid),
     .done_valid       (done_valid),
     .done_slot        (done_slot),
     .done_status      (done_status),

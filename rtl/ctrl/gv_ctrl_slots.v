@@ -10,6 +10,10 @@ module gv_ctrl_slots #(
     // UNIT REPORTS
     input  wire                                 fetch_err_valid,
     input  wire [`GV_SLOT_W-1:0]                fetch_err_slot,
+    input  wire                                 dbf_err_valid,
+    input  wire [`GV_SLOT_W-1:0]                dbf_err_slot,
+    input  wire                                 odma_err_valid,
+    input  wire [`GV_SLOT_W-1:0]                odma_err_slot,
     input  wire                                 bsw_done_valid,
     input  wire [`GV_SLOT_W-1:0]                bsw_done_slot,
     input  wire [31:0]                          bsw_done_bits,
@@ -204,8 +208,12 @@ module gv_ctrl_slots #(
                 end
 
                 // kill on bus error or stream stop
+                // An error response marks the slot also when it is already killed, so that
+                // the record of a frame drained by an abort or reset still reads BUS_ERROR.
                 if (slot_used_reg[k] &&
                     ((fetch_err_valid && (fetch_err_slot == k[`GV_SLOT_W-1:0])) ||
+                     (dbf_err_valid && (dbf_err_slot == k[`GV_SLOT_W-1:0])) ||
+                     (odma_err_valid && (odma_err_slot == k[`GV_SLOT_W-1:0])) ||
                      (odma_done_valid && (odma_done_slot == k[`GV_SLOT_W-1:0]) && (odma_done_status == `GV_ST_BUS_ERROR)) ||
                      (dbf_done_valid && (dbf_done_slot == k[`GV_SLOT_W-1:0]) && (dbf_done_status == `GV_ST_BUS_ERROR)))) begin
                     slot_kill_reg[k] <= 1'b1;

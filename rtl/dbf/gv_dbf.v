@@ -22,6 +22,7 @@ module gv_dbf (
 
     output wire                              m_awvalid,
     input  wire                              m_awready,
+    input  wire                              m_awgrant,
     output wire [`GV_ADDR_W-1:0]             m_awaddr,
     output wire [7:0]                        m_awlen,
     output wire                              m_wvalid,
@@ -33,6 +34,8 @@ module gv_dbf (
     output wire                              m_bready,
     input  wire [1:0]                        m_bresp,
 
+    output wire                              err_valid,
+    output wire [`GV_SLOT_W-1:0]             err_slot,
     output wire                              done_valid,
     output wire [`GV_SLOT_W-1:0]             done_slot,
     output wire [3:0]                        done_status
@@ -575,6 +578,7 @@ module gv_dbf (
         .grp_frame_last (last_row && last_col && !first_issue),
         .m_awvalid      (m_awvalid),
         .m_awready      (m_awready),
+        .m_awgrant      (m_awgrant),
         .m_awaddr       (m_awaddr),
         .m_awlen        (m_awlen),
         .m_wvalid       (m_wvalid),
@@ -585,6 +589,8 @@ module gv_dbf (
         .m_bvalid       (m_bvalid),
         .m_bready       (m_bready),
         .m_bresp        (m_bresp),
+        .err_valid      (err_valid),
+        .err_slot       (err_slot),
         .done_valid     (done_valid),
         .done_slot      (done_slot),
         .done_status    (done_status)

@@ -28,6 +28,7 @@ module gv_dbf_wb (
     // write client
     output reg                               m_awvalid,
     input  wire                              m_awready,
+    input  wire                              m_awgrant,
     output reg  [`GV_ADDR_W-1:0]             m_awaddr,
     output wire [7:0]                        m_awlen,
     output wire                              m_wvalid,
@@ -39,6 +40,8 @@ module gv_dbf_wb (
     output wire                              m_bready,
     input  wire [1:0]                        m_bresp,
 
+    output reg                               err_valid,
+    output reg  [`GV_SLOT_W-1:0]             err_slot,
     output reg                               done_valid,
     output reg  [`GV_SLOT_W-1:0]             done_slot,
     output reg  [3:0]                        done_status
@@ -243,6 +246,23 @@ module gv_dbf_wb (
 
     assign m_bready = 1'b1;
 
+    // ERROR REPORT
+    // Every error response is reported, also for a killed slot, so that an abort
+    // draining the frame cannot hide it.
+    wire b_error = m_bvalid && bq_valid && (m_bresp >= 2'b10);
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            err_valid <= 1'b0;
+            err_slot  <= {`GV_SLOT_W{1'b0}};
+        end else begin
+            err_valid <= b_error;
+            if (b_error) begin
+                err_slot <= bq_slot;
+            end
+        end
+    end
+
     // WALK STATE
     always @(*) begin
         q_pop    = 1'b0;
@@ -277,7 +297,8 @@ module gv_dbf_wb (
                     end
                 end
                 S_AW: begin
-                    if (g_killed && !m_awvalid) begin
+                    if (g_killed && !(m_awvalid && m_awgrant)) begin
+                        m_awvalid <= 1'b0;
                         state_reg <= S_NEXT;
                     end else if (!cur_used && !m_awvalid) begin
                         state_reg <= S_NEXT;
@@ -374,7 +395,7 @@ module gv_dbf_wb (
                 b_out_reg[i] <= b_out_reg[i]
                                 + {4'd0, aw_fire && g_slot == i[1:0]}
                                 - {4'd0, m_bvalid && bq_valid && bq_slot == i[1:0]};
-                if (m_bvalid && bq_valid && bq_slot == i[1:0] && (m_bresp >= 2'b10)) begin
+                if (b_error && bq_slot == i[1:0]) begin
                     err_reg[i] <= 1'b1;
                 end
                 if (frame_end_reg && end_slot_reg == i[1:0]) begin

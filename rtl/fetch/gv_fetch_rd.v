@@ -522,6 +522,7 @@ module gv_fetch_rd #(
     end
 
     // ERROR REPORT
+    // A killed slot still reports its first error, because an abort draining the frame must not hide it
     reg [NSLOT-1:0] err_sent_reg;
     wire            err_src = r_src && (m_axi_rresp[1] == 1'b1);
     wire            err_win = r_win && (m_axi_rresp[1] == 1'b1);
@@ -535,7 +536,7 @@ module gv_fetch_rd #(
         end else begin
             err_valid    <= 1'b0;
             err_sent_reg <= err_sent_reg & ~err_clear;
-            if ((err_src || err_win) && !err_sent_reg[err_at] && !slot_kill[err_at]) begin
+            if ((err_src || err_win) && !err_sent_reg[err_at]) begin
                 err_valid            <= 1'b1;
                 err_slot             <= err_at;
                 err_sent_reg[err_at] <= 1'b1;

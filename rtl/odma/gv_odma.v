@@ -27,6 +27,7 @@ module gv_odma #(
 
     output wire                              m_awvalid,
     input  wire                              m_awready,
+    input  wire                              m_awgrant,
     output wire [`GV_ADDR_W-1:0]             m_awaddr,
     output wire [7:0]                        m_awlen,
     output wire                              m_wvalid,
@@ -38,6 +39,8 @@ module gv_odma #(
     output wire                              m_bready,
     input  wire [1:0]                        m_bresp,
 
+    output reg                               err_valid,
+    output reg  [`GV_SLOT_W-1:0]             err_slot,
     output wire                              done_valid,
     output reg  [`GV_SLOT_W-1:0]             done_slot,
     output reg  [3:0]                        done_status,
@@ -294,7 +297,12 @@ module gv_odma #(
                     end
                 end
                 ST_PUSH: begin
-                    if (word_joins) begin
+                    if (frame_killed) begin
+                        killed_reg      <= 1'b1;
+                        word_strb_reg   <= 16'd0;
+                        burst_count_reg <= 3'd0;
+                        state_reg       <= ST_MARK;
+                    end else if (word_joins) begin
                         burst_data_reg[burst_count_reg[1:0]] <= word_data_reg;
                         burst_strb_reg[burst_count_reg[1:0]] <= word_strb_reg;
                         if (burst_empty) begin
@@ -330,6 +338,11 @@ module gv_odma #(
                     if (m_awready) begin
                         beat_out_reg <= 2'd0;
                         state_reg    <= ST_DATA;
+                    end else if (frame_killed && !m_awgrant) begin
+                        killed_reg      <= 1'b1;
+                        word_strb_reg   <= 16'd0;
+                        burst_count_reg <= 3'd0;
+                        state_reg       <= ST_MARK;
                     end
                 end
                 ST_DATA: begin
@@ -409,6 +422,8 @@ module gv_odma #(
     wire finish  = cfifo_out_valid && head_marker;
     wire publish = finish && !head_dead && !head_overflow && !error_reg;
 
+    wire b_error = m_bvalid && m_bready && m_bresp[1];
+
     always @(posedge clk) begin
         if (!rst_n) begin
             error_reg      <= 1'b0;
@@ -417,8 +432,23 @@ module gv_odma #(
             done_pulse_reg <= finish && !head_dead;
             if (finish) begin
                 error_reg <= 1'b0;
-            end else if (m_bvalid && m_bready && m_bresp[1]) begin
+            end else if (b_error) begin
                 error_reg <= 1'b1;
+            end
+        end
+    end
+
+    // ERROR REPORT
+    // Every error response is reported, also for a killed slot, so that an abort
+    // draining the frame cannot hide it.
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            err_valid <= 1'b0;
+            err_slot  <= {`GV_SLOT_W{1'b0}};
+        end else begin
+            err_valid <= b_error;
+            if (b_error) begin
+                err_slot <= head_slot;
             end
         end
     end

@@ -159,6 +159,10 @@ module gv_venc_top #(
     // COMPLETION REPORTS
     wire                   fetch_err_valid;
     wire [`GV_SLOT_W-1:0]  fetch_err_slot;
+    wire                   dbf_err_valid;
+    wire [`GV_SLOT_W-1:0]  dbf_err_slot;
+    wire                   odma_err_valid;
+    wire [`GV_SLOT_W-1:0]  odma_err_slot;
     wire                   bsw_done_valid;
     wire [`GV_SLOT_W-1:0]  bsw_done_slot;
     wire [31:0]            bsw_done_bits;
@@ -291,6 +295,7 @@ module gv_venc_top #(
     // WRITE CLIENTS
     wire                       dbf_awvalid;
     wire                       dbf_awready;
+    wire                       dbf_awgrant;
     wire [`GV_ADDR_W-1:0]      dbf_awaddr;
     wire [7:0]                 dbf_awlen;
     wire                       dbf_wvalid;
@@ -303,6 +308,7 @@ module gv_venc_top #(
     wire [1:0]                 dbf_bresp;
     wire                       odma_awvalid;
     wire                       odma_awready;
+    wire                       odma_awgrant;
     wire [`GV_ADDR_W-1:0]      odma_awaddr;
     wire [7:0]                 odma_awlen;
     wire                       odma_wvalid;
@@ -369,6 +375,10 @@ module gv_venc_top #(
         .rc_frame_slot     (rc_frame_slot),
         .fetch_err_valid   (fetch_err_valid),
         .fetch_err_slot    (fetch_err_slot),
+        .dbf_err_valid     (dbf_err_valid),
+        .dbf_err_slot      (dbf_err_slot),
+        .odma_err_valid    (odma_err_valid),
+        .odma_err_slot     (odma_err_slot),
         .bsw_done_valid    (bsw_done_valid),
         .bsw_done_slot     (bsw_done_slot),
         .bsw_done_bits     (bsw_done_bits),
@@ -718,6 +728,7 @@ module gv_venc_top #(
         .in_release    (dbf_release),
         .m_awvalid     (dbf_awvalid),
         .m_awready     (dbf_awready),
+        .m_awgrant     (dbf_awgrant),
         .m_awaddr      (dbf_awaddr),
         .m_awlen       (dbf_awlen),
         .m_wvalid      (dbf_wvalid),
@@ -728,6 +739,8 @@ module gv_venc_top #(
         .m_bvalid      (dbf_bvalid),
         .m_bready      (dbf_bready),
         .m_bresp       (dbf_bresp),
+        .err_valid     (dbf_err_valid),
+        .err_slot      (dbf_err_slot),
         .done_valid    (dbf_done_valid),
         .done_slot     (dbf_done_slot),
         .done_status   (dbf_done_status)
@@ -757,6 +770,7 @@ module gv_venc_top #(
         .cpl_done_stream  (rc_upd_stream),
         .m_awvalid        (odma_awvalid),
         .m_awready        (odma_awready),
+        .m_awgrant        (odma_awgrant),
         .m_awaddr         (odma_awaddr),
         .m_awlen          (odma_awlen),
         .m_wvalid         (odma_wvalid),
@@ -767,6 +781,8 @@ module gv_venc_top #(
         .m_bvalid         (odma_bvalid),
         .m_bready         (odma_bready),
         .m_bresp          (odma_bresp),
+        .err_valid        (odma_err_valid),
+        .err_slot         (odma_err_slot),
         .done_valid       (odma_done_valid),
         .done_slot        (odma_done_slot),
         .done_status      (odma_done_status),
@@ -780,6 +796,7 @@ module gv_venc_top #(
         .rst_in_n      (core_rst_n),
         .c0_awvalid    (dbf_awvalid),
         .c0_awready    (dbf_awready),
+        .c0_awgrant    (dbf_awgrant),
         .c0_awaddr     (dbf_awaddr),
         .c0_awlen      (dbf_awlen),
         .c0_wvalid     (dbf_wvalid),
@@ -792,6 +809,7 @@ module gv_venc_top #(
         .c0_bresp      (dbf_bresp),
         .c1_awvalid    (odma_awvalid),
         .c1_awready    (odma_awready),
+        .c1_awgrant    (odma_awgrant),
         .c1_awaddr     (odma_awaddr),
         .c1_awlen      (odma_awlen),
         .c1_wvalid     (odma_wvalid),
