@@ -88,6 +88,10 @@ module tb_ctrl;
     wire [1:0]                   rc_frame_slot;
     reg                          fetch_err_valid = 0;
     reg  [1:0]                   fetch_err_slot = 0;
+    reg                          dbf_err_valid = 0;
+    reg  [1:0]                   dbf_err_slot = 0;
+    reg                          odma_err_valid = 0;
+    reg  [1:0]                   odma_err_slot = 0;
     reg                          bsw_done_valid = 0;
     reg  [1:0]                   bsw_done_slot = 0;
     reg  [31:0]                  bsw_done_bits = 0;
@@ -160,6 +164,10 @@ module tb_ctrl;
         .rc_frame_slot     (rc_frame_slot),
         .fetch_err_valid   (fetch_err_valid),
         .fetch_err_slot    (fetch_err_slot),
+        .dbf_err_valid     (dbf_err_valid),
+        .dbf_err_slot      (dbf_err_slot),
+        .odma_err_valid    (odma_err_valid),
+        .odma_err_slot     (odma_err_slot),
         .bsw_done_valid    (bsw_done_valid),
         .bsw_done_slot     (bsw_done_slot),
         .bsw_done_bits     (bsw_done_bits),
@@ -1284,6 +1292,10 @@ module tb_ctrl;
         if (verbose) $display("%0t section: register latency with every stream busy", $time);
         latency_under_load();
 
+        // ---- error reports of the units on live and killed slots
+        if (verbose) $display("%0t section: error reports of the units on live and killed slots", $time);
+        error_report_cases();
+
         if (errors == 0) begin
             $display("PASS tb_ctrl");
         end else begin
@@ -1291,6 +1303,143 @@ module tb_ctrl;
         end
         $finish;
     end
+
+    // ERROR REPORTS OF THE UNITS
+    // A report of any unit kills a live slot in the next cycle and makes the frame's record BUS_ERROR,
+    // also when it meets an abort or a stream reset that is draining the frame. The stop then ends with
+    // STOP_CAUSE BUS_ERROR and one error event.
+    int err_events = 0;
+
+    task automatic pulse_error(input int unit, input int slot, input bit live);
+        @(posedge clk);
+        check(slot_kill[slot] == !live, $sformatf("slot %0d kill before the report of unit %0d", slot, unit));
+        case (unit)
+            0: begin fetch_err_valid <= 1; fetch_err_slot <= slot; end
+            1: begin dbf_err_valid <= 1; dbf_err_slot <= slot; end
+            default: begin odma_err_valid <= 1; odma_err_slot <= slot; end
+        endcase
+        @(posedge clk);
+        fetch_err_valid <= 0;
+        dbf_err_valid   <= 0;
+        odma_err_valid  <= 0;
+        @(negedge clk);
+        check(slot_kill[slot], $sformatf("slot %0d kill in the cycle after the report of unit %0d", slot, unit));
+    endtask
+
+    // A frame in flight with its drain held by busy, and a second job queued
+    task automatic start_held_frame(input int tag, output int slot);
+        auto_complete = 0;
+        push(0, tag);
+        push(0, tag + 1);
+        wait (dut.u_slots.slot_used_reg != 0);
+        wait_cycles(5);
+        slot = -1;
+        for (int k = 0; k < NSL; k++) if (dut.u_slots.slot_used_reg[k]) slot = k;
+        check(slot >= 0, "a frame in flight");
+        busy_force[slot] <= 1;
+    endtask
+
+    task automatic end_held_frame(input int slot);
+        wait_cycles(50);
+        rd_check(sreg(0, S_CPL_HEAD), 0, 32'h0040_0000);
+        busy_force[slot] <= 0;
+        frame_busy[slot] <= 0;
+        auto_complete = 1;
+    endtask
+
+    task automatic error_report_cases();
+        logic [31:0] data;
+        int g;
+        int slot;
+        int events;
+        int events0 = err_events;
+        int tag = 16'hE00;
+
+        wr(sreg(0, S_CMD), 32'h8);
+        do rd(sreg(0, S_CMD), data); while (data[3]);
+        configure(0, 32, 32, 30);
+        rd(sreg(0, S_CFG_STATUS), data);
+        g = data[7:0];
+        wr(G_IRQ_ENABLE, 32'h0001_0000);
+        wr(G_IRQ_STATUS, 32'hFFFF_FFFF);
+
+        // live slot, each unit in turn
+        for (int unit = 0; unit < 3; unit++) begin
+            wr(sreg(0, S_ENABLE), 1);
+            push(0, tag);
+            expect_record(0, tag, `GV_ST_DONE, g);
+            events = err_events;
+            start_held_frame(tag + 1, slot);
+            pulse_error(unit, slot, 1);
+            rd_check(sreg(0, S_STATUS), 32'h1, 32'h3);
+            end_held_frame(slot);
+            expect_record(0, tag + 1, `GV_ST_BUS_ERROR, g, -1, -1, 1, tag, 1);
+            expect_record(0, tag + 2, `GV_ST_CANCELLED, g);
+            rd_check(sreg(0, S_STATUS), {12'd0, 4'd2, 16'h0008});
+            check_eq(err_events - events, 1, $sformatf("error events of a bus-error stop, unit %0d", unit));
+            check(irq, "irq on a bus-error stop");
+            wr(G_IRQ_STATUS, 32'hFFFF_FFFF);
+            tag += 3;
+        end
+
+        // killed slot: the report meets an abort draining the frame, and an abort written during the
+        // bus-error stop has no effect
+        for (int unit = 0; unit < 3; unit++) begin
+            wr(sreg(0, S_ENABLE), 1);
+            push(0, tag);
+            expect_record(0, tag, `GV_ST_DONE, g);
+            events = err_events;
+            start_held_frame(tag + 1, slot);
+            wr(sreg(0, S_CMD), 32'h4);
+            rd_check(sreg(0, S_STATUS), 32'h3, 32'h3);
+            pulse_error(unit, slot, 0);
+            wr(sreg(0, S_CMD), 32'h4);
+            end_held_frame(slot);
+            expect_record(0, tag + 1, `GV_ST_BUS_ERROR, g, -1, -1, 1, tag, 1);
+            expect_record(0, tag + 2, `GV_ST_CANCELLED, g);
+            rd_check(sreg(0, S_STATUS), {12'd0, 4'd2, 16'h0008});
+            check_eq(err_events - events, 1, $sformatf("error events of an abort met by a bus error, unit %0d", unit));
+            wr(G_IRQ_STATUS, 32'hFFFF_FFFF);
+            tag += 3;
+        end
+
+        // a stream reset written during a bus-error stop, and a report that meets a stream reset: both
+        // end as a reset, with the counters cleared and STOP_CAUSE BUS_ERROR
+        for (int order = 0; order < 2; order++) begin
+            wr(sreg(0, S_ENABLE), 1);
+            push(0, tag);
+            expect_record(0, tag, `GV_ST_DONE, g);
+            events = err_events;
+            start_held_frame(tag + 1, slot);
+            if (order == 0) begin
+                pulse_error(1, slot, 1);
+                wr(sreg(0, S_CMD), 32'h8);
+            end else begin
+                wr(sreg(0, S_CMD), 32'h8);
+                pulse_error(2, slot, 0);
+            end
+            wr(sreg(0, S_CMD), 32'h4);
+            rd_check(sreg(0, S_CMD), 32'hC);
+            end_held_frame(slot);
+            expect_record(0, tag + 1, `GV_ST_BUS_ERROR, g, -1, -1, 1, tag, 1);
+            expect_record(0, tag + 2, `GV_ST_CANCELLED, g);
+            rd_check(sreg(0, S_STATUS), {12'd0, 4'd2, 16'h0008});
+            rd_check(sreg(0, S_CNT_DONE), 0);
+            rd_check(sreg(0, S_CNT_ERROR), 0);
+            rd_check(sreg(0, S_RING_RD), 0);
+            check_eq(err_events - events, 1, $sformatf("error events of a reset met by a bus error, order %0d", order));
+            wr(G_IRQ_STATUS, 32'hFFFF_FFFF);
+            tag += 3;
+        end
+
+        // an abort of the stopped stream kills no frame and ends ABORTED
+        wr(sreg(0, S_CMD), 32'h4);
+        rd_check(sreg(0, S_STATUS), {12'd0, 4'd3, 16'h0008});
+        wr(G_IRQ_ENABLE, 32'h0);
+        wr(G_IRQ_STATUS, 32'hFFFF_FFFF);
+        check_eq(err_events - events0, 8, "error events of the eight bus-error stops");
+        $display("error reports: %0d error events over eight bus-error stops", err_events - events0);
+    endtask
 
     // REGISTER LATENCY UNDER LOAD
     // Every stream keeps four one-macroblock jobs queued while the host reads STATUS and pops records back
@@ -1507,5 +1656,10 @@ module tb_ctrl;
         // QP outside QP_MIN..QP_MAX is legal: the frame law clips it
         qp_range_commit(10, 20, 40, 1, generation);
     endtask
+
+    // ERROR EVENTS OF STREAM 0
+    always @(posedge clk) begin
+        if (rst_n && dut.st_evt_err[0]) err_events++;
+    end
 
 endmodule

@@ -28,7 +28,10 @@ module tb_dbf;
     reg  [127:0]             rec_rd_data;
     wire                     in_release;
     wire                     m_awvalid;
-    reg                      m_awready;
+    reg                      aw_ready_raw;
+    reg                      grant_reg;
+    wire                     m_awgrant;
+    wire                     m_awready = aw_ready_raw && m_awgrant;
     wire [`GV_ADDR_W-1:0]    m_awaddr;
     wire [7:0]               m_awlen;
     wire                     m_wvalid;
@@ -39,6 +42,8 @@ module tb_dbf;
     reg                      m_bvalid;
     wire                     m_bready;
     reg  [1:0]               m_bresp;
+    wire                     err_valid;
+    wire [`GV_SLOT_W-1:0]    err_slot;
     wire                     done_valid;
     wire [`GV_SLOT_W-1:0]    done_slot;
     wire [3:0]               done_status;
@@ -62,6 +67,7 @@ module tb_dbf;
         .in_release    (in_release),
         .m_awvalid     (m_awvalid),
         .m_awready     (m_awready),
+        .m_awgrant     (m_awgrant),
         .m_awaddr      (m_awaddr),
         .m_awlen       (m_awlen),
         .m_wvalid      (m_wvalid),
@@ -72,6 +78,8 @@ module tb_dbf;
         .m_bvalid      (m_bvalid),
         .m_bready      (m_bready),
         .m_bresp       (m_bresp),
+        .err_valid     (err_valid),
+        .err_slot      (err_slot),
         .done_valid    (done_valid),
         .done_slot     (done_slot),
         .done_status   (done_status)
@@ -284,9 +292,11 @@ module tb_dbf;
     endtask
 
     // AXI WRITE SLAVE
-    typedef struct { longint addr; int beats; } aw_t;
+    typedef struct { longint addr; int beats; int slot; } aw_t;
     aw_t    aw_q[$];
     longint b_due[$];
+    int     b_slot_q[$];
+    int     b_slot;
     int     b_err_at = -1;       // burst number that answers SLVERR
     int     bursts = 0;
     int     ready_pct = 90;
@@ -300,17 +310,26 @@ module tb_dbf;
         return (a >= REC_Y_BASE && a + 16 <= REC_Y_BASE + ylen) || (a >= REC_UV_BASE && a + 16 <= REC_UV_BASE + clen);
     endfunction
 
+    // WRITE ARBITER
+    // Without the grant model the address is presented at once. With it the grant rises some cycles
+    // after AWVALID, and the unit may take back an address of a killed frame while the grant is low.
+    bit grant_model = 0;
+    int grant_pct = 25;
+
+    assign m_awgrant = grant_model ? grant_reg : 1'b1;
+
     always @(posedge clk) begin
         if (!rst_n) begin
-            m_awready <= 1'b0;
+            aw_ready_raw <= 1'b0;
             m_wready  <= 1'b0;
             m_bvalid  <= 1'b0;
             m_bresp   <= 2'b00;
             aw_q.delete();
             b_due.delete();
+            b_slot_q.delete();
             w_beat = 0;
         end else begin
-            m_awready <= ($urandom_range(99) < ready_pct);
+            aw_ready_raw <= ($urandom_range(99) < ready_pct);
             m_wready  <= ($urandom_range(99) < ready_pct);
             if (m_awvalid && m_awready) begin
                 if (m_awaddr[5:0] != 6'd0 || m_awlen != 8'd3) begin
@@ -321,7 +340,7 @@ module tb_dbf;
                     $error("write burst outside the reference planes: %h", m_awaddr);
                     errors++;
                 end
-                aw_q.push_back('{m_awaddr, m_awlen + 1});
+                aw_q.push_back('{m_awaddr, m_awlen + 1, dut.u_wb.g_slot});
             end
             if (m_wvalid && m_wready) begin
                 if (aw_q.size() == 0) begin
@@ -338,6 +357,7 @@ module tb_dbf;
                         errors++;
                     end
                     if (w_beat == aw_q[0].beats - 1) begin
+                        b_slot_q.push_back(aw_q[0].slot);
                         void'(aw_q.pop_front());
                         w_beat = 0;
                         b_due.push_back(cycle + $urandom_range(b_delay_max));
@@ -351,11 +371,23 @@ module tb_dbf;
             end else if (!m_bvalid && b_due.size() > 0 && b_due[0] <= cycle) begin
                 void'(b_due.pop_front());
                 m_bvalid <= 1'b1;
-                m_bresp  <= (bursts == b_err_at) ? 2'b10 : 2'b00;
+                m_bresp  <= (bursts == b_err_at) ? ((bursts % 2) ? 2'b11 : 2'b10) : 2'b00;
+                b_slot   <= b_slot_q.pop_front();
                 bursts++;
             end
         end
     end
+
+    // ERROR REPORTS AND KILLS
+    int err_due[$];
+    int err_live = 0;
+    int err_killed = 0;
+    int withdrawn = 0;
+    bit kill_on_error = 0;
+    bit awvalid_prev = 0;
+    bit awgrant_prev = 0;
+    bit aw_taken_prev = 0;
+    bit kill_prev = 0;
 
     // RECONSTRUCTION BUFFERS OF THE MD MODEL
     int buf_mb[2];
@@ -535,16 +567,25 @@ module tb_dbf;
     endtask
 
     // kill in mid-frame: no done, no release of killed MBs, busy falls, next frame is clean
-    task automatic run_killed(int slot, int kill_at);
+    // With err_owed, the kill comes while a response is owed and an address waits for its grant,
+    // and the next response is an error, which must still be reported.
+    task automatic run_killed(int slot, int kill_at, bit err_owed);
         int n = wmb * hmb;
         int rel0 = releases;
+        int killed0 = err_killed;
         longint t0;
         set_desc(slot);
+        grant_model = err_owed;
         for (int mb = 0; mb < n; mb++) begin
             in_valid <= 1'b0;
             while (releases - rel0 < mb - 1 && mb < kill_at) @(posedge clk);
             if (mb == kill_at) begin
                 repeat ($urandom_range(150)) @(posedge clk);
+                if (err_owed) begin
+                    for (int w = 0; w < 2000 && b_due.size() == 0; w++) @(posedge clk);
+                    for (int w = 0; w < 200 && !(m_awvalid && !m_awgrant); w++) @(posedge clk);
+                    b_err_at = bursts;
+                end
                 slot_kill[slot] <= 1'b1;
                 @(posedge clk);
             end
@@ -571,11 +612,67 @@ module tb_dbf;
         end
         repeat (2) @(posedge clk);
         slot_kill[slot] <= 1'b0;
+        grant_model = 0;
+        b_err_at = -1;
         if (releases - rel0 > kill_at) begin
             $error("kill: %0d releases, at most %0d expected", releases - rel0, kill_at);
             errors++;
         end
-        $display("kill at MB %0d: slot quiet %0d cycles after the last token", kill_at, cycle - t0);
+        if (err_owed && err_killed == killed0) begin
+            $error("kill: no error response reported after the kill");
+            errors++;
+        end
+        $display("kill at MB %0d: slot quiet %0d cycles after the last token, %0d error reports after the kill",
+                 kill_at, cycle - t0, err_killed - killed0);
+    endtask
+
+    // error response on a live frame: the report kills the slot in the next cycle, no address rises
+    // after that, no done is reported and busy falls
+    task automatic run_error_live(string name, int slot, int err_burst);
+        int n = wmb * hmb;
+        int rel0 = releases;
+        int live0 = err_live;
+        longint t0;
+        set_desc(slot);
+        grant_model = 1;
+        kill_on_error = 1;
+        b_err_at = bursts + err_burst;
+        for (int mb = 0; mb < n; mb++) begin
+            in_valid <= 1'b0;
+            while (releases - rel0 < mb - 1 && !slot_kill[slot]) @(posedge clk);
+            in_valid <= 1'b1;
+            in_buf <= mb % 2;
+            buf_mb[mb % 2] = mb;
+            in_tok <= '0;
+            in_tok[`GV_TOK_SLOT_LSB +: 2] <= slot;
+            in_tok[`GV_TOK_MBX_LSB +: 7] <= mb % wmb;
+            in_tok[`GV_TOK_MBY_LSB +: 7] <= mb / wmb;
+            in_tok[`GV_TOK_FRM_FIRST] <= (mb == 0);
+            in_tok[`GV_TOK_FRM_LAST] <= (mb == n - 1);
+            in_par <= par_of(mb);
+            @(posedge clk);
+            while (!in_ready) @(posedge clk);
+        end
+        in_valid <= 1'b0;
+        t0 = cycle;
+        while (!slot_kill[slot] || busy[slot]) begin
+            @(posedge clk);
+            if (done_valid && done_slot == slot) begin
+                $error("%s: done reported for a frame killed at its error report", name);
+                errors++;
+            end
+            if (cycle - t0 > 20000) $fatal(1, "%s: no kill or busy stays high", name);
+        end
+        if (err_live - live0 != 1) begin
+            $error("%s: %0d error reports on the live slot, expected 1", name, err_live - live0);
+            errors++;
+        end
+        repeat (2) @(posedge clk);
+        slot_kill[slot] <= 1'b0;
+        kill_on_error = 0;
+        grant_model = 0;
+        b_err_at = -1;
+        $display("%s: killed at its error report, slot quiet %0d cycles after the last token", name, cycle - t0);
     endtask
 
     // reset with writes in flight; the next token is offered in the first cycle after reset
@@ -694,7 +791,7 @@ module tb_dbf;
         // kill in mid-frame, then a clean frame on the same slot
         stride = 128; idc = 0; alpha_d2 = 0; beta_d2 = 0; cqp_ofs = 0;
         make_frame(5, 4, 1, 0, 25, 40, 30);
-        run_killed(1, 9);
+        run_killed(1, 9, 0);
         make_frame(5, 4, 2, 5, 25, 45, 30);
         run_frame("5x4 after kill", 1, `GV_ST_DONE);
 
@@ -716,6 +813,25 @@ module tb_dbf;
         run_frame("2x3 bus error", 0, `GV_ST_BUS_ERROR);
         b_err_at = -1;
 
+        // error response on a live frame, killed at the report, then a clean frame on the slot
+        stride = 128; idc = 0; alpha_d2 = 0; beta_d2 = 0; cqp_ofs = 0;
+        make_frame(5, 4, 1, 0, 25, 40, 30);
+        run_error_live("5x4 error on a live slot", 2, 6);
+        make_frame(5, 4, 2, 5, 25, 45, 30);
+        run_frame("5x4 after the error", 2, `GV_ST_DONE);
+
+        // error response owed when the slot is killed, then a clean frame on the slot
+        make_frame(5, 4, 1, 0, 25, 40, 30);
+        run_killed(3, 7, 1);
+        make_frame(5, 4, 2, 5, 25, 45, 30);
+        run_frame("5x4 after the killed error", 3, `GV_ST_DONE);
+        if (withdrawn == 0) begin
+            $error("no address of a killed frame was taken back");
+            errors++;
+        end
+        $display("%0d error reports on live slots, %0d on killed slots, %0d addresses taken back", err_live, err_killed,
+                 withdrawn);
+
         $display("DBF worst MB spacing %0d cycles under the nominal profile (budget 400), %0d write beats", worst_mb, beats_total);
         $display("reference bS counts: 0:%0d 1:%0d 2:%0d 3:%0d 4:%0d, %0d samples changed", bs_seen[0], bs_seen[1], bs_seen[2],
                  bs_seen[3], bs_seen[4], changed);
@@ -732,6 +848,75 @@ module tb_dbf;
         if (errors == 0) $display("PASS tb_dbf");
         else $display("FAIL tb_dbf: %0d errors", errors);
         $finish;
+    end
+
+    // GRANT OF THE WRITE ARBITER
+    always @(posedge clk) begin
+        if (!rst_n || !m_awvalid || (m_awvalid && m_awready)) begin
+            grant_reg <= 1'b0;
+        end else if (grant_model && $urandom_range(99) < grant_pct) begin
+            grant_reg <= 1'b1;
+        end
+    end
+
+    // ERROR REPORTS
+    // Every SLVERR or DECERR response is reported in the next cycle with the slot of its burst,
+    // whether the slot is live or killed.
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            err_due.delete();
+        end else begin
+            if (err_valid) begin
+                if (err_due.size() == 0) begin
+                    $error("error report for slot %0d with no error response", err_slot);
+                    errors++;
+                end else begin
+                    if (err_slot != err_due[0]) begin
+                        $error("error report for slot %0d, response of slot %0d", err_slot, err_due[0]);
+                        errors++;
+                    end
+                    void'(err_due.pop_front());
+                end
+                if (slot_kill[err_slot]) err_killed++;
+                else err_live++;
+            end else if (err_due.size() != 0) begin
+                $error("no error report in the cycle after the response of slot %0d", err_due[0]);
+                errors++;
+                err_due.delete();
+            end
+            if (m_bvalid && m_bready && m_bresp[1]) begin
+                err_due.push_back(b_slot);
+            end
+        end
+    end
+
+    // No address of a killed frame rises from the cycle after the kill is seen, and an address is
+    // taken back only while the grant is low.
+    always @(posedge clk) begin
+        if (rst_n) begin
+            if (m_awvalid && !awvalid_prev && kill_prev) begin
+                $error("address raised for killed slot %0d", dut.u_wb.g_slot);
+                errors++;
+            end
+            if (awvalid_prev && !m_awvalid && !aw_taken_prev) begin
+                withdrawn++;
+                if (awgrant_prev) begin
+                    $error("granted address taken back");
+                    errors++;
+                end
+            end
+        end
+        awvalid_prev  = m_awvalid;
+        awgrant_prev  = m_awgrant;
+        aw_taken_prev = m_awvalid && m_awready;
+        kill_prev     = slot_kill[dut.u_wb.g_slot];
+    end
+
+    // Kill at the error report, registered as the control unit does
+    always @(posedge clk) begin
+        if (rst_n && kill_on_error && err_valid) begin
+            slot_kill[err_slot] <= 1'b1;
+        end
     end
 
 endmodule

@@ -362,6 +362,14 @@ module tb_fetch #(
         if (rst_n && err_valid) err_reports[err_slot]++;
     end
 
+    int     err_live = 0;             // reports of a live or a killed slot
+    int     err_killed = 0;
+    bit     kill_on_error = 0;        // the report kills its slot, as the control unit does
+    longint err_beat_at = -10;
+    bit     arvalid_prev = 0;
+    bit     arready_prev = 0;
+    bit     [NSLOT-1:0] kill_prev = '0;
+
     // PIPELINE MODELS
     typedef struct { int slot; int x; int y; int src; } mb_t;
     mb_t fme_q[$];
@@ -712,6 +720,83 @@ module tb_fetch #(
         slot_kill[slot] <= 1'b0;
     endtask
 
+    // Reads of the slot still owed, the last of them answered with an error
+    function automatic int owed_reads(int slot);
+        int n = 0;
+        foreach (q_src[i]) if (q_src[i].slot == slot) n++;
+        foreach (q_ref[i]) if (q_ref[i].slot == slot) n++;
+        return n;
+    endfunction
+
+    function automatic bit plant_owed_error(int slot);
+        for (int i = q_ref.size() - 1; i >= 0; i--) begin
+            if (q_ref[i].slot == slot) begin
+                q_ref[i].err = 1;
+                return 1;
+            end
+        end
+        for (int i = q_src.size() - 1; i >= 0; i--) begin
+            if (q_src[i].slot == slot) begin
+                q_src[i].err = 1;
+                return 1;
+            end
+        end
+        return 0;
+    endfunction
+
+    // Error response on a live frame, which the report kills in the next cycle, or (owed) on a frame
+    // killed with reads still owed. Either way the slot is reported once and goes quiet.
+    task automatic error_frame(string name, int slot, bit pframe, int index, bit owed);
+        int reports0 = err_reports[slot];
+        int live0 = err_live;
+        int killed0 = err_killed;
+        setup_frame(slot, 80, 48, pframe, index);
+        if (!owed) begin
+            err_src_burst = ar_src + 30;
+            kill_on_error = 1;
+        end
+        fork
+            send_frame(slot, 1 << 20);
+            begin
+                automatic longint t0 = cycle;
+                automatic int quiet = 0;
+                if (owed) begin
+                    while (owed_reads(slot) < 3) begin
+                        @(posedge clk);
+                        if (cycle - t0 > 200000) $fatal(1, "%s: no reads owed", name);
+                    end
+                    slot_kill[slot] <= 1'b1;
+                    @(posedge clk);
+                    if (!plant_owed_error(slot)) begin
+                        $error("%s: no read owed at the kill", name);
+                        errors++;
+                    end
+                end
+                while (!slot_kill[slot]) begin
+                    @(posedge clk);
+                    if (cycle - t0 > 200000) $fatal(1, "%s: no error report", name);
+                end
+                t0 = cycle;
+                while (quiet < 2) begin
+                    @(posedge clk);
+                    quiet = (busy[slot] || model_holds(slot)) ? 0 : quiet + 1;
+                    if (cycle - t0 > 20000) $fatal(1, "%s: slot %0d busy after kill", name, slot);
+                end
+                slot_kill[slot] <= 1'b0;
+            end
+        join
+        kill_on_error = 0;
+        err_src_burst = -1;
+        if (err_reports[slot] - reports0 != 1 || (owed ? err_killed - killed0 : err_live - live0) != 1) begin
+            $error("%s: %0d error reports, %0d of them on the killed slot, expected one", name,
+                   err_reports[slot] - reports0, err_killed - killed0);
+            errors++;
+        end
+        while (fme_q.size() + md_q.size() > 0) @(posedge clk);
+        repeat (300) @(posedge clk);
+        $display("%s: reported once, slot quiet", name);
+    endtask
+
     // build without the inter path: I frames, a source error and a reset
     task automatic intra_only();
         int target;
@@ -759,6 +844,8 @@ module tb_fetch #(
         send_frame(1, 1 << 20);
         target += 3 * 3;
         wait_quiet("after reset", target);
+        error_frame("source error on a live I frame", 3, 0, 20, 0);
+        error_frame("source error owed at the kill of an I frame", 3, 0, 21, 1);
         for (int s = 0; s < NSLOT; s++) begin
             if (s != 3 && err_reports[s] != 0) begin
                 $error("unexpected error report on slot %0d", s);
@@ -1023,6 +1110,9 @@ module tb_fetch #(
             errors++;
         end
 
+        error_frame("source error on a live P frame", 2, 1, 20, 0);
+        error_frame("read error owed at the kill of a P frame", 2, 1, 21, 1);
+
         for (int s = 0; s < NSLOT; s++) begin
             if (s != 2 && err_reports[s] != 0) begin
                 $error("unexpected error report on slot %0d", s);
@@ -1037,6 +1127,41 @@ module tb_fetch #(
         if (errors == 0) $display("PASS tb_fetch");
         else $display("FAIL tb_fetch: %0d errors", errors);
         $finish;
+    end
+
+    // KILL AT THE REPORT, REPORT TIMING AND READS AFTER A KILL
+    // A report follows its error beat by one cycle, and no read of a killed slot is presented from the
+    // cycle after the kill is seen.
+    always @(posedge clk) begin
+        if (rst_n && kill_on_error && err_valid) begin
+            slot_kill[err_slot] <= 1'b1;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (rst_n) begin
+            if (err_valid) begin
+                if (cycle != err_beat_at + 1) begin
+                    $error("error report %0d cycles after the error beat", cycle - err_beat_at);
+                    errors++;
+                end
+                if (slot_kill[err_slot]) err_killed++;
+                else err_live++;
+            end
+            if (rvalid && rready && rresp[1]) begin
+                err_beat_at = cycle;
+            end
+            if (arvalid && !(arvalid_prev && !arready_prev)) begin
+                automatic int owner = owner_of(arid, araddr, 16 * (arlen + 1));
+                if (owner >= 0 && kill_prev[owner]) begin
+                    $error("read %h presented for slot %0d after its kill", araddr, owner);
+                    errors++;
+                end
+            end
+        end
+        arvalid_prev = arvalid;
+        arready_prev = arready;
+        kill_prev    = slot_kill;
     end
 
 endmodule

@@ -28,7 +28,9 @@ module tb_odma;
     reg                              cpl_done_valid = 1'b0;
     reg  [`GV_STREAM_W-1:0]          cpl_done_stream = '0;
     wire                             m_awvalid;
-    reg                              m_awready = 1'b0;
+    reg                              aw_ready_raw = 1'b0;
+    reg                              m_awgrant = 1'b0;
+    wire                             m_awready = aw_ready_raw && m_awgrant;
     wire [`GV_ADDR_W-1:0]            m_awaddr;
     wire [7:0]                       m_awlen;
     wire                             m_wvalid;
@@ -39,6 +41,8 @@ module tb_odma;
     reg                              m_bvalid = 1'b0;
     wire                             m_bready;
     reg  [1:0]                       m_bresp = '0;
+    wire                             err_valid;
+    wire [`GV_SLOT_W-1:0]            err_slot;
     wire                             done_valid;
     wire [`GV_SLOT_W-1:0]            done_slot;
     wire [3:0]                       done_status;
@@ -68,6 +72,7 @@ module tb_odma;
         .cpl_done_stream  (cpl_done_stream),
         .m_awvalid        (m_awvalid),
         .m_awready        (m_awready),
+        .m_awgrant        (m_awgrant),
         .m_awaddr         (m_awaddr),
         .m_awlen          (m_awlen),
         .m_wvalid         (m_wvalid),
@@ -78,6 +83,8 @@ module tb_odma;
         .m_bvalid         (m_bvalid),
         .m_bready         (m_bready),
         .m_bresp          (m_bresp),
+        .err_valid        (err_valid),
+        .err_slot         (err_slot),
         .done_valid       (done_valid),
         .done_slot        (done_slot),
         .done_status      (done_status),
@@ -107,6 +114,9 @@ module tb_odma;
     int count_split_4k = 0;
     int count_partial = 0;
     int count_late_kill = 0;
+    int count_err_live = 0;
+    int count_err_killed = 0;
+    int count_withdrawn = 0;
 
     always @(posedge clk) begin
         cycle <= cycle + 1;
@@ -142,6 +152,8 @@ module tb_odma;
     byte unsigned stage_data [$];
     int           stage_count [$];
     bit           stage_error [$];
+    int           stage_slot [$];
+    int           b_slot = 0;
     int           aw_len_q [$];
     longint       aw_addr_q [$];
     int           w_beat = 0;
@@ -163,9 +175,22 @@ module tb_odma;
         return 1'b0;
     endfunction
 
+    // WRITE ARBITER
+    // The grant rises some cycles after AWVALID, as when the other client holds the bus, and an
+    // address is accepted only while granted. A client may take an address back while the grant is low.
+    int grant_pct = 70;
+
     always @(posedge clk) begin
-        m_awready <= ($urandom_range(0, 2) != 0);
-        m_wready  <= ($urandom_range(0, 3) != 0);
+        if (!rst_n || (m_awvalid && m_awready) || !m_awvalid) begin
+            m_awgrant <= 1'b0;
+        end else if ($urandom_range(0, 99) < grant_pct) begin
+            m_awgrant <= 1'b1;
+        end
+    end
+
+    always @(posedge clk) begin
+        aw_ready_raw <= ($urandom_range(0, 2) != 0);
+        m_wready     <= ($urandom_range(0, 3) != 0);
         if (!rst_n) begin
             aw_len_q.delete();
             aw_addr_q.delete();
@@ -196,6 +221,7 @@ module tb_odma;
                 aw_addr_q.push_back(addr);
                 stage_count.push_back(0);
                 stage_error.push_back(inject_error);
+                stage_slot.push_back(dut.frame_slot_reg);
                 last_progress = cycle;
             end
             if (m_wvalid && m_wready) begin
@@ -239,7 +265,8 @@ module tb_odma;
                 int count;
                 void'(b_due.pop_front());
                 count = stage_count.pop_front();
-                m_bresp <= stage_error.pop_front() ? 2'b10 : 2'b00;
+                m_bresp <= stage_error.pop_front() ? ($urandom_range(0, 1) ? 2'b10 : 2'b11) : 2'b00;
+                b_slot <= stage_slot.pop_front();
                 for (int k = 0; k < count; k++) begin
                     longint a;
                     a = stage_addr.pop_front();
@@ -248,6 +275,66 @@ module tb_odma;
                 m_bvalid <= 1'b1;
             end
         end
+    end
+
+    // ERROR REPORTS
+    // Every SLVERR or DECERR response is reported in the next cycle with the slot of its burst,
+    // whether the slot is live or killed.
+    int err_due [$];
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            err_due.delete();
+        end else begin
+            if (err_valid) begin
+                if (err_due.size() == 0) begin
+                    $error("tb_odma: error report for slot %0d with no error response", err_slot);
+                    errors++;
+                end else begin
+                    if (err_slot != err_due[0]) begin
+                        $error("tb_odma: error report for slot %0d, response of slot %0d", err_slot, err_due[0]);
+                        errors++;
+                    end
+                    void'(err_due.pop_front());
+                end
+                if (slot_kill[err_slot]) count_err_killed++;
+                else count_err_live++;
+            end else if (err_due.size() != 0) begin
+                $error("tb_odma: no error report in the cycle after the response of slot %0d", err_due[0]);
+                errors++;
+                err_due.delete();
+            end
+            if (m_bvalid && m_bready && m_bresp[1]) begin
+                err_due.push_back(b_slot);
+            end
+        end
+    end
+
+    // No address of a killed frame rises from the cycle after the kill is seen, and an address is
+    // taken back only while the grant is low.
+    bit awvalid_prev = 1'b0;
+    bit awgrant_prev = 1'b0;
+    bit aw_taken_prev = 1'b0;
+    bit kill_prev = 1'b0;
+
+    always @(posedge clk) begin
+        if (rst_n) begin
+            if (m_awvalid && !awvalid_prev && kill_prev) begin
+                $error("tb_odma: address raised for killed slot %0d", dut.frame_slot_reg);
+                errors++;
+            end
+            if (awvalid_prev && !m_awvalid && !aw_taken_prev) begin
+                count_withdrawn++;
+                if (awgrant_prev) begin
+                    $error("tb_odma: granted address taken back");
+                    errors++;
+                end
+            end
+        end
+        awvalid_prev  = m_awvalid;
+        awgrant_prev  = m_awgrant;
+        aw_taken_prev = m_awvalid && m_awready;
+        kill_prev     = slot_kill[dut.frame_slot_reg];
     end
 
     bit host_active = 1'b1;
@@ -291,6 +378,26 @@ module tb_odma;
     frame_t frame_of [0:`GV_NUM_SLOTS-1];
     bit     in_flight [0:`GV_NUM_SLOTS-1];
     bit     stream_busy [0:NS-1];
+
+    // KILL AT THE ERROR REPORT
+    // The control unit registers the report, so the kill is seen one cycle after it.
+    bit kill_on_error = 1'b0;
+    bit err_seen = 1'b0;
+    int err_seen_slot = 0;
+
+    always @(posedge clk) begin
+        err_seen      = rst_n && kill_on_error && err_valid;
+        err_seen_slot = err_slot;
+    end
+
+    always @(negedge clk) begin
+        if (err_seen && in_flight[err_seen_slot] && !slot_kill[err_seen_slot]) begin
+            slot_kill[err_seen_slot] = 1'b1;
+            frame_of[err_seen_slot].killed = 1'b1;
+            count_killed++;
+        end
+        err_seen = 1'b0;
+    end
 
     // COMPLETION, AS THE CONTROL UNIT DOES IT
     // A reported frame completes some cycles later. A DONE frame is either
@@ -477,6 +584,16 @@ module tb_odma;
             int n;
             n = (length - sent > 16) ? 16 : length - sent;
             if (kill_at >= 0 && sent >= kill_at) begin
+                // with errors planted, kill while a response is still owed, so that one comes after
+                // and, where it comes, while an address waits for its grant
+                if (inject_error) begin
+                    for (int w = 0; w < 200 && b_due.size() == 0 && aw_len_q.size() == 0; w++) begin
+                        @(negedge clk);
+                    end
+                    for (int w = 0; w < 100 && !(m_awvalid && !m_awgrant); w++) begin
+                        @(negedge clk);
+                    end
+                end
                 frame_of[slot].killed = 1'b1;
                 slot_kill[slot] = 1'b1;
                 count_killed++;
@@ -520,6 +637,21 @@ module tb_odma;
             sent += n;
             if (sent == length) begin
                 break;
+            end
+        end
+
+        // killed at its first error report, then drained
+        if (kill_on_error) begin
+            while (in_flight[slot] && !frame_of[slot].killed) begin
+                @(negedge clk);
+            end
+            if (frame_of[slot].killed) begin
+                while (busy[slot] || b_due.size() != 0) begin
+                    @(negedge clk);
+                end
+                slot_kill[slot] = 1'b0;
+                complete(slot);
+                @(negedge clk);
             end
         end
     endtask
@@ -593,6 +725,24 @@ module tb_odma;
                 length = $urandom_range(20, 200);
             end
 
+            // bus error on a live frame, killed at the error report as the control unit does
+            if (f % 43 == 12) begin
+                wait_all();
+                fail_next_frame = 1'b1;
+                kill_on_error = 1'b1;
+                grant_pct = 20;
+                length = $urandom_range(300, 650);
+            end
+
+            // bus error on a frame killed with responses owed, which must still be reported
+            if (f % 37 == 6) begin
+                wait_all();
+                fail_next_frame = 1'b1;
+                grant_pct = 20;
+                length = $urandom_range(300, 650);
+                kill_at = $urandom_range(64, length - 64);
+            end
+
             // host stalls: the read pointer holds writes back
             host_active = !((f / 25) % 3 == 1);
 
@@ -639,6 +789,8 @@ module tb_odma;
             if (fail_next_frame) begin
                 wait_all();
                 inject_error = 1'b0;
+                kill_on_error = 1'b0;
+                grant_pct = 70;
             end
         end
         host_active = 1'b1;
@@ -650,14 +802,18 @@ module tb_odma;
             errors++;
         end
         if (count_done < 50 || count_overflow < 3 || count_killed < 3 || count_bus_error < 3 ||
-            count_wraps < 10 || count_split_4k < 3 || count_partial < 10 || count_late_kill < 5) begin
-            $error("tb_odma: stimulus gap, %0d done, %0d overflow, %0d killed, %0d bus errors, %0d wraps, %0d late kills",
-                   count_done, count_overflow, count_killed, count_bus_error, count_wraps, count_late_kill);
+            count_wraps < 10 || count_split_4k < 3 || count_partial < 10 || count_late_kill < 5 ||
+            count_err_live < 5 || count_err_killed < 3 || count_withdrawn < 1) begin
+            $error("tb_odma: stimulus gap, %0d done, %0d overflow, %0d killed, %0d bus errors, %0d wraps, %0d late kills, %0d and %0d error reports on live and killed slots, %0d addresses taken back",
+                   count_done, count_overflow, count_killed, count_bus_error, count_wraps, count_late_kill,
+                   count_err_live, count_err_killed, count_withdrawn);
             errors++;
         end
         $display("tb_odma: %0d done, %0d overflow, %0d bus error, %0d killed, %0d killed after report, %0d wraps, %0d bursts, %0d at 4 KB, %0d partial beats, %0d cycles",
                  count_done, count_overflow, count_bus_error, count_killed, count_late_kill, count_wraps, count_bursts,
                  count_split_4k, count_partial, cycle);
+        $display("tb_odma: %0d error reports on live slots, %0d on killed slots, %0d addresses taken back",
+                 count_err_live, count_err_killed, count_withdrawn);
         if (errors == 0) begin
             $display("PASS tb_odma");
         end

@@ -12,6 +12,7 @@ module tb_wrarb;
     // CLIENT SIDE
     reg  [1:0]                   awvalid = '0;
     wire [1:0]                   awready;
+    wire [1:0]                   awgrant;
     reg  [`GV_ADDR_W-1:0]        awaddr [0:1];
     reg  [7:0]                   awlen  [0:1];
     reg  [1:0]                   wvalid = '0;
@@ -46,6 +47,7 @@ module tb_wrarb;
         .rst_in_n      (rst_n),
         .c0_awvalid    (awvalid[0]),
         .c0_awready    (awready[0]),
+        .c0_awgrant    (awgrant[0]),
         .c0_awaddr     (awaddr[0]),
         .c0_awlen      (awlen[0]),
         .c0_wvalid     (wvalid[0]),
@@ -58,6 +60,7 @@ module tb_wrarb;
         .c0_bresp      (bresp[0]),
         .c1_awvalid    (awvalid[1]),
         .c1_awready    (awready[1]),
+        .c1_awgrant    (awgrant[1]),
         .c1_awaddr     (awaddr[1]),
         .c1_awlen      (awlen[1]),
         .c1_wvalid     (wvalid[1]),
@@ -123,22 +126,49 @@ module tb_wrarb;
     logic [1:0]                   resp_q [0:1][$];
     int                           issued [0:1];
 
-    // Handshakes seen at the clock edge, read by the client tasks at the falling edge
+    // Handshakes and grants seen at the clock edge, read by the client tasks at the falling edge
     bit aw_fire [0:1];
     bit w_fire  [0:1];
+    bit granted [0:1];
 
     always @(posedge clk) begin
         for (int c = 0; c < 2; c++) begin
             aw_fire[c] = awvalid[c] && awready[c];
             w_fire[c]  = wvalid[c] && wready[c];
+            granted[c] = awgrant[c];
+        end
+    end
+
+    // GRANTS
+    // AWVALID is high only for the granted client, and an address taken back after the arbiter
+    // chose it never reaches the port.
+    int withdrawn [0:1];
+    int picked_back = 0;
+
+    always @(posedge clk) begin
+        if (rst_n) begin
+            if (awgrant[0] && awgrant[1]) begin
+                $error("tb_wrarb: both clients granted");
+                errors++;
+            end
+            if (m_awvalid && !awgrant[(m_awid == `GV_AWID_DBF) ? 0 : 1]) begin
+                $error("tb_wrarb: AWVALID for client %0d without its grant", m_awid);
+                errors++;
+            end
+            if ((awgrant[0] && !awvalid[0]) || (awgrant[1] && !awvalid[1])) begin
+                picked_back++;
+            end
         end
     end
 
     // CLIENTS
-    task automatic run_client(input int c, input int count);
+    // With may_withdraw the client takes an address back at random while the grant it saw at the
+    // last edge was low, as a unit does for a killed frame.
+    task automatic run_client(input int c, input int count, input bit may_withdraw);
         for (int k = 0; k < count; k++) begin
             burst_t burst;
             int beats;
+            bit gone;
             repeat ($urandom_range(0, 6)) @(negedge clk);
             if (!rst_n) begin
                 return;
@@ -151,13 +181,22 @@ module tb_wrarb;
             awvalid[c] = 1'b1;
             awaddr[c] = burst.addr;
             awlen[c] = beats - 1;
+            gone = 1'b0;
             do begin
                 @(negedge clk);
                 if (!rst_n) begin
                     return;
                 end
-            end while (!aw_fire[c]);
+                if (may_withdraw && !aw_fire[c] && !granted[c] && $urandom_range(0, 5) == 0) begin
+                    gone = 1'b1;
+                end
+            end while (!aw_fire[c] && !gone);
             awvalid[c] = 1'b0;
+            if (gone) begin
+                void'(sent_q[c].pop_back());
+                withdrawn[c]++;
+                continue;
+            end
             issued[c]++;
             for (int b = 0; b < beats; b++) begin
                 logic [`GV_AXI_DATA_W-1:0] data;
@@ -327,6 +366,8 @@ module tb_wrarb;
     initial begin
         grants[0] = 0;
         grants[1] = 0;
+        withdrawn[0] = 0;
+        withdrawn[1] = 0;
         b_seen[0] = 0;
         b_seen[1] = 0;
         issued[0] = 0;
@@ -337,8 +378,8 @@ module tb_wrarb;
 
         // Phase one, then a reset in mid-traffic, then phase two
         fork
-            run_client(0, BURSTS);
-            run_client(1, BURSTS);
+            run_client(0, BURSTS, 1'b0);
+            run_client(1, BURSTS, 1'b0);
             begin
                 repeat (3000) @(negedge clk);
                 rst_n = 1'b0;
@@ -360,8 +401,15 @@ module tb_wrarb;
             errors++;
         end
         fork
-            run_client(0, BURSTS);
-            run_client(1, BURSTS);
+            run_client(0, BURSTS, 1'b0);
+            run_client(1, BURSTS, 1'b0);
+        join
+        drain();
+
+        // Phase three: addresses taken back
+        fork
+            run_client(0, BURSTS / 2, 1'b1);
+            run_client(1, BURSTS / 2, 1'b1);
         join
         drain();
         repeat (50) @(negedge clk);
@@ -377,6 +425,11 @@ module tb_wrarb;
             $error("tb_wrarb: grants %0d and %0d", grants[0], grants[1]);
             errors++;
         end
+        if (withdrawn[0] < 10 || withdrawn[1] < 10 || picked_back < 5) begin
+            $error("tb_wrarb: %0d and %0d addresses taken back, %0d after the arbiter chose them", withdrawn[0],
+                   withdrawn[1], picked_back);
+            errors++;
+        end
         if (dut.u_gv_axi_wr_arb_chk.contended < 50) begin
             $error("tb_wrarb: only %0d contended grants", dut.u_gv_axi_wr_arb_chk.contended);
             errors++;
@@ -387,6 +440,8 @@ module tb_wrarb;
         end
         $display("tb_wrarb: grants %0d and %0d, %0d contended, responses %0d and %0d, %0d cycles",
                  grants[0], grants[1], dut.u_gv_axi_wr_arb_chk.contended, b_seen[0], b_seen[1], cycle);
+        $display("tb_wrarb: %0d and %0d addresses taken back, %0d after the arbiter chose them", withdrawn[0],
+                 withdrawn[1], picked_back);
         if (errors == 0) begin
             $display("PASS tb_wrarb");
         end
