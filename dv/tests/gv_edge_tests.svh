@@ -162,8 +162,7 @@ task automatic edge_step(int stream, int round, inout int frame);
         // up to 150 cycles later, so it lands before or after the error
         // response. The frame drains only after that response, so it always
         // gets it and must end BUS_ERROR (interface note, Requests that meet).
-        // Only the strict run holds the frame to that, because the design
-        // ends it ABORTED when the abort comes before the record.
+        // Only the strict run holds the frame to that.
         EDGE_ERROR_ABORT: begin
             longint issued;
             longint aborted;
