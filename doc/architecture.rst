@@ -82,6 +82,16 @@ until the control unit has completed that frame.
   freed twice.
 * The fetch unit issues no request for a killed slot and drops the data of
   its outstanding reads.
+* A write client takes back an address of a killed slot that the write
+  arbiter is not yet presenting (``c0_awgrant`` or ``c1_awgrant`` low), so
+  the arbiter returns to idle without raising AWVALID. An address that is
+  already presented completes with its data beats.
+* The fetch unit, the deblocking writeback and the output DMA report every
+  SLVERR or DECERR response, one cycle after it, on ``fetch_err``,
+  ``dbf_err`` and ``odma_err`` with the frame's slot, whether or not the
+  slot is already killed. The slot table kills the slot in the next cycle
+  and sets its error flag while the slot is used, so the frame completes
+  BUS_ERROR also when an abort or a stream reset is draining it.
 * The control unit's token sequencer takes a killed frame that has not yet
   reached the head of the dispatch order out of that order at once. Such a
   frame has sent no token, so it waits for no other frame.

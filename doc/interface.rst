@@ -524,8 +524,10 @@ Stream states
    * - 3 aborting
      - an abort, reset or bus-error stop is in progress
 
-STOP_CAUSE holds the status that last stopped the stream (ABORTED for an
-abort or reset, BUS_ERROR for a bus error), and 0 before any stop.
+STOP_CAUSE holds the outcome of the last stop, and 0 before any stop. It is
+BUS_ERROR when the frame that the stop killed completed BUS_ERROR, whether
+the stop began with the error response or with an abort or reset. A stop
+that killed no frame, or whose frame ended ABORTED, leaves ABORTED.
 
 Jobs
 ----
@@ -609,7 +611,8 @@ the host writes CPL_POP. A pop with no record (VALID 0) answers SLVERR.
      - an AXI read or write of the frame got SLVERR or DECERR
    * - ABORTED
      - 3
-     - the frame was in flight at an abort or reset
+     - the frame was in flight at an abort or reset and took no error
+       response
    * - CANCELLED
      - 4
      - the job was queued at an abort, reset or bus-error stop
@@ -776,7 +779,7 @@ CMD.ABORT stops the stream:
    completes ABORTED.
 4. Every queued job completes CANCELLED, in push order.
 5. The reference is released, IDR pending is set and the stream is stopped
-   (STOP_CAUSE ABORTED).
+   (STOP_CAUSE ABORTED, or BUS_ERROR if the frame completed BUS_ERROR).
 
 Completed records are not touched, and the host pops them as usual.
 Re-enabling the stream starts with an IDR. An abort of a stream with no
@@ -798,7 +801,19 @@ Bus error
 An SLVERR or DECERR response on any read or write of a frame kills the frame
 in the same way as an abort. The frame completes BUS_ERROR after draining,
 queued jobs complete CANCELLED, the stream stops with STOP_CAUSE BUS_ERROR,
-and the stream's error event is raised.
+and the stream's error event is raised once.
+
+Every such response makes the frame's record BUS_ERROR, whatever else is
+stopping the frame. This holds also for a response that arrives while an
+abort or a stream reset drains the frame. A response always arrives before
+the record, because a frame completes only after its transactions have
+drained. A stop whose killed frame completes BUS_ERROR ends with STOP_CAUSE
+BUS_ERROR and raises the error event, however the stop began.
+
+From the cycle of the handshake of the R beat or B response that carries
+SLVERR or DECERR, the block raises no new ARVALID or AWVALID for that frame
+after 8 cycles. An address already presented completes, and the data beats
+of a write address already accepted are sent.
 
 Interrupt
 ---------
@@ -843,10 +858,12 @@ stream state with them, and the outcome of each meeting is as follows.
        because the host only frees space
    * - IRQ_STATUS write-1-to-clear against a new event of the same bit
      - the event wins, the bit stays 1
-   * - ABORT during an abort or reset
-     - no effect, OKAY
-   * - RESET during an abort
-     - the stop goes on and ends as a reset
+   * - ABORT during an abort, reset or bus-error stop
+     - no effect, OKAY, and STOP_CAUSE is left to the stop in progress
+   * - RESET during an abort or bus-error stop
+     - the stop goes on and ends as a reset, which clears the rate-control
+       state, the counters, the ring pointers and a pending commit.
+       STOP_CAUSE is BUS_ERROR if the killed frame completed BUS_ERROR
    * - RESET during a reset
      - no effect, OKAY
    * - FORCE_IDR against a dispatch
@@ -855,8 +872,9 @@ stream state with them, and the outcome of each meeting is as follows.
      - order free: a completion taken before the abort write ends DONE and
        its reconstruction is then released as the reference, otherwise the
        frame ends ABORTED
-   * - a bus error against an abort of the same frame
-     - BUS_ERROR
+   * - an error response of a frame against an abort or reset of its stream
+     - BUS_ERROR record, STOP_CAUSE BUS_ERROR and one error event, also
+       when the response arrives while the stop drains the frame
    * - a read and a write in flight at the same time
      - order free: the host must wait for the write response before reading
        its effect

@@ -990,12 +990,20 @@ first and left ARREADY free, the handover check failed in all of its twelve
 pairs, because the short frame then waited behind the long ones in the
 pipeline.
 
-Two more tests fail on the design and are in the known-issues suite.
 e2e_edge_error_abort writes ABORT 0 to 1,500 cycles after the encoder has
-taken an error response of its frame, or writes none. e2e_edge_slots is
+taken an error response of its frame, or writes none, and requires the
+frame to end BUS_ERROR with one error event and nothing of the frame read
+or written from 100 cycles after the response. e2e_edge_slots is
 e2e_edge_slots_reuse with the frame of each error followed by an abort held
-to BUS_ERROR. Both fail at seeds 1, 2 and 3, in 20 to 47 processor seconds a
-run. See Known issues.
+to BUS_ERROR. Both failed while a reconstruction write error did not kill
+its frame and the slot table took no error report of a killed slot. Since
+every unit reports its error responses to the slot table (architecture
+note, section Kill), both pass at seeds 1, 2 and 3, each run alone with
+``run_top.py --test`` in 13 to 28 processor seconds, and they are in the
+regression suite. At each seed all 14 frames of e2e_edge_error_abort and
+all 10 error-and-abort frames of e2e_edge_slots ended BUS_ERROR with one
+error event. STOP_CAUSE read ABORTED where the abort came after the
+bus-error stop had ended (see Known issues).
 
 Unit tests
 ----------
@@ -1018,6 +1026,23 @@ bsw_worst_mix                                bsw        an IDR frame, then six P
                                                         99 mixed macroblocks back to back
 ram_macro                                    ram        the wrappers built as macro grids
 ===========================================  =========  ====================================
+
+The deblocking, output DMA and fetch testbenches answer reads or writes
+with SLVERR or DECERR on a live frame and on a frame already killed with
+responses still owed. They require the unit's error report in the cycle
+after every such response (after the first of a frame in the fetch unit),
+with the response's slot, and no address of a killed slot presented from
+the cycle after the kill is seen. In the live cases the testbench kills the
+slot one cycle after the report, as the slot table does. The deblocking and
+output DMA testbenches also grant the write address late at random, so
+that an address of a killed frame is taken back before the arbiter presents
+it, and the arbiter testbench takes addresses back at random while the
+grant is low and requires that none of them reaches the port. The control
+testbench gives each unit's report on a live slot and on a slot that an
+abort is draining, and a report before and after a stream reset. Each frame
+must end BUS_ERROR with one error event and STOP_CAUSE BUS_ERROR, an abort
+written meanwhile must have no effect, and a stream reset must still clear
+the counters and ring pointers.
 
 The rate control testbench takes the expected frame QP, plan ``T'`` and
 every macroblock QP from the reference model through DPI-C. Each frame is
@@ -1931,8 +1956,8 @@ below as a restriction.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` contains 77 deliberate test bugs, one-line faults
-drawn with shuf, 50 in control logic and 27 in the data path, each with its
+``dv/mutants/mutants.tsv`` contains 101 deliberate test bugs, one-line faults
+drawn with shuf, 74 in control logic and 27 in the data path, each with its
 old text, new text and the test that catches it. ``make mutants`` applies
 each to a copy of the RTL and runs that test. The rows of the top name a
 top-level test, which runs with the design's bound checkers on. For every
@@ -1947,14 +1972,15 @@ names it.
 ========================================  ==============================================
 Outcome                                   Rows
 ========================================  ==============================================
-killed                                    69
+killed                                    92
 proved equivalent by eqy                  M16, M19, M20 and M21 (extra loop passes that
                                           write only outside their vector), M04 (a freed
                                           slot's error flag, read only under a kill flag
                                           that a used slot alone can raise), M41 (a
                                           QP_pred above 51, which the ``qp`` proofs rule
                                           out)
-waived                                    none
+waived                                    M100 (a kill recorded in a flag that no legal
+                                          input can tell apart, see below)
 gone with the lines they were drawn from  M36, M38
 ========================================  ==============================================
 
@@ -1983,8 +2009,13 @@ How the proofs hold:
   checks before it starts eqy. A copy of M16's proof pointed at M20 passed
   eqy on its own, because it compared two unchanged files.
 
-The whole table ran with ``make mutants`` (``JOBS=6``) on the final RTL
-beside other jobs and gave the outcome above in 299 seconds. The proofs set
+The whole table of 101 rows ran with ``make mutants`` (``JOBS=2``) after
+the error report and kill path was added, with the CABAC rows in it, and
+gave the outcome above in about 690 seconds. The proofs took 345 seconds
+(M20), 225 (M16), 134 (M21), 126 (M19), 43 (M04) and 1 (M41). Before that
+path, the table of 73 rows
+ran with ``make mutants`` (``JOBS=6``) on the release RTL
+beside other jobs and gave the outcome of that time in 299 seconds. The proofs set
 that time: M20 took 299 seconds, M16 207, M21 138, M19 113, M04 55 and M41
 1. Within ``make signoff`` the same outcome came in 227 seconds. Before the runner ran the proofs, they were run by hand, and the moved
 lines of M16 and M21 could no longer be applied by the script of that time,
@@ -2020,6 +2051,36 @@ against bins coded, a write during the initialization, and two write ports
 on one context), the decoder kills M87 and M90 to M93, and the testbench
 kills M81 by its check of the contexts after a slice start, M88 by its
 check of each flush's end and M89 by its check of reads past the memory.
+
+M94 to M101 were drawn (``draw.py --since 505621f``, one draw per unit)
+from the lines of the error report and kill path, about one row for 15
+changed lines: M94 from the write arbiter's grant, M95 from the slot
+table's kill on a report, M96 and M97 from the deblocking writeback's
+report, M98 from the fetch unit's report, and M99 to M101 from the output
+DMA's kill branches and report. The table was committed before they ran.
+The port and wiring lines of gv_ctrl, gv_dbf and gv_venc_top hold nothing
+that the operator list can change, so no row was drawn from them. M94 is
+killed by the arbiter test's check that one client at most is granted, M95
+by the control test's kill check and the control checker's ``a_err_kill``,
+M96 and M101 by the report checks of the deblocking and output DMA tests
+(M101 also by ``a_err_report``), M97 by the deblocking test's BUS_ERROR
+status check, M98 by the fetch test's report timing check, and M99 by the
+output DMA checker's burst shape assertion.
+
+M100 survives. It clears ``killed_reg`` in the branch that ends a killed
+frame in the push state. That branch runs only while ``frame_killed`` is
+high, and the slot table holds a slot's kill until every unit has been
+idle for two cycles, so the frame's marker carries the kill through
+``frame_killed`` either way, and the next frame start clears the flag. An
+input that drops the kill while the unit is busy would tell the two apart,
+but the slot table never gives one, so no test can, and a proof would need
+that environment around the whole unit. It is the table's only waiver.
+
+M09 was drawn from the ``killed_reg`` assignment at the frame start. Three
+port lines added above it left that line and the reset assignment of the
+same text at equal distance from the drawn line, and the runner took the
+reset line, on which the row survived. The row's line now names the frame
+start again, where the output DMA test kills it as before.
 
 How the rows were drawn and first run:
 
@@ -2652,9 +2713,8 @@ cases:
 Known issues
 ------------
 
-Three top-level tests are in the known-issues suite: e2e_axi_recon_strobes
-(see AXI master), and e2e_edge_error_abort and e2e_edge_slots (see Records
-after errors and stops). The weaknesses we know of are listed by area.
+One top-level test is in the known-issues suite, e2e_axi_recon_strobes (see
+AXI master). The weaknesses we know of are listed by area.
 
 CABAC is not yet in the RTL's writer or mode decision. It exists in the
 reference model and the algorithms note, and in the RTL only as the
@@ -2996,11 +3056,11 @@ Control and registers:
   outstanding, which the ports give only as an estimate of A's completion.
   The test fails unless some disable finds B in flight and some finds it
   still queued after A's record.
-* The interface note does not say whether an abort of a stream that a bus
-  error has stopped sets STOP_CAUSE to ABORTED, nor whether a rejected job
-  consumes a FORCE_IDR request. e2e_jobs_states and e2e_jobs_records expect
-  ABORTED (step 5 of Abort) and the request kept (a rejected job completes
-  without changing the stream's state), and the design agrees. A rejected
+* The interface note does not say whether a rejected job consumes a
+  FORCE_IDR request. e2e_jobs_records expects the request kept (a rejected
+  job completes without changing the stream's state), and the design
+  agrees. An abort of a stream that a bus error has stopped kills no frame,
+  so it sets STOP_CAUSE to ABORTED, as e2e_jobs_states expects. A rejected
   job queued behind a frame at an abort could end CANCELLED or CONFIG_ERROR
   under the note's two rules. It ended CANCELLED, and e2e_jobs_records
   accepts either.
@@ -3010,38 +3070,28 @@ Control and registers:
 
 Records after errors and stops:
 
-* e2e_edge_error_abort and e2e_edge_slots fail and are in the known-issues
-  suite as well. A DECERR on a reconstruction write does not kill the frame.
-  At seed 1 the 32x64 frame went on to write 2,901 more bytes of
-  reconstruction and ring over about 3,500 cycles before it ended BUS_ERROR,
-  while the record of a source read error was taken about 160 cycles after
-  the error response. An ABORT written 0 to 1,500 cycles after the write
-  error's response was taken ended the frame ABORTED, with STOP_CAUSE
-  ABORTED and no error event.
-  The interface note says that an error response kills the frame in the
-  same way as an abort and raises the error event (section Bus error), and
-  that a bus error against an abort of the same frame gives BUS_ERROR
-  (section Requests that meet). The fix needs a kill path from the
-  deblocking unit's writer to the slot table, and with it new layouts of
-  both units and a new sign-off, so it has not been made, and the tests stay
-  in the known-issues suite.
-* In e2e_edge_slots at seed 1, 9 of the 10 frames with an error and an
-  abort ended ABORTED (8 at seeds 2 and 3). Five had a reconstruction write
-  error, as above. The other four had a source read error whose response
-  came after the abort had been answered, while the abort drained the
-  frame, and the one read error whose response came first ended BUS_ERROR.
-  The note does not say whether an error response that arrives while an
-  abort drains the frame is a bus error against the abort. We read the
-  meeting rule and the meaning of BUS_ERROR (an AXI read or write of the
-  frame got SLVERR or DECERR) as covering it. e2e_edge_slots_reuse runs the
-  same walk without that expectation and passes.
-* The note does not say which STOP_CAUSE an abort leaves when it meets a
-  bus-error stop in progress. With a read error, an abort answered up to 51
-  cycles after the error response left BUS_ERROR and later ones ABORTED, and
-  the tests accept either.
-* The note gives no time from an error response to the kill.
-  e2e_edge_error_abort allows 100 cycles, after which no byte of the frame
-  may be read or written.
+* The port bound of 8 cycles from an error response to the last new
+  ARVALID or AWVALID of its frame (interface note, section Bus error) is
+  not checked at the ports by any test yet. By the design the last new
+  address can be presented 2 cycles after the response, and the bound
+  checkers assert the two internal steps: the deblocking writeback and the
+  output DMA report in the cycle after each error response, and the slot
+  table kills the slot in the cycle after any report. The fetch unit
+  reports only the first error response of a frame, and no checker asserts
+  its report's timing, which its unit test checks. e2e_edge_error_abort
+  allows 100 cycles, after which no byte of the frame may be read or
+  written.
+* The error report and kill path has run only in the simulator of ``make
+  unit`` and ``make top``. ``make coverage`` has not run since it was
+  added, so its Verilator builds have not run the two e2e_edge tests that
+  joined the regression suite, and the layouts, synthesis figures and
+  netlist runs of the README were made before it for the deblocking,
+  output DMA, fetch, control and write arbiter units.
+* An abort answered after a bus-error stop has ended starts a new stop
+  that kills no frame, so STOP_CAUSE then reads ABORTED although the frame
+  ended BUS_ERROR. In e2e_edge_error_abort at seed 1 this was the case for
+  aborts written 100 cycles or more after the error response, and in
+  e2e_edge_slots for one of the ten frames. The tests accept either cause.
 * The ports do not show which slot a frame takes. Only e2e_edge_handover
   shows that a frame took the slot of one that had just ended, once for each
   of its twenty pairs, with ARREADY held. In e2e_edge_slots_reuse the reuse

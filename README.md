@@ -115,13 +115,14 @@ or `single` for the reduced builds), `make gls_reset_rtl`, `make pnr`,
 
 Release 1.0 has every feature of the requirements. The synthesized
 netlists, the unit layouts and the netlist simulations below were made from
-its RTL as it stands. No known issue is a data corruption or a hang. Two
+its RTL before the kill on an error response was added (interface note,
+section Bus error), and have not been made again since for the units it
+changed: deblocking, output DMA, fetch, control and the write arbiter. No
+known issue is a data corruption or a hang. Two
 figures are missed and listed: the rate target on three of the four clips
 that the rate law was not chosen on, and the writer's stage budget on a
 constructed worst macroblock, which still fits the 720-cycle target. The
-proof that a job's record comes within a bound is bounded, not closed. One
-rule of the interface note, the status of a frame whose bus error meets an
-abort, is not met and is listed.
+proof that a job's record comes within a bound is bounded, not closed.
 
 | Target | Required | Measured | Make target |
 | --- | --- | --- | --- |
@@ -136,7 +137,7 @@ abort, is not met and is listed.
 | Netlist from unknown values | one top-level test, control outputs known after reset | seven tests on the default netlist and one on each reduced netlist, with the same output as the RTL. The reset check, with a frame coded after it, passes on all three netlists | `make gls` (one target per test), `make gls_reset` |
 | Register read and write latency, 16 streams busy | 28 and 73 cycles, as the interface note gives | 24 and 53 (control unit test), 24 and 26 (e2e_reg_latency16), 24 and 35 (e2e_reg_burst16). Read bound proved, write bound held to 130 cycles, longest write found 68 | `make unit`, `make top`, `make formal` |
 | Line and branch coverage, cover points | 90%, the test plan's points | 99.4% and 98.8% (default), 98.0% and 96.3% (intra-only), 98.4% and 97.2% (single-stream) on the final RTL, and 230 of 235 points, the other five unreachable (see the verification note) | `make coverage` |
-| Mutants | every one killed or proved equivalent, at most two waived | 73 rows, of which 65 killed and 6 proved equivalent by proofs run in the same target (M04, M16, M19, M20, M21, M41), none waived. M36 and M38 are gone with their lines, and M70 to M73, drawn from the logic that replaced them, are killed | `make mutants` |
+| Mutants | every one killed or proved equivalent, at most two waived | 101 rows, of which 92 killed, 6 proved equivalent by proofs run in the same target (M04, M16, M19, M20, M21, M41) and M100 waived (a kill flag that no legal input can tell apart, see the verification note). M36 and M38 are gone with their lines, and M70 to M73, drawn from the logic that replaced them, are killed | `make mutants` |
 | Proofs | ordering, nothing lost or doubled, progress within a bound, depths stated | commit atomicity and ring room proved by k-induction, no record lost, doubled or reordered by PDR, QP_pred never above 51 by a chain of four unit proofs from the commit check. Job progress bounded at 41 and 61 cycles, frame flight with register reads at 55 cycles to a depth of 80. The record bound with reads holds to 60 cycles with ENABLE held and fails when the host toggles it (see below) | `make formal` |
 | CI time | 60 minutes on 2 cores, aim of 10 on 8 | 8 min 41 s on 8 cores, 22 min 5 s on 2 cores | `make ci` (through `.ci/run`) |
 
@@ -178,8 +179,8 @@ What the figures rest on:
   stream of the regression suite is decoded by ffmpeg equal to the
   reconstruction the encoder wrote, ffprobe reports Constrained Baseline,
   and each slice header carries the configuration of its job (`make top`,
-  82 tests and the testbench self-test, listed in the verification note).
-  Fifty-one of them compare every frame with the bit-exact reference
+  84 tests and the testbench self-test, listed in the verification note).
+  Fifty-three of them compare every frame with the bit-exact reference
   model (bytes, reconstruction, frame QP and the macroblock QPs of rate
   control), among them three random schedules of adds, retargets,
   resizes, forced IDRs, aborts, stream resets and block resets over up to
@@ -248,14 +249,6 @@ Missed, with the reasons in the verification note, section Known issues:
   hand on the RTL before the last register slave change. That case is not
   proved either way, and we list it, although no run showed a job held off
   for good.
-- A reconstruction write answered SLVERR or DECERR does not kill its frame
-  at once. The frame writes on to its end and then completes BUS_ERROR, and
-  an abort in that window ends it ABORTED without the error event, where
-  the interface note gives BUS_ERROR. A source read error whose response
-  comes after the abort was answered also ends the frame ABORTED
-  (e2e_edge_error_abort and e2e_edge_slots, `make known`). The fix needs a
-  kill path from the deblocking unit's writer to the slot table and new
-  layouts of both units.
 - Hold slack at the fast corner is positive in every unit but under the
   20 ps margin that hold repair aims at in ten of the twelve layouts,
   both control layouts included, lowest in FME (9.8 ps, `make pnr`).
