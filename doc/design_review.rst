@@ -30,6 +30,8 @@ section CABAC entropy coding, and covered by the reference model's tests.
 DR-31 came from the compression that the model's CABAC streams lost to
 the bin bound once the coder's rates were known, and it is settled by the
 bound's rule R4.
+DR-32 was found while the kill on an error response was built, in the
+plan for it.
 
 The last column names the test or run that covers each case. Its state is
 given in the verification note, section Design review cases, and a case
@@ -449,3 +451,18 @@ whose test does not pass yet is in its Known issues.
      - make cabac-rules (outside CI), gvm_cabac_selftest bin rule and
        heavy levels cases and the CABAC cases of check_streams under R4
        (make model)
+   * - DR-32
+     - medium
+     - The plan bounded the time from an error response to the last new
+       address of its frame at the ports by killing the slot within three
+       cycles. A write address raised just before the kill can wait in
+       the write arbiter behind the other client's burst, which lasts as
+       long as the memory stalls WREADY, and then reach the port at any
+       later time.
+     - A client takes back an address of a killed slot while the arbiter
+       does not present it (its grant low), and the arbiter's AWVALID
+       follows the granted client's request. The output DMA also sends no
+       further burst of a killed frame.
+     - Arbiter, deblocking and output DMA unit tests (make unit), which
+       take addresses back and require none of a killed slot after the
+       kill.

@@ -999,10 +999,10 @@ to BUS_ERROR. Both failed while a reconstruction write error did not kill
 its frame and the slot table took no error report of a killed slot. Since
 every unit reports its error responses to the slot table (architecture
 note, section Kill), both pass at seeds 1, 2 and 3, each run alone with
-``run_top.py --test`` in 13 to 28 processor seconds, and they are in the
-regression suite. At each seed all 14 frames of e2e_edge_error_abort and
-all 10 error-and-abort frames of e2e_edge_slots ended BUS_ERROR with one
-error event. STOP_CAUSE read ABORTED where the abort came after the
+``run_top.py --test`` in 14 to 28 processor seconds, and they are in the
+regression suite. At each seed all 14 frames of e2e_edge_error_abort ended
+BUS_ERROR with one error event each, and all 10 error-and-abort frames of
+e2e_edge_slots ended BUS_ERROR and raised the error event. STOP_CAUSE read ABORTED where the abort came after the
 bus-error stop had ended (see Known issues).
 
 Unit tests
@@ -1512,6 +1512,8 @@ DR-31  gvm_cabac_selftest bin rule cases,           settled by R4 in the note an
        check_streams CABAC cases (``make model``),  model. The cases pass, and forced
        ``make cabac-rules``                         I_PCM at QP 20 and below and on noise
                                                     remains (see Known issues)
+DR-32  wrarb, dbf and odma unit tests (``make       pass, with addresses taken back in
+       unit``)                                      each
 =====  ===========================================  ========================================
 
 Results
@@ -2013,10 +2015,10 @@ The whole table of 101 rows ran with ``make mutants`` (``JOBS=2``) after
 the error report and kill path was added, with the CABAC rows in it, and
 gave the outcome above in about 690 seconds. The proofs took 345 seconds
 (M20), 225 (M16), 134 (M21), 126 (M19), 43 (M04) and 1 (M41). Before that
-path, the table of 73 rows
-ran with ``make mutants`` (``JOBS=6``) on the release RTL
-beside other jobs and gave the outcome of that time in 299 seconds. The proofs set
-that time: M20 took 299 seconds, M16 207, M21 138, M19 113, M04 55 and M41
+path, the table of 73 rows ran with ``make mutants`` (``JOBS=6``) on the
+release RTL beside other jobs and gave the outcome of that time in 299
+seconds. The proofs set that time: M20 took 299 seconds, M16 207, M21 138,
+M19 113, M04 55 and M41
 1. Within ``make signoff`` the same outcome came in 227 seconds. Before the runner ran the proofs, they were run by hand, and the moved
 lines of M16 and M21 could no longer be applied by the script of that time,
 so their proofs had not been run on the final RTL until this table was run.
