@@ -1921,7 +1921,9 @@ below as a restriction.
   stopped stream, that a stream's next frame starts after the previous one
   completed, and that the host moves its read pointer only forward and
   never past RING_WR_PTR. The ring is 32 bytes, half the smallest legal
-  size, at a fixed base.
+  size, at a fixed base. Its write grant is held high, so the proofs do
+  not cover an address taken back for a killed frame, which writes
+  nothing.
 * The QP harnesses keep the whole unit except some internal outputs,
   which they replace by free values: ``qp request`` and ``qp slots`` the
   engine's read turn, the job word and the slot table's outputs, ``qp md``
@@ -1945,6 +1947,9 @@ below as a restriction.
   and the slots hold four frames at most, so more streams are not
   expected to lengthen an access, but that is argued and not proved. A host that holds
   a response back is left to the control checker in simulation.
+* The gv_ctrl harnesses drive the fetch unit's error report freely and tie
+  the deblocking and output DMA reports low. The slot table takes the
+  three reports alike, so the free report stands for all of them.
 * Each unbounded proof has one stream. Frames of two streams interleaved in
   the output DMA's completion FIFO are therefore left to simulation.
 * The bound checkers run in simulation with the limits of the real design
@@ -3083,8 +3088,9 @@ Records after errors and stops:
   its report's timing, which its unit test checks. e2e_edge_error_abort
   allows 100 cycles, after which no byte of the frame may be read or
   written.
-* The error report and kill path has run only in the simulator of ``make
-  unit`` and ``make top``. ``make coverage`` has not run since it was
+* The error report and kill path has run in ``make unit``, ``make top``,
+  ``make known``, ``make mutants`` and ``make formal``, where every proof
+  task ended as required. ``make coverage`` has not run since it was
   added, so its Verilator builds have not run the two e2e_edge tests that
   joined the regression suite, and the layouts, synthesis figures and
   netlist runs of the README were made before it for the deblocking,
