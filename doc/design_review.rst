@@ -30,6 +30,7 @@ section CABAC entropy coding, and covered by the reference model's tests.
 DR-31 came from the compression that the model's CABAC streams lost to
 the bin bound once the coder's rates were known, and it is settled by the
 bound's rule R4.
+
 DR-32 was found while the kill on an error response was built, in the
 plan for it.
 
