@@ -34,6 +34,7 @@ DUT_md     := gv_md
 DUT_ram    := gv_ram_1r1w
 DUT_tables := gv_dbf_tab
 DUT_cabac  := gv_bsw_cabac
+DUT_cabacrate := gv_rate_cabac
 
 # UNIT TEST VARIANTS: the same testbench on the intra-only build
 UNIT_VARIANTS    := fetch_intra md_intra ctrl_single bsw_worst bsw_worst_cavlc bsw_worst_dense bsw_worst_mix ram_macro
@@ -101,7 +102,8 @@ $(BUILD)/%.step: FORCE
 
 # LINT
 lint: $(foreach b,$(BUILDS),$(BUILD)/lint/$(b).verilator $(BUILD)/lint/$(b).slang) \
-      $(BUILD)/lint/cabac.verilator $(BUILD)/lint/cabac.slang
+      $(BUILD)/lint/cabac.verilator $(BUILD)/lint/cabac.slang \
+      $(BUILD)/lint/cabacrate.verilator $(BUILD)/lint/cabacrate.slang
 
 $(BUILD)/lint/%.verilator: FORCE
 	@mkdir -p $(dir $@)
@@ -125,6 +127,20 @@ $(BUILD)/lint/cabac.verilator: FORCE
 $(BUILD)/lint/cabac.slang: FORCE
 	@mkdir -p $(dir $@)
 	slang -f $(CABAC_FLIST) --top gv_bsw_cabac --error-limit=50 > $@.log 2>&1 || (cat $@.log; exit 1)
+	@if grep -q ": warning:" $@.log; then cat $@.log; exit 1; fi
+	@touch $@
+
+# The CABAC rate lane, which mode decision does not instantiate yet, on its own
+CABACRATE_FLIST := rtl/md/gv_rate_cabac.f
+
+$(BUILD)/lint/cabacrate.verilator: FORCE
+	@mkdir -p $(dir $@)
+	verilator --lint-only -Wall -f $(CABACRATE_FLIST) --top-module gv_rate_cabac > $@.log 2>&1 || (cat $@.log; exit 1)
+	@touch $@
+
+$(BUILD)/lint/cabacrate.slang: FORCE
+	@mkdir -p $(dir $@)
+	slang -f $(CABACRATE_FLIST) --top gv_rate_cabac --error-limit=50 > $@.log 2>&1 || (cat $@.log; exit 1)
 	@if grep -q ": warning:" $@.log; then cat $@.log; exit 1; fi
 	@touch $@
 
@@ -295,7 +311,7 @@ cabac-rules: $(BUILD)/gvm/gvm
 
 # MUTANTS of the units whose own tests pass, and of the top, whose rows name top-level tests. The
 # equivalence proofs of the rows that the table calls equivalent run with them.
-MUTANT_UNITS ?= ctrl rc odma wrarb fetch dbf bsw tq rate intra ime fme interp md cabac top
+MUTANT_UNITS ?= ctrl rc odma wrarb fetch dbf bsw tq rate intra ime fme interp md cabac cabacrate top
 mutants:
 	SIM_RUN="$(SIM_RUN_CMD)" SIM_TOP_RUN='$(SIM_TOP_MUTANT)' python3 dv/mutants/run.py --build $(BUILD)/mutants \
 	  --units "$(MUTANT_UNITS)" --jobs $(JOBS)
@@ -484,6 +500,8 @@ PNR_TOP_ctrl16 := gv_ctrl
 PNR_TOP_ram   := gv_ram_1r1w
 PNR_TOP_cabac := gv_bsw_cabac
 SYNTH_FLIST_cabac := $(CABAC_FLIST)
+PNR_TOP_cabacrate := gv_rate_cabac
+SYNTH_FLIST_cabacrate := $(CABACRATE_FLIST)
 PNR_NAME_dbf    := Deblocking (gv_dbf)
 PNR_NAME_ctrl   := Control (gv_ctrl, 4 streams)
 PNR_NAME_ctrl16 := Control (gv_ctrl, 16 streams)

@@ -2,6 +2,7 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "gvm_cabac.h"
 #include "gvm_internal.h"
 #include "gvm_stream.h"
 
@@ -393,4 +394,73 @@ long long gvm_dpi_rc_slot_field(void *handle, int slot, const char *field)
 int gvm_dpi_rc_log2(long long x)
 {
     return gvm_rc_log2((uint64_t)x);
+}
+
+/* CABAC RESIDUAL BLOCK ESTIMATE
+   One block through the model's own estimator from the given states of its category. A slot
+   holds {pStateIdx, valMPS}: slots 0 to 3 coded_block_flag, 4 to 18 significant_coeff_flag,
+   19 to 33 last_significant_coeff_flag and 34 to 43 coeff_abs_level_minus1 by ctxIdxInc.
+   levels[] is in scan order with the AC blocks at scan 1..15 in entries 1..15. A block whose
+   flag is not coded is held and codes nothing. */
+#define DPI_CABAC_SLOTS 44
+
+static int dpi_cabac_slot_ctx(int cat, int slot)
+{
+    static const int cbf[5] = { 85, 89, 93, 97, 101 };
+    static const int sig[5] = { 105, 120, 134, 149, 152 };
+    static const int last[5] = { 166, 181, 195, 210, 213 };
+    static const int level[5] = { 227, 237, 247, 257, 266 };
+
+    if (slot < 4)
+        return cbf[cat] + slot;
+    if (slot < 19)
+        return sig[cat] + slot - 4;
+    if (slot < 34)
+        return last[cat] + slot - 19;
+    return level[cat] + slot - 34;
+}
+
+void gvm_dpi_cabac_block(int cat, const int *levels, int cbf_inc, int coded, int *states, int *sig,
+                         int *rate, int *ctx_bins, int *bypass_bins, int *entries)
+{
+    static const int max_coeff[5] = { 16, 15, 16, 4, 15 };
+    int cls = GVM_CLS_RESIDUAL + cat, block[16] = { 0 };
+    gvm_cabac_ctx ctx;
+    gvm_cabac_sink sink;
+
+    memset(&ctx, 0, sizeof(ctx));
+    for (int s = 0; s < DPI_CABAC_SLOTS; s++) {
+        int idx = dpi_cabac_slot_ctx(cat, s);
+        ctx.state[idx] = (uint8_t)((states[s] >> 1) & 63);
+        ctx.mps[idx] = (uint8_t)(states[s] & 1);
+    }
+    gvm_cabac_sink_init(&sink, &ctx, NULL, GVM_BIN_RULE_R4);
+    sink.sig[cls] = (uint32_t)*sig;
+
+    for (int i = 0; i < max_coeff[cat]; i++)
+        block[i] = levels[max_coeff[cat] == 15 ? i + 1 : i];
+    if (coded)
+        gvm_cabac_block(&sink, cat, block, max_coeff[cat], cbf_inc);
+
+    for (int s = 0; s < DPI_CABAC_SLOTS; s++) {
+        int idx = dpi_cabac_slot_ctx(cat, s);
+        states[s] = (sink.ctx.state[idx] << 1) | sink.ctx.mps[idx];
+    }
+    *sig = (int)sink.sig[cls];
+    *rate = sink.cost;
+    *ctx_bins = sink.count[cls][0];
+    *bypass_bins = sink.count[cls][1];
+    *entries = sink.cycles;
+}
+
+/* States of a category's slots after the slice initialization of clause 9.3.1.1 */
+void gvm_dpi_cabac_init(int cat, int slice_qp, int is_p, int cabac_init_idc, int *states)
+{
+    gvm_cabac_ctx ctx;
+
+    gvm_cabac_init_ctx(&ctx, slice_qp, is_p, cabac_init_idc);
+    for (int s = 0; s < DPI_CABAC_SLOTS; s++) {
+        int idx = dpi_cabac_slot_ctx(cat, s);
+        states[s] = (ctx.state[idx] << 1) | ctx.mps[idx];
+    }
 }

@@ -99,4 +99,12 @@ package gvm_dpi_pkg;
   import "DPI-C" function int gvm_dbf_bs(input int mb_edge, input int intra_p, input int intra_q,
                                          input int nz_p, input int nz_q, input int mv_p[2], input int mv_q[2]);
 
+  // CABAC ESTIMATOR, ONE RESIDUAL BLOCK
+  import "DPI-C" function void gvm_dpi_cabac_block(input int cat, input int levels[16], input int cbf_inc,
+                                                   input int coded, inout int states[44], inout int sig,
+                                                   output int rate, output int ctx_bins,
+                                                   output int bypass_bins, output int entries);
+  import "DPI-C" function void gvm_dpi_cabac_init(input int cat, input int slice_qp, input int is_p,
+                                                  input int cabac_init_idc, output int states[44]);
+
 endpackage
