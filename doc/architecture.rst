@@ -561,6 +561,139 @@ What the runs show:
 The remaining cost of R4 is the forced I_PCM at QP 20 and below and on
 noise, which the verification note lists (section Known issues).
 
+CABAC rate lane
+~~~~~~~~~~~~~~~
+
+We have built the CABAC rate of a residual block as gv_rate_cabac, for the
+mode decision of CABAC streams. MD does not instantiate it yet. For one
+block of any category the lane gives exactly what the estimator of the
+algorithms note (section Estimator) gives: ``R8``, the states of the
+category's contexts after the block, its context-coded and bypass bins, its
+entries under rule R4 and its class signature. States and signature come
+in with the block and go back with the result, so that MD can keep a
+committed set and a copy per candidate.
+
+=====================  =====  ==============================================
+Port                   Width  Meaning
+=====================  =====  ==============================================
+``s_valid``            1      block valid
+``s_ready``            1      block taken
+``s_tag``              8      returned with the result (``TAG_W``)
+``s_cat``              3      ctxBlockCat, 0 to 4
+``s_levels``           256    16 levels of 16 bits in scan order as gv_rate
+                              takes them, the AC blocks (1 and 4) at entries
+                              1 to 15 and chroma DC at 0 to 3
+``s_cbf_a``            1      ``a`` of the coded_block_flag increment
+``s_cbf_b``            1      ``b`` of the coded_block_flag increment
+``s_coded``            1      the flag is coded. A block with 0 is held (all
+                              zero, section Pending coded_block_flag) and
+                              codes nothing.
+``s_chain``            1      take the states and signature that the lane's
+                              previous block left, which must be of the same
+                              category, instead of ``s_states`` and ``s_sig``
+``s_states``           308    44 slots of ``{pStateIdx, valMPS}``, slot ``s``
+                              at ``[7s+6:7s]``
+``s_sig``              32     signature of the category's class
+``m_valid``            1      result valid, for one cycle
+``m_tag``              8      the block's tag
+``m_rate``             20     ``R8`` in 1/256 bit
+``m_states``           308    the slots after the block
+``m_sig``              32     the signature after the block's context-coded
+                              bins
+``m_ctx_bins``         9      context-coded bins
+``m_bypass_bins``      9      bypass bins
+``m_entries``          8      entries of the block under rule R4
+=====================  =====  ==============================================
+
+Slots 0 to 3 are coded_block_flag by ctxIdxInc, 4 to 18
+significant_coeff_flag, 19 to 33 last_significant_coeff_flag and 34 to 43
+the coeff_abs_level_minus1 prefix. Slots that the category does not have
+(the last significance slot of the AC categories, 3 to 14 of chroma DC and
+the last level slot of chroma DC) pass through unchanged.
+
+The lane is a pipeline of an input register and three parts:
+
+==========  ====================  ===========================================
+Stage       Module                Work
+==========  ====================  ===========================================
+scan 1      gv_rate_cabac_scan    magnitudes, the last level, and per level
+                                  its prefix bins, bypass bins and entries
+scan 2      gv_rate_cabac_scan    the list of the flag and significance map
+                                  bins, the levels in reverse scan order with
+                                  their two contexts, and the block's totals
+state       gv_rate_cabac_seq     one chunk of up to four context-coded bins
+                                  a cycle, with the state before each bin
+sum 1       gv_rate_cabac_sum     the signature over the chunk's bins and
+                                  their COST
+sum 2, 3    gv_rate_cabac_sum     the sum of four, then ``R8`` from the
+                                  bypass bins and the sums of the chunks
+==========  ====================  ===========================================
+
+The state stage takes a chunk of the list (four bins, each on a context of
+its own) or a chunk of a level (bin 0 and up to three prefix bins, or four
+prefix bins). The prefix bins of a chunk are ones on one context, with a
+closing zero after a prefix of under 14 bins. Their states come in one step
+from a constant table, gv_rate_cabac_run, that gives the state after one to
+four ones with and without the zero. gv_rate_cabac_step gives the state
+after one bin and gv_rate_cabac_cost the COST table.
+``rtl/md/gen_gv_rate_cabac_tab.py`` writes all three, from Table 9-45 and
+from the cost script of the algorithms note. A block takes
+
+``c = ceil((1 + M) / 4) + sum over its levels of ceil(P / 4)``
+
+cycles of the state stage, where ``M`` is the significance map's bins and
+``P`` a level's context-coded bins (1 to 14). An all-zero or held block
+takes one cycle. ``c`` is at most the block's entries, because an entry
+holds at most four context-coded bins and the flag has one of its own. The
+longest block (sixteen levels of 15 or more) takes 72 cycles.
+
+=======================================  ======================================
+Figure                                   Cycles
+=======================================  ======================================
+latency, block taken to ``m_valid``      ``c + 7``
+next block taken                         ``c`` cycles after the block ahead
+                                         entered the state stage, whatever its
+                                         category
+chain of ``n`` blocks with ``s_chain``   sum of their ``c``, plus 7
+=======================================  ======================================
+
+A block whose states come from a block in flight can follow at once with
+``s_chain``, because the lane then takes the states and signature where
+the block ahead leaves them. Without it, MD waits for ``m_valid`` and sends
+``m_states`` back, and each block of such a chain costs ``c + 7``.
+
+The unit test measures one candidate's residual on one lane, each category
+chained, with the sixteen luma blocks on one lane and the chroma DC and AC
+blocks on a second for two lanes (``make build/unit/cabacrate.ok``):
+
+==========================================  ========  =========  =========  =======
+Blocks of every level style                 One lane  Two lanes  Entries    Budget
+==========================================  ========  =========  =========  =======
+all zero                                    35        25         26         640
+trailing ones, up to four                   249       193        268        640
+sparse, 5 to 60% of positions               282       253        313        640
+dense, every level 1 to 4                   589       393        598        640
+Intra 16x16 (DC and AC), dense              597       401        591        640
+sixteen levels of 15 and more per block     1,741     1,161      2,213      640
+==========================================  ========  =========  =========  =======
+
+A candidate that MD keeps under the bin bound has at most 636 entries, so
+its residual takes at most 636 cycles of the state stage plus one per held
+block, and fits one lane within the budget except for the 7 cycles of
+latency and the held blocks. The heavy row is a candidate that the bound
+refuses. A third lane does not shorten one candidate, whose sixteen luma
+blocks form one chain. It serves another candidate. The budget covers
+every candidate of the macroblock (section Schedule of the algorithms note),
+so the lane count follows from how many candidates MD costs in parallel.
+
+Synthesis of the lane alone at the slow corner (``make synth_units
+SYNTH_UNITS=cabacrate``) gives 25,115 cells, 4,358 of them registers, and an
+area of 3,288.1 um2, and meets the 2.604 ns clock with 261 ps to spare by
+the synthesis estimate of the layout, above the 260 ps (10% of the period)
+that our layouts aim for. Its latest path runs from a bin of the chunk
+register through four steps of the signature to its register. The lane has
+not been laid out.
+
 Rate control
 ~~~~~~~~~~~~
 

@@ -1109,6 +1109,34 @@ The points missed are pStateIdx 63 of the two tables and the shift of 7
 that only its rLPS of 2 needs. The test passed at seeds 1 to 40 in the
 simulator and at seed 1 in Verilator.
 
+The CABAC rate lane testbench (``dv/unit/cabacrate``) drives gv_rate_cabac
+alone and compares every result with the reference model's estimator,
+which a DPI-C entry point runs on the same block from the same states
+(``gvm_dpi_cabac_block``, a wrapper of the model's own residual coding in
+estimate mode). Each result is checked in full: ``R8``, the 44 slot states,
+the signature, the context-coded and bypass bins, the entries and the tag.
+The blocks cover every category in eight styles (all zero, held, one level,
+sixteen levels of 15 and more whose prefixes reach 14 bins and take a
+bypass suffix, trailing ones, large negative levels down to -32768, sparse
+and dense), with random values in the entries that the category does not
+use. They start from random states (some at 0 and 62) and from the slice
+initialization at random QPs and tables, which a second entry point takes
+from the model. Runs of 2 to 17 blocks on one category are sent on every
+cycle with ``s_chain``, 80 blocks go back through ``m_states`` as MD will
+send them, and each of these takes ``c + 7`` cycles from being taken to its
+result (architecture note, section CABAC rate lane). 3,000 random blocks
+follow. At seed 1 the test checks 4,182 blocks, and it fails when a style
+of a category, the chained and returned runs, the latency or the heavy
+blocks fall below their counts. The bound checker ``gv_rate_cabac_chk``
+holds the input handshake, the category, input and output states up to
+62 on the category's slots, a held block all zero, a chained block of the
+category before it, at most four bins a cycle in block order, states up
+to 62 in the words of the signature, the counts against each other
+(entries at least a quarter of the context-coded bins and at most all
+bins, ``R8`` between 7 and 1,469 per context-coded bin plus 256 per bypass
+bin), and at most 90 cycles without a result while a block is in the
+lane.
+
 CABAC in the reference model
 ----------------------------
 
@@ -2658,7 +2686,8 @@ after errors and stops). The weaknesses we know of are listed by area.
 
 CABAC is not yet in the RTL's writer or mode decision. It exists in the
 reference model and the algorithms note, and in the RTL only as the
-writer's arithmetic coder (see CABAC below).
+writer's arithmetic coder and mode decision's residual rate lane (see
+CABAC below).
 
 AXI master:
 
@@ -2810,6 +2839,23 @@ CABAC:
   neither ``make synth`` nor the layout, and in no equivalence check or
   gate-level simulation. Its timing is the synthesis estimate in the
   architecture note.
+* The CABAC rate lane (gv_rate_cabac) is built and unit-tested, but mode
+  decision does not instantiate it, and the pending flags, the bin bound
+  and the other elements' rates are not in the RTL. Like the coder, it runs
+  in its unit test only and has no layout, no line and branch figure and no
+  gate-level run. Its timing is the synthesis estimate in the architecture
+  note.
+* The lane takes states of 0 to 62 only, as the slice initialization and
+  the state transitions give them. Its tables also give the model's result
+  for pStateIdx 63, but no test sends it, and the checker refuses it.
+* The lane's latency is ``c + 7`` cycles where gv_rate takes 6, and this
+  enters the Intra 4x4 chain, whose next block needs the chosen trial's
+  states. A dense block (16 levels of 1 to 4) has ``c = 24``. Its four
+  trials start from the same states, so on one lane they follow each other
+  ``c`` cycles apart, and one block would take well over the 36 cycles
+  that the algorithms note allows it (section Schedule). Four lanes, one
+  per trial, keep the trials side by side but still add ``c + 1`` cycles
+  to the block. We have not changed the schedule for it.
 
 Frame geometry and slices:
 

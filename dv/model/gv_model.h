@@ -221,6 +221,11 @@ void gvm_dpi_rc_clear(void *handle, int stream);
 long long gvm_dpi_rc_field(void *handle, int stream, const char *field);
 long long gvm_dpi_rc_slot_field(void *handle, int slot, const char *field);
 int gvm_dpi_rc_log2(long long x);
+/* CABAC estimator of one residual block from a category's 44 slot states, and those states after
+   the slice initialization */
+void gvm_dpi_cabac_block(int cat, const int *levels, int cbf_inc, int coded, int *states, int *sig,
+                         int *rate, int *ctx_bins, int *bypass_bins, int *entries);
+void gvm_dpi_cabac_init(int cat, int slice_qp, int is_p, int cabac_init_idc, int *states);
 
 /* UNIT FUNCTIONS: transforms and quantization (4x4 arrays in raster order) */
 void gvm_fwd4x4(const int in[16], int out[16]);

@@ -8,6 +8,7 @@ module tb_cabacrate;
     localparam WATCHDOG   = 2000;
     localparam MAX_CYCLES = 400000;
     localparam SLOTS      = 44;
+    localparam LATENCY    = 7;        // cycles from a block taken into an empty lane to m_valid, after its chunks
 
     // BLOCK STYLES
     localparam STYLE_ZERO     = 0;
@@ -80,6 +81,8 @@ module tb_cabacrate;
         int             ctx_bins;
         int             bypass_bins;
         int             entries;
+        int             chunks;         // cycles of the state stage
+        bit             alone;          // taken into an empty lane
         int             sig;
         int             states [SLOTS];
     } expect_t;
@@ -105,6 +108,8 @@ module tb_cabacrate;
     int checks_random = 0;
     int checks_prefix14 = 0;
     int checks_back = 0;
+    int checks_latency = 0;
+    int taken_at [int];
     int outputs = 0;
     int sent = 0;
 
@@ -125,6 +130,10 @@ module tb_cabacrate;
         if (cycle > MAX_CYCLES) begin
             $fatal(1, "tb_cabacrate: still running after %0d cycles", MAX_CYCLES);
         end
+    end
+
+    always @(posedge clk) begin
+        if (rst_n && s_valid && s_ready) taken_at[s_tag] = cycle;
     end
 
     // OUTPUT MONITOR
@@ -169,6 +178,13 @@ module tb_cabacrate;
                 if (wrong_states) begin
                     errors++;
                     $error("tb_cabacrate: tag %0d cat %0d style %0d states differ from the model", e.tag, e.cat, e.style);
+                end
+                if (e.alone) begin
+                    checks_latency++;
+                    if (cycle - taken_at[e.tag] != e.chunks + LATENCY) begin
+                        errors++;
+                        $error("tb_cabacrate: tag %0d of %0d state cycles took %0d cycles", e.tag, e.chunks, cycle - taken_at[e.tag]);
+                    end
                 end
                 checks_style[e.style][e.cat]++;
                 if (e.bypass_bins > 16 && e.style == STYLE_HEAVY) checks_prefix14++;
@@ -270,8 +286,23 @@ module tb_cabacrate;
     endtask
 
     // One block: the model's result is queued, then the block is offered until taken
+    // cycles of the state stage: four bins of the flag and significance map, and of each level's
+    // context-coded bins, a cycle
+    function automatic int chunks(input int cat, input int levels [16], input bit coded);
+        int n = max_coeff(cat), last = -1, map = 0, total = 0;
+        if (!coded) return 1;
+        for (int p = 0; p < n; p++) if (levels[entry_of(cat, p)] != 0) last = p;
+        for (int p = 0; p <= last && p < n - 1; p++) map += (levels[entry_of(cat, p)] != 0) ? 2 : 1;
+        total = (1 + map + 3) / 4;
+        for (int p = 0; p <= last; p++) begin
+            int size = levels[entry_of(cat, p)] < 0 ? -levels[entry_of(cat, p)] : levels[entry_of(cat, p)];
+            if (size != 0) total += ((size - 1 < 13 ? size : 14) + 3) / 4;
+        end
+        return total;
+    endfunction
+
     task automatic send(input int cat, input int style, input int levels [16], input bit chain,
-                        input int states [SLOTS], input int sig, input int gap);
+                        input int states [SLOTS], input int sig, input int gap, input bit alone = 0);
         expect_t e;
         int cbf_inc = $urandom_range(0, 3);
         int model_states [SLOTS];
@@ -283,6 +314,8 @@ module tb_cabacrate;
         gvm_dpi_cabac_block(cat, levels, cbf_inc, coded, model_states, model_sig, e.rate, e.ctx_bins,
                             e.bypass_bins, e.entries);
         e.tag   = next_tag;
+        e.chunks = chunks(cat, levels, coded);
+        e.alone = alone;
         e.cat   = cat;
         e.style = style;
         e.sig   = model_sig;
@@ -292,7 +325,10 @@ module tb_cabacrate;
         expected.push_back(e);
         if (chain) checks_chain++;
 
-        repeat (gap) @(posedge clk);
+        if (gap != 0) begin
+            idle();
+            repeat (gap) @(posedge clk);
+        end
         s_valid <= 1'b1;
         s_tag   <= next_tag;
         s_cat   <= 3'(cat);
@@ -303,15 +339,22 @@ module tb_cabacrate;
         s_sig   <= chain ? $urandom() : 32'(sig);
         for (int i = 0; i < 16; i++) s_levels[16*i +: 16] <= 16'(levels[i]);
         for (int s = 0; s < SLOTS; s++) s_states[7*s +: 7] <= chain ? 7'(2 * $urandom_range(0, 62)) : 7'(states[s]);
+        // s_ready does not depend on s_valid, so it is read in the middle of the cycle
+        do @(negedge clk); while (!s_ready);
         @(posedge clk);
-        while (!s_ready) @(posedge clk);
-        s_valid <= 1'b0;
-        s_chain <= 1'b0;
         next_tag++;
         sent++;
     endtask
 
+    // s_valid stays up after a block is taken, so that a block sent in the same step follows at once.
+    // Lowering it and raising it again in one step lost blocks in Verilator.
+    task automatic idle();
+        s_valid <= 1'b0;
+        s_chain <= 1'b0;
+    endtask
+
     task automatic wait_idle();
+        idle();
         while (expected.size() != 0) @(posedge clk);
     endtask
 
@@ -336,12 +379,13 @@ module tb_cabacrate;
         for (int b = 0; b < count; b++) begin
             int style = $urandom_range(0, STYLES - 1);
             make_levels(cat, style, levels);
-            send(cat, style, levels, 0, states, sig, 0);
-            @(posedge clk);
-            while (!m_valid) @(posedge clk);
+            send(cat, style, levels, 0, states, sig, 0, 1);
+            idle();
+            do @(negedge clk); while (!m_valid);
             for (int s = 0; s < SLOTS; s++) states[s] = m_states[7*s +: 7];
             sig = m_sig;
             checks_feedback++;
+            @(posedge clk);
         end
         wait_idle();
     endtask
@@ -462,7 +506,7 @@ module tb_cabacrate;
                 end
             end
         end
-        if (checks_prefix14 == 0 || checks_chain < 100 || checks_feedback < 80 || checks_init < 100 ||
+        if (checks_latency < 80 || checks_prefix14 == 0 || checks_chain < 100 || checks_feedback < 80 || checks_init < 100 ||
             checks_random < 3000 || checks_back < 40) begin
             missing++;
             $error("tb_cabacrate: a part of the plan did not run");
@@ -474,8 +518,8 @@ module tb_cabacrate;
 
         $display("tb_cabacrate: %0d blocks, checks: rate %0d, states %0d, signature %0d, counts %0d, tag %0d",
                  sent, checks_rate, checks_states, checks_sig, checks_counts, checks_tag);
-        $display("tb_cabacrate: chained %0d, fed back %0d, from initialized states %0d, heavy with a suffix %0d",
-                 checks_chain, checks_feedback, checks_init, checks_prefix14);
+        $display("tb_cabacrate: chained %0d, fed back %0d, latency %0d, from initialized states %0d, heavy with a suffix %0d",
+                 checks_chain, checks_feedback, checks_latency, checks_init, checks_prefix14);
         if (dut.u_gv_rate_cabac_chk.failures != 0) begin
             errors++;
             $error("tb_cabacrate: %0d checker assertions failed", dut.u_gv_rate_cabac_chk.failures);
