@@ -145,11 +145,16 @@ $(BUILD)/lint/cabacrate.slang: FORCE
 	@touch $@
 
 # SYNTHESIS LINT OF EACH BUILD
-elab: $(foreach b,$(BUILDS),$(BUILD)/elab/$(b).ok) $(BUILD)/elab/macros.ok $(BUILD)/elab/cabac.ok
+elab: $(foreach b,$(BUILDS),$(BUILD)/elab/$(b).ok) $(BUILD)/elab/macros.ok $(BUILD)/elab/cabac.ok $(BUILD)/elab/cabacrate.ok
 
 $(BUILD)/elab/cabac.ok: FORCE
 	@mkdir -p $(dir $@)
 	$(call elab_run,$(CABAC_FLIST),gv_bsw_cabac,,$(BUILD)/elab/cabac.log) || (cat $(BUILD)/elab/cabac.log; exit 1)
+	@touch $@
+
+$(BUILD)/elab/cabacrate.ok: FORCE
+	@mkdir -p $(dir $@)
+	$(call elab_run,$(CABACRATE_FLIST),gv_rate_cabac,,$(BUILD)/elab/cabacrate.log) || (cat $(BUILD)/elab/cabacrate.log; exit 1)
 	@touch $@
 
 $(BUILD)/elab/%.ok: FORCE

@@ -687,8 +687,8 @@ every candidate of the macroblock (section Schedule of the algorithms note),
 so the lane count follows from how many candidates MD costs in parallel.
 
 Synthesis of the lane alone at the slow corner (``make synth_units
-SYNTH_UNITS=cabacrate``) gives 25,115 cells, 4,358 of them registers, and an
-area of 3,288.1 um2, and meets the 2.604 ns clock with 261 ps to spare by
+SYNTH_UNITS=cabacrate``) gives 25,145 cells, 4,358 of them registers, and an
+area of 3,283.9 um2, and meets the 2.604 ns clock with 279 ps to spare by
 the synthesis estimate of the layout, above the 260 ps (10% of the period)
 that our layouts aim for. Its latest path runs from a bin of the chunk
 register through four steps of the signature to its register. The lane has

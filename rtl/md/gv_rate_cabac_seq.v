@@ -67,6 +67,9 @@ module gv_rate_cabac_seq #(
     wire       list_phase = list_left_reg != 5'd0;
     wire [2:0] list_take  = (list_left_reg >= 5'd4) ? 3'd4 : list_left_reg[2:0];
 
+    // A list slot has six bits, so the states are read as 64 slots
+    wire [64*7-1:0] states_wide = {{20*7{1'b0}}, states_reg};
+
     genvar g;
     generate
         for (g = 0; g < 4; g = g + 1) begin : g_head
@@ -75,7 +78,7 @@ module gv_rate_cabac_seq #(
                 head_bin[g]  = list_reg[7*g];
             end
 
-            assign head_state[g] = states_reg[7*head_slot[g] +: 7];
+            assign head_state[g] = states_wide[7*head_slot[g] +: 7];
 
             gv_rate_cabac_step u_step (
                 .state (head_state[g]),
@@ -101,8 +104,8 @@ module gv_rate_cabac_seq #(
 
     wire [5:0] slot_a  = SLOT_LEVEL_A + {3'd0, inc_a};
     wire [5:0] slot_b  = SLOT_LEVEL_B + {3'd0, inc_b};
-    wire [6:0] a_state = states_reg[7*slot_a +: 7];
-    wire [6:0] b_state = states_reg[7*slot_b +: 7];
+    wire [6:0] a_state = states_wide[7*slot_a +: 7];
+    wire [6:0] b_state = states_wide[7*slot_b +: 7];
     wire [6:0] a_next;
     wire [6:0] b_one1, b_one2, b_one3, b_one4;
     wire [6:0] b_zero0, b_zero1, b_zero2, b_zero3;
