@@ -2049,6 +2049,25 @@ on one context), the decoder kills M87 and M90 to M93, and the testbench
 kills M81 by its check of the contexts after a slice start, M88 by its
 check of each flush's end and M89 by its check of reads past the memory.
 
+M94 to M97 were drawn from the CABAC rate lane (two control rows from
+gv_rate_cabac_seq, one data row each from gv_rate_cabac_scan and
+gv_rate_cabac_sum) and committed before they ran with ``make mutants
+MUTANT_UNITS=cabacrate JOBS=2``. The cabacrate unit test kills M95 (the
+list and level chunks swapped), M96 (the entries of the significance map)
+and M97 (the first coeff_abs_level_minus1 context given a
+last_significant_coeff_flag ctxIdx in the signature) by its comparison
+with the model. M94 survived the first run.
+It takes the block fields of the state stage (tag, final states, counts) on
+every busy or idle cycle instead of at a block's last chunk, and the sum
+stages read them only from a chunk that is valid and last, which both sides
+take alike. ``eqy/M94.eqy`` proves it equivalent on the state stage through
+a wrapper (``eqy/gv_rate_cabac_seq_read.v``) that gives the fields only
+under ``c_valid`` and ``c_last``, in 174 seconds of the second run, which
+ended with three rows killed and M94 proved. That the sum stages read them no other
+way rests on reading gv_rate_cabac_sum, not on a proof. A variant that
+takes the fields on every busy cycle but the last chunk fails the same
+proof.
+
 How the rows were drawn and first run:
 
 * M45 and M46 were drawn (``draw.py --lines``) from the control unit's
