@@ -73,10 +73,11 @@ make -j$(nproc) ci
 ```
 
 It runs `make lint` (Verilator -Wall and slang on the default, intra-only
-and single-stream builds, and on the CABAC coder, which no build holds
-yet), `make elab` (synthesis lint of each build, of the default build with
-its RAMs built as macro grids, and of the CABAC coder, for latches, loops,
-undriven and multiply driven nets), `make unit`, `make model` (the reference
+and single-stream builds, and on the CABAC coder and the CABAC rate lane,
+which no build holds yet), `make elab` (synthesis lint of each build, of
+the default build with its RAMs built as macro grids, and of the CABAC
+coder and rate lane, for latches, loops, undriven and multiply driven
+nets), `make unit`, `make model` (the reference
 model's self-tests), `make top` (the regression suite of self-checking
 top-level tests from random initial state with assertions on) and
 `make known` (the known-issue tests, which report and fail only when one
