@@ -662,19 +662,20 @@ A block whose states come from a block in flight can follow at once with
 the block ahead leaves them. Without it, MD waits for ``m_valid`` and sends
 ``m_states`` back, and each block of such a chain costs ``c + 7``.
 
-The unit test measures one candidate's residual on one lane, each category
-chained, with the sixteen luma blocks on one lane and the chroma DC and AC
-blocks on a second for two lanes (``make build/unit/cabacrate.ok``):
+The unit test measures one candidate's residual from the first block
+offered to the last result, each category chained. For two lanes it sends
+the same luma blocks alone and the same chroma DC and AC blocks alone, and
+the larger of the two is given (``make build/unit/cabacrate.ok``, seed 1):
 
 ==========================================  ========  =========  =========  =======
 Blocks of every level style                 One lane  Two lanes  Entries    Budget
 ==========================================  ========  =========  =========  =======
 all zero                                    35        25         26         640
-trailing ones, up to four                   249       193        268        640
-sparse, 5 to 60% of positions               282       253        313        640
+trailing ones, up to four                   258       172        284        640
+sparse, 5 to 60% of positions               323       234        366        640
 dense, every level 1 to 4                   589       393        598        640
 Intra 16x16 (DC and AC), dense              597       401        591        640
-sixteen levels of 15 and more per block     1,741     1,161      2,213      640
+sixteen levels of 15 and more per block     1,741     1,161      2,219      640
 ==========================================  ========  =========  =========  =======
 
 A candidate that MD keeps under the bin bound has at most 636 entries, so
@@ -687,11 +688,12 @@ every candidate of the macroblock (section Schedule of the algorithms note),
 so the lane count follows from how many candidates MD costs in parallel.
 
 Synthesis of the lane alone at the slow corner (``make synth_units
-SYNTH_UNITS=cabacrate``) gives 25,145 cells, 4,358 of them registers, and an
-area of 3,283.9 um2, and meets the 2.604 ns clock with 279 ps to spare by
+SYNTH_UNITS=cabacrate``) gives 25,093 cells, 4,358 of them registers, and an
+area of 3,281.9 um2, and meets the 2.604 ns clock with 279 ps to spare by
 the synthesis estimate of the layout, above the 260 ps (10% of the period)
-that our layouts aim for. Its latest path runs from a bin of the chunk
-register through four steps of the signature to its register. The lane has
+that our layouts aim for. Its latest path runs from the category in the
+chunk register through the ctxIdx of the chunk's bins and four steps of
+the signature to its register. The lane has
 not been laid out.
 
 Rate control

@@ -1122,12 +1122,18 @@ and dense), with random values in the entries that the category does not
 use. They start from random states (some at 0 and 62) and from the slice
 initialization at random QPs and tables, which a second entry point takes
 from the model. Runs of 2 to 17 blocks on one category are sent on every
-cycle with ``s_chain``, 80 blocks go back through ``m_states`` as MD will
+cycle with ``s_chain``, 20 chained blocks follow held blocks and a pause
+in which the lane is idle, 80 blocks go back through ``m_states`` as MD will
 send them, and each of these takes ``c + 7`` cycles from being taken to its
 result (architecture note, section CABAC rate lane). 3,000 random blocks
-follow. At seed 1 the test checks 4,182 blocks, and it fails when a style
-of a category, the chained and returned runs, the latency or the heavy
-blocks fall below their counts. The bound checker ``gv_rate_cabac_chk``
+follow. At seed 1 the test checks 4,282 blocks, and it fails when a style
+of a category, the chained, held and returned runs, the latency or the
+heavy blocks fall below their counts. It passed at seeds 1 to 20 in the
+simulator and at seed 1 in Verilator. Seed 3 first found a fault: a held
+block let the count of levels wrap, and a chained block taken into the
+idle lane then took a level's state update that was never coded. The
+count is now held at zero, and the held-then-chained case was added, which
+fails on the old RTL at seed 1. The bound checker ``gv_rate_cabac_chk``
 holds the input handshake, the category, input and output states up to
 62 on the category's slots, a held block all zero, a chained block of the
 category before it, at most four bins a cycle in block order, states up

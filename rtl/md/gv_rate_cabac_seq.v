@@ -228,12 +228,14 @@ module gv_rate_cabac_seq #(
             if (list_phase) begin
                 list_reg      <= list_reg >> 28;
                 list_left_reg <= list_left_reg - {2'd0, list_take};
-            end else if (level_end) begin
-                levels_reg      <= levels_reg >> 11;
-                levels_left_reg <= levels_left_reg - 5'd1;
-                done_reg        <= 4'd0;
-            end else begin
-                done_reg <= done_reg + 4'd4;
+            end else if (levels_left_reg != 5'd0) begin
+                if (level_end) begin
+                    levels_reg      <= levels_reg >> 11;
+                    levels_left_reg <= levels_left_reg - 5'd1;
+                    done_reg        <= 4'd0;
+                end else begin
+                    done_reg <= done_reg + 4'd4;
+                end
             end
         end
     end

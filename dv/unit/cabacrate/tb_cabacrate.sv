@@ -85,6 +85,9 @@ module tb_cabacrate;
         bit             alone;          // taken into an empty lane
         int             sig;
         int             states [SLOTS];
+        int             states_in [SLOTS];
+        int             levels [16];
+        bit             chain;
     } expect_t;
 
     expect_t expected [$];
@@ -109,6 +112,7 @@ module tb_cabacrate;
     int checks_prefix14 = 0;
     int checks_back = 0;
     int checks_latency = 0;
+    int checks_held_chain = 0;
     int taken_at [int];
     int outputs = 0;
     int sent = 0;
@@ -121,6 +125,7 @@ module tb_cabacrate;
     int mb_start;
     int mb_end;
     int mb_entries;
+    int mb_style;
 
     always @(posedge clk) begin
         cycle <= cycle + 1;
@@ -177,7 +182,13 @@ module tb_cabacrate;
                 end
                 if (wrong_states) begin
                     errors++;
-                    $error("tb_cabacrate: tag %0d cat %0d style %0d states differ from the model", e.tag, e.cat, e.style);
+                    $error("tb_cabacrate: tag %0d cat %0d style %0d chained %0d states differ from the model", e.tag, e.cat, e.style, e.chain);
+                    for (int s = 0; s < SLOTS; s++) begin
+                        if (m_states[7*s +: 7] !== 7'(e.states[s])) begin
+                            $display("  slot %0d: from %0d, lane %0d, model %0d", s, e.states_in[s], m_states[7*s +: 7], e.states[s]);
+                        end
+                    end
+                    for (int i = 0; i < 16; i++) $display("  level %0d: %0d", i, e.levels[i]);
                 end
                 if (e.alone) begin
                     checks_latency++;
@@ -311,6 +322,9 @@ module tb_cabacrate;
 
         model_states = chain ? chain_states : states;
         model_sig    = chain ? chain_sig : sig;
+        e.states_in  = model_states;
+        e.levels     = levels;
+        e.chain      = chain;
         gvm_dpi_cabac_block(cat, levels, cbf_inc, coded, model_states, model_sig, e.rate, e.ctx_bins,
                             e.bypass_bins, e.entries);
         e.tag   = next_tag;
@@ -370,6 +384,22 @@ module tb_cabacrate;
         end
     endtask
 
+    // a chained block after held blocks and a pause, when the lane is idle
+    task automatic held_then_chain(input int cat);
+        int levels [16];
+        int states [SLOTS];
+        random_states(states);
+        make_levels(cat, STYLE_DENSE, levels);
+        send(cat, STYLE_DENSE, levels, 0, states, $urandom(), 0);
+        for (int b = 0; b < 3; b++) begin
+            make_levels(cat, STYLE_HELD, levels);
+            send(cat, STYLE_HELD, levels, 1, states, 0, b == 2 ? $urandom_range(1, 12) : 0);
+        end
+        make_levels(cat, STYLE_HEAVY, levels);
+        send(cat, STYLE_HEAVY, levels, 1, states, 0, $urandom_range(1, 12));
+        checks_held_chain++;
+    endtask
+
     // a run that feeds each result's states back as the next block's input, as mode decision does
     task automatic feedback_run(input int cat, input int count);
         int levels [16];
@@ -392,9 +422,20 @@ module tb_cabacrate;
 
     // Cycles of one candidate's residual on one lane: sixteen luma blocks, chroma DC and AC,
     // each category chained in the lane
-    task automatic macroblock(input string name, input int style, input bit intra16, input int groups,
-                              output int cycles, output int entries);
-        int levels [16];
+    // the levels of one macroblock's blocks: luma 0 to 15, Intra 16x16 DC 16, chroma DC 17 and 18,
+    // chroma AC 19 to 26
+    int mb_levels [27][16];
+
+    function automatic int mb_block(input int cat, input int b);
+        case (cat)
+            0:       return 16;
+            3:       return 17 + b;
+            4:       return 19 + b;
+            default: return b;
+        endcase
+    endfunction
+
+    task automatic macroblock(input bit intra16, input int groups, output int cycles, output int entries);
         int states [SLOTS];
         int cats [4];
         int counts [4];
@@ -418,8 +459,7 @@ module tb_cabacrate;
         for (int g = 0; g < n; g++) begin
             init_states(cats[g], states);
             for (int b = 0; b < counts[g]; b++) begin
-                make_levels(cats[g], style, levels);
-                send(cats[g], style, levels, b != 0, states, $urandom(), 0);
+                send(cats[g], mb_style, mb_levels[mb_block(cats[g], b)], b != 0, states, $urandom(), 0);
             end
         end
         wait_idle();
@@ -427,11 +467,22 @@ module tb_cabacrate;
         entries = mb_entries;
     endtask
 
+    // the same blocks on one lane, then the luma and the chroma blocks each on their own
     task automatic report_macroblock(input string name, input int style, input bit intra16);
         int all_cycles, all_entries, luma_cycles, luma_entries, chroma_cycles, chroma_entries;
-        macroblock(name, style, intra16, 0, all_cycles, all_entries);
-        macroblock(name, style, intra16, 1, luma_cycles, luma_entries);
-        macroblock(name, style, intra16, 2, chroma_cycles, chroma_entries);
+        int levels [16];
+        mb_style = style;
+        for (int b = 0; b < 27; b++) begin
+            make_levels(b == 16 ? 0 : (b < 16 ? (intra16 ? 1 : 2) : (b < 19 ? 3 : 4)), style, levels);
+            mb_levels[b] = levels;
+        end
+        macroblock(intra16, 0, all_cycles, all_entries);
+        macroblock(intra16, 1, luma_cycles, luma_entries);
+        macroblock(intra16, 2, chroma_cycles, chroma_entries);
+        if (luma_entries + chroma_entries != all_entries) begin
+            errors++;
+            $error("tb_cabacrate: macroblock %s gave %0d entries, its parts %0d and %0d", name, all_entries, luma_entries, chroma_entries);
+        end
         $display("tb_cabacrate: macroblock %s, one lane %4d cycles, luma lane %4d and chroma lane %4d cycles, residual entries %4d",
                  name, all_cycles, luma_cycles, chroma_cycles, all_entries);
     endtask
@@ -472,6 +523,7 @@ module tb_cabacrate;
             chain_run($urandom_range(0, 4), $urandom_range(2, 17), $urandom_range(0, 1), r < 20 ? 0 : 2);
             checks_back++;
         end
+        for (int r = 0; r < 20; r++) held_then_chain(r % 5);
         wait_idle();
 
         // FEEDBACK: states returned and sent again
@@ -506,7 +558,7 @@ module tb_cabacrate;
                 end
             end
         end
-        if (checks_latency < 80 || checks_prefix14 == 0 || checks_chain < 100 || checks_feedback < 80 || checks_init < 100 ||
+        if (checks_latency < 80 || checks_held_chain < 20 || checks_prefix14 == 0 || checks_chain < 100 || checks_feedback < 80 || checks_init < 100 ||
             checks_random < 3000 || checks_back < 40) begin
             missing++;
             $error("tb_cabacrate: a part of the plan did not run");
