@@ -659,8 +659,10 @@ chain of ``n`` blocks with ``s_chain``   sum of their ``c``, plus 7
 
 A block whose states come from a block in flight can follow at once with
 ``s_chain``, because the lane then takes the states and signature where
-the block ahead leaves them. Without it, MD waits for ``m_valid`` and sends
-``m_states`` back, and each block of such a chain costs ``c + 7``.
+the block ahead in the same lane leaves them. The two blocks must
+therefore be of one category and follow each other in the lane. Without
+it, MD waits for ``m_valid`` and sends ``m_states`` back, and each block of
+such a chain costs ``c + 7``.
 
 The unit test measures one candidate's residual from the first block
 offered to the last result, each category chained. For two lanes it sends
@@ -668,7 +670,7 @@ the same luma blocks alone and the same chroma DC and AC blocks alone, and
 the larger of the two is given (``make build/unit/cabacrate.ok``, seed 1):
 
 ==========================================  ========  =========  =========  =======
-Blocks of every level style                 One lane  Two lanes  Entries    Budget
+Levels of every block                       One lane  Two lanes  Entries    Budget
 ==========================================  ========  =========  =========  =======
 all zero                                    35        25         26         640
 trailing ones, up to four                   258       172        284        640
@@ -679,10 +681,11 @@ sixteen levels of 15 and more per block     1,741     1,161      2,219      640
 ==========================================  ========  =========  =========  =======
 
 A candidate that MD keeps under the bin bound has at most 636 entries, so
-its residual takes at most 636 cycles of the state stage plus one per held
-block, and fits one lane within the budget except for the 7 cycles of
-latency and the held blocks. The heavy row is a candidate that the bound
-refuses. A third lane does not shorten one candidate, whose sixteen luma
+its residual takes at most 636 cycles of the state stage, plus one per held
+block and 7 of latency, on one lane. Only candidates at the very limit of
+the bound therefore go past the 640 cycles. The heavy row is a candidate
+that the bound refuses, and MD can stop costing it once the entries that
+the lane returns pass 636. A third lane does not shorten one candidate, whose sixteen luma
 blocks form one chain. It serves another candidate. The budget covers
 every candidate of the macroblock (section Schedule of the algorithms note),
 so the lane count follows from how many candidates MD costs in parallel.
@@ -693,8 +696,7 @@ area of 3,281.9 um2, and meets the 2.604 ns clock with 279 ps to spare by
 the synthesis estimate of the layout, above the 260 ps (10% of the period)
 that our layouts aim for. Its latest path runs from the category in the
 chunk register through the ctxIdx of the chunk's bins and four steps of
-the signature to its register. The lane has
-not been laid out.
+the signature to its register. The lane has not been laid out.
 
 Rate control
 ~~~~~~~~~~~~

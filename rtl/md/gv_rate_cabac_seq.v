@@ -229,6 +229,8 @@ module gv_rate_cabac_seq #(
                 list_reg      <= list_reg >> 28;
                 list_left_reg <= list_left_reg - {2'd0, list_take};
             end else if (levels_left_reg != 5'd0) begin
+                // Hold the count at zero after a block without levels. A chained block taken
+                // into the idle lane takes the states of this cycle, which a wrapped count would change.
                 if (level_end) begin
                     levels_reg      <= levels_reg >> 11;
                     levels_left_reg <= levels_left_reg - 5'd1;
