@@ -2068,8 +2068,8 @@ every busy or idle cycle instead of at a block's last chunk, and the sum
 stages read them only from a chunk that is valid and last, which both sides
 take alike. ``eqy/M94.eqy`` proves it equivalent on the state stage through
 a wrapper (``eqy/gv_rate_cabac_seq_read.v``) that gives the fields only
-under ``c_valid`` and ``c_last``, in 174 seconds of the second run, which
-ended with three rows killed and M94 proved. That the sum stages read them no other
+under ``c_valid`` and ``c_last``. The last run, on the final RTL, ended
+with three rows killed and M94 proved in 112 seconds. That the sum stages read them no other
 way rests on reading gv_rate_cabac_sum, not on a proof. A variant that
 takes the fields on every busy cycle but the last chunk fails the same
 proof.
