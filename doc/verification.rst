@@ -2072,7 +2072,8 @@ under ``c_valid`` and ``c_last``. The last run, on the final RTL, ended
 with three rows killed and M94 proved in 112 seconds. That the sum stages read them no other
 way rests on reading gv_rate_cabac_sum, not on a proof. A variant that
 takes the fields on every busy cycle but the last chunk fails the same
-proof.
+proof (run by hand on an earlier revision of gv_rate_cabac_seq, before the
+fix of the held level count).
 
 How the rows were drawn and first run:
 
