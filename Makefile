@@ -35,6 +35,7 @@ DUT_ram    := gv_ram_1r1w
 DUT_tables := gv_dbf_tab
 DUT_cabac  := gv_bsw_cabac
 DUT_cabacbins := gv_bsw_cabac_bins
+DUT_cabacrate := gv_rate_cabac
 
 # UNIT TEST VARIANTS: the same testbench on the intra-only build
 UNIT_VARIANTS    := fetch_intra md_intra ctrl_single bsw_worst bsw_worst_cavlc bsw_worst_dense bsw_worst_mix ram_macro
@@ -103,7 +104,8 @@ $(BUILD)/%.step: FORCE
 # LINT
 lint: $(foreach b,$(BUILDS),$(BUILD)/lint/$(b).verilator $(BUILD)/lint/$(b).slang) \
       $(BUILD)/lint/cabac.verilator $(BUILD)/lint/cabac.slang \
-      $(BUILD)/lint/cabacbins.verilator $(BUILD)/lint/cabacbins.slang
+      $(BUILD)/lint/cabacbins.verilator $(BUILD)/lint/cabacbins.slang \
+      $(BUILD)/lint/cabacrate.verilator $(BUILD)/lint/cabacrate.slang
 
 $(BUILD)/lint/%.verilator: FORCE
 	@mkdir -p $(dir $@)
@@ -144,9 +146,23 @@ $(BUILD)/lint/cabacbins.slang: FORCE
 	@if grep -q ": warning:" $@.log; then cat $@.log; exit 1; fi
 	@touch $@
 
+# The CABAC rate lane, which mode decision does not instantiate yet, on its own
+CABACRATE_FLIST := rtl/md/gv_rate_cabac.f
+
+$(BUILD)/lint/cabacrate.verilator: FORCE
+	@mkdir -p $(dir $@)
+	verilator --lint-only -Wall -f $(CABACRATE_FLIST) --top-module gv_rate_cabac > $@.log 2>&1 || (cat $@.log; exit 1)
+	@touch $@
+
+$(BUILD)/lint/cabacrate.slang: FORCE
+	@mkdir -p $(dir $@)
+	slang -f $(CABACRATE_FLIST) --top gv_rate_cabac --error-limit=50 > $@.log 2>&1 || (cat $@.log; exit 1)
+	@if grep -q ": warning:" $@.log; then cat $@.log; exit 1; fi
+	@touch $@
+
 # SYNTHESIS LINT OF EACH BUILD
 elab: $(foreach b,$(BUILDS),$(BUILD)/elab/$(b).ok) $(BUILD)/elab/macros.ok $(BUILD)/elab/cabac.ok \
-      $(BUILD)/elab/cabacbins.ok
+      $(BUILD)/elab/cabacbins.ok $(BUILD)/elab/cabacrate.ok
 
 $(BUILD)/elab/cabacbins.ok: FORCE
 	@mkdir -p $(BUILD)/elab
@@ -156,6 +172,11 @@ $(BUILD)/elab/cabacbins.ok: FORCE
 $(BUILD)/elab/cabac.ok: FORCE
 	@mkdir -p $(dir $@)
 	$(call elab_run,$(CABAC_FLIST),gv_bsw_cabac,,$(BUILD)/elab/cabac.log) || (cat $(BUILD)/elab/cabac.log; exit 1)
+	@touch $@
+
+$(BUILD)/elab/cabacrate.ok: FORCE
+	@mkdir -p $(dir $@)
+	$(call elab_run,$(CABACRATE_FLIST),gv_rate_cabac,,$(BUILD)/elab/cabacrate.log) || (cat $(BUILD)/elab/cabacrate.log; exit 1)
 	@touch $@
 
 $(BUILD)/elab/%.ok: FORCE
@@ -317,7 +338,7 @@ cabac-rules: $(BUILD)/gvm/gvm
 
 # MUTANTS of the units whose own tests pass, and of the top, whose rows name top-level tests. The
 # equivalence proofs of the rows that the table calls equivalent run with them.
-MUTANT_UNITS ?= ctrl rc odma wrarb fetch dbf bsw tq rate intra ime fme interp md cabac cabacbins top
+MUTANT_UNITS ?= ctrl rc odma wrarb fetch dbf bsw tq rate intra ime fme interp md cabac cabacbins cabacrate top
 mutants:
 	SIM_RUN="$(SIM_RUN_CMD)" SIM_TOP_RUN='$(SIM_TOP_MUTANT)' python3 dv/mutants/run.py --build $(BUILD)/mutants \
 	  --units "$(MUTANT_UNITS)" --jobs $(JOBS)
@@ -512,6 +533,8 @@ PNR_TOP_cabac := gv_bsw_cabac
 SYNTH_FLIST_cabac := $(CABAC_FLIST)
 PNR_TOP_cabacbins := gv_bsw_cabac_bins
 SYNTH_FLIST_cabacbins := $(CABACBINS_FLIST)
+PNR_TOP_cabacrate := gv_rate_cabac
+SYNTH_FLIST_cabacrate := $(CABACRATE_FLIST)
 PNR_NAME_dbf    := Deblocking (gv_dbf)
 PNR_NAME_ctrl   := Control (gv_ctrl, 4 streams)
 PNR_NAME_ctrl16 := Control (gv_ctrl, 16 streams)

@@ -1170,6 +1170,40 @@ context memory it holds (``make coverage_cabacbins``, also reported by ``make
 coverage``). It does not compare the coder's bits with the model's slice
 data, and the binarizer is not yet in gv_bsw (see Known issues).
 
+The CABAC rate lane testbench (``dv/unit/cabacrate``) drives gv_rate_cabac
+alone and compares every result with the reference model's estimator,
+which a DPI-C entry point runs on the same block from the same states
+(``gvm_dpi_cabac_block``, a wrapper of the model's own residual coding in
+estimate mode). Each result is checked in full: ``R8``, the 44 slot states,
+the signature, the context-coded and bypass bins, the entries and the tag.
+The blocks cover every category in eight styles (all zero, held, one level,
+sixteen levels of 15 and more whose prefixes reach 14 bins and take a
+bypass suffix, trailing ones, large negative levels down to -32768, sparse
+and dense), with random values in the entries that the category does not
+use. They start from random states (some at 0 and 62) and from the slice
+initialization at random QPs and tables, which a second entry point takes
+from the model. Runs of 2 to 17 blocks on one category are sent on every
+cycle with ``s_chain``, 20 chained blocks follow held blocks and a pause
+in which the lane is idle, 80 blocks go back through ``m_states`` as MD will
+send them, and each of these takes ``c + 7`` cycles from being taken to its
+result (architecture note, section CABAC rate lane). 3,000 random blocks
+follow. At seed 1 the test checks 4,282 blocks, and it fails when a style
+of a category, the chained, held and returned runs, the latency or the
+heavy blocks fall below their counts. It passed at seeds 1 to 20 in the
+simulator and at seed 1 in Verilator. Seed 3 first found a fault: a held
+block let the count of levels wrap, and a chained block taken into the
+idle lane then took a level's state update that was never coded. The
+count is now held at zero, and the held-then-chained case was added, which
+fails on the old RTL at seed 1. The bound checker ``gv_rate_cabac_chk``
+holds the input handshake, the category, input and output states up to
+62 on the category's slots, a held block all zero, a chained block of the
+category before it, at most four bins a cycle in block order, states up
+to 62 in the words of the signature, the counts against each other
+(entries at least a quarter of the context-coded bins and at most all
+bins, ``R8`` between 7 and 1,469 per context-coded bin plus 256 per bypass
+bin), and at most 90 cycles without a result while a block is in the
+lane.
+
 CABAC in the reference model
 ----------------------------
 
@@ -1999,8 +2033,8 @@ below as a restriction.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` contains 105 deliberate test bugs, one-line faults
-drawn with shuf, 78 in control logic and 27 in the data path, each with its
+``dv/mutants/mutants.tsv`` contains 109 deliberate test bugs, one-line faults
+drawn with shuf, 80 in control logic and 29 in the data path, each with its
 old text, new text and the test that catches it. ``make mutants`` applies
 each to a copy of the RTL and runs that test. The rows of the top name a
 top-level test, which runs with the design's bound checkers on. For every
@@ -2015,13 +2049,14 @@ names it.
 ========================================  ==============================================
 Outcome                                   Rows
 ========================================  ==============================================
-killed                                    96
+killed                                    99
 proved equivalent by eqy                  M16, M19, M20 and M21 (extra loop passes that
                                           write only outside their vector), M04 (a freed
                                           slot's error flag, read only under a kill flag
                                           that a used slot alone can raise), M41 (a
                                           QP_pred above 51, which the ``qp`` proofs rule
-                                          out)
+                                          out), M106 (a state read of the CABAC rate
+                                          lane that no output takes)
 waived                                    M104 (a kill recorded in a flag that no legal
                                           input can tell apart, see below)
 gone with the lines they were drawn from  M36, M38
@@ -2132,6 +2167,26 @@ port lines added above it left that line and the reset assignment of the
 same text at equal distance from the drawn line, and the runner took the
 reset line, on which the row survived. The row's line now names the frame
 start again, where the output DMA test kills it as before.
+
+M106 to M109 were drawn from the CABAC rate lane (two control rows from
+gv_rate_cabac_seq, one data row each from gv_rate_cabac_scan and
+gv_rate_cabac_sum) and committed before they ran with ``make mutants
+MUTANT_UNITS=cabacrate JOBS=2``. The cabacrate unit test kills M107 (the
+list and level chunks swapped), M108 (the entries of the significance map)
+and M109 (the first coeff_abs_level_minus1 context given a
+last_significant_coeff_flag ctxIdx in the signature) by its comparison
+with the model. M106 survived the first run.
+It takes the block fields of the state stage (tag, final states, counts) on
+every busy or idle cycle instead of at a block's last chunk, and the sum
+stages read them only from a chunk that is valid and last, which both sides
+take alike. ``eqy/M106.eqy`` proves it equivalent on the state stage through
+a wrapper (``eqy/gv_rate_cabac_seq_read.v``) that gives the fields only
+under ``c_valid`` and ``c_last``. The last run, on the final RTL, ended
+with three rows killed and M106 proved in 112 seconds. That the sum stages read them no other
+way rests on reading gv_rate_cabac_sum, not on a proof. A variant that
+takes the fields on every busy cycle but the last chunk fails the same
+proof (run by hand on an earlier revision of gv_rate_cabac_seq, before the
+fix of the held level count).
 
 How the rows were drawn and first run:
 
@@ -2769,7 +2824,8 @@ AXI master). The weaknesses we know of are listed by area.
 
 CABAC is not yet in the RTL's writer or mode decision. It exists in the
 reference model and the algorithms note, and in the RTL only as the
-writer's arithmetic coder and binarizer (see CABAC below).
+writer's arithmetic coder and binarizer and mode decision's residual rate
+lane (see CABAC below).
 
 AXI master:
 
@@ -2923,6 +2979,23 @@ CABAC:
   neither ``make synth`` nor the layout, and in no equivalence check or
   gate-level simulation. Its timing is the synthesis estimate in the
   architecture note.
+* The CABAC rate lane (gv_rate_cabac) is built and unit-tested, but mode
+  decision does not instantiate it, and the pending flags, the bin bound
+  and the other elements' rates are not in the RTL. Like the coder, it runs
+  in its unit test only and has no layout, no line and branch figure and no
+  gate-level run. Its timing is the synthesis estimate in the architecture
+  note.
+* The lane takes states of 0 to 62 only, as the slice initialization and
+  the state transitions give them. Its tables also give the model's result
+  for pStateIdx 63, but no test sends it, and the checker refuses it.
+* The lane's latency is ``c + 7`` cycles where gv_rate takes 6, and this
+  enters the Intra 4x4 chain, whose next block needs the chosen trial's
+  states. A dense block (16 levels of 1 to 4) has ``c = 24``. Its four
+  trials start from the same states, so on one lane they follow each other
+  ``c`` cycles apart, and one block would take well over the 36 cycles
+  that the algorithms note allows it (section Schedule). Four lanes, one
+  per trial, keep the trials side by side but still add ``c + 1`` cycles
+  to the block. We have not changed the schedule for it.
 
 Frame geometry and slices:
 
