@@ -57,7 +57,7 @@ unit_dir = $(or $(VDIR_$(1)),$(1))
 # TOP-LEVEL TESTS
 TOP_TESTS  ?=
 
-.PHONY: all ci signoff lint elab test unit top known top_times model mutants synth synth_units gls gls_reset gls_reset_rtl pnr pnr_table throughput reconf_seeds reset_seeds formal coverage rate rate-model rate-unseen rate-unseen-model rate-bugs pruning clean
+.PHONY: all ci signoff lint elab test unit top known top_times model mutants synth synth_units gls gls_reset gls_reset_rtl pnr pnr_table throughput reconf_seeds reset_seeds formal coverage rate rate-model rate-unseen rate-unseen-model rate-new rate-new-model rate-new-targets rate-bugs pruning clean
 all: lint test elab
 
 # CONTINUOUS INTEGRATION AND SIGNOFF
@@ -218,11 +218,18 @@ RATE_CLIPS := testsrc2_qcif_60 mandelbrot_cut_noise_qvga
 UNSEEN_RUNS       := rate_bars_retarget rate_zoneplate_idr rate_life
 UNSEEN_RUN_CLIPS  := bars_cellauto_qvga_60 zoneplate_480x272_60 life_nhd_60
 UNSEEN_CLIPS      := $(UNSEEN_RUN_CLIPS) sierpinski_720p_60
+# Model runs of the rate reports side by side
+RATE_JOBS         ?= 2
+# New runs, their TARGETs set by the rule of the verification note (make rate-new-targets checks it).
+# make rate-new runs all but the 1280x720 one in the simulator against the model.
+NEW_RUNS          := rate_perlin_retarget rate_hald_idr rate_checker_cut
+NEW_RUN_CLIPS     := perlin_nhd_60 hald_rotate_qvga_60 checker_cut_gradients_800x448_60
+NEW_CLIPS         := $(NEW_RUN_CLIPS) spectrum_zoom_720p_60
 rate: $(foreach r,$(RATE_RUNS),$(BUILD)/rate/$(r).ok)
 	python3 dv/scripts/rate_report.py $(foreach r,$(RATE_RUNS),--run $(r)=$(BUILD)/rate/$(r)_s$(SEED))
 
 # The clips are made once, ahead of the runs, so that parallel runs do not race on them
-$(BUILD)/rate/%.ok: $(foreach c,$(RATE_CLIPS) $(UNSEEN_RUN_CLIPS),$(BUILD)/rate/clips/$(c).recipe) FORCE
+$(BUILD)/rate/%.ok: $(foreach c,$(RATE_CLIPS) $(UNSEEN_RUN_CLIPS) $(NEW_RUN_CLIPS),$(BUILD)/rate/clips/$(c).recipe) FORCE
 	@rm -f $@
 	SIM_RUN='$(SIM_TOP)' python3 dv/scripts/run_top.py --test $* --seed $(SEED) --build-dir $(BUILD)/rate
 	@touch $@
@@ -234,14 +241,24 @@ $(BUILD)/rate/clips/%.recipe $(BUILD)/pruning/clips/%.recipe: dv/tests/cases/%.j
 
 # The same four runs on the reference model alone
 rate-model: $(BUILD)/gvm/gvm $(foreach c,$(RATE_CLIPS),$(BUILD)/rate/clips/$(c).recipe)
-	python3 dv/scripts/rate_report.py --model $(BUILD)/gvm/gvm --clip-dir $(BUILD)/rate/clips --runs seen
+	python3 dv/scripts/rate_report.py --model $(BUILD)/gvm/gvm --clip-dir $(BUILD)/rate/clips --runs seen --jobs $(RATE_JOBS)
 
 # UNSEEN RATE RUNS on clips the law's constants were not chosen on: all four on the model alone
 rate-unseen-model: $(BUILD)/gvm/gvm $(foreach c,$(UNSEEN_CLIPS),$(BUILD)/rate/clips/$(c).recipe)
-	python3 dv/scripts/rate_report.py --model $(BUILD)/gvm/gvm --clip-dir $(BUILD)/rate/clips --runs unseen
+	python3 dv/scripts/rate_report.py --model $(BUILD)/gvm/gvm --clip-dir $(BUILD)/rate/clips --runs unseen --jobs $(RATE_JOBS)
 
 rate-unseen: $(foreach r,$(UNSEEN_RUNS),$(BUILD)/rate/$(r).ok)
 	python3 dv/scripts/rate_report.py $(foreach r,$(UNSEEN_RUNS),--run $(r)=$(BUILD)/rate/$(r)_s$(SEED))
+
+# NEW RATE RUNS: all four on the model alone, three in the simulator, and the TARGET rule
+rate-new-model: $(BUILD)/gvm/gvm $(foreach c,$(NEW_CLIPS),$(BUILD)/rate/clips/$(c).recipe)
+	python3 dv/scripts/rate_report.py --model $(BUILD)/gvm/gvm --clip-dir $(BUILD)/rate/clips --runs new --jobs $(RATE_JOBS)
+
+rate-new: $(foreach r,$(NEW_RUNS),$(BUILD)/rate/$(r).ok)
+	python3 dv/scripts/rate_report.py $(foreach r,$(NEW_RUNS),--run $(r)=$(BUILD)/rate/$(r)_s$(SEED))
+
+rate-new-targets: $(BUILD)/gvm/gvm $(foreach c,$(NEW_CLIPS),$(BUILD)/rate/clips/$(c).recipe)
+	python3 dv/scripts/rate_report.py --model $(BUILD)/gvm/gvm --clip-dir $(BUILD)/rate/clips --targets --jobs $(RATE_JOBS)
 
 # PRUNING TARGET: pruned against exhaustive RDO on the model, and the RTL
 # against the pruned model on the QCIF clips at the QPs e2e_prune_clips leaves

@@ -1416,6 +1416,38 @@ requests. The figures of the carpet at 1280x720, run on the model alone,
 stand for the RTL only through that equality on three clips and the model
 comparisons of the regression suite. It has not run in the simulator.
 
+The new runs are four more clips with a TARGET from a rule, set before any
+of them ran under a changed law. A TARGET is the geometric mean of the sizes
+of the frames it covers from the eleventh on, coded by the model at constant
+QP 30 with the run's IDR request, rounded down to a multiple of 64 bits. The
+TARGET after a retarget takes QP 26 over the frames from the retarget on.
+The mean is taken in the log domain because frame sizes spread over octaves.
+On the cut clip, whose frames cost about 95,000 bits before the cut and
+2,600 after it at QP 30, the plain mean would lie above what the gradients
+cost at QP_MIN. The rule reads only constant-QP runs, so it does not depend
+on the rate law. ``make rate-new-targets`` applies it again with the current
+model and fails when a TARGET of the run table differs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Clip (recipe)
+     - TARGET by the rule
+   * - rate_perlin_retarget
+     - Perlin clouds, 640x360 (``perlin_nhd_60``)
+     - 10,368 bits, then 26,048 from frame 30
+   * - rate_hald_idr
+     - a rotating Hald CLUT, 320x240, IDR requested at frame 30 (``hald_rotate_qvga_60``)
+     - 45,632 bits
+   * - rate_checker_cut
+     - a scrolling wavy checkerboard, cut at frame 30 to moving gradients without an IDR, 800x448
+       (``checker_cut_gradients_800x448_60``)
+     - 15,680 bits
+   * - rate_spectrum_720p
+     - a colour spectrum under a steady zoom, 1280x720, on the model alone (``spectrum_zoom_720p_60``)
+     - 10,368 bits
+
 The unseen runs miss as follows. The law was not changed for them.
 
 * rate_bars_retarget misses on 48 of 50 frames. Frames 10 to 54 land 19.0% to

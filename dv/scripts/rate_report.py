@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
 
 import argparse
+import concurrent.futures
 import json
+import math
 import pathlib
 import subprocess
 import sys
@@ -11,18 +13,32 @@ SKIP = 10
 CASES = pathlib.Path(__file__).resolve().parent.parent / "tests" / "cases"
 
 # RATE RUNS
-# name, clip recipe, TARGET, retarget (TARGET, first frame), frame of a FORCE_IDR, and whether the
-# law's constants were chosen on the run
+# name, clip recipe, TARGET, retarget (TARGET, first frame), frame of a FORCE_IDR, and group: seen
+# (the law's constants were chosen on it), unseen (added later, at 64 bits a macroblock) or new
+# (TARGET set by the rule below)
 RUNS = (
-    ("rate_180k", "testsrc2_qcif_60", 6000, None, None, True),
-    ("rate_240k", "testsrc2_qcif_60", 8000, None, None, True),
-    ("rate_retarget", "testsrc2_qcif_60", 6000, (8000, 30), None, True),
-    ("rate_cut_noise", "mandelbrot_cut_noise_qvga", 16000, None, None, True),
-    ("rate_bars_retarget", "bars_cellauto_qvga_60", 19200, (14400, 30), None, False),
-    ("rate_zoneplate_idr", "zoneplate_480x272_60", 32640, None, 30, False),
-    ("rate_life", "life_nhd_60", 58880, None, None, False),
-    ("rate_sierpinski_720p", "sierpinski_720p_60", 230400, None, None, False),
+    ("rate_180k", "testsrc2_qcif_60", 6000, None, None, "seen"),
+    ("rate_240k", "testsrc2_qcif_60", 8000, None, None, "seen"),
+    ("rate_retarget", "testsrc2_qcif_60", 6000, (8000, 30), None, "seen"),
+    ("rate_cut_noise", "mandelbrot_cut_noise_qvga", 16000, None, None, "seen"),
+    ("rate_bars_retarget", "bars_cellauto_qvga_60", 19200, (14400, 30), None, "unseen"),
+    ("rate_zoneplate_idr", "zoneplate_480x272_60", 32640, None, 30, "unseen"),
+    ("rate_life", "life_nhd_60", 58880, None, None, "unseen"),
+    ("rate_sierpinski_720p", "sierpinski_720p_60", 230400, None, None, "unseen"),
+    ("rate_perlin_retarget", "perlin_nhd_60", 10368, (26048, 30), None, "new"),
+    ("rate_hald_idr", "hald_rotate_qvga_60", 45632, None, 30, "new"),
+    ("rate_checker_cut", "checker_cut_gradients_800x448_60", 15680, None, None, "new"),
+    ("rate_spectrum_720p", "spectrum_zoom_720p_60", 10368, None, None, "new"),
 )
+
+# TARGET RULE OF THE NEW RUNS
+# A TARGET is the geometric mean of the sizes of the frames it covers from the eleventh on, coded by
+# the model at constant QP with the run's IDR request, rounded down to a multiple of 64 bits. The
+# first TARGET takes QP 30, and the TARGET of a retarget takes QP 26 over the frames from the
+# retarget on.
+RULE_QP = 30
+RULE_RETARGET_QP = 26
+RULE_ROUND = 64
 
 
 # Every frame from the eleventh on counts, also the frames right after a retarget or an IDR.
@@ -59,22 +75,55 @@ def from_simulation(run_dir):
     return frames, [int(fields[1]) for fields in rate], labels
 
 
-def from_model(model, clip_dir, clip, target, retarget, idr):
+def run_model(model, clip_dir, clip, options):
     recipe = json.loads((CASES / f"{clip}.json").read_text())
     command = [str(model), "-i", str(clip_dir / f"{clip}.nv12"), "-W", str(recipe["width"]),
-               "-H", str(recipe["height"]), "-n", "60", "-f", "nv12", "-q", "30",
-               "-B", str(target), "-K", str(10 * target), "-F", str(5 * target), "-L", "10", "-U", "48",
-               "-m", "-Q", "4"]
-    if retarget:
-        command += ["-T", f"{retarget[0]}:{retarget[1]}"]
-    if idr is not None:
-        command += ["-J", str(idr)]
+               "-H", str(recipe["height"]), "-n", "60", "-f", "nv12"] + options
     result = subprocess.run(command, capture_output=True, text=True, check=True)
-    lines = [line.split() for line in result.stdout.splitlines() if line.startswith("frame ")]
+    return [line.split() for line in result.stdout.splitlines() if line.startswith("frame ")]
+
+
+def from_model(model, clip_dir, clip, target, retarget, idr):
+    options = ["-q", "30", "-B", str(target), "-K", str(10 * target), "-F", str(5 * target), "-L", "10",
+               "-U", "48", "-m", "-Q", "4"]
+    if retarget:
+        options += ["-T", f"{retarget[0]}:{retarget[1]}"]
+    if idr is not None:
+        options += ["-J", str(idr)]
+    lines = run_model(model, clip_dir, clip, options)
     frames = [int(fields[8]) for fields in lines]
     labels = [f"{fields[2]} QP {fields[4]}" for fields in lines]
     targets = [retarget[0] if retarget and index >= retarget[1] else target for index in range(len(frames))]
     return frames, targets, labels
+
+
+def rule_target(model, clip_dir, clip, qp, first, last, idr):
+    options = ["-q", str(qp)] + (["-J", str(idr)] if idr is not None else [])
+    lines = run_model(model, clip_dir, clip, options)
+    if len(lines) != 60:
+        raise RuntimeError(f"{clip}: the model coded {len(lines)} of 60 frames at constant QP {qp}")
+    sizes = [int(fields[8]) for fields in lines[first:last]]
+    mean = math.exp(sum(math.log(size) for size in sizes) / len(sizes))
+    return int(mean) // RULE_ROUND * RULE_ROUND
+
+
+# The rule again on the current model, against the TARGETs of the table
+def check_targets(model, clip_dir, pool):
+    checks = []
+    for name, clip, target, retarget, idr, group in RUNS:
+        if group != "new":
+            continue
+        end = retarget[1] if retarget else 60
+        checks.append((name, target, pool.submit(rule_target, model, clip_dir, clip, RULE_QP, SKIP, end, idr)))
+        if retarget:
+            checks.append((name, retarget[0],
+                           pool.submit(rule_target, model, clip_dir, clip, RULE_RETARGET_QP, end, 60, idr)))
+    passed = True
+    for name, given, future in checks:
+        rule = future.result()
+        passed &= given == rule
+        print(f"{'PASS' if given == rule else 'FAIL'} {name}: TARGET {given}, rule {rule}")
+    return passed
 
 
 def main():
@@ -82,11 +131,19 @@ def main():
     parser.add_argument("--run", action="append", default=[], help="NAME=BUILD_DIR of a simulated run")
     parser.add_argument("--model", type=pathlib.Path, help="reference model binary, for a model-only check")
     parser.add_argument("--clip-dir", type=pathlib.Path, help="folder of the NV12 clips of the model-only check")
-    parser.add_argument("--runs", choices=["seen", "unseen"], default="seen",
-                        help="the runs the law's constants were chosen on, or the others")
+    parser.add_argument("--runs", choices=["seen", "unseen", "new"], default="seen",
+                        help="the runs the law's constants were chosen on, the unseen or the new runs")
+    parser.add_argument("--jobs", type=int, default=1, help="model runs side by side")
+    parser.add_argument("--targets", action="store_true",
+                        help="apply the TARGET rule at constant QP and compare it with the new runs' TARGETs")
     args = parser.parse_args()
     passed = True
+    pool = concurrent.futures.ThreadPoolExecutor(max(1, args.jobs))
     try:
+        if args.targets:
+            if not (args.model and args.clip_dir):
+                raise RuntimeError("the TARGET rule needs --model and --clip-dir")
+            return 0 if check_targets(args.model, args.clip_dir, pool) else 1
         for run in args.run:
             name, path = run.split("=", 1)
             frames, targets, labels = from_simulation(pathlib.Path(path))
@@ -94,10 +151,10 @@ def main():
         if args.model:
             if not args.clip_dir:
                 raise RuntimeError("the model-only check needs --clip-dir")
-            for name, clip, target, retarget, idr, seen in RUNS:
-                if seen != (args.runs == "seen"):
-                    continue
-                frames, targets, labels = from_model(args.model, args.clip_dir, clip, target, retarget, idr)
+            runs = [(name, pool.submit(from_model, args.model, args.clip_dir, clip, target, retarget, idr))
+                    for name, clip, target, retarget, idr, group in RUNS if group == args.runs]
+            for name, future in runs:
+                frames, targets, labels = future.result()
                 if len(frames) != 60:
                     raise RuntimeError(f"{name}: the model coded {len(frames)} of 60 frames")
                 passed &= report(f"model {name}", frames, targets, labels)

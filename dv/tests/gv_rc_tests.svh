@@ -187,3 +187,19 @@ endtask
 task automatic test_rate_life();
     rate_run(58880, 0, -1);
 endtask
+
+// NEW RATE RUNS, TARGETs from the rule of the verification note
+// 640x360: Perlin clouds, retargeted up at frame 30
+task automatic test_rate_perlin_retarget();
+    rate_run(10368, 26048, 30);
+endtask
+
+// 320x240: a rotating Hald CLUT with an IDR requested before frame 30
+task automatic test_rate_hald_idr();
+    rate_run(45632, 0, -1, 30);
+endtask
+
+// 800x448: a scrolling wavy checkerboard, cut at frame 30 to moving gradients without an IDR
+task automatic test_rate_checker_cut();
+    rate_run(15680, 0, -1);
+endtask
