@@ -57,7 +57,7 @@ unit_dir = $(or $(VDIR_$(1)),$(1))
 # TOP-LEVEL TESTS
 TOP_TESTS  ?=
 
-.PHONY: all ci signoff lint elab test unit top known top_times model mutants synth synth_units gls gls_reset gls_reset_rtl pnr pnr_table throughput reconf_seeds reset_seeds formal coverage rate rate-model rate-unseen rate-unseen-model rate-new rate-new-model rate-new-targets rate-bugs pruning clean
+.PHONY: all ci signoff lint elab test unit top known top_times model mutants synth synth_units gls gls_reset gls_reset_rtl pnr pnr_table throughput reconf_seeds reset_seeds formal coverage rate rate-model rate-unseen rate-unseen-model rate-new rate-new-model rate-new-targets rate-reach rate-bugs pruning clean
 all: lint test elab
 
 # CONTINUOUS INTEGRATION AND SIGNOFF
@@ -256,6 +256,12 @@ rate-new-model: $(BUILD)/gvm/gvm $(foreach c,$(NEW_CLIPS),$(BUILD)/rate/clips/$(
 
 rate-new: $(foreach r,$(NEW_RUNS),$(BUILD)/rate/$(r).ok)
 	python3 dv/scripts/rate_report.py $(foreach r,$(NEW_RUNS),--run $(r)=$(BUILD)/rate/$(r)_s$(SEED))
+
+# Frames whose TARGET is out of reach at constant QP_MIN or QP_MAX, per group (RATE_GROUP)
+RATE_GROUP ?= unseen
+rate-reach: $(BUILD)/gvm/gvm $(foreach c,$(RATE_CLIPS) $(UNSEEN_CLIPS) $(NEW_CLIPS),$(BUILD)/rate/clips/$(c).recipe)
+	python3 dv/scripts/rate_report.py --model $(BUILD)/gvm/gvm --clip-dir $(BUILD)/rate/clips --reach --runs $(RATE_GROUP) \
+	  --jobs $(RATE_JOBS)
 
 rate-new-targets: $(BUILD)/gvm/gvm $(foreach c,$(NEW_CLIPS),$(BUILD)/rate/clips/$(c).recipe)
 	python3 dv/scripts/rate_report.py --model $(BUILD)/gvm/gvm --clip-dir $(BUILD)/rate/clips --targets --jobs $(RATE_JOBS)

@@ -938,7 +938,16 @@ and a noise section (recipe ``mandelbrot_cut_noise_qvga``). SHARE_SHIFT,
 SHARE_LIMIT and M_LIMIT came with the first statement of the law and kept
 their values over those runs, and RAMP (first 160) and M_DEAD were set on
 them. No constant was chosen on any other clip. The clips of ``make
-rate-unseen-model`` were added with the constants fixed.
+rate-unseen-model`` were added with the constants fixed, and so were the
+clips of ``make rate-new-model``.
+
+The model error was first measured against the whole row plan, the
+profile's share blended with a uniform share. On the unseen bars it read
+rows that were skipped in the previous frame and again in the current one
+as content far cheaper than the model, because the uniform half of the plan
+gives them bits that they never spend. It is now measured against the
+profile's share alone, so such rows carry no weight in it. No constant
+changed with it.
 
 .. list-table::
    :header-rows: 1
@@ -954,7 +963,7 @@ rate-unseen-model`` were added with the constants fixed.
      - that share is bounded to ``T >> SHARE_LIMIT``
    * - RAMP
      - 320
-     - the weight of the model error reaches 16/16 at 16/RAMP of the plan
+     - the weight of the model error reaches 16/16 at 16/RAMP of the profile's share
    * - M_LIMIT
      - 48
      - bound of the model error term, in Q4 octaves
@@ -1071,13 +1080,18 @@ holds
 * ``S_k``, the sum of ``scale(b_j, q_j)`` for ``j < k`` (35 bits),
 * ``P_k``, the sum of ``v(j / W)`` for ``j < k`` (46 bits), the plan of
   the reported macroblocks, with ``P_N`` the plan of the whole frame
-  (``2 * N * RT`` with the profile, ``N`` without it).
+  (``2 * N * RT`` with the profile, ``N`` without it),
+* ``U_k``, the sum of ``u(j / W)`` for ``j < k`` (45 bits), the profile's
+  share of the reported macroblocks, with ``U_N`` that of the whole frame
+  (``N * RT`` with the profile, ``N`` without it).
 
 Row ``r`` of the plan weighs ``v(r) = R[r] * H + RT`` per macroblock when
 the profile is used, and ``v(r) = 1`` otherwise. That is the previous
 frame's row share blended half and half with a uniform share, so that a row
 that was nearly free in the previous frame still gets at least half of a
-uniform row's bits. The profile is used when, at the frame start, it is
+uniform row's bits. The profile's own share of row ``r`` is
+``u(r) = R[r] * H`` per macroblock with the profile and ``u(r) = 1``
+without it. The profile is used when, at the frame start, it is
 valid, ``PW = W``, ``PH = H`` and ``RT > 0``. The frame start then clears
 the stream's profile valid flag, because the frame overwrites the rows as it
 runs: when the last macroblock of row ``r`` is reported, ``R[r]`` becomes
@@ -1094,10 +1108,10 @@ signed.
 * Otherwise
 
   - ``w`` is the number of ``n`` in 1..16 for which
-    ``RAMP * P_k >= n * P_N``, the weight of the model error in
+    ``RAMP * U_k >= n * U_N``, the weight of the model error in
     sixteenths,
-  - ``g = clip3(-M_LIMIT, M_LIMIT, L(S_k) + L(P_N) - L(P_k) - L(T'))``,
-    the model error ``m = S_k / (T' * P_k / P_N)`` in Q4 octaves,
+  - ``g = clip3(-M_LIMIT, M_LIMIT, L(S_k) + L(U_N) - L(U_k) - L(T'))``,
+    the model error ``m = S_k / (T' * U_k / U_N)`` in Q4 octaves,
   - ``lm = g - M_DEAD`` when ``g > M_DEAD``, ``lm = g + M_DEAD`` when
     ``g < -M_DEAD``, and ``lm = 0`` otherwise or when ``w = 0``,
   - ``lr = L(P_N - P_k) + L(T') - L(P_N) - L(BL)``, the plan of the
@@ -1106,12 +1120,17 @@ signed.
   - ``q_i = clip3(QP_MIN, QP_MAX, QPF + ((6 * D + 8) >> 4))``.
 
 With ``k = 0``, ``lr = 0`` and ``w = 0``, so the first two macroblocks of a
-frame request ``QPF``. ``m`` is the ratio of the bits spent to the bits the
-plan gave the same macroblocks, both at the frame QP, so a frame whose
-content costs more or less than the complexity foretold moves its QP at
-once instead of only after the error has built up. Its weight ramps from 0
-to 1 over the first twentieth of the plan, so that the first macroblocks'
-noise is not taken for a model error. The dead zone keeps the term out of
+frame request ``QPF``. ``m`` is the ratio of the bits spent to the bits that
+the previous frame's profile foretells for the same macroblocks, both at
+the frame QP, so a frame whose content costs more or less than the
+complexity foretold moves its QP at once instead of only after the error
+has built up. Its weight ramps from 0 to 1 over the first twentieth of the
+profile's share, so that the first macroblocks' noise is not taken for a
+model error. Rows that were free in the previous frame add nothing to
+``U_k``, so while a frame runs through them the weight stays where it was
+and ``g`` is not lowered by the bits they do not spend. The budget term
+still plans with ``v``, so such a row keeps the half of a uniform row that
+protects a row which turns expensive. The dead zone keeps the term out of
 frames that match the model to within about 1.5 times either way, where
 the row plan, not the content, explains most of the error.
 
@@ -1137,8 +1156,11 @@ These bounds say where a frame lands when its content costs ``m`` times
 what the plan assumed at ``QPF``. The figure is ``R = s_N / T'``, the
 macroblock bits over the plan, because the headers are outside the
 macroblock law. The bounds are first-order. The plan is taken as
-continuous, the content as ``m`` times the plan everywhere with its bits
-halving every six QP steps, and neither QP_MIN nor QP_MAX is reached.
+continuous, the profile's share as equal to the plan's (``U_k / U_N =
+P_k / P_N``, as it is without a profile or with a uniform one), the content
+as ``m`` times the plan everywhere with its bits halving every six QP
+steps, and neither QP_MIN nor QP_MAX is reached. The model error's move to
+the profile's share changes nothing in them under these assumptions.
 
 From ``16 / RAMP`` of the plan on, ``w`` is 16 and ``g`` is ``16 log2 m``.
 The model error term then takes out all of the error but the dead zone,
@@ -1181,7 +1203,9 @@ uniform row, ``T' / (2N)`` a macroblock. When the last row's content costs
 ``b`` bits a macroblock at ``QPF``, the row's first two macroblocks are
 coded before its first report counts, the QP then climbs DQP_MAX a
 macroblock, and no plan is left to pay back. The rows before it are taken
-to land on their plan. With ``a = 2 N b / T'``,
+to land on their plan. The bound leaves out the model error term, which in
+this row can only raise the QP, because the row's bits enter ``S_k`` while
+its nearly free profile adds almost nothing to ``U_k``. With ``a = 2 N b / T'``,
 ``c = ceil(6 * log2(a) / DQP_MAX)`` and ``n`` slice starts in the row,
 
 ``R <= 1 + (2 + c * (1 + n)) * (b - T' / (2N)) / T'``.

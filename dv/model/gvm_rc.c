@@ -108,8 +108,10 @@ void gvm_rc_frame_start(gvm_rc_frame *f, gvm_rc_state *rc, int frame_qp, uint32_
         memcpy(f->old_rows, rc->profile, sizeof(f->old_rows));
         f->old_total = rc->profile_total;
         f->plan_total = 2 * (uint64_t)f->mbs * (uint64_t)rc->profile_total;
+        f->profile_plan = (uint64_t)f->mbs * (uint64_t)rc->profile_total;
     } else {
         f->plan_total = (uint64_t)f->mbs;
+        f->profile_plan = (uint64_t)f->mbs;
     }
     rc->profile_valid = 0;
 }
@@ -119,6 +121,14 @@ static uint64_t row_weight(const gvm_rc_frame *f, int row)
     if (!f->use_profile)
         return 1;
     return (uint64_t)f->old_rows[row] * (uint64_t)f->height + (uint64_t)f->old_total;
+}
+
+/* the profile's own share, without the uniform half */
+static uint64_t row_profile(const gvm_rc_frame *f, int row)
+{
+    if (!f->use_profile)
+        return 1;
+    return (uint64_t)f->old_rows[row] * (uint64_t)f->height;
 }
 
 /* q_i from the sums of k reports */
@@ -132,10 +142,10 @@ static int request_from(const gvm_rc_frame *f, const gvm_rc_sums *sums)
     if (left <= 0)
         return f->qp_max;
     for (int n = 1; n <= 16; n++)
-        weight += (uint64_t)RAMP * sums->planned >= (uint64_t)n * f->plan_total;
+        weight += (uint64_t)RAMP * sums->profiled >= (uint64_t)n * f->profile_plan;
     if (weight > 0) {
-        lm = (int)clip64(gvm_rc_log2((uint64_t)sums->scaled) + gvm_rc_log2(f->plan_total) -
-                         gvm_rc_log2(sums->planned) - gvm_rc_log2(f->plan), -M_LIMIT, M_LIMIT);
+        lm = (int)clip64(gvm_rc_log2((uint64_t)sums->scaled) + gvm_rc_log2(f->profile_plan) -
+                         gvm_rc_log2(sums->profiled) - gvm_rc_log2(f->plan), -M_LIMIT, M_LIMIT);
         lm = lm > M_DEAD ? lm - M_DEAD : (lm < -M_DEAD ? lm + M_DEAD : 0);
     }
     lr = gvm_rc_log2(f->plan_total - sums->planned) + gvm_rc_log2(f->plan) - gvm_rc_log2(f->plan_total) -
@@ -160,6 +170,7 @@ void gvm_rc_mb_report(gvm_rc_frame *f, gvm_rc_state *rc, int bits, int qp)
     f->current.spent += bits;
     f->current.scaled += scaled;
     f->current.planned += row_weight(f, row);
+    f->current.profiled += row_profile(f, row);
     f->current.reported++;
     f->row_sum += scaled;
     if (f->current.reported % f->width == 0) {

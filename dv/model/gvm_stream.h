@@ -34,6 +34,7 @@ typedef struct gvm_rc_sums {
     int64_t spent;              /* s_k */
     int64_t scaled;             /* S_k */
     uint64_t planned;           /* P_k */
+    uint64_t profiled;          /* U_k */
 } gvm_rc_sums;
 
 typedef struct gvm_rc_frame {
@@ -48,6 +49,7 @@ typedef struct gvm_rc_frame {
     uint32_t old_rows[GVM_RC_ROWS];
     int64_t old_total;
     uint64_t plan_total;        /* P_N */
+    uint64_t profile_plan;      /* U_N */
     gvm_rc_sums current;
     gvm_rc_sums lagged;         /* one report behind */
     int64_t row_sum;

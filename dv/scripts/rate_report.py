@@ -126,6 +126,27 @@ def check_targets(model, clip_dir, pool):
     return passed
 
 
+# Frames whose TARGET lies out of reach at constant QP: costlier than 110% of it at QP_MAX, or cheaper
+# than 90% of it at QP_MIN. A first-order sign of a miss that the configuration forces.
+def reach(model, clip_dir, name, clip, target, retarget, idr, pool):
+    options = ["-J", str(idr)] if idr is not None else []
+    low, high = (pool.submit(run_model, model, clip_dir, clip, ["-q", str(qp)] + options) for qp in (10, 48))
+    low, high = low.result(), high.result()
+    if len(low) != 60 or len(high) != 60:
+        raise RuntimeError(f"{name}: the model coded {len(low)} and {len(high)} of 60 frames at constant QP")
+    found = 0
+    for index in range(SKIP, 60):
+        frame_target = retarget[0] if retarget and index >= retarget[1] else target
+        at_min, at_max = int(low[index][8]), int(high[index][8])
+        if at_min < frame_target * (100 - LIMIT) / 100:
+            print(f"  {name} frame {index}: {at_min} bits at QP_MIN against {frame_target}")
+            found += 1
+        elif at_max > frame_target * (100 + LIMIT) / 100:
+            print(f"  {name} frame {index}: {at_max} bits at QP_MAX against {frame_target}")
+            found += 1
+    print(f"{name}: {found} of 50 frames out of reach at constant QP")
+
+
 def main():
     parser = argparse.ArgumentParser(description="Frame sizes of the rate runs against their targets.")
     parser.add_argument("--run", action="append", default=[], help="NAME=BUILD_DIR of a simulated run")
@@ -134,6 +155,8 @@ def main():
     parser.add_argument("--runs", choices=["seen", "unseen", "new"], default="seen",
                         help="the runs the law's constants were chosen on, the unseen or the new runs")
     parser.add_argument("--jobs", type=int, default=1, help="model runs side by side")
+    parser.add_argument("--reach", action="store_true",
+                        help="list the frames of the runs whose TARGET is out of reach at constant QP")
     parser.add_argument("--targets", action="store_true",
                         help="apply the TARGET rule at constant QP and compare it with the new runs' TARGETs")
     args = parser.parse_args()
@@ -144,6 +167,13 @@ def main():
             if not (args.model and args.clip_dir):
                 raise RuntimeError("the TARGET rule needs --model and --clip-dir")
             return 0 if check_targets(args.model, args.clip_dir, pool) else 1
+        if args.reach:
+            if not (args.model and args.clip_dir):
+                raise RuntimeError("the reach check needs --model and --clip-dir")
+            for name, clip, target, retarget, idr, group in RUNS:
+                if group == args.runs:
+                    reach(args.model, args.clip_dir, name, clip, target, retarget, idr, pool)
+            return 0
         for run in args.run:
             name, path = run.split("=", 1)
             frames, targets, labels = from_simulation(pathlib.Path(path))

@@ -879,6 +879,22 @@ static void test_rate_control(void)
     bits[2] = 10;
     drive_frame(&f, &rc, bits, 30, 3, requests);
     CHECK_EQ("free row still planned at RT per MB", f.current.planned, 300 + 300 + 300 * 2 + 300);
+    CHECK_EQ("profile's share of the whole frame is N RT", f.profile_plan, 1200);
+    CHECK_EQ("free row adds nothing to the profile's share", f.current.profiled, 300 * 2);
+
+    /* A free row spent nothing again: w = 0 on U_1 = 0, and lr = L(2100) + L(600) - L(2400) - L(600) = -2,
+       so q = 30 + ((6 * -2 + 8) >> 4) = 29. Weighed on the whole plan, g would be -48 and q 15. */
+    rc.profile_valid = 1;
+    rc.profile[0] = 0;
+    rc.profile[1] = 300;
+    gvm_rc_frame_start(&f, &rc, 30, 600, 2, 2, 1, 0, 51);
+    bits[0] = 0;
+    bits[1] = 0;
+    bits[2] = 0;
+    drive_frame(&f, &rc, bits, 30, 3, requests);
+    CHECK_EQ("L(2100)", gvm_rc_log2(2100), 177);
+    CHECK_EQ("L(2400)", gvm_rc_log2(2400), 179);
+    CHECK_EQ("free rows do not read as cheap content", requests[2], 29);
     rc.profile_valid = 1;
     gvm_rc_frame_start(&f, &rc, 30, 600, 4, 1, 1, 0, 51);
     CHECK_EQ("profile of another size unused", f.use_profile, 0);
