@@ -110,6 +110,9 @@ module gv_rc_mb_chk (
     input wire [45:0]                         job_p,
     input wire [31:0]                         row_value,
     input wire [45:0]                         job_total,
+    input wire [44:0]                         job_u,
+    input wire [30:0]                         row_share,
+    input wire [44:0]                         job_share,
     input wire [6:0]                          job_row,
     input wire [6:0]                          job_h,
     input wire                                row_last,
@@ -166,9 +169,12 @@ module gv_rc_mb_chk (
     a_engine_free: assert property (start |-> state_reg == J_IDLE);
     a_plan_ready:  assert property (start |-> plan_ready[bits_slot_reg]);
 
-    // The plans of all the MBs of a frame add up to the frame's plan, and no row past the frame is written
+    // The plans and profile shares of all the MBs of a frame add up to the frame's, and no row past the frame
+    // is written
     a_plan_total: assert property ((state_reg == J_SUM) && !cancel && (ahead == {1'b0, job_n}) |->
                                    job_p + {14'd0, row_value} == job_total);
+    a_share_total: assert property ((state_reg == J_SUM) && !cancel && (ahead == {1'b0, job_n}) |->
+                                    job_u + {14'd0, row_share} == job_share);
     a_row_inside: assert property ((state_reg == J_SUM) && !cancel && row_last |-> job_row < job_h);
 
     a_weight:    assert property (state_reg == J_QP |-> weight_reg <= 5'd16);
@@ -197,6 +203,9 @@ bind gv_rc_mb gv_rc_mb_chk u_gv_rc_mb_chk (
     .job_p         (job_p),
     .row_value     (row_value),
     .job_total     (job_total),
+    .job_u         (job_u),
+    .row_share     (row_share),
+    .job_share     (job_share),
     .job_row       (job_row),
     .job_h         (job_h),
     .row_last      (row_last),

@@ -38,6 +38,9 @@ module gv_rc_mb #(
     localparam ROW_W     = 7;
     localparam RAM_DEPTH = NS << ROW_W;
     localparam RAM_AW    = (RAM_DEPTH > 1) ? $clog2(RAM_DEPTH) : 1;
+    localparam PLAN_W    = 46;                // P
+    localparam SHARE_W   = 45;                // U
+    localparam RAMP_W    = SHARE_W + 9;       // RAMP * U
 
     localparam [23:0] WORD_MAX = 24'hffffff;
     localparam [8:0]  RAMP     = 9'd320;
@@ -67,10 +70,12 @@ module gv_rc_mb #(
     // SLOT STATE
     reg [26:0]          bits_sum_reg   [0:NSL-1];   // s
     reg [34:0]          scaled_sum_reg [0:NSL-1];   // S
-    reg [45:0]          plan_sum_reg   [0:NSL-1];   // P
+    reg [PLAN_W-1:0]    plan_sum_reg   [0:NSL-1];   // P
+    reg [SHARE_W-1:0]   share_sum_reg  [0:NSL-1];   // U
     reg [28:0]          row_acc_reg    [0:NSL-1];   // scaled bits of the current row
     reg [30:0]          rows_reg       [0:NSL-1];   // rows written so far
     reg [31:0]          row_plan_reg   [0:NSL-1];   // v of the current row
+    reg [30:0]          row_share_reg  [0:NSL-1];   // u of the current row
     reg [ROW_W-1:0]     col_reg        [0:NSL-1];
     reg [ROW_W-1:0]     row_reg        [0:NSL-1];
     reg [MBN_W-1:0]     index_reg      [0:NSL-1];   // MBs reported so far
@@ -81,8 +86,9 @@ module gv_rc_mb #(
     wire [NSL-1:0]      plan_ready;
     wire [NSL-1:0]      plan_use;
     wire [NSL*31-1:0]   plan_rt;
-    wire [NSL*46-1:0]   plan_total;
+    wire [NSL*PLAN_W-1:0] plan_total;
     wire [NSL*10-1:0]   plan_total_log;
+    wire [NSL*10-1:0]   plan_share_log;
     wire [NSL*10-1:0]   plan_target_log;
 
     gv_rc_plan u_plan (
@@ -99,6 +105,7 @@ module gv_rc_mb #(
         .slot_rt         (plan_rt),
         .slot_total      (plan_total),
         .slot_total_log  (plan_total_log),
+        .slot_share_log  (plan_share_log),
         .slot_target_log (plan_target_log)
     );
 
@@ -136,11 +143,11 @@ module gv_rc_mb #(
     reg                  spent_reg;        // budget left <= 0
     reg [23:0]           budget_reg;
     reg [9:0]            log_scaled_reg;
-    reg [9:0]            log_plan_reg;
+    reg [9:0]            log_share_reg;
     reg [9:0]            log_left_reg;
     reg [9:0]            log_budget_reg;
-    reg [45:0]           left_reg;         // P_N - P
-    reg [54:0]           ramp_reg;         // RAMP * P, less the steps taken
+    reg [PLAN_W-1:0]     left_reg;         // P_N - P
+    reg [RAMP_W-1:0]     ramp_reg;         // RAMP * U, less the steps taken
     reg [4:0]            weight_reg;
     reg signed [6:0]     error_reg;        // g
     reg signed [6:0]     model_reg;        // lm
@@ -184,12 +191,16 @@ module gv_rc_mb #(
     wire                job_mbrc   = desc_flat[job_slot_reg*`GV_D_W + `GV_D_MB_RC];
     wire                job_use    = plan_use[job_slot_reg];
     wire [30:0]         job_rt     = plan_rt[job_slot_reg*31 +: 31];
-    wire [45:0]         job_total  = plan_total[job_slot_reg*46 +: 46];
+    wire [PLAN_W-1:0]   job_total  = plan_total[job_slot_reg*PLAN_W +: PLAN_W];
     wire [9:0]          job_total_log  = plan_total_log[job_slot_reg*10 +: 10];
+    wire [9:0]          job_share_log  = plan_share_log[job_slot_reg*10 +: 10];
     wire [9:0]          job_target_log = plan_target_log[job_slot_reg*10 +: 10];
     wire [26:0]         job_s      = bits_sum_reg[job_slot_reg];
     wire [34:0]         job_big_s  = scaled_sum_reg[job_slot_reg];
-    wire [45:0]         job_p      = plan_sum_reg[job_slot_reg];
+    wire [PLAN_W-1:0]   job_p      = plan_sum_reg[job_slot_reg];
+    wire [SHARE_W-1:0]  job_u      = share_sum_reg[job_slot_reg];
+    // U_N is half of P_N with the profile and equal to it without
+    wire [SHARE_W-1:0]  job_share  = job_use ? job_total[PLAN_W-1:1] : job_total[SHARE_W-1:0];
     wire [ROW_W-1:0]    job_col    = col_reg[job_slot_reg];
     wire [ROW_W-1:0]    job_row    = row_reg[job_slot_reg];
     wire [MBN_W-1:0]    job_index  = index_reg[job_slot_reg];
@@ -231,27 +242,27 @@ module gv_rc_mb #(
     );
 
     // LOGARITHMS
-    reg  [45:0] log_in;
+    reg  [PLAN_W-1:0] log_in;
     wire [9:0]  log_out;
 
     always @(*) begin
         case (state_reg)
             J_SPENT: log_in = {11'd0, job_big_s};
-            J_PLAN:  log_in = job_p;
+            J_PLAN:  log_in = {{(PLAN_W-SHARE_W){1'b0}}, job_u};
             J_LEFT:  log_in = left_reg;
             default: log_in = {22'd0, budget_reg};
         endcase
     end
 
-    gv_rc_log2 #(.WIDTH(46)) u_log (
+    gv_rc_log2 #(.WIDTH(PLAN_W)) u_log (
         .value (log_in),
         .log2  (log_out)
     );
 
     // MODEL ERROR WEIGHT
-    // w = min(16, floor(RAMP * P / P_N)) by restoring steps on 16, 8, 4, 2 and 1 times P_N
-    reg  [4:0]  weight_bit;
-    reg  [49:0] weight_sub;
+    // w = min(16, floor(RAMP * U / U_N)) by restoring steps on 16, 8, 4, 2 and 1 times U_N
+    reg  [4:0]         weight_bit;
+    reg  [SHARE_W+3:0] weight_sub;
 
     always @(*) begin
         case (state_reg)
@@ -262,20 +273,20 @@ module gv_rc_mb #(
             default:  weight_bit = 5'd1;
         endcase
         case (state_reg)
-            J_PLAN:   weight_sub = {job_total, 4'd0};
-            J_LEFT:   weight_sub = {1'd0, job_total, 3'd0};
-            J_BUDGET: weight_sub = {2'd0, job_total, 2'd0};
-            J_W1:     weight_sub = {3'd0, job_total, 1'd0};
-            default:  weight_sub = {4'd0, job_total};
+            J_PLAN:   weight_sub = {job_share, 4'd0};
+            J_LEFT:   weight_sub = {1'd0, job_share, 3'd0};
+            J_BUDGET: weight_sub = {2'd0, job_share, 2'd0};
+            J_W1:     weight_sub = {3'd0, job_share, 1'd0};
+            default:  weight_sub = {4'd0, job_share};
         endcase
     end
 
-    wire [55:0] weight_rest = {1'b0, ramp_reg} - {6'd0, weight_sub};
-    wire        weight_fit  = !weight_rest[55] && (weight_reg != 5'd16);
+    wire [RAMP_W:0] weight_rest = {1'b0, ramp_reg} - {{(RAMP_W-SHARE_W-3){1'b0}}, weight_sub};
+    wire            weight_fit  = !weight_rest[RAMP_W] && (weight_reg != 5'd16);
 
     // TERMS OF THE REQUEST
-    wire signed [12:0] error_raw  = $signed({3'd0, log_scaled_reg}) + $signed({3'd0, job_total_log}) -
-                                    $signed({3'd0, log_plan_reg}) - $signed({3'd0, job_target_log});
+    wire signed [12:0] error_raw  = $signed({3'd0, log_scaled_reg}) + $signed({3'd0, job_share_log}) -
+                                    $signed({3'd0, log_share_reg}) - $signed({3'd0, job_target_log});
     wire signed [6:0]  error_clip = (error_raw > $signed({6'd0, M_LIMIT})) ? $signed(M_LIMIT) :
                                     (error_raw < -$signed({6'd0, M_LIMIT})) ? -$signed(M_LIMIT) :
                                     error_raw[6:0];
@@ -354,12 +365,12 @@ module gv_rc_mb #(
             spent_reg      <= budget_left[27] || (budget_left == 28'd0);
             budget_reg     <= budget_left[23:0];
             log_scaled_reg <= log_out;
-            ramp_reg       <= job_p * RAMP;
+            ramp_reg       <= job_u * RAMP;
             weight_reg     <= 5'd0;
         end
 
         if (state_reg == J_PLAN) begin
-            log_plan_reg <= log_out;
+            log_share_reg <= log_out;
             left_reg     <= job_total - job_p;
         end
 
@@ -374,7 +385,7 @@ module gv_rc_mb #(
         if (state_reg == J_PLAN || state_reg == J_LEFT || state_reg == J_BUDGET ||
             state_reg == J_W1 || state_reg == J_W0) begin
             if (weight_fit) begin
-                ramp_reg   <= weight_rest[54:0];
+                ramp_reg   <= weight_rest[RAMP_W-1:0];
                 weight_reg <= weight_reg + weight_bit;
             end
         end
@@ -399,13 +410,15 @@ module gv_rc_mb #(
 
     // SLOT STATE UPDATE
     wire [31:0] row_value = job_use ? (job_first_reg ? row_value_reg : row_plan_reg[job_slot_reg]) : 32'd1;
+    wire [30:0] row_share = job_use ? (job_first_reg ? row_mul_reg : row_share_reg[job_slot_reg]) : 31'd1;
 
     always @(posedge clk) begin
         if (!rst_n) begin
             for (k = 0; k < NSL; k = k + 1) begin
                 bits_sum_reg[k]   <= 27'd0;
                 scaled_sum_reg[k] <= 35'd0;
-                plan_sum_reg[k]   <= 46'd0;
+                plan_sum_reg[k]   <= {PLAN_W{1'b0}};
+                share_sum_reg[k]  <= {SHARE_W{1'b0}};
                 row_acc_reg[k]    <= 29'd0;
                 rows_reg[k]       <= 31'd0;
                 col_reg[k]        <= {ROW_W{1'b0}};
@@ -423,10 +436,12 @@ module gv_rc_mb #(
             if (state_reg == J_SUM && !cancel) begin
                 bits_sum_reg[job_slot_reg]   <= job_s + {14'd0, job_bits_reg};
                 scaled_sum_reg[job_slot_reg] <= job_big_s + {13'd0, scaled_reg};
-                plan_sum_reg[job_slot_reg]   <= job_p + {14'd0, row_value};
+                plan_sum_reg[job_slot_reg]   <= job_p + {{(PLAN_W-32){1'b0}}, row_value};
+                share_sum_reg[job_slot_reg]  <= job_u + {{(SHARE_W-31){1'b0}}, row_share};
                 index_reg[job_slot_reg]      <= ahead[MBN_W-1:0];
                 if (job_first_reg) begin
-                    row_plan_reg[job_slot_reg] <= row_value_reg;
+                    row_plan_reg[job_slot_reg]  <= row_value_reg;
+                    row_share_reg[job_slot_reg] <= row_mul_reg;
                 end
                 if (row_last) begin
                     row_acc_reg[job_slot_reg] <= 29'd0;
@@ -447,7 +462,8 @@ module gv_rc_mb #(
             if (frame_start) begin
                 bits_sum_reg[frame_slot]   <= 27'd0;
                 scaled_sum_reg[frame_slot] <= 35'd0;
-                plan_sum_reg[frame_slot]   <= 46'd0;
+                plan_sum_reg[frame_slot]   <= {PLAN_W{1'b0}};
+                share_sum_reg[frame_slot]  <= {SHARE_W{1'b0}};
                 row_acc_reg[frame_slot]    <= 29'd0;
                 rows_reg[frame_slot]       <= 31'd0;
                 col_reg[frame_slot]        <= {ROW_W{1'b0}};
@@ -461,7 +477,8 @@ module gv_rc_mb #(
                 if (slot_kill[k]) begin
                     bits_sum_reg[k]   <= 27'd0;
                     scaled_sum_reg[k] <= 35'd0;
-                    plan_sum_reg[k]   <= 46'd0;
+                    plan_sum_reg[k]   <= {PLAN_W{1'b0}};
+                    share_sum_reg[k]  <= {SHARE_W{1'b0}};
                     index_reg[k]      <= {MBN_W{1'b0}};
                 end
             end

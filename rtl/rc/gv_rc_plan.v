@@ -19,6 +19,7 @@ module gv_rc_plan (
     output wire [`GV_NUM_SLOTS*31-1:0]         slot_rt,
     output wire [`GV_NUM_SLOTS*46-1:0]         slot_total,      // P_N
     output wire [`GV_NUM_SLOTS*10-1:0]         slot_total_log,  // L(P_N)
+    output wire [`GV_NUM_SLOTS*10-1:0]         slot_share_log,  // L(U_N)
     output wire [`GV_NUM_SLOTS*10-1:0]         slot_target_log  // L(T')
 );
 
@@ -39,6 +40,7 @@ module gv_rc_plan (
     reg [30:0]      rt_reg         [0:NSL-1];
     reg [45:0]      total_reg      [0:NSL-1];
     reg [9:0]       total_log_reg  [0:NSL-1];
+    reg [9:0]       share_log_reg  [0:NSL-1];
     reg [9:0]       target_log_reg [0:NSL-1];
 
     // SET-UP SEQUENCE
@@ -69,6 +71,9 @@ module gv_rc_plan (
     wire [45:0]      job_total  = use_reg[job_slot_reg] ? {product_reg, 1'b0} : {{(46-MBN_W){1'b0}}, job_n};
     wire [9:0]       job_total_log;
     wire [9:0]       job_target_log;
+
+    // P_N is 2 U_N with the profile, and L(2x) = L(x) + 16, so U_N needs no logarithm of its own
+    wire [9:0]       job_share_log  = use_reg[job_slot_reg] ? job_total_log - 10'd16 : job_total_log;
 
     gv_rc_log2 #(.WIDTH(46)) u_total_log (
         .value (job_total),
@@ -151,6 +156,7 @@ module gv_rc_plan (
         if (state_reg == P_LOG) begin
             total_reg[job_slot_reg]      <= job_total;
             total_log_reg[job_slot_reg]  <= job_total_log;
+            share_log_reg[job_slot_reg]  <= job_share_log;
             target_log_reg[job_slot_reg] <= job_target_log;
         end
 
@@ -166,6 +172,7 @@ module gv_rc_plan (
             assign slot_rt[g*31 +: 31]         = rt_reg[g];
             assign slot_total[g*46 +: 46]      = total_reg[g];
             assign slot_total_log[g*10 +: 10]  = total_log_reg[g];
+            assign slot_share_log[g*10 +: 10]  = share_log_reg[g];
             assign slot_target_log[g*10 +: 10] = target_log_reg[g];
         end
     endgenerate
