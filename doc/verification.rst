@@ -1254,8 +1254,9 @@ DR-12  e2e_reset_pending, port rules in every test  passes, with the open regist
 DR-13  ``.ci/run`` on 2 and 8 cores                 fits 60 minutes on 2 cores (see
                                                     Continuous integration)
 DR-14  ``make rate-unseen-model``, and              runs, and misses 10% on three clips of
-       rate_bars_retarget, rate_zoneplate_idr and   four (see Rate runs and Known issues)
-       rate_life (``make rate-unseen``)
+       rate_bars_retarget, rate_zoneplate_idr and   four (see Rate runs and Known issues),
+       rate_life (``make rate-unseen``),            and the new runs miss on one clip of
+       ``make rate-new-model``                      four
 DR-15  gv_rc unit test (``make unit``) and the      passes, and the test bug is caught
        deliberate test bug (``make rate-bugs``)
 DR-16  the self-test (``make top``)                 passes, each rule fires on its planted
@@ -1319,7 +1320,7 @@ Make target          Figure                                  Result             
 ``make unit``        Writer, mixed macroblocks at the I_PCM  673 cycles, missed (known issue)   640
                      rate, a slice each (bsw_worst_mix)
 ``make rate``        Frame size from frame 11, worst and     see Rate runs below                10%
-                     mean, seen and unseen clips
+                     mean, seen, unseen and new clips
 ``make pruning``     Pruned against exhaustive RDO, 42 clip  +2.40% (testsrc2, 352x288, QP 34)  3%
                      and QP pairs, worst
 ``make ci``          ``.ci/run`` from a clean clone on two   22 min 5 s, shared machine         60 min
@@ -1355,8 +1356,9 @@ STATUS and CPL_HEAD and pops records back to back, and writes IRQ_ENABLE
 between its pushes and pops. A copy of the control unit with the engine
 order from before the read turn gave a read of 536 cycles on the same run.
 
-Every run of ``make rate``, ``make rate-unseen`` and ``make pruning``
-matched the model on every frame it compared.
+Every run of ``make rate``, ``make rate-unseen`` and ``make pruning`` on
+the RTL of release 1.0 matched the model of release 1.0 on every frame it
+compared.
 ``e2e_prune_clips``, ``prune_rotation1`` and ``prune_rotation2`` compare the
 RTL's streams with the model's pruned streams at QCIF. The larger sizes of
 the pruning figure are compared on the model alone.
@@ -1366,67 +1368,27 @@ Rate runs
 
 Every run is 60 frames of CBR with MB_RC, DQP_MAX 4, QP 30 for the first
 frame, QP_MIN 10, QP_MAX 48, BUCKET at 10 times TARGET and FULLNESS at 5
-times TARGET.
-Every frame from the eleventh (frame 10, counting from 0) is compared with
-10% of its TARGET, the frames right after a retarget or an IDR included.
-The table gives the worst frame and the deviation of the mean. The seen runs
-are the four the law's constants were chosen on. The unseen runs were added
-with the constants fixed, at 64 bits a macroblock, and no constant has been
-chosen on them.
+times TARGET. Every frame from the eleventh (frame 10, counting from 0) is
+compared with 10% of its TARGET, the frames right after a retarget or an IDR
+included. The tables give the worst frame and the deviation of the mean.
 
-==========================  ====================  ======  =================================  ================
-Make target                 Run                   Seen    Clip and TARGET                    Worst and mean
-==========================  ====================  ======  =================================  ================
-``make rate``               rate_180k             seen    testsrc2 176x144, 6,000 bits       7.6% and 2.0%
-``make rate``               rate_240k             seen    the same at 8,000 bits             7.0% and 2.4%
-``make rate``               rate_retarget         seen    the same, 6,000 then 8,000 bits    7.6% and 1.6%
-                                                          from frame 30
-``make rate``               rate_cut_noise        seen    320x240, mandelbrot, a cut to      9.6% and 0.1%
-                                                          testsrc2 and a noise section,
-                                                          16,000 bits
-``make rate-unseen``        rate_bars_retarget    unseen  HD bars under a moving cellular    136.8% and 56.2%
-                                                          automaton, 320x240, 19,200 then
-                                                          14,400 bits from frame 30
-``make rate-unseen-model``  rate_bars_retarget    unseen  the same on the model alone        136.8% and 56.2%
-``make rate-unseen``        rate_zoneplate_idr    unseen  moving zone plate, 480x272,        127.2% and 0.2%
-                                                          32,640 bits, IDR requested at
-                                                          frame 30
-``make rate-unseen-model``  rate_zoneplate_idr    unseen  the same on the model alone        127.2% and 0.2%
-``make rate-unseen``        rate_life             unseen  Life, 640x360, 58,880 bits         0.4% and 0.1%
-``make rate-unseen-model``  rate_life             unseen  the same on the model alone        0.4% and 0.1%
-``make rate-unseen-model``  rate_sierpinski_720p  unseen  Sierpinski carpet, 1280x720,       99.5% and 69.1%
-                                                          230,400 bits, model alone
-==========================  ====================  ======  =================================  ================
+The runs fall into three groups. The seen runs are the four that the law's
+constants were chosen on. The unseen runs were added with the constants
+fixed, at 64 bits a macroblock. The new runs were added after them with a
+TARGET from the rule below, and were committed with their TARGETs before any
+run of a changed law. No constant has been chosen on an unseen or a new run.
 
-The target is met on the four seen runs and on one of the four unseen clips.
-``make -j2 rate`` ran again on the final RTL, two runs at a time in 23
-minutes of wall time, and gave the figures of the table. All frames,
-macroblock QPs and rate-control requests equalled the model's. ``make -j2
--k rate-unseen`` then gave the figures of the table for rate_bars_retarget
-and rate_zoneplate_idr on the final RTL, again equal to the model. Its
-rate_life run was stopped after 40 minutes with six of its 60 frames
-done, more than ten times slower per macroblock than the other two runs,
-so the rate_life figures of the table are those of its earlier run.
-``make rate-model`` runs the seen runs on the model alone and gives the same
-figures. Each run of ``make rate`` and ``make rate-unseen`` decodes in ffmpeg
-equal to its reconstruction. In the simulator rate_bars_retarget,
-rate_zoneplate_idr and rate_life equal the model on every frame's size and
-QP and on all 18,000, 30,600 and 55,200 macroblock QPs and rate-control
-requests. The figures of the carpet at 1280x720, run on the model alone,
-stand for the RTL only through that equality on three clips and the model
-comparisons of the regression suite. It has not run in the simulator.
-
-The new runs are four more clips with a TARGET from a rule, set before any
-of them ran under a changed law. A TARGET is the geometric mean of the sizes
-of the frames it covers from the eleventh on, coded by the model at constant
-QP 30 with the run's IDR request, rounded down to a multiple of 64 bits. The
-TARGET after a retarget takes QP 26 over the frames from the retarget on.
-The mean is taken in the log domain because frame sizes spread over octaves.
-On the cut clip, whose frames cost about 95,000 bits before the cut and
-2,600 after it at QP 30, the plain mean would lie above what the gradients
-cost at QP_MIN. The rule reads only constant-QP runs, so it does not depend
-on the rate law. ``make rate-new-targets`` applies it again with the current
-model and fails when a TARGET of the run table differs.
+The new runs take their TARGET from a rule. A TARGET is the geometric mean
+of the sizes of the frames it covers from the eleventh on, coded by the
+model at constant QP 30 with the run's IDR request, rounded down to a
+multiple of 64 bits. The TARGET after a retarget takes QP 26 over the frames
+from the retarget on. The mean is taken in the log domain because frame
+sizes spread over octaves. On the cut clip, whose frames cost about 95,000
+bits before the cut and 2,600 after it at QP 30, the plain mean would lie
+above what the gradients cost at QP_MIN. The rule reads only constant-QP
+runs, so it does not depend on the rate law. ``make rate-new-targets``
+applies it again with the current model and fails when a TARGET of the run
+table differs.
 
 .. list-table::
    :header-rows: 1
@@ -1448,63 +1410,257 @@ model and fails when a TARGET of the run table differs.
      - a colour spectrum under a steady zoom, 1280x720, on the model alone (``spectrum_zoom_720p_60``)
      - 10,368 bits
 
-The unseen runs miss as follows. The law was not changed for them.
+``make rate-reach`` (``RATE_GROUP`` seen, unseen or new) codes each clip of
+a group at constant QP_MIN and at constant QP_MAX with the run's IDR request
+and lists the frames from the eleventh whose size at QP_MIN is under 90% of
+their TARGET or whose size at QP_MAX is over 110% of it. Such a frame is a
+first-order sign of a miss that the configuration forces, and no more than
+that. A frame of a CBR run also pays for what the frames before it left in
+the reference, which a constant-QP run does not have.
 
-* rate_bars_retarget misses on 48 of 50 frames. Frames 10 to 54 land 19.0% to
-  90.4% under TARGET at frame QP 10 (11 at frame 10). The bars are flat and the
-  automaton is predicted well, so the clip cannot spend 64 bits a macroblock
-  at QP_MIN. At frame 55 the automaton jumps from the right edge back to the
-  left, in rows 6 to 12, after the rows above were coded at QP 10. The QP
-  climbs DQP_MAX a macroblock to QP_MAX, 140 macroblocks are coded at 48,
-  and the frame lands 136.8% over. Frames 57 and 59 land 10.5% and 13.3%
-  over. Their top rows are skipped and spend nearly nothing of the half of a
-  uniform row that the plan gives every row. The model error term reads
-  that as content far cheaper than the model and lowers the QP, so the
-  automaton's rows below are coded well under the frame QP (frame 59 codes
-  rows 11 and 12 at a mean QP of 17.9 and 11.6 against a frame QP of 27).
+Results on the model
+^^^^^^^^^^^^^^^^^^^^
+
+The law of release 1.0 measured its model error against the whole row plan.
+The current law measures it against the profile's share (algorithms note,
+section Rate control, Macroblock QP). Both columns come from the model
+alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Run
+     - Group
+     - Clip and TARGET
+     - Release 1.0 law
+     - Current law
+   * - ``make rate-model``
+     - rate_180k
+     - seen
+     - testsrc2 176x144, 6,000 bits
+     - 7.6% and 2.0%
+     - 8.3% and 2.0%
+   * - ``make rate-model``
+     - rate_240k
+     - seen
+     - the same at 8,000 bits
+     - 7.0% and 2.4%
+     - 6.9% and 2.5%
+   * - ``make rate-model``
+     - rate_retarget
+     - seen
+     - the same, 6,000 then 8,000 bits from frame 30
+     - 7.6% and 1.6%
+     - 6.7% and 2.1%
+   * - ``make rate-model``
+     - rate_cut_noise
+     - seen
+     - 320x240, mandelbrot, a cut to testsrc2 and a noise section, 16,000 bits
+     - 9.6% and 0.1%
+     - 8.2% and 0.1%
+   * - ``make rate-unseen-model``
+     - rate_bars_retarget
+     - unseen
+     - HD bars under a moving cellular automaton, 320x240, 19,200 then 14,400 bits from frame 30
+     - 136.8% and 56.2%
+     - 136.8% and 57.6%
+   * - ``make rate-unseen-model``
+     - rate_zoneplate_idr
+     - unseen
+     - moving zone plate, 480x272, 32,640 bits, IDR requested at frame 30
+     - 127.2% and 0.2%
+     - 127.2% and 0.1%
+   * - ``make rate-unseen-model``
+     - rate_life
+     - unseen
+     - Life, 640x360, 58,880 bits
+     - 0.4% and 0.1%
+     - 0.4% and 0.1%
+   * - ``make rate-unseen-model``
+     - rate_sierpinski_720p
+     - unseen
+     - Sierpinski carpet, 1280x720, 230,400 bits
+     - 99.5% and 69.1%
+     - 99.7% and 69.0%
+   * - ``make rate-new-model``
+     - rate_perlin_retarget
+     - new
+     - see the rule's table
+     - 1.2% and 0.0%
+     - 0.5% and 0.0%
+   * - ``make rate-new-model``
+     - rate_hald_idr
+     - new
+     - see the rule's table
+     - 4.5% and 0.0%
+     - 4.5% and 0.0%
+   * - ``make rate-new-model``
+     - rate_checker_cut
+     - new
+     - see the rule's table
+     - 99.3% and 6.3%
+     - 99.3% and 6.0%
+   * - ``make rate-new-model``
+     - rate_spectrum_720p
+     - new
+     - see the rule's table
+     - 3.8% and 2.4%
+     - 3.2% and 2.4%
+
+The current law meets the target on the four seen runs, on rate_life and on
+three of the four new runs. The release 1.0 figures of the seen and unseen
+runs are those of the model in release 1.0, equal to its RTL where the RTL
+ran. Those of the new runs were measured with the law of release 1.0 after
+the new runs and their TARGETs were committed and before the law changed.
+
+Results in the simulator
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+``make -j2 rate`` ran on the RTL of release 1.0 in 23 minutes of wall time
+and gave the release 1.0 figures of the seen runs, equal to the model on
+every frame, macroblock QP and rate-control request. ``make -j2 -k
+rate-unseen`` gave those of rate_bars_retarget and rate_zoneplate_idr, again
+equal to the model. Its rate_life run was stopped after 40 minutes with six
+of its 60 frames done, so the rate_life figures of release 1.0 are those of
+an earlier run. Each run of ``make rate`` and ``make rate-unseen`` decoded in
+ffmpeg equal to its reconstruction. In the simulator rate_bars_retarget,
+rate_zoneplate_idr and rate_life equalled the model on every frame's size
+and QP and on all 18,000, 30,600 and 55,200 macroblock QPs and rate-control
+requests. The 1280x720 runs have run on the model alone.
+
+The current law has not run in the simulator. ``make rate``, ``make
+rate-unseen`` and ``make rate-new`` are not run on it, because gv_rc does
+not follow it yet, and ``make rate-new`` has not run on any RTL.
+
+Misses of the current law
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The misses below were read from ``make rate-unseen-model``, ``make
+rate-new-model`` and ``make rate-reach``, and their causes from the model's
+per-macroblock log (``-D``) of the same runs.
+
+* rate_bars_retarget misses on 46 of 50 frames. Frames 10 to 54 land 33.3%
+  to 91.6% under TARGET at frame QP 10. The bars are flat and the automaton
+  is predicted well, so the clip cannot spend 64 bits a macroblock at
+  QP_MIN. At frame 55 the automaton jumps from the right edge back to the
+  left, in rows 6 to 12, after the rows above were coded at QP 10. The frame
+  lands 136.8% over, and its automaton rows alone took 16,391 bits at QP 48,
+  over 110% of 14,400. At constant QP_MAX the frame costs 19,976 bits, so
+  this miss is forced as well. Frames 56 to 59 land within 10% (+5.8%,
+  +5.2%, +3.3% and -7.1%). Frames 57 and 59 landed 10.5% and 13.3% over with
+  the law of release 1.0, because their skipped top rows, nearly free in the
+  previous frame too, read as content far cheaper than the model and lowered
+  the QP of the automaton's rows below them.
 * rate_zoneplate_idr misses on frame 30 alone, the requested IDR, with
   74,152 bits against 32,640 (+127.2%), with all 510 macroblocks at QP_MAX
   48. An intra frame of this content costs more than TARGET at QP_MAX.
 * rate_sierpinski_720p misses on 42 of 50 frames, all under TARGET. From
-  frame 24 the frame QP is at QP_MIN and the frames land 55.9% to 99.5%
-  under. Frames 16, 18 and 20 to 23 land 10.9% to 25.4% under at frame QPs
-  22 down to 11. The clip's bits hardly follow the QP (frame 13 at QP 26
-  took 216,224 bits and frame 23 at QP 11 took 171,984), and the macroblock
-  law reaches QP_MIN on 142 to 1,935 of the 3,600 macroblocks of each of
-  these frames.
+  frame 24 the frame QP is at QP_MIN and the frames land 51.3% to 99.7%
+  under. Frames 16 to 18 and 21 to 23 land 10.4% to 29.2% under at frame
+  QPs 22 down to 11. At constant QP_MIN every frame from the eleventh costs
+  between 136 and 61,640 bits against 230,400 (``make rate-reach``), so no
+  frame of the clip is in reach at a steady QP. The clip is nearly still.
+  Its CBR frames come near 200,000 bits only while the QP walks down, each
+  frame paying to refine a reference that the frames before it coded at a
+  higher QP, and that refinement runs out as the QP nears QP_MIN. The
+  misses at frames 16, 18 and 20 to 23, which were counted as the law's own
+  under release 1.0, are of this kind. A slower walk left such frames
+  further under (the gain below), and a faster walk would reach QP_MIN
+  sooner, from where no frame has come within 50% of TARGET. The faster
+  walk is reasoned, not run.
+* rate_checker_cut misses on 8 of 50 frames. Frame 30, the cut, lands
+  28.4% over at QP 45 with every macroblock intra, and costs 20,192 bits at
+  constant QP_MAX (``make rate-reach``), so this miss is forced. The other
+  seven are misses of the law on a clip it was not chosen on, and they
+  remain. Frame 31, the first P frame of the gradients, takes 104 bits
+  (-99.3%) at the frame QP 47 that the cut frame's cost gave. Every
+  macroblock is P_Skip, which keeps QP_pred, so the macroblock law cannot
+  take the QP down within the frame, and a law that learns only from the
+  bits of the frames before it cannot foresee the change. Frame 22 lands
+  15.4% over at QP 45, and its last row takes 3,306 bits at a mean QP of
+  47.8, with QP_MAX 48 close above the frame QP. Frames 32, 36, 54, 58 and
+  59 land 10.4% to 15.1% under at frame QPs 26 down to 12. The bucket is
+  full after the checkerboard's IDR, so the plan stays at 15,190 bits
+  (TARGET less 1/32) to the end, and about 1,000 of the 1,400 macroblocks of
+  each gradient frame are skipped. The macroblock law asks for lower QPs as
+  the budget is left unspent, but a skipped macroblock keeps QP_pred, so
+  the lower QPs are reached through the coded macroblocks alone.
 
-The macroblock QPs and bits behind these causes were read from the model's
-per-macroblock log (``-D``), run again with the same settings on the bars,
-on the carpet's first 24 frames and on the zone plate's first 31.
+The law was changed once for the misses of its own, and two other changes
+were tried and not kept. Each was run on the model over the seen runs, the
+bars and the carpet, and the last two also over the cut clip.
 
-As first specified (model error weighted in over a tenth of the plan, no
-dead zone, the complexity of the last frame alone) the law gave 22.7%,
-21.8%, 21.7% and 6.5% at the worst frame of the seen runs, because on
-testsrc2 a few macroblocks of the moving object carry up to a fifth of a
-frame's bits. The 320x240 seen clip's TARGET of 16,000 bits is the lowest at
-which its cut frame fits within 10% at QP_MAX 48.
+* The model error against the profile's share (kept) removed the misses of
+  the bars at frames 57 and 59 and kept the seen runs within 10%.
+* A gain on the frame law's QP step, learnt per stream from the QP moves
+  between two DONE frames of one type and the size changes they brought. It
+  fell by 4/16 (to 4/16 at least) when the bits followed a move of a QP or
+  more by less than half, and rose by 4/16 otherwise. On the carpet it
+  slowed the QP's walk down, and frames 9 to 18 landed about 7% to 11%
+  under TARGET at frame QPs 36 to 25. On the bars it read the automaton's jump at
+  frame 55 as bits that do not follow the QP, and frames 57 and 58 landed
+  17.2% and 20.6% over. On the cut clip it missed on as many frames, and at
+  frame 32 by 56.1% under.
+* The complexity taken without the average when two frames of a type in a
+  row landed on the same side of their plan by more than 1/16 of an octave.
+  rate_180k then missed at frame 36 (+10.4%) and the bars at frame 59
+  (-17.1%), and the cut clip's misses were unchanged.
 
 The gv_rc unit test asserts the landing bounds of the algorithms note
 (section Rate control, Landing after a content jump) on the macroblock bits
-of the frame over its plan:
+of the frame over its plan. The bounds keep their form and constants under
+the current law, because their assumptions make the profile's share equal
+to the plan's. The test codes each macroblock at the QP the model requests,
+so the landed figures are the model's. Those of the current law were read
+from a run of the unit test (``make build/unit/rc.ok``) with the current
+model against the release 1.0 RTL, which fails that run on 2,540 QP
+mismatches because gv_rc does not follow the current law yet.
 
-====================================  ===========  ==========  ======================
-Case (``make unit``, seed 1)          Landed       Bound       Law without the model
-                                                               error term
-                                                               (``make rate-bugs``)
-====================================  ===========  ==========  ======================
-DR-9, content at 0.25 of the model    0.996        >= 0.918    0.710, fails
-DR-9, content at 0.4                  1.000        >= 0.918    0.880, fails
-DR-9, content at 2.5                  1.092        <= 1.196    1.114
-DR-9, content at 4                    1.188        <= 1.574    1.297
-DR-10, hot last row at DQP_MAX 2      1.041        <= 1.092    1.041
-====================================  ===========  ==========  ======================
+.. list-table::
+   :header-rows: 1
+
+   * - Case (seed 1)
+     - Bound
+     - Release 1.0 law (``make unit``)
+     - Current law, model side
+     - Law without the model error term (``make rate-bugs``)
+   * - DR-9, content at 0.25 of the model
+     - >= 0.918
+     - 0.996
+     - 0.989
+     - 0.710, fails
+   * - DR-9, content at 0.4
+     - >= 0.918
+     - 1.000
+     - 0.996
+     - 0.880, fails
+   * - DR-9, content at 2.5
+     - <= 1.196
+     - 1.092
+     - 1.071
+     - 1.114
+   * - DR-9, content at 4
+     - <= 1.574
+     - 1.188
+     - 1.130
+     - 1.297
+   * - DR-10, hot last row at DQP_MAX 2
+     - <= 1.092
+     - 1.041
+     - 1.041
+     - 1.041
 
 The bounds above the model count the two and three slice starts that the
 test drew in those frames. With the headers the test adds, the four DR-9
-frames land at 1.04, 1.01, 1.14 and 1.20 of their plan and the DR-10 frame
-at 1.08. The same test in Verilator (``make coverage``) draws other content
-and meets every bound.
+frames land at 1.04, 1.01, 1.14 and 1.20 of their plan under the law of
+release 1.0 and at 1.04, 1.00, 1.12 and 1.14 under the current law, and the
+DR-10 frame at 1.08 under both. The same test in Verilator (``make
+coverage``) drew other content and met every bound under the law of release
+1.0. ``make rate-bugs`` ran with the current model and the release 1.0 RTL.
+The test bug removes the model error term from both, which leaves the two
+laws equal, so the run compared without a mismatch and failed on the two
+bounds below the model only.
 
 ``make reset_seeds`` runs e2e_reset, e2e_reset_busy and reconf_reset at
 each seed in both simulators, three runs at a time (``RESET_JOBS``). On the
@@ -1886,7 +2042,8 @@ Bug    Change                                      Outcome (``make rate-bugs``)
 =====  ==========================================  ==========================================
 B1     no model error term in the macroblock law   caught. The DR-9 cases at 0.25 and 0.4
        (``model_reg`` held at 0 in gv_rc_mb,       land at 0.710 and 0.880 against 0.918,
-       ``D = lr`` in the model)                    with no other error
+       ``D = lr`` in the model)                    with no other error, also with the
+                                                   current model and the release 1.0 RTL
 =====  ==========================================  ==========================================
 
 Synthesis and layout
@@ -2505,23 +2662,34 @@ Rate control:
   ``make throughput`` ran again on the final RTL and gave the same 619.5
   cycles per macroblock for both runs.
 * The rate target is missed on three of the four unseen clips
-  (``make rate-unseen-model``, see Rate runs). Most of their misses measure
-  the configuration. Bars and the Sierpinski carpet cost less than 64 bits
-  a macroblock at QP_MIN 10, and the zone plate's requested IDR costs more
-  than TARGET at QP_MAX 48. Their TARGET was fixed before the clips were
-  run. The law itself misses on the bars at frames 55, 57 and 59 (an
-  expensive region below skipped rows, reached at too low a QP) and on the
-  carpet at frames 16, 18 and 20 to 23 (bits that hardly follow the QP).
-  The law was not changed, and a later change to it must be measured again
-  on clips it was not chosen on.
-* The rate target is met with little margin on rate_cut_noise, one of the
-  seen runs.
-* The carpet at 1280x720 has run on the model alone. Its figures stand
-  for the RTL only through the three unseen runs in the simulator and the
-  regression suite's model comparisons.
+  (``make rate-unseen-model``) and on one of the four new clips (``make
+  rate-new-model``, see Rate runs). Most of the unseen misses measure the
+  configuration. Bars and the Sierpinski carpet cost less than 64 bits a
+  macroblock at QP_MIN 10 (the carpet at every frame, the bars at every
+  frame but the jump at frame 55), and the zone plate's requested IDR and
+  the bars' jump frame cost more than TARGET at QP_MAX 48 (``make
+  rate-reach``).
+* The current law misses on its own on the new cut clip (rate_checker_cut)
+  at frames 22, 31, 32, 36, 54, 58 and 59, by 10.4% to 99.3%. After the cut
+  the first gradient frame is all P_Skip at a frame QP set by the cut
+  frame's cost, and later gradient frames land under their plan because the
+  skipped macroblocks keep QP_pred (see Rate runs).
+* The current law has run on the model alone. The RTL of release 1.0 still
+  follows the earlier law, so the gv_rc unit test, e2e_mbrc_model,
+  e2e_mbrc_slices and e2e_edge_qp fail against the current model until
+  gv_rc measures the model error against the profile's share, and ``make
+  rate``, ``make rate-unseen`` and ``make rate-new`` are not run on it.
+* The carpet and the zoomed spectrum at 1280x720 run on the model alone,
+  and no new run has run in the simulator.
+* The rate target is met with little margin on rate_cut_noise (8.2%) and
+  rate_180k (8.3%), two of the seen runs.
+* ``make rate-reach`` judges a frame at constant QP, which the frames of a
+  CBR run are not coded at. On the bars it lists frames 57 and 59 as out of
+  reach, and the law meets both.
 * The landing bounds of the unit test are first-order. They take the
-  content as a constant multiple of the plan, which the test's rows are
-  not, and the rows before DR-10's hot row as landing on their plan.
+  content as a constant multiple of the plan and the profile's share as
+  equal to the plan's, which the test's rows are not, and the rows before
+  DR-10's hot row as landing on their plan.
 * The bounds above the model are loose, so a law without the model error
   term meets them (1.114 and 1.297 against 1.196 and 1.574), and DR-10 lands
   at 1.041 with or without the term. Only the bounds below the model catch

@@ -107,7 +107,9 @@ Continuous integration.
 for the reduced builds), `make gls_reset` and `make gls` (`GLS_BUILD=intra`
 or `single` for the reduced builds), `make gls_reset_rtl`, `make pnr`,
 `make rate` (`make rate-model` on the model alone), `make rate-unseen`
-(`make rate-unseen-model` on the model alone), `make rate-bugs`, `make pruning`,
+(`make rate-unseen-model` on the model alone), `make rate-new`
+(`make rate-new-model` on the model alone, `make rate-new-targets` for the
+TARGET rule), `make rate-reach`, `make rate-bugs`, `make pruning`,
 `make reconf_seeds`, `make reset_seeds` and `make top_times` run outside CI.
 
 ## Release 1.0
@@ -115,9 +117,11 @@ or `single` for the reduced builds), `make gls_reset_rtl`, `make pnr`,
 Release 1.0 has every feature of the requirements. The synthesized
 netlists, the unit layouts and the netlist simulations below were made from
 its RTL as it stands. No known issue is a data corruption or a hang. Two
-figures are missed and listed: the rate target on three of the four clips
-that the rate law was not chosen on, and the writer's stage budget on a
-constructed worst macroblock, which still fits the 720-cycle target. The
+figures are missed and listed: the rate target on three of the four unseen
+clips and one of the four new clips that the rate law was not chosen on,
+and the writer's stage budget on a constructed worst macroblock, which
+still fits the 720-cycle target. The rate law has since changed on the
+reference model, and gv_rc does not follow it yet. The
 proof that a job's record comes within a bound is bounded, not closed. One
 rule of the interface note, the status of a frame whose bus error meets an
 abort, is not met and is listed.
@@ -127,8 +131,9 @@ abort, is not met and is listed.
 | Cycles per MB, 1080p P frame at full search range | at most 720 | 619.5 | `make throughput` |
 | Cycles per MB in aggregate, sixteen 320x240 streams | at most 720 (489,600 MBs a second) | 619.5 (about 620,000 MBs a second at 384 MHz) | `make throughput` |
 | Abort and stream reset drain | 4,000 cycles, no frame of another stream lost | 832 cycles at the longest (a stream reset in reconf_random_2, harsh memory profile), no frame lost | `make top` |
-| Frame size against TARGET from the 11th frame | within 10% | 7.6%, 7.0%, 7.6% and 9.6% at the worst frame of the four runs the law was chosen on | `make rate` |
-| The same on clips the law was not chosen on | within 10% | missed on three clips of four (see below), met on Life at 640x360 (0.4%) | `make rate-unseen-model` |
+| Frame size against TARGET from the 11th frame | within 10% | 7.6%, 7.0%, 7.6% and 9.6% at the worst frame of the four runs the law was chosen on, with the law of release 1.0. The current law gives 8.3%, 6.9%, 6.7% and 8.2% on the model and has not run on the RTL | `make rate` (release 1.0), `make rate-model` (current law) |
+| The same on clips the law was not chosen on | within 10% | with the current law, missed on three unseen clips of four (see below), met on Life at 640x360 (0.4%). Not run on the RTL | `make rate-unseen-model` |
+| The same on four new clips, TARGET by rule | within 10% | with the current law, met on three (0.5%, 4.5% and 3.2%), missed on a cut from a checkerboard to gradients (99.3%). Not run on the RTL | `make rate-new-model` |
 | Bits of candidate pruning against exhaustive RDO at equal QP | at most 3% more | +2.40% at worst, 42 clip and QP pairs | `make pruning` |
 | Clock, 2.604 ns at the slow corner, whole block | met | +300 ps by the synthesis estimate | `make synth` |
 | Unit layouts at WC and BC | every net routed, no router or DRC violation, no negative slack, equal to RTL | all 12 layouts pass (table below). Worst setup 125.0 ps (fetch, WC), worst hold 9.8 ps (FME, BC) | `make pnr` |
@@ -224,13 +229,22 @@ What the figures rest on:
 
 Missed, with the reasons in the verification note, section Known issues:
 
-- The rate target on three of the four clips that the law's constants were
-  not chosen on (`make rate-unseen-model`). Bars at 320x240 stay below
-  TARGET at QP_MIN and overshoot by 136.8% where the content jumps, a zone
-  plate at 480x272 misses on its requested IDR by 127.2% at QP_MAX, and a
-  Sierpinski carpet at 1280x720 stays up to 99.5% below TARGET at QP_MIN.
-  Most of these misses come from the configuration's QP range, and the law
-  was not changed for them.
+- The rate target on three of the four unseen clips that the law's
+  constants were not chosen on (`make rate-unseen-model`). Bars at 320x240
+  stay below TARGET at QP_MIN and overshoot by 136.8% where the content
+  jumps, a zone plate at 480x272 misses on its requested IDR by 127.2% at
+  QP_MAX, and a Sierpinski carpet at 1280x720 stays up to 99.7% below
+  TARGET. These misses come from the configuration's QP range
+  (`make rate-reach`). The model error of the macroblock law is now measured
+  against the row profile's share, which removed the bars' misses at frames
+  57 and 59.
+- The rate target on one of four new clips with a TARGET set by rule
+  (`make rate-new-model`). A checkerboard cut to gradients at 800x448
+  misses on 8 of 50 frames, by up to 99.3% on the first frame after the
+  cut. One of them, the cut frame, is forced at QP_MAX.
+- The current rate law runs on the reference model only. gv_rc still
+  follows the law of release 1.0, so the gv_rc unit test and the regression
+  tests that compare MB_RC frames with the model fail until it is rebuilt.
 - The writer takes up to 680 cycles on macroblocks that mix blocks limited
   by the coefficient rate with blocks limited by the byte rate, and 673 on
   such macroblocks that mode decision keeps over I_PCM, against its stage
