@@ -1587,25 +1587,27 @@ per-macroblock log (``-D``) of the same runs.
   the budget is left unspent, but a skipped macroblock keeps QP_pred, so
   the lower QPs are reached through the coded macroblocks alone.
 
-The law was changed once for the misses of its own, and two other changes
-were tried and not kept. Each was run on the model over the seen runs, the
-bars and the carpet, and the last two also over the cut clip.
+The law was changed once for the misses of its own, and two further
+changes on top of it were tried on the model and not kept.
 
 * The model error against the profile's share (kept) removed the misses of
-  the bars at frames 57 and 59 and kept the seen runs within 10%.
+  the bars at frames 57 and 59 and kept the seen runs within 10%. It ran
+  over every run of the three groups.
 * A gain on the frame law's QP step, learnt per stream from the QP moves
   between two DONE frames of one type and the size changes they brought. It
   fell by 4/16 (to 4/16 at least) when the bits followed a move of a QP or
-  more by less than half, and rose by 4/16 otherwise. On the carpet it
-  slowed the QP's walk down, and frames 9 to 18 landed about 7% to 11%
-  under TARGET at frame QPs 36 to 25. On the bars it read the automaton's jump at
-  frame 55 as bits that do not follow the QP, and frames 57 and 58 landed
-  17.2% and 20.6% over. On the cut clip it missed on as many frames, and at
-  frame 32 by 56.1% under.
+  more by less than half, and rose by 4/16 otherwise. It ran over the seen
+  runs, the bars, the carpet and the cut clip. On the carpet it slowed the
+  QP's walk down, and frames 9 to 18 landed about 7% to 11% under TARGET
+  at frame QPs 36 to 25. On the bars it read the automaton's jump at frame
+  55 as bits that do not follow the QP, and frames 57 and 58 landed 17.2%
+  and 20.6% over. On the cut clip it missed on as many frames, and at frame
+  32 by 56.1% under.
 * The complexity taken without the average when two frames of a type in a
   row landed on the same side of their plan by more than 1/16 of an octave.
-  rate_180k then missed at frame 36 (+10.4%) and the bars at frame 59
-  (-17.1%), and the cut clip's misses were unchanged.
+  It ran over the seen runs, the bars and the cut clip. rate_180k then
+  missed at frame 36 (+10.4%) and the bars at frame 59 (-17.1%), and the
+  cut clip's misses were unchanged.
 
 The gv_rc unit test asserts the landing bounds of the algorithms note
 (section Rate control, Landing after a content jump) on the macroblock bits

@@ -31,11 +31,7 @@ RUNS = (
     ("rate_spectrum_720p", "spectrum_zoom_720p_60", 10368, None, None, "new"),
 )
 
-# TARGET RULE OF THE NEW RUNS
-# A TARGET is the geometric mean of the sizes of the frames it covers from the eleventh on, coded by
-# the model at constant QP with the run's IDR request, rounded down to a multiple of 64 bits. The
-# first TARGET takes QP 30, and the TARGET of a retarget takes QP 26 over the frames from the
-# retarget on.
+# TARGET RULE OF THE NEW RUNS (verification note, section Rate runs)
 RULE_QP = 30
 RULE_RETARGET_QP = 26
 RULE_ROUND = 64
