@@ -275,8 +275,15 @@ module tb_rc;
         HUGE,          // the largest report everywhere
         FREE_LAST_ROW, // the last row costs next to nothing
         HOT_LAST_ROW,  // the last row turns expensive
-        RANDOM         // any report
+        RANDOM,        // any report
+        TABLE,         // the cost of each row from row_costs
+        REFINE         // bits paid only to code a macroblock below the QP it last had
     } style_t;
+
+    real row_costs [$];        // cost of one macroblock of each row, for TABLE
+    int  refine_qp [8192];     // QP each macroblock last had, for REFINE
+    real refine_base = 25.0;   // bits of a REFINE macroblock at or above that QP
+    real refine_step = 1.5;    // growth for each QP step below it
 
     function automatic real content_cost(input style_t style, input int mb, input int wmb, input int hmb,
                                          input real share);
@@ -289,6 +296,7 @@ module tb_rc;
             HUGE:          return 1.0e9;
             FREE_LAST_ROW: return (row == hmb - 1 && hmb > 1) ? 0.1 : share * (1.0 + 1.0 / (hmb - 1 + (hmb == 1)));
             HOT_LAST_ROW:  return (row == hmb - 1) ? 100.0 : share;
+            TABLE:         return row_costs[row];
             default:       return ($urandom_range(0, 3) == 0) ? 0.0 : $urandom_range(0, 8191);
         endcase
     endfunction
@@ -300,6 +308,8 @@ module tb_rc;
     endfunction
 
     int mb_frames_checked = 0;
+    int watch_mb = -1;        // a macroblock whose request is kept in watch_qp
+    int watch_qp;
     int mb_qp_moved = 0;
     int mb_reports = 0;
     longint last_spent;      // macroblock bits of the last frame
@@ -343,6 +353,7 @@ module tb_rc;
                            s, j, nmb, mb_qp[slot*6 +: 6], request, qpf, last_plan);
             end
             if (request != qpf) mb_qp_moved++;
+            if (j == watch_mb) watch_qp = mb_qp[slot*6 +: 6];
 
             // mode decision: a new slice now and then, the DQP_MAX bound, and skips keep QP_pred
             if ($urandom_range(0, 40) == 0) begin
@@ -351,9 +362,13 @@ module tb_rc;
             end
             coded = clip3(clip3(0, 51, qp_pred - c.dqp), clip3(0, 51, qp_pred + c.dqp), request);
             cost = content_cost(style, j, wmb, hmb, share) * factor;
-            bits = (style == HUGE) ? 8191 : mb_bits_at(cost, coded, ref_qp < 0 ? qpf : ref_qp);
+            if (style == REFINE)
+                bits = mb_bits_at(refine_base * refine_step ** (coded < refine_qp[j] ? refine_qp[j] - coded : 0), 0, 0);
+            else
+                bits = (style == HUGE) ? 8191 : mb_bits_at(cost, coded, ref_qp < 0 ? qpf : ref_qp);
             if (bits == 0 || (style == RANDOM && $urandom_range(0, 4) == 0)) coded = qp_pred;
             qp_pred = coded;
+            if (style == REFINE) refine_qp[j] = coded;
 
             @(negedge clk);
             mb_bits_valid = 1;
@@ -413,8 +428,9 @@ module tb_rc;
     localparam real LAW_RAMP   = 320.0;
     localparam real LAW_M_DEAD = 10.0;
 
-    // Cases that miss their bound with the law as it stands, reported without failing the test
-    string known_bounds [$];
+    // Cases that miss their bound with the law as it stands, reported without failing the test. The carpet
+    // misses under the law of release 1.0 and under the current one (verification note, Known issues).
+    string known_bounds [$] = '{"carpet, lowest frame above QP_MIN", "carpet, highest frame above QP_MIN"};
 
     function automatic real log2r(input real x);
         return $ln(x) / $ln(2.0);
@@ -461,6 +477,14 @@ module tb_rc;
         if (!met && !known) begin
             errors++;
             $error("%s: macroblock bits %.3f of the plan miss the landing bound %.3f", name, landed, bound);
+        end
+    endtask
+
+    task automatic check_qp_floor(input string name, input int qp, input int floor);
+        $display("tb_rc: %s: QP %0d where the region starts, bound at least %0d", name, qp, floor);
+        if (qp < floor) begin
+            errors++;
+            $error("%s: QP %0d where the region starts, under %0d", name, qp, floor);
         end
     endtask
 
@@ -540,6 +564,57 @@ module tb_rc;
         foreach (last_restarts[i]) if (last_restarts[i] >= 8 * 11) restarts++;
         check_bound("DR-10 hot last row", real'(last_spent) / last_plan,
                     bound_hot_row(100.0 * 2.0 ** ((30 - last_qp) / 6.0), last_plan, 11 * 9, c.dqp, restarts), 0);
+
+        // An expensive region below rows that were skipped in the previous frame and again in this one. The row
+        // costs are those of rate_bars_retarget under the law of release 1.0, from the reference model's
+        // per-macroblock log (-D): each row's bits scaled to the frame QP, frame 58 (QP 28) as the profile and
+        // frame 59 (QP 27) as the frame that missed, in which rows 11 to 13 were coded at a mean QP of 17.9,
+        // 11.6 and 23.6. Nothing is spent over the skipped rows, so only the budget term may move the QP
+        // there. With 139 of the 600 RT of the plan behind, it takes 2 steps, and the rounding of L one more.
+        c = mb_cfg(30, 14400);
+        c.qp_min = 10;
+        c.qp_max = 48;
+        do_clr(2);
+        row_costs = '{0, 0, 0, 0, 0, 0, 0, 921, 124, 16, 1130, 3794, 3416, 3297, 0};
+        foreach (row_costs[r]) row_costs[r] = row_costs[r] / 20.0;
+        run_frames(2, 3, c, 20, 15, TABLE, 1.0, 28, "bars profile", landed);
+        row_costs = '{0, 0, 0, 0, 0, 0, 0, 159, 11, 13, 13, 546, 1232, 2105, 40};
+        foreach (row_costs[r]) row_costs[r] = row_costs[r] / 20.0;
+        watch_mb = 7 * 20;
+        mb_frame(3, 2, 0, c, 20, 15, TABLE, 1.0, 27, 0, "bars below skipped rows", bits);
+        watch_mb = -1;
+        check_qp_floor("bars region below skipped rows", watch_qp, last_qp - 3);
+        check_bound("bars region below skipped rows, low", real'(last_spent) / last_plan, 0.9, 1);
+        check_bound("bars region below skipped rows, high", real'(last_spent) / last_plan, 1.1, 0);
+
+        // Content whose bits follow the QP's drop below the QP the macroblock last had, not the QP itself.
+        // From the per-macroblock log of rate_sierpinski_720p, frames 12 to 23 under the law of release 1.0:
+        // about 25 bits at the QP the macroblock last had or above, and 45, 62, 95 and 130 bits one to four
+        // steps below it. The frames from the eleventh must land within 10% of their plan while the frame QP
+        // is above QP_MIN.
+        c = mb_cfg(30, 64 * 22 * 18);
+        c.qp_min = 10;
+        c.qp_max = 48;
+        do_clr(2);
+        foreach (refine_qp[j]) refine_qp[j] = 51;
+        begin
+            real low = 2.0;
+            real high = 0.0;
+            int counted = 0;
+            for (int f = 0; f < 24; f++) begin
+                mb_frame(f % NSL, 2, 0, c, 22, 18, REFINE, 1.0, -1, 0, $sformatf("carpet frame %0d", f), bits);
+                landed = real'(last_spent) / last_plan;
+                $display("tb_rc: carpet frame %0d at QP %0d: macroblock bits %.3f of the plan", f, last_qp, landed);
+                if (f >= 10 && last_qp > c.qp_min) begin
+                    counted++;
+                    if (landed < low) low = landed;
+                    if (landed > high) high = landed;
+                end
+            end
+            check_eq(counted > 0, 1, "carpet frames above QP_MIN");
+            check_bound("carpet, lowest frame above QP_MIN", low, 0.9, 1);
+            check_bound("carpet, highest frame above QP_MIN", high, 1.1, 0);
+        end
 
         // whole frames of random bits, N from 1 to 396
         foreach (sizes[i]) begin
