@@ -262,15 +262,17 @@ Rate control
   result is final when macroblock ``i + 1`` reports.
 * One sequencer in gv_rc_mb serves the reports of all slots. It scales the
   bits to the frame QP, reads the row's profile word at the first
-  macroblock of a row and writes the row's word at its last, adds the sums,
-  then takes the four logarithms of the request through one log unit while
+  macroblock of a row and writes the row's word at its last, adds the sums
+  (the plan ``P`` and the profile's share ``U`` among them), then takes the
+  four logarithms of the request through one log unit while
   the weight of the model error is found by five restoring steps. The
   model error is clipped, then its dead zone is taken off in a state of its
   own. Every product is a small one (13 x 9 bits for the scaling, 24 x 7
   bits for the row plan, 5 x 7 bits for the weighted error).
 * gv_rc_plan sets up a slot's whole-frame plan after its frame start: ``N *
-  RT`` by shift and add, then L(P_N) and L(T'), ready 17 cycles after the
-  frame start. The checker asserts that it is ready before the slot's first
+  RT`` by shift and add, then L(P_N), L(U_N) and L(T'), ready 17 cycles
+  after the frame start. With the profile ``P_N = 2 U_N``, so L(U_N) is
+  L(P_N) less 16 and needs no log unit of its own. The checker asserts that it is ready before the slot's first
   report.
 * gv_rc answers a request in seven states and takes a completion in six,
   through one log unit of its own. A completion reads the slot's sums, so

@@ -1036,9 +1036,31 @@ four interleaved slots, and a block reset in the middle of an update.
 For the DR-9 and DR-10 cases the testbench asserts the landing bounds of
 the algorithms note (section Rate control, Landing after a content jump) on
 the frame's macroblock bits over its plan. It takes ``m`` at the frame QP
-and counts the slice starts that its model of mode decision drew. A case
-named in the testbench's list of known bounds prints its miss as a known
-issue instead of failing, and that list is empty.
+and counts the slice starts that its model of mode decision drew.
+
+Two more cases come from misses of the law on the unseen clips, with the
+numbers taken from the reference model's per-macroblock log (``-D``) of the
+runs under the law of release 1.0:
+
+* Bars. Each row costs what it cost in rate_bars_retarget, scaled to the
+  frame QP, with frame 58 (QP 28) as the three frames that teach the
+  profile and frame 59 (QP 27) as the frame under test. Rows 0 to 6 are
+  skipped in all of them, and the automaton's rows lie below. Nothing is
+  spent over the skipped rows, so only the budget term may move the QP
+  there, and it takes 139 of 600 ``RT`` of the plan as 2 QP steps, 3 with
+  the rounding of ``L``. The first macroblock of row 7 must be requested at
+  no less than the frame QP less 3, and the frame's macroblock bits must
+  land within 10% of its plan.
+* Carpet. A macroblock costs 25 bits at or above the QP it last had and 1.5
+  times more for every QP step below it, which is how rate_sierpinski_720p
+  spent its bits at frames 12 to 23 (about 45, 62, 95 and 130 bits one to
+  four steps below). The stream runs 24 frames of 22x18 macroblocks at 64
+  bits a macroblock, and every frame from the eleventh whose frame QP is
+  above QP_MIN must land within 10% of its plan.
+
+A case named in the testbench's list of known bounds prints its miss as a
+known issue instead of failing. The list holds the carpet's two bounds
+(see Known issues).
 ``make model`` checks the primitives, the frame and macroblock laws worked
 by hand and the profile rules, and decodes its streams with ffmpeg. The
 top-level tests compare every macroblock's reported bits, coded QP and
@@ -1529,9 +1551,44 @@ rate_zoneplate_idr and rate_life equalled the model on every frame's size
 and QP and on all 18,000, 30,600 and 55,200 macroblock QPs and rate-control
 requests. The 1280x720 runs have run on the model alone.
 
-The current law has not run in the simulator. ``make rate``, ``make
-rate-unseen`` and ``make rate-new`` are not run on it, because gv_rc does
-not follow it yet, and ``make rate-new`` has not run on any RTL.
+gv_rc now follows the current law. On that RTL the runs below were made
+in the simulator, each against the model. The make targets run each run
+under a time limit of an hour, and the runs here were started with the
+same command and a longer limit, which none of them needed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Run
+     - Result
+   * - ``make build/rate/rate_hald_idr.ok``
+     - rate_hald_idr
+     - 4.5% and 0.0%, as on the model. All 60 frames and all 18,000
+       macroblock QPs and rate-control requests equal the model, in 380
+       seconds of simulation
+   * - ``make build/rate/rate_perlin_retarget.ok``
+     - rate_perlin_retarget
+     - 0.5% and 0.0%, as on the model. All 60 frames and all 55,200
+       macroblock QPs and rate-control requests equal the model, in 977
+       seconds of simulation
+   * - ``make build/rate/rate_checker_cut.ok``
+     - rate_checker_cut
+     - 84.4% and 6.0%. All 60 frames and all 84,000 macroblock QPs and
+       rate-control requests equal the model, in 1,248 seconds of
+       simulation
+
+Each of these runs decoded in ffmpeg equal to its reconstruction. ``make
+rate``, ``make rate-unseen`` and the 1280x720 runs have not run on the
+current law's RTL.
+
+rate_checker_cut differs from its row of the model table. Its worst frame
+is frame 31 at 2,448 bits (-84.4%), where the table gives 104 bits
+(-99.3%), and frames 54 and 59 land within 10%. The model alone, built from
+this branch and run through the model path of ``dv/scripts/rate_report.py``
+on the clip that ``make`` generated, gives the same frames as the
+simulator, and the law of release 1.0 gives 84.3% and 5.7% there. The cause
+of the difference was not found.
 
 Misses of the current law
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1614,10 +1671,11 @@ The gv_rc unit test asserts the landing bounds of the algorithms note
 of the frame over its plan. The bounds keep their form and constants under
 the current law, because their assumptions make the profile's share equal
 to the plan's. The test codes each macroblock at the QP the model requests,
-so the landed figures are the model's. Those of the current law were read
-from a run of the unit test (``make build/unit/rc.ok``) with the current
-model against the release 1.0 RTL, which fails that run on 2,540 QP
-mismatches because gv_rc does not follow the current law yet.
+so the landed figures are the model's. Those of the current law come from
+``make build/unit/rc.ok`` on the current RTL, which passes. The release 1.0
+figures of the bars and carpet cases come from the current testbench run
+on copies of the release 1.0 RTL and model, where every QP equalled the
+model and the bars case failed on its QP alone.
 
 .. list-table::
    :header-rows: 1
@@ -1625,7 +1683,7 @@ mismatches because gv_rc does not follow the current law yet.
    * - Case (seed 1)
      - Bound
      - Release 1.0 law (``make unit``)
-     - Current law, model side
+     - Current law (``make unit``)
      - Law without the model error term (``make rate-bugs``)
    * - DR-9, content at 0.25 of the model
      - >= 0.918
@@ -1652,6 +1710,21 @@ mismatches because gv_rc does not follow the current law yet.
      - 1.041
      - 1.041
      - 1.041
+   * - Bars, QP of the first macroblock below the skipped rows
+     - >= frame QP - 3 (24)
+     - 10, fails
+     - 24
+     - 24
+   * - Bars, the frame over its plan
+     - 0.9 to 1.1
+     - 1.000
+     - 1.000
+     - 0.878, fails
+   * - Carpet, lowest and highest frame above QP_MIN
+     - 0.9 to 1.1
+     - 0.702 and 1.993, 11 of 13 frames miss
+     - 0.632 and 2.010, 9 of 14 frames miss
+     - 0.668 and 1.893
 
 The bounds above the model count the two and three slice starts that the
 test drew in those frames. With the headers the test adds, the four DR-9
@@ -1659,10 +1732,19 @@ frames land at 1.04, 1.01, 1.14 and 1.20 of their plan under the law of
 release 1.0 and at 1.04, 1.00, 1.12 and 1.14 under the current law, and the
 DR-10 frame at 1.08 under both. The same test in Verilator (``make
 coverage``) drew other content and met every bound under the law of release
-1.0. ``make rate-bugs`` ran with the current model and the release 1.0 RTL.
-The test bug removes the model error term from both, which leaves the two
-laws equal, so the run compared without a mismatch and failed on the two
-bounds below the model only.
+1.0, and has not run with the bars and carpet cases. ``make rate-bugs`` ran
+on the current RTL and model. The test bug removes the model error term
+from both, so the run compared without a mismatch and failed on the two
+DR-9 bounds below the model and on the bars frame's landing.
+
+The bars case fails on the release 1.0 law through its QP check alone. Its
+landing check passes under both laws, because the test's content halves its
+bits every six QP steps and the budget term pays back the region's first
+macroblocks before the frame ends, so the test's content does not
+reproduce the clip's overshoot. The carpet misses under both laws, and its misses
+run both ways, because a slice start takes QP_pred back to the frame QP,
+below the QP the frame's macroblocks last had, and a drop of several steps
+costs several times more.
 
 ``make reset_seeds`` runs e2e_reset, e2e_reset_busy and reconf_reset at
 each seed in both simulators, three runs at a time (``RESET_JOBS``). On the
@@ -1991,6 +2073,13 @@ All four are killed by the rc unit test, M70 by its frame QP checks, M71 by
 the checker's ``a_plan_ready`` and ``a_qp_bounds``, and M72 and M73 by the
 model comparison and ``a_plan_total``.
 
+When gv_rc moved the model error to the profile's share, ``draw.py --since``
+drew no row from the lines it changed, because none of them carries an
+operator of the drawing's list (most are wire declarations, which it
+skips). The rc rows were run again on that RTL (``make mutants
+MUTANT_UNITS=rc``, one job beside a top-level run). M07, M35, M37, M53 to
+M58 and M70 to M73 are killed, and M36 and M38 are gone as before.
+
 How the rows were drawn and first run:
 
 * M45 and M46 were drawn (``draw.py --lines``) from the control unit's
@@ -2042,10 +2131,11 @@ only when the test fails on a landing bound.
 =====  ==========================================  ==========================================
 Bug    Change                                      Outcome (``make rate-bugs``)
 =====  ==========================================  ==========================================
-B1     no model error term in the macroblock law   caught. The DR-9 cases at 0.25 and 0.4
-       (``model_reg`` held at 0 in gv_rc_mb,       land at 0.710 and 0.880 against 0.918,
-       ``D = lr`` in the model)                    with no other error, also with the
-                                                   current model and the release 1.0 RTL
+B1     no model error term in the macroblock law   caught on the current RTL and model. The
+       (``model_reg`` held at 0 in gv_rc_mb,       DR-9 cases at 0.25 and 0.4 land at 0.710
+       ``D = lr`` in the model)                    and 0.880 against 0.918, and the bars
+                                                   frame at 0.878 against 0.9, with no other
+                                                   error
 =====  ==========================================  ==========================================
 
 Synthesis and layout
@@ -2676,13 +2766,30 @@ Rate control:
   the first gradient frame is all P_Skip at a frame QP set by the cut
   frame's cost, and later gradient frames land under their plan because the
   skipped macroblocks keep QP_pred (see Rate runs).
-* The current law has run on the model alone. The RTL of release 1.0 still
-  follows the earlier law, so the gv_rc unit test, e2e_mbrc_model,
-  e2e_mbrc_slices and e2e_edge_qp fail against the current model until
-  gv_rc measures the model error against the profile's share, and ``make
-  rate``, ``make rate-unseen`` and ``make rate-new`` are not run on it.
-* The carpet and the zoomed spectrum at 1280x720 run on the model alone,
-  and no new run has run in the simulator.
+* gv_rc follows the current law. On it the gv_rc unit test passes, and
+  e2e_cbr, e2e_mbrc_slices, e2e_mbrc_model and e2e_edge_qp pass at seed 1
+  through the regression suite's runner (``dv/scripts/run_top.py --test
+  NAME``), equal to the model on every frame and on 594, 396, 792 and 384
+  macroblock QPs and rate-control requests. The rate task of the QP_pred
+  proof chain (``qp.sby rate`` of ``make formal``, run alone) passes on it
+  by PDR. The rest of ``make top`` and ``make formal`` has not run on it,
+  nor have ``make rate`` and ``make rate-unseen``. Of ``make
+  rate-new``, the runs listed in Rate runs ran one by one.
+* The carpet and the zoomed spectrum at 1280x720 run on the model alone.
+* The carpet case of the gv_rc unit test misses its bounds under the
+  current law and under the law of release 1.0, and is listed as known. Its
+  content pays only for QP steps below the QP each macroblock last had, as
+  the carpet did at frames 12 to 23. Neither law models that, so the frame
+  QP walks down frame after frame while the frames land on both sides of
+  their plan. The rate runs' figures of the carpet under the current law
+  are in Misses of the current law.
+* The bars case's landing check passes under both laws, so only its QP
+  check tells the current law from that of release 1.0.
+* The lines that moved the model error to the profile's share carry none of
+  the mutant drawing's operators (most are wire declarations, which it
+  skips), so ``draw.py --since`` drew no row from them. The change is
+  covered by the model comparison of the unit and top-level tests, the
+  bars case and the checker's ``a_share_total``.
 * The rate target is met with little margin on rate_cut_noise (8.2%) and
   rate_180k (8.3%), two of the seen runs.
 * ``make rate-reach`` judges a frame at constant QP, which the frames of a
@@ -2694,8 +2801,9 @@ Rate control:
   DR-10's hot row as landing on their plan.
 * The bounds above the model are loose, so a law without the model error
   term meets them (1.114 and 1.297 against 1.196 and 1.574), and DR-10 lands
-  at 1.041 with or without the term. Only the bounds below the model catch
-  that test bug (``make rate-bugs``). ``make rate-bugs`` is not part of CI.
+  at 1.041 with or without the term. Only the bounds below the model and
+  the bars frame's landing catch that test bug (``make rate-bugs``).
+  ``make rate-bugs`` is not part of CI.
 * gv_rc reads a slot's sums a few cycles after its last report, so an update
   within two cycles of it would miss that report (``a_sums_final``).
 * gv_rc_mb keeps no queue, so a report inside the previous one's 16-cycle

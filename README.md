@@ -120,8 +120,9 @@ its RTL as it stands. No known issue is a data corruption or a hang. Two
 figures are missed and listed: the rate target on three of the four unseen
 clips and one of the four new clips that the rate law was not chosen on,
 and the writer's stage budget on a constructed worst macroblock, which
-still fits the 720-cycle target. The rate law has since changed on the
-reference model, and gv_rc does not follow it yet. The
+still fits the 720-cycle target. The rate law has since changed, and gv_rc
+follows it. The synthesis and layout figures of gv_rc below are those of
+release 1.0 and have not been made again. The
 proof that a job's record comes within a bound is bounded, not closed. One
 rule of the interface note, the status of a frame whose bus error meets an
 abort, is not met and is listed.
@@ -131,9 +132,9 @@ abort, is not met and is listed.
 | Cycles per MB, 1080p P frame at full search range | at most 720 | 619.5 | `make throughput` |
 | Cycles per MB in aggregate, sixteen 320x240 streams | at most 720 (489,600 MBs a second) | 619.5 (about 620,000 MBs a second at 384 MHz) | `make throughput` |
 | Abort and stream reset drain | 4,000 cycles, no frame of another stream lost | 832 cycles at the longest (a stream reset in reconf_random_2, harsh memory profile), no frame lost | `make top` |
-| Frame size against TARGET from the 11th frame | within 10% | 7.6%, 7.0%, 7.6% and 9.6% at the worst frame of the four runs the law was chosen on, with the law of release 1.0. The current law gives 8.3%, 6.9%, 6.7% and 8.2% on the model and has not run on the RTL | `make rate` (release 1.0), `make rate-model` (current law) |
-| The same on clips the law was not chosen on | within 10% | with the current law, missed on three unseen clips of four (see below), met on Life at 640x360 (0.4%). Not run on the RTL | `make rate-unseen-model` |
-| The same on four new clips, TARGET by rule | within 10% | with the current law, met on three (0.5%, 4.5% and 3.2%), missed on a cut from a checkerboard to gradients (99.3%). Not run on the RTL | `make rate-new-model` |
+| Frame size against TARGET from the 11th frame | within 10% | 7.6%, 7.0%, 7.6% and 9.6% at the worst frame of the four runs the law was chosen on, with the law of release 1.0. The current law gives 8.3%, 6.9%, 6.7% and 8.2% on the model, and these runs have not run on its RTL | `make rate` (release 1.0), `make rate-model` (current law) |
+| The same on clips the law was not chosen on | within 10% | with the current law, missed on three unseen clips of four (see below), met on Life at 640x360 (0.4%). Not run on the current law's RTL | `make rate-unseen-model` |
+| The same on four new clips, TARGET by rule | within 10% | with the current law, met on three (0.5%, 4.5% and 3.2%), missed on a cut from a checkerboard to gradients (99.3%). On the current law's RTL in the simulator, rate_hald_idr (4.5%), rate_perlin_retarget (0.5%) and rate_checker_cut (84.4%, see the verification note) equal the model on every frame and macroblock QP | `make rate-new-model`, `make build/rate/NAME.ok` for one run on the RTL |
 | Bits of candidate pruning against exhaustive RDO at equal QP | at most 3% more | +2.40% at worst, 42 clip and QP pairs | `make pruning` |
 | Clock, 2.604 ns at the slow corner, whole block | met | +300 ps by the synthesis estimate | `make synth` |
 | Unit layouts at WC and BC | every net routed, no router or DRC violation, no negative slack, equal to RTL | all 12 layouts pass (table below). Worst setup 125.0 ps (fetch, WC), worst hold 9.8 ps (FME, BC) | `make pnr` |
@@ -242,9 +243,10 @@ Missed, with the reasons in the verification note, section Known issues:
   (`make rate-new-model`). A checkerboard cut to gradients at 800x448
   misses on 8 of 50 frames, by up to 99.3% on the first frame after the
   cut. One of them, the cut frame, is forced at QP_MAX.
-- The current rate law runs on the reference model only. gv_rc still
-  follows the law of release 1.0, so the gv_rc unit test and the regression
-  tests that compare MB_RC frames with the model fail until it is rebuilt.
+- The gv_rc unit test's carpet case, content that pays only for QP steps
+  below the QP each macroblock last had, misses its landing bounds under
+  the current law as under that of release 1.0, and is listed as known
+  (`make unit`).
 - The writer takes up to 680 cycles on macroblocks that mix blocks limited
   by the coefficient rate with blocks limited by the byte rate, and 673 on
   such macroblocks that mode decision keeps over I_PCM, against its stage
