@@ -379,6 +379,8 @@ long long gvm_dpi_rc_slot_field(void *handle, int slot, const char *field)
     if (!strcmp(field, "scaled")) return f->current.scaled;
     if (!strcmp(field, "planned")) return (long long)f->current.planned;
     if (!strcmp(field, "plan_total")) return (long long)f->plan_total;
+    if (!strcmp(field, "profiled")) return (long long)f->current.profiled;
+    if (!strcmp(field, "profile_plan")) return (long long)f->profile_plan;
     if (!strcmp(field, "use_profile")) return f->use_profile;
     if (!strcmp(field, "frame_qp")) return f->frame_qp;
     if (!strcmp(field, "mbs")) return f->mbs;
