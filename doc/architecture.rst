@@ -240,6 +240,327 @@ Bitstream and completion
   write arbiter, which grants a whole burst at a time and routes B
   responses by BID.
 
+CABAC coder
+~~~~~~~~~~~
+
+We have built the arithmetic coder and context memory of the CABAC path
+as gv_bsw_cabac and its submodules. gv_bsw does not instantiate them yet,
+and will do so with the binarizer once the syntax decisions are specified.
+A binarizer sends bin entries on ``s_*``. The coder sends the bit stream on
+``m_*`` in transfers of up to 63 bits, right-aligned with the first bit
+most significant, which the packer takes as elements of ``m_len`` bits.
+
+=================  =====  ===============================================
+Port               Width  Meaning
+=================  =====  ===============================================
+``s_valid``        1      entry valid
+``s_ready``        1      entry taken (with its last step)
+``s_kind``         3      0 context, 1 bypass, 2 terminate, 3 slice start,
+                          4 pair, 5 level, 6 quad
+``s_ctx``          9      ctxIdx of the first bin, 0 to 275
+``s_ctx_rest``     27     ctxIdx of bins 1, 2 and 3 of a quad, 9 bits
+                          each from bit 0. A pair takes bin 1's and a
+                          level the later prefix bins' from ``[8:0]``.
+``s_bins``         16     bin values, the first bin in bit 0
+``s_count``        4      number of bins minus one (context, bypass,
+                          quad), or of prefix bins minus one (level)
+``s_tail``         16     bypass tail of a level, the first bin in bit 0
+``s_tail_count``   5      number of tail bins, 0 to 16
+``s_qp``           6      SliceQPY of a slice start, clipped to 51
+``s_table``        2      table of a slice start: 0 for I, 1 to 3 for P
+                          with cabac_init_idc 0 to 2
+``m_valid``        1      transfer valid
+``m_ready``        1      transfer taken
+``m_bits``         64     the bits of the transfer
+``m_len``          7      number of bits, 1 to 63
+``m_end``          1      the transfer holds the last bit of a flush
+``busy``           1      an entry, a bit or the initialization is in the
+                          coder
+=================  =====  ===============================================
+
+The entry kinds code these bins, in this order:
+
+=============  ============================================================
+Entry          Bins
+=============  ============================================================
+context        ``s_count + 1`` bins on ``s_ctx``
+bypass         ``s_count + 1`` bypass bins
+terminate      ``s_bins[0]`` with the terminate process
+slice start    none. Every context is set from ``s_qp`` and ``s_table``
+               and a new engine starts.
+pair           bin 0 on ``s_ctx``, then bin 1 on ``s_ctx_rest[8:0]``
+level          bin 0 on ``s_ctx``, bins 1 to ``s_count`` (up to 3) on
+               ``s_ctx_rest[8:0]``, then ``s_tail_count`` bypass bins of
+               ``s_tail``
+quad           ``s_count + 1`` bins (up to 4), bin i on the i-th context
+               of ``s_ctx`` and ``s_ctx_rest``
+=============  ============================================================
+
+Any context of a pair, level or quad may equal another one of the same
+entry, and each bin then codes on the state that the bin before it on that
+context left. A level entry carries the first four bins of a
+coeff_abs_level_minus1 prefix (bin 0 on its own context, the later bins on
+the second one). When the prefix ends within the entry, the tail can carry
+the sign, and the checker requires the last prefix bin to be 0 whenever the
+tail is not empty. A longer prefix continues as a context entry on the
+second context, and its suffix and sign follow as a bypass entry.
+
+A terminate bin of 1 flushes the engine and starts a new one, as
+end_of_slice_flag and an I_PCM mb_type need, and ``m_end`` marks the
+transfer that carries the last bit of the flush. A slice start must come
+after reset or after a flush.
+
+With ``m_ready`` high the coder takes entries at this rate, whatever the
+contexts of consecutive entries:
+
+==================  ==================================================
+Entry               Cycles
+==================  ==================================================
+context, n bins     n / 4, rounded up (bins of one entry, four a cycle)
+bypass, 1 to 16     1
+terminate           1
+slice start         24 (the entry, then 23 cycles of initialization)
+pair                1
+level               1
+quad, 1 to 4 bins   1
+==================  ==================================================
+
+``make build/unit/cabac.ok`` measures 3.25 bins a cycle on runs of 13
+context bins, 4 on runs of 16, 16 on bypass runs of 16, one entry a cycle
+for single bins on one context and on alternating contexts, for pairs on one
+context and on two that the step ahead writes, for levels with tails of up
+to 7 bins, and for quads on one context and on three.
+
+A transfer carries the pending bit, at most 32 bits that had been
+outstanding and the new bits of a step, 63 bits in all. A longer run of
+outstanding bits holds the coder for a cycle per further 32 bits. A step
+brings at most 31 new bits, except a level with more than 7 tail bins,
+which can bring up to 40. When the rest of a run and such a step's bits do
+not fit in one transfer, the run goes first and the step's bits one cycle
+later, which holds the coder for that cycle. A sign alone never does. The
+packer drains a byte a cycle, so once the coder is placed in front of it, a
+stretch of more than 8 bits a cycle (bypass runs and quads, for example)
+will wait on the packer.
+
+The coder is a pipeline of seven stages, all held by one enable when the
+output is full:
+
+==========  ==================  =============================================
+Stage       Module              Work
+==========  ==================  =============================================
+read        gv_bsw_cabac_bin    splits a context entry into steps of up to
+                                four bins, finds for each bin the latest
+                                earlier bin of the step on the same context,
+                                and reads the context of every other bin,
+                                or takes the state that the step ahead
+                                writes when it is the same context
+state       gv_bsw_cabac_bin    runs each bin's state from its own read or
+                                from the bin it follows, writes back the
+                                last state of each context of the step, and
+                                looks up each bin's rangeTabLPS row, each
+                                value with the shift that renormalizes it
+range       gv_bsw_cabac_range  codIRange through the step's context bins,
+                                with each bin's shift and addend to codILow
+sum         gv_bsw_cabac_range  one shift and one addend for the step, with
+                                a product of codIRange for the bypass bins
+                                of a bypass entry or of a level's tail
+low         gv_bsw_cabac_low    codILow, and the bits and carry it shifts out
+pending     gv_bsw_cabac_low    the pending bit and the count of outstanding
+                                bits, and the bits that are final
+output      gv_bsw_cabac_low    the final bits in transfers
+==========  ==================  =============================================
+
+A step writes at most four contexts, on four write ports, and never one
+context twice, because only the last bin of the step on a context writes
+it. Each of the four read ports therefore matches at most one write of the
+step ahead.
+
+The coder keeps codILow in nine bits. The bits above them that may still
+take a carry are a pending bit and a 16-bit count of ones after it, which
+hold the standard's first bit and bitsOutstanding. The output equals that
+of the standard's encoding process bit for bit.
+
+The context memory holds a 6-bit pStateIdx and valMPS for ctxIdx 0 to 275
+in flops (gv_bsw_cabac_ctx), with four read and four write ports, and a
+slice start writes twelve contexts a cycle. A read of a ctxIdx past 275
+gives 0. Of these contexts, I and P slices of frame coding never code 24 to
+39 (B slices) or 70 to 72 (mb_field_decoding_flag), and I slices never code
+11 to 59. The field and 8x8 transform contexts above 276 are not held, and
+276 itself is the terminate kind. The values of m and n are in
+``rtl/bsw/cabac_init_mn.txt``, from which
+``rtl/bsw/gen_gv_bsw_cabac_rom.py`` writes the constant table
+gv_bsw_cabac_rom. A context that the table of a kind does not list starts
+from m = 0 and n = 64. rangeTabLPS and transIdxLPS are in gv_bsw_cabac_tab.
+
+Synthesis of the coder alone at the slow corner (``make synth_units
+SYNTH_UNITS=cabac``) gives 29,812 cells, 2,698 of them registers, and an
+area of 3,668.9 um2, and meets the 2.604 ns clock with 314 ps to spare by
+the synthesis estimate of the layout, above the 260 ps (10% of the period)
+that our layouts aim for. Its latest path runs from ``s_kind`` through the
+choice of each bin's context and the match with the step ahead to the read
+state of bin 1. The coder has not been laid out.
+
+Throughput rule
+^^^^^^^^^^^^^^^
+
+MD refuses every candidate whose writer cycle count ``W`` exceeds the
+640-cycle budget (algorithms note, section Bin bound). The first rule of
+that section, base below, charged a cycle for each context-coded bin
+outside a run, although the coder takes up to four bins of one context in
+a cycle and up to 16 bypass bins in one entry. We measured what the bound
+costs in compression under four candidate rules. Each rule groups the
+bins of a candidate, in syntax order, into coder entries of one cycle, and
+``W`` is 4 plus the entries (plus 384 for I_PCM). The grouping is the same
+for all of them:
+
+* An entry never holds bins of two syntax elements. The significance map
+  of a block (its significant_coeff_flag and last_significant_coeff_flag
+  bins) counts as one element, and a coeff_sign_flag goes with its
+  coeff_abs_level_minus1. The two components of an mvd are two elements,
+  and so are prev_intra4x4_pred_mode_flag and rem_intra4x4_pred_mode.
+* A context run (bins 1 to 13 of a level prefix, bins 4 to 8 of an mvd
+  prefix, bins 2 and later of mb_qp_delta) takes four bins an entry. A
+  bypass run (the suffix and sign of a level or of an mvd component) is cut
+  into entries of the rule's bypass size.
+* A terminate bin is an entry of its own.
+* Every other context-coded bin is a single bin. Consecutive single bins
+  of one element share an entry up to the rule's count, on any contexts.
+
+=====  ==========================  ====================  ===========
+Rule   Single bins an entry        Bypass bins an entry  Level entry
+=====  ==========================  ====================  ===========
+base   1                           8                     no
+R1     1                           16                    no
+R2     2                           16                    no
+R3     2                           16                    yes
+R4     4                           16                    yes
+=====  ==========================  ====================  ===========
+
+R1 corrects the bypass rate of rule base to the coder's. A level entry
+holds the first prefix bin of a coeff_abs_level_minus1 on its own context
+and up to three further prefix bins on the run's context. When the prefix
+ends inside the entry, the level's bypass tail (suffix and sign, up to 16
+bins) is coded in the same cycle. Otherwise the rest of the prefix is a
+context run and the tail a bypass run.
+
+We chose R4. The algorithms note specifies it for MD and the writer's
+binarizer, and the reference model uses it by default. The coder above
+takes a pair, a level and a quad entry in one cycle each, so every entry
+of R4 is one cycle of the coder, and a context run of ``n`` bins takes
+``ceil(n / 4)``. With these entries the coder meets the 2.604 ns clock
+with 314 ps to spare by the synthesis estimate (``make synth_units
+SYNTH_UNITS=cabac``).
+
+The reference model counts ``W`` by any rule with ``-w base``, ``-w r1``
+to ``-w r4`` (the default), and ``-w none``, which refuses no candidate
+and counts ``W`` as R4 does. ``make cabac-rules`` (outside CI) codes every
+clip with CAVLC and with CABAC under each rule at the same constant QP and
+prints the tables below. The clips follow the recipes of dv/tests/cases:
+the testsrc, noise, mandelbrot and 320x240 testsrc2 clips of the model's
+cases (4, 3, 3 and 3 frames), the 60-frame testsrc2 QCIF clip and the
+1080p testsrc2 pair (an IDR and a P frame). The whole run took about three
+minutes on two jobs. Every CABAC stream passed the model's writer check,
+which also recounts ``W`` in syntax order. The target also codes every
+clip and QP with the model's default rule and fails unless the result
+equals that of ``-w r4``. It does not decode the streams.
+
+CABAC over CAVLC bits, with the I_PCM macroblocks in parentheses. The
+CAVLC streams had no I_PCM macroblock, and in every CABAC run each I_PCM
+macroblock was forced by the bound, which had refused a candidate of lower
+J in it.
+
+================  ==  ===========  ===========  ===========  ===========  ===========  =====
+Clip              QP  base         R1           R2           R3           R4           none
+================  ==  ===========  ===========  ===========  ===========  ===========  =====
+testsrc QCIF      14  1.187 (8)    1.187 (8)    1.076 (6)    1.029 (5)    0.822        0.822
+testsrc QCIF      20  1.195 (6)    1.195 (6)    1.195 (6)    0.820        0.820        0.820
+testsrc QCIF      26  1.316 (5)    1.316 (5)    0.845        0.845        0.845        0.845
+testsrc QCIF      32  0.862        0.862        0.862        0.862        0.862        0.862
+testsrc QCIF      38  0.882        0.882        0.882        0.882        0.882        0.882
+testsrc2 QCIF     14  1.588 (325)  1.579 (321)  1.516 (297)  1.277 (194)  1.137 (121)  0.958
+testsrc2 QCIF     20  1.874 (293)  1.874 (293)  1.526 (198)  1.084 (57)   0.952 (6)    0.944
+testsrc2 QCIF     26  1.935 (191)  1.935 (191)  1.256 (67)   0.929 (1)    0.925        0.925
+testsrc2 QCIF     32  1.003 (8)    1.003 (8)    0.985 (5)    0.947        0.947        0.947
+testsrc2 QCIF     38  1.021 (3)    1.021 (3)    0.965        0.965        0.965        0.965
+noise QCIF        24  1.939 (297)  1.939 (297)  1.391 (188)  1.382 (186)  1.277 (156)  1.077
+noise QCIF        30  1.702 (188)  1.702 (188)  1.696 (187)  1.471 (148)  1.445 (143)  0.900
+noise QCIF        36  2.142 (187)  2.142 (187)  1.885 (156)  1.621 (117)  0.886        0.886
+mandelbrot QCIF   26  2.034 (17)   2.034 (17)   1.753 (13)   1.049 (2)    0.949        0.949
+testsrc2 320x240  26  1.648 (23)   1.648 (23)   1.190 (10)   0.916 (1)    0.886        0.886
+testsrc2 1080p    26  1.829 (406)  1.829 (406)  1.796 (394)  0.928 (47)   0.830        0.830
+testsrc2 1080p    20  1.471 (441)  1.471 (441)  1.398 (406)  1.395 (404)  0.955 (90)   0.847
+================  ==  ===========  ===========  ===========  ===========  ===========  =====
+
+Candidates refused by the bound:
+
+================  ==  ====  ====  ====  ====  ====
+Clip              QP  base  R1    R2    R3    R4
+================  ==  ====  ====  ====  ====  ====
+testsrc QCIF      14  159   151   81    69    38
+testsrc QCIF      20  76    76    72    12    0
+testsrc QCIF      26  68    65    35    0     0
+testsrc QCIF      32  15    15    0     0     0
+testsrc QCIF      38  0     0     0     0     0
+testsrc2 QCIF     14  6510  6427  4707  3045  2557
+testsrc2 QCIF     20  4777  4729  3181  2074  1162
+testsrc2 QCIF     26  3103  3097  2256  497   0
+testsrc2 QCIF     32  1829  1829  982   0     0
+testsrc2 QCIF     38  743   743   1     0     0
+noise QCIF        24  1482  1482  1156  1150  1062
+noise QCIF        30  1156  1156  1152  1045  1021
+noise QCIF        36  1152  1152  1059  974   0
+mandelbrot QCIF   26  171   171   129   18    0
+testsrc2 320x240  26  182   182   94    23    0
+testsrc2 1080p    26  1884  1881  1826  316   0
+testsrc2 1080p    20  2561  2544  1907  1836  453
+================  ==  ====  ====  ====  ====  ====
+
+Mean and worst ``W`` of the chosen macroblocks, P_Skip included:
+
+================  ==  =========  =========  =========  =========  =========  ==========
+Clip              QP  base       R1         R2         R3         R4         none
+================  ==  =========  =========  =========  =========  =========  ==========
+testsrc QCIF      14  76 / 635   75 / 635   65 / 566   56 / 594   53 / 625   53 / 625
+testsrc QCIF      20  64 / 534   64 / 532   54 / 442   49 / 570   43 / 489   43 / 489
+testsrc QCIF      26  54 / 633   54 / 631   47 / 597   38 / 435   33 / 364   33 / 364
+testsrc QCIF      32  47 / 559   47 / 559   38 / 439   31 / 322   27 / 262   27 / 262
+testsrc QCIF      38  36 / 436   36 / 436   29 / 333   24 / 242   21 / 186   21 / 186
+testsrc2 QCIF     14  87 / 640   87 / 640   75 / 629   66 / 640   61 / 640   71 / 1055
+testsrc2 QCIF     20  70 / 639   70 / 637   62 / 637   56 / 638   49 / 637   50 / 778
+testsrc2 QCIF     26  58 / 638   58 / 638   52 / 639   44 / 632   35 / 536   35 / 536
+testsrc2 QCIF     32  49 / 637   49 / 637   38 / 565   32 / 538   26 / 415   26 / 415
+testsrc2 QCIF     38  31 / 633   31 / 633   24 / 562   21 / 407   18 / 305   18 / 305
+noise QCIF        24  392 / 393  392 / 393  466 / 635  419 / 627  417 / 611  803 / 1215
+noise QCIF        30  467 / 637  467 / 637  426 / 541  389 / 636  359 / 596  538 / 805
+noise QCIF        36  432 / 550  432 / 550  410 / 609  360 / 640  377 / 571  377 / 571
+mandelbrot QCIF   26  82 / 629   82 / 629   73 / 629   65 / 613   54 / 592   54 / 592
+testsrc2 320x240  26  64 / 635   64 / 634   55 / 634   46 / 638   38 / 529   38 / 529
+testsrc2 1080p    26  37 / 594   37 / 594   32 / 640   33 / 639   28 / 608   28 / 608
+testsrc2 1080p    20  44 / 639   44 / 639   38 / 625   33 / 640   34 / 640   39 / 878
+================  ==  =========  =========  =========  =========  =========  ==========
+
+What the runs show:
+
+* No rule of R1 to R4 keeps CABAC at or below the CAVLC bits on every clean
+  clip (all but noise) at QP 20 and above without I_PCM that the bound
+  forced. R4 comes closest. Its bits stay below CAVLC on all of them, at
+  most 0.955 times on the 1080p pair at QP 20, but at QP 20 the bound still
+  forces 6 I_PCM macroblocks in the 60 testsrc2 QCIF frames and 90 in the
+  1080p pair.
+* From QP 26 up, R4 meets the criterion and is the cheapest rule that
+  does. It refuses no candidate there, so its streams equal those without
+  a bound. R3 misses at QP 26 with 1.049 times the CAVLC bits on
+  mandelbrot and with forced I_PCM in the testsrc2 clips of every size.
+* R1 codes the same bits as base in every run but one (testsrc2 QCIF at
+  QP 14). The bypass rate does not limit the bound. The single bins of the
+  significance maps and the two or three entries of each level do.
+* Noise does not fit under any rule. At QP 24 and 30, R4 still codes about
+  half of the macroblocks as I_PCM, and even without a bound CABAC takes
+  1.077 times the CAVLC bits at QP 24.
+
+The remaining cost of R4 is the forced I_PCM at QP 20 and below and on
+noise, which the verification note lists (section Known issues).
+
 Rate control
 ~~~~~~~~~~~~
 
