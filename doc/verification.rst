@@ -2901,10 +2901,13 @@ Rate control:
   frame's cost, and later gradient frames land under their plan because the
   skipped macroblocks keep QP_pred (see Rate runs).
 * The current law has run on the model alone. The RTL of release 1.0 still
-  follows the earlier law, so the gv_rc unit test, e2e_mbrc_model,
-  e2e_mbrc_slices and e2e_edge_qp fail against the current model until
-  gv_rc measures the model error against the profile's share, and ``make
-  rate``, ``make rate-unseen`` and ``make rate-new`` are not run on it.
+  follows the earlier law, so the gv_rc unit test (2,540 QP mismatches),
+  e2e_mbrc_model, e2e_mbrc_slices and e2e_edge_qp fail against the current
+  model until gv_rc measures the model error against the profile's share.
+  ``make top`` gave 80 passed and these 3 failed, and e2e_cbr, which runs
+  CBR without MB_RC, passed. The frame QP law is unchanged, so constant-QP
+  and CBR frames without MB_RC are as before. ``make rate``, ``make
+  rate-unseen`` and ``make rate-new`` are not run on the current law.
 * The carpet and the zoomed spectrum at 1280x720 run on the model alone,
   and no new run has run in the simulator.
 * The rate target is met with little margin on rate_cut_noise (8.2%) and
