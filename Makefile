@@ -33,6 +33,7 @@ DUT_interp := gv_interp_luma
 DUT_md     := gv_md
 DUT_ram    := gv_ram_1r1w
 DUT_tables := gv_dbf_tab
+DUT_cabac  := gv_bsw_cabac
 
 # UNIT TEST VARIANTS: the same testbench on the intra-only build
 UNIT_VARIANTS    := fetch_intra md_intra ctrl_single bsw_worst bsw_worst_cavlc bsw_worst_dense bsw_worst_mix ram_macro
@@ -57,7 +58,7 @@ unit_dir = $(or $(VDIR_$(1)),$(1))
 # TOP-LEVEL TESTS
 TOP_TESTS  ?=
 
-.PHONY: all ci signoff lint elab test unit top known top_times model mutants synth synth_units gls gls_reset gls_reset_rtl pnr pnr_table throughput reconf_seeds reset_seeds formal coverage rate rate-model rate-unseen rate-unseen-model rate-new rate-new-model rate-new-targets rate-reach rate-bugs pruning clean
+.PHONY: all ci signoff lint elab test unit top known top_times model cabac-rules mutants synth synth_units coverage_cabac gls gls_reset gls_reset_rtl pnr pnr_table throughput reconf_seeds reset_seeds formal coverage rate rate-model rate-unseen rate-unseen-model rate-new rate-new-model rate-new-targets rate-reach rate-bugs pruning clean
 all: lint test elab
 
 # CONTINUOUS INTEGRATION AND SIGNOFF
@@ -99,7 +100,8 @@ $(BUILD)/%.step: FORCE
 	printf "%6d %7d\n" $$wall $$cpu | sed "s/^/$(*F) /" >> $(@D)/times ; echo "$$r $(*F) ($$wall s)"
 
 # LINT
-lint: $(foreach b,$(BUILDS),$(BUILD)/lint/$(b).verilator $(BUILD)/lint/$(b).slang)
+lint: $(foreach b,$(BUILDS),$(BUILD)/lint/$(b).verilator $(BUILD)/lint/$(b).slang) \
+      $(BUILD)/lint/cabac.verilator $(BUILD)/lint/cabac.slang
 
 $(BUILD)/lint/%.verilator: FORCE
 	@mkdir -p $(dir $@)
@@ -112,8 +114,27 @@ $(BUILD)/lint/%.slang: FORCE
 	@if grep -q ": warning:" $@.log; then cat $@.log; exit 1; fi
 	@touch $@
 
+# The CABAC coder, which the writer does not instantiate yet, on its own
+CABAC_FLIST := rtl/bsw/gv_bsw_cabac.f
+
+$(BUILD)/lint/cabac.verilator: FORCE
+	@mkdir -p $(dir $@)
+	verilator --lint-only -Wall -f $(CABAC_FLIST) --top-module gv_bsw_cabac > $@.log 2>&1 || (cat $@.log; exit 1)
+	@touch $@
+
+$(BUILD)/lint/cabac.slang: FORCE
+	@mkdir -p $(dir $@)
+	slang -f $(CABAC_FLIST) --top gv_bsw_cabac --error-limit=50 > $@.log 2>&1 || (cat $@.log; exit 1)
+	@if grep -q ": warning:" $@.log; then cat $@.log; exit 1; fi
+	@touch $@
+
 # SYNTHESIS LINT OF EACH BUILD
-elab: $(foreach b,$(BUILDS),$(BUILD)/elab/$(b).ok) $(BUILD)/elab/macros.ok
+elab: $(foreach b,$(BUILDS),$(BUILD)/elab/$(b).ok) $(BUILD)/elab/macros.ok $(BUILD)/elab/cabac.ok
+
+$(BUILD)/elab/cabac.ok: FORCE
+	@mkdir -p $(dir $@)
+	$(call elab_run,$(CABAC_FLIST),gv_bsw_cabac,,$(BUILD)/elab/cabac.log) || (cat $(BUILD)/elab/cabac.log; exit 1)
+	@touch $@
 
 $(BUILD)/elab/%.ok: FORCE
 	@mkdir -p $(dir $@)
@@ -291,9 +312,13 @@ formal:
 model:
 	BUILD_DIR=$(BUILD)/model dv/model/tests/run_model_tests.sh
 
+# BIN BOUND STUDY: CABAC under each writer cycle rule against CAVLC at equal QP (outside CI)
+cabac-rules: $(BUILD)/gvm/gvm
+	python3 dv/scripts/cabac_rules.py $(BUILD)/gvm/gvm $(BUILD)/cabac_rules --jobs $(JOBS)
+
 # MUTANTS of the units whose own tests pass, and of the top, whose rows name top-level tests. The
 # equivalence proofs of the rows that the table calls equivalent run with them.
-MUTANT_UNITS ?= ctrl rc odma wrarb fetch dbf bsw tq rate intra ime fme interp md top
+MUTANT_UNITS ?= ctrl rc odma wrarb fetch dbf bsw tq rate intra ime fme interp md cabac top
 mutants:
 	SIM_RUN="$(SIM_RUN_CMD)" SIM_TOP_RUN='$(SIM_TOP_MUTANT)' python3 dv/mutants/run.py --build $(BUILD)/mutants \
 	  --units "$(MUTANT_UNITS)" --jobs $(JOBS)
@@ -338,12 +363,18 @@ COV_UNITS_intra   := $(filter-out fetch md ime fme interp $(COV_UNIT_KNOWN),$(UN
 COV_UNITS_single  := $(filter-out odma rc ctrl $(COV_UNIT_KNOWN),$(UNIT_TESTS)) ctrl_single
 cov_build = '$(1)=$(FLIST_$(1))=$(call cov_list,$(foreach u,$(COV_UNITS_$(1)),$(COV)/unit/$(u).dat) $(call cov_top_data,$(1)))'
 
+# The CABAC coder, which no build holds yet, is measured on its own unit test
+cov_cabac := 'cabac=$(CABAC_FLIST)=$(COV)/unit/cabac.dat'
+
 # The regression suite runs beside the unit runs, not after them, and starts first.
 coverage: $(COV)/top.ok $(foreach u,$(COV_UNIT_RUNS),$(COV)/unit/$(u).dat)
 	python3 dv/scripts/coverage.py --out $(COV)/report \
-	  $(foreach b,$(COV_BUILDS),--build $(call cov_build,$(b))) \
+	  $(foreach b,$(COV_BUILDS),--build $(call cov_build,$(b))) --build $(cov_cabac) \
 	  $(foreach b,$(COV_REPORT_ONLY),--report-only $(b)) \
 	  --cover-data $(COV_TOP_DATA)
+
+coverage_cabac: $(COV)/unit/cabac.dat
+	python3 dv/scripts/coverage.py --out $(COV)/cabac_report --build $(cov_cabac)
 
 $(COV)/top.ok: FORCE
 	@mkdir -p $(COV) ; rm -f $@
@@ -384,7 +415,7 @@ synth_units: $(foreach u,$(SYNTH_UNITS),$(BUILD)/synth_unit/$(u).ok)
 $(BUILD)/synth_unit/%.ok: FORCE
 	@mkdir -p $(BUILD)/synth_unit/$*
 	@rm -f $@
-	$(call synth_run,rtl/gv_venc.f,$(PNR_TOP_$*),$(PNR_PARAMS_$*),$(BUILD)/synth_unit/$*/$(PNR_TOP_$*).v,$(BUILD)/synth_unit/$*/stat.txt,$(BUILD)/synth_unit/$*/synth.log) || (tail -20 $(BUILD)/synth_unit/$*/synth.log; exit 1)
+	$(call synth_run,$(or $(SYNTH_FLIST_$*),rtl/gv_venc.f),$(PNR_TOP_$*),$(PNR_PARAMS_$*),$(BUILD)/synth_unit/$*/$(PNR_TOP_$*).v,$(BUILD)/synth_unit/$*/stat.txt,$(BUILD)/synth_unit/$*/synth.log) || (tail -20 $(BUILD)/synth_unit/$*/synth.log; exit 1)
 	@$(call synth_summary,$(BUILD)/synth_unit/$*/synth.log)
 	@touch $@
 
@@ -474,6 +505,8 @@ PNR_TOP_fme   := gv_fme
 PNR_TOP_md    := gv_md
 PNR_TOP_ctrl16 := gv_ctrl
 PNR_TOP_ram   := gv_ram_1r1w
+PNR_TOP_cabac := gv_bsw_cabac
+SYNTH_FLIST_cabac := $(CABAC_FLIST)
 PNR_NAME_dbf    := Deblocking (gv_dbf)
 PNR_NAME_ctrl   := Control (gv_ctrl, 4 streams)
 PNR_NAME_ctrl16 := Control (gv_ctrl, 16 streams)

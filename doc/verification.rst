@@ -1067,6 +1067,191 @@ top-level tests compare every macroblock's reported bits, coded QP and
 rate-control request with the model through a monitor on gv_rc's report
 port.
 
+The CABAC coder testbench drives gv_bsw_cabac alone and decodes its
+output with an arithmetic decoder of its own, written from section 9.3.3.2
+of the standard with its own copy of the state tables. Every bin must
+decode as sent, every flush must end where the decoder's terminate bin ends,
+and the stream must equal bit for bit that of an encoder model written from
+section 9.3.4.2. The testbench reads m and n from the data file that the
+RTL table is generated from, and after each slice start it compares all 276
+contexts with the initialization formula, for the four tables at QP 0, 1,
+17, 26, 38, 51 and 63.
+
+The stimulus holds:
+
+* runs of 16 MPS bins, of 16 LPS bins and of mixed bins on one context,
+  alternating contexts, and single bins back to back on one context,
+* pairs on one context and on two, back to back on the two contexts that
+  the step ahead writes (in the same and in swapped order), after context
+  entries on the same contexts, and drawn from a pool of three contexts,
+* levels of blocks of every category, with the contexts of clause
+  9.3.3.1.3 from the levels coded so far: tails of the sign and up to 15
+  more bypass bins, signs in a bypass entry of their own, prefixes longer
+  than the entry that go on as a context entry with the suffix and sign
+  after them, levels whose two contexts are the same, and levels after
+  pairs on their own contexts,
+* level entries whose bins are LPS after runs of about 30 outstanding bits,
+  so that a transfer cannot take the run and the 16-bin tail together (at
+  least 20 such split transfers, 47 at seed 1),
+* quads on one context, on four, in each of the 15 patterns of repeated
+  contexts among four bins, mixed with context entries, pairs and levels on
+  the same three contexts, and drawn from pools of two to five contexts,
+* bypass runs, terminate bins of 0, flushes inside a slice, and 24 slices
+  at random QPs over the four tables with random entries of every kind,
+  gaps and backpressure. The last 12 slices send ctxIdx 276 to 511 with
+  their bypass and terminate entries, which do not use them, and every
+  read port of the context memory must then read 0.
+
+The encoder model steers bypass bins to keep bits outstanding (over 300 at
+seed 1), and a model of the coder's codILow window steers context steps to
+the two rare carries into a pending bit, after a run of outstanding ones and
+with none, in blocks of 100 steps that each start a slice at a random QP and
+table. The run fails when a count of checks, outstanding bits, carries or
+split transfers falls below its floor. With no gaps and no backpressure it
+measures 150 runs of 13 context bins, 100 of 16, 150 bypass runs of 16 bins,
+300 single bins on one and on alternating contexts, 300 pairs on one
+context and on two that the step ahead writes, 300 levels with tails of up
+to 7 bins, and 300 quads on one context and on three, and each must take
+exactly the cycles of the throughput rule (architecture note, section CABAC
+coder).
+
+The bound checker ``gv_bsw_cabac_chk`` holds both handshakes, the entry
+kinds, the ctxIdx of every bin an entry codes below 276, at most four bins
+in a quad and four prefix bins in a level, a level tail of at most 16 bins
+and only after a last prefix bin of 0, transfers of 1 to 63 bits, codIRange
+in 256 to 510, the outstanding count below 65,472, a carry only into a
+pending zero, states up to 62 and no two write ports on one context, no
+write during the initialization, a slice start before any other entry and
+then only after a flush, ``busy`` (an idle coder sends nothing and stays
+idle until it takes an entry), and the count of bins taken against the bins
+coded. The testbench also requires the coder to be idle after reset.
+In Verilator the test reaches 314 of the coder's 316 lines and 392 of its
+395 branches (``make coverage_cabac``, also reported by ``make coverage``).
+The points missed are pStateIdx 63 of the two tables and the shift of 7
+that only its rLPS of 2 needs. The test passed at seeds 1 to 40 in the
+simulator and at seed 1 in Verilator.
+
+CABAC in the reference model
+----------------------------
+
+CABAC exists in the reference model and in the algorithms note (section
+CABAC entropy coding). ``make model`` builds a second self-test,
+gvm_cabac_selftest, and adds 17 CABAC cases to check_streams. The model
+switches to CABAC with ``-E`` and takes cabac_init_idc from ``-C``.
+``make model`` also requires the model's cost table and the one in the
+algorithms note to equal the output of their generator.
+
+The self-test checks:
+
+* the 128 entries of the cost table against the formula, worked again with
+  the C library,
+* context initialization for the I table and all three P tables at eight
+  QPs from 0 to 51 against clause 9.3.1.1 worked in the test, which tables
+  have entries, and six (m, n) pairs typed again from the standard,
+* the arithmetic encoder against a decoder written from clause 9.3.3.2
+  in the test, over 30,000 random context-coded, bypass and terminate bins
+  with a flush, raw bytes and a restart in the middle, including the bit
+  position after each flush,
+* an Intra 4x4 macroblock whose 8x8 blocks are zero, nonzero, zero, zero,
+  then all zero, then two mixed ones (DR-26). The bins costed in decision
+  order with the pending flags equal the bins of the syntax order in cost,
+  signature, count and final states, and the luma bin count equals an
+  independent count. Flags coded at once give four more bins and another
+  signature.
+* a block of sixteen levels of 15 and more, whose context-coded and bypass
+  bins equal independent counts and whose writer cycles equal hand counts
+  under R4 (89) and rule base, and a P_L0_16x16 macroblock of sixteen
+  blocks of levels of 15 with 4,080 luma bins and 1,436 cycles under R4,
+  equal to a hand count and over the bin bound (DR-29),
+* sub_mb_type and mvd bins, with components from 0 to 2,047 and the
+  Exp-Golomb suffix, against independent counts,
+* encodes of a moving pattern at QP 14, 29 and 44 with each table, where
+  some vector difference takes the suffix and the bin bound refuses some
+  candidate, and two slice-limited runs (DR-28): noise at QP 4 and a clip
+  of one 4x4 tile repeated at QP 22, whose slices need 838 cabac_zero_words.
+  In every frame the writer's bins equal the estimator's in every class of
+  every macroblock, every slice meets the bin rule with no word too many,
+  no slice of several macroblocks exceeds the limit, and no macroblock
+  exceeds the bin bound or 3,200 bits,
+* the writer's check itself: the records of a frame written again pass,
+  and a record changed after the decision (one Intra 4x4 mode, or one
+  level) fails,
+* the study rules of the bin bound (DR-31). Four blocks and two
+  macroblocks have hand-counted writer cycles under every rule, among
+  them a macroblock of sixteen full luma blocks of 1, with 1,025 cycles
+  under rule base and 412 under R4. Three frames under each rule,
+  two of a pattern and one of noise at QP 22, pass the writer check, which
+  also recounts each macroblock's cycles in syntax order and fails on a
+  count changed after the decision. Only rule none lets a macroblock past
+  the budget, and the bound forces I_PCM on the noise frame under rule
+  base but not under rule none,
+* the configuration checks, the Constrained Baseline SPS of a CAVLC
+  stream that sets cabac_init_idc, and two CABAC frames through the DPI-C
+  entry points against the C interface, both under the default rule R4.
+
+check_streams decodes each CABAC case with ffmpeg and requires every
+frame to equal the model's reconstruction, ffprobe to report Main, and the
+slice headers to carry the configured cabac_init_idc. The cases cover QCIF
+at QP 0 to 40, 320x240 at QP 26 and 34, all three tables, slice limits,
+noise, I_PCM in every frame at QP 0, I_PCM beside coded intra macroblocks
+at QP 30 (DR-27), cabac_zero_words on the tile clip and on noise at QP 24,
+the exhaustive mode, cropping with deblocking offsets and chroma QP offset,
+intra-only, and CBR with MB_RC. Every case codes under the default rule
+R4 except the DR-27 case, cabac_pcm_q30, which codes under rule base
+because R4 forces no I_PCM in its clip. In every case the model's own
+writer compares each macroblock's class signatures and counts with the
+estimator's, and the model fails on a mismatch. The CAVLC cases pass as
+before. We also compared the CAVLC streams of nine option sets on the QCIF
+testsrc and noise clips with those of the model before CABAC, and they
+were equal byte for byte. The 29 CAVLC streams of check_streams under the
+default rule R4 were also equal byte for byte to those under rule base.
+``make model`` repeats neither comparison.
+
+Real minus estimated slice data bits, from the first bit after
+cabac_alignment_one_bit to the stop bit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run (``make model``)
+     - Slices
+     - Mean
+     - Worst
+   * - check_streams, CABAC cases
+     - 174
+     - -6.79
+     - +143
+   * - gvm_cabac_selftest
+     - 98
+     - -0.99
+     - +130
+
+A positive difference is a slice that came out longer than its estimate.
+
+With the CABAC tests ``make model`` took 51 to 60 s wall and about 40
+processor seconds on one job of a shared machine, against 32 s and 27 s
+just before them, so the CI times above are low for this step. The bin
+rule cases of gvm_cabac_selftest add about 1.5 s, and ``make model`` took
+61 and 66 s wall with them on a machine shared with other builds.
+
+These tests do not show:
+
+* that two derivations agree. In the model the estimator and the writer
+  share the binarization and context selection code, and only the Intra
+  4x4 modes and luma residual are costed on a separate path. The class
+  check there covers the state flow (committed set, candidate copies,
+  slice restarts, I_PCM restarts) and decision against syntax order. The
+  binarizations, the context selection and the (m, n) values are checked
+  by ffmpeg decoding, and only for the contexts and QPs the cases reach.
+* that the slice fit's arithmetic coder margin always holds. It rests on
+  the measured differences above, not on a bound.
+* the writer's cycles. The bin bound is the model's count of R4 entries.
+  The coder's rate of one entry a cycle is measured in its unit test, but
+  no binarizer exists to code a macroblock against the count.
+* a picture larger than 320x240, or a dropped or repeated frame. The
+  DPI-C path is run from C only, and tb_gvm_dpi sets no entropy field.
+
+
 Cover points
 ------------
 
@@ -1133,6 +1318,8 @@ suite again in Verilator with ``--coverage-line --coverage-user``.
 sources into ``build/coverage/report`` and fails when a build is below 90% of
 lines or of branches, when a data file is missing, or when a file with a
 procedural block has no points. The self-test's data is not counted. The
+CABAC coder, which no build holds yet, counts as a build of its own with
+the data of its unit test alone. The
 runner builds the three testbenches before any test starts, each under a
 limit of three hours, so that a test's limit of one hour does not count
 the wait for the build it shares with the others, which on a loaded
@@ -1308,6 +1495,21 @@ DR-24  ``make formal``                              flight and latency bounds wi
                                                     toggles it (see Known issues)
 DR-25  bsw_worst_mix (``make unit``)                misses the writer's stage budget with
                                                     680 cycles (see Known issues)
+DR-26  gvm_cabac_selftest, pending flags            passes in the model, no RTL yet
+       (``make model``)
+DR-27  check_streams cabac_pcm_q30                  passes in the model, decoded equal,
+       (``make model``)                             under rule base (see Known issues)
+DR-28  gvm_cabac_selftest slice limit runs,         passes in the model, no RTL yet. The
+       check_streams cabac_tiles_slices and         noise case cannot arise under the bin
+       cabac_noise_q24 (``make model``)             bound (see Known issues)
+DR-29  gvm_cabac_selftest heavy levels and          passes in the model, no RTL yet
+       encodes (``make model``)
+DR-30  writer check of every CABAC encode           passes in the model, no RTL yet
+       (``make model``)
+DR-31  gvm_cabac_selftest bin rule cases,           settled by R4 in the note and the
+       check_streams CABAC cases (``make model``),  model. The cases pass, and forced
+       ``make cabac-rules``                         I_PCM at QP 20 and below and on noise
+                                                    remains (see Known issues)
 =====  ===========================================  ========================================
 
 Results
@@ -2001,8 +2203,8 @@ below as a restriction.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` contains 73 deliberate test bugs, one-line faults
-drawn with shuf, 48 in control logic and 25 in the data path, each with its
+``dv/mutants/mutants.tsv`` contains 77 deliberate test bugs, one-line faults
+drawn with shuf, 50 in control logic and 27 in the data path, each with its
 old text, new text and the test that catches it. ``make mutants`` applies
 each to a copy of the RTL and runs that test. The rows of the top name a
 top-level test, which runs with the design's bound checkers on. For every
@@ -2017,7 +2219,7 @@ names it.
 ========================================  ==============================================
 Outcome                                   Rows
 ========================================  ==============================================
-killed                                    65
+killed                                    69
 proved equivalent by eqy                  M16, M19, M20 and M21 (extra loop passes that
                                           write only outside their vector), M04 (a freed
                                           slot's error flag, read only under a kill flag
@@ -2072,6 +2274,24 @@ step count, which the drawing used to skip because it begins with ``end``.
 All four are killed by the rc unit test, M70 by its frame QP checks, M71 by
 the checker's ``a_plan_ready`` and ``a_qp_bounds``, and M72 and M73 by the
 model comparison and ``a_plan_total``.
+
+M74 to M77 were drawn from the CABAC coder's files (two control rows from
+gv_bsw_cabac_bin, gv_bsw_cabac_low and gv_bsw_cabac_ctx, two data rows from
+those and gv_bsw_cabac_range) after the table above had run, and ran on
+their own with ``make mutants MUTANT_UNITS=cabac JOBS=2``. All four are
+killed by the cabac unit test: M74 and M76 by its decoder, M75 by the
+checker's range, outstanding and state assertions, and M77, which never
+ends the initialization, by the testbench's cycle watchdog.
+
+M78 to M93 were drawn in one draw (``draw.py --since``) from the lines of
+the CABAC coder that the pair, level and quad entries changed, about one
+row per 15 changed lines, and ran with M74 to M77 in ``make mutants
+MUTANT_UNITS=cabac JOBS=2``. All twenty are killed by the cabac unit test.
+The checker kills M78, M79, M80, M82, M83, M84, M85 and M86 (bins taken
+against bins coded, a write during the initialization, and two write ports
+on one context), the decoder kills M87 and M90 to M93, and the testbench
+kills M81 by its check of the contexts after a slice start, M88 by its
+check of each flush's end and M89 by its check of reads past the memory.
 
 When gv_rc moved the model error to the profile's share, ``draw.py --since``
 drew no row from the lines it changed, because none of them carries an
@@ -2717,6 +2937,10 @@ Three top-level tests are in the known-issues suite: e2e_axi_recon_strobes
 (see AXI master), and e2e_edge_error_abort and e2e_edge_slots (see Records
 after errors and stops). The weaknesses we know of are listed by area.
 
+CABAC is not yet in the RTL's writer or mode decision. It exists in the
+reference model and the algorithms note, and in the RTL only as the
+writer's arithmetic coder (see CABAC below).
+
 AXI master:
 
 * e2e_axi_recon_strobes fails. The reconstruction writer ends a row whose
@@ -2767,10 +2991,11 @@ Rate control:
   frame's cost, and later gradient frames land under their plan because the
   skipped macroblocks keep QP_pred (see Rate runs).
 * gv_rc follows the current law. On it the gv_rc unit test passes, and
-  e2e_cbr, e2e_mbrc_slices, e2e_mbrc_model and e2e_edge_qp pass at seed 1
-  through the regression suite's runner (``dv/scripts/run_top.py --test
-  NAME``), equal to the model on every frame and on 594, 396, 792 and 384
-  macroblock QPs and rate-control requests. The rate task of the QP_pred
+  e2e_mbrc_slices, e2e_mbrc_model and e2e_edge_qp, which failed against the
+  current model on the RTL of release 1.0, pass at seed 1 through the
+  regression suite's runner (``dv/scripts/run_top.py --test NAME``), as does
+  e2e_cbr (CBR without MB_RC). They equal the model on every frame and on
+  396, 792, 384 and 594 macroblock QPs and rate-control requests. The rate task of the QP_pred
   proof chain (``qp.sby rate`` of ``make formal``, run alone) passes on it
   by PDR. The rest of ``make top`` and ``make formal`` has not run on it,
   nor have ``make rate`` and ``make rate-unseen``. Of ``make
@@ -2852,6 +3077,50 @@ Throughput and coding:
   ``f + 7`` and on the DC path ``f - 2``, ``f + 3``.
 * The MD unit test checks the chosen candidate, not the shortlist. Only the
   drop assertions of MD's checkers would catch a missing drain.
+
+CABAC:
+
+* The writer's arithmetic coder and context memory are built and
+  unit-tested, but gv_bsw does not instantiate them, and the binarizer and
+  MD's estimator and bin bound are not in the RTL.
+* Under rule R4 the bin bound still forces I_PCM at QP 20 and below
+  (``make cabac-rules``). The 60 testsrc2 QCIF frames code 6 macroblocks as
+  I_PCM at QP 20, at 0.952 times the CAVLC bits, and 121 at QP 14, at
+  1.137 times. The 1080p testsrc2 pair codes 90 at QP 20, at 0.955 times.
+  These are dense Intra 4x4 macroblocks whose candidates of lower J need
+  more than 640 writer cycles, because a level of magnitude 5 or more takes
+  three or more entries and a significance map four bins an entry. The
+  four testsrc QCIF frames at QP 14 lose 38 candidates to the bound and no
+  macroblock to I_PCM. From QP 26 up no clean clip loses a candidate.
+* Noise does not fit under any rule. Under R4 the three noise QCIF frames
+  code 156 of 297 macroblocks as I_PCM at QP 24, at 1.277 times the CAVLC
+  bits, and 143 at QP 30, at 1.445 times, and none at QP 36. Without a
+  bound CABAC takes 1.077 times the CAVLC bits at QP 24
+  (``make cabac-rules``).
+* R4 forces no I_PCM in the clip of the DR-27 case (mandelbrot QCIF at
+  QP 30), so cabac_pcm_q30 codes under rule base, and no case of
+  ``make model`` places I_PCM beside coded intra macroblocks at QP 30
+  under R4.
+* The noise case of DR-28 (about 4,600 bins a macroblock under a slice
+  limit at low QP) cannot arise, because such a macroblock exceeds the bin
+  bound and is coded as I_PCM (cabac_noise_q0_slices). cabac_zero_words
+  are exercised on the tile clip (838 words) and on noise at QP 24 without
+  a slice limit (490 words, ``make model``).
+* The outstanding count has 16 bits. A slice whose code value leaves more
+  than 65,471 bits undecided in one run would wrap it, which the checker's
+  ``a_pending`` catches first. The unit test reaches 311 at seed 1.
+* The unit test reads m and n from the same file as the generator, so it
+  checks the table and the formula but not the values of the file. The
+  reference model holds its own copy, typed separately, which ffmpeg's
+  decoding checks for the contexts and QPs the model's cases reach. The two
+  copies were compared once, value by value, over the 944 pairs both hold
+  (the model also holds ctxIdx 70 to 72), and all agree. The file was also
+  compared once with the tables of FFmpeg's H.264 decoder. No test repeats
+  either comparison.
+* The coder runs in its unit test only. It is in no regression test, in
+  neither ``make synth`` nor the layout, and in no equivalence check or
+  gate-level simulation. Its timing is the synthesis estimate in the
+  architecture note.
 
 Frame geometry and slices:
 

@@ -68,6 +68,8 @@ void gvm_dpi_set(void *handle, const char *field, int value)
         { "dqp_max", offsetof(gvm_config, dqp_max) },
         { "mb_rc", offsetof(gvm_config, mb_rc) },
         { "inter_enable", offsetof(gvm_config, inter_enable) },
+        { "entropy", offsetof(gvm_config, entropy) },
+        { "cabac_init_idc", offsetof(gvm_config, cabac_init_idc) },
     };
 
     if (!strcmp(field, "reset")) {
@@ -212,6 +214,9 @@ int gvm_dpi_mb_field(void *handle, int mb, const char *field, int index)
         return field[11] == 'r' ? closing->end_run : closing->end_bits;
     }
     if (!strcmp(field, "est_bits")) return m->est_bits;
+    if (!strcmp(field, "est_q8")) return m->est_q8;
+    if (!strcmp(field, "est_bins")) return m->est_bins;
+    if (!strcmp(field, "est_cycles")) return m->est_cycles;
     if (!strcmp(field, "rc_bits")) return m->rc_bits;
     if (!strcmp(field, "rc_request")) return m->rc_request;
     if (!strcmp(field, "end_bits")) return m->end_bits;
@@ -379,6 +384,8 @@ long long gvm_dpi_rc_slot_field(void *handle, int slot, const char *field)
     if (!strcmp(field, "scaled")) return f->current.scaled;
     if (!strcmp(field, "planned")) return (long long)f->current.planned;
     if (!strcmp(field, "plan_total")) return (long long)f->plan_total;
+    if (!strcmp(field, "profiled")) return (long long)f->current.profiled;
+    if (!strcmp(field, "profile_plan")) return (long long)f->profile_plan;
     if (!strcmp(field, "use_profile")) return f->use_profile;
     if (!strcmp(field, "frame_qp")) return f->frame_qp;
     if (!strcmp(field, "mbs")) return f->mbs;
