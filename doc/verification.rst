@@ -1774,6 +1774,11 @@ same command and a longer limit, which none of them needed.
      - 0.5% and 0.0%, as on the model. All 60 frames and all 55,200
        macroblock QPs and rate-control requests equal the model, in 977
        seconds of simulation
+   * - ``make build/rate/rate_bars_retarget.ok``
+     - rate_bars_retarget
+     - 136.8% and 57.6%, as on the model, with frames 57 and 59 at +5.2%
+       and -7.1%. All 60 frames and all 18,000 macroblock QPs and
+       rate-control requests equal the model, in 250 seconds of simulation
    * - ``make build/rate/rate_checker_cut.ok``
      - rate_checker_cut
      - 84.4% and 6.0%. All 60 frames and all 84,000 macroblock QPs and
@@ -1781,8 +1786,8 @@ same command and a longer limit, which none of them needed.
        simulation
 
 Each of these runs decoded in ffmpeg equal to its reconstruction. ``make
-rate``, ``make rate-unseen`` and the 1280x720 runs have not run on the
-current law's RTL.
+rate``, rate_zoneplate_idr, rate_life and the 1280x720 runs have not run on
+the current law's RTL.
 
 rate_checker_cut differs from its row of the model table. Its worst frame
 is frame 31 at 2,448 bits (-84.4%), where the table gives 104 bits
@@ -2998,8 +3003,8 @@ Rate control:
   396, 792, 384 and 594 macroblock QPs and rate-control requests. The rate task of the QP_pred
   proof chain (``qp.sby rate`` of ``make formal``, run alone) passes on it
   by PDR. The rest of ``make top`` and ``make formal`` has not run on it,
-  nor have ``make rate`` and ``make rate-unseen``. Of ``make
-  rate-new``, the runs listed in Rate runs ran one by one.
+  nor has ``make rate``. rate_bars_retarget and three runs of ``make
+  rate-new`` ran one by one (see Rate runs).
 * The carpet and the zoomed spectrum at 1280x720 run on the model alone.
 * The carpet case of the gv_rc unit test misses its bounds under the
   current law and under the law of release 1.0, and is listed as known. Its

@@ -134,7 +134,7 @@ abort, is not met and is listed.
 | Cycles per MB in aggregate, sixteen 320x240 streams | at most 720 (489,600 MBs a second) | 619.5 (about 620,000 MBs a second at 384 MHz) | `make throughput` |
 | Abort and stream reset drain | 4,000 cycles, no frame of another stream lost | 832 cycles at the longest (a stream reset in reconf_random_2, harsh memory profile), no frame lost | `make top` |
 | Frame size against TARGET from the 11th frame | within 10% | 7.6%, 7.0%, 7.6% and 9.6% at the worst frame of the four runs the law was chosen on, with the law of release 1.0. The current law gives 8.3%, 6.9%, 6.7% and 8.2% on the model, and these runs have not run on its RTL | `make rate` (release 1.0), `make rate-model` (current law) |
-| The same on clips the law was not chosen on | within 10% | with the current law, missed on three unseen clips of four (see below), met on Life at 640x360 (0.4%). Not run on the current law's RTL | `make rate-unseen-model` |
+| The same on clips the law was not chosen on | within 10% | with the current law, missed on three unseen clips of four (see below), met on Life at 640x360 (0.4%). Of these runs only the bars (136.8%) has run on the current law's RTL, equal to the model on every frame and macroblock QP | `make rate-unseen-model`, `make build/rate/rate_bars_retarget.ok` |
 | The same on four new clips, TARGET by rule | within 10% | with the current law, met on three (0.5%, 4.5% and 3.2%), missed on a cut from a checkerboard to gradients (99.3%). On the current law's RTL in the simulator, rate_hald_idr (4.5%), rate_perlin_retarget (0.5%) and rate_checker_cut (84.4%, see the verification note) equal the model on every frame and macroblock QP | `make rate-new-model`, `make build/rate/NAME.ok` for one run on the RTL |
 | Bits of candidate pruning against exhaustive RDO at equal QP | at most 3% more | +2.40% at worst, 42 clip and QP pairs | `make pruning` |
 | Clock, 2.604 ns at the slow corner, whole block | met | +300 ps by the synthesis estimate | `make synth` |
