@@ -191,8 +191,8 @@ module gv_ctrl_chk #(
     // AWVALID and WVALID have been seen, each up to the rise of its response. An access presented
     // while an earlier response is owed counts from that response's rise, and no count runs while a
     // response waits for its READY, because the bounds assume a host that takes responses at once.
-    localparam READ_BOUND  = 28;
-    localparam WRITE_BOUND = 73;
+    localparam READ_BOUND  = 37;
+    localparam WRITE_BOUND = 37;
 
     reg       ar_hold_reg;      // ARVALID still waiting for ARREADY
     reg       aw_hold_reg;
@@ -254,54 +254,46 @@ module gv_ctrl_chk #(
     a_write_latency: assert property (wr_live |-> wr_age <= WRITE_BOUND);
 
     // ENGINE ORDER
-    // The checker keeps its own read turn, from the engine states alone, and checks each choice made
-    // in the idle state against the order of the interface note.
+    // The checker keeps its own turn, from the engine states alone, and checks each choice made in the
+    // idle state against the rotation of the interface note (completion, write, dispatch, read).
     localparam [3:0] E_IDLE    = 4'd0;
     localparam [3:0] E_WR_WAIT = 4'd1;
     localparam [3:0] E_CPL_DIV = 4'd3;
-    localparam [3:0] E_D_SEL   = 4'd5;
-    localparam [3:0] E_D_REJ   = 4'd9;
     localparam [3:0] E_D_READ  = 4'd10;
     localparam [3:0] E_RD_RAM  = 4'd11;
 
-    reg  [3:0] eng_prev_reg;
-    reg        turn_reg;
+    reg  [1:0] turn_reg;
     reg  [3:0] eng_expect;
+    reg  [1:0] kind_next;
+    reg        kind_found;
 
-    wire op_end  = (eng_state_reg == E_IDLE) &&
-                   ((eng_prev_reg == E_CPL_DO) || (eng_prev_reg == E_D_WRITE) ||
-                    (eng_prev_reg == E_D_REJ) || (eng_prev_reg == E_D_SEL));
-    wire turn    = turn_reg || op_end;
-    wire wr_wait = wr_req && !wr_ack;
-    wire rd_wait = rd_req && !rd_ack && !rd_busy;
+    wire [3:0] kind_state [0:3];
+    wire       wr_wait  = wr_req && !wr_ack;
+    wire       rd_wait  = rd_req && !rd_ack && !rd_busy;
+    wire [3:0] waiting  = {rd_wait, disp_due, wr_wait, cpl_found};
+
+    assign kind_state[0] = E_CPL_DIV;
+    assign kind_state[1] = E_WR_WAIT;
+    assign kind_state[2] = E_D_READ;
+    assign kind_state[3] = E_RD_RAM;
 
     always @(*) begin
-        if (turn && rd_wait) begin
-            eng_expect = E_RD_RAM;
-        end else if (cpl_found) begin
-            eng_expect = E_CPL_DIV;
-        end else if (wr_wait) begin
-            eng_expect = E_WR_WAIT;
-        end else if (disp_due) begin
-            eng_expect = E_D_READ;
-        end else if (rd_wait) begin
-            eng_expect = E_RD_RAM;
-        end else begin
-            eng_expect = E_IDLE;
+        kind_found = 1'b0;
+        kind_next  = turn_reg;
+        for (int step = 0; step < 4; step++) begin
+            if (!kind_found && waiting[2'(turn_reg + step)]) begin
+                kind_found = 1'b1;
+                kind_next  = 2'(turn_reg + step);
+            end
         end
+        eng_expect = kind_found ? kind_state[kind_next] : E_IDLE;
     end
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            eng_prev_reg <= E_IDLE;
-            turn_reg     <= 1'b0;
-        end else begin
-            eng_prev_reg <= eng_state_reg;
-            if (eng_state_reg == E_RD_RAM) begin
-                turn_reg <= 1'b0;
-            end else if (op_end) begin
-                turn_reg <= 1'b1;
-            end
+            turn_reg <= 2'd0;
+        end else if ((eng_state_reg == E_IDLE) && kind_found) begin
+            turn_reg <= kind_next + 2'd1;
         end
     end
 

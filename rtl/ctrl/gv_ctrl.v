@@ -132,6 +132,13 @@ module gv_ctrl #(
     localparam [3:0] E_D_READ  = 4'd10;
     localparam [3:0] E_RD_RAM  = 4'd11;
     localparam [3:0] E_RD_CAP  = 4'd12;
+    localparam [3:0] E_WR_END  = 4'd13;
+
+    // REQUEST KINDS IN TURN ORDER
+    localparam [1:0] K_CPL  = 2'd0;
+    localparam [1:0] K_WR   = 2'd1;
+    localparam [1:0] K_DISP = 2'd2;
+    localparam [1:0] K_RD   = 2'd3;
 
     // Shadow checks are four flop stages behind the last write, so a write waits this long
     localparam [2:0] WR_SETTLE = 3'd5;
@@ -339,7 +346,7 @@ module gv_ctrl #(
     reg  [19:0]           div_rem_reg;
     reg  [2:0]            div_step_reg;
     reg                   seq_start;
-    reg                   rd_turn_reg;      // a read goes ahead of the next completion or dispatch
+    reg  [1:0]            turn_reg;         // kind with the first claim on the next operation
 
     // FRAME SLOTS
     wire [NSL-1:0]           slot_used;
@@ -358,13 +365,40 @@ module gv_ctrl #(
     wire [31:0]              cpl_offset;
     wire [7:0]               cpl_oversize;
 
-    // A read gets a turn after every completion or dispatch, so it waits for at most one write and one
-    // engine operation however many streams are busy. Writes stay behind completions, because a write
-    // taken ahead of a finished frame lengthens its flight.
-    wire wr_go    = wr_req && !wr_ack;
-    wire rd_go    = rd_req && !rd_ack && !rd_busy;
-    wire rd_first = rd_turn_reg && rd_go;
-    wire cpl_take = (eng_state_reg == E_IDLE) && !rd_first && cpl_found;
+    // TURNS
+    // Completions, writes, dispatches and reads take turns in that order, and a kind with nothing
+    // waiting passes its turn on at once. Each waiting request therefore sees at most one operation
+    // of every other kind ahead of it, whatever the host does. A write comes straight after a
+    // completion, so that the rate control has finished the completion's update before the next
+    // dispatch asks for a QP.
+    wire       wr_go   = wr_req && !wr_ack;
+    wire       rd_go   = rd_req && !rd_ack && !rd_busy;
+    wire       disp_go = pick_found && free_found;
+    reg  [3:0] waiting;
+    wire [7:0] waiting_twice = {waiting, waiting};
+    wire [3:0] waiting_from  = waiting_twice[{1'b0, turn_reg} +: 4];
+    reg  [1:0] kind_step;
+
+    always @(*) begin
+        waiting         = 4'd0;
+        waiting[K_CPL]  = cpl_found;
+        waiting[K_WR]   = wr_go;
+        waiting[K_DISP] = disp_go;
+        waiting[K_RD]   = rd_go;
+    end
+
+    always @(*) begin
+        kind_step = 2'd3;
+        for (k = 2; k >= 0; k = k - 1) begin
+            if (waiting_from[k]) begin
+                kind_step = k[1:0];
+            end
+        end
+    end
+
+    wire       kind_any = (waiting != 4'd0);
+    wire [1:0] kind     = turn_reg + kind_step;
+    wire       cpl_take = (eng_state_reg == E_IDLE) && kind_any && (kind == K_CPL);
 
     gv_ctrl_slots #(
         .NUM_STREAMS (NS)
@@ -527,7 +561,7 @@ module gv_ctrl #(
             div_step_reg   <= 3'd0;
             avg_qp_reg     <= 6'd0;
             sel_desc_reg   <= {`GV_D_W{1'b0}};
-            rd_turn_reg    <= 1'b0;
+            turn_reg       <= K_CPL;
         end else begin
             wr_ack         <= 1'b0;
             rc_req_valid   <= 1'b0;
@@ -539,24 +573,29 @@ module gv_ctrl #(
 
             case (eng_state_reg)
                 E_IDLE: begin
-                    if (rd_first) begin
-                        rd_turn_reg   <= 1'b0;
-                        eng_state_reg <= E_RD_RAM;
-                    end else if (cpl_found) begin
-                        div_rem_reg   <= cpl_pick_qp_sum;
-                        div_step_reg  <= 3'd5;
-                        avg_qp_reg    <= 6'd0;
-                        eng_state_reg <= E_CPL_DIV;
-                    end else if (wr_go) begin
-                        wait_reg      <= WR_SETTLE;
-                        eng_state_reg <= E_WR_WAIT;
-                    end else if (pick_found && free_found) begin
-                        sel_stream_reg <= pick_stream;
-                        rr_last_reg    <= pick_stream;
-                        disp_slot_reg  <= free_slot;
-                        eng_state_reg  <= E_D_READ;
-                    end else if (rd_go) begin
-                        eng_state_reg <= E_RD_RAM;
+                    if (kind_any) begin
+                        turn_reg <= kind + 2'd1;
+                        case (kind)
+                            K_CPL: begin
+                                div_rem_reg   <= cpl_pick_qp_sum;
+                                div_step_reg  <= 3'd5;
+                                avg_qp_reg    <= 6'd0;
+                                eng_state_reg <= E_CPL_DIV;
+                            end
+                            K_WR: begin
+                                wait_reg      <= WR_SETTLE;
+                                eng_state_reg <= E_WR_WAIT;
+                            end
+                            K_DISP: begin
+                                sel_stream_reg <= pick_stream;
+                                rr_last_reg    <= pick_stream;
+                                disp_slot_reg  <= free_slot;
+                                eng_state_reg  <= E_D_READ;
+                            end
+                            K_RD: begin
+                                eng_state_reg <= E_RD_RAM;
+                            end
+                        endcase
                     end
                 end
 
@@ -582,6 +621,13 @@ module gv_ctrl #(
                 E_WR_EXEC: begin
                     wr_ack        <= 1'b1;
                     wr_ack_err    <= wr_resp_err;
+                    eng_state_reg <= E_WR_END;
+                end
+
+                // The scheduler sees eligibility a cycle late. Without this cycle the dispatch turn
+                // after a write would see the stream as it was before an ENABLE write, and a host
+                // that toggles ENABLE could keep a queued job from ever being picked.
+                E_WR_END: begin
                     eng_state_reg <= E_IDLE;
                 end
 
@@ -605,14 +651,12 @@ module gv_ctrl #(
                         rc_upd_bits   <= cpl_bits;
                         rc_upd_intra  <= cpl_intra;
                     end
-                    rd_turn_reg   <= 1'b1;
                     eng_state_reg <= E_IDLE;
                 end
 
                 E_D_SEL: begin
                     sel_desc_reg <= pick_desc;
                     if (!elig_pad[sel_sidx] || slot_used[disp_slot_reg]) begin
-                        rd_turn_reg   <= 1'b1;
                         eng_state_reg <= E_IDLE;
                     end else if (job_bad_pad[sel_sidx]) begin
                         eng_state_reg <= E_D_REJ;
@@ -640,12 +684,10 @@ module gv_ctrl #(
 
                 E_D_WRITE: begin
                     seq_start     <= 1'b1;
-                    rd_turn_reg   <= 1'b1;
                     eng_state_reg <= E_IDLE;
                 end
 
                 E_D_REJ: begin
-                    rd_turn_reg   <= 1'b1;
                     eng_state_reg <= E_IDLE;
                 end
 

@@ -18,8 +18,8 @@ module tb_ctrl;
     localparam READ_IDLE  = 6;   // cycles from the AR handshake to RVALID, engine idle
     localparam WRITE_IDLE = 9;   // cycles from the AW and W handshake to BVALID, engine idle
     localparam PUSH_TO_RC = 4;   // cycles from BVALID of a push to its rate-control request, engine idle
-    localparam READ_BOUND  = 28; // worst cycles from ARVALID to RVALID, host ready
-    localparam WRITE_BOUND = 73; // worst cycles from AWVALID and WVALID to BVALID, host ready
+    localparam READ_BOUND  = 37; // worst cycles from ARVALID to RVALID, host ready
+    localparam WRITE_BOUND = 37; // worst cycles from AWVALID and WVALID to BVALID, host ready
 
     // REGISTER OFFSETS
     localparam [15:0] G_ID = 16'h000, G_CAPS = 16'h004, G_IRQ_STATUS = 16'h010, G_IRQ_ENABLE = 16'h014;
