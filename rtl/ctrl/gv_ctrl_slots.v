@@ -111,6 +111,7 @@ module gv_ctrl_slots #(
     // FREE AND FINISHED SLOTS
     reg [NSL-1:0]         slot_ready;
     reg [`GV_SLOT_W-1:0]  cpl_pick;
+    reg [`GV_SLOT_W-1:0]  cpl_next;
 
     always @(*) begin
         for (k = 0; k < NSL; k = k + 1) begin
@@ -120,18 +121,24 @@ module gv_ctrl_slots #(
         end
     end
 
+    // Finished slots are taken in turn, starting after the slot completed last. Taken lowest first, a
+    // slot refilled and finished again within one turn of the engine could keep a higher one waiting.
     always @(*) begin
         free_slot  = {`GV_SLOT_W{1'b0}};
         free_found = 1'b0;
         cpl_pick   = {`GV_SLOT_W{1'b0}};
+        cpl_next   = {`GV_SLOT_W{1'b0}};
         cpl_found  = 1'b0;
         for (k = NSL - 1; k >= 0; k = k - 1) begin
             if (!slot_used_reg[k]) begin
                 free_slot  = k[`GV_SLOT_W-1:0];
                 free_found = 1'b1;
             end
-            if (slot_ready[k]) begin
-                cpl_pick  = k[`GV_SLOT_W-1:0];
+        end
+        for (k = NSL; k >= 1; k = k - 1) begin
+            cpl_next = cpl_slot_reg + k[`GV_SLOT_W-1:0];
+            if (slot_ready[cpl_next]) begin
+                cpl_pick  = cpl_next;
                 cpl_found = 1'b1;
             end
         end
