@@ -555,21 +555,26 @@ on a port:
   different engine cycles. A dispatch that applies a commit writes the
   active word.
 
-The engine takes a completion first, then a write, then a dispatch, and a
-read last. A flop (``rd_turn_reg``) is set when a completion or dispatch
-ends and cleared when a read is taken, and while it is set a waiting read
-goes ahead of everything else. A read therefore waits for at most one
-write and one completion or dispatch, whatever the number of busy
-streams. A write waits for every frame that finishes while it waits, at
-most one per frame slot, with a read in its turn after each. The bounds
-are given in the interface note, section Registers.
+Completions, writes, dispatches and reads take turns in that order. A
+two-bit pointer (``turn_reg``) names the kind with the first claim, and it
+moves to the kind after the one served, so a kind with nothing waiting
+passes its turn on and each waiting request sees at most one operation of
+every other kind. Finished frames take the completion turns by slot, in
+turn from the slot completed last. The write comes straight after the
+completion, so that the rate control has finished the completion's update
+before the next dispatch asks for a QP. A write ends with one more cycle
+(``E_WR_END``), because the scheduler sees eligibility a cycle late, and a
+dispatch taken in the cycle after an ENABLE write would see the stream as
+it was before it. The bounds are given in the interface note, section
+Registers.
 
-We also tried taking writes ahead of completions, which bounds a write by
-one engine operation and one read. A finished frame could then wait for a
-write before each completion ahead of it. Against its bound of 35 cycles,
-the engine proof then found flights of 42, 45, 48 and 52 cycles in traces
-of 53, 56, 66 and 70 cycles, with no sign of a limit, so that order was
-dropped.
+The first release took completions first, then writes, then dispatches and
+reads last, with one read turn after every completion or dispatch. A host
+that wrote back to back, or turned ENABLE off and on between its reads and
+pushes, could then hold a dispatch off, and no record bound with register
+traffic was found. We had also tried taking writes ahead of completions,
+with which a finished frame waited for a write before each completion ahead
+of it and the engine proof found flights with no sign of a limit.
 
 No word is read before it is written, without a sweep after reset. A job
 word is read only while the pointers hold that job, a record word only while

@@ -167,17 +167,85 @@ time and between its own work. With the engine idle, RVALID rises in the
 sixth cycle after the cycle of the AR handshake, and BVALID in the ninth
 after the later of the AW and W handshakes.
 
-When several requests wait, the engine takes a completion first, then a
-write, then a dispatch, and a read last. A read also gets one turn after
-every completion or dispatch, in which it goes ahead of everything else.
+The engine serves four kinds of request: completions of finished frames,
+register writes, dispatches of queued jobs and register reads. They take
+turns in that order, and after the read the order starts again with the
+completion. After the engine has served one kind, the next kind in the
+order has the first claim on the engine. A kind with nothing waiting passes
+its turn on at once, so the engine never stands idle while a request waits.
+A waiting request therefore sees at most one operation of each other kind
+ahead of its own, whatever the host does and however many streams are busy.
+Finished frames take the completion turns by frame slot in turn, starting
+after the slot that completed last, and streams take the dispatch turns
+round robin (see Jobs). The engine sees a change of a stream's eligibility
+one cycle after it.
+
 From the cycle it is taken to the cycle the engine can take the next
-request, a read holds the engine for 3 cycles, a write for 7, a completion
+request, a read holds the engine for 3 cycles, a write for 8, a completion
 for 8, and a dispatch for 6 plus the time the rate control takes to answer
-the QP request. The rate control answers in 9 cycles, or in 12 when the
-completion just before the dispatch is still updating it. The worst
-latencies follow. They do not depend on the number of streams or on how
-many of them are busy, and the write bound allows one completion for each
-of the four frame slots.
+the QP request. A dispatch that finds its stream no longer eligible gives
+up after 3 cycles, and one that rejects its job ends after 4. The rate
+control answers in 9 cycles, or in 12 when the completion just before the
+dispatch is still updating it. A write taken between the two covers the
+update, so only a dispatch that directly follows a completion waits 12
+cycles for its answer.
+
+A request is due from the first cycle in which the engine could take it:
+the cycle after the AR handshake for a read, the cycle after the later of
+the AW and W handshakes for a write, the first cycle in which all three
+unit reports of a frame are in (or a killed frame has drained) for a
+completion, and for a dispatch the first cycle in which the engine sees an
+eligible stream and a free frame slot. The worst waits from that cycle to
+the cycle the engine takes the request follow. They do not depend on the
+number of streams.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - Operations ahead of it, at most
+     - Worst wait
+     - Worst case
+   * - completion
+     - one write, one dispatch, one read
+     - 26 cycles
+     - due as a write is taken after a completion, then a dispatch with
+       the 9-cycle answer and a read
+   * - write
+     - one dispatch, one read, one completion
+     - 28 cycles
+     - due a cycle after a dispatch with the 12-cycle answer is taken,
+       then a read and a completion
+   * - dispatch
+     - one read, one completion, one write
+     - 19 cycles
+     - due as a read is taken, then a completion and a write
+   * - read
+     - one completion, one write, one dispatch
+     - 31 cycles
+     - due as a completion is taken, then a write and a dispatch with the
+       9-cycle answer
+
+A completion turn takes one finished frame, so a frame that finishes while
+frames of up to three other slots wait can be passed by each of them once.
+One round of the four kinds takes at most 34 cycles, so a finished frame is
+completed at most 128 cycles after it finished. Likewise a dispatch turn
+serves one stream, and a stream can be passed once by each other eligible
+stream.
+
+A record follows from these waits and the units' own time. A live cycle of
+a stream is one in which it is enabled, stopping or has a frame in flight.
+With one stream, frames of one or two macroblocks, and units that answer at
+once (every token taken as offered, each report in the cycle after the
+frame's last token, the QP answer in the cycle after the request), at most
+51 live cycles pass between a record of a stream that still holds an
+accepted job without a record and its next record, or between the push of
+a job into a stream that held none and the job's record. This holds
+whatever register reads and writes the host makes and however often it
+turns ENABLE off and on. Slower units add their own time to the bound.
+
+The worst response latencies at the ports follow from the waits of a read
+and a write.
 
 .. list-table::
    :header-rows: 1
@@ -186,15 +254,15 @@ of the four frame slots.
      - Worst latency
      - Worst case
    * - read, from the first cycle of ARVALID to RVALID
-     - 28 cycles
-     - the read arrives as a write is taken, and a read has been served
-       since the last completion or dispatch, so a dispatch follows the
-       write before the read
+     - 37 cycles
+     - the read becomes due as a completion is taken while a write and a
+       dispatch wait, so it waits 31 cycles
    * - write, from the first cycle in which both AWVALID and WVALID have
        been asserted to BVALID
-     - 73 cycles
-     - the write arrives as a dispatch with the 12-cycle answer is taken,
-       and four completions follow it, each after a read in its turn
+     - 37 cycles
+     - AWVALID and WVALID are taken in the cycle a dispatch with the
+       12-cycle answer is taken, and a read and a completion wait, so the
+       write waits 28 cycles
 
 The bounds assume a host that asserts ARVALID only after it has taken the
 previous read's response, likewise AWVALID and WVALID for writes, and that
@@ -558,8 +626,8 @@ from the rate control, and it writes the descriptor into the slot in the
 cycle after the answer arrives. With the engine idle and a slot
 free, the stream of a job pushed while it was eligible in all else is
 picked in the cycle BVALID of the push rises, and the QP request leaves
-four cycles later. A completion, a register write or a read in its turn
-that is due first delays the pick.
+four cycles later. Requests of other kinds with an earlier turn delay the
+pick (see Registers).
 
 Frame type
 ~~~~~~~~~~
@@ -865,11 +933,11 @@ stream state with them, and the outcome of each meeting is as follows.
        as in any later cycle
    * - a completion, a register write, a dispatch and a register read due
        in the same cycle
-     - the engine takes them one at a time in that order, except that the
-       read goes first when it has its turn (a completion or dispatch has
-       ended since the last read). Each sees the state the ones before it
-       left, so a push, pop, commit, abort or stream reset is either wholly
-       before a dispatch or completion or wholly after it
+     - the engine takes them one at a time in the order completion, write,
+       dispatch, read, starting from the kind after the one it served last
+       (see Registers). Each sees the state the ones before it left, so a
+       push, pop, commit, abort or stream reset is either wholly before a
+       dispatch or completion or wholly after it
    * - a register read against a push, pop, completion, dispatch, commit,
        abort or stream reset
      - the read sees the state before or after each of them, never a mix
