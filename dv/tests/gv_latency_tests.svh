@@ -4,8 +4,8 @@
 // from the first cycle with ARVALID to the first with RVALID, a write from the
 // later of the first cycles with AWVALID and WVALID to the first with BVALID.
 // +read_latency_max and +write_latency_max override them.
-localparam int RegReadLatencyMax = 28;
-localparam int RegWriteLatencyMax = 73;
+localparam int RegReadLatencyMax = 37;
+localparam int RegWriteLatencyMax = 37;
 
 // Watches the register port and keeps the latency of every access.
 class gv_reg_latency;

@@ -20,6 +20,7 @@ module tb_ctrl;
     localparam PUSH_TO_RC = 4;   // cycles from BVALID of a push to its rate-control request, engine idle
     localparam READ_BOUND  = 37; // worst cycles from ARVALID to RVALID, host ready
     localparam WRITE_BOUND = 37; // worst cycles from AWVALID and WVALID to BVALID, host ready
+    localparam RECORD_BOUND = 52;  // live cycles a stream waits for its next record stay below this, prompt units
 
     // REGISTER OFFSETS
     localparam [15:0] G_ID = 16'h000, G_CAPS = 16'h004, G_IRQ_STATUS = 16'h010, G_IRQ_ENABLE = 16'h014;
@@ -332,6 +333,7 @@ module tb_ctrl;
     // With rc_timed set it answers when the rate control would: nine cycles after the request, or eight
     // cycles after the end of an update that started up to seven cycles before it.
     bit rc_timed = 0;
+    int rc_max = 6;               // longest untimed answer
     int rc_upd_cycle = -100;
 
     always @(posedge clk) begin
@@ -340,7 +342,7 @@ module tb_ctrl;
 
     function automatic int rc_delay();
         int start;
-        if (!rc_timed) return $urandom_range(1, 6);
+        if (!rc_timed) return $urandom_range(1, rc_max);
         start = (rc_upd_cycle + 8 > cycle + 1) ? rc_upd_cycle + 8 : cycle + 1;
         return start + 7 - cycle;
     endfunction
@@ -444,6 +446,7 @@ module tb_ctrl;
 
     // One done pulse of each unit, in random order and at random times
     bit               hold_done = 0;   // reports held back, then given together
+    int               report_max = 40; // latest report, in cycles after the last token
     int               due [3][NSL];
     logic [`GV_D_W-1:0] due_desc [NSL];
 
@@ -454,7 +457,7 @@ module tb_ctrl;
     task automatic finish_frame(input int slot, input logic [`GV_D_W-1:0] d);
         due_desc[slot] = d;
         done_bytes[slot] = $urandom_range(100, 5000);
-        for (int u = 0; u < 3; u++) due[u][slot] = cycle + $urandom_range(2, 40);
+        for (int u = 0; u < 3; u++) due[u][slot] = cycle + $urandom_range((report_max < 2) ? report_max : 2, report_max);
         if (verbose) $display("%0t finishing slot %0d", $time, slot);
     endtask
 
@@ -1284,6 +1287,10 @@ module tb_ctrl;
         if (verbose) $display("%0t section: register latency with every stream busy", $time);
         latency_under_load();
 
+        // ---- record bound with ENABLE toggles between reads and pushes
+        if (verbose) $display("%0t section: record bound with ENABLE toggles between reads and pushes", $time);
+        record_bound_case();
+
         if (errors == 0) begin
             $display("PASS tb_ctrl");
         end else begin
@@ -1462,6 +1469,116 @@ module tb_ctrl;
             check_eq(popped[s], LOAD_JOBS, $sformatf("s%0d records under load", s));
             wr(sreg(s, S_ENABLE), 0);
         end
+    endtask
+
+    // RECORD BOUND UNDER REGISTER TRAFFIC
+    // Stream 0 keeps its one-macroblock configuration from the latency load. One host thread writes
+    // back to back, turning ENABLE off and on before every push, while a second reads STATUS and
+    // CPL_HEAD back to back and pops each record. The units answer about as promptly as the interface
+    // note's record bound assumes (tokens taken at once, reports a cycle after the last token, the QP
+    // answer a cycle after the request). The monitor counts the live cycles (stream enabled, stopping
+    // or with a frame in flight) since the stream's last record while it holds an accepted job without
+    // a record, and every count must stay below the bound.
+    localparam BOUND_JOBS = 40;
+
+    bit rb_on = 0;
+    int rb_unrecorded = 0;
+    int rb_wait = 0;
+    int rb_wait_max = 0;
+    int rb_accepted = 0;
+    int rb_records = 0;
+
+    logic [15:0] rb_awaddr = 0;
+
+    wire       rb_cpl      = dut.g_stream[0].u_stream.cpl_en;
+    wire       rb_reject   = dut.g_stream[0].u_stream.disp_reject;
+    wire       rb_finalize = dut.g_stream[0].u_stream.finalize;
+    wire [2:0] rb_queued   = dut.g_stream[0].u_stream.queued;
+    wire       rb_live     = dut.g_stream[0].u_stream.enable_reg || dut.g_stream[0].u_stream.stopping_reg ||
+                             dut.g_stream[0].u_stream.flight;
+
+    always @(posedge clk) begin
+        automatic int recs = int'(rb_cpl) + int'(rb_reject) + (rb_finalize ? int'(rb_queued) : 0);
+        automatic bit accept;
+        if (s_axil_awvalid && s_axil_awready) rb_awaddr <= s_axil_awaddr;
+        accept = s_axil_bvalid && !bvalid_q && (s_axil_bresp == OKAY) && (rb_awaddr == sreg(0, S_JOB_PUSH));
+        if (!rb_on) begin
+            rb_unrecorded = 0;
+            rb_wait       = 0;
+        end else begin
+            if (recs != 0 || rb_unrecorded == 0) begin
+                rb_wait = 0;
+            end else if (rb_live) begin
+                rb_wait++;
+            end
+            if (rb_wait > rb_wait_max) rb_wait_max = rb_wait;
+            rb_unrecorded += int'(accept) - recs;
+            rb_accepted   += int'(accept);
+            rb_records    += recs;
+        end
+    end
+
+    task automatic record_bound_case();
+        logic [31:0] data;
+        logic [1:0]  resp;
+        int old_bp = bp_pct;
+        int popped = 0;
+        int tags [$];
+        int pushes = 0;
+        bit writer_done = 0;
+
+        wr(sreg(0, S_ENABLE), 1);
+        rd(sreg(0, S_STATUS), data);
+        check_eq(data[14:12], 0, "no record held before the record bound case");
+        bp_pct = 0;
+        rc_max = 1;
+        report_max = 1;
+        tok_ready_pct = 100;
+        rb_on = 1;
+        fork
+            // writer: ENABLE off and on, then a push, back to back
+            begin
+                while (pushes < BOUND_JOBS) begin
+                    locked_wr(sreg(0, S_ENABLE), 32'd0);
+                    locked_wr(sreg(0, S_ENABLE), 32'd1);
+                    wr_lock.get();
+                    wr(sreg(0, S_JOB_TAG), 16'h5000 + pushes);
+                    axil_write(sreg(0, S_JOB_PUSH), 32'd0, 4'hF, resp);
+                    if (resp == OKAY) begin
+                        tags.push_back(16'h5000 + pushes);
+                        pushes++;
+                    end
+                    wr_lock.put();
+                end
+                writer_done = 1;
+            end
+            // reader: STATUS and CPL_HEAD back to back, popping each record
+            begin
+                while (!writer_done || popped < pushes) begin
+                    rd(sreg(0, S_STATUS), data);
+                    rd(sreg(0, S_CPL_HEAD), data);
+                    if (data[22]) begin
+                        check_eq(data[15:0], tags.pop_front(), "record tag under ENABLE toggles");
+                        check_eq(data[19:16], `GV_ST_DONE, "record status under ENABLE toggles");
+                        locked_wr(sreg(0, S_CPL_POP), 32'd0);
+                        popped++;
+                    end
+                end
+            end
+        join
+        rb_on = 0;
+        bp_pct = old_bp;
+        rc_max = 6;
+        report_max = 40;
+        tok_ready_pct = 70;
+
+        $display("record bound with ENABLE toggles: %0d jobs accepted, %0d records, longest wait %0d live cycles (bound %0d)",
+                 rb_accepted, rb_records, rb_wait_max, RECORD_BOUND);
+        check_eq(rb_accepted, BOUND_JOBS, "jobs accepted under ENABLE toggles");
+        check_eq(rb_records, BOUND_JOBS, "records of the accepted jobs");
+        check_eq(popped, BOUND_JOBS, "records popped under ENABLE toggles");
+        check(rb_wait_max < RECORD_BOUND, $sformatf("record wait of %0d live cycles", rb_wait_max));
+        wr(sreg(0, S_ENABLE), 0);
     endtask
 
     // QP RANGE CHECK OF THE COMMIT
