@@ -4,8 +4,9 @@
 module gv_ctrl_engine_fv #(
     parameter NUM_STREAMS  = 2,
     parameter FLIGHT_BOUND = 36,   // cycles from a dispatch to its completion
-    parameter READ_BOUND   = 28,   // cycles from the first ARVALID to RVALID
-    parameter WRITE_BOUND  = 73    // cycles from AWVALID and WVALID both seen to BVALID
+    parameter READ_BOUND   = 37,   // cycles from the first ARVALID to RVALID
+    parameter WRITE_BOUND  = 37,   // cycles from AWVALID and WVALID both seen to BVALID
+    parameter RECORD_BOUND = 64    // live cycles from a stream's last record to its next one
 ) (
     input wire                           clk,
     input wire                           rst_in_n,
@@ -195,6 +196,10 @@ module gv_ctrl_engine_fv #(
     always @(*) begin
         if (first_reg) begin
             assume (!rst_in_n);
+`ifdef FV_RECORD_INV
+            // the invariants read the unit's own reset, so its stage starts low
+            assume (!u_dut.rst_n);
+`endif
         end else begin
             assume (rst_in_n);
         end
@@ -371,6 +376,31 @@ module gv_ctrl_engine_fv #(
         end
     end
 
+`ifdef FV_PROMPT
+    // PROMPT UNITS
+    // In the record proof the units answer in the first cycle they may: a report as soon as it is
+    // owed, the rate control as soon as a request is open, every token as it is offered, and a
+    // killed slot is never busy.
+    always @(*) begin
+        if (rst_n && !first_reg) begin
+            if (rc_open_reg && !rc_req_valid) begin
+                assume (rc_rsp_valid);
+            end
+            assume (tok_ready);
+            if (owe_bsw != 0) begin
+                assume (serve_bsw);
+            end
+            if (owe_odma != 0) begin
+                assume (serve_odma);
+            end
+            if (owe_dbf != 0) begin
+                assume (serve_dbf);
+            end
+            assume (slot_busy == {NSL{1'b0}});
+        end
+    end
+
+`endif
     // CYCLES IN FLIGHT PER STREAM
     generate
         for (g = 0; g < NS; g = g + 1) begin : g_age
@@ -387,7 +417,138 @@ module gv_ctrl_engine_fv #(
             always @(posedge clk) begin
                 if (rst_n && !first_reg) begin
 `ifndef FV_REACH
+`ifndef CHECK_RECORDS
                     a_flight_progress: assert (age_reg < FLIGHT_BOUND);
+`endif
+`endif
+                end
+            end
+        end
+    endgenerate
+`endif
+
+`ifdef FV_RECORD_INV
+    // INDUCTION INVARIANTS OF ONE STREAM
+    // Every slot in use holds the stream's frame in flight, a frame holds one or two macroblocks, the
+    // sequencer holds only a frame in use whose last token is still to come, a frame in use without
+    // its last token is in the sequencer or just started, and a request to the rate control is open
+    // only while the engine waits for it. A stream being dispatched has nothing in flight and no stop,
+    // a completion works on a slot in use that the sequencer has let go, and a frame starts in the
+    // sequencer in the cycle after its dispatch. While an operation runs, the kind after it has the
+    // first turn, and a write waits at most the settling time.
+    localparam [3:0] E_CPL_DIV_INV = 4'd3;
+    localparam [3:0] E_CPL_DO_INV  = 4'd4;
+    localparam [3:0] E_D_REQ_INV   = 4'd6;
+    localparam [3:0] E_D_WAIT_INV  = 4'd7;
+    localparam [3:0] E_D_REJ_INV   = 4'd9;
+
+    function small_frame;
+        input [`GV_MBN_W-1:0] count;
+        begin
+            small_frame = (count == 1) || (count == 2);
+        end
+    endfunction
+
+    // the kind that has the first turn while an operation runs, 4 when idle
+    function [2:0] turn_after;
+        input [3:0] state;
+        begin
+            case (state)
+                4'd1, 4'd2, 4'd13:        turn_after = 3'd2;
+                4'd5, 4'd6, 4'd7, 4'd8,
+                4'd9, 4'd10:              turn_after = 3'd3;
+                4'd11, 4'd12:             turn_after = 3'd0;
+                4'd3, 4'd4:               turn_after = 3'd1;
+                default:                  turn_after = 3'd4;
+            endcase
+        end
+    endfunction
+
+    wire [`GV_SLOT_W-1:0] inv_flight_slot = u_dut.g_stream[0].u_stream.flight_slot_reg;
+    wire [NSL-1:0]        inv_fit;
+    wire [NSL-1:0]        inv_toks;
+
+    generate
+        for (g = 0; g < NSL; g = g + 1) begin : g_inv
+            wire [`GV_D_W-1:0] desc = u_dut.u_slots.desc_reg[g];
+            assign inv_fit[g]  = !slot_used[g] ||
+                                 (st_flight[0] && (inv_flight_slot == g) && small_frame(desc[`GV_D_NMB_LSB +: `GV_MBN_W]));
+            assign inv_toks[g] = (!seq_held[g] || (slot_used[g] && !toks_done_reg[g])) &&
+                                 (!slot_used[g] || slot_dead[g] || seq_held[g] || toks_done_reg[g] ||
+                                  (u_dut.seq_start && (disp_slot == g)));
+        end
+    endgenerate
+
+    always @(*) begin
+        if (!first_reg) begin
+            a_inv_reset:  assert (u_dut.rst_n == rst_n);
+        end
+        if (rst_n && !first_reg) begin
+            a_inv_engine: assert (eng_state <= 4'd13);
+            a_inv_rc:     assert ((eng_state == E_D_WAIT_INV) ? (rc_req_valid != rc_open_reg) :
+                                                                (!rc_req_valid && !rc_open_reg));
+            a_inv_slots:  assert ((inv_fit == {NSL{1'b1}}) && (!st_flight[0] || slot_used[inv_flight_slot]));
+            a_inv_toks:   assert (inv_toks == {NSL{1'b1}});
+            a_inv_seq:    assert ((seq_held == 0) ? (u_dut.u_seq.mb_n_reg == 0) :
+                                  (small_frame(u_dut.u_seq.nmb) && (u_dut.u_seq.mb_n_reg < u_dut.u_seq.nmb)));
+            a_inv_pick:   assert (((eng_state != E_D_REQ_INV) && (eng_state != E_D_WAIT_INV) && !dispatch &&
+                                   (eng_state != E_D_REJ_INV)) ||
+                                  (!st_flight[0] && !st_stop[0] && !slot_used[disp_slot]));
+            a_inv_cpl:    assert (((eng_state != E_CPL_DIV_INV) && (eng_state != E_CPL_DO_INV)) ||
+                                  (slot_used[u_dut.u_slots.cpl_slot_reg] && !seq_held[u_dut.u_slots.cpl_slot_reg] &&
+                                   ((eng_state != E_CPL_DIV_INV) || (u_dut.div_step_reg <= 3'd5))));
+            a_inv_start:  assert (!u_dut.seq_start || ((eng_state == 4'd0) && slot_used[disp_slot] &&
+                                                      !seq_held[disp_slot]));
+            a_inv_wait:   assert ((eng_state != 4'd1) || ((u_dut.wait_reg != 3'd0) && (u_dut.wait_reg <= 3'd5)));
+            a_inv_turn:   assert ((turn_after(eng_state) == 3'd4) || (turn_after(eng_state) == {1'b0, u_dut.turn_reg}));
+            a_inv_sel:    assert (((eng_state != E_D_REQ_INV) && (eng_state != E_D_WAIT_INV) && !dispatch) ||
+                                  small_frame(u_dut.sel_desc_reg[`GV_D_NMB_LSB +: `GV_MBN_W]));
+        end
+    end
+
+`endif
+`ifdef CHECK_RECORDS
+    // RECORDS WITHIN A BOUND
+    // A stream is live while it holds an enabled job, a frame in flight or a stop, and its records
+    // are a rejection, a completion and the end of a stop, which cancels the jobs left. The count
+    // stops while the stream is not live, where the real context stops it for a disabled stream and
+    // clears it for one without jobs, so it never runs behind the count of the control harness.
+    // The stop ends as soon as nothing is in flight, as in the real context.
+    generate
+        for (g = 0; g < NS; g = g + 1) begin : g_record
+            wire      job_ready = u_dut.g_stream[g].u_stream.job_ready;
+            wire      stop_end  = u_dut.g_stream[g].u_stream.stop_end;
+            wire      record    = st_cpl[g] || u_dut.st_disp_reject[g] || stop_end;
+            wire      live      = job_ready || st_flight[g] || st_stop[g];
+            reg [7:0] wait_reg;
+
+            always @(posedge clk) begin
+                if (!rst_n || record) begin
+                    wait_reg <= 8'd0;
+                end else if (live && (wait_reg != 8'hFF)) begin
+                    wait_reg <= wait_reg + 8'd1;
+                end
+            end
+
+            always @(*) begin
+                if (rst_n && !first_reg && st_stop[g] && !st_flight[g] && !st_cpl[g]) begin
+                    assume (u_dut.g_stream[g].u_stream.free_finish);
+                end
+            end
+
+            always @(posedge clk) begin
+                if (rst_n && !first_reg) begin
+`ifdef FV_RECORD_REACH
+                    // must fail: a wait one short of the bound is reached
+                    assert (wait_reg != RECORD_BOUND - 1);
+`else
+                    a_record_progress: assert (wait_reg < RECORD_BOUND);
+`endif
+`ifdef FV_RECORD_INV
+                    // A stream stops being live only at a write taken ahead of its dispatch, so the
+                    // count stops early. Without this bound the induction could start a stopped count
+                    // anywhere below the record bound.
+                    a_inv_pause: assert (live || (wait_reg <= 8'd10));
 `endif
                 end
             end
@@ -529,8 +690,9 @@ module gv_ctrl_engine_fv #(
 
     always @(posedge clk) begin
         if (rst_n && !first_reg) begin
-`ifdef FV_COVER
-            c_read_longest: cover (s_axil_rvalid && rd_live_reg && (rd_age_reg == READ_BOUND));
+`ifdef FV_LONGEST_READ
+            // Run as a bounded task that must fail, because a cover this deep is too slow for smtbmc
+            a_read_longest: assert (!(s_axil_rvalid && rd_live_reg && (rd_age_reg == READ_BOUND)));
 `elsif FV_LONGEST
             // Run as a bounded task that must fail, because a cover this deep is too slow for smtbmc
             a_write_longest: assert (!(s_axil_bvalid && wr_live_reg && (wr_age_reg == WRITE_BOUND)));

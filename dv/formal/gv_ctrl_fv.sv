@@ -465,7 +465,7 @@ module gv_ctrl_fv #(
             a_inv_reset: assert (u_dut.rst_n == rst_n);
         end
         if (rst_n && !first_reg) begin
-            a_inv_engine: assert (eng_state <= 4'd12);
+            a_inv_engine: assert (eng_state <= 4'd13);
             a_inv_select: assert (!sel_on || (st_elig && !slot_used[disp_slot] && (u_dut.sel_stream_reg == 0) &&
                                               ((eng_state == E_D_REJ) == st_bad)));
             a_inv_rc:     assert ((eng_state == E_D_WAIT) ? (rc_req_valid != rc_open_reg) :

@@ -93,6 +93,14 @@ module gv_ctrl_stream #(
     reg                  stopping_reg;
 
     wire cpl_stop = cpl_en && (cpl_status == `GV_ST_BUS_ERROR);
+    wire stop_end = stopping_reg && !flight_reg && !cpl_en && free_finish;
+
+    // In the record proof an abort comes with a register write to the stream, as in the real context
+`ifdef FV_ELIG_EVENTS
+    wire abort = wr_en && free_abort;
+`else
+    wire abort = free_abort;
+`endif
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -107,9 +115,9 @@ module gv_ctrl_stream #(
             if (cpl_en) begin
                 flight_reg <= 1'b0;
             end
-            if (free_abort || cpl_stop) begin
+            if (abort || cpl_stop) begin
                 stopping_reg <= 1'b1;
-            end else if (stopping_reg && !flight_reg && !cpl_en && free_finish) begin
+            end else if (stop_end) begin
                 stopping_reg <= 1'b0;
             end
         end
@@ -126,7 +134,28 @@ module gv_ctrl_stream #(
         desc_small[`GV_D_NMB_LSB +: `GV_MBN_W]       = {{(`GV_MBN_W-1){1'b0}}, 1'b1} + {{(`GV_MBN_W-1){1'b0}}, free_desc[`GV_D_NMB_LSB]};
     end
 
-    assign elig        = free_elig && !flight_reg && !stopping_reg;
+    // QUEUED AND ENABLED
+    // In the record proof the stream holds an enabled job, or not, from one of its own events to the
+    // next, as the real context does: a register write to the stream (ENABLE, a push, a pop), a
+    // dispatch or rejection and a completion. A stop disables the stream, so it holds none until a
+    // later write. Elsewhere it is free in every cycle.
+`ifdef FV_ELIG_EVENTS
+    reg job_ready_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n || abort || cpl_stop) begin
+            job_ready_reg <= 1'b0;
+        end else if (wr_en || disp_take || disp_reject || cpl_en) begin
+            job_ready_reg <= free_elig;
+        end
+    end
+
+    wire job_ready = job_ready_reg;
+`else
+    wire job_ready = free_elig;
+`endif
+
+    assign elig        = job_ready && !flight_reg && !stopping_reg;
     assign job_bad     = free_bad;
     assign desc_next   = desc_small;
     assign rc_cfg      = {4{free_word}};

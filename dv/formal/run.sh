@@ -56,6 +56,7 @@ engine.sby reads PASS
 engine.sby reads_reach FAIL
 engine.sby latency PASS
 engine.sby latency_read PASS
+jobs.sby progress_reads PASS
 engine.sby write_reach FAIL
 engine.sby progress PASS
 engine.sby slots PASS
@@ -74,8 +75,9 @@ commit.sby atomic_reach PASS
 ring.sby reach FAIL
 ring.sby wrap_reach FAIL
 commit.sby stream_reach FAIL
-engine.sby latency_reach PASS
+engine.sby latency_reach FAIL
 jobs.sby progress_reads_enabled PASS
+jobs.sby progress_reads_reach FAIL
 qp.sby request PASS
 qp.sby rate PASS
 qp.sby slots PASS
@@ -85,7 +87,6 @@ qp.sby md PASS
 # KNOWN ISSUES: file, task, outcome while the issue stands
 # A known issue is reported and fails the run only when its task cannot run.
 KNOWN="
-jobs.sby progress_reads FAIL
 jobs.sby stall UNKNOWN
 "
 
