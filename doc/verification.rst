@@ -1278,11 +1278,11 @@ DR-22  e2e_reg_burst16                              passes within the bounds (se
 DR-23  e2e_reset_cut                                passes at seeds 1 to 3, all eighteen
                                                     cases reached
 DR-24  ``make formal``                              flight and latency bounds with reads
-                                                    hold to their depths, the write bound
-                                                    is not reached, and the record bound
-                                                    with reads holds to 60 cycles with
-                                                    ENABLE held and fails when the host
-                                                    toggles it (see Known issues)
+                                                    hold to their depths, both latency
+                                                    bounds are reached, and the record
+                                                    bound with reads and ENABLE toggles
+                                                    is proved for one stream on the
+                                                    engine harness (see Known issues)
 DR-25  bsw_worst_mix (``make unit``)                misses the writer's stage budget with
                                                     680 cycles (see Known issues)
 =====  ===========================================  ========================================
@@ -1298,10 +1298,10 @@ Make target          Figure                                  Result             
                      each
 ``make top``         Longest abort or reset drain in the     832 cycles (reconf_random_2)       4,000
                      regression suite
-``make top``         Worst register read and write latency   24 and 26 cycles                   28, 73
+``make top``         Worst register read and write latency   33 and 24 cycles                   37, 37
                      with sixteen streams busy
                      (e2e_reg_latency16)
-``make top``         Worst register read and write latency   24 and 35 cycles                   28, 73
+``make top``         Worst register read and write latency   33 and 33 cycles                   37, 37
                      under bursts of records that need no
                      coding (e2e_reg_burst16)
 ``make unit``        Writer, worst I_PCM macroblock          590 cycles                         640
@@ -1324,7 +1324,7 @@ Make target          Figure                                  Result             
                      and QP pairs, worst
 ``make ci``          ``.ci/run`` from a clean clone on two   22 min 5 s, shared machine         60 min
                      cores, wall time
-``make unit``        Register read and write latency with    24 and 53 cycles                   28, 73
+``make unit``        Register read and write latency with    35 and 33 cycles                   37, 37
                      16 streams busy, worst (ctrl)
 ===================  ======================================  =================================  ======
 
@@ -1503,8 +1503,8 @@ proof does. A reach task must fail, which shows one trace within the depth
 where the listed events happen. A cover task must reach every cover
 statement.
 
-The known-issue tasks are reported apart. ``jobs stall`` is listed as
-undecided, and ``jobs progress_reads`` as failing. A known-issue task that ends as listed prints KNOWN, and one
+The known-issue task ``jobs stall`` is reported apart and listed as
+undecided. A known-issue task that ends as listed prints KNOWN, and one
 that now passes or fails otherwise prints CHANGED. Any other end (an error,
 a time-out, or an undecided end where a failure is listed) fails the run.
 
@@ -1515,14 +1515,69 @@ and ``qp request`` 71. Before the ``qp`` tasks were added, the target took
 17 minutes 59 seconds beside layouts, synthesis and netlist simulations,
 where ``engine reads`` took 413 seconds, and 2,572 seconds within ``make
 signoff`` on the first release candidate, where ``jobs progress_reads``
-took 1,147 seconds of its 1,200-second limit on a loaded machine.
+took 1,147 seconds of its 1,200-second limit on a loaded machine. Those
+times are from the engine order before the turns. With the turns, each
+changed task was run on its own with ``sby -f -d build/formal/<name>``,
+two at a time on the shared machine, and ``make formal`` as a whole has not
+been run again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Result
+     - Wall time
+   * - ``jobs progress_reads``
+     - pass, k-induction of length 56 (depth 58)
+     - 141 s
+   * - ``jobs progress_reads_reach``
+     - fails as required, at cycle 67
+     - 38 s
+   * - ``engine latency_read``
+     - pass, abc pdr
+     - 348 s
+   * - ``engine latency``
+     - pass to 130 cycles
+     - 71 s
+   * - ``engine latency_reach``
+     - fails as required, at cycle 62
+     - 32 s
+   * - ``engine write_reach``
+     - fails as required, at cycle 67
+     - 44 s
+   * - ``engine progress``
+     - pass to 85 cycles
+     - 93 s
+   * - ``engine progress_reach``
+     - fails as required, at cycle 71
+     - 17 s
+   * - ``engine reads``
+     - pass to 105 cycles
+     - 321 s
+   * - ``engine reads_reach``
+     - fails as required, at cycle 91
+     - 51 s
+   * - ``engine slots``, ``engine slots_reach``
+     - pass to 41 cycles, and fails as required
+     - 9 s, 8 s
+   * - ``jobs progress``, ``jobs progress_reach``
+     - pass to 41 cycles, and fails as required
+     - 18 s, 16 s
+   * - ``jobs progress_reads_enabled``
+     - pass to 60 cycles
+     - 73 s
+   * - ``qp request``, ``qp slots``
+     - pass, k-induction and abc pdr as before
+     - 112 s, 102 s
 
 Commit atomicity and ring room are proved without a bound, by k-induction.
 Of the third required property, that every accepted job completes or is
 reported aborted, abc pdr proves without a bound that no record is lost,
-doubled or taken out of order. That the record comes rests on the bounded
-progress tasks, because its proof has not closed by induction (see Known
-issues).
+doubled or taken out of order. That the record comes within the record
+bound of the interface note is proved without a bound by k-induction, for
+one stream on the engine harness with prompt units (``jobs
+progress_reads``). The progress tasks on the whole control unit with its
+real stream context remain bounded.
 
 The strengthening invariants that hold in a unit whatever drives it are
 assertions of a second module in the unit's bound checker (``gv_odma_inv``
@@ -1562,8 +1617,26 @@ completion just before the dispatch is still running. The latency tasks
 have four abstract stream contexts, so that every frame slot can hold a
 frame, except ``latency_read``, which has two. The longest write is shown
 by a reach task rather than a cover, because with the cover smtbmc reached
-61 cycles and btormc 30 cycles in three to four minutes, and the write
-needs about 120.
+61 cycles and btormc 30 cycles in three to four minutes. The longest read
+is now shown the same way, because the cover of a 37-cycle read was not
+reached within 44 cycles (65 s) and needs 62.
+
+The record proof (``jobs progress_reads``) runs on the engine harness with
+one abstract stream context, because abc pdr did not close on the control
+harness with the real context (see Known issues). In that task the context
+holds an enabled job, or not, from one of its own events to the next, as
+the real context does: a register write to the stream, a dispatch or
+rejection, and a completion. An abort comes only with a write to the
+stream, a stop disables it, and the stop ends as soon as nothing is in
+flight. The units answer in the first cycle they may, and frames hold one
+or two macroblocks. The harness counts the live cycles (an enabled job, a
+frame in flight or a stop) since the stream's last record, and stops the
+count while the stream is not live. The real context would clear it for a
+stream without jobs, so the count never runs behind that of the control
+harness. The induction rests on twelve invariants of the engine, slots and
+sequencer and on a bound of 10 on a stopped count (a stream stops being
+live only at a write taken ahead of its dispatch), all asserted in the same
+task.
 
 .. list-table::
    :header-rows: 1
@@ -1624,36 +1697,46 @@ needs about 120.
      - 41 cycles (``engine slots``). The reach task shows a slot reused by
        the other stream after an aborted frame completed
      - a_desc_free, a_tok_slot
-   * - A dispatched frame completes within 35 cycles under fair units, with
+   * - A dispatched frame completes within 70 cycles under fair units, with
        an abort allowed in any cycle
      - gv_ctrl, two abstract stream contexts
-     - 61 cycles (``engine progress``). The reach task shows a frame in
-       flight for 34 cycles, so the bound is exact
+     - 85 cycles (``engine progress``). The reach task shows a frame in
+       flight for 60 cycles within 71 cycles (``engine progress_reach``)
      - a_flight_progress
-   * - The same with register reads, within 55 cycles
+   * - The same with register reads, within 90 cycles
      - as above, with reads
-     - 80 cycles (``engine reads``). The reach task shows a frame in flight
-       for 54 cycles within 72 cycles (``engine reads_reach``)
+     - 105 cycles (``engine reads``). The reach task shows a frame
+       in flight for 80 cycles within 91 cycles
+       (``engine reads_reach``)
      - a_flight_progress
-   * - The record bound of 16 live cycles, with register reads
+   * - A stream's next record follows its last one within 51 live cycles,
+       the record bound of the interface note, with register reads,
+       writes and ENABLE toggles free
+     - gv_ctrl, one abstract stream context whose enabled job changes only
+       at its own events, prompt units, with reads
+     - k-induction of length 56 (``jobs progress_reads``). The reach task
+       shows a wait of 51 live cycles within 67 cycles (``jobs
+       progress_reads_reach``), so the bound is exact
+     - a_record_progress, a_inv_pause and the twelve a_inv assertions
+   * - The record bound of 16 live cycles of the first release, with
+       register reads and the host assumed to hold ENABLE once set
      - gv_ctrl, one stream, with reads
-     - fails within 57 cycles (``jobs progress_reads``), listed as a known
-       issue. With the host assumed to hold ENABLE once set, 60 cycles
-       (``jobs progress_reads_enabled``)
+     - 60 cycles (``jobs progress_reads_enabled``)
      - a_progress
-   * - A register read is answered within 28 cycles, the bound of the
+   * - A register read is answered within 37 cycles, the bound of the
        interface note
      - gv_ctrl, two abstract stream contexts, with reads, the note's host
        and gv_rc's answer timing
-     - abc pdr, unbounded (``engine latency_read``). A read of 28 cycles is
-       covered within 32 cycles with four streams (``engine
+     - abc pdr, unbounded (``engine latency_read``). A read of 37 cycles is
+       reached within 62 cycles with four streams (``engine
        latency_reach``), so the bound is exact
      - a_read_latency in the harness, and the control checker's assertion
        of the same name in simulation
-   * - The same, and a register write is answered within 73 cycles
+   * - The same, and a register write is answered within 37 cycles
      - as above, with four abstract stream contexts
-     - 130 cycles (``engine latency``). The reach task shows a write of 68
-       cycles within 119 cycles (``engine write_reach``)
+     - 130 cycles (``engine latency``). The reach task shows a write of 37
+       cycles within 67 cycles (``engine write_reach``), so the bound is
+       exact
      - a_read_latency, a_write_latency, and the control checker's
        assertions of the same names in simulation
    * - QP_pred, the predictor that the macroblock QP bound of mode
@@ -1695,7 +1778,7 @@ below as a restriction.
   size, at a fixed base.
 * The QP harnesses keep the whole unit except some internal outputs,
   which they replace by free values: ``qp request`` and ``qp slots`` the
-  engine's read turn, the job word and the slot table's outputs, ``qp md``
+  engine's read request, the job word and the slot table's outputs, ``qp md``
   the candidate, best-choice, output-buffer and record units. Without these
   cuts abc pdr had not closed the request link after 25 minutes. That the
   four units share the nets of the request, the answer, the descriptors and
@@ -1712,6 +1795,9 @@ below as a restriction.
   queued, and ``commit known`` writes only the registers a commit, an
   enable and a push need. The unbounded ``commit atomic`` task has neither
   restriction. The latency tasks have two or four streams, not sixteen.
+  The record proof has one stream and units that answer at once, and its
+  stream context is abstract. The rule by which its enabled job changes
+  was read from gv_ctrl_stream and is not proved against it.
   The engine's operations take the same time for any number of streams
   and the slots hold four frames at most, so more streams are not
   expected to lengthen an access, but that is argued and not proved. A host that holds
@@ -1721,16 +1807,15 @@ below as a restriction.
 * The bound checkers run in simulation with the limits of the real design
   (``FLIGHT_LIMIT``, ``PROGRESS_LIMIT`` and ``STALL_LIMIT`` of 120,000,000
   cycles), not the formal bounds.
-* No 35-cycle flight was found within 75 cycles (a bounded check of that
-  depth), and a 34-cycle flight is reached, so the flight bound is 35. It
-  was 36 before the context table moved to RAM, and why the extra read
-  cycle of a dispatch made the longest flight shorter has not been traced.
+* Before the engine turns the flight bound was 35 cycles, because a
+  finished frame waited for the current operation alone (see Known issues
+  for the bounds of the turns).
 
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` contains 73 deliberate test bugs, one-line faults
-drawn with shuf, 48 in control logic and 25 in the data path, each with its
+``dv/mutants/mutants.tsv`` contains 70 deliberate test bugs, one-line faults
+drawn with shuf, 45 in control logic and 25 in the data path, each with its
 old text, new text and the test that catches it. ``make mutants`` applies
 each to a copy of the RTL and runs that test. The rows of the top name a
 top-level test, which runs with the design's bound checkers on. For every
@@ -1745,7 +1830,7 @@ names it.
 ========================================  ==============================================
 Outcome                                   Rows
 ========================================  ==============================================
-killed                                    65
+killed                                    62
 proved equivalent by eqy                  M16, M19, M20 and M21 (extra loop passes that
                                           write only outside their vector), M04 (a freed
                                           slot's error flag, read only under a kill flag
@@ -1838,6 +1923,16 @@ How the rows were drawn and first run:
   and no latency bound was exceeded. The checker's ``a_engine_order``,
   which keeps its own read turn, was written for them, and it now kills all
   six rows first.
+* The engine turns replaced the read turn, so the lines of M64 to M69 are
+  gone and the rows left the table. M74 to M76 were drawn with
+  ``draw.py --since`` from the lines the turns changed: M74 and M75 from
+  ``gv_ctrl.v`` (the scan for the first waiting kind and the idle state's
+  choice, the only two lines of the change that the drawing does not skip)
+  and M76 from the completion order in ``gv_ctrl_slots.v``. With
+  ``make mutants MUTANT_UNITS=ctrl JOBS=2`` all three were killed by the
+  control unit test, the other 16 control rows were killed, M04 was proved
+  equivalent by its eqy file in 32 s, and M64 to M69 were reported gone
+  (33 s in all).
 
 Rate law test bug
 -----------------
@@ -2606,10 +2701,11 @@ Control and registers:
   rejected jobs follow the ABORTED and CANCELLED records. The poller saw up
   to 53 records of the rejected and stopped streams in one burst, over 439
   to 765 cycles, but it reads each stream's STATUS only every 282 cycles,
-  so how closely the engine wrote them is not measured. Every read stayed
-  within 24 cycles and every write within 35 at seed 1 (``make top``) and
-  within 28 at seeds 2 and 3 (the test runner's ``--seed`` with the
-  simulator of ``make top``). The seeds change the register bus gaps, the
+  so how closely the engine wrote them is not measured. With the engine
+  turns every read stayed within 33 cycles and every write within 33 at
+  seed 1 (the test runner of ``make top``, run alone). Before them the
+  figures were 24 and 35 at seed 1 and 28 at seeds 2 and 3, which have not
+  been run again. The seeds change the register bus gaps, the
   order of the stops and the delay before some of them, and the record
   counts are the same at each.
 * A rejected stream has one turn in each round-robin pass (interface note,
@@ -2619,23 +2715,17 @@ Control and registers:
   queues. The two coding streams hold two slots while they run, so at most
   three frames are killed at once until their last frame, and four kills
   meet only in the two rounds after it.
-* The register latency bounds were worked out by hand from the engine and
-  the rate control's answer times. The read bound is proved without a
-  bound on two streams (``engine latency_read``) and reached, and both
-  hold to 130 cycles on four streams (``engine latency``), but the
-  longest write found takes 68 cycles (``engine write_reach``), so the
-  write bound of 73 is neither reached nor shown to be loose. In that
-  trace the write arrives two cycles after a dispatch is taken whose answer takes 9
-  cycles, and then waits for four completions and five reads in their
-  turns. The note's case adds the 12-cycle answer and those two cycles,
-  which needs a completion just ahead of the dispatch and so a fifth frame
-  before the write. No write of 71 cycles was found within 130 cycles, nor
-  one of 73 within 150 cycles, in bounded runs of the same harness outside
-  ``make formal`` (the second took about six minutes). The control unit
-  test reached 24 cycles for a read and 50 to 53 for a write at seeds 1 to
-  9. e2e_reg_burst16 builds bursts of records without coding, but no
-  directed test builds the worst cases of the table in the interface note,
-  which need a write or read to arrive in the cycle a given dispatch or
+* The register latency bounds were worked out by hand from the engine's
+  turns and the rate control's answer times. The read bound is proved
+  without a bound on two streams (``engine latency_read``), both bounds
+  hold to 130 cycles on four streams (``engine latency``), and a read and
+  a write of 37 cycles are each reached (``engine latency_reach`` and
+  ``engine write_reach``), so both bounds are exact on the engine harness.
+  The control unit test reached 35 cycles for a read and 33 for a write at
+  seed 1 (``make unit``), and its single-stream build 36 and 25.
+  e2e_reg_burst16 builds bursts of records without coding, but no directed
+  test builds the worst cases of the table in the interface note, which
+  need a read or write to arrive in the cycle a given dispatch or
   completion is taken, and the host cannot time that from the ports. The
   unit test answers QP requests as the rate control would, and only the
   top-level tests use the rate control itself.
@@ -2644,70 +2734,63 @@ Control and registers:
 * The latency assertions stop counting while a response is held back by
   the host, and an access presented before the previous one of its kind
   has been answered is counted from that answer.
-* A completion can now wait for one read (3 cycles) that it used to go
-  ahead of. The longest drain of the regression suite was 832 cycles
-  afterwards, against 778 and 561 in earlier runs without the read turn,
-  all in reconf_random_2 under the harsh memory profile, where a change of
-  timing anywhere moves the cycle at which each stop lands (``make top``).
-* With register reads a frame can be in flight for 54 cycles, against 35
-  without, and the flight bound with reads is 55 cycles to a depth of 80
-  (``engine reads``). In the 52-cycle trace that was read, the frame's
-  completion waits behind a write, four reads in their turns, a dispatch
-  and two completions of the other stream's frames in the lower slot,
-  which the engine takes first. The dispatch comes in while the frame's
-  own slot, aborted after its reports, waits for its busy flag to drop.
-  The 54-cycle trace was not read.
-* With register reads no record bound has been found. A record waits 16
-  live cycles within 57 cycles (``jobs progress_reads``, a known-issue
-  task that fails), and in runs outside ``make formal`` it waits 18 within
-  59 cycles, while no wait of 20 was found within 60, so the longest wait
-  found grows with the depth. In the trace of 18 the host writes back to back
-  and turns ENABLE off and on. A write that disables the stream makes the
-  dispatch already picked abandon, which gives a read its turn. When the
-  next write enables the stream again, the read takes its turn in the
-  first cycle in which the stream is eligible, and when it ends the host's
-  next write is waiting and goes ahead of the dispatch, as the engine
-  order of the interface note says. Without reads the dispatch is taken
-  in that cycle, before the next write can be ready. Whether such a host
-  can hold a job off without bound has not been proved, and the pattern
-  was read from one trace.
-
-  On the RTL of the first release candidate the stall did not need the
-  host to turn ENABLE off. With the host assumed never to clear ENABLE once
-  it is set, nor to abort or reset the stream, a record waited 16 live
-  cycles within 60 cycles (``jobs progress_reads_enabled``, then a second
-  known-issue task that failed, which took between 140 and 287 seconds in
-  our runs of the task). In runs
-  outside ``make formal`` it waits 17 within 61 cycles, 18 within 62 and 20
-  within 64, while no wait of 21 was found within 76 cycles. In the trace
-  of 16 that was read, the host enables the stream without committing a
-  configuration and pushes jobs back to back with reads in between, so
-  every job is rejected at dispatch. After a reject the read turn is set,
-  but the next push is already waiting and goes ahead of the dispatch. The
-  read then takes its turn, and the push that arrived during the read goes
-  ahead as well, so each dispatch waits for two writes and a read. With
-  ENABLE held, nothing but a dispatch, reject or completion sets the turn
-  again, and the engine takes no write in the cycle after it has answered
-  one, so we expect the wait to stay near 20 live cycles. That is read
-  from the RTL and one trace and has not been proved. The 16-cycle record
-  bound therefore fails with register traffic alone, and whether it or a
-  larger bound is the one to keep was open.
-
-  Since the register slave takes no access while a response of the same
-  kind is held, ``jobs progress_reads_enabled`` passes to its depth of 60
-  cycles (108 s in ``make formal`` on the final RTL), so it is now a
-  required task. We have not read which step of the earlier traces the
-  change removed, and no deeper run has been made since, so the record
-  bound with ENABLE held stands to 60 cycles only. ``jobs
-  progress_reads``, where the host also turns ENABLE off and on, still
-  fails at 16 live cycles.
+* A finished frame now waits for up to one write, one dispatch and one
+  read in the engine's turns, and for up to three completions of other
+  slots a round apart, where it used to wait for the current operation and
+  one read. The longest drain of the regression suite (832 cycles in
+  reconf_random_2 under the harsh memory profile) was measured before the
+  turns, and ``make top`` has not been run on the new engine, only
+  reg_basic, e2e_reg_latency16 and e2e_reg_burst16.
+* With the engine turns a frame can be in flight for at least 60 cycles
+  without register reads (``engine progress_reach``), against 35 before,
+  and the flight bound of 70 holds to a depth of 85 only. With reads a
+  frame is in flight for 80 cycles within 91 (``engine reads_reach``), and
+  the bound of 90 holds to a depth of 105 (``engine reads``). No flight of
+  90 was found within 111 cycles in a bounded run outside ``make formal``
+  (792 s), and none of 70 without reads within 100 cycles (559 s). Both
+  bounds are therefore not known to be exact. From the RTL we expect the
+  longest flights where a frame waits for the other stream's completion
+  in its turn and then for a whole round, or is killed after its reports
+  and misses its turn while its slot drains, but no flight trace was read. In the trace of
+  a 51-cycle record wait that was read, a frame has all its reports in
+  when the host aborts it, so it is killed just before its completion turn,
+  its slot drains while the turn passes, and it waits one more round.
+* The first release had no record bound with register reads. A host that
+  wrote back to back and turned ENABLE off and on could hold a dispatch
+  off, because the engine took writes ahead of dispatches and a read
+  could take its turn in the first cycle the stream was eligible again.
+  With the engine turns a dispatch waits for at most one write, and the
+  cycle that ends a write lets the scheduler see the stream as the write
+  left it. The record bound of the interface note (51 live cycles, one
+  stream, prompt units) is now proved without a bound (``jobs
+  progress_reads``), but only on the engine harness with an abstract
+  stream context. Two attempts with abc pdr did not close. On the control
+  harness with the real stream context, with the job word and the next
+  descriptor cut to free values so that the configuration unit dropped
+  out, pdr had not closed after 13 to 22 minutes in each of five runs
+  (bounds of 56, 64 and 120 live cycles, fair and prompt units, the count
+  taken from the OKAY response or from the stream's pointers), reaching
+  frames 55 to 102. On the engine harness without invariants it had not
+  closed after 9 minutes at frame 79. k-induction with the invariants
+  closed in 141 seconds.
+* The control unit test's record bound case (ENABLE toggles and pushes
+  written back to back while STATUS and CPL_HEAD are read back to back,
+  with prompt units) found waits of up to 28 live cycles, within the bound
+  of 52. It also passes on the RTL of the first release, where the longest
+  wait was 45, so it does not show the stall of the first release, which
+  needed a tighter timing than the random host gives.
+* ``jobs progress_reads_enabled`` still checks the record bound of 16 live
+  cycles of the first release with ENABLE held, to a depth of 60 cycles on
+  the real stream context (73 s when the task was run alone). At that depth only jobs without a
+  committed configuration reach a record, so it says little about coded
+  frames.
 * The latency proofs rest on the harness's model of the rate control's
   answer time, which was written from gv_rc's sequencer and is not checked
-  against it. With an answer of up to 12 cycles at any dispatch instead, a
-  read of 29 cycles was found within 32 cycles, with a 10-cycle answer (a
-  read that arrives with a write and waits for the write and then a
-  dispatch). The read bound of 28 therefore relies on the 9-cycle answer of
-  a dispatch that no completion has just preceded.
+  against it. Before the engine turns, an answer of up to 12 cycles at any
+  dispatch gave a read of 29 cycles against the bound of 28. The read bound
+  of 37 likewise relies on the 9-cycle answer of a dispatch that follows a
+  write, and with a 12-cycle answer there it would be 40. That case has not
+  been run.
 * The register read pipeline captures all sixteen stream pages (512 flops)
   before it selects one.
 * Each stream keeps its job staging, sequence state, counters, ring read
@@ -2938,9 +3021,9 @@ Testbench, proofs and regression:
   not been checked.
 * Descriptor slots and frame flight are proved only to 41 and 61 cycles, and
   frame flight with reads to 80 cycles, on abstract stream contexts.
-* The flight bound with reads and the write latency bound were each tried
-  once by abc pdr, and neither closed within 15 minutes, so both stay
-  bounded. The write attempt had four streams and both latency bounds. The
+* Before the engine turns, the flight bound with reads and the write
+  latency bound were each tried once by abc pdr, and neither closed within
+  15 minutes, so both stay bounded. The write attempt had four streams and both latency bounds. The
   read bound alone closed on two streams (``engine latency_read``, about
   five minutes), but not within 6 minutes on four, when that run was
   stopped.
