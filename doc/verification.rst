@@ -1569,6 +1569,9 @@ been run again.
    * - ``qp request``, ``qp slots``
      - pass, k-induction and abc pdr as before
      - 112 s, 102 s
+   * - ``jobs stall`` (known issue)
+     - undecided, as listed
+     - 19 s
 
 Commit atomicity and ring room are proved without a bound, by k-induction.
 Of the third required property, that every accepted job completes or is
