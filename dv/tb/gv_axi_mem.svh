@@ -141,6 +141,7 @@ class gv_read_burst;
     int        beat;
     longint    due;
     bit [1:0]  resp;
+    int        stream = -1;    // stream of the buffer it reads
 endclass
 
 class gv_write_burst;
@@ -151,6 +152,7 @@ class gv_write_burst;
     bit [1:0]  resp;
     bit        bad_last;
     bit        guard_hit;
+    int        stream = -1;
 endclass
 
 class gv_write_beat;
@@ -164,6 +166,8 @@ class gv_write_response;
     bit [39:0] addr;
     bit [1:0]  resp;
     longint    due;
+    int        stream = -1;
+    bit        held;           // kept back until a test clears it
 endclass
 
 class gv_axi_mem;
@@ -221,6 +225,17 @@ class gv_axi_mem;
     bit         hold_arready;
     bit         hold_awready;
     int         hold_wready_beat;    // 0: no hold
+
+    // RESPONSE HOLDS BY STREAM
+    // A test can keep back the error responses of one stream's buffers, or
+    // every response of them, so that it places the error response against a
+    // register write of its own. Write responses created while the stream is
+    // in hold_writes are marked held and wait until the test clears the mark.
+    // A held response also holds back the later ones of its ID, as AXI
+    // ordering requires.
+    bit         hold_errors[int];
+    bit         hold_all[int];
+    bit         hold_writes[int];
 
     covergroup cg_read with function sample(int len, int id, int outstanding);
         cp_len: coverpoint len {
@@ -312,6 +327,11 @@ class gv_axi_mem;
 
     function void add_error(bit [39:0] base, longint unsigned size, bit [1:0] resp, bit on_read,
                             bit on_write, int count, int id = -1);
+        void'(plant_error(base, size, resp, on_read, on_write, count, id));
+    endfunction
+
+    function gv_error_range plant_error(bit [39:0] base, longint unsigned size, bit [1:0] resp,
+                                        bit on_read, bit on_write, int count, int id = -1);
         gv_error_range range = new();
         range.base = base;
         range.size = size;
@@ -321,6 +341,27 @@ class gv_axi_mem;
         range.remaining = count;
         range.id = id;
         error_ranges.push_back(range);
+        return range;
+    endfunction
+
+    function int stream_of(bit [39:0] addr);
+        gv_region region = find_region(addr, addr);
+        return (region == null) ? -1 : region.stream;
+    endfunction
+
+    function bit held_back(int stream, bit [1:0] resp);
+        if (stream < 0) return 0;
+        if (hold_all.exists(stream) && hold_all[stream]) return 1;
+        return resp[1] && hold_errors.exists(stream) && hold_errors[stream];
+    endfunction
+
+    // Reads and writes of a stream's buffers still outstanding in the model
+    function int outstanding_of(int stream);
+        int count = 0;
+        foreach (reads[i]) if (reads[i].stream == stream) count++;
+        foreach (writes[i]) if (writes[i].stream == stream) count++;
+        foreach (responses[i]) if (responses[i].stream == stream) count++;
+        return count;
     endfunction
 
     function bit [1:0] injected(bit [39:0] first, bit [39:0] last, bit is_write, bit [3:0] id);
@@ -514,6 +555,9 @@ class gv_axi_mem;
                 response.id = burst.id;
                 response.addr = burst.addr;
                 response.resp = burst.resp;
+                response.stream = burst.stream;
+                response.held = burst.stream >= 0 && hold_writes.exists(burst.stream) &&
+                                hold_writes[burst.stream];
                 response.due = cycle + gv_rng::range(profile.write_latency_min,
                                                      profile.write_latency_max);
                 responses.push_back(response);
@@ -539,7 +583,9 @@ class gv_axi_mem;
     function int pick_read();
         int candidates[$];
         foreach (reads[i])
-            if (reads[i].due <= cycle && oldest_of_id(i, reads[i].id)) candidates.push_back(i);
+            if (reads[i].due <= cycle && oldest_of_id(i, reads[i].id) &&
+                !held_back(reads[i].stream, reads[i].resp))
+                candidates.push_back(i);
         if (candidates.size() == 0) return -1;
         if (current_read != null)
             foreach (candidates[i])
@@ -553,6 +599,7 @@ class gv_axi_mem;
         foreach (responses[i]) begin
             bit blocked = 0;
             if (responses[i].due > cycle) continue;
+            if (responses[i].held || held_back(responses[i].stream, responses[i].resp)) continue;
             for (int j = 0; j < i; j++)
                 if (responses[j].id == responses[i].id) blocked = 1;
             if (!blocked) return i;
@@ -658,6 +705,7 @@ class gv_axi_mem;
             burst.addr = vif.araddr;
             burst.len = vif.arlen;
             burst.due = cycle + gv_rng::range(profile.read_latency_min, profile.read_latency_max);
+            burst.stream = stream_of(vif.araddr);
             check_burst("AR", vif.arid, vif.araddr, vif.arlen, vif.arsize, vif.arburst);
             check_read_range(burst);
             burst.resp = injected(burst.addr, {burst.addr[39:4], 4'h0} +
@@ -684,6 +732,7 @@ class gv_axi_mem;
             burst.id = vif.awid;
             burst.addr = vif.awaddr;
             burst.len = vif.awlen;
+            burst.stream = stream_of(vif.awaddr);
             check_burst("AW", vif.awid, vif.awaddr, vif.awlen, vif.awsize, vif.awburst);
             check_write_range(vif.awid, vif.awaddr, vif.awlen);
             burst.resp = injected(burst.addr, {burst.addr[39:4], 4'h0} +

@@ -6,5 +6,6 @@ package gv_tb_pkg;
     `include "gv_axi_mem.svh"
     `include "gv_axil_master.svh"
     `include "gv_venc_env.svh"
+    `include "gv_error_bound.svh"
     `include "gv_reconf_sched.svh"
 endpackage

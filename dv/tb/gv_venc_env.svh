@@ -162,6 +162,8 @@ class gv_job;
     bit        was_idr;
     bit        was_p;
     bit        refused;                // a push that met a stop and answered SLVERR
+    int        status = -1;            // status of its record, once taken
+    longint    record_cycle = -1;      // cycle its record was taken
     gv_stream_cfg cfg;                 // configuration committed when pushed
     rand int   gap;                    // cycles before the host pushes the next job
     int        gap_max;
@@ -488,6 +490,8 @@ class gv_scoreboard;
         if (job.expect_status < 0 && record.status != 0 && !job.allow.exists(record.status))
             fault($sformatf("stream %0d: %s, expected DONE", stream, record.text()));
         job.typed = record.status <= 3;
+        job.status = record.status;
+        job.record_cycle = mem.cycle;
         job.was_idr = record.idr;
         job.was_p = record.p_frame;
         if (s.status_count.exists(record.status)) s.status_count[record.status]++;
@@ -676,6 +680,12 @@ class gv_venc_host;
     int drains_dropped;           // pointer writes given up because a block reset came first
     bit [1:0] error_next_source;  // response planted on the next job's source reads
     bit [1:0] error_next_recon;   // response planted on the next job's reconstruction writes
+    // One row of a plane of the stream's next job (0 source luma, 1 source chroma, 2 and 3
+    // the reconstruction planes) answered error_next_resp once, to ARID 0 or AWID 2
+    int       error_next_plane[int];
+    int       error_next_row[int];
+    bit [1:0] error_next_resp[int];
+    gv_error_range last_planted[int];
     int       next_src_stride;    // source stride of the next job, 0 for the smallest
     event record_seen;
     std::semaphore service;            // held while one record is read and popped
@@ -851,6 +861,17 @@ class gv_venc_host;
             mem.add_error(job.src_y + 40'(stride * (h - 1)), stride, error_next_source, 1, 0, 1);
         if (error_next_recon != RESP_OKAY)
             mem.add_error(job.rec_y, rec_stride * 16 * hmb, error_next_recon, 0, 1, 1);
+        last_planted[stream] = null;
+        if (error_next_plane.exists(stream)) begin
+            int plane = error_next_plane[stream];
+            bit [39:0] bases[4] = '{job.src_y, job.src_uv, job.rec_y, job.rec_uv};
+            int strides[4] = '{stride, stride, rec_stride, rec_stride};
+            bit is_read = plane < 2;
+            last_planted[stream] = mem.plant_error(bases[plane] + 40'(strides[plane] * error_next_row[stream]),
+                                                   strides[plane], error_next_resp[stream], is_read,
+                                                   !is_read, 1, is_read ? 0 : 2);
+            error_next_plane.delete(stream);
+        end
         error_next_source = RESP_OKAY;
         error_next_recon = RESP_OKAY;
         next_src_stride = 0;

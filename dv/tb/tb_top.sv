@@ -110,6 +110,7 @@ module tb_top;
     gv_axi_mem     mem;
     gv_scoreboard  board;
     gv_venc_host   host;
+    gv_error_bound bound;
 
     string  test_name = "e2e_qcif";
     string  outdir = "build";
@@ -236,6 +237,7 @@ module tb_top;
         if ($test$plusargs("no_model")) board.model_compare = 0;
 `endif
         host = new(master, mem, board);
+        bound = new(axi, mem, board);
         board.inter_enable = BuildInter;
 `ifdef GV_MODEL
         board.model.inter_enable = BuildInter;
@@ -263,6 +265,7 @@ module tb_top;
         fork
             mem.run();
             master.monitor();
+            bound.run();
         join_none
         // A test with a short power-on pulse starts in the first cycle with rst_n high.
         repeat (power_on_pulse(test_name) > 0 ? power_on_pulse(test_name) : 16) @(posedge clk);
@@ -278,6 +281,9 @@ module tb_top;
         check(master.errors == 0, $sformatf("%0d register bus faults", master.errors));
         check(host.errors == 0, $sformatf("%0d host faults", host.errors));
         check(board.errors == 0, $sformatf("%0d scoreboard faults", board.errors));
+        bound.report();
+        check(bound.errors == 0, $sformatf("%0d new addresses of a frame more than %0d cycles after its error response",
+                                           bound.errors, bound.AddressCycles));
 `ifdef GV_MODEL
         $display("tb_top: model compared %0d frames, %0d mismatched, largest MB %0d bits, most vectors in two MBs %0d",
                  board.model.frames, board.model.mismatched_frames, board.model.max_layer_bits,
