@@ -873,6 +873,7 @@ endtask
 `include "gv_reg_map_tests.svh"
 `include "gv_geom_tests.svh"
 `include "gv_edge_tests.svh"
+`include "gv_error_tests.svh"
 
 task automatic run_test(string name);
     case (name)
@@ -968,6 +969,11 @@ task automatic run_test(string name);
         "e2e_edge_handover": test_e2e_edge_handover();
         "e2e_edge_qp":    test_e2e_edge_qp();
         "e2e_edge_qp_commit": test_e2e_edge_qp_commit();
+        "e2e_error_random", "e2e_error_random_2": test_e2e_error_random();
+        "e2e_error_last_write": test_e2e_error_last_write();
+        "e2e_error_ring": test_e2e_error_ring();
+        "e2e_error_reset": test_e2e_error_reset();
+        "e2e_error_abort_next": test_e2e_error_abort_next();
         default: $fatal(1, "unknown test %s", name);
     endcase
 endtask
