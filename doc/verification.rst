@@ -39,7 +39,10 @@ Memory model              ``gv_axi_mem.svh``                   AXI slave on ``m_
                                                                earlier transaction follows a reset. A test can
                                                                hold ARREADY or AWREADY low, or WREADY once the
                                                                burst at the head has taken a given number of
-                                                               beats
+                                                               beats. It can also hold back the error
+                                                               responses of one stream's buffers, or all their
+                                                               responses, and mark every write response of a
+                                                               stream to wait until the test releases it
 Register master           ``gv_axil_master.svh``               AXI4-Lite master on ``s_axil_*`` with random
                                                                address skew and random response-ready delays, and
                                                                a monitor of the response channels. An access
@@ -67,6 +70,10 @@ Header check              ``dv/scripts/check_headers.py``      SPS, PPS and ever
                                                                against the configuration of its own job
 Reconfiguration schedule  ``gv_reconf_sched.svh``              random streams, jobs and reconfiguration requests,
                                                                with port checks that tie each access to its job
+Error bound               ``gv_error_bound.svh``               every error response the encoder takes, and a
+                                                               fault for each new read or write address of the
+                                                               same frame more than 8 cycles after it, in every
+                                                               run (see Bus errors against stops)
 ========================  ===================================  ==================================================
 
 Memory checks
@@ -807,6 +814,32 @@ e2e_geom_commit                      the commit checks at their limits. On strea
                                      EP_RESERVE + 64 and 65,535 are accepted, each on a stream of
                                      its own that raises no error. Stream 0 then codes an IDR and
                                      a P frame at 16x16
+e2e_error_random                     four streams of 16x16 to 32x32 take 14 errors each, SLVERR
+                                     or DECERR on a source read, a reference read, a
+                                     reconstruction write or a ring write, each met by no stop,
+                                     an ABORT or a CMD.RESET written before, next to or after the
+                                     error response, while two more streams code P frames. Four
+                                     block resets follow, before and after an error response.
+                                     Records, STOP_CAUSE, error events, CANCELLED jobs, ring
+                                     pointers and counters are checked after every stop, and
+                                     every DONE frame is compared with the model, the rate
+                                     control of the CBR stream included (see Bus errors against
+                                     stops)
+e2e_error_random_2                   the same at seed 2 under the harsh profile
+e2e_error_last_write                 the error on a frame's last write response, found by holding
+                                     every write response of the stream, with no stop, an ABORT
+                                     or a CMD.RESET after it, on IDR and P frames
+e2e_error_ring                       SLVERR and DECERR on output DMA writes, in the middle of a
+                                     frame and on its first ring write, with no stop, an ABORT
+                                     before or after the response and a CMD.RESET, with
+                                     RING_WR_PTR unchanged after each
+e2e_error_reset                      the error response of a source read, a reference read or a
+                                     reconstruction write 0 to 3 cycles after a CMD.RESET is
+                                     taken and while it drains, with a job queued and a commit
+                                     pending, which the reset must drop
+e2e_error_abort_next                 an ABORT taken 1 to 5 cycles after the error response of a
+                                     source read or a reconstruction write, with the register
+                                     master presenting the write without skew
 reconf_random_1                      the random schedule on the default build at seed 1, compared
                                      with the model
 reconf_random_2                      the same at seed 2 under the harsh profile
@@ -1202,7 +1235,9 @@ Requirements
    * - Burst rules, random latency and backpressure, error injection
      - memory model in every test, e2e_axi_harsh, e2e_bus_error,
        e2e_axi_edges, e2e_axi_ring_min, e2e_axi_exokay_ring,
-       e2e_axi_error_ids
+       e2e_axi_error_ids, the error bound in every test, e2e_error_random,
+       e2e_error_random_2, e2e_error_last_write, e2e_error_ring,
+       e2e_error_reset, e2e_error_abort_next
    * - Reset in mid-traffic and an access in the first cycle after it
      - e2e_reset, e2e_reset_busy, e2e_reset_pending, e2e_reset_pulse1,
        e2e_reset_pulse2, e2e_reset_cut, the port rules in every test, and

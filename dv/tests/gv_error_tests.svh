@@ -553,7 +553,7 @@ task automatic test_e2e_error_random();
     int sizes[ErrStreams + ErrCleanStreams][2] = '{'{16, 16}, '{32, 16}, '{16, 32}, '{32, 32}, '{48, 32}, '{32, 32}};
     int walkers = 0;
     int frame = 1000;
-    string text = "";
+    gv_stream_cfg cfg;
 
     start_services();
     for (int s = 0; s < ErrStreams + ErrCleanStreams; s++) begin
@@ -561,7 +561,18 @@ task automatic test_e2e_error_random();
         err_cnt_error[s] = 0;
         err_clean_pushed[s] = 0;
         err_clean_dropped[s] = 0;
-        start_stream(s, clip_cfg(s, 24 + 3 * s, sizes[s][0], sizes[s][1]));
+        cfg = clip_cfg(s, 24 + 3 * s, sizes[s][0], sizes[s][1]);
+        // a stream reset clears the rate control, which the model comparison of the next frames shows
+        if (s == ErrStreams - 1) begin
+            cfg.cbr = 1;
+            cfg.target_bits = 1500;
+            cfg.bucket_bits = 12000;
+            cfg.fullness_bits = 6000;
+            cfg.qp_min = 18;
+            cfg.qp_max = 44;
+            cfg.i_qp_offset = -2;
+        end
+        start_stream(s, cfg);
     end
     for (int s = ErrStreams; s < ErrStreams + ErrCleanStreams; s++)
         fork
