@@ -108,6 +108,23 @@ task automatic err_write_stop(int stream, bit reset, output longint taken, outpu
     outstanding = mem.outstanding_of(stream);
 endtask
 
+// An error response of the stream that is due and first of its ID, so that
+// only the test holds it back
+function automatic bit err_held_due(int stream);
+    foreach (mem.reads[i])
+        if (mem.reads[i].stream == stream && mem.reads[i].resp[1] && mem.reads[i].due <= mem.cycle &&
+            mem.oldest_of_id(i, mem.reads[i].id))
+            return 1;
+    foreach (mem.responses[i])
+        if (mem.responses[i].stream == stream && mem.responses[i].resp[1] &&
+            mem.responses[i].due <= mem.cycle) begin
+            bit first = 1;
+            for (int j = 0; j < i; j++) if (mem.responses[j].id == mem.responses[i].id) first = 0;
+            if (first) return 1;
+        end
+    return 0;
+endfunction
+
 // Waits until every job has its record, within a limit.
 task automatic err_wait_records(gv_job jobs[$], string label, int limit = 100000);
     int waited = 0;
@@ -296,6 +313,12 @@ task automatic err_episode(int stream, int index, gv_err_episode ep, inout int f
     if (ep.held) begin
         waited = 0;
         while (planted.remaining != 0 && job.status < 0 && waited < 200000) begin
+            @(posedge clk);
+            waited++;
+        end
+        // the held response must be due, so that releasing it gives it at once
+        waited = 0;
+        while (planted.remaining == 0 && !err_held_due(stream) && waited < 5000) begin
             @(posedge clk);
             waited++;
         end
@@ -507,6 +530,11 @@ task automatic err_block_reset(int index, inout int frame);
         waited++;
     end
     check(planted.remaining == 0, $sformatf("%s: the erroneous access was not issued", label));
+    waited = 0;
+    while (!err_held_due(0) && waited < 5000) begin
+        @(posedge clk);
+        waited++;
+    end
     if (offset < 0) begin
         mem.hold_errors[0] = 0;
         while (bound.taken_in(planted.base, planted.size) < 0) @(posedge clk);
@@ -600,6 +628,7 @@ task automatic test_e2e_error_random();
                                                    err_cnt_error[s]));
     end
     for (int s = ErrStreams; s < ErrStreams + ErrCleanStreams; s++) begin
+        check(err_events(s) == 0, $sformatf("stream %0d: %0d error events", s, err_events(s)));
         check(status_count(s, 0) == err_clean_pushed[s] - err_clean_dropped[s] &&
               board.state(s).records == status_count(s, 0),
               $sformatf("stream %0d: %0d DONE of %0d records, %0d pushed and %0d dropped by block resets", s,
@@ -651,6 +680,7 @@ task automatic err_directed(gv_err_episode episodes[$], int width, int height, i
     jobs_wait_idle(0, "last frames", 200000);
     err_finished = 1;
     finish_streams();
+    check(err_events(1) == 0, $sformatf("stream 1: %0d error events", err_events(1)));
     check(status_count(1, 0) == err_clean_pushed[1] && board.state(1).records == err_clean_pushed[1],
           $sformatf("stream 1: %0d DONE of %0d records, %0d pushed", status_count(1, 0),
                     board.state(1).records, err_clean_pushed[1]));
