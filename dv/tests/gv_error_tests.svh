@@ -32,6 +32,7 @@ class gv_err_episode;
     rand bit        chroma;
     rand int        ring_block; // 64-byte block of the frame's ring bytes
     bit             last_write; // the error goes on the frame's last write response
+    int             last_id = -1; // of this ID, when the frame has one outstanding
     bit             commit;     // a commit is left pending under a stream reset
 
     constraint c_kind {
@@ -82,11 +83,11 @@ function automatic int err_events(int stream);
 endfunction
 
 // Writes ABORT or RESET. Gives the cycle in which the write was taken (the
-// later of its AW and W handshakes, in the memory model's numbering), and
-// the stream's reads and writes still outstanding in the memory model when
-// its response came. The write has taken effect by then, and a frame with a
-// transaction outstanding cannot have completed.
-task automatic err_write_stop(int stream, bit reset, output longint taken, output int outstanding);
+// later of its AW and W handshakes, in the memory model's numbering), the
+// cycle of its response, and the stream's reads and writes still outstanding
+// in the memory model then.
+task automatic err_write_stop(int stream, bit reset, output longint taken, output longint answered,
+                              output int outstanding);
     bit [15:0] addr = 16'(host.sreg(stream, "GV_S_CMD"));
     longint aw = -1;
     longint w_last = -1;
@@ -105,6 +106,7 @@ task automatic err_write_stop(int stream, bit reset, output longint taken, outpu
         end
     join
     taken = (aw > w) ? aw : w;
+    answered = mem.cycle;
     outstanding = mem.outstanding_of(stream);
 endtask
 
@@ -210,38 +212,53 @@ function automatic bit err_bursts_open(int stream);
     return 0;
 endfunction
 
-task automatic err_last_write(int stream, output gv_error_range planted);
+// Holds every write response of the stream until only the frame's last one
+// is left. The caller has set mem.hold_writes for the stream before the
+// frame's first write, and releases the response it gets back.
+task automatic park_last_write(int stream, output gv_write_response last, input int keep_id = -1,
+                               input int limit = 400000);
     gv_write_response held[$];
     int waited = 0;
+    int keep;
     longint released = mem.cycle;
-    forever begin
+    last = null;
+    while (waited < limit) begin
         @(posedge clk);
         waited++;
-        if (waited > 400000) begin
-            check(0, $sformatf("stream %0d: no last write response found", stream));
-            break;
-        end
         if (!bound.last_address.exists(stream) || mem.cycle - bound.last_address[stream] < ErrQuietCycles ||
             mem.cycle - released < ErrQuietCycles || err_bursts_open(stream) ||
             err_held_writes(stream, held) == 0)
             continue;
+        // the newest response, or the newest of the ID asked for, stays held
+        keep = held.size() - 1;
+        for (int i = 0; i < held.size(); i++) if (held[i].id == keep_id) keep = i;
         if (held.size() > 1) begin
-            for (int i = 0; i + 1 < held.size(); i++) held[i].held = 0;
+            for (int i = 0; i < held.size(); i++) if (i != keep) held[i].held = 0;
             released = mem.cycle;
             continue;
         end
-        held[0].resp = (waited % 2 == 0) ? RESP_SLVERR : RESP_DECERR;
-        held[0].held = 0;
-        planted = new();
-        planted.base = held[0].addr;
-        planted.size = 16;
-        $display("[%0d] e2e_error: stream %0d, the last write response (id %0d at %h) answered %0d",
-                 mem.cycle, stream, held[0].id, held[0].addr, held[0].resp);
-        err_count($sformatf("last write response, id %0d", held[0].id));
+        last = held[0];
         break;
     end
+    check(last != null, $sformatf("stream %0d: no last write response found in %0d cycles", stream, limit));
     mem.hold_writes[stream] = 0;
-    foreach (mem.responses[i]) if (mem.responses[i].stream == stream) mem.responses[i].held = 0;
+    foreach (mem.responses[i])
+        if (mem.responses[i].stream == stream && mem.responses[i] != last) mem.responses[i].held = 0;
+endtask
+
+// With hold set the response stays held, for the caller to release.
+task automatic err_last_write(int stream, int keep_id, bit [1:0] resp, bit hold,
+                              output gv_error_range planted, output gv_write_response last);
+    park_last_write(stream, last, keep_id);
+    planted = new();
+    if (last == null) return;
+    last.resp = resp;
+    last.held = hold;
+    planted.base = last.addr;
+    planted.size = 16;
+    $display("[%0d] e2e_error: stream %0d, the last write response (id %0d at %h) answered %0d",
+             mem.cycle, stream, last.id, last.addr, last.resp);
+    err_count($sformatf("last write response, id %0d", last.id));
 endtask
 
 // ONE EPISODE ON ONE STREAM
@@ -255,6 +272,7 @@ task automatic err_episode(int stream, int index, gv_err_episode ep, inout int f
     gv_error_range planted;
     longint start;
     longint stop_taken = -1;
+    longint stop_answered = -1;
     longint error_cycle;
     int outstanding = -1;
     int events;
@@ -268,6 +286,7 @@ task automatic err_episode(int stream, int index, gv_err_episode ep, inout int f
     int ring_wr;
     int unsigned gen_before;
     gv_stream_cfg kept_cfg;
+    gv_write_response last;
     err_stop_e stop = ep.stop;
 
     // a reference error needs a P frame
@@ -283,7 +302,7 @@ task automatic err_episode(int stream, int index, gv_err_episode ep, inout int f
     start = mem.cycle;
     if (ep.last_write) mem.hold_writes[stream] = 1;
     else planted = err_plant(stream, ep);
-    if (ep.held) mem.hold_errors[stream] = 1;
+    if (ep.held && !ep.last_write) mem.hold_errors[stream] = 1;
     host.push(stream, frame++, job);
     if (planted == null && !ep.last_write) planted = host.last_planted[stream];
     job.allow[2] = 1;
@@ -297,7 +316,8 @@ task automatic err_episode(int stream, int index, gv_err_episode ep, inout int f
         queued.allow[4] = 1;
         jobs.push_back(queued);
     end
-    if (ep.last_write) err_last_write(stream, planted);
+    if (ep.last_write)
+        err_last_write(stream, ep.last_id, ep.decerr ? RESP_DECERR : RESP_SLVERR, ep.held, planted, last);
     $display("[%0d] e2e_error: %s, error at %h, %0d jobs", mem.cycle, label, planted.base, jobs.size());
     if (ep.commit) begin
         gv_stream_cfg next = s.cfg.copy();
@@ -310,7 +330,24 @@ task automatic err_episode(int stream, int index, gv_err_episode ep, inout int f
     end
 
     // the stop, placed against the error response
-    if (ep.held) begin
+    if (ep.last_write && ep.held) begin
+        if (last == null || ep.stop == ERR_NO_STOP) begin
+            if (last != null) last.held = 0;
+        end else
+            fork
+                err_write_stop(stream, ep.stop == ERR_RESET, stop_taken, stop_answered, outstanding);
+                begin
+                    bit seen = 0;
+                    while (!seen) begin
+                        @(negedge clk);
+                        seen = axil.awvalid === 1'b1 && axil.awready === 1'b1 &&
+                               axil.awaddr == 16'(host.sreg(stream, "GV_S_CMD"));
+                    end
+                    repeat (ep.offset()) @(posedge clk);
+                    last.held = 0;
+                end
+            join
+    end else if (ep.held) begin
         waited = 0;
         while (planted.remaining != 0 && job.status < 0 && waited < 200000) begin
             @(posedge clk);
@@ -326,7 +363,7 @@ task automatic err_episode(int stream, int index, gv_err_episode ep, inout int f
             mem.hold_errors[stream] = 0;
         end else if (ep.offset() >= 0) begin
             fork
-                err_write_stop(stream, ep.stop == ERR_RESET, stop_taken, outstanding);
+                err_write_stop(stream, ep.stop == ERR_RESET, stop_taken, stop_answered, outstanding);
                 begin
                     bit seen = 0;
                     while (!seen) begin
@@ -348,7 +385,7 @@ task automatic err_episode(int stream, int index, gv_err_episode ep, inout int f
             // the rest of the frame's responses wait, so that the stop is still draining
             mem.hold_all[stream] = 1;
             repeat (-ep.offset() - 1) @(posedge clk);
-            err_write_stop(stream, ep.stop == ERR_RESET, stop_taken, outstanding);
+            err_write_stop(stream, ep.stop == ERR_RESET, stop_taken, stop_answered, outstanding);
             repeat (gv_rng::range(0, 40)) @(posedge clk);
             mem.hold_all[stream] = 0;
         end
@@ -361,7 +398,7 @@ task automatic err_episode(int stream, int index, gv_err_episode ep, inout int f
             waited++;
         end
         repeat (ep.early) @(posedge clk);
-        err_write_stop(stream, ep.stop == ERR_RESET, stop_taken, outstanding);
+        err_write_stop(stream, ep.stop == ERR_RESET, stop_taken, stop_answered, outstanding);
     end
 
     err_wait_records(jobs, label);
@@ -393,8 +430,8 @@ task automatic err_episode(int stream, int index, gv_err_episode ep, inout int f
             check(jobs[i].status inside {0, 3, 4}, $sformatf("%s: job %0d ended %s", label, jobs[i].tag,
                                                              status_name(jobs[i].status)));
     end
-    $display("[%0d] e2e_error: %s: error response at %0d, stop taken at %0d with %0d outstanding at its response, frame %s",
-             mem.cycle, label, error_cycle, stop_taken, outstanding, status_name(job.status));
+    $display("[%0d] e2e_error: %s: error response at %0d, stop taken at %0d and answered at %0d with %0d outstanding, frame %s",
+             mem.cycle, label, error_cycle, stop_taken, stop_answered, outstanding, status_name(job.status));
     if (ep.held && stop_taken >= 0 && error_cycle >= 0) begin
         int offset = int'(error_cycle - stop_taken);
         err_offsets[offset] = err_offsets.exists(offset) ? err_offsets[offset] + 1 : 1;
@@ -418,13 +455,17 @@ task automatic err_episode(int stream, int index, gv_err_episode ep, inout int f
         return;
     end
 
-    // STOP_CAUSE. An abort or reset written after a bus-error stop has ended
-    // stops a stream that is already stopped, which gives ABORTED. Where the
-    // ports cannot tell whether the stop had ended, either is accepted.
+    // STOP_CAUSE. The stop write takes effect by its response. An error
+    // response after that meets the stop while it drains, and a transaction of
+    // the frame still outstanding then means that the bus-error stop, if it had
+    // begun, had not ended, so both give BUS_ERROR. An abort or reset taken
+    // after a bus-error stop has ended stops a stopped stream, which gives
+    // ABORTED, and the test expects that when every record of the episode was
+    // taken before the write. Where the ports cannot tell, either is accepted.
     all_before = stop_taken >= 0;
     foreach (jobs[i]) if (jobs[i].record_cycle >= stop_taken) all_before = 0;
     if (!any_bus) expected_cause = 3;
-    else if (stop == ERR_NO_STOP || error_cycle < 0 || error_cycle >= stop_taken || outstanding > 0)
+    else if (stop == ERR_NO_STOP || error_cycle < 0 || error_cycle > stop_answered || outstanding > 0)
         expected_cause = 2;
     else if (all_before) expected_cause = 3;
     else expected_cause = -1;
@@ -432,8 +473,8 @@ task automatic err_episode(int stream, int index, gv_err_episode ep, inout int f
     cause = gv_regs_stop_cause(value);
     check(gv_regs_state(value) == 0 && gv_regs_jobs_held(value) == 0 &&
           (expected_cause < 0 ? cause inside {2, 3} : cause == expected_cause),
-          $sformatf("%s: STATUS %h, expected stopped with cause %0d (error response at %0d, stop taken at %0d with %0d outstanding at its response)",
-                    label, value, expected_cause, error_cycle, stop_taken, outstanding));
+          $sformatf("%s: STATUS %h, expected stopped with cause %0d (error response at %0d, stop taken at %0d and answered at %0d with %0d outstanding)",
+                    label, value, expected_cause, error_cycle, stop_taken, stop_answered, outstanding));
     err_count_cause($sformatf("%s %s", stop.name(), expected_cause < 0 ? "either" :
                               status_name(expected_cause)));
     err_count($sformatf("%s %s", status_name(job.status), stop.name()));
@@ -700,18 +741,26 @@ function automatic void err_report();
     $display("%s: error response minus stop write (cycles:count)%s", test_name, text);
 endfunction
 
-// The error on the frame's last write response, with no stop, with an abort
-// after it and with a stream reset after it, on IDR and P frames.
+// The error on the frame's last write response, a reconstruction write or a
+// ring write, with no stop, with an abort or a stream reset after it, on IDR
+// and P frames, and with the abort or reset written first.
 task automatic test_e2e_error_last_write();
     gv_err_episode episodes[$];
     err_stop_e stops[3] = '{ERR_NO_STOP, ERR_ABORT, ERR_RESET};
-    for (int i = 0; i < 6; i++) begin
+    for (int i = 0; i < 12; i++) begin
         gv_err_episode ep = err_make(ERR_RECON, i % 2, stops[i % 3], 0, 0, 0, 0);
         ep.last_write = 1;
-        if (i >= 3) begin
-            // a P frame first, so that the frame with the error reads a reference
-            ep.kind = ERR_REFERENCE;
-        end
+        ep.last_id = (i % 4 < 2) ? 2 : 3;
+        // a P frame first, so that the frame with the error reads a reference
+        if (i >= 6) ep.kind = ERR_REFERENCE;
+        episodes.push_back(ep);
+    end
+    // the stop written first, and the last response given 0 to 3 or 24 cycles later
+    for (int i = 0; i < 8; i++) begin
+        gv_err_episode ep = err_make(ERR_RECON, i % 2, (i % 4 < 2) ? ERR_ABORT : ERR_RESET, 1,
+                                     (i < 4) ? 1 : 2, (i < 4) ? i : 20, 0);
+        ep.last_write = 1;
+        ep.last_id = (i % 2 == 0) ? 2 : 3;
         episodes.push_back(ep);
     end
     err_directed(episodes, 32, 32);
@@ -736,7 +785,9 @@ endtask
 
 // The error response comes after a stream reset was written: 0 to 3 cycles
 // after it and while the reset drains, on a source read, a reference read
-// and a reconstruction write, with a job queued and a commit pending.
+// and a reconstruction write, with a job queued and a commit pending. Then
+// the reset is written during the bus-error stop, which must still end as a
+// reset.
 task automatic test_e2e_error_reset();
     gv_err_episode episodes[$];
     err_kind_e kinds[3] = '{ERR_SOURCE, ERR_REFERENCE, ERR_RECON};
@@ -745,6 +796,14 @@ task automatic test_e2e_error_reset();
         foreach (magnitudes[m]) begin
             gv_err_episode ep = err_make(kinds[k], m % 2, ERR_RESET, 1, m < 2 ? 1 : 2, magnitudes[m], 1,
                                          200 + 200 * m, k == 1);
+            ep.commit = 1;
+            episodes.push_back(ep);
+        end
+    // the reset written 1, 4 and 21 cycles after the error response, during the bus-error stop
+    foreach (kinds[k])
+        for (int m = 0; m < 3; m++) begin
+            gv_err_episode ep = err_make(kinds[k], m % 2, ERR_RESET, 1, 0, (m == 0) ? 0 : (m == 1) ? 3 : 20, 1,
+                                         300 + 200 * m, k == 2);
             ep.commit = 1;
             episodes.push_back(ep);
         end
