@@ -826,17 +826,20 @@ e2e_error_random                     four streams of 16x16 to 32x32 take 14 erro
                                      control of the CBR stream included (see Bus errors against
                                      stops)
 e2e_error_random_2                   the same at seed 2 under the harsh profile
-e2e_error_last_write                 the error on a frame's last write response, found by holding
-                                     every write response of the stream, with no stop, an ABORT
-                                     or a CMD.RESET after it, on IDR and P frames
+e2e_error_last_write                 the error on a frame's last write response, a reconstruction
+                                     or a ring write, found by holding every write response of
+                                     the stream, with no stop, an ABORT or a CMD.RESET after it,
+                                     on IDR and P frames, and with the ABORT or CMD.RESET taken 0
+                                     to 3 or 20 cycles before it
 e2e_error_ring                       SLVERR and DECERR on output DMA writes, in the middle of a
                                      frame and on its first ring write, with no stop, an ABORT
                                      before or after the response and a CMD.RESET, with
                                      RING_WR_PTR unchanged after each
 e2e_error_reset                      the error response of a source read, a reference read or a
                                      reconstruction write 0 to 3 cycles after a CMD.RESET is
-                                     taken and while it drains, with a job queued and a commit
-                                     pending, which the reset must drop
+                                     taken and while it drains, and a CMD.RESET taken 1, 4 and
+                                     21 cycles after the error response, each with a job queued
+                                     and a commit pending, which the reset must drop
 e2e_error_abort_next                 an ABORT taken 1 to 5 cycles after the error response of a
                                      source read or a reconstruction write, with the register
                                      master presenting the write without skew
@@ -1029,6 +1032,71 @@ taken an error response of its frame, or writes none. e2e_edge_slots is
 e2e_edge_slots_reuse with the frame of each error followed by an abort held
 to BUS_ERROR. Both fail at seeds 1, 2 and 3, in 20 to 47 processor seconds a
 run. See Known issues.
+
+Bus errors against stops
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The e2e_error tests hold the design to the rules of the interface note for
+an error response that meets an abort, a stream reset or a block reset
+(sections Bus error, Reset, Interrupt and Requests that meet). A job's
+buffers tell which stream an access belongs to, and a stream has one frame
+in flight, so the testbench knows the frame of every error response that the
+encoder takes.
+
+The memory model can keep a planted error response back until it is due and
+first of its ID, so that a test can place it against its own register write.
+The response is then given a set number of cycles after the ABORT or RESET
+write is taken, or the write follows it by a set number of cycles. In the
+second case the stream's other responses are held until the write is
+answered, so that the bus-error stop is still draining when the write takes
+effect. The cycles from the write to the error response are measured at the
+ports and printed. Unheld errors meet a stop written at a random time after
+the frame's first source read, so the stop can also come before the access
+with the error is issued.
+
+After each error the test requires:
+
+* BUS_ERROR for a frame that took an error response, DONE for a frame with
+  neither an error response nor a stop, and DONE or ABORTED for one with a
+  stop only,
+* CANCELLED for every job queued behind a killed frame,
+* one error event when the frame ended BUS_ERROR and none otherwise,
+  counted by the interrupt service until 300 cycles after the last record,
+  and none for a stream without errors,
+* STOP_CAUSE BUS_ERROR when the frame ended BUS_ERROR and ABORTED otherwise,
+* REF invalid and CMD clear, and after a stream reset the counters and both
+  ring pointers at 0 and a pending commit dropped, otherwise RING_WR_PTR
+  unchanged and CNT_ERROR counting the BUS_ERROR and ABORTED records since
+  the last reset.
+
+A stop write takes effect by its response. An abort or reset taken after a
+bus-error stop has ended stops a stopped stream and gives ABORTED. The test
+expects BUS_ERROR when the error response came after the write's response or
+a transaction of the stream was still outstanding then, and ABORTED when
+every record of the error was taken before the write. In between the ports
+cannot tell the order, and either cause is accepted and counted. The stream
+is then enabled again, and the scoreboard requires its next DONE frame to be
+an IDR and compares it with the model.
+
+The error bound (``gv_error_bound.svh``) runs in every top-level run and acts
+in every run that takes an error response. From the cycle E of the handshake
+of an R beat or B response with SLVERR or DECERR, an ARVALID or AWVALID for a
+buffer of the same stream that was not already waiting for its ready is a
+fault from cycle E + 9 on. The window closes when the frame's BUS_ERROR or
+ABORTED record has been taken, when the stream holds no job, or at a block
+reset. The tests enable a stopped stream only after every record of the stop
+has been taken, so no later frame falls into a window. The data beats of an
+accepted write address are checked by the memory model (WLAST, beats left
+over) and by the final check of the e2e_error tests that no write burst
+waits for data.
+
+e2e_error_random runs four error streams side by side. Stream 3 uses CBR,
+so that the model comparison shows the rate control cleared by each stream
+reset and kept by each abort. Two more streams code P frames throughout, and
+every one of their frames must end DONE, except those a block reset drops.
+Each block reset is checked against the reset values of IRQ_STATUS and of
+every stream's STATUS, REF, CPL_HEAD, counters and ring pointers, and no burst
+may follow it before the next push.
 
 Unit tests
 ----------

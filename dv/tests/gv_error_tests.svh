@@ -92,8 +92,9 @@ task automatic err_write_stop(int stream, bit reset, output longint taken, outpu
     longint aw = -1;
     longint w_last = -1;
     longint w = -1;
+    gv_stream_state s = board.state(stream);
     // no pointer of the old ring may be written after a reset
-    if (reset) board.state(stream).consumed.delete();
+    if (reset) s.consumed.delete();
     fork
         host.swrite(stream, "GV_S_CMD", reg_const(reset ? "GV_CMD_RESET" : "GV_CMD_ABORT"));
         while (aw < 0 || w < 0) begin
