@@ -815,8 +815,11 @@ class gv_venc_host;
     // frame from the stream's clip and pushes the job.
     // With may_refuse set, a push that meets a stop of the stream may answer SLVERR, and the job
     // then comes back with refused set and nothing queued.
+    // With stage_only set the job is staged and JOB_PUSH is left to the caller,
+    // which hands the job to pushed() once its push is answered OKAY.
     task push(int stream, int frame, output gv_job job, input bit [1:0] expect_resp = RESP_OKAY,
-              input int width = -1, input int height = -1, input bit may_refuse = 0);
+              input int width = -1, input int height = -1, input bit may_refuse = 0,
+              input bit stage_only = 0);
         gv_stream_state s = board.state(stream);
         gv_region region;
         int unsigned cfg_status;
@@ -890,6 +893,7 @@ class gv_venc_host;
         job.gen = gv_regs_cfg_gen(cfg_status);
         job.push_cycle = mem.cycle;
         if (s.cfg != null) job.cfg = s.cfg.copy();
+        if (stage_only) return;
         if (may_refuse) begin
             bit [1:0] resp;
             master.write(16'(sreg(stream, "GV_S_JOB_PUSH")), 1, resp);
@@ -906,6 +910,11 @@ class gv_venc_host;
             foreach (job.regions[i]) job.regions[i].active = 0;
         end
     endtask
+
+    function void pushed(gv_job job);
+        board.state(job.stream).next_tag++;
+        board.pushed(job);
+    endfunction
 
     // The clip file is NV12, frames back to back at the clip's own size.
     // A job smaller than the clip takes the top-left part of each frame.

@@ -874,6 +874,7 @@ endtask
 `include "gv_geom_tests.svh"
 `include "gv_edge_tests.svh"
 `include "gv_error_tests.svh"
+`include "gv_engine_tests.svh"
 
 task automatic run_test(string name);
     case (name)
@@ -974,6 +975,7 @@ task automatic run_test(string name);
         "e2e_error_ring": test_e2e_error_ring();
         "e2e_error_reset": test_e2e_error_reset();
         "e2e_error_abort_next": test_e2e_error_abort_next();
+        "e2e_reg_worst":  test_e2e_reg_worst();
         default: $fatal(1, "unknown test %s", name);
     endcase
 endtask
