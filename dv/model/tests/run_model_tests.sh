@@ -18,15 +18,28 @@ if ! python3 -c "import numpy" 2>/dev/null; then
 fi
 python3 -c "import numpy" 2>/dev/null || { echo "FAIL run_model_tests: NumPy not available" >&2; exit 1; }
 
+# GENERATED COST TABLE, in the model and in the algorithms note
+python3 "$root/dv/scripts/cabac_cost_table.py" | cmp -s - "$root/dv/model/gvm_cabac_cost.h" ||
+    { echo "FAIL gvm_cabac_cost.h differs from its generator" >&2; exit 1; }
+python3 "$root/dv/scripts/cabac_cost_table.py" --rst >"$build/cabac_cost.rst"
+python3 - "$build/cabac_cost.rst" "$root/doc/algorithms.rst" <<'PY' ||
+import sys
+sys.exit(0 if open(sys.argv[1]).read() in open(sys.argv[2]).read() else 1)
+PY
+    { echo "FAIL the algorithms note's cost table differs from its generator" >&2; exit 1; }
+
 # BUILD
 model_sources=$(ls "$root"/dv/model/*.c | grep -v gvm_main.c)
 cc=${CC:-gcc}
 $cc -std=c99 -O2 -Wall -Wextra -Werror -o "$build/gvm" $model_sources "$root/dv/model/gvm_main.c" -lm
 $cc -std=c99 -O2 -Wall -Wextra -Werror -I"$root/dv/model" -o "$build/gvm_selftest" \
     "$root/dv/model/tests/gvm_selftest.c" $model_sources -lm
+$cc -std=c99 -O2 -Wall -Wextra -Werror -I"$root/dv/model" -o "$build/gvm_cabac_selftest" \
+    "$root/dv/model/tests/gvm_cabac_selftest.c" $model_sources -lm
 
-# UNIT SELF-TEST
+# UNIT SELF-TESTS
 "$build/gvm_selftest"
+"$build/gvm_cabac_selftest"
 
 # DPI IMPORTS, compiled as C++ the way the simulator builds them
 rm -rf "$build/dpi"
