@@ -843,6 +843,12 @@ e2e_error_reset                      the error response of a source read, a refe
 e2e_error_abort_next                 an ABORT taken 1 to 5 cycles after the error response of a
                                      source read or a reconstruction write, with the register
                                      master presenting the write without skew
+e2e_reg_worst                        register accesses timed at the ports against the engine's
+                                     work: a read 0 to 12 cycles after a push, and a read and a
+                                     write against a completion made due by releasing a held
+                                     write response and the dispatch of the job queued behind it,
+                                     over 41 offsets in two orders. Every latency is held to the
+                                     bounds of the interface note (see Results and Known issues)
 reconf_random_1                      the random schedule on the default build at seed 1, compared
                                      with the model
 reconf_random_2                      the same at seed 2 under the harsh profile
@@ -1105,6 +1111,34 @@ every one of their frames must end DONE, except those a block reset drops.
 Each block reset is checked against the reset values of IRQ_STATUS and of
 every stream's STATUS, REF, CPL_HEAD, counters and ring pointers, and no burst
 may follow it before the next push.
+
+On the RTL of the release the six tests failed in the ways the known faults
+predict, which shows that they can fail (seed 1, ``run_top.py --test`` with
+the simulator of ``make top``). Frames that took an error response ended
+ABORTED when an abort or reset met them, in 24 checks of e2e_error_random,
+24 of e2e_error_random_2, 12 of the 21 errors of e2e_error_reset, 5 of the
+10 of e2e_error_abort_next (every reconstruction write error) and 3 of the
+5 of e2e_error_ring. Reconstruction and ring write errors did not kill
+their frame, which the error bound reported up to 5,630 cycles after the
+response. e2e_error_last_write passed there while its stops followed the
+error, and failed 4 times when the stop was taken 20 cycles before the
+last write response. To show the remaining checks failing, we changed
+eight expected values on a copy of the test file (STOP_CAUSE, the error
+event count, CANCELLED, the counters and ring pointers after a stream
+reset, RING_WR_PTR, CFG_STATUS, CNT_ERROR and the BUS_ERROR status), and
+each changed check failed in e2e_error_last_write and e2e_error_reset.
+
+With the kill on an error response and the engine's fixed rotation merged,
+all six pass at their seeds, in 14 to 35 processor seconds each on the
+loaded machine. e2e_error_random took 252,827 cycles, with 56 errors, 54
+of them taken, 4 block resets and 161 records, and e2e_error_random_2 took
+325,236 cycles. The latest new address of a killed frame came 2 cycles
+after its error response. e2e_error_abort_next took the ABORT 1 to 5
+cycles after the error response, and e2e_error_reset took the error
+response 1 to 3 cycles after the CMD.RESET in 6 of its 21 errors. With the
+merged RTL e2e_bus_error, e2e_axi_error_ids, e2e_jobs_records,
+e2e_jobs_states, e2e_status16, e2e_edge_slots_reuse, e2e_edge_error_abort
+and e2e_edge_slots pass with the error bound on.
 
 Unit tests
 ----------
@@ -1584,8 +1618,9 @@ DR-19  e2e_reset_pulse1, e2e_reset_pulse2,          pass, ``make gls_reset_rtl``
 DR-20  control unit test (register latency with     the unit test passes within the bounds
        every stream busy), ``a_read_latency``,      (see Results), and the assertions hold
        ``a_write_latency`` and ``a_engine_order``   in it and in the top-level tests that
-       in every simulation, e2e_reg_latency16       use registers, jobs and rings, and
-                                                    e2e_reg_latency16 passes within them
+       in every simulation, e2e_reg_latency16,      use registers, jobs and rings.
+       e2e_reg_worst                                e2e_reg_latency16 passes within them,
+                                                    and e2e_reg_worst reaches the read bound
 DR-21  ``make formal``                              commit atomicity and ring room proved,
                                                     job progress bounded only (see Known
                                                     issues)
@@ -1616,7 +1651,10 @@ DR-31  gvm_cabac_selftest bin rule cases,           settled by R4 in the note an
        ``make cabac-rules``                         I_PCM at QP 20 and below and on noise
                                                     remains (see Known issues)
 DR-32  wrarb, dbf and odma unit tests (``make       pass, with addresses taken back in
-       unit``)                                      each
+       unit``), the error bound in every top-level  each. At the ports no new address of a
+       run, e2e_error_random, e2e_error_random_2,   killed frame came later than 2 cycles
+       e2e_error_ring and e2e_error_last_write      after its error response (see Bus
+                                                    errors against stops)
 =====  ===========================================  ========================================
 
 Results
@@ -1630,12 +1668,18 @@ Make target          Figure                                  Result             
                      each
 ``make top``         Longest abort or reset drain in the     832 cycles (reconf_random_2)       4,000
                      regression suite
-``make top``         Worst register read and write latency   24 and 26 cycles                   28, 73
+``make top``         Worst register read and write latency   33 and 24 cycles                   37, 37
                      with sixteen streams busy
                      (e2e_reg_latency16)
-``make top``         Worst register read and write latency   24 and 35 cycles                   28, 73
+``make top``         Worst register read and write latency   33 and 25 cycles                   37, 37
                      under bursts of records that need no
                      coding (e2e_reg_burst16)
+``make top``         Longest register read and write         37 and 28 cycles                   37, 37
+                     latency built at the ports
+                     (e2e_reg_worst)
+``make top``         Latest new address of a killed frame    2 cycles                           8
+                     after its error response (error bound,
+                     e2e_error_random)
 ``make unit``        Writer, worst I_PCM macroblock          590 cycles                         640
                      (bsw_worst)
 ``make unit``        Writer, worst CAVLC macroblock          549 cycles                         640
@@ -3071,12 +3115,26 @@ Control and registers:
   one of 73 within 150 cycles, in bounded runs of the same harness outside
   ``make formal`` (the second took about six minutes). The control unit
   test reached 24 cycles for a read and 50 to 53 for a write at seeds 1 to
-  9. e2e_reg_burst16 builds bursts of records without coding, but no
-  directed test builds the worst cases of the table in the interface note,
-  which need a write or read to arrive in the cycle a given dispatch or
-  completion is taken, and the host cannot time that from the ports. The
-  unit test answers QP requests as the rate control would, and only the
+  9. e2e_reg_burst16 builds bursts of records without coding. The unit
+  test answers QP requests as the rate control would, and only the
   top-level tests use the rate control itself.
+* e2e_reg_worst builds the worst cases of the interface note's table at
+  the ports (section Registers, fixed rotation). The host can time a
+  completion, because a frame completes a fixed time after its last write
+  response and the memory model holds that response until the test
+  releases it, and the dispatch of the job queued behind the frame
+  follows the completion. With a read served just before the trial, so
+  that the completion has the first claim, the read reached its bound of
+  37 cycles at one offset: it came due as the completion was taken, and a
+  write and the dispatch with the 9-cycle answer went ahead of it. The
+  write's worst case needs a second completion due while the dispatch
+  with the 12-cycle answer runs. The host cannot time that, because it
+  would need two frames held at their last write response at once, and a
+  held response holds back every later response of its ID, which every
+  frame uses for its reconstruction and ring writes. The closest case,
+  the write due just after that dispatch with a read ahead of it, reached
+  28 cycles against the bound of 37 (``make top``, seed 1, the merged RTL
+  of the fixed rotation).
 * The single-stream build holds one frame at a time, so its run of the
   latency load has no burst of completions.
 * The latency assertions stop counting while a response is held back by
@@ -3182,15 +3240,42 @@ Records after errors and stops:
 
 * The port bound of 8 cycles from an error response to the last new
   ARVALID or AWVALID of its frame (interface note, section Bus error) is
-  not checked at the ports by any test yet. By the design the last new
-  address can be presented 2 cycles after the response, and the bound
-  checkers assert the two internal steps: the deblocking writeback and the
+  checked at the ports by the error bound of the testbench in every
+  top-level run that takes an error response. The bound checkers of the
+  RTL also assert the two internal steps: the deblocking writeback and the
   output DMA report in the cycle after each error response, and the slot
   table kills the slot in the cycle after any report. The fetch unit
   reports only the first error response of a frame, and no checker asserts
-  its report's timing, which its unit test checks. e2e_edge_error_abort
-  allows 100 cycles, after which no byte of the frame may be read or
-  written.
+  its report's timing, which its unit test checks.
+* The error bound tells the frame of an error response by the stream that
+  owns the buffer. A later frame of the same stream inside a window would
+  be reported as the killed frame's, so a test must enable a stopped
+  stream only after the records of the stop have been taken, as every test
+  in the suite does.
+* On the RTL of the release the error bound fails e2e_bus_error,
+  e2e_axi_error_ids, e2e_jobs_records and e2e_edge_slots_reuse, which
+  passed before it was added. Their reconstruction and ring write errors
+  did not kill the frame, which went on reading and writing, in
+  e2e_bus_error for 5,222 cycles after the error response. With the kill
+  on an error response all four pass.
+* The e2e_error tests place a held error response against the stop write
+  to the cycle only where the encoder takes the response at once. The
+  measured distance from the write to the response is printed with each
+  run. A stop write whose response came before the error response, or
+  that left no transaction of the stream outstanding, leaves the order of
+  the stop and the end of the bus-error stop to the engine, and then
+  either STOP_CAUSE is accepted. This was the case for 2 of 56 errors in
+  e2e_error_random, 4 of 56 in e2e_error_random_2, 12 of 20 in
+  e2e_error_last_write and 2 of 5 in e2e_error_ring.
+* e2e_error_last_write takes as the frame's last write response the one
+  left held once the stream has presented no address for 1,500 cycles with
+  every other response released. It does not check from the ports that
+  the frame had no write left to issue.
+* The e2e_error tests and e2e_reg_worst have run in the simulator only.
+  Verilator 5.052 accepted the testbench (a build of e2e_error_abort_next
+  passed elaboration and was stopped in its compile after about 30 minutes
+  on the loaded machine), so they have not run in Verilator or in a
+  coverage build.
 * The error report and kill path has run in ``make unit``, ``make top``,
   ``make known``, ``make mutants`` and ``make formal``, where every proof
   task ended as required. ``make coverage`` has not run since it was
