@@ -1115,12 +1115,13 @@ may follow it before the next push.
 On the RTL of the release the six tests failed in the ways the known faults
 predict, which shows that they can fail (seed 1, ``run_top.py --test`` with
 the simulator of ``make top``). Frames that took an error response ended
-ABORTED when an abort or reset met them, in 24 checks of e2e_error_random,
-24 of e2e_error_random_2, 12 of the 21 errors of e2e_error_reset, 5 of the
-10 of e2e_error_abort_next (every reconstruction write error) and 3 of the
-5 of e2e_error_ring. Reconstruction and ring write errors did not kill
-their frame, which the error bound reported up to 5,630 cycles after the
-response. e2e_error_last_write passed there while its stops followed the
+ABORTED when an abort or reset met them, 23 of the 56 errors of
+e2e_error_random and of e2e_error_random_2 each, 11 of the 21 of
+e2e_error_reset, 5 of the 10 of e2e_error_abort_next (every reconstruction
+write error) and 3 of the 5 of e2e_error_ring. Reconstruction and ring
+write errors did not kill their frame, and the error bound reported 51,
+53, 115, 3 and 1 new addresses of killed frames in these five tests, up to
+5,616 cycles after the response. e2e_error_last_write passed there while its stops followed the
 error, and failed 4 times when the stop was taken 20 cycles before the
 last write response. To show the remaining checks failing, we changed
 eight expected values on a copy of the test file (STOP_CAUSE, the error
