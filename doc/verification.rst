@@ -844,11 +844,12 @@ e2e_error_abort_next                 an ABORT taken 1 to 5 cycles after the erro
                                      source read or a reconstruction write, with the register
                                      master presenting the write without skew
 e2e_reg_worst                        register accesses timed at the ports against the engine's
-                                     work: a read 0 to 12 cycles after a push, and a read and a
-                                     write against a completion made due by releasing a held
-                                     write response and the dispatch of the job queued behind it,
-                                     over 41 offsets in two orders. Every latency is held to the
-                                     bounds of the interface note (see Results and Known issues)
+                                     work: a read from 2 cycles before to 12 after a push, and a
+                                     read and a write against a completion made due by releasing
+                                     a held write response and the dispatch of the job queued
+                                     behind it, over 41 offsets in two orders. Every latency is
+                                     held to the bounds of the interface note (see Results and
+                                     Known issues)
 reconf_random_1                      the random schedule on the default build at seed 1, compared
                                      with the model
 reconf_random_2                      the same at seed 2 under the harsh profile
