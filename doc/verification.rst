@@ -39,7 +39,10 @@ Memory model              ``gv_axi_mem.svh``                   AXI slave on ``m_
                                                                earlier transaction follows a reset. A test can
                                                                hold ARREADY or AWREADY low, or WREADY once the
                                                                burst at the head has taken a given number of
-                                                               beats
+                                                               beats. It can also hold back the error
+                                                               responses of one stream's buffers, or all their
+                                                               responses, and mark every write response of a
+                                                               stream to wait until the test releases it
 Register master           ``gv_axil_master.svh``               AXI4-Lite master on ``s_axil_*`` with random
                                                                address skew and random response-ready delays, and
                                                                a monitor of the response channels. An access
@@ -67,6 +70,10 @@ Header check              ``dv/scripts/check_headers.py``      SPS, PPS and ever
                                                                against the configuration of its own job
 Reconfiguration schedule  ``gv_reconf_sched.svh``              random streams, jobs and reconfiguration requests,
                                                                with port checks that tie each access to its job
+Error bound               ``gv_error_bound.svh``               every error response the encoder takes, and a
+                                                               fault for each new read or write address of the
+                                                               same frame more than 8 cycles after it, in every
+                                                               run (see Bus errors against stops)
 ========================  ===================================  ==================================================
 
 Memory checks
@@ -807,6 +814,42 @@ e2e_geom_commit                      the commit checks at their limits. On strea
                                      EP_RESERVE + 64 and 65,535 are accepted, each on a stream of
                                      its own that raises no error. Stream 0 then codes an IDR and
                                      a P frame at 16x16
+e2e_error_random                     four streams of 16x16 to 32x32 take 14 errors each, SLVERR
+                                     or DECERR on a source read, a reference read, a
+                                     reconstruction write or a ring write, each met by no stop,
+                                     an ABORT or a CMD.RESET written before, next to or after the
+                                     error response, while two more streams code P frames. Four
+                                     block resets follow, before and after an error response.
+                                     Records, STOP_CAUSE, error events, CANCELLED jobs, ring
+                                     pointers and counters are checked after every stop, and
+                                     every DONE frame is compared with the model, the rate
+                                     control of the CBR stream included (see Bus errors against
+                                     stops)
+e2e_error_random_2                   the same at seed 2 under the harsh profile
+e2e_error_last_write                 the error on a frame's last write response, a reconstruction
+                                     or a ring write, found by holding every write response of
+                                     the stream, with no stop, an ABORT or a CMD.RESET after it,
+                                     on IDR and P frames, and with the ABORT or CMD.RESET taken 0
+                                     to 3 or 20 cycles before it
+e2e_error_ring                       SLVERR and DECERR on output DMA writes, in the middle of a
+                                     frame and on its first ring write, with no stop, an ABORT
+                                     before or after the response and a CMD.RESET, with
+                                     RING_WR_PTR unchanged after each
+e2e_error_reset                      the error response of a source read, a reference read or a
+                                     reconstruction write 0 to 3 cycles after a CMD.RESET is
+                                     taken and while it drains, and a CMD.RESET taken 1, 4 and
+                                     21 cycles after the error response, each with a job queued
+                                     and a commit pending, which the reset must drop
+e2e_error_abort_next                 an ABORT taken 1 to 5 cycles after the error response of a
+                                     source read or a reconstruction write, with the register
+                                     master presenting the write without skew
+e2e_reg_worst                        register accesses timed at the ports against the engine's
+                                     work: a read from 2 cycles before to 12 after a push, and a
+                                     read and a write against a completion made due by releasing
+                                     a held write response and the dispatch of the job queued
+                                     behind it, over 41 offsets in two orders. Every latency is
+                                     held to the bounds of the interface note (see Results and
+                                     Known issues)
 reconf_random_1                      the random schedule on the default build at seed 1, compared
                                      with the model
 reconf_random_2                      the same at seed 2 under the harsh profile
@@ -1004,6 +1047,100 @@ regression suite. At each seed all 14 frames of e2e_edge_error_abort ended
 BUS_ERROR with one error event each, and all 10 error-and-abort frames of
 e2e_edge_slots ended BUS_ERROR and raised the error event. STOP_CAUSE read ABORTED where the abort came after the
 bus-error stop had ended (see Known issues).
+
+Bus errors against stops
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The e2e_error tests hold the design to the rules of the interface note for
+an error response that meets an abort, a stream reset or a block reset
+(sections Bus error, Reset, Interrupt and Requests that meet). A job's
+buffers tell which stream an access belongs to, and a stream has one frame
+in flight, so the testbench knows the frame of every error response that the
+encoder takes.
+
+The memory model can keep a planted error response back until it is due and
+first of its ID, so that a test can place it against its own register write.
+The response is then given a set number of cycles after the ABORT or RESET
+write is taken, or the write follows it by a set number of cycles. In the
+second case the stream's other responses are held until the write is
+answered, so that the bus-error stop is still draining when the write takes
+effect. The cycles from the write to the error response are measured at the
+ports and printed. Unheld errors meet a stop written at a random time after
+the frame's first source read, so the stop can also come before the access
+with the error is issued.
+
+After each error the test requires:
+
+* BUS_ERROR for a frame that took an error response, DONE for a frame with
+  neither an error response nor a stop, and DONE or ABORTED for one with a
+  stop only,
+* CANCELLED for every job queued behind a killed frame,
+* one error event when the frame ended BUS_ERROR and none otherwise,
+  counted by the interrupt service until 300 cycles after the last record,
+  and none for a stream without errors,
+* STOP_CAUSE BUS_ERROR when the frame ended BUS_ERROR and ABORTED otherwise,
+* REF invalid and CMD clear, and after a stream reset the counters and both
+  ring pointers at 0 and a pending commit dropped, otherwise RING_WR_PTR
+  unchanged and CNT_ERROR counting the BUS_ERROR and ABORTED records since
+  the last reset.
+
+A stop write takes effect by its response. An abort or reset taken after a
+bus-error stop has ended stops a stopped stream and gives ABORTED. The test
+expects BUS_ERROR when the error response came after the write's response or
+a transaction of the stream was still outstanding then, and ABORTED when
+every record of the error was taken before the write. In between the ports
+cannot tell the order, and either cause is accepted and counted. The stream
+is then enabled again, and the scoreboard requires its next DONE frame to be
+an IDR and compares it with the model.
+
+The error bound (``gv_error_bound.svh``) runs in every top-level run and acts
+in every run that takes an error response. From the cycle E of the handshake
+of an R beat or B response with SLVERR or DECERR, an ARVALID or AWVALID for a
+buffer of the same stream that was not already waiting for its ready is a
+fault from cycle E + 9 on. The window closes when the frame's BUS_ERROR or
+ABORTED record has been taken, when the stream holds no job, or at a block
+reset. The tests enable a stopped stream only after every record of the stop
+has been taken, so no later frame falls into a window. The data beats of an
+accepted write address are checked by the memory model (WLAST, beats left
+over) and by the final check of the e2e_error tests that no write burst
+waits for data.
+
+e2e_error_random runs four error streams side by side. Stream 3 uses CBR,
+so that the model comparison shows the rate control cleared by each stream
+reset and kept by each abort. Two more streams code P frames throughout, and
+every one of their frames must end DONE, except those a block reset drops.
+Each block reset is checked against the reset values of IRQ_STATUS and of
+every stream's STATUS, REF, CPL_HEAD, counters and ring pointers, and no burst
+may follow it before the next push.
+
+On the RTL of the release the six tests failed in the ways the known faults
+predict, which shows that they can fail (seed 1, ``run_top.py --test`` with
+the simulator of ``make top``). Frames that took an error response ended
+ABORTED when an abort or reset met them, 23 of the 56 errors of
+e2e_error_random and of e2e_error_random_2 each, 11 of the 21 of
+e2e_error_reset, 5 of the 10 of e2e_error_abort_next (every reconstruction
+write error) and 3 of the 5 of e2e_error_ring. Reconstruction and ring
+write errors did not kill their frame, and the error bound reported 51,
+53, 115, 3 and 1 new addresses of killed frames in these five tests, up to
+5,616 cycles after the response. e2e_error_last_write passed there while its stops followed the
+error, and failed 4 times when the stop was taken 20 cycles before the
+last write response. To show the remaining checks failing, we changed
+eight expected values on a copy of the test file (STOP_CAUSE, the error
+event count, CANCELLED, the counters and ring pointers after a stream
+reset, RING_WR_PTR, CFG_STATUS, CNT_ERROR and the BUS_ERROR status), and
+each changed check failed in e2e_error_last_write and e2e_error_reset.
+
+With the kill on an error response and the engine's fixed rotation merged,
+all six pass at their seeds, in 14 to 35 processor seconds each on the
+loaded machine. e2e_error_random took 252,827 cycles, with 56 errors, 54
+of them taken, 4 block resets and 161 records, and e2e_error_random_2 took
+325,236 cycles. The latest new address of a killed frame came 2 cycles
+after its error response. e2e_error_abort_next took the ABORT 1 to 5
+cycles after the error response, and e2e_error_reset took the error
+response 1 to 3 cycles after the CMD.RESET in 6 of its 21 errors. With the
+merged RTL e2e_bus_error, e2e_axi_error_ids, e2e_jobs_records,
+e2e_jobs_states, e2e_status16, e2e_edge_slots_reuse, e2e_edge_error_abort
+and e2e_edge_slots pass with the error bound on.
 
 Unit tests
 ----------
@@ -1506,7 +1643,9 @@ Requirements
    * - Burst rules, random latency and backpressure, error injection
      - memory model in every test, e2e_axi_harsh, e2e_bus_error,
        e2e_axi_edges, e2e_axi_ring_min, e2e_axi_exokay_ring,
-       e2e_axi_error_ids
+       e2e_axi_error_ids, the error bound in every test, e2e_error_random,
+       e2e_error_random_2, e2e_error_last_write, e2e_error_ring,
+       e2e_error_reset, e2e_error_abort_next
    * - Reset in mid-traffic and an access in the first cycle after it
      - e2e_reset, e2e_reset_busy, e2e_reset_pending, e2e_reset_pulse1,
        e2e_reset_pulse2, e2e_reset_cut, the port rules in every test, and
@@ -1574,8 +1713,9 @@ DR-19  e2e_reset_pulse1, e2e_reset_pulse2,          pass, ``make gls_reset_rtl``
 DR-20  control unit test (register latency with     the unit test passes within the bounds
        every stream busy), ``a_read_latency``,      (see Results), and the assertions hold
        ``a_write_latency`` and ``a_engine_order``   in it and in the top-level tests that
-       in every simulation, e2e_reg_latency16       use registers, jobs and rings, and
-                                                    e2e_reg_latency16 passes within them
+       in every simulation, e2e_reg_latency16,      use registers, jobs and rings.
+       e2e_reg_worst                                e2e_reg_latency16 passes within them,
+                                                    and e2e_reg_worst reaches the read bound
 DR-21  ``make formal``                              commit atomicity and ring room proved,
                                                     job progress bounded only (see Known
                                                     issues)
@@ -1606,7 +1746,10 @@ DR-31  gvm_cabac_selftest bin rule cases,           settled by R4 in the note an
        ``make cabac-rules``                         I_PCM at QP 20 and below and on noise
                                                     remains (see Known issues)
 DR-32  wrarb, dbf and odma unit tests (``make       pass, with addresses taken back in
-       unit``)                                      each
+       unit``), the error bound in every top-level  each. At the ports no new address of a
+       run, e2e_error_random, e2e_error_random_2,   killed frame came later than 2 cycles
+       e2e_error_ring and e2e_error_last_write      after its error response (see Bus
+                                                    errors against stops)
 =====  ===========================================  ========================================
 
 Results
@@ -1626,6 +1769,12 @@ Make target          Figure                                  Result             
 ``make top``         Worst register read and write latency   33 and 33 cycles                   37, 37
                      under bursts of records that need no
                      coding (e2e_reg_burst16)
+``make top``         Longest register read and write         37 and 28 cycles                   37, 37
+                     latency built at the ports
+                     (e2e_reg_worst)
+``make top``         Latest new address of a killed frame    2 cycles                           8
+                     after its error response (error bound,
+                     e2e_error_random)
 ``make unit``        Writer, worst I_PCM macroblock          590 cycles                         640
                      (bsw_worst)
 ``make unit``        Writer, worst CAVLC macroblock          549 cycles                         640
@@ -3497,12 +3646,27 @@ Control and registers:
   ``engine write_reach``), so both bounds are exact on the engine harness.
   The control unit test reached 35 cycles for a read and 33 for a write at
   seed 1 (``make unit``), and its single-stream build 36 and 25.
-  e2e_reg_burst16 builds bursts of records without coding, but no directed
-  test builds the worst cases of the table in the interface note, which
-  need a read or write to arrive in the cycle a given dispatch or
-  completion is taken, and the host cannot time that from the ports. The
+  e2e_reg_burst16 builds bursts of records without coding, and
+  e2e_reg_worst times the worst cases from the ports (next item). The
   unit test answers QP requests as the rate control would, and only the
   top-level tests use the rate control itself.
+* e2e_reg_worst builds the worst cases of the interface note's table at
+  the ports (section Registers, fixed rotation). The host can time a
+  completion, because a frame completes a fixed time after its last write
+  response and the memory model holds that response until the test
+  releases it, and the dispatch of the job queued behind the frame
+  follows the completion. With a read served just before the trial, so
+  that the completion has the first claim, the read reached its bound of
+  37 cycles at one offset: it came due as the completion was taken, and a
+  write and the dispatch with the 9-cycle answer went ahead of it. The
+  write's worst case needs a second completion due while the dispatch
+  with the 12-cycle answer runs. The host cannot time that, because it
+  would need two frames held at their last write response at once, and a
+  held response holds back every later response of its ID, which every
+  frame uses for its reconstruction and ring writes. The closest case,
+  the write due just after that dispatch with a read ahead of it, reached
+  28 cycles against the bound of 37 (``make top``, seed 1, the merged RTL
+  of the fixed rotation).
 * The single-stream build holds one frame at a time, so its run of the
   latency load has no burst of completions.
 * The latency assertions stop counting while a response is held back by
@@ -3601,15 +3765,42 @@ Records after errors and stops:
 
 * The port bound of 8 cycles from an error response to the last new
   ARVALID or AWVALID of its frame (interface note, section Bus error) is
-  not checked at the ports by any test yet. By the design the last new
-  address can be presented 2 cycles after the response, and the bound
-  checkers assert the two internal steps: the deblocking writeback and the
+  checked at the ports by the error bound of the testbench in every
+  top-level run that takes an error response. The bound checkers of the
+  RTL also assert the two internal steps: the deblocking writeback and the
   output DMA report in the cycle after each error response, and the slot
   table kills the slot in the cycle after any report. The fetch unit
   reports only the first error response of a frame, and no checker asserts
-  its report's timing, which its unit test checks. e2e_edge_error_abort
-  allows 100 cycles, after which no byte of the frame may be read or
-  written.
+  its report's timing, which its unit test checks.
+* The error bound tells the frame of an error response by the stream that
+  owns the buffer. A later frame of the same stream inside a window would
+  be reported as the killed frame's, so a test must enable a stopped
+  stream only after the records of the stop have been taken, as every test
+  in the suite does.
+* On the RTL of the release the error bound fails e2e_bus_error,
+  e2e_axi_error_ids, e2e_jobs_records and e2e_edge_slots_reuse, which
+  passed before it was added. Their reconstruction and ring write errors
+  did not kill the frame, which went on reading and writing, in
+  e2e_bus_error for 5,222 cycles after the error response. With the kill
+  on an error response all four pass.
+* The e2e_error tests place a held error response against the stop write
+  to the cycle only where the encoder takes the response at once. The
+  measured distance from the write to the response is printed with each
+  run. A stop write whose response came before the error response, or
+  that left no transaction of the stream outstanding, leaves the order of
+  the stop and the end of the bus-error stop to the engine, and then
+  either STOP_CAUSE is accepted. This was the case for 2 of 56 errors in
+  e2e_error_random, 4 of 56 in e2e_error_random_2, 12 of 20 in
+  e2e_error_last_write and 2 of 5 in e2e_error_ring.
+* e2e_error_last_write takes as the frame's last write response the one
+  left held once the stream has presented no address for 1,500 cycles with
+  every other response released. It does not check from the ports that
+  the frame had no write left to issue.
+* The e2e_error tests and e2e_reg_worst have run in the simulator only.
+  Verilator 5.052 accepted the testbench (a build of e2e_error_abort_next
+  passed elaboration and was stopped in its compile after about 30 minutes
+  on the loaded machine), so they have not run in Verilator or in a
+  coverage build.
 * The error report and kill path has run in ``make unit``, ``make top``,
   ``make known``, ``make mutants`` and ``make formal``, where every proof
   task ended as required. ``make coverage`` has not run since it was
