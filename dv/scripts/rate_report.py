@@ -27,7 +27,7 @@ RUNS = (
     ("rate_sierpinski_720p", "sierpinski_720p_60", 230400, None, None, "unseen"),
     ("rate_perlin_retarget", "perlin_nhd_60", 10368, (26048, 30), None, "new"),
     ("rate_hald_idr", "hald_rotate_qvga_60", 45632, None, 30, "new"),
-    ("rate_checker_cut", "checker_cut_gradients_800x448_60", 15680, None, None, "new"),
+    ("rate_checker_cut", "checker_cut_gradients_800x448_60", 19392, None, None, "new"),
     ("rate_spectrum_720p", "spectrum_zoom_720p_60", 10368, None, None, "new"),
 )
 

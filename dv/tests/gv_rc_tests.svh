@@ -201,5 +201,5 @@ endtask
 
 // 800x448: a scrolling wavy checkerboard, cut at frame 30 to moving gradients without an IDR
 task automatic test_rate_checker_cut();
-    rate_run(15680, 0, -1);
+    rate_run(19392, 0, -1);
 endtask
