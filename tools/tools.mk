@@ -1,5 +1,8 @@
 # Commands of the team's own tools. The Makefile includes this file and names no tool itself.
 
+# COMMANDS THAT CI NEEDS ON PATH
+TOOL_COMMANDS := poppy gatesyn
+
 # SIMULATOR
 SIM_VERSION   := $(shell poppy --version 2>/dev/null | head -1)
 # sim_run(filelist, top, seed, random-state module, log, extra)
