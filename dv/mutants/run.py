@@ -170,8 +170,9 @@ def prove(row, proof):
     took = time.time() - start
     if code == 0 and os.path.isfile(os.path.join(work, "proof", "PASS")):
         return ("PROVED", "proved by %s in %.0f s" % (name, took))
-    reason = "ran past %d s" % TIME_LIMIT if code is None else "failed with exit %d" % code
-    return ("NOT PROVED", "NOT PROVED %s: %s %s, log in %s" % (row["id"], name, reason, log))
+    if code is None:
+        return ("TIMEOUT", "TIMEOUT %s: %s ran past %d s, log in %s" % (row["id"], name, TIME_LIMIT, log))
+    return ("NOT PROVED", "NOT PROVED %s: %s failed with exit %d, log in %s" % (row["id"], name, code, log))
 
 
 def misfit(row, proof, work):
@@ -215,6 +216,8 @@ def settle(row, outcome, proof):
     kind, line = outcome
     verdict = row.get("verdict") or ""
     equivalent = verdict.startswith("equivalent")
+    if proof is not None and proof[0] in ("TIMEOUT", "ERROR"):
+        return proof[0], proof[1], True
     if kind == "KILLED":
         if equivalent:
             return kind, "%s, but its verdict is %s" % (line, verdict), True
@@ -299,13 +302,17 @@ def main():
         if fails:
             failing.append(row["id"])
         print(line)
-    killed = len(states.get("KILLED", []))
-    survived = sum(len(states.get(state, [])) for state in ("SURVIVED", "EQUIVALENT", "WAIVED"))
-    print("mutants: %d killed, %d survived, proved: %s, waived: %s, not built: %s, gone: %s, timed out: %s"
-          % (killed, survived, names(states.get("EQUIVALENT")), names(states.get("WAIVED")),
-             names(states.get("NOBUILD")), names(states.get("GONE")), names(states.get("TIMEOUT"))))
+
+    # SUMMARY, its count line last so that it ends the log
+    count = {state: len(states.get(state, [])) for state in ("KILLED", "EQUIVALENT", "WAIVED", "GONE", "SURVIVED")}
+    print("proved: %s, waived: %s, gone: %s, not built: %s, timed out: %s"
+          % (names(states.get("EQUIVALENT")), names(states.get("WAIVED")), names(states.get("GONE")),
+             names(states.get("NOBUILD")), names(states.get("TIMEOUT"))))
     if failing:
         print("mutants failed: %s" % " ".join(failing))
+    print("mutants: %d killed, %d proved, %d waived, %d gone, %d surviving, %d not built, timed out or not run, "
+          "of %d rows" % (count["KILLED"], count["EQUIVALENT"], count["WAIVED"], count["GONE"], count["SURVIVED"],
+                          len(selected) - sum(count.values()), len(selected)))
     sys.exit(1 if failing else 0)
 
 
