@@ -11,9 +11,15 @@ if [ "${1:-}" = "--task" ] ; then
     file=$2 task=$3 expect=$4 known=$5
     dir="$BUILD/${file%.sby}_$task"
     start=$(date +%s)
-    timeout "$TIME_LIMIT" sby -f -d "$dir" "$file" "$task" > "$dir.log" 2>&1
+    timeout -k 30 "$TIME_LIMIT" sby -f -d "$dir" "$file" "$task" > "$dir.log" 2>&1
+    code=$?
     result=$(sed -n '1s/^\([A-Z]*\).*/\1/p' "$dir/status" 2>/dev/null)
     result=${result:-ERROR}
+
+    # A task stopped at its limit fails, whatever sby had written by then
+    if [ "$code" -eq 124 ] || [ "$code" -eq 137 ] ; then
+        result="TIMEOUT"
+    fi
     took=$(( $(date +%s) - start ))
 
     # how far the run went: induction length, pdr, or the depth of a bounded run
@@ -89,6 +95,18 @@ jobs.sby progress_reads FAIL
 jobs.sby stall UNKNOWN
 "
 
+# LONGEST TASKS, started first in this order, the others after them in list order
+LONGEST="
+jobs.sby progress_reads
+qp.sby slots
+qp.sby request
+jobs.sby progress_reads_enabled
+engine.sby reads
+engine.sby write_reach
+engine.sby latency
+qp.sby md
+"
+
 {
     echo "$TASKS" | while read -r file task expect ; do
         [ -n "$file" ] && echo "$file $task $expect no"
@@ -96,14 +114,46 @@ jobs.sby stall UNKNOWN
     echo "$KNOWN" | while read -r file task expect ; do
         [ -n "$file" ] && echo "$file $task $expect yes"
     done
-} | xargs -n 4 -P "$JOBS" "./$(basename "$0")" --task > "$BUILD/results"
+} > "$BUILD/listed"
+{
+    echo "$LONGEST" | while read -r file task ; do
+        [ -n "$file" ] && grep "^$file $task " "$BUILD/listed"
+    done
+    echo "$LONGEST" | grep . | sed 's/^\(.*\)$/^\1 /' > "$BUILD/longest"
+    grep -v -f "$BUILD/longest" "$BUILD/listed"
+} > "$BUILD/tasks"
+
+# JOB SLOTS
+# Under make each task takes one of make's job slots, so that the proofs share the -j slots of
+# make ci with the other steps. Without make's jobserver, FORMAL_JOBS tasks run at once.
+python3 - "$BUILD/tasks" "$JOBS" "./$(basename "$0")" > "$BUILD/results" <<'EOF'
+import concurrent.futures
+import subprocess
+import sys
+
+sys.path.insert(0, "../scripts")
+from jobslots import JobSlots
+
+tasks = [line.split() for line in open(sys.argv[1]) if line.strip()]
+jobs = max(1, int(sys.argv[2]))
+slots = JobSlots(jobs)
+
+
+def prove(task):
+    with slots.slot():
+        done = subprocess.run([sys.argv[3], "--task"] + task, stdout=subprocess.PIPE, text=True)
+    print(done.stdout.strip() or "FAIL %s %s (no result)" % (task[0][:-4], task[1]), flush=True)
+
+
+with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+    list(pool.map(prove, tasks))
+EOF
 
 cat "$BUILD/results"
-wanted=$(echo "$TASKS$KNOWN" | grep -c .)
-reported=$(grep -c . "$BUILD/results")
-failed=$(( $(grep -c "^FAIL" "$BUILD/results") + wanted - reported ))
-if [ "$failed" -ne 0 ] ; then
-    echo "$failed proof tasks did not pass"
-    exit 1
-fi
-echo "every proof task passed"
+wanted=$(grep -c . "$BUILD/listed")
+passed=$(grep -c "^PASS" "$BUILD/results")
+known=$(grep -c "^KNOWN" "$BUILD/results")
+changed=$(grep -c "^CHANGED" "$BUILD/results")
+failed=$(( wanted - passed - known - changed ))
+echo "proof tasks: $passed passed, $failed failed, $known known issues as listed, $changed known issues changed, of $wanted"
+[ "$failed" -eq 0 ]
