@@ -57,19 +57,29 @@ unit_dir = $(or $(VDIR_$(1)),$(1))
 # TOP-LEVEL TESTS
 TOP_TESTS  ?=
 
-.PHONY: all ci signoff lint elab test unit top known top_times model mutants synth synth_units gls gls_reset gls_reset_rtl pnr pnr_table throughput reconf_seeds reset_seeds formal coverage rate rate-model rate-unseen rate-unseen-model rate-bugs pruning clean
+.PHONY: all ci ci_tools signoff lint elab test unit top known top_times model mutants synth synth_units gls gls_reset gls_reset_rtl pnr pnr_table throughput reconf_seeds reset_seeds formal coverage rate rate-model rate-unseen rate-unseen-model rate-bugs pruning clean
 all: lint test elab
 
 # CONTINUOUS INTEGRATION AND SIGNOFF
 # Each runs its steps side by side in make's job slots, the longest first, then prints each step's
-# result, wall and processor time, and one summary line.
-CI_STEPS      := lint elab unit model top known
-CI_ORDER      := top model unit lint elab known
-SIGNOFF_STEPS := coverage formal mutants
-SIGNOFF_ORDER := coverage mutants formal
+# result, wall and processor time, the result line of the steps that have one, and one summary line.
+CI_STEPS      := lint elab unit model top known mutants formal
+CI_ORDER      := top mutants formal model unit lint known elab
+SIGNOFF_STEPS := coverage
+SIGNOFF_ORDER := coverage
+
+# The line of a step's log that the report repeats
+RESULT_top     := ^[0-9]+ passed, [0-9]+ failed
+RESULT_known   := ^known issues:
+RESULT_mutants := ^mutants:
+RESULT_formal  := ^proof tasks:
 
 ci:
 	+@$(call run_steps,ci,$(CI_STEPS),$(CI_ORDER))
+
+# The commands of tools/ that the steps run, for the tool check of .ci/run
+ci_tools:
+	@echo $(TOOL_COMMANDS)
 
 signoff:
 	+@$(call run_steps,signoff,$(SIGNOFF_STEPS),$(SIGNOFF_ORDER))
@@ -83,6 +93,8 @@ echo "Step times, side by side (wall and processor seconds):" ; \
 for t in $(2) ; do printf "  %-9s %s\n" $$t "$$(sed -n "s/^$$t //p" $(BUILD)/$(1)/times)" ; done ; \
 printf "  %-9s %6d %7d\n" all $$(( $$(date +%s) - $$(cat $(BUILD)/$(1)/start) )) \
   $$(awk '{ cpu += $$3 } END { print cpu + 0 }' $(BUILD)/$(1)/times) ; \
+$(if $(strip $(foreach t,$(2),$(RESULT_$(t)))),echo "Step results:" ;) \
+$(foreach t,$(2),$(if $(RESULT_$(t)),printf "  %-9s %s\n" $(t) "$$(grep -E '$(RESULT_$(t))' $(BUILD)/$(1)/$(t).log | tail -1)" ;)) \
 p=$$(for t in $(2) ; do grep -x $$t $(BUILD)/$(1)/passed ; done 2>/dev/null | wc -l) ; f=$$(( $(words $(2)) - p )) ; \
 echo "$$p passed, $$f failed" ; test $$f -eq 0
 endef
@@ -261,8 +273,9 @@ $(BUILD)/gvm/gvm: $(wildcard dv/model/*.c dv/model/*.h)
 	gcc -std=c99 -O2 -Wall -Wextra -Werror -o $@ $(filter %.c,$^) -lm
 
 # FORMAL PROOFS
+FORMAL_JOBS ?= $(JOBS)
 formal:
-	FORMAL_BUILD=$(abspath $(BUILD))/formal dv/formal/run.sh
+	FORMAL_BUILD=$(abspath $(BUILD))/formal FORMAL_JOBS=$(FORMAL_JOBS) dv/formal/run.sh
 
 # REFERENCE MODEL: builds and runs its own self-tests
 model:
