@@ -64,7 +64,7 @@ all: lint test elab
 # Each runs its steps side by side in make's job slots, the longest first, then prints each step's
 # result, wall and processor time, the result line of the steps that have one, and one summary line.
 CI_STEPS      := lint elab unit model top known mutants formal
-CI_ORDER      := top mutants formal model unit lint known elab
+CI_ORDER      := top formal mutants lint known unit model elab
 SIGNOFF_STEPS := coverage
 SIGNOFF_ORDER := coverage
 
