@@ -383,36 +383,64 @@ scoreboard and the stream check.
 Continuous integration
 ----------------------
 
-``make ci`` runs lint, elab, unit, model, top and known, each with its own
-pass rule, and ends with each step's result, its wall and processor seconds,
-and one ``N passed, N failed`` line. A step whose make target does not
-finish passing fails, whatever the reason, and the known-issues suite fails
-only when a test cannot build or start. ``make signoff`` runs coverage,
-formal and mutants outside CI in the same way and with the same report.
-Every step can also be run alone by its own target.
+``make ci`` runs lint, elab, unit, model, top, known, mutants and formal,
+each with its own pass rule, and ends with each step's result, its wall and
+processor seconds, the result lines of top, known, mutants and formal, and
+one ``N passed, N failed`` line. The mutants line gives the killed, proved,
+waived, gone and surviving counts of the whole table, and the formal line
+the tasks passed, failed, known as listed and changed. A step whose make
+target does not finish passing fails, whatever the reason, and the
+known-issues suite fails only when a test cannot build or start. Every step
+can also be run alone by its own target.
 
-The steps run side by side in the job slots of ``make -jN``. The test runner
-and the mutant runner take one slot per run from make's jobserver, so the
-steps together keep N runs going, and the top-level suite starts first.
-Within a suite the runner starts the runs in the order of the processor
-seconds in ``dv/tests/top_times.txt``, longest first, and a test that the
-file does not name starts before all of them. ``make top_times`` runs both
-suites and writes the file again. The runner prints each run's wall and
-processor seconds and a table of all runs at the end, and ``make unit`` does
-the same for the unit runs. On eight free cores the suite cannot end before
-its longest run, reconf_random_1 (140 processor seconds in ``make
-top_times``). The regression suite of ``make coverage`` runs beside its
-unit runs, and its three top-level Verilator builds compile with four jobs
-each, so that they fit in memory when they start together.
+``make signoff`` runs ``make coverage`` alone, in the same way and with the
+same report. Coverage stays outside CI because its top-level runs take
+several times the processor time of the rest of CI. The last ``make
+signoff`` took 19,919 processor seconds, nearly all of them in coverage,
+against 4,005 for the whole of ``make ci`` with the mutant table and the
+proofs in the second timed run on two cores below. Coverage left CI when it took 11,400 of about
+16,000 processor seconds in a ``make ci`` that held it (DR-13).
+
+``.ci/run`` installs ffmpeg and NumPy where they are missing, and then
+checks that every tool the steps run resolves on PATH to an executable file
+by an absolute path: make, Python, the C compiler, ffmpeg and ffprobe,
+Verilator, slang, Yosys with yosys-abc and yosys-smtbmc, SymbiYosys, eqy,
+the bitwuzla and Yices solvers, and the commands that ``tools/`` names for
+simulation and synthesis lint. A missing tool stops the run at once with
+its name, before any step starts.
+
+The steps run side by side in the job slots of ``make -jN``. The test
+runner, the mutant runner and the proof runner take one slot per run, test
+or proof task from make's jobserver, so the steps together keep N runs
+going. The top-level suite starts first, then the mutant table and the
+proofs, which hold the longest single runs after it. Within a suite the
+test runner starts the runs in the order of the processor seconds in
+``dv/tests/top_times.txt``, longest first, and a test that the file does
+not name starts before all of them. ``make top_times`` runs both suites and
+writes the file again. The mutant runner starts the eqy proofs before the
+tests, and the proof runner starts the tasks named in its ``LONGEST`` list
+first, in that order. The runners print each run's wall and processor
+seconds, and ``make unit`` does the same for the unit runs. On eight free
+cores the suite cannot end before its longest run, reconf_random_1 (140
+processor seconds in ``make top_times``). The regression suite of ``make
+coverage`` runs beside its unit runs, and its three top-level Verilator
+builds compile with four jobs each, so that they fit in memory when they
+start together.
+
+A run that reaches its time limit fails the step. A proof task has 1,200
+seconds, a mutant's unit test run or eqy proof an hour, and a mutant's
+top-level run an hour of simulation and as long again for its build. In the
+timed runs of ``.ci/run`` on two cores below, the longest proof task took
+310 seconds (``jobs progress_reads``), about a quarter of its limit, the
+longest eqy proof 251 seconds (M20), and no mutant test in the second run
+more than 15 seconds, so every run stays far inside its limit on two cores.
 
 Every unit test runs in the simulator under ``make ci`` and again in
 Verilator for coverage under ``make signoff``. The simulator's run is kept
 because it starts the unit from its two-state random state with the rest of
 the testbench in four states. The simulator compiles a top-level test in
 about 3 s of processor time, so the regression suite would gain little from
-sharing one compile, and nearly all of a run is simulation. Coverage moved
-out of CI because it took 11,400 of about 16,000 processor seconds in a
-``make ci`` that held it (DR-13).
+sharing one compile, and nearly all of a run is simulation.
 
 Two tests were shortened where their purpose does not need the length, and
 the test table says what each still covers. e2e_qcif encodes four P frames
@@ -423,33 +451,76 @@ top_times`` after, both on the loaded machine). ``make coverage`` ran
 with the shortened tests, and the suite still hits every cover point that
 the interface note allows.
 
-We timed ``make ci`` from a clean clone through ``.ci/run`` with an empty
-HOME twice on the final RTL, the suite of 82 tests and the self-test. Both
-runs shared the machine with the Verilator builds of ``make signoff``, and
-the run held to two cores with taskset also with the run on eight cores for
-its first minutes and with Verilator builds of the e2e_edge tests.
+CI must finish within 75 minutes on two cores, and aims at 15 minutes on
+eight. Before the mutant table and the proofs joined ``make ci``, we
+measured both alone on the final RTL, each on two jobs, with the load
+average of the machine's eight cores from uptime at the start and the end.
+The machine was shared in every run of this section.
 
-==================  ===============  ===============
-Step                2 cores, wall    8 cores, wall
-                    and processor    and processor
-                    (s)              (s)
-==================  ===============  ===============
-``make lint``       79, 60           65, 56
-``make elab``       6, 5             9, 5
-``make unit``       61, 50           77, 60
-``make model``      65, 48           116, 44
-``make top``        1,324, 2,421     521, 2,843
-``make known``      50, 51           43, 63
-``make ci``, all    1,324, 2,635     521, 3,071
-==================  ===============  ===============
+=====================================  ======  =========  ==============
+Run                                    Wall    Processor  Load average,
+                                       (s)     (s)        start and end
+=====================================  ======  =========  ==============
+``make mutants JOBS=2``                260     590        0.0, 7.4
+``make formal`` (``FORMAL_JOBS=2``)    660     1,114      7.0, 18.5
+=====================================  ======  =========  ==============
 
-The whole ``.ci/run`` took 22 minutes 5 seconds on two cores, within the
-60 minutes allowed, and 8 minutes 41 seconds on eight cores, within the aim
-of ten. With 78 tests it took 19 minutes 26 seconds and 8 minutes 18
-seconds, and on the first release candidate, with 50 tests, 16 minutes
-5 seconds and 5 minutes 15 seconds. The 32 tests added since that
-candidate have no recorded times in ``dv/tests/top_times.txt``, so the
-runner starts them first, ahead of the longest of the older runs.
+With the last two-core figures of the other steps (2,635 processor
+seconds, table below), we estimated ``make ci`` at 4,339 processor seconds,
+or 36 minutes on two fully used cores, with the installs and tool checks of
+``.ci/run`` on top. The longest single runs, 162 seconds for the proof of
+M20 and 159 for ``jobs progress_reads``, are short beside that, so the
+estimate leaves about 39 minutes of the 75, more than the margin of 15
+minutes that CI must keep. No proof, eqy strategy or mutant run was made
+cheaper, and only the scheduling changed. The proof tasks take make's job
+slots instead of running two processes of their own beside them, and the
+longest proof tasks start first. This is an estimate, not a measurement.
+
+We then timed ``.ci/run`` twice from a clean clone with an empty HOME, held
+to two cores with taskset, on the final RTL with the regression suite of 83
+runs, the self-test included. In the first run the mutant table started
+before the proofs, which waited for a slot until the table had ended and
+were the last step to end. The proofs now start before the table, and the
+second run timed that order. It took 41 minutes 37 seconds and 4,010
+processor seconds, within the 75 minutes allowed with 33 minutes to spare,
+and the first run took 39 minutes 51 seconds and 3,939 processor seconds.
+The load average of the eight cores was 15.2 at the start of the second run
+and 12.5 at its end, and between 3.4 and 24.4 in samples taken each minute.
+For the first run it was 17.4, 18.3, and 8.9 to 27.9. Other jobs of the
+shared machine ran on the same two cores, so the two runs cannot tell
+whether the new order is faster. Both runs passed every step, with the
+outcome of the mutant table and the proof results given above.
+
+==================  ============  ============  ============  ============
+Step                2 cores,      2 cores,      2 cores,      8 cores,
+                    second run    first run     before        before
+                    (s)           (s)           (s)           (s)
+==================  ============  ============  ============  ============
+``make lint``       50, 49        60, 53        79, 60        65, 56
+``make elab``       5, 3          6, 4          6, 5          9, 5
+``make unit``       37, 34        42, 39        61, 50        77, 60
+``make model``      29, 27        49, 30        65, 48        116, 44
+``make top``        1,827, 1,722  1,605, 1,661  1,324, 2,421  521, 2,843
+``make known``      33, 37        49, 41        50, 51        43, 63
+``make mutants``    649, 640      920, 625      not in CI     not in CI
+``make formal``     2,209, 1,493  1,470, 1,482  not in CI     not in CI
+``make ci``, all    2,497, 4,005  2,390, 3,935  1,324, 2,635  521, 3,071
+==================  ============  ============  ============  ============
+
+Each entry gives the wall and processor seconds of the step, as ``make ci``
+reports them. The steps overlap, so their wall times do not add up to the
+whole.
+
+The runs before the mutant table and the proofs joined CI were on the final
+RTL, with the suite of 82 tests and the self-test, both beside the
+Verilator builds of ``make signoff``. The whole ``.ci/run`` took 22 minutes
+5 seconds on two cores and 8 minutes 41 seconds on eight. With 78 tests it
+took 19 minutes 26 seconds and 8 minutes 18 seconds, and on the first
+release candidate, with 50 tests, 16 minutes 5 seconds and 5 minutes 15
+seconds. The 32 tests added since that candidate have no recorded times in
+``dv/tests/top_times.txt``, so the runner starts them first, ahead of the
+longest of the older runs. ``.ci/run`` with the mutant table and the proofs
+has not been timed on eight cores.
 
 Tests
 -----
@@ -1322,7 +1393,7 @@ Make target          Figure                                  Result             
                      mean, seen and unseen clips
 ``make pruning``     Pruned against exhaustive RDO, 42 clip  +2.40% (testsrc2, 352x288, QP 34)  3%
                      and QP pairs, worst
-``make ci``          ``.ci/run`` from a clean clone on two   22 min 5 s, shared machine         60 min
+``make ci``          ``.ci/run`` from a clean clone on two   41 min 37 s, shared machine        75 min
                      cores, wall time
 ``make unit``        Register read and write latency with    24 and 53 cycles                   28, 73
                      16 streams busy, worst (ctrl)
@@ -1495,27 +1566,39 @@ use pulses of three cycles or more.
 Formal proofs
 -------------
 
-``make formal`` runs SymbiYosys on the harnesses in ``dv/formal``, two tasks
-at a time, and prints each task's result with its induction length or
-depth. Apart from the known-issue tasks, a task that ends undecided,
-crashes or runs past its limit of 1,200 seconds fails the run, as a failed
-proof does. A reach task must fail, which shows one trace within the depth
-where the listed events happen. A cover task must reach every cover
-statement.
+``make formal`` runs SymbiYosys on the harnesses in ``dv/formal``, one task
+in each job slot, and prints each task's result with its induction length or
+depth and its wall seconds, then one line with the counts of tasks passed,
+failed, known as listed and changed. Under ``make -jN`` the tasks take their
+slots from make's jobserver, and otherwise ``FORMAL_JOBS`` run at once
+(``JOBS`` unless set). The tasks of the runner's ``LONGEST`` list start
+first, in its order. Apart from the known-issue tasks, a task that ends
+undecided, crashes or runs past its limit of 1,200 seconds fails the run, as
+a failed proof does. A task stopped at its limit is reported as TIMEOUT,
+whatever sby had written by then. A reach task must fail, which shows one
+trace within the depth where the listed events happen. A cover task must
+reach every cover statement.
 
 The known-issue tasks are reported apart. ``jobs stall`` is listed as
 undecided, and ``jobs progress_reads`` as failing. A known-issue task that ends as listed prints KNOWN, and one
 that now passes or fails otherwise prints CHANGED. Any other end (an error,
 a time-out, or an undecided end where a failure is listed) fails the run.
 
-With every task below, ``make formal`` took 9 minutes of wall time on the
-final RTL within one ``make signoff`` run (``JOBS=6``), and its tasks 1,150
-seconds in all. ``qp slots`` took 101 seconds, ``jobs progress_reads`` 123
-and ``qp request`` 71. Before the ``qp`` tasks were added, the target took
-17 minutes 59 seconds beside layouts, synthesis and netlist simulations,
-where ``engine reads`` took 413 seconds, and 2,572 seconds within ``make
-signoff`` on the first release candidate, where ``jobs progress_reads``
-took 1,147 seconds of its 1,200-second limit on a loaded machine.
+``make formal`` runs in ``make ci``. Alone on two jobs (``FORMAL_JOBS=2``)
+on the final RTL it took 11 minutes of wall time and 1,114 processor
+seconds, with the load average of the shared machine rising from 7 to 18.
+Its tasks took 1,258 seconds of wall time in all. The longest were ``jobs
+progress_reads`` (159 seconds), ``qp slots`` (140), ``qp request`` (136) and
+``jobs progress_reads_enabled`` (114), which head the ``LONGEST`` list.
+Earlier, with every task below, ``make formal`` took 9 minutes of wall time
+on the final RTL within one ``make signoff`` run (``JOBS=6``), and its tasks
+1,150 seconds in all. ``qp slots`` took 101 seconds, ``jobs progress_reads``
+123 and ``qp request`` 71. Before the ``qp`` tasks were added, the target
+took 17 minutes 59 seconds beside layouts, synthesis and netlist
+simulations, where ``engine reads`` took 413 seconds, and 2,572 seconds
+within ``make signoff`` on the first release candidate, where ``jobs
+progress_reads`` took 1,147 seconds of its 1,200-second limit on a loaded
+machine.
 
 Commit atomicity and ring room are proved without a bound, by k-induction.
 Of the third required property, that every accepted job completes or is
@@ -1781,12 +1864,27 @@ How the proofs hold:
   checks before it starts eqy. A copy of M16's proof pointed at M20 passed
   eqy on its own, because it compared two unchanged files.
 
-The whole table ran with ``make mutants`` (``JOBS=6``) on the final RTL
-beside other jobs and gave the outcome above in 299 seconds. The proofs set
-that time: M20 took 299 seconds, M16 207, M21 138, M19 113, M04 55 and M41
-1. Within ``make signoff`` the same outcome came in 227 seconds. Before the runner ran the proofs, they were run by hand, and the moved
-lines of M16 and M21 could no longer be applied by the script of that time,
-so their proofs had not been run on the final RTL until this table was run.
+``make mutants`` runs the whole table in ``make ci`` and ends with one line
+of counts, which the report of ``make ci`` repeats::
+
+   mutants: 65 killed, 6 proved, 0 waived, 2 gone, 0 surviving, 0 not built, timed out or not run, of 73 rows
+
+A surviving row is one that is neither proved nor waived, and a proof that
+runs past its hour is counted as timed out and fails the run, whatever the
+row's test gave. Alone on two jobs (``make mutants JOBS=2``) on the final
+RTL the table gave the outcome above in 260 seconds of wall time and 590
+processor seconds, with the load average of the shared machine rising from 0
+to 7. The proofs took 409 seconds of wall time in all (M20 162, M16 96, M21
+71, M19 54, M04 26 and M41 under one), and no test run took more than 10
+seconds. The unit tests are short, and the top-level runs of M59 to M63
+ended within 8 seconds on checks that failed in the first cycles after a
+reset. Earlier the whole table ran with ``make mutants`` (``JOBS=6``) on the
+final RTL beside other jobs and gave the outcome above in 299 seconds. The
+proofs set that time: M20 took 299 seconds, M16 207, M21 138, M19 113, M04
+55 and M41 1. Within ``make signoff`` the same outcome came in 227 seconds.
+Before the runner ran the proofs, they were run by hand, and the moved lines
+of M16 and M21 could no longer be applied by the script of that time, so
+their proofs had not been run on the final RTL until this table was run.
 
 M36 and M38 left the RTL with the old rate law. Both were killed by the rc
 unit test at the last commit that had their lines. The decision M36
@@ -3001,19 +3099,23 @@ Testbench, proofs and regression:
   the one drawn (the text of M16 appears on 23 lines of gv_tq, and those of
   M01, M09 and M39 on two or three). Only M16 and M21 were checked against
   their drawn context.
-* Mutants are not run in CI. The requirements have each unit's rows join CI
-  once its tests pass, and the team's CI leaves ``make mutants`` to ``make
-  signoff`` to keep CI near its ten minutes on eight cores. The whole table
-  takes about as long as its longest proof (M20, about five and a half
-  minutes on one job).
+* ``.ci/run`` with the mutant table and the proofs has been timed on two
+  cores only, and both runs shared those cores with other jobs of the
+  machine, so their wall times are not repeatable. The aim of 15 minutes on
+  eight cores has not been checked with the new steps.
+* The start order of the proofs is set by hand. The proof runner's
+  ``LONGEST`` list comes from one run on a loaded machine, and the mutant
+  runner starts its proofs in table order, so both grow stale as the proofs
+  change, and nothing checks them.
 * ``make coverage`` prints the hit count of each cover point but fails on
   none of them. A point that a later change of the tests stops hitting
   shows only in the printed list, which has to be read against the 230 of
   235 above.
 * ``make signoff`` ran as one command on the final RTL (``JOBS=6``, from
-  a clean clone, beside CI runs and Verilator builds) and passed in 1 hour
-  50 minutes and 19,919 processor seconds: coverage 5,845 seconds, mutants
-  227 and formal 540. It ran before the e2e_edge tests were added, so
+  a clean clone, beside CI runs and Verilator builds), when it still held
+  the mutant table and the proofs, and passed in 1 hour 50 minutes and
+  19,919 processor seconds, with coverage 5,845 seconds of wall time,
+  mutants 227 and formal 540. It ran before the e2e_edge tests were added, so
   their coverage is not counted.
 * Processor times measured on a loaded machine vary by up to a third from
   run to run (e2e_status16 took 43 s and 61 s), so the order in

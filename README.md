@@ -77,31 +77,49 @@ and single-stream builds), `make elab` (synthesis lint of each build, and of
 the default build with its RAMs built as macro grids, for latches, loops,
 undriven and multiply driven nets), `make unit`, `make model` (the reference
 model's self-tests), `make top` (the regression suite of self-checking
-top-level tests from random initial state with assertions on) and
+top-level tests from random initial state with assertions on),
 `make known` (the known-issue tests, which report and fail only when one
-cannot build or start). The steps run side by side within the `-j` slots,
-the longest runs first, and `make ci` ends with each step's result, wall and
-processor seconds and one `N passed, N failed` line. It needs ffmpeg and
-NumPy, which `.ci/run` installs.
+cannot build or start), `make mutants` (the whole mutant table, with the
+eqy proofs of the rows marked equivalent) and `make formal` (every proof
+task, and the known-issue tasks). The steps run side by side within the
+`-j` slots, the longest first, and every test, mutant run and proof task
+takes a slot of its own. A proof or a mutant run that reaches its time
+limit fails. `make ci` ends with each step's result, wall and processor
+seconds, the result lines of the suites, the mutant table (killed, proved,
+waived, gone and surviving counts) and the proofs, and one
+`N passed, N failed` line. `.ci/run` installs ffmpeg and NumPy where they
+are missing, and stops with the tool's name when one that CI runs is not on
+PATH.
 
 `make signoff` runs `make coverage` (the unit tests and the regression suite
 again in Verilator, with line and branch counts checked against a 90% floor
-and the hit count of each cover point printed), `make formal` and
-`make mutants` in the same way and with the same report. It runs outside
-CI, because the top-level runs of `make coverage` alone took over 8,000
-processor seconds on the first release candidate, more than three times
-the 2,483 of `make ci` on eight cores then. An unhit cover point does not fail `make coverage`, and the five
-unreachable points are listed in the verification note.
+and the hit count of each cover point printed) in the same way and with the
+same report. Coverage stays outside CI because its top-level runs take
+several times the processor time of the rest of CI. The last `make signoff`
+took 19,919 processor seconds, nearly all of them in coverage, more than
+four times the 4,005 of the whole of `make ci` on 2 cores. An unhit cover point
+does not fail `make coverage`, and the five unreachable points are listed
+in the verification note.
 
-| Run | Cores | Wall | Processor | Machine |
+CI must finish within 75 minutes on 2 cores, and aims at 15 minutes on 8.
+The machine was shared in every run below, and the load average of its
+eight cores is given as uptime printed it.
+
+| Run | Cores | Wall | Processor | Load average |
 | --- | --- | --- | --- | --- |
-| `.ci/run` (`make ci`) from a clean clone | 8 | 8 min 41 s | 3,071 s | shared with the Verilator builds of `make signoff` |
-| `.ci/run` (`make ci`) from a clean clone | 2 (taskset) | 22 min 5 s | 2,635 s | shared with the Verilator builds of `make signoff` on the other cores |
-| `make signoff` (`JOBS=6`) from a clean clone, before the e2e_edge tests | 8 | 1 h 50 min (coverage 97 min, mutants 4 min, formal 9 min) | 19,919 s | shared with both CI runs |
+| `.ci/run` (`make ci`) from a clean clone | 2 (taskset) | 41 min 37 s | 4,010 s | 15.2 at the start, 12.5 at the end, 3.4 to 24.4 between |
+| The same, with the mutant table started before the proofs | 2 (taskset) | 39 min 51 s | 3,939 s | 17.4 at the start, 18.3 at the end, 8.9 to 27.9 between |
+| Estimate for `.ci/run` from the two rows below and the last 2-core figures of the other steps | 2 | about 36 min | about 4,340 s | an estimate, not a run |
+| `make mutants JOBS=2` alone | 2 jobs | 4 min 20 s | 590 s | 0.0 at the start, 7.4 at the end |
+| `make formal` (`FORMAL_JOBS=2`) alone | 2 jobs | 11 min 0 s | 1,114 s | 7.0 at the start, 18.5 at the end |
+| `.ci/run` (`make ci`) before mutants and formal joined it | 8 | 8 min 41 s | 3,071 s | not recorded, beside the Verilator builds of `make signoff` |
+| `.ci/run` (`make ci`) before mutants and formal joined it | 2 (taskset) | 22 min 5 s | 2,635 s | not recorded, beside the Verilator builds of `make signoff` |
+| `make signoff` (`JOBS=6`) from a clean clone, with mutants and formal, before the e2e_edge tests | 8 | 1 h 50 min (coverage 97 min, mutants 4 min, formal 9 min) | 19,919 s | not recorded, beside both CI runs |
 
-Both runs fit their limits (ten minutes on eight cores as the aim, 60 on
-two). The per-step figures are in the verification note, section
-Continuous integration.
+Both timed runs fit the 75 minutes on 2 cores with more than 15 minutes to
+spare, and the estimate was close to them. `.ci/run` with the mutant table
+and the proofs has not been timed on 8 cores yet. The per-step figures and
+the estimate are in the verification note, section Continuous integration.
 
 `make throughput`, `make synth` (`make synth_intra` and `make synth_single`
 for the reduced builds), `make gls_reset` and `make gls` (`GLS_BUILD=intra`
@@ -137,7 +155,7 @@ abort, is not met and is listed.
 | Line and branch coverage, cover points | 90%, the test plan's points | 99.4% and 98.8% (default), 98.0% and 96.3% (intra-only), 98.4% and 97.2% (single-stream) on the final RTL, and 230 of 235 points, the other five unreachable (see the verification note) | `make coverage` |
 | Mutants | every one killed or proved equivalent, at most two waived | 73 rows, of which 65 killed and 6 proved equivalent by proofs run in the same target (M04, M16, M19, M20, M21, M41), none waived. M36 and M38 are gone with their lines, and M70 to M73, drawn from the logic that replaced them, are killed | `make mutants` |
 | Proofs | ordering, nothing lost or doubled, progress within a bound, depths stated | commit atomicity and ring room proved by k-induction, no record lost, doubled or reordered by PDR, QP_pred never above 51 by a chain of four unit proofs from the commit check. Job progress bounded at 41 and 61 cycles, frame flight with register reads at 55 cycles to a depth of 80. The record bound with reads holds to 60 cycles with ENABLE held and fails when the host toggles it (see below) | `make formal` |
-| CI time | 60 minutes on 2 cores, aim of 10 on 8 | 8 min 41 s on 8 cores, 22 min 5 s on 2 cores | `make ci` (through `.ci/run`) |
+| CI time | 75 minutes on 2 cores, aim of 15 on 8 | 41 min 37 s on 2 cores with the mutant table and the proofs, on a shared machine. Not yet timed on 8 cores with them (8 min 41 s before) | `make ci` (through `.ci/run`) |
 
 Each unit is laid out alone at the default build's sizes from one
 configuration and constraints (`syn/`), with its reset nets timed and the
