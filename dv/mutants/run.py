@@ -59,10 +59,18 @@ def run(command, log, time_limit=TIME_LIMIT):
 
 
 def stop(process):
-    try:
-        os.killpg(process.pid, 9)
-    except ProcessLookupError:
-        pass
+    """Kill every process of the run's session. eqy puts its yosys runs in process groups of their
+    own, which a kill of the run's group alone would leave running."""
+    for entry in os.listdir("/proc"):
+        if not entry.isdigit():
+            continue
+        try:
+            with open("/proc/%s/stat" % entry) as handle:
+                session = int(handle.read().rsplit(")", 1)[1].split()[3])
+            if session == process.pid:
+                os.kill(int(entry), 9)
+        except (OSError, ValueError, IndexError):
+            pass
 
 
 def apply(row, work):
