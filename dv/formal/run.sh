@@ -97,6 +97,7 @@ jobs.sby stall UNKNOWN
 
 # LONGEST TASKS, started first in this order, the others after them in list order
 LONGEST="
+engine.sby latency_read
 jobs.sby progress_reads
 qp.sby slots
 qp.sby request
