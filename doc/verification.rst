@@ -491,6 +491,16 @@ shared machine ran on the same two cores, so the two runs cannot tell
 whether the new order is faster. Both runs passed every step, with the
 outcome of the mutant table and the proof results given above.
 
+After these runs, the kill on bus error responses and the CABAC rate lane
+changed the control unit and brought the table to 109 rows. On that RTL we
+ran both steps alone once more on two jobs. ``make mutants JOBS=2`` took
+345 seconds of wall time and 790 processor seconds (load average 4.2 at
+the start, 6.2 at the end), and ``make formal`` (``FORMAL_JOBS=2``) 899
+seconds and 1,792 processor seconds (3.1 and 5.3). The proof of
+``engine latency_read`` (abc pdr) grew from 35 to 579 seconds, nearly half
+of its 1,200-second limit on a lightly loaded machine, so it now heads the
+``LONGEST`` list. ``.ci/run`` has not been timed on that RTL.
+
 ==================  ============  ============  ============  ============
 Step                2 cores,      2 cores,      2 cores,      8 cores,
                     second run    first run     before        before
@@ -3103,6 +3113,12 @@ Testbench, proofs and regression:
   cores only, and both runs shared those cores with other jobs of the
   machine, so their wall times are not repeatable. The aim of 15 minutes on
   eight cores has not been checked with the new steps.
+* ``engine latency_read`` took 579 seconds alone on two jobs after the
+  kill on bus error responses, nearly half of its 1,200-second limit. In
+  the second timed run on two cores the proof tasks took up to 2.7 times
+  their time alone, so on a loaded two-core machine this task can pass its
+  limit, and the run then fails. Neither the harness nor its engine was
+  changed for it.
 * The start order of the proofs is set by hand. The proof runner's
   ``LONGEST`` list comes from one run on a loaded machine, and the mutant
   runner starts its proofs in table order, so both grow stale as the proofs

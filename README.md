@@ -118,7 +118,10 @@ eight cores is given as uptime printed it.
 
 Both timed runs fit the 75 minutes on 2 cores with more than 15 minutes to
 spare, and the estimate was close to them. `.ci/run` with the mutant table
-and the proofs has not been timed on 8 cores yet. The per-step figures and
+and the proofs has not been timed on 8 cores yet, nor on the RTL with the
+kill on bus error responses, where `engine latency_read` alone took 579 of
+its 1,200 seconds and can pass its limit on a loaded 2-core machine (see
+the verification note, section Known issues). The per-step figures and
 the estimate are in the verification note, section Continuous integration.
 
 `make throughput`, `make synth` (`make synth_intra` and `make synth_single`
