@@ -11,7 +11,14 @@ if [ "${1:-}" = "--task" ] ; then
     file=$2 task=$3 expect=$4 known=$5
     dir="$BUILD/${file%.sby}_$task"
     start=$(date +%s)
-    timeout -k 30 "$TIME_LIMIT" sby -f -d "$dir" "$file" "$task" > "$dir.log" 2>&1
+
+    # The read latency proof of the engine turns takes about ten minutes alone by abc pdr, and up
+    # to three times that on a loaded two-core machine, so it gets twice the limit of the others.
+    limit=$TIME_LIMIT
+    if [ "$file $task" = "engine.sby latency_read" ] ; then
+        limit=$(( TIME_LIMIT * 2 ))
+    fi
+    timeout -k 30 "$limit" sby -f -d "$dir" "$file" "$task" > "$dir.log" 2>&1
     code=$?
     result=$(sed -n '1s/^\([A-Z]*\).*/\1/p' "$dir/status" 2>/dev/null)
     result=${result:-ERROR}
