@@ -4156,9 +4156,10 @@ Testbench, proofs and regression:
 * ``engine latency_read`` took 579 seconds alone on two jobs after the
   kill on bus error responses, nearly half of its 1,200-second limit. In
   the second timed run on two cores the proof tasks took up to 2.7 times
-  their time alone, so on a loaded two-core machine this task can pass its
-  limit, and the run then fails. Neither the harness nor its engine was
-  changed for it.
+  their time alone, so on a loaded two-core machine this task could pass
+  its limit. It now has twice the limit of the other tasks (2,400
+  seconds). Neither the harness nor its engine was changed for it, and a
+  run that passes the doubled limit still fails.
 * The start order of the proofs is set by hand. The proof runner's
   ``LONGEST`` list comes from one run on a loaded machine, and the mutant
   runner starts its proofs in table order, so both grow stale as the proofs
