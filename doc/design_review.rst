@@ -32,7 +32,10 @@ the bin bound once the coder's rates were known, and it is settled by the
 bound's rule R4.
 
 DR-32 was found while the kill on an error response was built, in the
-plan for it.
+plan for it. DR-33 came from the known issues of the verification note on
+the record bound, and it changed the engine's order. DR-34 came from the
+rate runs on clips the law was not chosen on, and it changed the law's
+model error term.
 
 The last column names the test or run that covers each case. Its state is
 given in the verification note, section Design review cases, and a case
@@ -219,6 +222,8 @@ whose test does not pass yet is in its Known issues.
        which coverage took 11,400. On a 2-core machine it would take over
        two hours, far past the 60 minutes allowed there.
      - Coverage, formal and mutants moved to make signoff, outside CI.
+       Mutants and formal have since come back into make ci, and only
+       coverage stays in make signoff.
        make ci keeps lint, elab, unit, model, top and known with the same
        tests, seeds and checks. The runner starts the longest runs first
        from their recorded processor times. e2e_qcif encodes four P frames
@@ -311,7 +316,8 @@ whose test does not pass yet is in its Known issues.
        write and one completion or dispatch, and a write for at most one
        completion per frame slot with a read after each, for any number of
        streams. The bounds are given in the interface note, section
-       Registers.
+       Registers. The fixed rotation of DR-33 has since replaced the read
+       turn.
      - Control unit test (register latency with every stream busy, worst
        read and write measured and printed). ``a_read_latency``,
        ``a_write_latency`` and ``a_engine_order`` in the control checker,
@@ -365,7 +371,7 @@ whose test does not pass yet is in its Known issues.
        With reads a frame completes within 55 cycles, to a bound. With
        reads and ENABLE held the record bound of 16 live cycles holds to
        60 cycles. When the host also turns ENABLE off and on it fails, and
-       no bound has been found, so it is listed in the known issues. The latency
+       no bound has been found (settled by DR-33). The latency
        bounds are checked on the engine with the host of the interface
        note and the rate control's answer timing. The read bound is proved
        without a bound and a read of 28 cycles is reached, and the write
@@ -467,3 +473,36 @@ whose test does not pass yet is in its Known issues.
      - Arbiter, deblocking and output DMA unit tests (make unit), which
        take addresses back and require none of a killed slot after the
        kill.
+   * - DR-33
+     - medium
+     - A host that writes back to back, or turns ENABLE off and on between
+       reads and pushes, makes the dispatch already picked abandon, and
+       the next write goes ahead of the dispatch again. A record waited 18
+       live cycles within 59 and longer with more depth, so no record
+       bound held with register traffic.
+     - Completions, writes, dispatches and reads take turns in a fixed
+       rotation, and a kind with nothing waiting passes its turn. A write
+       holds the engine one cycle longer, so that the scheduler sees the
+       stream's eligibility before the next turn, and finished frames take
+       completion turns slot after slot. Every request waits for at most
+       one operation of each other kind, and the interface note restates
+       the bounds (section Registers).
+     - make formal (jobs progress_reads by k-induction, engine
+       latency_read, latency_reach, write_reach), the control unit test's
+       record case with ENABLE toggles, e2e_reg_worst, e2e_reg_latency16
+       and e2e_reg_burst16.
+   * - DR-34
+     - medium
+     - The bars run at frames 57 and 59: the top rows are skipped and
+       spend nearly nothing of the plan that gives every row its share,
+       and the model error term read that as content far cheaper than the
+       model, so the automaton's rows below were coded at QP 17.9 and
+       11.6 against a frame QP of 27, and the frames landed 10.5% and
+       13.3% over TARGET.
+     - The model error is measured against the row profile's share of the
+       reported macroblocks, so a row that was free in the previous frame
+       no longer reads as cheap content. The budget term still plans with
+       the full plan, and no constant changed.
+     - gv_rc unit case built from the bars' macroblock bits (make unit),
+       make rate-unseen-model and rate_bars_retarget in the simulator
+       (frames 57 and 59 at +5.2% and -7.1%).

@@ -1775,8 +1775,9 @@ DR-11  reg_nocommit, e2e_push_uncommitted,          passes. Every job without a 
 DR-12  e2e_reset_pending, port rules in every test  passes, with the open register access
                                                     abandoned at each reset and no response
                                                     of an earlier transaction given after it
-DR-13  ``.ci/run`` on 2 and 8 cores                 fits 60 minutes on 2 cores (see
-                                                    Continuous integration)
+DR-13  ``.ci/run`` on 2 and 8 cores                 fits 75 minutes on 2 cores with the
+                                                    mutants and proofs (see Continuous
+                                                    integration)
 DR-14  ``make rate-unseen-model``, and              runs, and misses 10% on three clips of
        rate_bars_retarget, rate_zoneplate_idr and   four (see Rate runs and Known issues),
        rate_life (``make rate-unseen``),            and the new runs miss on one clip of
@@ -1831,6 +1832,12 @@ DR-32  wrarb, dbf and odma unit tests (``make       pass, with addresses taken b
        run, e2e_error_random, e2e_error_random_2,   killed frame came later than 2 cycles
        e2e_error_ring and e2e_error_last_write      after its error response (see Bus
                                                     errors against stops)
+DR-33  ``make formal`` (jobs progress_reads),       the record bound is proved for one
+       control unit record case, e2e_reg_worst,     stream on the engine harness, and the
+       e2e_reg_latency16, e2e_reg_burst16           tests pass within the note's bounds
+DR-34  gv_rc unit case from the bars' macroblock    passes, and the bars frames 57 and 59
+       bits (``make unit``), rate_bars_retarget     land within 10% in the model and the
+       (``make rate-unseen``)                       simulator
 =====  ===========================================  ========================================
 
 Results
