@@ -1963,7 +1963,7 @@ table differs.
    * - rate_checker_cut
      - a scrolling wavy checkerboard, cut at frame 30 to moving gradients without an IDR, 800x448
        (``checker_cut_gradients_800x448_60``)
-     - 15,680 bits
+     - 19,392 bits
    * - rate_spectrum_720p
      - a colour spectrum under a steady zoom, 1280x720, on the model alone (``spectrum_zoom_720p_60``)
      - 10,368 bits
@@ -2057,8 +2057,8 @@ alone.
      - rate_checker_cut
      - new
      - see the rule's table
-     - 99.3% and 6.3%
-     - 99.3% and 6.0%
+     - not measured on the clip of the current recipe
+     - 12.1% and 2.5%
    * - ``make rate-new-model``
      - rate_spectrum_720p
      - new
@@ -2115,21 +2115,24 @@ same command and a longer limit, which none of them needed.
        rate-control requests equal the model, in 250 seconds of simulation
    * - ``make build/rate/rate_checker_cut.ok``
      - rate_checker_cut
-     - 84.4% and 6.0%. All 60 frames and all 84,000 macroblock QPs and
-       rate-control requests equal the model, in 1,248 seconds of
-       simulation
+     - 12.1% and 2.5%, as on the model. All 60 frames and all 84,000
+       macroblock QPs and rate-control requests equal the model, in 1,965
+       seconds of simulation
 
 Each of these runs decoded in ffmpeg equal to its reconstruction. ``make
-rate``, rate_zoneplate_idr, rate_life and the 1280x720 runs have not run on
-the current law's RTL.
+-j2 rate`` then ran the four seen runs on the current RTL and gave 8.3%,
+6.9%, 6.7% and 8.2% at the worst frame, as on the model, each run equal to
+the model and decoded equal to its reconstruction. rate_zoneplate_idr,
+rate_life and the 1280x720 runs have not run on the current law's RTL.
 
-rate_checker_cut differs from its row of the model table. Its worst frame
-is frame 31 at 2,448 bits (-84.4%), where the table gives 104 bits
-(-99.3%), and frames 54 and 59 land within 10%. The model alone, built from
-this branch and run through the model path of ``dv/scripts/rate_report.py``
-on the clip that ``make`` generated, gives the same frames as the
-simulator, and the law of release 1.0 gives 84.3% and 5.7% there. The cause
-of the difference was not found.
+The cut clip's recipe first drew its gradients with ffmpeg's gradients
+source, which gave another clip at every run in spite of its seed, so its
+first figures (99.3% on one model run, 84.4% on another and in the
+simulator) were not repeatable. The gradients are now drawn by an
+expression, the clip is the same at every run, and its TARGET was set
+again by the rule (19,392 bits, ``make rate-new-targets``). The figures of
+rate_checker_cut in the tables above are those of that clip. No constant
+of the law was chosen on it.
 
 Misses of the current law
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -2167,23 +2170,16 @@ per-macroblock log (``-D``) of the same runs.
   further under (the gain below), and a faster walk would reach QP_MIN
   sooner, from where no frame has come within 50% of TARGET. The faster
   walk is reasoned, not run.
-* rate_checker_cut misses on 8 of 50 frames. Frame 30, the cut, lands
-  28.4% over at QP 45 with every macroblock intra, and costs 20,192 bits at
-  constant QP_MAX (``make rate-reach``), so this miss is forced. The other
-  seven are misses of the law on a clip it was not chosen on, and they
-  remain. Frame 31, the first P frame of the gradients, takes 104 bits
-  (-99.3%) at the frame QP 47 that the cut frame's cost gave. Every
-  macroblock is P_Skip, which keeps QP_pred, so the macroblock law cannot
-  take the QP down within the frame, and a law that learns only from the
-  bits of the frames before it cannot foresee the change. Frame 22 lands
-  15.4% over at QP 45, and its last row takes 3,306 bits at a mean QP of
-  47.8, with QP_MAX 48 close above the frame QP. Frames 32, 36, 54, 58 and
-  59 land 10.4% to 15.1% under at frame QPs 26 down to 12. The bucket is
-  full after the checkerboard's IDR, so the plan stays at 15,190 bits
-  (TARGET less 1/32) to the end, and about 1,000 of the 1,400 macroblocks of
-  each gradient frame are skipped. The macroblock law asks for lower QPs as
-  the budget is left unspent, but a skipped macroblock keeps QP_pred, so
-  the lower QPs are reached through the coded macroblocks alone.
+* rate_checker_cut misses on frame 22 alone, 12.1% over at frame QP 44
+  (21,736 bits against 19,392). Its last macroblock row takes 3,321 bits
+  at a mean QP of 47.9, against 700 or so in each row above it and in the
+  last rows of the frames around it, and no row is left below it to pay
+  the excess back. The frame QP is 44, so QP_MAX 48 is close above it, and
+  the macroblock law reaches QP_MAX within the row. No frame of the clip
+  is out of reach at constant QP (``make rate-reach``), so this is a miss
+  of the law, of the kind DR-10 describes (an expensive last row), here
+  with the QP held at QP_MAX. The cut itself (frame 30) and the gradient frames after it land within
+  10% on this clip.
 
 The law was changed once for the misses of its own, and two further
 changes on top of it were tried on the model and not kept.
@@ -3522,10 +3518,10 @@ Rate control:
   the bars' jump frame cost more than TARGET at QP_MAX 48 (``make
   rate-reach``).
 * The current law misses on its own on the new cut clip (rate_checker_cut)
-  at frames 22, 31, 32, 36, 54, 58 and 59, by 10.4% to 99.3%. After the cut
-  the first gradient frame is all P_Skip at a frame QP set by the cut
-  frame's cost, and later gradient frames land under their plan because the
-  skipped macroblocks keep QP_pred (see Rate runs).
+  at frame 22, 12.1% over, where an expensive last macroblock row meets
+  QP_MAX 48 with no row left to pay it back (see Rate runs). The clip's
+  first recipe gave another clip at every run, and the misses measured on
+  those clips (up to 99.3%) are not repeatable.
 * gv_rc follows the current law. On it the gv_rc unit test passes, and
   e2e_mbrc_slices, e2e_mbrc_model and e2e_edge_qp, which failed against the
   current model on the RTL of release 1.0, pass at seed 1 through the
@@ -3533,9 +3529,10 @@ Rate control:
   e2e_cbr (CBR without MB_RC). They equal the model on every frame and on
   396, 792, 384 and 594 macroblock QPs and rate-control requests. The rate task of the QP_pred
   proof chain (``qp.sby rate`` of ``make formal``, run alone) passes on it
-  by PDR. The rest of ``make top`` and ``make formal`` has not run on it,
-  nor has ``make rate``. rate_bars_retarget and three runs of ``make
-  rate-new`` ran one by one (see Rate runs).
+  by PDR. ``make ci`` then passed on the merged RTL with gv_rc on the
+  current law (see Continuous integration), and ``make rate`` passed on it.
+  rate_bars_retarget and three runs of ``make rate-new`` ran one by one (see
+  Rate runs).
 * The carpet and the zoomed spectrum at 1280x720 run on the model alone.
 * The carpet case of the gv_rc unit test misses its bounds under the
   current law and under the law of release 1.0, and is listed as known. Its

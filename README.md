@@ -135,37 +135,39 @@ or `single` for the reduced builds), `make gls_reset_rtl`, `make pnr`,
 TARGET rule), `make rate-reach`, `make rate-bugs`, `make pruning`,
 `make reconf_seeds`, `make reset_seeds` and `make top_times` run outside CI.
 
-## Release 1.0
+## Status and measured results
 
-Release 1.0 has every feature of the requirements. The synthesized
-netlists, the unit layouts and the netlist simulations below were made from
-its RTL before the kill on an error response was added (interface note,
-section Bus error), and have not been made again since for the units it
-changed: deblocking, output DMA, fetch, control and the write arbiter. The
-rate law has also changed since, and gv_rc follows it. The synthesis and
-layout figures of gv_rc below are those of release 1.0. No known issue is
-a data corruption or a hang. Two figures are missed and listed: the rate
-target on three of the four unseen clips and one of the four new clips
-that the rate law was not chosen on, and the writer's stage budget on a
-constructed worst macroblock, which still fits the 720-cycle target. The
-proof that a job's record comes within a bound is bounded, not closed.
+Release 1.0 had every feature of the requirements. Since then a frame is
+killed at its first SLVERR or DECERR response, whatever else is stopping
+it, the control engine serves completions, register writes, dispatches and
+register reads in a fixed rotation, and the rate law measures its model
+error against the row profile's share. The units these changes touched
+(deblocking, output DMA, fetch, control at 4 and 16 streams, the write
+arbiter and rate control) were laid out again, all three builds were
+synthesized again, and the netlist reset checks and a netlist run with bus
+errors passed on the new netlists. No known issue is a data corruption or
+a hang. The misses are listed below the tables. CABAC (Main profile) is
+specified and coded by the reference model, and its writer's arithmetic
+coder, binarizer and mode decision's residual rate lane are built and
+unit-tested, but they are not yet part of the encoder, so the block codes
+CAVLC streams only.
 
 | Target | Required | Measured | Make target |
 | --- | --- | --- | --- |
 | Cycles per MB, 1080p P frame at full search range | at most 720 | 619.5 | `make throughput` |
 | Cycles per MB in aggregate, sixteen 320x240 streams | at most 720 (489,600 MBs a second) | 619.5 (about 620,000 MBs a second at 384 MHz) | `make throughput` |
 | Abort and stream reset drain | 4,000 cycles, no frame of another stream lost | 832 cycles at the longest (a stream reset in reconf_random_2, harsh memory profile), no frame lost | `make top` |
-| Frame size against TARGET from the 11th frame | within 10% | 7.6%, 7.0%, 7.6% and 9.6% at the worst frame of the four runs the law was chosen on, with the law of release 1.0. The current law gives 8.3%, 6.9%, 6.7% and 8.2% on the model, and these runs have not run on its RTL | `make rate` (release 1.0), `make rate-model` (current law) |
+| Frame size against TARGET from the 11th frame | within 10% | 8.3%, 6.9%, 6.7% and 8.2% at the worst frame of the four runs the law was chosen on, with the current law, on the RTL equal to the model on every frame and macroblock QP (7.6%, 7.0%, 7.6% and 9.6% with the law of release 1.0) | `make rate`, `make rate-model` |
 | The same on clips the law was not chosen on | within 10% | with the current law, missed on three unseen clips of four (see below), met on Life at 640x360 (0.4%). Of these runs only the bars (136.8%) has run on the current law's RTL, equal to the model on every frame and macroblock QP | `make rate-unseen-model`, `make build/rate/rate_bars_retarget.ok` |
-| The same on four new clips, TARGET by rule | within 10% | with the current law, met on three (0.5%, 4.5% and 3.2%), missed on a cut from a checkerboard to gradients (99.3%). On the current law's RTL in the simulator, rate_hald_idr (4.5%), rate_perlin_retarget (0.5%) and rate_checker_cut (84.4%, see the verification note) equal the model on every frame and macroblock QP | `make rate-new-model`, `make build/rate/NAME.ok` for one run on the RTL |
+| The same on four new clips, TARGET by rule | within 10% | with the current law, met on three (0.5%, 4.5% and 3.2%), missed on a cut from a checkerboard to gradients by 12.1% at one frame, an expensive last row at QP_MAX 48 (see the verification note). In the simulator on the current RTL, rate_hald_idr (4.5%), rate_perlin_retarget (0.5%) and rate_checker_cut (12.1%) equal the model on every frame and macroblock QP | `make rate-new-model`, `make build/rate/NAME.ok` for one run on the RTL |
 | Bits of candidate pruning against exhaustive RDO at equal QP | at most 3% more | +2.40% at worst, 42 clip and QP pairs | `make pruning` |
-| Clock, 2.604 ns at the slow corner, whole block | met | +300 ps by the synthesis estimate | `make synth` |
+| Clock, 2.604 ns at the slow corner, whole block | met | +351 ps by the synthesis estimate (intra-only +299 ps, single-stream +301 ps) | `make synth`, `make synth_intra`, `make synth_single` |
 | Unit layouts at WC and BC | every net routed, no router or DRC violation, no negative slack, equal to RTL | all 12 layouts pass (table below). Worst setup 125.0 ps (fetch, WC), worst hold 9.8 ps (FME, BC) | `make pnr` |
-| Netlist from unknown values | one top-level test, control outputs known after reset | seven tests on the default netlist and one on each reduced netlist, with the same output as the RTL. The reset check, with a frame coded after it, passes on all three netlists | `make gls` (one target per test), `make gls_reset` |
-| Register read and write latency, 16 streams busy | 28 and 73 cycles, as the interface note gives | 24 and 53 (control unit test), 24 and 26 (e2e_reg_latency16), 24 and 35 (e2e_reg_burst16). Read bound proved, write bound held to 130 cycles, longest write found 68 | `make unit`, `make top`, `make formal` |
+| Netlist from unknown values | one top-level test, control outputs known after reset | e2e_bus_error on the current default netlist with the same output as the RTL, and the reset check, with a frame coded after it, on all three current netlists. Seven tests on the default netlist and one on each reduced netlist of release 1.0 | `make gls_reset`, `make gls_reset_intra`, `make gls_reset_single`, `make build/gls/default/e2e_bus_error.ok` |
+| Register read and write latency, 16 streams busy | 37 and 37 cycles, as the interface note gives for the fixed rotation | read 37 and write 28 (e2e_reg_worst, the read bound reached from the ports), 33 and 24 (e2e_reg_latency16), 33 and 33 (e2e_reg_burst16), 35 and 33 (control unit test). Read bound proved, both bounds reached on the engine harness | `make top`, `make unit`, `make formal` |
 | Line and branch coverage, cover points | 90%, the test plan's points | 99.4% and 98.8% (default), 98.0% and 96.3% (intra-only), 98.4% and 97.2% (single-stream) on the final RTL, and 230 of 235 points, the other five unreachable (see the verification note) | `make coverage` |
 | Mutants | every one killed or proved equivalent, at most two waived | 112 rows, of which 96 killed, 7 proved equivalent by proofs run in the same target (M04, M16, M19, M20, M21, M41, M106) and M104 waived (a kill flag that no legal input can tell apart, see the verification note). M36, M38 and M64 to M69 are gone with their lines, and M70 to M73 and M110 to M112, drawn from the logic that replaced them, are killed | `make mutants` |
-| Proofs | ordering, nothing lost or doubled, progress within a bound, depths stated | commit atomicity and ring room proved by k-induction, no record lost, doubled or reordered by PDR, QP_pred never above 51 by a chain of four unit proofs from the commit check. Job progress bounded at 41 and 61 cycles, frame flight with register reads at 55 cycles to a depth of 80. The record bound with reads holds to 60 cycles with ENABLE held and fails when the host toggles it (see below) | `make formal` |
+| Proofs | ordering, nothing lost or doubled, progress within a bound, depths stated | commit atomicity and ring room proved by k-induction, no record lost, doubled or reordered by PDR, QP_pred never above 51 by a chain of four unit proofs. The record bound of 51 live cycles with register reads, writes and ENABLE toggles free is proved by k-induction of length 56, for one stream on the engine harness with prompt units. Frame flight bounded at 70 cycles, and 90 with reads, to depths of 85 and 105 | `make formal` |
 | CI time | 75 minutes on 2 cores, aim of 15 on 8 | 41 min 37 s on 2 cores with the mutant table and the proofs, on a shared machine. Not yet timed on 8 cores with them (8 min 41 s before) | `make ci` (through `.ci/run`) |
 
 Each unit is laid out alone at the default build's sizes from one
@@ -206,8 +208,8 @@ What the figures rest on:
   stream of the regression suite is decoded by ffmpeg equal to the
   reconstruction the encoder wrote, ffprobe reports Constrained Baseline,
   and each slice header carries the configuration of its job (`make top`,
-  84 tests and the testbench self-test, listed in the verification note).
-  Fifty-three of them compare every frame with the bit-exact reference
+  91 tests and the testbench self-test, listed in the verification note).
+  Sixty of them compare every frame with the bit-exact reference
   model (bytes, reconstruction, frame QP and the macroblock QPs of rate
   control), among them three random schedules of adds, retargets,
   resizes, forced IDRs, aborts, stream resets and block resets over up to
@@ -233,21 +235,32 @@ What the figures rest on:
   (`make reset_seeds`). Two of the Verilator runs failed on a checker that
   was stricter than the design needs, and passed when run again after it
   was corrected (see the verification note).
-- A register read waits for at most one write and one completion or
-  dispatch, so its latency has a bound for any number of busy streams. The
-  control checker asserts both bounds in every simulation, and
-  e2e_reg_burst16 holds them under bursts of records that need no coding.
-- The netlist runs: reg_basic, e2e_qp0, e2e_narrow, e2e_bus_error,
-  e2e_badcfg, e2e_resize and the CBR test e2e_cbr on the default netlist,
-  e2e_intra_status on the intra-only netlist and
-  e2e_push_uncommitted_single on the single-stream netlist, each from
-  unknown values, write the same streams, reconstruction and records as the
-  RTL (`make gls`, each test through its own target
-  `build/gls/BUILD/TEST.ok`).
+- The control engine serves completions, register writes, dispatches and
+  register reads in a fixed rotation, so every request waits for at most one
+  operation of each other kind, for any number of busy streams and
+  whatever the host does. The control checker asserts the latency bounds in
+  every simulation, e2e_reg_burst16 holds them under bursts of records that
+  need no coding, and e2e_reg_worst builds the read's worst case from the
+  ports.
+- An SLVERR or DECERR response on any read or write of a frame kills it
+  within 2 cycles, and no new address of the frame reaches the ports later
+  than 2 cycles after the response, against the interface note's 8. The
+  frame completes BUS_ERROR also when an abort or stream reset is draining
+  it. The testbench checks the bound in every top-level run, and
+  e2e_error_random, e2e_error_random_2 and four directed e2e_error tests
+  inject errors on every kind of transaction around aborts, stream resets
+  and block resets, with the model comparison of the other streams on.
+- The netlist runs: e2e_bus_error on the current default netlist, and on
+  the netlists of release 1.0 reg_basic, e2e_qp0, e2e_narrow,
+  e2e_bus_error, e2e_badcfg, e2e_resize and the CBR test e2e_cbr (default),
+  e2e_intra_status (intra-only) and e2e_push_uncommitted_single
+  (single-stream), each from unknown values, write the same streams,
+  reconstruction and records as the RTL (`make gls`, each test through its
+  own target `build/gls/BUILD/TEST.ok`).
 - Synthesis at the slow corner with every array over 4,096 bits built from
-  the platform's memory macros: 1,121,980 cells, 221,023 registers, 165
-  register-file macros and 203,804 um2 for the default build, 473,866 cells
-  and +298 ps for the intra-only build, and 1,034,343 cells and +320 ps for
+  the platform's memory macros: 1,125,932 cells, 221,127 registers, 165
+  register-file macros and 204,007 um2 for the default build, 479,990 cells
+  and +299 ps for the intra-only build, and 1,033,144 cells and +301 ps for
   the single-stream build (`make synth`, `make synth_intra`,
   `make synth_single`).
 
@@ -263,9 +276,11 @@ Missed, with the reasons in the verification note, section Known issues:
   against the row profile's share, which removed the bars' misses at frames
   57 and 59.
 - The rate target on one of four new clips with a TARGET set by rule
-  (`make rate-new-model`). A checkerboard cut to gradients at 800x448
-  misses on 8 of 50 frames, by up to 99.3% on the first frame after the
-  cut. One of them, the cut frame, is forced at QP_MAX.
+  (`make rate-new-model`, and the same in the simulator). A checkerboard cut
+  to gradients at 800x448 misses at one frame by 12.1%, where an expensive
+  last macroblock row meets QP_MAX with no row left to pay it back. Two
+  further changes of the law were tried on the model and not kept (see the
+  verification note).
 - The gv_rc unit test's carpet case, content that pays only for QP steps
   below the QP each macroblock last had, misses its landing bounds under
   the current law as under that of release 1.0, and is listed as known
@@ -275,17 +290,16 @@ Missed, with the reasons in the verification note, section Known issues:
   such macroblocks that mode decision keeps over I_PCM, against its stage
   budget of 640 (`make unit`, bsw_worst_mix). Both are under the 720 cycles
   a macroblock of the throughput target. The RTL was not changed for it.
-- The proof that a job's record comes within a bound has not closed by
-  induction (see the verification note for the attempts), and it rests on
-  bounded tasks of 41 and 61 cycles without register reads. With reads
-  and a host that keeps the stream enabled, the record bound of 16 live
-  cycles holds to a depth of 60 cycles (`make formal`,
-  `jobs progress_reads_enabled`). A host that also turns ENABLE off and on
-  makes a record wait 16 live cycles within 57 cycles
-  (`jobs progress_reads`, a known-issue task), and 18 within 59 in runs by
-  hand on the RTL before the last register slave change. That case is not
-  proved either way, and we list it, although no run showed a job held off
-  for good.
+- The record bound is proved on the engine harness for one stream with
+  prompt units and an abstract stream context, not on the whole control
+  unit (`make formal`, `jobs progress_reads`). The write latency's worst
+  case cannot be timed from the ports, and e2e_reg_worst reaches 28 of its
+  37 cycles.
+- CABAC (Main profile) is not yet part of the encoder. The specification,
+  the reference model's CABAC coder and estimator, and three RTL units with
+  their own tests exist (`make model`, `make unit`). With the writer's
+  throughput rule R4, dense Intra 4x4 macroblocks at QP 20 and below and
+  noise still fall back to I_PCM (`make cabac-rules`).
 - Hold slack at the fast corner is positive in every unit but under the
   20 ps margin that hold repair aims at in ten of the twelve layouts,
   both control layouts included, lowest in FME (9.8 ps, `make pnr`).
