@@ -506,7 +506,21 @@ the start, 6.2 at the end), and ``make formal`` (``FORMAL_JOBS=2``) 899
 seconds and 1,792 processor seconds (3.1 and 5.3). The proof of
 ``engine latency_read`` (abc pdr) grew from 35 to 579 seconds, nearly half
 of its 1,200-second limit on a lightly loaded machine, so it now heads the
-``LONGEST`` list. ``.ci/run`` has not been timed on that RTL.
+``LONGEST`` list.
+
+On the final RTL, with the engine turns, gv_rc on the current law, the
+CABAC units and the regression suite of 92 runs (the self-test included),
+``.ci/run`` ran from a clean clone with an empty HOME on all eight cores
+and passed every step in 20 minutes 35 seconds of wall time and 5,558
+processor seconds. Unit layouts, a netlist simulation and a 60-frame rate
+run shared the machine, and the load average of its eight cores was about
+15 at the start and 21 to 24 while the suite ran. Step by step, in wall and
+processor seconds: top 1,142 and 2,372, formal 1,235 and 2,111, mutants 672
+and 897, model 131 and 50, lint 121 and 58, unit 105 and 57, elab 14 and 4,
+known 9 and 9. The proofs set the wall time, and ``engine latency_read``
+took 334 seconds of its limit. The aim of 15 minutes on eight cores was not
+met on that shared machine, and a run on eight free cores has not been
+made.
 
 ==================  ============  ============  ============  ============
 Step                2 cores,      2 cores,      2 cores,      8 cores,
@@ -2903,19 +2917,32 @@ where the synthesis also records a checksum of every RTL file of the build.
 ===========================================================  =======================  =====================
 Figure                                                       Result                   Make target
 ===========================================================  =======================  =====================
-Cells, registers, register-file macros                       1,121,980, 221,023, 165  ``make synth``
-Area                                                         203,804 um2              ``make synth``
-Slack at 2.604 ns, synthesis estimate                        +300 ps                  ``make synth``
-Intra-only build: cells, registers, register-file macros     473,866, 98,958, 61      ``make synth_intra``
-Intra-only build: area                                       85,865 um2               ``make synth_intra``
-Intra-only build: slack at 2.604 ns, synthesis estimate      +298 ps                  ``make synth_intra``
-Single-stream build: cells, registers, register-file macros  1,034,343, 203,649, 143  ``make synth_single``
-Single-stream build: area                                    185,371 um2              ``make synth_single``
-Single-stream build: slack at 2.604 ns, synthesis estimate   +320 ps                  ``make synth_single``
+Cells, registers, register-file macros                       1,125,932, 221,127, 165  ``make synth``
+Area                                                         204,007 um2              ``make synth``
+Slack at 2.604 ns, synthesis estimate                        +351 ps                  ``make synth``
+Intra-only build: cells, registers, register-file macros     479,990, 99,183, 61      ``make synth_intra``
+Intra-only build: area                                       86,310 um2               ``make synth_intra``
+Intra-only build: slack at 2.604 ns, synthesis estimate      +299 ps                  ``make synth_intra``
+Single-stream build: cells, registers, register-file macros  1,033,144, 203,981, 143  ``make synth_single``
+Single-stream build: area                                    185,305 um2              ``make synth_single``
+Single-stream build: slack at 2.604 ns, synthesis estimate   +301 ps                  ``make synth_single``
 ===========================================================  =======================  =====================
 
-All three builds were synthesized from the final RTL, beside other jobs on
-the machine. With ``JOBS=4`` the default build took about 10 minutes, and
+All three builds were synthesized again from the RTL with the kill on
+error responses, the engine turns and gv_rc on the current law (the CABAC
+units are in no build), beside other jobs on the machine, in about 4 to 5
+minutes each with ``JOBS=3``. The latest path of the default build now runs
+in a CAVLC length lane of mode decision
+(``u_md.u_cand.u_code.u_rate.g_lane[1].u_len``), that of the intra-only build
+from the control unit's completion bytes to a stream's byte counter, and that
+of the single-stream build in the DC transform of the coder in mode
+decision. ``make gls_reset``, ``make gls_reset_intra`` and ``make
+gls_reset_single`` pass on the three new netlists for pulses of one, two and
+three cycles, and e2e_bus_error run on the new default netlist from unknown
+values (``make build/gls/default/e2e_bus_error.ok``) writes the same streams,
+reconstruction and records as the RTL. The figures and paragraphs below that
+name release 1.0 are those of its RTL. For release 1.0 all three builds were
+synthesized from its RTL, beside other jobs on the machine. With ``JOBS=4`` the default build took about 10 minutes, and
 with ``JOBS=2`` one after the other the reduced builds took about 4 and 10
 minutes. Their memory was not recorded. The synthesis of the RTL one change
 earlier, the first release candidate (before the register slave, EXOKAY and
