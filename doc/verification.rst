@@ -3137,12 +3137,19 @@ its report check with the same aim, constraints and configuration, and from
 its RTL as it now stands.
 
 Every row was written by ``make pnr_table`` from one run of each of the
-twelve units on the final RTL, with the registered reset and the final DRC,
-and the table script checked each unit's recorded RTL checksums against the
-RTL as it stands. The fixes to the register slave, EXOKAY and ENABLE
-touched fetch, deblocking and control only. The other eight units were laid
-out again from the same RTL as on the first release candidate and gave the
-same figures to the last digit. The ram wrapper has no reset, so its row
+twelve units on the current RTL, with the registered reset and the final
+DRC, and the table script checked each unit's recorded RTL checksums
+against the RTL as it stands. The kill on error responses, the engine turns
+and the current rate law touched deblocking, control, rate control, the
+output DMA, the write arbiter and fetch. The other five units were laid
+out again from the same RTL as in release 1.0 and gave the same figures to
+the last digit. Every unit was laid out with its own make target, several
+at a time on the shared machine, and ``make pnr`` did not run as one
+command. The lowest hold slack is now that of control at sixteen streams
+at the fast corner (8.2 ps), positive and under the 20 ps margin that hold
+repair aims at, and the lowest setup slack that of fetch at the slow corner
+(112.1 ps). The table after it, of reset paths and hold buffers, is from the
+layouts of release 1.0. The ram wrapper has no reset, so its row
 has no reset path. Cells are the standard cells without fillers, and the
 area is that of the cells and macros. At sixteen streams the active
 configuration words (16 by 246 bits) fit within the 4,096 bits kept in
@@ -3164,56 +3171,56 @@ the job entries and records.
      - Equivalence
      - Make target
    * - Deblocking (gv_dbf)
-     - 69,455, 18
-     - 13,538
-     - 30 / 31.9
-     - 479.4 / 1,078.2
-     - 56.2 / 19.0
-     - 1,611.0 / 170.3
+     - 69,578, 18
+     - 13,577
+     - 30 / 32.0
+     - 434.4 / 1,075.3
+     - 67.5 / 14.6
+     - 1,843.8 / 153.7
      - 0
      - 0, 0, 0
      - pass
      - ``make build/pnr/dbf.ok``
    * - Control (gv_ctrl, 4 streams)
-     - 63,282, none
-     - 8,293
-     - 20 / 22.0
-     - 646.6 / 1,350.1
-     - 59.7 / 18.7
-     - 1,018.0 / 151.6
+     - 62,684, none
+     - 8,232
+     - 20 / 21.9
+     - 697.1 / 1,360.2
+     - 55.8 / 19.2
+     - 1,068.5 / 112.4
      - 0
      - 0, 0, 0
      - pass
      - ``make build/pnr/ctrl.ok``
    * - Control (gv_ctrl, 16 streams)
-     - 142,028, 6
-     - 19,390
+     - 142,941, 6
+     - 19,430
      - 20 / 22.4
-     - 473.4 / 1,225.2
-     - 60.1 / 17.9
-     - 711.6 / 155.1
+     - 528.3 / 1,293.1
+     - 51.2 / 8.2
+     - 821.2 / 182.0
      - 0
      - 0, 0, 0
      - pass
      - ``make build/pnr/ctrl16.ok``
    * - Rate control (gv_rc)
-     - 29,923, 16
-     - 7,924
-     - 40 / 42.9
-     - 466.7 / 1,180.4
-     - 59.3 / 19.2
-     - 1,384.7 / 139.0
+     - 30,728, 16
+     - 8,131
+     - 40 / 42.8
+     - 453.4 / 1,212.0
+     - 66.6 / 19.3
+     - 1,395.6 / 174.2
      - 0
      - 0, 0, 0
      - pass
      - ``make build/pnr/rc.ok``
    * - Output DMA (gv_odma)
-     - 19,382, none
-     - 2,351
-     - 15 / 18.0
-     - 540.0 / 1,022.5
-     - 54.3 / 19.0
-     - 1,471.1 / 106.0
+     - 19,487, none
+     - 2,359
+     - 15 / 18.1
+     - 505.6 / 1,050.3
+     - 47.9 / 18.6
+     - 1,707.9 / 122.2
      - 0
      - 0, 0, 0
      - pass
@@ -3230,12 +3237,12 @@ the job entries and records.
      - pass
      - ``make build/pnr/bsw.ok``
    * - Write arbiter (gv_axi_wr_arb)
-     - 966, none
-     - 76
-     - 15 / 41.4
-     - 1,020.4 / 1,122.8
-     - 78.7 / 25.1
-     - 1,587.8 / 125.7
+     - 976, none
+     - 77
+     - 15 / 41.3
+     - 1,011.2 / 1,117.5
+     - 81.2 / 26.1
+     - 1,556.3 / 97.0
      - 0
      - 0, 0, 0
      - pass
@@ -3252,12 +3259,12 @@ the job entries and records.
      - pass
      - ``make build/pnr/ime.ok``
    * - Fetch (gv_fetch)
-     - 95,388, 76
-     - 28,820
+     - 94,910, 76
+     - 28,827
      - 30 / 32.7
-     - 125.0 / 690.9
-     - 58.6 / 15.1
-     - 1,239.7 / 124.0
+     - 112.1 / 671.4
+     - 63.7 / 20.0
+     - 1,010.6 / 244.3
      - 0
      - 0, 0, 0
      - pass
@@ -3296,7 +3303,7 @@ the job entries and records.
      - pass
      - ``make build/pnr/ram.ok``
 
-The table below gives, for the same runs, the reset paths at the fast corner
+The table below gives, for the layouts of release 1.0, the reset paths at the fast corner
 and the hold buffers that repair inserted after the clock tree and after
 global routing. The wall time from synthesis to the equivalence check is
 taken from the times of each run's files, to the minute. Fetch, deblocking
@@ -4069,7 +4076,7 @@ Synthesis, netlist and layout:
 * The platform's KLayout deck had not finished rate control, the smallest
   unit, after 11 minutes on one of its front-end rules.
 * At the fast corner, hold slack is positive in every unit but under the
-  20 ps margin that hold repair aims at in eight of the ten units other
+  20 ps margin that hold repair aims at in seven of the ten units other
   than control, lowest in FME (9.8 ps, ``make build/pnr/fme.ok``)
   and mode decision (11.2 ps, ``make build/pnr/md.ok``).
 * Most clock trees reach their nearest registers at 240 to 300 ps, near the
@@ -4084,9 +4091,11 @@ Synthesis, netlist and layout:
   14,885 hold violations, the worst (-307 ps) from ``rst_in_n`` to its reset
   stage. Whether the worst setup paths run through these buffers has not
   been checked.
-* The control unit meets hold at the fast corner with 17.9 ps at sixteen
-  streams and 18.7 ps at four, under the same margin
-  (``make build/pnr/ctrl16.ok``, ``make build/pnr/ctrl.ok``).
+* The control unit meets hold at the fast corner with 8.2 ps at sixteen
+  streams and 19.2 ps at four, under the same margin
+  (``make build/pnr/ctrl16.ok``, ``make build/pnr/ctrl.ok``). With the
+  engine turns and the kill on error responses the sixteen-stream figure
+  fell from 17.9 ps. The path was not traced.
 * The port constraints assume a 300 ps clock tree for every launching
   register, so a neighbour with a shorter tree sees less hold margin.
 * A unit's RTL checksum would miss a module named only through a macro, but

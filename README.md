@@ -162,7 +162,7 @@ CAVLC streams only.
 | The same on four new clips, TARGET by rule | within 10% | with the current law, met on three (0.5%, 4.5% and 3.2%), missed on a cut from a checkerboard to gradients by 12.1% at one frame, an expensive last row at QP_MAX 48 (see the verification note). In the simulator on the current RTL, rate_hald_idr (4.5%), rate_perlin_retarget (0.5%) and rate_checker_cut (12.1%) equal the model on every frame and macroblock QP | `make rate-new-model`, `make build/rate/NAME.ok` for one run on the RTL |
 | Bits of candidate pruning against exhaustive RDO at equal QP | at most 3% more | +2.40% at worst, 42 clip and QP pairs | `make pruning` |
 | Clock, 2.604 ns at the slow corner, whole block | met | +351 ps by the synthesis estimate (intra-only +299 ps, single-stream +301 ps) | `make synth`, `make synth_intra`, `make synth_single` |
-| Unit layouts at WC and BC | every net routed, no router or DRC violation, no negative slack, equal to RTL | all 12 layouts pass (table below). Worst setup 125.0 ps (fetch, WC), worst hold 9.8 ps (FME, BC) | `make pnr` |
+| Unit layouts at WC and BC | every net routed, no router or DRC violation, no negative slack, equal to RTL | all 12 layouts pass (table below), those of the changed units laid out again from the current RTL. Worst setup 112.1 ps (fetch, WC), worst hold 8.2 ps (control at 16 streams, BC) | `make pnr` (each unit through its own target) |
 | Netlist from unknown values | one top-level test, control outputs known after reset | e2e_bus_error on the current default netlist with the same output as the RTL, and the reset check, with a frame coded after it, on all three current netlists. Seven tests on the default netlist and one on each reduced netlist of release 1.0 | `make gls_reset`, `make gls_reset_intra`, `make gls_reset_single`, `make build/gls/default/e2e_bus_error.ok` |
 | Register read and write latency, 16 streams busy | 37 and 37 cycles, as the interface note gives for the fixed rotation | read 37 and write 28 (e2e_reg_worst, the read bound reached from the ports), 33 and 24 (e2e_reg_latency16), 33 and 33 (e2e_reg_burst16), 35 and 33 (control unit test). Read bound proved, both bounds reached on the engine harness | `make top`, `make unit`, `make formal` |
 | Line and branch coverage, cover points | 90%, the test plan's points | 99.4% and 98.8% (default), 98.0% and 96.3% (intra-only), 98.4% and 97.2% (single-stream) on the final RTL, and 230 of 235 points, the other five unreachable (see the verification note) | `make coverage` |
@@ -177,15 +177,15 @@ final DRC of the routed database run by `make pnr`. The table is written by
 
 | Unit (top) | Cells, macros | Area (um2) | Utilization set / final (%) | Setup WC / BC (ps) | Hold WC / BC (ps) | Reset setup / hold WC (ps) | Router violations | Final DRC, opens, antennas | Equivalence | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| Deblocking (gv_dbf) | 69,455, 18 | 13,538 | 30 / 31.9 | 479.4 / 1,078.2 | 56.2 / 19.0 | 1,611.0 / 170.3 | 0 | 0, 0, 0 | pass | `make build/pnr/dbf.ok` |
-| Control (gv_ctrl, 4 streams) | 63,282, none | 8,293 | 20 / 22.0 | 646.6 / 1,350.1 | 59.7 / 18.7 | 1,018.0 / 151.6 | 0 | 0, 0, 0 | pass | `make build/pnr/ctrl.ok` |
-| Control (gv_ctrl, 16 streams) | 142,028, 6 | 19,390 | 20 / 22.4 | 473.4 / 1,225.2 | 60.1 / 17.9 | 711.6 / 155.1 | 0 | 0, 0, 0 | pass | `make build/pnr/ctrl16.ok` |
-| Rate control (gv_rc) | 29,923, 16 | 7,924 | 40 / 42.9 | 466.7 / 1,180.4 | 59.3 / 19.2 | 1,384.7 / 139.0 | 0 | 0, 0, 0 | pass | `make build/pnr/rc.ok` |
-| Output DMA (gv_odma) | 19,382, none | 2,351 | 15 / 18.0 | 540.0 / 1,022.5 | 54.3 / 19.0 | 1,471.1 / 106.0 | 0 | 0, 0, 0 | pass | `make build/pnr/odma.ok` |
+| Deblocking (gv_dbf) | 69,578, 18 | 13,577 | 30 / 32.0 | 434.4 / 1,075.3 | 67.5 / 14.6 | 1,843.8 / 153.7 | 0 | 0, 0, 0 | pass | `make build/pnr/dbf.ok` |
+| Control (gv_ctrl, 4 streams) | 62,684, none | 8,232 | 20 / 21.9 | 697.1 / 1,360.2 | 55.8 / 19.2 | 1,068.5 / 112.4 | 0 | 0, 0, 0 | pass | `make build/pnr/ctrl.ok` |
+| Control (gv_ctrl, 16 streams) | 142,941, 6 | 19,430 | 20 / 22.4 | 528.3 / 1,293.1 | 51.2 / 8.2 | 821.2 / 182.0 | 0 | 0, 0, 0 | pass | `make build/pnr/ctrl16.ok` |
+| Rate control (gv_rc) | 30,728, 16 | 8,131 | 40 / 42.8 | 453.4 / 1,212.0 | 66.6 / 19.3 | 1,395.6 / 174.2 | 0 | 0, 0, 0 | pass | `make build/pnr/rc.ok` |
+| Output DMA (gv_odma) | 19,487, none | 2,359 | 15 / 18.1 | 505.6 / 1,050.3 | 47.9 / 18.6 | 1,707.9 / 122.2 | 0 | 0, 0, 0 | pass | `make build/pnr/odma.ok` |
 | Writer (gv_bsw) | 15,937, none | 1,808 | 20 / 23.7 | 634.0 / 986.9 | 43.4 / 19.6 | 1,677.6 / 132.3 | 0 | 0, 0, 0 | pass | `make build/pnr/bsw.ok` |
-| Write arbiter (gv_axi_wr_arb) | 966, none | 76 | 15 / 41.4 | 1,020.4 / 1,122.8 | 78.7 / 25.1 | 1,587.8 / 125.7 | 0 | 0, 0, 0 | pass | `make build/pnr/wrarb.ok` |
+| Write arbiter (gv_axi_wr_arb) | 976, none | 77 | 15 / 41.3 | 1,011.2 / 1,117.5 | 81.2 / 26.1 | 1,556.3 / 97.0 | 0 | 0, 0, 0 | pass | `make build/pnr/wrarb.ok` |
 | IME (gv_ime) | 251,629, 2 | 34,151 | 40 / 43.3 | 361.9 / 994.0 | 31.6 / 18.5 | 1,845.6 / 96.0 | 0 | 0, 0, 0 | pass | `make build/pnr/ime.ok` |
-| Fetch (gv_fetch) | 95,388, 76 | 28,820 | 30 / 32.7 | 125.0 / 690.9 | 58.6 / 15.1 | 1,239.7 / 124.0 | 0 | 0, 0, 0 | pass | `make build/pnr/fetch.ok` |
+| Fetch (gv_fetch) | 94,910, 76 | 28,827 | 30 / 32.7 | 112.1 / 671.4 | 63.7 / 20.0 | 1,010.6 / 244.3 | 0 | 0, 0, 0 | pass | `make build/pnr/fetch.ok` |
 | FME (gv_fme) | 414,323, 30 | 60,445 | 35 / 38.0 | 345.3 / 1,050.5 | 40.5 / 9.8 | 1,438.3 / 136.6 | 0 | 0, 0, 0 | pass | `make build/pnr/fme.ok` |
 | Mode decision (gv_md) | 409,765, 17 | 58,993 | 40 / 45.9 | 213.8 / 804.6 | 28.9 / 11.2 | 1,013.2 / 173.6 | 0 | 0, 0, 0 | pass | `make build/pnr/md.ok` |
 | One RAM wrapper (gv_ram_1r1w, 128 bits by 256 words) | 1,328, 4 | 1,195 | 30 / 31.7 | 1,433.3 / 1,674.2 | 123.4 / 119.6 | no reset stage | 0 | 0, 0, 0 | pass | `make build/pnr/ram.ok` |
@@ -301,8 +301,9 @@ Missed, with the reasons in the verification note, section Known issues:
   throughput rule R4, dense Intra 4x4 macroblocks at QP 20 and below and
   noise still fall back to I_PCM (`make cabac-rules`).
 - Hold slack at the fast corner is positive in every unit but under the
-  20 ps margin that hold repair aims at in ten of the twelve layouts,
-  both control layouts included, lowest in FME (9.8 ps, `make pnr`).
+  20 ps margin that hold repair aims at in nine of the twelve layouts,
+  both control layouts included, lowest in control at sixteen streams
+  (8.2 ps, `make build/pnr/ctrl16.ok`).
 
 The tool that runs each step, and its version, is named in
 `tools/README.rst`.
