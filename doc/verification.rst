@@ -522,6 +522,20 @@ took 334 seconds of its limit. The aim of 15 minutes on eight cores was not
 met on that shared machine, and a run on eight free cores has not been
 made.
 
+On the same RTL ``.ci/run`` then ran from a clean clone with an empty HOME,
+held to two cores with taskset, and passed every step in 42 minutes 53
+seconds of wall time and 4,999 processor seconds, within the 75 minutes
+with 32 minutes to spare. A layout and a rate run shared the machine in its
+first 20 minutes, and the load average of the eight cores was about 6 at
+the start and 2.5 at the end. Step by step, in wall and processor seconds:
+formal 2,222 and 2,048, top 1,892 and 1,998, mutants 658 and 793, lint 51
+and 50, model 50 and 47, unit 45 and 46, known 8 and 8, elab 5 and 4.
+``engine latency_read`` took 569 seconds, under its limit of 2,400, and
+``engine reads`` 367. The regression suite held 92 runs and the mutant
+table gave the line below::
+
+   mutants: 96 killed, 7 proved, 1 waived, 8 gone, 0 surviving, 0 not built, timed out or not run, of 112 rows
+
 ==================  ============  ============  ============  ============
 Step                2 cores,      2 cores,      2 cores,      8 cores,
                     second run    first run     before        before
@@ -2717,7 +2731,7 @@ How the proofs hold:
 ``make mutants`` runs the whole table in ``make ci`` and ends with one line
 of counts, which the report of ``make ci`` repeats::
 
-   mutants: 65 killed, 6 proved, 0 waived, 2 gone, 0 surviving, 0 not built, timed out or not run, of 73 rows
+   mutants: 96 killed, 7 proved, 1 waived, 8 gone, 0 surviving, 0 not built, timed out or not run, of 112 rows
 
 A surviving row is one that is neither proved nor waived, and a proof that
 runs past its hour is counted as timed out and fails the run, whatever the
@@ -4189,10 +4203,10 @@ Testbench, proofs and regression:
   the one drawn (the text of M16 appears on 23 lines of gv_tq, and those of
   M01, M09 and M39 on two or three). Only M16 and M21 were checked against
   their drawn context.
-* ``.ci/run`` with the mutant table and the proofs has been timed on two
-  cores only, and both runs shared those cores with other jobs of the
-  machine, so their wall times are not repeatable. The aim of 15 minutes on
-  eight cores has not been checked with the new steps.
+* ``.ci/run`` with the mutant table and the proofs was timed on a shared
+  machine only, so its wall times are not repeatable. On eight cores it
+  took 20 minutes 35 seconds beside layouts and simulations, against the
+  aim of 15 minutes, and it has not been run on eight free cores.
 * ``engine latency_read`` took 579 seconds alone on two jobs after the
   kill on bus error responses, nearly half of its 1,200-second limit. In
   the second timed run on two cores the proof tasks took up to 2.7 times

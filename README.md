@@ -109,7 +109,9 @@ eight cores is given as uptime printed it.
 
 | Run | Cores | Wall | Processor | Load average |
 | --- | --- | --- | --- | --- |
-| `.ci/run` (`make ci`) from a clean clone | 2 (taskset) | 41 min 37 s | 4,010 s | 15.2 at the start, 12.5 at the end, 3.4 to 24.4 between |
+| `.ci/run` (`make ci`) from a clean clone, current RTL | 8 | 20 min 35 s | 5,558 s | about 15 at the start, 21 to 24 during the suite, beside unit layouts, a netlist run and a rate run |
+| `.ci/run` (`make ci`) from a clean clone, current RTL | 2 (taskset) | 42 min 53 s | 4,999 s | about 6 at the start and 2.5 at the end, with a layout and a simulation on the other cores in its first 20 minutes |
+| `.ci/run` (`make ci`) from a clean clone, before the kill on bus errors, the engine turns and the CABAC units | 2 (taskset) | 41 min 37 s | 4,010 s | 15.2 at the start, 12.5 at the end, 3.4 to 24.4 between |
 | The same, with the mutant table started before the proofs | 2 (taskset) | 39 min 51 s | 3,939 s | 17.4 at the start, 18.3 at the end, 8.9 to 27.9 between |
 | Estimate for `.ci/run` from the two rows below and the last 2-core figures of the other steps | 2 | about 36 min | about 4,340 s | an estimate, not a run |
 | `make mutants JOBS=2` alone | 2 jobs | 4 min 20 s | 590 s | 0.0 at the start, 7.4 at the end |
@@ -118,13 +120,12 @@ eight cores is given as uptime printed it.
 | `.ci/run` (`make ci`) before mutants and formal joined it | 2 (taskset) | 22 min 5 s | 2,635 s | not recorded, beside the Verilator builds of `make signoff` |
 | `make signoff` (`JOBS=6`) from a clean clone, with mutants and formal, before the e2e_edge tests | 8 | 1 h 50 min (coverage 97 min, mutants 4 min, formal 9 min) | 19,919 s | not recorded, beside both CI runs |
 
-Both timed runs fit the 75 minutes on 2 cores with more than 15 minutes to
-spare, and the estimate was close to them. `.ci/run` with the mutant table
-and the proofs has not been timed on 8 cores yet, nor on the RTL with the
-kill on bus error responses, where `engine latency_read` alone took 579 of
-its 1,200 seconds and can pass its limit on a loaded 2-core machine (see
-the verification note, section Known issues). The per-step figures and
-the estimate are in the verification note, section Continuous integration.
+On the current RTL `.ci/run` passed in 42 min 53 s on 2 cores and in 20 min
+35 s on 8 cores, both from a clean clone with an empty HOME on the shared
+machine. The 2-core run fits the 75 minutes. The 8-core run missed the aim
+of 15 minutes while layouts and simulations shared the machine, and it has
+not been run on eight free cores. The per-step figures are in the
+verification note, section Continuous integration.
 
 `make throughput`, `make synth` (`make synth_intra` and `make synth_single`
 for the reduced builds), `make gls_reset` and `make gls` (`GLS_BUILD=intra`
@@ -168,7 +169,7 @@ CAVLC streams only.
 | Line and branch coverage, cover points | 90%, the test plan's points | 99.4% and 98.8% (default), 98.0% and 96.3% (intra-only), 98.4% and 97.2% (single-stream) on the final RTL, and 230 of 235 points, the other five unreachable (see the verification note) | `make coverage` |
 | Mutants | every one killed or proved equivalent, at most two waived | 112 rows, of which 96 killed, 7 proved equivalent by proofs run in the same target (M04, M16, M19, M20, M21, M41, M106) and M104 waived (a kill flag that no legal input can tell apart, see the verification note). M36, M38 and M64 to M69 are gone with their lines, and M70 to M73 and M110 to M112, drawn from the logic that replaced them, are killed | `make mutants` |
 | Proofs | ordering, nothing lost or doubled, progress within a bound, depths stated | commit atomicity and ring room proved by k-induction, no record lost, doubled or reordered by PDR, QP_pred never above 51 by a chain of four unit proofs. The record bound of 51 live cycles with register reads, writes and ENABLE toggles free is proved by k-induction of length 56, for one stream on the engine harness with prompt units. Frame flight bounded at 70 cycles, and 90 with reads, to depths of 85 and 105 | `make formal` |
-| CI time | 75 minutes on 2 cores, aim of 15 on 8 | 41 min 37 s on 2 cores with the mutant table and the proofs, on a shared machine. Not yet timed on 8 cores with them (8 min 41 s before) | `make ci` (through `.ci/run`) |
+| CI time | 75 minutes on 2 cores, aim of 15 on 8 | 42 min 53 s on 2 cores and 20 min 35 s on 8 cores, with the mutant table and the proofs, on a shared machine. The aim on 8 cores was not met there | `make ci` (through `.ci/run`) |
 
 Each unit is laid out alone at the default build's sizes from one
 configuration and constraints (`syn/`), with its reset nets timed and the
