@@ -98,8 +98,8 @@ again in Verilator, with line and branch counts checked against a 90% floor
 and the hit count of each cover point printed) in the same way and with the
 same report. Coverage stays outside CI because its top-level runs take
 several times the processor time of the rest of CI. The last `make signoff`
-took 19,919 processor seconds, nearly all of them in coverage, more than
-four times the 4,005 of the whole of `make ci` on 2 cores. An unhit cover point
+took 19,919 processor seconds, nearly all of them in coverage, about four
+times the 4,999 of the whole of `make ci` on 2 cores. An unhit cover point
 does not fail `make coverage`, and the five unreachable points are listed
 in the verification note.
 
