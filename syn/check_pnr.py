@@ -15,6 +15,8 @@ NETS_LINE = re.compile(r"^nets signal (\d+) unrouted (\d+)$")
 ROUTED_LINE = re.compile(r"^routed ([01])$")
 STAGES_LINE = re.compile(r"^reset stages (\d+)$")
 RESET_LINE = re.compile(r"^reset (\w+) (setup|hold) worst (-?[\d.]+(?:e[-+]?\d+)?)$")
+PORT_LINE = re.compile(r"^port (inputs|outputs) (\w+) (setup|hold) worst (-?[\d.]+(?:e[-+]?\d+)?)$")
+SIDES = ("inputs", "outputs")
 EQ_LINE = re.compile(r"^equivalence exit (\d+)$")
 FINAL_LINES = {
     "obstructions": re.compile(r"^obstructions deleted (\d+)$"),
@@ -69,6 +71,7 @@ def read_corners(path):
         raise ReportError(f"missing {path.name}")
     slacks = {}
     resets = {}
+    ports = {}
     stages = None
     nets = None
     routed = None
@@ -90,6 +93,11 @@ def read_corners(path):
             corner, check, worst = match.groups()
             resets[(corner, check)] = float(worst)
             continue
+        match = PORT_LINE.match(line)
+        if match:
+            side, corner, check, worst = match.groups()
+            ports[(side, corner, check)] = float(worst)
+            continue
         match = NETS_LINE.match(line)
         if match:
             nets = (int(match.group(1)), int(match.group(2)))
@@ -105,11 +113,14 @@ def read_corners(path):
                 raise ReportError(f"{path.name}: no {check} slack at corner {corner}")
             if stages and (corner, check) not in resets:
                 raise ReportError(f"{path.name}: no timed reset path for {check} at corner {corner}")
+            for side in SIDES:
+                if (side, corner, check) not in ports:
+                    raise ReportError(f"{path.name}: no timed path of the {side} for {check} at corner {corner}")
     if stages is None:
         raise ReportError(f"{path.name}: no reset section")
     if nets is None or routed is None:
         raise ReportError(f"{path.name}: no routing section")
-    return slacks, resets, nets, routed
+    return slacks, resets, ports, nets, routed
 
 
 def count_drc(path):
@@ -158,7 +169,7 @@ def main():
     faults = []
     try:
         setup = read_lines(flow.parent / "setup.txt", SETUP_LINES)
-        slacks, resets, (signal_nets, unrouted), routed = read_corners(reports / "corners.rpt")
+        slacks, resets, ports, (signal_nets, unrouted), routed = read_corners(reports / "corners.rpt")
         router_drc = count_drc(reports / "5_route_drc.rpt")
         route = read_metrics(logs / "5_2_route.json", ["detailedroute__route__drc_errors"])
         final = {key: int(value) for key, value in
@@ -191,6 +202,9 @@ def main():
     for (corner, check), worst in sorted(resets.items()):
         if worst < 0:
             faults.append(f"reset {check} at {corner}: worst {worst:.1f} ps")
+    for (side, corner, check), worst in sorted(ports.items()):
+        if worst < 0:
+            faults.append(f"{side} {check} at {corner}: worst {worst:.1f} ps")
     if eq_status != 0:
         faults.append(f"equivalence exit {eq_status}")
 
@@ -204,6 +218,7 @@ def main():
         "slack": {f"{check} {corner}": slacks[(corner, check)][0]
                   for corner in CORNERS for check in CHECKS},
         "reset": {f"{check} {corner}": worst for (corner, check), worst in resets.items()},
+        "ports": {f"{side} {check} {corner}": worst for (side, corner, check), worst in ports.items()},
         "router_violations": max(router_drc, router_count),
         "final_drc": final["drc"],
         "final_wiring": final["wiring"],
@@ -223,6 +238,7 @@ def main():
             + ", ".join(f"{name} {value:.1f} ps" for name, value in summary["slack"].items())
             + (", reset " + ", ".join(f"{name} {value:.1f} ps" for name, value in summary["reset"].items())
                if resets else ", no reset stage")
+            + ", ports " + ", ".join(f"{name} {value:.1f} ps" for name, value in summary["ports"].items())
             + f", router DRC {summary['router_violations']}, final DRC {final['drc']}, "
             f"wiring {final['wiring']}, antennas {final['antennas']}, unrouted {unrouted}, "
             f"equivalence exit {eq_status}, aim {setup['aim']}, constraints {setup['constraints'][:12]}")

@@ -21,6 +21,9 @@ export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/macro_pins.tcl
 # Reset paths are timed from the clock tree on, see the hook and the SDC
 export PRE_CTS_TCL = $(SYN_DIR)/reset_timing.tcl
 
+# Hold at the ports is repaired past the default buffer cap, see the hook
+export POST_CTS_TCL = $(SYN_DIR)/hold_repair.tcl
+
 # CORNERS
 export CORNER       = WC
 export CORNERS      = WC BC

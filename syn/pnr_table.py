@@ -11,7 +11,8 @@ from rtl_digest import digest
 SHARED = ("aim", "constraints", "configuration")
 
 COLUMNS = ("Unit (top)", "Cells, macros", "Area (um2)", "Utilization set / final (%)",
-           "Setup WC / BC (ps)", "Hold WC / BC (ps)", "Reset setup / hold WC (ps)", "Router violations",
+           "Setup WC / BC (ps)", "Hold WC / BC (ps)", "Port hold in / out, WC / BC (ps)",
+           "Reset setup / hold WC (ps)", "Router violations",
            "Final DRC, opens, antennas", "Equivalence", "Make target")
 
 
@@ -22,6 +23,7 @@ def number(value, places=0):
 def row(label, summary):
     slack = summary["slack"]
     reset = summary["reset"]
+    ports = summary["ports"]
     macros = number(summary["macros"]) if summary["macros"] else "none"
     return (label,
             f"{number(summary['cells'])}, {macros}",
@@ -29,6 +31,8 @@ def row(label, summary):
             f"{summary['utilization_set']} / {summary['utilization']:.1f}",
             f"{number(slack['setup WC'], 1)} / {number(slack['setup BC'], 1)}",
             f"{number(slack['hold WC'], 1)} / {number(slack['hold BC'], 1)}",
+            (f"{number(ports['inputs hold WC'], 1)} / {number(ports['outputs hold WC'], 1)}, "
+             f"{number(ports['inputs hold BC'], 1)} / {number(ports['outputs hold BC'], 1)}"),
             (f"{number(reset['setup WC'], 1)} / {number(reset['hold WC'], 1)}" if reset else "no reset stage"),
             str(summary["router_violations"]),
             f"{summary['final_drc']}, {summary['final_wiring']}, {summary['final_antennas']}",

@@ -30,6 +30,24 @@ if {[llength $reset_stages] > 0} {
   }
 }
 
+# PORT PATHS
+# The worst path from the data inputs and to the outputs at each corner, both
+# timed against the virtual clock io_clk. A unit without a timed path on
+# either side fails the check.
+set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
+foreach corner_name $::env(CORNERS) {
+  foreach {check min_max} {setup max hold min} {
+    foreach {side selection} [list inputs [list -from $data_inputs] outputs [list -to [all_outputs]]] {
+      set path_ends [find_timing_paths {*}$selection -path_delay $min_max -scenes $corner_name \
+                       -group_path_count 1 -sort_by_slack]
+      if {[llength $path_ends] > 0} {
+        set worst [sta::time_sta_ui [[lindex $path_ends 0] slack]]
+        puts $out [format "port %s %s %s worst %.2f" $side $corner_name $check $worst]
+      }
+    }
+  }
+}
+
 # ROUTING
 set block [ord::get_db_block]
 set unrouted 0
