@@ -38,7 +38,7 @@ done
 # the unit afresh.
 rtl_sum=$(python3 syn/rtl_digest.py --filelist "$filelist" --top "$top")
 sdc_sum=$(sha256sum syn/constraints.sdc | cut -d' ' -f1)
-config_sum=$(cat syn/config.mk syn/macros.mk syn/macro_pins.tcl syn/reset_timing.tcl | sha256sum | cut -d' ' -f1)
+config_sum=$(cat syn/config.mk syn/macros.mk syn/macro_pins.tcl syn/reset_timing.tcl syn/hold_repair.tcl | sha256sum | cut -d' ' -f1)
 setup="aim $aim
 constraints $sdc_sum
 configuration $config_sum
