@@ -294,6 +294,8 @@ Address map
    * - anything else
      - unmapped (SLVERR)
 
+Offsets of a page that hold no register are unmapped.
+
 Global page
 ~~~~~~~~~~~
 
@@ -354,13 +356,16 @@ Offsets are from the stream's page base. Signed fields are two's complement.
      - 0
      - [0] COMMIT (reads: commit pending), [1] FORCE_IDR (reads: request
        not yet consumed), [2] ABORT (reads: abort or reset in progress),
-       [3] RESET (reads: reset in progress)
+       [3] RESET (reads: reset in progress). A write that sets ABORT or
+       RESET ignores COMMIT and FORCE_IDR. COMMIT and FORCE_IDR written
+       together both take effect.
    * - 0x08
      - STATUS
      - RO
      - 0x00000008
      - [1:0] STATE (0 stopped, 1 running, 2 draining, 3 aborting), [2]
-       IN_FLIGHT, [3] IDR_PENDING, [6:4] JOBS_HELD, [10:8] JOBS_QUEUED,
+       IN_FLIGHT, [3] IDR_PENDING (IDR pending, or a FORCE_IDR request not
+       yet consumed), [6:4] JOBS_HELD, [10:8] JOBS_QUEUED,
        [14:12] RECORDS, [19:16] STOP_CAUSE
    * - 0x0C
      - PROGRESS
@@ -700,7 +705,8 @@ job that produced it. Every other status releases the job's own
 reconstruction (OWN_RELEASED 1). A stop (abort, reset or bus error) also
 releases the reference. That release is reported with REF_RELEASED in the
 first record written after the stop began, and when the stop writes no
-record at all the host sees it as REF.VALID going to 0.
+record at all the host sees it as REF.VALID going to 0. CPL_REF_TAG is
+meaningful only when REF_RELEASED is 1.
 
 Output ring
 -----------
@@ -729,9 +735,10 @@ it holds at most size minus one bytes.
 * A frame ending ABORTED or BUS_ERROR is treated the same way, and the
   write pointer does not move.
 
-The host writes RING_RD_PTR as it consumes data. A value at or above
-CFG_RING_SIZE answers SLVERR. The host must only move ``rd`` forward, up to
-RING_WR_PTR.
+The host writes RING_RD_PTR as it consumes data. A value at or above the
+size of the ring in use (0 until a configuration is applied) answers
+SLVERR, judged on the pointer as the write's strobes leave it. The host
+must only move ``rd`` forward, up to RING_WR_PTR.
 
 Configuration
 -------------
@@ -794,7 +801,8 @@ jobs pushed before the first successful COMMIT complete CONFIG_ERROR.
 
 The smallest failing code is reported. A ring change is accepted only on a
 stopped stream that holds no job, so no record of the old ring is still
-unread. When the new ring is applied, both ring pointers become 0.
+unread. Until a configuration is applied, the active ring has base 0 and
+size 0. When the new ring is applied, both ring pointers become 0.
 
 Configuration fields
 ~~~~~~~~~~~~~~~~~~~~
@@ -845,7 +853,8 @@ CMD.ABORT stops the stream:
 3. Once no unit has held anything of the frame for two cycles (no
    macroblock in any stage and no AXI transaction outstanding), the frame
    completes ABORTED.
-4. Every queued job completes CANCELLED, in push order.
+4. Every queued job completes CANCELLED, in push order, those of a
+   rejected generation included.
 5. The reference is released, IDR pending is set and the stream is stopped
    (STOP_CAUSE ABORTED, or BUS_ERROR if the frame completed BUS_ERROR).
 
@@ -858,10 +867,10 @@ Reset
 
 CMD.RESET is an abort, after which the stream's rate-control state, its
 counters and both ring pointers are cleared, and a pending commit is
-dropped (GEN returns to ACTIVE_GEN, COMMIT_PENDING and GEN_REJECTED are
-cleared, unless no configuration was ever applied, in which case
-GEN_REJECTED is set). The shadow and active configurations keep their
-values.
+dropped. Whether or not a commit was pending, GEN returns to ACTIVE_GEN,
+and COMMIT_PENDING and GEN_REJECTED are cleared, unless no configuration
+was ever applied, in which case GEN_REJECTED is set. The shadow and active
+configurations keep their values.
 
 Bus error
 ~~~~~~~~~
@@ -869,7 +878,11 @@ Bus error
 An SLVERR or DECERR response on any read or write of a frame kills the frame
 in the same way as an abort. The frame completes BUS_ERROR after draining,
 queued jobs complete CANCELLED, the stream stops with STOP_CAUSE BUS_ERROR,
-and the stream's error event is raised once.
+and the stream's error event is raised once. The stop begins only when the
+frame completes BUS_ERROR, and until then STATE shows the stream as
+before, pushes are accepted as usual and a write of ENABLE 1 answers OKAY.
+The stop then clears ENABLE and completes every queued job CANCELLED,
+those pushed meanwhile included.
 
 Every such response makes the frame's record BUS_ERROR, whatever else is
 stopping the frame. This holds also for a response that arrives while an

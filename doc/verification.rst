@@ -3752,18 +3752,18 @@ Frame geometry and slices:
 
 Control and registers:
 
-* The register map does not say how an offset between the registers of a
-  page answers. reg_map_fields counts the answers (every one was SLVERR,
-  with data 0 on reads) and only requires that writes there change no
-  register.
+* Offsets of a page that hold no register are unmapped (interface note,
+  section Address map), but reg_map_fields only counts their answers (every
+  one was SLVERR, with data 0 on reads) and requires that writes there
+  change no register.
 * The bits outside a register's fields are not checked, because the
   register map gives no value for them. reg_map_fields compares each
   register under the mask of its fields.
-* The note does not say whether a strobed write to RING_RD_PTR is judged
-  against the ring size by the word written or by the value after the
-  merge, nor which size applies while a commit of a new ring is pending.
-  reg_map_fields writes only values on which the readings agree, on a
-  stream whose shadow and active ring are the same.
+* A write to RING_RD_PTR is judged on the pointer as its strobes leave it,
+  against the size of the ring in use (interface note, section Output
+  ring). reg_map_fields writes only values for which the word written and
+  the merged pointer fall on the same side of the size, on a stream whose
+  shadow and active ring are the same, so it tests neither rule.
 * A write to JOB_PUSH or CPL_POP through one lane holding 0 pushes and pops,
   as the note says. A write with no strobe at all is not tried, because the
   note does not say whether it counts as a write.
@@ -3915,9 +3915,9 @@ Control and registers:
   job completes without changing the stream's state), and the design
   agrees. An abort of a stream that a bus error has stopped kills no frame,
   so it sets STOP_CAUSE to ABORTED, as e2e_jobs_states expects. A rejected
-  job queued behind a frame at an abort could end CANCELLED or CONFIG_ERROR
-  under the note's two rules. It ended CANCELLED, and e2e_jobs_records
-  accepts either.
+  job queued behind a frame at an abort completes CANCELLED (interface
+  note, section Abort). It ended CANCELLED in e2e_jobs_records, which also
+  accepts CONFIG_ERROR.
 * The e2e_jobs tests run on the default build only, and
   ``dv/tests/top_times.txt`` does not name them until ``make top_times``
   runs again.
