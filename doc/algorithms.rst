@@ -629,7 +629,7 @@ Shortlist sizes are design parameters with the values below.
   ``K_C = 2`` available chroma modes of lowest Cb plus Cr SATD (ties to the
   lower mode number).
 * Intra 4x4: per block in decoding order, the available modes are ranked by
-  ``SATD + (LAMBDA_MOTION_Q2[QP] * (mode == predicted ? 1 : 4)) >> 2``, and
+  ``SATD + ((LAMBDA_MOTION_Q2[QP] * (mode == predicted ? 1 : 4)) >> 2)``, and
   the best ``K_I4 = 4`` (ties to the lower mode number) are coded in full.
   The block's choice is the lowest ``16 * SSD + LAMBDA_MODE_Q4[QP] * bits``,
   where bits counts the mode syntax and the block's residual with its real
@@ -1071,10 +1071,11 @@ sums below run in every frame, because the completion uses them.
 For a frame of ``W`` by ``H`` macroblocks (``N = W * H``) with plan ``T'``
 and frame QP ``QPF``, mode decision reports for each macroblock ``j`` in
 raster order its bits ``b_j`` (``mb_bits``, its final decision with the
-skip-run and slice-end bits charged as section Slice fit says) and its
-coded QP ``q_j`` (the QP of its record: ``QP_j`` below when the macroblock
-carries mb_qp_delta, and otherwise QP_pred). After ``k`` reports the slot
-holds
+skip-run and slice-end bits charged as section Slice fit says, and a
+slice's closing run counted in the macroblock whose record carries it,
+which is the next slice's first or the frame's last) and its coded QP
+``q_j`` (the QP of its record: ``QP_j`` below when the macroblock carries
+mb_qp_delta, and otherwise QP_pred). After ``k`` reports the slot holds
 
 * ``s_k``, the sum of ``b_j`` for ``j < k`` (27 bits),
 * ``S_k``, the sum of ``scale(b_j, q_j)`` for ``j < k`` (35 bits),
