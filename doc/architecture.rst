@@ -769,9 +769,14 @@ longest block (sixteen levels of 15 or more) takes 72 cycles.
 Figure                                   Cycles
 =======================================  ======================================
 latency, block taken to ``m_valid``      ``c + 7``
-next block taken                         ``c`` cycles after the block ahead
-                                         entered the state stage, whatever its
-                                         category
+next block enters the state stage        ``c`` cycles after the block ahead
+                                         entered it, whatever its category,
+                                         and no sooner than three cycles after
+                                         it was itself taken. Up to three
+                                         blocks wait ahead of the state stage,
+                                         in the input and scan registers, and
+                                         a block is taken at once while fewer
+                                         than three wait.
 chain of ``n`` blocks with ``s_chain``   sum of their ``c``, plus 7
 =======================================  ======================================
 
@@ -863,9 +868,11 @@ Memories
 Every RAM sits behind gv_ram_1p (one port) or gv_ram_1r1w (one read and one
 write port). Both read with one cycle of latency and hold their read data
 until the next read. A read of the word being written in the same cycle
-returns the old word. In flops, a depth that is not a power of two drops
-writes past its end and reads them as zero. A macro grid keeps the spare
-words of its last tile row, and an address past that row reads as zero.
+returns the old word. A write cycle of gv_ram_1p is not a read, and its
+read data holds through it. In flops, a depth that is not a power of two
+drops writes past its end and reads them as zero. A macro grid keeps the
+spare words of its last tile row, and an address past that row reads as
+zero.
 
 An array of 4,096 bits or less is built from flops. A larger one becomes a
 grid of the platform's memory macros when ``GV_RAM_MACROS`` is defined, which
