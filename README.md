@@ -155,7 +155,7 @@ CAVLC streams only.
 
 | Target | Required | Measured | Make target |
 | --- | --- | --- | --- |
-| Cycles per MB, 1080p P frame at full search range | at most 720 | 619.5 | `make throughput` |
+| Cycles per MB, 1080p P frame at full search range | at most 720 | 619.5, with one slice per frame. Each further slice adds one more mode decision pass, for its first macroblock | `make throughput` |
 | Cycles per MB in aggregate, sixteen 320x240 streams | at most 720 (489,600 MBs a second) | 619.5 (about 620,000 MBs a second at 384 MHz) | `make throughput` |
 | Abort and stream reset drain | 4,000 cycles, no frame of another stream lost | 832 cycles at the longest (a stream reset in reconf_random_2, harsh memory profile), no frame lost | `make top` |
 | Frame size against TARGET from the 11th frame | within 10% | 8.3%, 6.9%, 6.7% and 8.2% at the worst frame of the four runs the law was chosen on, with the current law, on the RTL equal to the model on every frame and macroblock QP (7.6%, 7.0%, 7.6% and 9.6% with the law of release 1.0) | `make rate`, `make rate-model` |
