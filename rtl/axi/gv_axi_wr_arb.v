@@ -63,46 +63,61 @@ module gv_axi_wr_arb (
         .rst_out_n (rst_n)
     );
 
-    localparam [1:0] ST_IDLE = 2'd0;
-    localparam [1:0] ST_ADDR = 2'd1;
-    localparam [1:0] ST_DATA = 2'd2;
+    localparam ST_IDLE = 1'b0;
+    localparam ST_BURST = 1'b1;
 
-    reg [1:0] state_reg;
-    reg       grant_reg;      // 0 = client 0, 1 = client 1
-    reg       last_reg;       // client granted last
+    reg state_reg;
+    reg grant_reg;      // 0 = client 0, 1 = client 1
+    reg last_reg;       // client granted last
+    reg aw_done_reg;    // address of the burst taken
+    reg w_done_reg;     // last beat of the burst taken
+    reg w_sent_reg;     // a beat of the burst taken
 
     // ARBITRATION
     wire pick_one      = c1_awvalid && (!c0_awvalid || !last_reg);
     wire grant_awvalid = grant_reg ? c1_awvalid : c0_awvalid;
+    wire grant_wvalid  = grant_reg ? c1_wvalid : c0_wvalid;
+    wire burst_phase   = (state_reg == ST_BURST);
+
+    wire aw_fire    = m_axi_awvalid && m_axi_awready;
+    wire w_fire     = m_axi_wvalid && m_axi_wready;
+    wire aw_closed  = aw_done_reg || aw_fire;
+    wire w_closed   = w_done_reg || (w_fire && m_axi_wlast);
+    wire taken_back = !aw_done_reg && !grant_awvalid && !w_sent_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            state_reg <= ST_IDLE;
-            grant_reg <= 1'b0;
-            last_reg  <= 1'b1;
+            state_reg   <= ST_IDLE;
+            grant_reg   <= 1'b0;
+            last_reg    <= 1'b1;
+            aw_done_reg <= 1'b0;
+            w_done_reg  <= 1'b0;
+            w_sent_reg  <= 1'b0;
         end else begin
             case (state_reg)
                 ST_IDLE: begin
+                    aw_done_reg <= 1'b0;
+                    w_done_reg  <= 1'b0;
+                    w_sent_reg  <= 1'b0;
                     if (c0_awvalid || c1_awvalid) begin
                         grant_reg <= pick_one;
                         last_reg  <= pick_one;
-                        state_reg <= ST_ADDR;
-                    end
-                end
-                ST_ADDR: begin
-                    if (m_axi_awvalid && m_axi_awready) begin
-                        state_reg <= ST_DATA;
-                    end else if (!grant_awvalid) begin
-                        state_reg <= ST_IDLE;
-                    end
-                end
-                ST_DATA: begin
-                    if (m_axi_wvalid && m_axi_wready && m_axi_wlast) begin
-                        state_reg <= ST_IDLE;
+                        state_reg <= ST_BURST;
                     end
                 end
                 default: begin
-                    state_reg <= ST_IDLE;
+                    if (aw_fire) begin
+                        aw_done_reg <= 1'b1;
+                    end
+                    if (w_fire) begin
+                        w_sent_reg <= 1'b1;
+                    end
+                    if (m_axi_wvalid && m_axi_wready && m_axi_wlast) begin
+                        w_done_reg <= 1'b1;
+                    end
+                    if ((aw_closed && w_closed) || taken_back) begin
+                        state_reg <= ST_IDLE;
+                    end
                 end
             endcase
         end
@@ -110,9 +125,8 @@ module gv_axi_wr_arb (
 
     // ADDRESS CHANNEL
     // A client may take back an address of a killed frame while its grant is low, so AWVALID
-    // follows the granted client's request. Once AWVALID has been high the client holds it.
-    wire addr_phase = (state_reg == ST_ADDR);
-    wire data_phase = (state_reg == ST_DATA);
+    // follows the granted client's request. Once its grant has been high the client holds it.
+    wire addr_phase = burst_phase && !aw_done_reg;
 
     assign m_axi_awvalid = rst_n && addr_phase && grant_awvalid;
     assign m_axi_awid    = grant_reg ? `GV_AWID_ODMA : `GV_AWID_DBF;
@@ -126,7 +140,11 @@ module gv_axi_wr_arb (
     assign c1_awgrant    = addr_phase && grant_reg;
 
     // DATA CHANNEL
-    assign m_axi_wvalid = rst_n && data_phase && (grant_reg ? c1_wvalid : c0_wvalid);
+    // Beats go with the address or after it and do not wait for AWREADY, because a slave may
+    // hold AWREADY until it sees WVALID.
+    wire data_phase = burst_phase && !w_done_reg && (aw_done_reg || grant_awvalid);
+
+    assign m_axi_wvalid = rst_n && data_phase && grant_wvalid;
     assign m_axi_wdata  = grant_reg ? c1_wdata : c0_wdata;
     assign m_axi_wstrb  = grant_reg ? c1_wstrb : c0_wstrb;
     assign m_axi_wlast  = grant_reg ? c1_wlast : c0_wlast;

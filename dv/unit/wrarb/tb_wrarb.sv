@@ -26,7 +26,7 @@ module tb_wrarb;
 
     // MASTER SIDE
     wire                         m_awvalid;
-    reg                          m_awready = 1'b0;
+    wire                         m_awready;
     wire [`GV_AXI_ID_W-1:0]      m_awid;
     wire [`GV_ADDR_W-1:0]        m_awaddr;
     wire [7:0]                   m_awlen;
@@ -162,12 +162,18 @@ module tb_wrarb;
     end
 
     // CLIENTS
-    // With may_withdraw the client takes an address back at random while the grant it saw at the
-    // last edge was low, as a unit does for a killed frame.
+    // A client offers its beats once its grant is high or its address is taken, without waiting
+    // for AWREADY. With early_data it offers them from the start, before the grant, which the
+    // arbiter must not pass on. With may_withdraw the client takes an address back at random while
+    // the grant it saw at the last edge was low, as a unit does for a killed frame, and so offers
+    // no beat before the grant.
     task automatic run_client(input int c, input int count, input bit may_withdraw);
         for (int k = 0; k < count; k++) begin
             burst_t burst;
             int beats;
+            int sent;
+            bit early_data;
+            bit aw_done;
             bit gone;
             repeat ($urandom_range(0, 6)) @(negedge clk);
             if (!rst_n) begin
@@ -181,16 +187,41 @@ module tb_wrarb;
             awvalid[c] = 1'b1;
             awaddr[c] = burst.addr;
             awlen[c] = beats - 1;
+            early_data = !may_withdraw && ($urandom_range(0, 1) == 0);
+            aw_done = 1'b0;
             gone = 1'b0;
-            do begin
+            sent = 0;
+            while (!gone && !(aw_done && sent == beats)) begin
+                if (!wvalid[c] && sent < beats && (early_data || granted[c] || aw_done) &&
+                    $urandom_range(0, 3) != 0) begin
+                    logic [`GV_AXI_DATA_W-1:0] data;
+                    logic [`GV_AXI_STRB_W-1:0] strb;
+                    data = {$urandom, $urandom, $urandom, c[3:0], k[11:0], sent[15:0]};
+                    strb = $urandom;
+                    data_q[c].push_back(data);
+                    strb_q[c].push_back(strb);
+                    wvalid[c] = 1'b1;
+                    wdata[c] = data;
+                    wstrb[c] = strb;
+                    wlast[c] = (sent == beats - 1);
+                end
                 @(negedge clk);
                 if (!rst_n) begin
                     return;
                 end
-                if (may_withdraw && !aw_fire[c] && !granted[c] && $urandom_range(0, 5) == 0) begin
+                if (aw_fire[c]) begin
+                    aw_done = 1'b1;
+                    awvalid[c] = 1'b0;
+                end
+                if (w_fire[c]) begin
+                    sent++;
+                    wvalid[c] = 1'b0;
+                end
+                if (may_withdraw && !aw_done && !granted[c] && sent == 0 && !wvalid[c] &&
+                    $urandom_range(0, 5) == 0) begin
                     gone = 1'b1;
                 end
-            end while (!aw_fire[c] && !gone);
+            end
             awvalid[c] = 1'b0;
             if (gone) begin
                 void'(sent_q[c].pop_back());
@@ -198,29 +229,6 @@ module tb_wrarb;
                 continue;
             end
             issued[c]++;
-            for (int b = 0; b < beats; b++) begin
-                logic [`GV_AXI_DATA_W-1:0] data;
-                logic [`GV_AXI_STRB_W-1:0] strb;
-                data = {$urandom, $urandom, $urandom, c[3:0], k[11:0], b[15:0]};
-                strb = $urandom;
-                data_q[c].push_back(data);
-                strb_q[c].push_back(strb);
-                while ($urandom_range(0, 3) == 0) begin
-                    wvalid[c] = 1'b0;
-                    @(negedge clk);
-                end
-                wvalid[c] = 1'b1;
-                wdata[c] = data;
-                wstrb[c] = strb;
-                wlast[c] = (b == beats - 1);
-                do begin
-                    @(negedge clk);
-                    if (!rst_n) begin
-                        return;
-                    end
-                end while (!w_fire[c]);
-                wvalid[c] = 1'b0;
-            end
         end
     endtask
 
@@ -247,26 +255,110 @@ module tb_wrarb;
     end
 
     // SLAVE
+    // SLAVE_FREE sets AWREADY at random. SLAVE_AW_WITH_W raises AWREADY only in a cycle with both
+    // AWVALID and WVALID high. SLAVE_W_FIRST takes every beat of a burst, WLAST included, before
+    // its address.
+    localparam SLAVE_FREE      = 0;
+    localparam SLAVE_AW_WITH_W = 1;
+    localparam SLAVE_W_FIRST   = 2;
+
+    int          slave_mode = SLAVE_FREE;
+    reg          awready_random = 1'b0;
     burst_t      aw_q [$];
     int          beat_count = 0;
     int          pend_id [$];
     int          pend_due [$];
     logic [1:0]  pend_resp [$];
+    int          w_bursts = 0;          // bursts whose last beat was taken
+    int          aw_bursts = 0;         // bursts whose address was taken
+    reg          w_ahead = 1'b0;        // a last beat has gone whose address has not
+    int          w_before_aw = 0;       // bursts whose last beat went before their address
+    int          aw_with_w = 0;         // addresses taken in a cycle with WVALID high
+
+    // W beats taken ahead of their address, with the number of beats in each
+    logic [`GV_AXI_DATA_W-1:0] early_data_q [$];
+    logic [`GV_AXI_STRB_W-1:0] early_strb_q [$];
+    bit                        early_last_q [$];
+
+    assign m_awready = (slave_mode == SLAVE_AW_WITH_W) ? (m_awvalid && m_wvalid) :
+                       (slave_mode == SLAVE_W_FIRST)   ? (awready_random && w_ahead) :
+                                                         awready_random;
+
+    // One beat against the burst at the head of the address queue
+    task automatic check_beat(input logic [`GV_AXI_DATA_W-1:0] wdata_seen, input logic [`GV_AXI_STRB_W-1:0] wstrb_seen,
+                              input bit wlast_seen);
+        int c;
+        logic [`GV_AXI_DATA_W-1:0] data;
+        logic [`GV_AXI_STRB_W-1:0] strb;
+        c = aw_q[0].client;
+        data = data_q[c].pop_front();
+        strb = strb_q[c].pop_front();
+        if (wdata_seen !== data || wstrb_seen !== strb) begin
+            $error("tb_wrarb: client %0d beat data differs", c);
+            errors++;
+        end
+        beat_count++;
+        if (wlast_seen != (beat_count == aw_q[0].beats)) begin
+            $error("tb_wrarb: wlast %0d on beat %0d of %0d", wlast_seen, beat_count, aw_q[0].beats);
+            errors++;
+        end
+        if (beat_count == aw_q[0].beats) begin
+            logic [1:0] resp;
+            resp = ($urandom_range(0, 9) == 0) ? 2'b10 : 2'b00;
+            resp_q[c].push_back(resp);
+            pend_id.push_back(c);
+            pend_due.push_back(cycle + $urandom_range(1, 40));
+            pend_resp.push_back(resp);
+            void'(aw_q.pop_front());
+            beat_count = 0;
+        end
+    endtask
 
     always @(posedge clk) begin
-        m_awready <= ($urandom_range(0, 2) != 0);
+        awready_random <= ($urandom_range(0, 2) != 0);
         m_wready  <= ($urandom_range(0, 3) != 0);
         if (!rst_n) begin
             aw_q.delete();
             pend_id.delete();
             pend_due.delete();
             pend_resp.delete();
+            early_data_q.delete();
+            early_strb_q.delete();
+            early_last_q.delete();
             beat_count = 0;
+            w_bursts = 0;
+            aw_bursts = 0;
+            w_ahead <= 1'b0;
             m_bvalid <= 1'b0;
         end else begin
+            // A beat goes only with its address presented or taken, and never into the next burst
+            if (m_wvalid && aw_q.size() == 0 && (!m_awvalid || early_last_q.size() != 0 &&
+                                                 early_last_q[early_last_q.size() - 1])) begin
+                $error("tb_wrarb: W beat outside the burst of the address presented");
+                errors++;
+            end
+            if (m_wvalid && m_wready) begin
+                if (m_wlast) begin
+                    w_bursts++;
+                end
+                if (aw_q.size() == 0) begin
+                    early_data_q.push_back(m_wdata);
+                    early_strb_q.push_back(m_wstrb);
+                    early_last_q.push_back(m_wlast);
+                    if (m_wlast) begin
+                        w_before_aw++;
+                    end
+                end else begin
+                    check_beat(m_wdata, m_wstrb, m_wlast);
+                end
+            end
             if (m_awvalid && m_awready) begin
                 burst_t burst;
                 int c;
+                aw_bursts++;
+                if (m_wvalid) begin
+                    aw_with_w++;
+                end
                 c = (m_awid == `GV_AWID_DBF) ? 0 : ((m_awid == `GV_AWID_ODMA) ? 1 : -1);
                 if (c < 0 || m_awsize != 3'b100 || m_awburst != 2'b01) begin
                     $error("tb_wrarb: bad AW id %0d size %0d burst %0d", m_awid, m_awsize, m_awburst);
@@ -284,42 +376,14 @@ module tb_wrarb;
                         errors++;
                     end
                     aw_q.push_back(burst);
+                    while (early_data_q.size() != 0) begin
+                        check_beat(early_data_q.pop_front(), early_strb_q.pop_front(), early_last_q.pop_front());
+                    end
                 end
                 grants[c]++;
                 last_progress = cycle;
             end
-            if (m_wvalid && m_wready) begin
-                if (aw_q.size() == 0) begin
-                    $error("tb_wrarb: W beat before its AW");
-                    errors++;
-                end else begin
-                    int c;
-                    logic [`GV_AXI_DATA_W-1:0] data;
-                    logic [`GV_AXI_STRB_W-1:0] strb;
-                    c = aw_q[0].client;
-                    data = data_q[c].pop_front();
-                    strb = strb_q[c].pop_front();
-                    if (m_wdata !== data || m_wstrb !== strb) begin
-                        $error("tb_wrarb: client %0d beat data differs", c);
-                        errors++;
-                    end
-                    beat_count++;
-                    if (m_wlast != (beat_count == aw_q[0].beats)) begin
-                        $error("tb_wrarb: wlast %0d on beat %0d of %0d", m_wlast, beat_count, aw_q[0].beats);
-                        errors++;
-                    end
-                    if (beat_count == aw_q[0].beats) begin
-                        logic [1:0] resp;
-                        resp = ($urandom_range(0, 9) == 0) ? 2'b10 : 2'b00;
-                        resp_q[c].push_back(resp);
-                        pend_id.push_back(c);
-                        pend_due.push_back(cycle + $urandom_range(1, 40));
-                        pend_resp.push_back(resp);
-                        void'(aw_q.pop_front());
-                        beat_count = 0;
-                    end
-                end
-            end
+            w_ahead <= (w_bursts > aw_bursts);
 
             // Responses of one ID in order, the two IDs in any order
             if (m_bvalid && m_bready) begin
@@ -362,6 +426,10 @@ module tb_wrarb;
             guard++;
         end
     endtask
+
+    int first_aw;
+    int first_with_w;
+    int first_w_first;
 
     initial begin
         grants[0] = 0;
@@ -414,6 +482,40 @@ module tb_wrarb;
         drain();
         repeat (50) @(negedge clk);
 
+        // Phase four: a slave that takes an address only with a beat
+        slave_mode = SLAVE_AW_WITH_W;
+        $display("tb_wrarb: addresses only with a beat from cycle %0d", cycle);
+        first_aw = aw_bursts;
+        first_with_w = aw_with_w;
+        fork
+            run_client(0, BURSTS / 2, 1'b0);
+            run_client(1, BURSTS / 2, 1'b1);
+        join
+        drain();
+        repeat (50) @(negedge clk);
+        if (aw_with_w - first_with_w != aw_bursts - first_aw || aw_bursts - first_aw < BURSTS / 2) begin
+            $error("tb_wrarb: %0d of %0d addresses taken with a beat", aw_with_w - first_with_w, aw_bursts - first_aw);
+            errors++;
+        end
+
+        // Phase five: a slave that takes all beats of a burst before its address
+        slave_mode = SLAVE_W_FIRST;
+        $display("tb_wrarb: beats before their address from cycle %0d", cycle);
+        first_aw = aw_bursts;
+        first_w_first = w_before_aw;
+        fork
+            run_client(0, BURSTS / 2, 1'b1);
+            run_client(1, BURSTS / 2, 1'b0);
+        join
+        drain();
+        repeat (50) @(negedge clk);
+        if (w_before_aw - first_w_first != aw_bursts - first_aw || aw_bursts - first_aw < BURSTS / 2) begin
+            $error("tb_wrarb: %0d of %0d bursts written before their address", w_before_aw - first_w_first,
+                   aw_bursts - first_aw);
+            errors++;
+        end
+        slave_mode = SLAVE_FREE;
+
         for (int c = 0; c < 2; c++) begin
             if (sent_q[c].size() != 0 || data_q[c].size() != 0 || resp_q[c].size() != 0) begin
                 $error("tb_wrarb: client %0d left %0d bursts, %0d beats, %0d responses", c,
@@ -442,6 +544,8 @@ module tb_wrarb;
                  grants[0], grants[1], dut.u_gv_axi_wr_arb_chk.contended, b_seen[0], b_seen[1], cycle);
         $display("tb_wrarb: %0d and %0d addresses taken back, %0d after the arbiter chose them", withdrawn[0],
                  withdrawn[1], picked_back);
+        $display("tb_wrarb: %0d addresses taken with a beat, %0d bursts written before their address", aw_with_w,
+                 w_before_aw);
         if (errors == 0) begin
             $display("PASS tb_wrarb");
         end
