@@ -305,6 +305,7 @@ module gv_odma_ring_fv #(
 
 
     // WRITE BEAT POSITION
+    // A beat may go before its address is taken, and then goes to the address presented
     reg  [`GV_ADDR_W-1:0] burst_addr_reg;
     reg  [7:0]            beat_reg;
 
@@ -312,18 +313,17 @@ module gv_odma_ring_fv #(
         if (!rst_n) begin
             beat_reg <= 8'd0;
         end else begin
-            if (m_awvalid && m_awready) begin
+            if (m_awvalid) begin
                 burst_addr_reg <= m_awaddr;
-                beat_reg       <= 8'd0;
             end
             if (m_wvalid && m_wready) begin
-                beat_reg <= beat_reg + 8'd1;
+                beat_reg <= m_wlast ? 8'd0 : beat_reg + 8'd1;
             end
         end
     end
 
     // NO WRITE REACHES THE HOST READ POINTER
-    wire [`GV_ADDR_W-1:0] beat_addr = burst_addr_reg + {beat_reg, 4'd0};
+    wire [`GV_ADDR_W-1:0] beat_addr = (m_awvalid ? m_awaddr : burst_addr_reg) + {beat_reg, 4'd0};
     wire [`GV_ADDR_W-1:0] cur_base  = ring_base_flat[cur_stream_reg*`GV_ADDR_W +: `GV_ADDR_W];
     wire [31:0]           cur_size  = ring_size_flat[cur_stream_reg*32 +: 32];
     wire [31:0]           cur_rd    = ring_rd_ptr_flat[cur_stream_reg*32 +: 32];
@@ -439,10 +439,9 @@ module gv_odma_ring_fv #(
     localparam [3:0] ST_CALC  = 4'd2;
     localparam [3:0] ST_PUSH  = 4'd4;
     localparam [3:0] ST_END   = 4'd5;
-    localparam [3:0] ST_ADDR  = 4'd6;
-    localparam [3:0] ST_DATA  = 4'd7;
-    localparam [3:0] ST_DROP  = 4'd8;
-    localparam [3:0] ST_MARK  = 4'd9;
+    localparam [3:0] ST_SEND  = 4'd6;
+    localparam [3:0] ST_DROP  = 4'd7;
+    localparam [3:0] ST_MARK  = 4'd8;
     localparam       ENTRY_W  = 1 + `GV_SLOT_W + 1 + 2 + 96;
 
     wire [31:0]  wr_now    = ring_wr_ptr_flat[31:0];
@@ -541,9 +540,9 @@ module gv_odma_ring_fv #(
             a_inv_rd:      assert (u_dut.ring_rd == rd_q[31:0]);
             a_inv_stream:  assert (cur_stream_reg == 0);
 
-            a_inv_data:    assert ((u_dut.state_reg != ST_DATA) ||
-                                   ((burst_addr_reg == u_dut.burst_addr_reg) &&
-                                    (beat_reg == {6'd0, u_dut.beat_out_reg})));
+            a_inv_data:    assert ((beat_reg == {6'd0, u_dut.beat_out_reg}) &&
+                                   ((u_dut.state_reg != ST_SEND) || !u_dut.aw_done_reg ||
+                                    (burst_addr_reg == u_dut.burst_addr_reg)));
 
             // the frame's bytes
             a_inv_frame:   assert (!u_dut.frame_active_reg ||
@@ -578,10 +577,9 @@ module gv_odma_ring_fv #(
                                     ((u_dut.state_reg == ST_START) ||
                                      (u_dut.frame_active_reg && (u_dut.state_reg != ST_END) &&
                                       (u_dut.state_reg != ST_MARK) &&
-                                      (((u_dut.state_reg != ST_ADDR) && (u_dut.state_reg != ST_DATA)) ||
-                                       (u_dut.send_return_reg != ST_END)) &&
-                                      (((u_dut.state_reg != ST_PUSH) && (u_dut.state_reg != ST_ADDR) &&
-                                        (u_dut.state_reg != ST_DATA)) || (u_dut.push_return_reg != ST_END))))));
+                                      ((u_dut.state_reg != ST_SEND) || (u_dut.send_return_reg != ST_END)) &&
+                                      (((u_dut.state_reg != ST_PUSH) && (u_dut.state_reg != ST_SEND)) ||
+                                       (u_dut.push_return_reg != ST_END))))));
             a_inv_pointer: assert ((wr_now < SIZE0) && (u_dut.held_end_reg[0] < SIZE0));
         end
     end

@@ -69,6 +69,29 @@ module gv_odma_chk #(
     a_err_report: assert property (m_bvalid && m_bready && m_bresp[1] |=> err_valid)
         else begin failures++; $error("%m"); end
 
+    // BEATS OF THE BURST
+    // Beats go only while the address is granted or taken, and from the first such cycle.
+    reg aw_taken_reg;
+    reg w_finished_reg;
+
+    wire aw_taken_next   = aw_taken_reg || (m_awvalid && m_awready);
+    wire w_finished_next = w_finished_reg || (m_wvalid && m_wready && m_wlast);
+
+    always @(posedge clk) begin
+        if (!rst_n || (aw_taken_next && w_finished_next)) begin
+            aw_taken_reg   <= 1'b0;
+            w_finished_reg <= 1'b0;
+        end else begin
+            aw_taken_reg   <= aw_taken_next;
+            w_finished_reg <= w_finished_next;
+        end
+    end
+
+    a_w_granted: assert property (m_wvalid |-> !w_finished_reg && (aw_taken_reg || (m_awvalid && m_awgrant)))
+        else begin failures++; $error("%m"); end
+    a_w_offered: assert property (m_awvalid && m_awgrant && !w_finished_reg |-> m_wvalid)
+        else begin failures++; $error("%m"); end
+
     // INPUT AND COMPLETION
     a_bs_size:   assert property (bs_valid |-> bs_nbytes <= 5'd16)
         else begin failures++; $error("%m"); end
@@ -86,7 +109,8 @@ module gv_odma_chk #(
     // RING ROOM
     // Every strobed byte of a write beat lies in the free part of its ring,
     // from the published write pointer up to two bytes before the host read
-    // pointer, so no write reaches the read pointer.
+    // pointer, so no write reaches the read pointer. A beat before the
+    // address is taken goes to the address presented.
     reg  [`GV_ADDR_W-1:0] burst_addr_reg;
     reg  [7:0]            beat_reg;
 
@@ -94,17 +118,16 @@ module gv_odma_chk #(
         if (!rst_n) begin
             beat_reg <= 8'd0;
         end else begin
-            if (m_awvalid && m_awready) begin
+            if (m_awvalid) begin
                 burst_addr_reg <= m_awaddr;
-                beat_reg       <= 8'd0;
             end
             if (m_wvalid && m_wready) begin
-                beat_reg <= beat_reg + 8'd1;
+                beat_reg <= m_wlast ? 8'd0 : beat_reg + 8'd1;
             end
         end
     end
 
-    wire [`GV_ADDR_W-1:0] beat_addr = burst_addr_reg + {beat_reg, 4'd0};
+    wire [`GV_ADDR_W-1:0] beat_addr = (m_awvalid ? m_awaddr : burst_addr_reg) + {beat_reg, 4'd0};
     wire [`GV_ADDR_W-1:0] ring_base = ring_base_flat[frame_stream_reg*`GV_ADDR_W +: `GV_ADDR_W];
     wire [31:0]           ring_size = ring_size_flat[frame_stream_reg*32 +: 32];
     wire [31:0]           ring_rd   = ring_rd_ptr_flat[frame_stream_reg*32 +: 32];
@@ -186,6 +209,8 @@ module gv_odma_inv #(
     input wire [`GV_ADDR_W-1:0]  word_addr_reg,
     input wire [2:0]             burst_count_reg,
     input wire [1:0]             beat_out_reg,
+    input wire                   aw_done_reg,
+    input wire                   w_done_reg,
     input wire [4:0]             chunk_len_reg,
     input wire [3:0]             chunk_lane_reg,
     input wire [`GV_ADDR_W-1:0]  chunk_addr_reg,
@@ -202,12 +227,11 @@ module gv_odma_inv #(
     localparam [3:0] ST_PUT     = 4'd3;
     localparam [3:0] ST_PUSH    = 4'd4;
     localparam [3:0] ST_END     = 4'd5;
-    localparam [3:0] ST_ADDR    = 4'd6;
-    localparam [3:0] ST_DATA    = 4'd7;
-    localparam [3:0] ST_DISCARD = 4'd8;
-    localparam [3:0] ST_MARK    = 4'd9;
+    localparam [3:0] ST_SEND    = 4'd6;
+    localparam [3:0] ST_DISCARD = 4'd7;
+    localparam [3:0] ST_MARK    = 4'd8;
 
-    wire sending = (state_reg == ST_ADDR) || (state_reg == ST_DATA);
+    wire sending = (state_reg == ST_SEND);
     wire empty   = (word_strb_reg == 16'd0) && (burst_count_reg == 3'd0);
     wire frame   = frame_active_reg && !overflow_reg;
     wire waiting = (state_reg == ST_PUSH) || sending;
@@ -237,7 +261,10 @@ module gv_odma_inv #(
                                     !sending || (send_return_reg != ST_END) || (word_strb_reg == 16'd0));
     a_inv_burst:   assert property (@(posedge clk) disable iff (!rst_n)
                                     (burst_count_reg <= 3'd4) && (!sending || (burst_count_reg != 3'd0)) &&
-                                    ((state_reg != ST_DATA) || ({1'b0, beat_out_reg} < burst_count_reg)));
+                                    ({1'b0, beat_out_reg} < burst_count_reg || beat_out_reg == 2'd0));
+    a_inv_beats:   assert property (@(posedge clk) disable iff (!rst_n)
+                                    (sending || (!aw_done_reg && !w_done_reg && (beat_out_reg == 2'd0))) &&
+                                    (!w_done_reg || (beat_out_reg == 2'd0)) && !(aw_done_reg && w_done_reg));
     a_inv_partial: assert property (@(posedge clk) disable iff (!rst_n)
                                     !frame || (word_strb_reg == 16'd0) || waiting ||
                                     ((word_addr_reg == {byte_addr[`GV_ADDR_W-1:4], 4'd0}) &&
@@ -273,6 +300,8 @@ bind gv_odma gv_odma_inv #(
     .word_addr_reg    (word_addr_reg),
     .burst_count_reg  (burst_count_reg),
     .beat_out_reg     (beat_out_reg),
+    .aw_done_reg      (aw_done_reg),
+    .w_done_reg       (w_done_reg),
     .chunk_len_reg    (chunk_len_reg),
     .chunk_lane_reg   (chunk_lane_reg),
     .chunk_addr_reg   (chunk_addr_reg),

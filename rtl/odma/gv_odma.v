@@ -66,10 +66,9 @@ module gv_odma #(
     localparam [3:0] ST_PUT     = 4'd3;
     localparam [3:0] ST_PUSH    = 4'd4;
     localparam [3:0] ST_END     = 4'd5;
-    localparam [3:0] ST_ADDR    = 4'd6;
-    localparam [3:0] ST_DATA    = 4'd7;
-    localparam [3:0] ST_DISCARD = 4'd8;
-    localparam [3:0] ST_MARK    = 4'd9;
+    localparam [3:0] ST_SEND    = 4'd6;
+    localparam [3:0] ST_DISCARD = 4'd7;
+    localparam [3:0] ST_MARK    = 4'd8;
 
     // Completion entry: marker, slot, stream, overflow, killed, start, end, bytes
     localparam ENTRY_W = 1 + `GV_SLOT_W + STREAM_W + 2 + 32 + 32 + 32;
@@ -111,6 +110,8 @@ module gv_odma #(
     reg [`GV_ADDR_W-1:0]   burst_addr_reg;
     reg [2:0]              burst_count_reg;
     reg [1:0]              beat_out_reg;
+    reg                    aw_done_reg;      // address of the burst taken
+    reg                    w_done_reg;       // last beat of the burst taken
 
     // STREAM STATE
     reg [31:0]             wr_ptr_reg  [0:NUM_STREAMS-1];
@@ -179,7 +180,7 @@ module gv_odma #(
     /* verilator lint_on UNUSEDSIGNAL */
 
     wire mark_push  = (state_reg == ST_MARK) && cfifo_in_ready;
-    wire burst_push = (state_reg == ST_ADDR) && m_awready;
+    wire burst_push = m_awvalid && m_awready;
 
     assign cfifo_in_valid = mark_push || burst_push;
     assign cfifo_in_data  = {mark_push, frame_slot_reg, frame_stream_reg, overflow_reg, killed_reg || frame_killed,
@@ -202,10 +203,12 @@ module gv_odma #(
     );
 
     // AXI WRITE
-    assign m_awvalid = (state_reg == ST_ADDR);
+    // Beats go out once the address is granted, without waiting for AWREADY
+    wire sending = (state_reg == ST_SEND);
+    assign m_awvalid = sending && !aw_done_reg;
     assign m_awaddr  = burst_addr_reg;
     assign m_awlen   = {5'd0, burst_count_reg - 3'd1};
-    assign m_wvalid  = (state_reg == ST_DATA);
+    assign m_wvalid  = sending && !w_done_reg && (aw_done_reg || m_awgrant);
     assign m_wdata   = burst_data_reg[beat_out_reg];
     assign m_wstrb   = burst_strb_reg[beat_out_reg];
     assign m_wlast   = ({1'b0, beat_out_reg} == burst_count_reg - 3'd1);
@@ -228,6 +231,8 @@ module gv_odma #(
             overflow_reg     <= 1'b0;
             killed_reg       <= 1'b0;
             beat_out_reg     <= 2'd0;
+            aw_done_reg      <= 1'b0;
+            w_done_reg       <= 1'b0;
         end else begin
             case (state_reg)
                 ST_IDLE: begin
@@ -313,7 +318,7 @@ module gv_odma #(
                         state_reg       <= push_return_reg;
                     end else if (cfifo_in_ready) begin
                         send_return_reg <= ST_PUSH;
-                        state_reg       <= ST_ADDR;
+                        state_reg       <= ST_SEND;
                     end
                 end
                 ST_END: begin
@@ -328,30 +333,32 @@ module gv_odma #(
                     end else if (!burst_empty) begin
                         if (cfifo_in_ready) begin
                             send_return_reg <= ST_END;
-                            state_reg       <= ST_ADDR;
+                            state_reg       <= ST_SEND;
                         end
                     end else begin
                         state_reg <= ST_MARK;
                     end
                 end
-                ST_ADDR: begin
-                    if (m_awready) begin
-                        beat_out_reg <= 2'd0;
-                        state_reg    <= ST_DATA;
-                    end else if (frame_killed && !m_awgrant) begin
+                ST_SEND: begin
+                    if (burst_push) begin
+                        aw_done_reg <= 1'b1;
+                    end
+                    if (m_wvalid && m_wready) begin
+                        beat_out_reg <= m_wlast ? 2'd0 : beat_out_reg + 2'd1;
+                        if (m_wlast) begin
+                            w_done_reg <= 1'b1;
+                        end
+                    end
+                    if ((aw_done_reg || burst_push) && (w_done_reg || (m_wvalid && m_wready && m_wlast))) begin
+                        aw_done_reg     <= 1'b0;
+                        w_done_reg      <= 1'b0;
+                        burst_count_reg <= 3'd0;
+                        state_reg       <= send_return_reg;
+                    end else if (!aw_done_reg && !burst_push && frame_killed && !m_awgrant) begin
                         killed_reg      <= 1'b1;
                         word_strb_reg   <= 16'd0;
                         burst_count_reg <= 3'd0;
                         state_reg       <= ST_MARK;
-                    end
-                end
-                ST_DATA: begin
-                    if (m_wready) begin
-                        beat_out_reg <= beat_out_reg + 2'd1;
-                        if (m_wlast) begin
-                            burst_count_reg <= 3'd0;
-                            state_reg       <= send_return_reg;
-                        end
                     end
                 end
                 ST_DISCARD: begin

@@ -30,7 +30,7 @@ module tb_odma;
     wire                             m_awvalid;
     reg                              aw_ready_raw = 1'b0;
     reg                              m_awgrant = 1'b0;
-    wire                             m_awready = aw_ready_raw && m_awgrant;
+    wire                             m_awready;
     wire [`GV_ADDR_W-1:0]            m_awaddr;
     wire [7:0]                       m_awlen;
     wire                             m_wvalid;
@@ -180,6 +180,62 @@ module tb_odma;
     // address is accepted only while granted. A client may take an address back while the grant is low.
     int grant_pct = 70;
 
+    // SLAVE
+    // SLAVE_FREE sets AWREADY at random. SLAVE_AW_WITH_W raises AWREADY only in a cycle with both
+    // AWVALID and WVALID high. SLAVE_W_FIRST takes every beat of a burst, WLAST included, before
+    // its address.
+    localparam SLAVE_FREE      = 0;
+    localparam SLAVE_AW_WITH_W = 1;
+    localparam SLAVE_W_FIRST   = 2;
+
+    int  slave_mode = SLAVE_FREE;
+    int  w_bursts = 0;                   // bursts whose last beat was taken
+    int  aw_bursts = 0;                  // bursts whose address was taken
+    reg  w_ahead = 1'b0;                 // a last beat has gone whose address has not
+    int  count_w_first = 0;              // bursts whose last beat went before their address
+    int  count_aw_with_w = 0;            // addresses taken in a cycle with WVALID high
+
+    // W beats taken ahead of their address
+    logic [127:0] early_data_q [$];
+    logic [15:0]  early_strb_q [$];
+    bit           early_last_q [$];
+
+    assign m_awready = m_awgrant && ((slave_mode == SLAVE_AW_WITH_W) ? (m_awvalid && m_wvalid) :
+                                     (slave_mode == SLAVE_W_FIRST)   ? (aw_ready_raw && w_ahead) :
+                                                                       aw_ready_raw);
+
+    // One beat against the burst at the head of the address queue
+    task automatic take_beat(input logic [127:0] data, input logic [15:0] strb, input bit last);
+        longint addr;
+        addr = aw_addr_q[0] + 16 * w_beat;
+        for (int k = 0; k < 16; k++) begin
+            if (strb[k]) begin
+                if (!in_free_region(addr + k)) begin
+                    $error("tb_odma: write of %h outside the free ring space", addr + k);
+                    errors++;
+                end
+                stage_addr.push_back(addr + k);
+                stage_data.push_back(data[8*k +: 8]);
+                stage_count[stage_count.size() - 1]++;
+            end
+        end
+        if (strb != 16'hffff) begin
+            count_partial++;
+        end
+        w_beat++;
+        if (last != (w_beat == aw_len_q[0])) begin
+            $error("tb_odma: wlast on beat %0d of %0d", w_beat, aw_len_q[0]);
+            errors++;
+        end
+        if (w_beat == aw_len_q[0]) begin
+            void'(aw_len_q.pop_front());
+            void'(aw_addr_q.pop_front());
+            w_beat = 0;
+            b_due.push_back(cycle + $urandom_range(2, 60));
+        end
+    endtask
+
+
     always @(posedge clk) begin
         if (!rst_n || (m_awvalid && m_awready) || !m_awvalid) begin
             m_awgrant <= 1'b0;
@@ -198,8 +254,15 @@ module tb_odma;
             stage_data.delete();
             stage_count.delete();
             stage_error.delete();
+            stage_slot.delete();
             b_due.delete();
+            early_data_q.delete();
+            early_strb_q.delete();
+            early_last_q.delete();
             w_beat = 0;
+            w_bursts = 0;
+            aw_bursts = 0;
+            w_ahead <= 1'b0;
             m_bvalid <= 1'b0;
         end else begin
             if (m_awvalid && m_awready) begin
@@ -223,41 +286,34 @@ module tb_odma;
                 stage_error.push_back(inject_error);
                 stage_slot.push_back(dut.frame_slot_reg);
                 last_progress = cycle;
-            end
-            if (m_wvalid && m_wready) begin
-                if (aw_len_q.size() == 0) begin
-                    $error("tb_odma: W beat without AW");
-                    errors++;
-                end else begin
-                    longint addr;
-                    addr = aw_addr_q[0] + 16 * w_beat;
-                    for (int k = 0; k < 16; k++) begin
-                        if (m_wstrb[k]) begin
-                            if (!in_free_region(addr + k)) begin
-                                $error("tb_odma: write of %h outside the free ring space", addr + k);
-                                errors++;
-                            end
-                            stage_addr.push_back(addr + k);
-                            stage_data.push_back(m_wdata[8*k +: 8]);
-                            stage_count[stage_count.size() - 1]++;
-                        end
-                    end
-                    if (m_wstrb != 16'hffff) begin
-                        count_partial++;
-                    end
-                    w_beat++;
-                    if (m_wlast != (w_beat == aw_len_q[0])) begin
-                        $error("tb_odma: wlast on beat %0d of %0d", w_beat, aw_len_q[0]);
-                        errors++;
-                    end
-                    if (w_beat == aw_len_q[0]) begin
-                        void'(aw_len_q.pop_front());
-                        void'(aw_addr_q.pop_front());
-                        w_beat = 0;
-                        b_due.push_back(cycle + $urandom_range(2, 60));
-                    end
+                aw_bursts++;
+                if (m_wvalid) begin
+                    count_aw_with_w++;
+                end
+                while (early_data_q.size() != 0) begin
+                    take_beat(early_data_q.pop_front(), early_strb_q.pop_front(), early_last_q.pop_front());
                 end
             end
+            if (m_wvalid && m_wready) begin
+                if (m_wlast) begin
+                    w_bursts++;
+                end
+                if (aw_len_q.size() == 0) begin
+                    if (!m_awvalid) begin
+                        $error("tb_odma: W beat with no address presented or taken");
+                        errors++;
+                    end
+                    early_data_q.push_back(m_wdata);
+                    early_strb_q.push_back(m_wstrb);
+                    early_last_q.push_back(m_wlast);
+                    if (m_wlast) begin
+                        count_w_first++;
+                    end
+                end else begin
+                    take_beat(m_wdata, m_wstrb, m_wlast);
+                end
+            end
+            w_ahead <= (w_bursts > aw_bursts);
             if (m_bvalid && m_bready) begin
                 m_bvalid <= 1'b0;
             end
@@ -611,7 +667,7 @@ module tb_odma;
                 while (busy[slot] || b_due.size() != 0) begin
                     @(negedge clk);
                 end
-                if (b_due.size() != 0 || aw_len_q.size() != 0) begin
+                if (b_due.size() != 0 || aw_len_q.size() != 0 || early_data_q.size() != 0) begin
                     $error("tb_odma: slot %0d idle with writes outstanding", slot);
                     errors++;
                 end
@@ -709,6 +765,9 @@ module tb_odma;
             kill_at = -1;
             fail_next_frame = 1'b0;
 
+            // slave order of address and data, ten frames each
+            slave_mode = (f / 10) % 3;
+
             // killed after its report, before completion
             late_kill = (f % 11 == 7);
 
@@ -803,10 +862,11 @@ module tb_odma;
         end
         if (count_done < 50 || count_overflow < 3 || count_killed < 3 || count_bus_error < 3 ||
             count_wraps < 10 || count_split_4k < 3 || count_partial < 10 || count_late_kill < 5 ||
-            count_err_live < 5 || count_err_killed < 3 || count_withdrawn < 1) begin
-            $error("tb_odma: stimulus gap, %0d done, %0d overflow, %0d killed, %0d bus errors, %0d wraps, %0d late kills, %0d and %0d error reports on live and killed slots, %0d addresses taken back",
+            count_err_live < 5 || count_err_killed < 3 || count_withdrawn < 1 || count_w_first < 50 ||
+            count_aw_with_w < 50) begin
+            $error("tb_odma: stimulus gap, %0d done, %0d overflow, %0d killed, %0d bus errors, %0d wraps, %0d late kills, %0d and %0d error reports on live and killed slots, %0d addresses taken back, %0d with a beat, %0d after their beats",
                    count_done, count_overflow, count_killed, count_bus_error, count_wraps, count_late_kill,
-                   count_err_live, count_err_killed, count_withdrawn);
+                   count_err_live, count_err_killed, count_withdrawn, count_aw_with_w, count_w_first);
             errors++;
         end
         $display("tb_odma: %0d done, %0d overflow, %0d bus error, %0d killed, %0d killed after report, %0d wraps, %0d bursts, %0d at 4 KB, %0d partial beats, %0d cycles",
@@ -814,6 +874,8 @@ module tb_odma;
                  count_split_4k, count_partial, cycle);
         $display("tb_odma: %0d error reports on live slots, %0d on killed slots, %0d addresses taken back",
                  count_err_live, count_err_killed, count_withdrawn);
+        $display("tb_odma: %0d addresses taken with a beat, %0d bursts written before their address",
+                 count_aw_with_w, count_w_first);
         if (errors == 0) begin
             $display("PASS tb_odma");
         end
