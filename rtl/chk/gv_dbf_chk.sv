@@ -39,13 +39,21 @@ module gv_dbf_chk (
 
     default disable iff (!rst_n || !rst_sampled_reg);
 
-    reg [5:0] writes_reg;     // bursts accepted on AW whose last W beat has not gone
+    // BEATS OF THE BURST
+    // Beats go only while the address is granted or taken, and never into the next burst.
+    reg aw_taken_reg;
+    reg w_finished_reg;
+
+    wire aw_taken_next   = aw_taken_reg || (m_awvalid && m_awready);
+    wire w_finished_next = w_finished_reg || (m_wvalid && m_wready && m_wlast);
 
     always @(posedge clk) begin
-        if (!rst_n) begin
-            writes_reg <= 6'd0;
+        if (!rst_n || (aw_taken_next && w_finished_next)) begin
+            aw_taken_reg   <= 1'b0;
+            w_finished_reg <= 1'b0;
         end else begin
-            writes_reg <= writes_reg + {5'd0, m_awvalid && m_awready} - {5'd0, m_wvalid && m_wready && m_wlast};
+            aw_taken_reg   <= aw_taken_next;
+            w_finished_reg <= w_finished_next;
         end
     end
 
@@ -55,7 +63,8 @@ module gv_dbf_chk (
     a_aw_format:  assert property (m_awvalid |-> m_awlen == 8'd3 && m_awaddr[5:0] == 6'd0);
     a_w_stable:   assert property (m_wvalid && !m_wready |=> m_wvalid && $stable(m_wdata) && $stable(m_wstrb)
                                    && $stable(m_wlast));
-    a_w_after_aw: assert property (m_wvalid |-> writes_reg != 6'd0);
+    a_w_granted:  assert property (m_wvalid |-> !w_finished_reg && (aw_taken_reg || (m_awvalid && m_awgrant)));
+    a_aw_hold:    assert property (m_awvalid && m_awgrant && !m_awready |=> m_awvalid);
     a_b_ready:    assert property (m_bvalid |-> m_bready);
     a_err_report: assert property (m_bvalid && m_bready && m_bresp[1] |=> err_valid);
     a_status:     assert property (done_valid |-> done_status == `GV_ST_DONE || done_status == `GV_ST_BUS_ERROR);

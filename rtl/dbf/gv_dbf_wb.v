@@ -155,6 +155,8 @@ module gv_dbf_wb (
     reg                   addr_ready_reg;
 
     // W PREFETCH FROM STAGING
+    // Beats are read once the address is granted, when it can no longer be taken back, and go out
+    // without waiting for AWREADY.
     wire         wq_in_ready;
     wire         wq_valid;
     wire [144:0] wq_data;
@@ -306,23 +308,28 @@ module gv_dbf_wb (
                         addr_ready_reg <= 1'b1;
                     end else if (!m_awvalid && bq_in_ready) begin
                         m_awvalid <= 1'b1;
-                    end else if (m_awready) begin
-                        m_awvalid <= 1'b0;
+                    end else if (m_awvalid && m_awgrant) begin
+                        if (m_awready) begin
+                            m_awvalid <= 1'b0;
+                        end
                         beat_reg  <= 3'd0;
                         sent_reg  <= 3'd0;
                         state_reg <= S_W;
                     end
                 end
                 S_W: begin
+                    if (m_awready) begin
+                        m_awvalid <= 1'b0;
+                    end
                     if (rd_issue) begin
                         beat_reg <= beat_reg + 3'd1;
                     end
                     if (w_fire) begin
                         sent_reg <= sent_reg + 3'd1;
-                        if (sent_reg == 3'd3) begin
-                            sent_reg  <= 3'd0;
-                            state_reg <= S_NEXT;
-                        end
+                    end
+                    if ((sent_reg == 3'd4 || (w_fire && sent_reg == 3'd3)) && (!m_awvalid || m_awready)) begin
+                        sent_reg  <= 3'd0;
+                        state_reg <= S_NEXT;
                     end
                 end
                 default: begin

@@ -31,7 +31,7 @@ module tb_dbf;
     reg                      aw_ready_raw;
     reg                      grant_reg;
     wire                     m_awgrant;
-    wire                     m_awready = aw_ready_raw && m_awgrant;
+    wire                     m_awready;
     wire [`GV_ADDR_W-1:0]    m_awaddr;
     wire [7:0]               m_awlen;
     wire                     m_wvalid;
@@ -304,6 +304,50 @@ module tb_dbf;
     int     w_beat = 0;
     int     beats_total = 0;
 
+    // SLAVE_FREE sets AWREADY at random. SLAVE_AW_WITH_W raises AWREADY only in a cycle with both
+    // AWVALID and WVALID high. SLAVE_W_FIRST takes every beat of a burst, WLAST included, before
+    // its address.
+    localparam SLAVE_FREE      = 0;
+    localparam SLAVE_AW_WITH_W = 1;
+    localparam SLAVE_W_FIRST   = 2;
+
+    int     slave_mode = SLAVE_FREE;
+    int     w_bursts = 0;                // bursts whose last beat was taken
+    int     aw_bursts = 0;               // bursts whose address was taken
+    reg     w_ahead = 1'b0;              // a last beat has gone whose address has not
+    int     w_first = 0;                 // bursts whose last beat went before their address
+    int     aw_with_w = 0;               // addresses taken in a cycle with WVALID high
+
+    // W beats taken ahead of their address
+    logic [127:0] early_data_q [$];
+    logic [15:0]  early_strb_q [$];
+    bit           early_last_q [$];
+
+    assign m_awready = m_awgrant && ((slave_mode == SLAVE_AW_WITH_W) ? (m_awvalid && m_wvalid) :
+                                     (slave_mode == SLAVE_W_FIRST)   ? (aw_ready_raw && w_ahead) :
+                                                                       aw_ready_raw);
+
+    // One beat against the burst at the head of the address queue
+    task automatic take_beat(input logic [127:0] data, input logic [15:0] strb, input bit last);
+        automatic longint a = aw_q[0].addr + 16 * w_beat;
+        for (int i = 0; i < 16; i++) begin
+            if (strb[i]) mem[a + i] = data[i*8 +: 8];
+        end
+        beats_total++;
+        if (last != (w_beat == aw_q[0].beats - 1)) begin
+            $error("WLAST on beat %0d of %0d", w_beat, aw_q[0].beats);
+            errors++;
+        end
+        if (w_beat == aw_q[0].beats - 1) begin
+            b_slot_q.push_back(aw_q[0].slot);
+            void'(aw_q.pop_front());
+            w_beat = 0;
+            b_due.push_back(cycle + $urandom_range(b_delay_max));
+        end else begin
+            w_beat++;
+        end
+    endtask
+
     function automatic bit addr_ok(longint a);
         longint ylen = longint'(stride) * 16 * hmb;
         longint clen = longint'(stride) * 8 * hmb;
@@ -327,7 +371,13 @@ module tb_dbf;
             aw_q.delete();
             b_due.delete();
             b_slot_q.delete();
+            early_data_q.delete();
+            early_strb_q.delete();
+            early_last_q.delete();
             w_beat = 0;
+            w_bursts = 0;
+            aw_bursts = 0;
+            w_ahead <= 1'b0;
         end else begin
             aw_ready_raw <= ($urandom_range(99) < ready_pct);
             m_wready  <= ($urandom_range(99) < ready_pct);
@@ -341,31 +391,35 @@ module tb_dbf;
                     errors++;
                 end
                 aw_q.push_back('{m_awaddr, m_awlen + 1, dut.u_wb.g_slot});
-            end
-            if (m_wvalid && m_wready) begin
-                if (aw_q.size() == 0) begin
-                    $error("W beat before its AW");
-                    errors++;
-                end else begin
-                    automatic longint a = aw_q[0].addr + 16 * w_beat;
-                    for (int i = 0; i < 16; i++) begin
-                        if (m_wstrb[i]) mem[a + i] = m_wdata[i*8 +: 8];
-                    end
-                    beats_total++;
-                    if (m_wlast != (w_beat == aw_q[0].beats - 1)) begin
-                        $error("WLAST on beat %0d of %0d", w_beat, aw_q[0].beats);
-                        errors++;
-                    end
-                    if (w_beat == aw_q[0].beats - 1) begin
-                        b_slot_q.push_back(aw_q[0].slot);
-                        void'(aw_q.pop_front());
-                        w_beat = 0;
-                        b_due.push_back(cycle + $urandom_range(b_delay_max));
-                    end else begin
-                        w_beat++;
-                    end
+                aw_bursts++;
+                if (m_wvalid) begin
+                    aw_with_w++;
+                end
+                while (early_data_q.size() != 0) begin
+                    take_beat(early_data_q.pop_front(), early_strb_q.pop_front(), early_last_q.pop_front());
                 end
             end
+            if (m_wvalid && aw_q.size() == 0 && (!m_awvalid || early_last_q.size() != 0 &&
+                                                 early_last_q[early_last_q.size() - 1])) begin
+                $error("W beat outside the burst of the address presented");
+                errors++;
+            end
+            if (m_wvalid && m_wready) begin
+                if (m_wlast) begin
+                    w_bursts++;
+                end
+                if (aw_q.size() == 0) begin
+                    early_data_q.push_back(m_wdata);
+                    early_strb_q.push_back(m_wstrb);
+                    early_last_q.push_back(m_wlast);
+                    if (m_wlast) begin
+                        w_first++;
+                    end
+                end else begin
+                    take_beat(m_wdata, m_wstrb, m_wlast);
+                end
+            end
+            w_ahead <= (w_bursts > aw_bursts);
             if (m_bvalid && m_bready) begin
                 m_bvalid <= 1'b0;
             end else if (!m_bvalid && b_due.size() > 0 && b_due[0] <= cycle) begin
@@ -581,9 +635,12 @@ module tb_dbf;
             while (releases - rel0 < mb - 1 && mb < kill_at) @(posedge clk);
             if (mb == kill_at) begin
                 repeat ($urandom_range(150)) @(posedge clk);
+                // the owed response is due two cycles on at the earliest, so that none goes out at this edge
                 if (err_owed) begin
-                    for (int w = 0; w < 2000 && b_due.size() == 0; w++) @(posedge clk);
-                    for (int w = 0; w < 200 && !(m_awvalid && !m_awgrant); w++) @(posedge clk);
+                    for (int w = 0; w < 2000 && !(b_due.size() != 0 && b_due[0] > cycle + 1 && m_awvalid && !m_awgrant);
+                         w++) begin
+                        @(posedge clk);
+                    end
                     b_err_at = bursts;
                 end
                 slot_kill[slot] <= 1'b1;
@@ -782,6 +839,16 @@ module tb_dbf;
         make_frame(2, 3, 1, 0, 51, 51, 30);
         run_frame("2x3 qp 51", 2, `GV_ST_DONE);
 
+        // a slave that takes an address only with a beat, and one that takes the beats first
+        slave_mode = SLAVE_AW_WITH_W;
+        stride = 128; idc = 0; alpha_d2 = 1; beta_d2 = -1; cqp_ofs = 2;
+        make_frame(5, 4, 2, 5, 25, 45, 30);
+        run_frame("5x4 address with a beat", 0, `GV_ST_DONE);
+        slave_mode = SLAVE_W_FIRST;
+        make_frame(5, 4, 2, 5, 25, 45, 30);
+        run_frame("5x4 beats before the address", 1, `GV_ST_DONE);
+        slave_mode = SLAVE_FREE;
+
         // PCM-heavy frame with strong backpressure
         ready_pct = 50; b_delay_max = 120;
         stride = 128; idc = 0; alpha_d2 = -6; beta_d2 = -6; cqp_ofs = -12;
@@ -825,12 +892,29 @@ module tb_dbf;
         run_killed(3, 7, 1);
         make_frame(5, 4, 2, 5, 25, 45, 30);
         run_frame("5x4 after the killed error", 3, `GV_ST_DONE);
+
+        // the same two kills under the slaves that wait for a beat and that take the beats first
+        slave_mode = SLAVE_W_FIRST;
+        make_frame(5, 4, 1, 0, 25, 40, 30);
+        run_error_live("5x4 error on a live slot, beats before the address", 0, 5);
+        slave_mode = SLAVE_AW_WITH_W;
+        make_frame(5, 4, 1, 0, 25, 40, 30);
+        run_killed(1, 7, 1);
+        slave_mode = SLAVE_FREE;
+        make_frame(5, 4, 2, 5, 25, 45, 30);
+        run_frame("5x4 after the kills", 1, `GV_ST_DONE);
         if (withdrawn == 0) begin
             $error("no address of a killed frame was taken back");
             errors++;
         end
         $display("%0d error reports on live slots, %0d on killed slots, %0d addresses taken back", err_live, err_killed,
                  withdrawn);
+        $display("%0d addresses taken with a beat, %0d bursts written before their address", aw_with_w, w_first);
+        if (aw_with_w < 100 || w_first < 100) begin
+            $error("only %0d addresses taken with a beat and %0d bursts written before their address", aw_with_w,
+                   w_first);
+            errors++;
+        end
 
         $display("DBF worst MB spacing %0d cycles under the nominal profile (budget 400), %0d write beats", worst_mb, beats_total);
         $display("reference bS counts: 0:%0d 1:%0d 2:%0d 3:%0d 4:%0d, %0d samples changed", bs_seen[0], bs_seen[1], bs_seen[2],
