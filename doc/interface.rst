@@ -973,6 +973,9 @@ AXI master
 * Write IDs: AWID 2 for the deblocked reconstruction (reference writeback),
   AWID 3 for the output DMA. A write burst is granted whole, so data beats
   of two bursts never interleave, and W follows AW order.
+* W does not wait for AWREADY. The data beats of a burst are offered with
+  its address or after it and are never held back until the address is
+  taken, so a slave may take the address before, with or after the beats.
 * Every burst is INCR with AxSIZE 4 (16 bytes a beat). Source and reference
   reads start on a 64-byte boundary and stay inside that 64-byte block, so no
   burst crosses a 4 KB boundary. They are four beats long (ARLEN 3) except at
