@@ -95,6 +95,13 @@ qp.sby request PASS
 qp.sby rate PASS
 qp.sby slots PASS
 qp.sby md PASS
+wrarb.sby order PASS
+wrarb.sby prompt PASS
+wrarb.sby hold PASS
+wrarb.sby progress PASS
+wrarb.sby progress_reach FAIL
+wrarb.sby rotate PASS
+wrarb.sby reach PASS
 "
 
 # KNOWN ISSUES: file, task, outcome while the issue stands
