@@ -2674,8 +2674,8 @@ below as a restriction.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` contains 112 deliberate test bugs, one-line faults
-drawn with shuf, 83 in control logic and 29 in the data path, each with its
+``dv/mutants/mutants.tsv`` contains 118 deliberate test bugs, one-line faults
+drawn with shuf, 89 in control logic and 29 in the data path, each with its
 old text, new text and the test that catches it. ``make mutants`` applies
 each to a copy of the RTL and runs that test. The rows of the top name a
 top-level test, which runs with the design's bound checkers on. For every
@@ -2690,14 +2690,16 @@ names it.
 ========================================  ==============================================
 Outcome                                   Rows
 ========================================  ==============================================
-killed                                    96
+killed                                    101
 proved equivalent by eqy                  M16, M19, M20 and M21 (extra loop passes that
                                           write only outside their vector), M04 (a freed
                                           slot's error flag, read only under a kill flag
                                           that a used slot alone can raise), M41 (a
                                           QP_pred above 51, which the ``qp`` proofs rule
                                           out), M106 (a state read of the CABAC rate
-                                          lane that no output takes)
+                                          lane that no output takes), M114 (the write
+                                          arbiter's last-beat flag reset high, which
+                                          idle clears before any burst)
 waived                                    M104 (a kill recorded in a flag that no legal
                                           input can tell apart, see below)
 gone with the lines they were drawn from  M36, M38, M64 to M69
@@ -2729,9 +2731,11 @@ How the proofs hold:
   eqy on its own, because it compared two unchanged files.
 
 ``make mutants`` runs the whole table in ``make ci`` and ends with one line
-of counts, which the report of ``make ci`` repeats::
+of counts, which the report of ``make ci`` repeats. The whole table of 118
+rows gave this line with ``make mutants JOBS=6`` in about 460 seconds, on a
+shared machine whose load average read 19 and 46 during the run::
 
-   mutants: 96 killed, 7 proved, 1 waived, 8 gone, 0 surviving, 0 not built, timed out or not run, of 112 rows
+   mutants: 101 killed, 8 proved, 1 waived, 8 gone, 0 surviving, 0 not built, timed out or not run, of 118 rows
 
 A surviving row is one that is neither proved nor waived, and a proof that
 runs past its hour is counted as timed out and fails the run, whatever the
@@ -2848,6 +2852,35 @@ operator of the drawing's list (most are wire declarations, which it
 skips). The rc rows were run again on that RTL (``make mutants
 MUTANT_UNITS=rc``, one job beside a top-level run). M07, M35, M37, M53 to
 M58 and M70 to M73 are killed, and M36 and M38 are gone as before.
+
+M113 to M118 were drawn (``draw.py --since 6bb7ec2``, one draw of two rows
+per file) from the lines that the write channel changed when W beats
+stopped waiting for AWREADY: M113 and M114 from the write arbiter, M115 and
+M116 from the output DMA, and M117 and M118 from the deblocking writeback.
+Every line of that change that the operator list can alter is handshake or
+state logic, so all six are control rows. The table was committed before
+they ran with ``make mutants MUTANT_UNITS="wrarb odma dbf"``. The results
+are:
+
+* M113 (WVALID high outside a burst) is killed by the arbiter test's check
+  of beats outside the presented burst and the checker's ``a_w_in_burst``.
+* M115 (the last-beat flag set at the end of every burst) is killed by the
+  output DMA checker's ``a_inv_beats``.
+* M116 (AWVALID outside the send state) is killed by the output DMA test's
+  block check and the checker's ``a_aw_block``.
+* M117 keeps AWVALID high after the address is taken, so the writeback
+  waits in its data state for an AWREADY that never comes. The deblocking
+  test's cycle limit for a frame kills it.
+* M118 (a granted address dropped before AWREADY) is killed by the
+  deblocking test's check of a taken-back grant.
+* M114 survived the first run. It resets the arbiter's last-beat flag high,
+  but reset also leaves the arbiter idle, where the flag reaches no output
+  and is cleared before the next burst. ``eqy/M114.eqy`` proves it
+  equivalent on the whole arbiter with the unit reset free at every cycle,
+  in 13 seconds in the whole-table run. The flag, the state and the wires
+  that read them are unmatched, so the proof goes to PDR. Two variants fail
+  the same proof, one that sets the flag in idle and one that resets into a
+  burst with the flag high (run by hand).
 
 How the rows were drawn and first run:
 
