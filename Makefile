@@ -587,7 +587,7 @@ PNR_UTIL_default := 40
 PNR_UTIL_dbf     := 30
 PNR_UTIL_odma    := 15
 PNR_UTIL_bsw     := 20
-PNR_UTIL_wrarb   := 15
+PNR_UTIL_wrarb   := 5
 PNR_UTIL_ctrl    := 20
 PNR_PARAMS_ctrl  := -GNUM_STREAMS=4
 PNR_UTIL_ctrl16  := 20
