@@ -3158,14 +3158,29 @@ apart from the router's own count. ``syn/check_pnr.py`` fails a unit on an
 unrouted net, a router violation, a fault of that final check, negative
 worst or total slack at either corner, an equivalence result other than a
 pass, a missing or unparsed report, or a missing or negative timed path from
-the unit's reset stage at either corner. The constraints leave the reset
+the unit's reset stage, from its data inputs or to its outputs at either
+corner. The constraints leave the reset
 paths out of synthesis and placement, where the reset nets are still
 unbuffered, and ``syn/reset_timing.tcl`` removes that exception before the
 clock tree, so they are repaired and reported like data paths.
 
 The clock is 2,604 ps. Ports are timed with a fifth of the cycle at most and
-10 ps at least outside the unit, and inputs are launched from a virtual
-clock with 300 ps of source latency. ``syn/macro_pins.tcl`` places an M5
+10 ps at least outside the unit. The neighbours are registers on the same
+balanced clock tree, whose insertion delay is about 300 ps at the slow
+corner and about 130 ps at the fast corner. The virtual clock io_clk
+launches the inputs and captures the outputs, with that insertion as source
+latency, 130 ps early and 300 ps late. Hold is therefore checked at both
+corners against the earlier launch at the inputs and the later capture at
+the outputs, and a path from an input straight to an output has to take
+both. Hold repair after the clock tree runs a second time with no cap on
+its buffers, and in that pass the outputs are aimed at a hold uncertainty of
+100 ps instead of 20 ps (``syn/hold_repair.tcl``), because the estimates
+before detailed routing put the unit's own tree at the fast corner up to a
+quarter later than the routed tree has it. In control at sixteen streams a
+leaf of the tree that the routed design reaches in 196 ps was estimated at
+249 ps after global routing, so an output launched from it met hold by
+50 ps there and missed by 20 ps after routing, when the repair aimed at the
+plain 20 ps. ``syn/macro_pins.tcl`` places an M5
 routing obstruction over the pin edge of every register-file macro before
 global routing, so that each pin is reached by an M4 wire from outside. The
 ram unit left 530 router violations at the macro pins without it.
@@ -3184,24 +3199,27 @@ its report check with the same aim, constraints and configuration, and from
 its RTL as it now stands.
 
 Every row was written by ``make pnr_table`` from one run of each of the
-twelve units on the current RTL, with the registered reset and the final
-DRC, and the table script checked each unit's recorded RTL checksums
-against the RTL as it stands. The kill on error responses, the engine turns
-and the current rate law touched deblocking, control, rate control, the
-output DMA, the write arbiter and fetch. The other five units were laid
-out again from the same RTL as in release 1.0 and gave the same figures to
-the last digit. Every unit was laid out with its own make target, several
-at a time on the shared machine, and ``make pnr`` did not run as one
-command. The lowest hold slack is now that of control at sixteen streams
-at the fast corner (8.2 ps), positive and under the 20 ps margin that hold
-repair aims at, and the lowest setup slack that of fetch at the slow corner
-(112.1 ps). The table after it, of reset paths and hold buffers, is from the
-layouts of release 1.0. The ram wrapper has no reset, so its row
-has no reset path. Cells are the standard cells without fillers, and the
+twelve units, all from the RTL, constraints and layout settings of commit
+14beba4, and the table script checked each unit's recorded RTL checksums
+against the RTL as it stands. Every unit was laid out with its own make
+target, several at a time on the shared machine, and ``make pnr`` did not
+run as one command. With the constraints' model of the neighbours every
+port bit needs hold buffers, so the cell counts rose against the previous
+layouts, by 56% in control at four streams and by 5% to 13% in FME, mode
+decision and IME, and the write arbiter, whose 128-bit data passes straight
+from its clients to the port, went from 976 cells to 3,985 and is laid out
+at 5% utilization to leave room for them. The lowest hold slack is that of
+FME at the fast corner (11.2 ps), and every unit is under the 20 ps margin
+that hold repair aims at. The lowest setup slack is that of mode decision
+at the slow corner (27.8 ps), on a path from an input through 13 hold
+buffers, its logic and 24 more hold buffers, and then fetch (32.6 ps),
+also from an input. Cells are the standard cells without fillers, and the
 area is that of the cells and macros. At sixteen streams the active
 configuration words (16 by 246 bits) fit within the 4,096 bits kept in
 flops, so the control unit holds only the six fakeregfile_64x64 macros of
-the job entries and records.
+the job entries and records. The ram wrapper has no reset, so its row has
+no reset path. The port column gives the worst hold slack of the paths
+from the data inputs and to the outputs at each corner.
 
 .. list-table::
    :header-rows: 1
@@ -3212,138 +3230,151 @@ the job entries and records.
      - Utilization set / final (%)
      - Setup WC / BC (ps)
      - Hold WC / BC (ps)
+     - Port hold in / out, WC / BC (ps)
      - Reset setup / hold WC (ps)
      - Router violations
      - Final DRC, opens, antennas
      - Equivalence
      - Make target
    * - Deblocking (gv_dbf)
-     - 69,578, 18
-     - 13,577
-     - 30 / 32.0
-     - 434.4 / 1,075.3
-     - 67.5 / 14.6
-     - 1,843.8 / 153.7
+     - 74,729, 18
+     - 13,943
+     - 30 / 32.9
+     - 374.0 / 999.3
+     - 47.9 / 13.1
+     - 47.9 / 416.6, 50.3 / 84.0
+     - 1,497.8 / 156.2
      - 0
      - 0, 0, 0
      - pass
      - ``make build/pnr/dbf.ok``
    * - Control (gv_ctrl, 4 streams)
-     - 62,684, none
-     - 8,232
-     - 20 / 21.9
-     - 697.1 / 1,360.2
-     - 55.8 / 19.2
-     - 1,068.5 / 112.4
+     - 97,650, none
+     - 11,451
+     - 20 / 30.5
+     - 557.7 / 1,362.0
+     - 39.6 / 18.8
+     - 39.6 / 344.4, 59.6 / 32.5
+     - 889.8 / 134.8
      - 0
      - 0, 0, 0
      - pass
      - ``make build/pnr/ctrl.ok``
    * - Control (gv_ctrl, 16 streams)
-     - 142,941, 6
-     - 19,430
-     - 20 / 22.4
-     - 528.3 / 1,293.1
-     - 51.2 / 8.2
-     - 821.2 / 182.0
+     - 182,785, 6
+     - 22,782
+     - 20 / 26.2
+     - 489.9 / 1,297.6
+     - 65.7 / 17.1
+     - 89.0 / 325.7, 64.3 / 39.1
+     - 867.5 / 135.8
      - 0
      - 0, 0, 0
      - pass
      - ``make build/pnr/ctrl16.ok``
    * - Rate control (gv_rc)
-     - 30,728, 16
-     - 8,131
-     - 40 / 42.8
-     - 453.4 / 1,212.0
-     - 66.6 / 19.3
-     - 1,395.6 / 174.2
+     - 33,574, 16
+     - 8,374
+     - 40 / 44.1
+     - 435.0 / 1,126.5
+     - 50.1 / 19.9
+     - 50.1 / 451.6, 58.2 / 89.9
+     - 1,404.1 / 230.1
      - 0
      - 0, 0, 0
      - pass
      - ``make build/pnr/rc.ok``
    * - Output DMA (gv_odma)
-     - 19,487, none
-     - 2,359
-     - 15 / 18.1
-     - 505.6 / 1,050.3
-     - 47.9 / 18.6
-     - 1,707.9 / 122.2
+     - 31,942, none
+     - 3,500
+     - 15 / 26.8
+     - 501.4 / 962.8
+     - 46.6 / 19.6
+     - 46.6 / 304.3, 69.2 / 69.8
+     - 1,723.3 / 136.1
      - 0
      - 0, 0, 0
      - pass
      - ``make build/pnr/odma.ok``
    * - Writer (gv_bsw)
-     - 15,937, none
-     - 1,808
-     - 20 / 23.7
-     - 634.0 / 986.9
-     - 43.4 / 19.6
-     - 1,677.6 / 132.3
+     - 21,685, none
+     - 2,369
+     - 20 / 31.1
+     - 556.6 / 976.6
+     - 47.4 / 19.8
+     - 47.4 / 313.3, 68.9 / 31.8
+     - 1,628.0 / 162.1
      - 0
      - 0, 0, 0
      - pass
      - ``make build/pnr/bsw.ok``
    * - Write arbiter (gv_axi_wr_arb)
-     - 976, none
-     - 77
-     - 15 / 41.3
-     - 1,011.2 / 1,117.5
-     - 81.2 / 26.1
-     - 1,556.3 / 97.0
+     - 3,985, none
+     - 304
+     - 5 / 52.2
+     - 720.9 / 1,051.9
+     - 36.6 / 19.6
+     - 36.6 / 199.4, 19.6 / 19.6
+     - 1,330.3 / 120.1
      - 0
      - 0, 0, 0
      - pass
      - ``make build/pnr/wrarb.ok``
    * - IME (gv_ime)
-     - 251,629, 2
-     - 34,151
-     - 40 / 43.3
-     - 361.9 / 994.0
-     - 31.6 / 18.5
-     - 1,845.6 / 96.0
+     - 283,414, 2
+     - 36,984
+     - 40 / 47.1
+     - 97.1 / 853.3
+     - 36.8 / 18.3
+     - 122.2 / 202.1, 21.1 / 21.1
+     - 1,255.6 / 130.4
      - 0
      - 0, 0, 0
      - pass
      - ``make build/pnr/ime.ok``
    * - Fetch (gv_fetch)
-     - 94,910, 76
-     - 28,827
-     - 30 / 32.7
-     - 112.1 / 671.4
-     - 63.7 / 20.0
-     - 1,010.6 / 244.3
+     - 109,404, 76
+     - 30,165
+     - 30 / 34.2
+     - 32.6 / 736.3
+     - 55.4 / 17.6
+     - 55.4 / 208.4, 27.2 / 27.2
+     - 1,260.0 / 165.1
      - 0
      - 0, 0, 0
      - pass
      - ``make build/pnr/fetch.ok``
    * - FME (gv_fme)
-     - 414,323, 30
-     - 60,445
-     - 35 / 38.0
-     - 345.3 / 1,050.5
-     - 40.5 / 9.8
-     - 1,438.3 / 136.6
+     - 436,050, 30
+     - 62,286
+     - 35 / 39.1
+     - 285.6 / 1,073.4
+     - 50.1 / 11.2
+     - 120.4 / 193.6, 19.8 / 19.8
+     - 898.5 / 88.9
      - 0
      - 0, 0, 0
      - pass
      - ``make build/pnr/fme.ok``
    * - Mode decision (gv_md)
-     - 409,765, 17
-     - 58,993
-     - 40 / 45.9
-     - 213.8 / 804.6
-     - 28.9 / 11.2
-     - 1,013.2 / 173.6
+     - 443,607, 17
+     - 61,927
+     - 40 / 48.1
+     - 27.8 / 775.0
+     - 47.0 / 15.7
+     - 100.9 / 194.7, 47.2 / 47.2
+     - 1,001.3 / 117.8
      - 0
      - 0, 0, 0
      - pass
      - ``make build/pnr/md.ok``
    * - One RAM wrapper (gv_ram_1r1w, 128 bits by 256 words)
-     - 1,328, 4
-     - 1,195
-     - 30 / 31.7
-     - 1,433.3 / 1,674.2
-     - 123.4 / 119.6
+     - 2,615, 4
+     - 1,298
+     - 30 / 34.4
+     - 1,219.3 / 1,653.5
+     - 37.2 / 16.1
+     - 37.2 / 216.9, 51.4 / 16.1
      - no reset stage
      - 0
      - 0, 0, 0
@@ -4123,28 +4154,31 @@ Synthesis, netlist and layout:
 * The platform's KLayout deck had not finished rate control, the smallest
   unit, after 11 minutes on one of its front-end rules.
 * At the fast corner, hold slack is positive in every unit but under the
-  20 ps margin that hold repair aims at in seven of the ten units other
-  than control, lowest in FME (9.8 ps, ``make build/pnr/fme.ok``)
-  and mode decision (11.2 ps, ``make build/pnr/md.ok``).
-* Most clock trees reach their nearest registers at 240 to 300 ps, near the
-  latency that the port constraints give the launching registers, and in
-  the large units the far registers come much later (``make pnr``). The
-  skew at the slow corner is 333 ps in FME (239 to 573 ps), 324 ps in mode
-  decision (291 to 615 ps), 231 ps in fetch (its layout of the first release
-  candidate) and 220 ps in IME, against 7 ps
-  or less in deblocking, the output DMA, the writer and rate control. Hold
-  repair then inserts 48,395 buffers in mode decision (12% of its cells), 21,634 in FME,
-  10,095 in IME and 7,427 in fetch. After the clock tree, mode decision had
-  14,885 hold violations, the worst (-307 ps) from ``rst_in_n`` to its reset
-  stage. Whether the worst setup paths run through these buffers has not
-  been checked.
-* The control unit meets hold at the fast corner with 8.2 ps at sixteen
-  streams and 19.2 ps at four, under the same margin
-  (``make build/pnr/ctrl16.ok``, ``make build/pnr/ctrl.ok``). With the
-  engine turns and the kill on error responses the sixteen-stream figure
-  fell from 17.9 ps. The path was not traced.
-* The port constraints assume a 300 ps clock tree for every launching
-  register, so a neighbour with a shorter tree sees less hold margin.
+  20 ps margin that hold repair aims at in all twelve layouts, lowest in
+  FME (11.2 ps, ``make build/pnr/fme.ok``) and mode decision (15.7 ps,
+  ``make build/pnr/md.ok``).
+* Hold repair inserts 82,646 buffers in mode decision (19% of its cells),
+  47,343 in control at sixteen streams, 43,467 in IME, 42,533 in FME,
+  35,778 in control at four streams and 21,611 in fetch (``make pnr``).
+  The worst setup path of mode decision, 27.8 ps at the slow corner, runs
+  from an input through 13 of them, its logic and 24 more. The skews of
+  the clock trees were measured on the layouts of release 1.0 only: 333 ps
+  at the slow corner in FME (239 to 573 ps), 324 ps in mode decision (291
+  to 615 ps) and 220 ps in IME, against 7 ps or less in deblocking, the
+  output DMA, the writer and rate control.
+* The port constraints give the neighbours one insertion delay for both
+  corners on each side of a check, 130 ps for the launch of an input and
+  300 ps for the capture of an output, because one constraints file serves
+  both corners. Against neighbours on the same tree that is about 170 ps
+  pessimistic for input hold at the slow corner and for output hold at
+  the fast corner, and twice that for a path from an input straight to an
+  output, and it is paid for in the hold buffers above.
+* The hold repair hook aims the outputs at 100 ps of hold uncertainty,
+  because the estimates before detailed routing put the unit's own clock
+  tree late at the fast corner. The 80 ps above the constraints' 20 ps
+  was chosen from one traced path in control at sixteen streams, where
+  the estimate was 53 ps late, and the final port hold figures in the
+  table show that it sufficed in every unit, not that it always will.
 * A unit's RTL checksum would miss a module named only through a macro, but
   no module of the design is instantiated that way.
 * The pin hook takes one strip per macro, which suits pins on one edge only,

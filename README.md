@@ -163,7 +163,7 @@ CAVLC streams only.
 | The same on four new clips, TARGET by rule | within 10% | with the current law, met on three (0.5%, 4.5% and 3.2%), missed on a cut from a checkerboard to gradients by 12.1% at one frame, an expensive last row at QP_MAX 48 (see the verification note). In the simulator on the current RTL, rate_hald_idr (4.5%), rate_perlin_retarget (0.5%) and rate_checker_cut (12.1%) equal the model on every frame and macroblock QP | `make rate-new-model`, `make build/rate/NAME.ok` for one run on the RTL |
 | Bits of candidate pruning against exhaustive RDO at equal QP | at most 3% more | +2.40% at worst, 42 clip and QP pairs | `make pruning` |
 | Clock, 2.604 ns at the slow corner, whole block | met | +351 ps by the synthesis estimate (intra-only +299 ps, single-stream +301 ps) | `make synth`, `make synth_intra`, `make synth_single` |
-| Unit layouts at WC and BC | every net routed, no router or DRC violation, no negative slack, equal to RTL | all 12 layouts pass (table below), those of the changed units laid out again from the current RTL. Worst setup 112.1 ps (fetch, WC), worst hold 8.2 ps (control at 16 streams, BC) | `make pnr` (each unit through its own target) |
+| Unit layouts at WC and BC | every net routed, no router or DRC violation, no negative slack, equal to RTL | all 12 layouts pass (table below), every unit laid out from the current RTL and constraints, with hold checked at every port against the neighbours' clock at both corners. Worst setup 27.8 ps (mode decision, WC, from an input), worst hold 11.2 ps (FME, BC) | `make pnr` (each unit through its own target) |
 | Netlist from unknown values | one top-level test, control outputs known after reset | e2e_bus_error on the current default netlist with the same output as the RTL, and the reset check, with a frame coded after it, on all three current netlists. Seven tests on the default netlist and one on each reduced netlist of release 1.0 | `make gls_reset`, `make gls_reset_intra`, `make gls_reset_single`, `make build/gls/default/e2e_bus_error.ok` |
 | Register read and write latency, 16 streams busy | 37 and 37 cycles, as the interface note gives for the fixed rotation | read 37 and write 28 (e2e_reg_worst, the read bound reached from the ports), 33 and 24 (e2e_reg_latency16), 33 and 33 (e2e_reg_burst16), 35 and 33 (control unit test). Read bound proved, both bounds reached on the engine harness | `make top`, `make unit`, `make formal` |
 | Line and branch coverage, cover points | 90%, the test plan's points | 99.4% and 98.8% (default), 98.0% and 96.3% (intra-only), 98.4% and 97.2% (single-stream) on the final RTL, and 230 of 235 points, the other five unreachable (see the verification note) | `make coverage` |
@@ -173,23 +173,29 @@ CAVLC streams only.
 
 Each unit is laid out alone at the default build's sizes from one
 configuration and constraints (`syn/`), with its reset nets timed and the
-final DRC of the routed database run by `make pnr`. The table is written by
+final DRC of the routed database run by `make pnr`. The neighbours at the
+ports are modelled as registers on the same balanced clock tree, launching
+the inputs 130 ps after the clock edge at the earliest and capturing the
+outputs 300 ps after it at the latest, so hold at every port is checked at
+both corners against the less favourable side. Every row comes from the
+layouts of the RTL, constraints and layout settings of commit 14beba4, which
+the later commits leave unchanged. The table is written by
 `make pnr_table`.
 
-| Unit (top) | Cells, macros | Area (um2) | Utilization set / final (%) | Setup WC / BC (ps) | Hold WC / BC (ps) | Reset setup / hold WC (ps) | Router violations | Final DRC, opens, antennas | Equivalence | Make target |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| Deblocking (gv_dbf) | 69,578, 18 | 13,577 | 30 / 32.0 | 434.4 / 1,075.3 | 67.5 / 14.6 | 1,843.8 / 153.7 | 0 | 0, 0, 0 | pass | `make build/pnr/dbf.ok` |
-| Control (gv_ctrl, 4 streams) | 62,684, none | 8,232 | 20 / 21.9 | 697.1 / 1,360.2 | 55.8 / 19.2 | 1,068.5 / 112.4 | 0 | 0, 0, 0 | pass | `make build/pnr/ctrl.ok` |
-| Control (gv_ctrl, 16 streams) | 142,941, 6 | 19,430 | 20 / 22.4 | 528.3 / 1,293.1 | 51.2 / 8.2 | 821.2 / 182.0 | 0 | 0, 0, 0 | pass | `make build/pnr/ctrl16.ok` |
-| Rate control (gv_rc) | 30,728, 16 | 8,131 | 40 / 42.8 | 453.4 / 1,212.0 | 66.6 / 19.3 | 1,395.6 / 174.2 | 0 | 0, 0, 0 | pass | `make build/pnr/rc.ok` |
-| Output DMA (gv_odma) | 19,487, none | 2,359 | 15 / 18.1 | 505.6 / 1,050.3 | 47.9 / 18.6 | 1,707.9 / 122.2 | 0 | 0, 0, 0 | pass | `make build/pnr/odma.ok` |
-| Writer (gv_bsw) | 15,937, none | 1,808 | 20 / 23.7 | 634.0 / 986.9 | 43.4 / 19.6 | 1,677.6 / 132.3 | 0 | 0, 0, 0 | pass | `make build/pnr/bsw.ok` |
-| Write arbiter (gv_axi_wr_arb) | 976, none | 77 | 15 / 41.3 | 1,011.2 / 1,117.5 | 81.2 / 26.1 | 1,556.3 / 97.0 | 0 | 0, 0, 0 | pass | `make build/pnr/wrarb.ok` |
-| IME (gv_ime) | 251,629, 2 | 34,151 | 40 / 43.3 | 361.9 / 994.0 | 31.6 / 18.5 | 1,845.6 / 96.0 | 0 | 0, 0, 0 | pass | `make build/pnr/ime.ok` |
-| Fetch (gv_fetch) | 94,910, 76 | 28,827 | 30 / 32.7 | 112.1 / 671.4 | 63.7 / 20.0 | 1,010.6 / 244.3 | 0 | 0, 0, 0 | pass | `make build/pnr/fetch.ok` |
-| FME (gv_fme) | 414,323, 30 | 60,445 | 35 / 38.0 | 345.3 / 1,050.5 | 40.5 / 9.8 | 1,438.3 / 136.6 | 0 | 0, 0, 0 | pass | `make build/pnr/fme.ok` |
-| Mode decision (gv_md) | 409,765, 17 | 58,993 | 40 / 45.9 | 213.8 / 804.6 | 28.9 / 11.2 | 1,013.2 / 173.6 | 0 | 0, 0, 0 | pass | `make build/pnr/md.ok` |
-| One RAM wrapper (gv_ram_1r1w, 128 bits by 256 words) | 1,328, 4 | 1,195 | 30 / 31.7 | 1,433.3 / 1,674.2 | 123.4 / 119.6 | no reset stage | 0 | 0, 0, 0 | pass | `make build/pnr/ram.ok` |
+| Unit (top) | Cells, macros | Area (um2) | Utilization set / final (%) | Setup WC / BC (ps) | Hold WC / BC (ps) | Port hold in / out, WC / BC (ps) | Reset setup / hold WC (ps) | Router violations | Final DRC, opens, antennas | Equivalence | Make target |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| Deblocking (gv_dbf) | 74,729, 18 | 13,943 | 30 / 32.9 | 374.0 / 999.3 | 47.9 / 13.1 | 47.9 / 416.6, 50.3 / 84.0 | 1,497.8 / 156.2 | 0 | 0, 0, 0 | pass | `make build/pnr/dbf.ok` |
+| Control (gv_ctrl, 4 streams) | 97,650, none | 11,451 | 20 / 30.5 | 557.7 / 1,362.0 | 39.6 / 18.8 | 39.6 / 344.4, 59.6 / 32.5 | 889.8 / 134.8 | 0 | 0, 0, 0 | pass | `make build/pnr/ctrl.ok` |
+| Control (gv_ctrl, 16 streams) | 182,785, 6 | 22,782 | 20 / 26.2 | 489.9 / 1,297.6 | 65.7 / 17.1 | 89.0 / 325.7, 64.3 / 39.1 | 867.5 / 135.8 | 0 | 0, 0, 0 | pass | `make build/pnr/ctrl16.ok` |
+| Rate control (gv_rc) | 33,574, 16 | 8,374 | 40 / 44.1 | 435.0 / 1,126.5 | 50.1 / 19.9 | 50.1 / 451.6, 58.2 / 89.9 | 1,404.1 / 230.1 | 0 | 0, 0, 0 | pass | `make build/pnr/rc.ok` |
+| Output DMA (gv_odma) | 31,942, none | 3,500 | 15 / 26.8 | 501.4 / 962.8 | 46.6 / 19.6 | 46.6 / 304.3, 69.2 / 69.8 | 1,723.3 / 136.1 | 0 | 0, 0, 0 | pass | `make build/pnr/odma.ok` |
+| Writer (gv_bsw) | 21,685, none | 2,369 | 20 / 31.1 | 556.6 / 976.6 | 47.4 / 19.8 | 47.4 / 313.3, 68.9 / 31.8 | 1,628.0 / 162.1 | 0 | 0, 0, 0 | pass | `make build/pnr/bsw.ok` |
+| Write arbiter (gv_axi_wr_arb) | 3,985, none | 304 | 5 / 52.2 | 720.9 / 1,051.9 | 36.6 / 19.6 | 36.6 / 199.4, 19.6 / 19.6 | 1,330.3 / 120.1 | 0 | 0, 0, 0 | pass | `make build/pnr/wrarb.ok` |
+| IME (gv_ime) | 283,414, 2 | 36,984 | 40 / 47.1 | 97.1 / 853.3 | 36.8 / 18.3 | 122.2 / 202.1, 21.1 / 21.1 | 1,255.6 / 130.4 | 0 | 0, 0, 0 | pass | `make build/pnr/ime.ok` |
+| Fetch (gv_fetch) | 109,404, 76 | 30,165 | 30 / 34.2 | 32.6 / 736.3 | 55.4 / 17.6 | 55.4 / 208.4, 27.2 / 27.2 | 1,260.0 / 165.1 | 0 | 0, 0, 0 | pass | `make build/pnr/fetch.ok` |
+| FME (gv_fme) | 436,050, 30 | 62,286 | 35 / 39.1 | 285.6 / 1,073.4 | 50.1 / 11.2 | 120.4 / 193.6, 19.8 / 19.8 | 898.5 / 88.9 | 0 | 0, 0, 0 | pass | `make build/pnr/fme.ok` |
+| Mode decision (gv_md) | 443,607, 17 | 61,927 | 40 / 48.1 | 27.8 / 775.0 | 47.0 / 15.7 | 100.9 / 194.7, 47.2 / 47.2 | 1,001.3 / 117.8 | 0 | 0, 0, 0 | pass | `make build/pnr/md.ok` |
+| One RAM wrapper (gv_ram_1r1w, 128 bits by 256 words) | 2,615, 4 | 1,298 | 30 / 34.4 | 1,219.3 / 1,653.5 | 37.2 / 16.1 | 37.2 / 216.9, 51.4 / 16.1 | no reset stage | 0 | 0, 0, 0 | pass | `make build/pnr/ram.ok` |
 
 Stage cycles per macroblock, measured by the unit tests (`make unit`):
 
@@ -302,9 +308,11 @@ Missed, with the reasons in the verification note, section Known issues:
   throughput rule R4, dense Intra 4x4 macroblocks at QP 20 and below and
   noise still fall back to I_PCM (`make cabac-rules`).
 - Hold slack at the fast corner is positive in every unit but under the
-  20 ps margin that hold repair aims at in nine of the twelve layouts,
-  both control layouts included, lowest in control at sixteen streams
-  (8.2 ps, `make build/pnr/ctrl16.ok`).
+  20 ps margin that hold repair aims at in all twelve layouts, lowest in
+  FME (11.2 ps, `make build/pnr/fme.ok`). Setup slack at the slow corner
+  is lowest on paths from an input, 27.8 ps in mode decision, whose worst
+  path passes 13 hold buffers before its logic and 24 after it, and
+  32.6 ps in fetch (`make build/pnr/md.ok`, `make build/pnr/fetch.ok`).
 
 The tool that runs each step, and its version, is named in
 `tools/README.rst`.
