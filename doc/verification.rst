@@ -42,7 +42,10 @@ Memory model              ``gv_axi_mem.svh``                   AXI slave on ``m_
                                                                beats. It can also hold back the error
                                                                responses of one stream's buffers, or all their
                                                                responses, and mark every write response of a
-                                                               stream to wait until the test releases it
+                                                               stream to wait until the test releases it. The
+                                                               profile sets the order in which it takes a
+                                                               write address and its data (see Memory
+                                                               profiles)
 Register master           ``gv_axil_master.svh``               AXI4-Lite master on ``s_axil_*`` with random
                                                                address skew and random response-ready delays, and
                                                                a monitor of the response channels. An access
@@ -129,7 +132,31 @@ Profile                                  Read latency  Write response  AR, AW, W
 =======================================  ============  ==============  ===========  ==========
 throughput (default, and the self-test)  20 to 120     5 to 60         10%          none
 harsh                                    60 to 400     10 to 200       40%          30%
+aw_with_w                                20 to 120     5 to 60         10%          none
+w_before_aw                              20 to 120     5 to 60         10%          none
+write_order_mix                          20 to 120     5 to 60         10%          none
 =======================================  ============  ==============  ===========  ==========
+
+The throughput and harsh profiles draw AWREADY and WREADY apart from each
+other, so a beat can be taken before its address whenever WREADY is drawn
+high. The last three profiles fix the order in which the memory takes a
+write address and its data:
+
+* aw_with_w takes an address only together with the first beat of its
+  burst. Both readies rise in the cycle after an edge at which AWVALID and
+  WVALID both wait, so AWREADY is never high in a cycle with WVALID low.
+  The other beats follow with the usual backpressure.
+* w_before_aw takes every beat of a burst before its address. The burst
+  ends at the beat with WLAST, or once a waiting address has its AWLEN + 1
+  beats, so that a wrong WLAST meets the WLAST check and not a hang.
+* write_order_mix draws one of these two orders or the free one for each
+  address. Under the free one it takes at most one burst of data ahead of
+  the address.
+
+In every profile the beats taken while no accepted burst owes any belong to
+the next address, in order, and the WLAST and leftover beat checks apply
+unchanged. The memory model counts each burst by whether its address came
+first, with its first beat, or after data.
 
 Port rules
 ~~~~~~~~~~
@@ -153,6 +180,13 @@ self-test plants is an error. They require:
 The assertions use sampled values, not ``disable iff``, which reads the
 current value of ``rst_n`` and would open an attempt at the edge that
 samples a one-cycle pulse.
+
+No rule checks that the master raises WVALID without waiting for AWREADY.
+AXI sets no bound on the delay between AWVALID and WVALID, so such a rule
+would need the design's own latency. Under aw_with_w and w_before_aw a
+master that waits becomes a hang, which the watchdog ends. The memory model
+then prints the state of its write channels, with the cycles that AWVALID
+has waited and that WVALID has been low.
 
 The self-test plants a violation of every rule through the behavioural agent
 on the side that the rule binds, listed below. Each plant must fire its own
@@ -575,8 +609,11 @@ Test                                 What it does
 ===================================  ============================================================
 selftest                             the testbench against behavioural agents: register and
                                      memory traffic, every memory model check and every port
-                                     rule on a planted violation (see Port rules), and the
-                                     scoreboard and stream check on a stream from ffmpeg
+                                     rule on a planted violation (see Port rules), the
+                                     scoreboard and stream check on a stream from ffmpeg, and
+                                     the three write orders with address and data sent apart,
+                                     each burst read back and a missing WLAST faulted under
+                                     both fixed orders
 reg_basic                            reset values of the global page and of streams 0, 3 and 15,
                                      SLVERR on unmapped and read-only addresses, shadow lock
                                      while a commit is pending, pushes to a disabled and a full

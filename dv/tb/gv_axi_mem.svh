@@ -88,6 +88,17 @@ class gv_error_range;
     int        id = -1;      // -1 = any ID
 endclass
 
+// Order in which the memory takes a write address and its data. FREE sets
+// AWREADY and WREADY apart from each other, WITH_DATA takes an address only
+// together with its first beat, DATA_FIRST takes every beat of a burst
+// before its address, and MIX draws one of the three for each address.
+typedef enum int {
+    WRITE_ORDER_FREE,
+    WRITE_ORDER_WITH_DATA,
+    WRITE_ORDER_DATA_FIRST,
+    WRITE_ORDER_MIX
+} gv_write_order_e;
+
 class gv_mem_profile;
     string name;
     int read_latency_min;
@@ -100,11 +111,21 @@ class gv_mem_profile;
     int r_gap_percent;
     int b_gap_percent;
     bit interleave;
+    gv_write_order_e write_order = WRITE_ORDER_FREE;
 
     static function gv_mem_profile make(string name);
         gv_mem_profile p = new();
         p.name = name;
         case (name)
+            "aw_with_w", "w_before_aw", "write_order_mix": begin
+                p = make("throughput");
+                p.name = name;
+                case (name)
+                    "aw_with_w":   p.write_order = WRITE_ORDER_WITH_DATA;
+                    "w_before_aw": p.write_order = WRITE_ORDER_DATA_FIRST;
+                    default:       p.write_order = WRITE_ORDER_MIX;
+                endcase
+            end
             "harsh": begin
                 p.read_latency_min = 60;
                 p.read_latency_max = 400;
@@ -216,6 +237,18 @@ class gv_axi_mem;
     bit [62:0]  aw_payload;
     bit         w_held;
     bit [144:0] w_payload;
+
+    // WRITE ORDER
+    // next_order binds the next address the memory takes. Every burst taken
+    // is counted by the order in which its address and data arrived.
+    gv_write_order_e next_order = WRITE_ORDER_FREE;
+    bit         next_order_drawn;
+    bit         pair_offered;             // AWREADY raised only with the first beat
+    int         address_first_bursts;
+    int         with_data_bursts;
+    int         data_first_bursts;
+    int         aw_wait_cycles;           // AWVALID without AWREADY, cycles in a row
+    int         w_idle_cycles;            // WVALID low, cycles in a row
 
     // READY HOLDS
     // A test sets a hold to keep that ready low from the next edge until it
@@ -625,6 +658,10 @@ class gv_axi_mem;
         ar_held = 0;
         aw_held = 0;
         w_held = 0;
+        next_order_drawn = 0;
+        pair_offered = 0;
+        aw_wait_cycles = 0;
+        w_idle_cycles = 0;
     endfunction
 
     // CLOCKED BEHAVIOUR
@@ -683,6 +720,7 @@ class gv_axi_mem;
     function void apply_holds();
         if (hold_arready) vif.arready <= 0;
         if (hold_awready) vif.awready <= 0;
+        if (hold_awready && pair_offered) vif.wready <= 0;
         if (mid_burst(hold_wready_beat)) vif.wready <= 0;
     endfunction
 
@@ -727,8 +765,17 @@ class gv_axi_mem;
                             {vif.awid, vif.awaddr, vif.awlen, vif.awsize, vif.awburst, 6'd0}, vif.awvalid));
         aw_held = vif.awvalid && !vif.awready;
         aw_payload = {vif.awid, vif.awaddr, vif.awlen, vif.awsize, vif.awburst, 6'd0};
+        aw_wait_cycles = aw_held ? aw_wait_cycles + 1 : 0;
+        w_idle_cycles = vif.wvalid ? 0 : w_idle_cycles + 1;
         if (vif.awvalid && vif.awready) begin
             gv_write_burst burst = new();
+
+            // Beats queued while no earlier burst owes any belong to this one.
+            if (writes.size() == 0 && beats.size() > 0) data_first_bursts++;
+            else if (writes.size() == 0 && vif.wvalid && vif.wready) with_data_bursts++;
+            else address_first_bursts++;
+            next_order_drawn = 0;
+
             burst.id = vif.awid;
             burst.addr = vif.awaddr;
             burst.len = vif.awlen;
@@ -782,11 +829,65 @@ class gv_axi_mem;
         end
     endfunction
 
+    // AWREADY AND WREADY BY WRITE ORDER
+    // Beats queued while no burst owes any belong to the next address. Under
+    // WITH_DATA both readies rise together, and only after an edge that saw
+    // AWVALID and WVALID both waiting, so that AWREADY is never high in a
+    // cycle with WVALID low. Under FREE and DATA_FIRST the memory takes the
+    // beats of one burst ahead of its address at most. That burst ends at a
+    // beat with WLAST or at the length of a waiting address, whichever comes
+    // first, so that a master that gets WLAST wrong meets the WLAST check
+    // instead of a hang.
+    function void drive_write_order();
+        bit aw_stall = gv_rng::percent(profile.aw_stall_percent);
+        bit w_stall = gv_rng::percent(profile.w_stall_percent);
+        bit owed = writes.size() > 0;
+        bit data_complete = 0;
+
+        if (!owed) begin
+            foreach (beats[i]) if (beats[i].last) data_complete = 1;
+            if (aw_held && beats.size() > int'(vif.awlen)) data_complete = 1;
+        end
+        if (profile.write_order != WRITE_ORDER_MIX) next_order = profile.write_order;
+        else if (!next_order_drawn) begin
+            next_order = gv_write_order_e'(gv_rng::range(0, 2));
+            next_order_drawn = 1;
+        end
+
+        pair_offered = 0;
+        case (next_order)
+            WRITE_ORDER_WITH_DATA: begin
+                pair_offered = !owed && beats.size() == 0 && aw_held && w_held && !aw_stall;
+                vif.awready <= pair_offered;
+                vif.wready <= owed ? !w_stall : pair_offered;
+            end
+            WRITE_ORDER_DATA_FIRST: begin
+                vif.awready <= !owed && data_complete && !aw_stall;
+                vif.wready <= !w_stall && !data_complete;
+            end
+            default: begin
+                vif.awready <= !aw_stall;
+                vif.wready <= !w_stall && !data_complete;
+            end
+        endcase
+    endfunction
+
+    // State of the write channels, printed when a run stops making progress
+    function string write_state();
+        return $sformatf("axi_mem @%0d: write order %s, AWVALID %0d (AWID %0d addr %h) waiting %0d cycles for AWREADY, WVALID low %0d cycles, %0d bursts owe data, %0d beats ahead of an address",
+                         cycle, next_order.name(), vif.awvalid, vif.awid, vif.awaddr,
+                         aw_wait_cycles, w_idle_cycles, writes.size(),
+                         (writes.size() == 0) ? beats.size() : 0);
+    endfunction
+
     // The self-test overrides this to plant rule violations on R and B.
     virtual function void drive_channels();
         vif.arready <= !gv_rng::percent(profile.ar_stall_percent);
-        vif.awready <= !gv_rng::percent(profile.aw_stall_percent);
-        vif.wready <= !gv_rng::percent(profile.w_stall_percent);
+        if (profile.write_order == WRITE_ORDER_FREE) begin
+            vif.awready <= !gv_rng::percent(profile.aw_stall_percent);
+            vif.wready <= !gv_rng::percent(profile.w_stall_percent);
+        end
+        else drive_write_order();
 
         // read data: hold an offered beat until it is taken
         if (!(vif.rvalid && !vif.rready)) begin

@@ -72,6 +72,45 @@ class gv_tb_axi_driver;
         vif.bready <= 0;
     endtask
 
+    // A burst whose address goes out after aw_delay edges and whose first
+    // beat goes out after w_delay edges, neither side waiting for the other's
+    // ready. With missing_last no beat carries WLAST.
+    task write_burst_apart(bit [3:0] id, bit [39:0] addr, int len, int aw_delay, int w_delay,
+                           output bit [1:0] resp, input bit missing_last = 0);
+        fork
+            begin
+                repeat (aw_delay) @(posedge vif.clk);
+                vif.awid <= id;
+                vif.awaddr <= addr;
+                vif.awlen <= 8'(len);
+                vif.awvalid <= 1;
+                do @(posedge vif.clk); while (!vif.awready);
+                vif.awvalid <= 0;
+            end
+            begin
+                repeat (w_delay) @(posedge vif.clk);
+                for (int beat = 0; beat <= len; beat++) begin
+                    bit [127:0] data;
+                    for (int i = 0; i < 16; i++) begin
+                        data[i*8+:8] = 8'(gv_rng::range(0, 255));
+                        shadow[{addr[39:4], 4'h0} + 40'(beat * 16 + i)] = data[i*8+:8];
+                    end
+                    vif.wdata <= data;
+                    vif.wstrb <= 16'hffff;
+                    vif.wlast <= !missing_last && beat == len;
+                    vif.wvalid <= 1;
+                    do @(posedge vif.clk); while (!vif.wready);
+                end
+                vif.wvalid <= 0;
+            end
+        join
+        vif.bready <= 1;
+        do @(posedge vif.clk); while (!vif.bvalid);
+        resp = vif.bresp;
+        if (vif.bid != id) fault($sformatf("BID %0d for AWID %0d", vif.bid, id));
+        vif.bready <= 0;
+    endtask
+
     // Issues every read back to back, up to the outstanding limit given, and
     // collects data in parallel with random RREADY.
     task read_bursts(read_t list[$], int limit);

@@ -660,6 +660,100 @@ module tb_selftest;
               $sformatf("%0d port rule failures, %0d of them planted", fired, planted_failures));
     endtask
 
+    // WRITE ORDERS
+    // Bursts whose address and data go out with random delays between them,
+    // under each write order of the memory. Every burst must complete and
+    // read back, and each order must take its bursts as it says. Under
+    // aw_with_w AWREADY must never be high in a cycle with WVALID low, also
+    // while the master holds its data 100 edges behind the address. A burst
+    // without WLAST must still meet the WLAST check under both fixed orders.
+    int       awready_alone;
+    bit [1:0] with_data_seen;
+
+    // The task switches the order in the same time step as an edge, so a
+    // cycle counts only when the order was aw_with_w two edges before and
+    // still is, which covers the edge at which its readies were driven.
+    always @(posedge clk) begin
+        bit with_data;
+        with_data = mem != null && mem.profile.write_order == WRITE_ORDER_WITH_DATA;
+        if (rst_n && with_data && with_data_seen[1] && axi.awready === 1'b1 && axi.wvalid !== 1'b1)
+            awready_alone++;
+        with_data_seen = {with_data_seen[0], with_data};
+    end
+
+    // The order is switched with the burst master idle for two edges, because
+    // the readies of the edge at which it changes still follow the old one.
+    task automatic check_write_orders();
+        gv_region region = mem.add_region("order", REGION_RECON, 40'h80_0000_0000, 65536, 0);
+        gv_write_order_e orders[3] = '{WRITE_ORDER_WITH_DATA, WRITE_ORDER_DATA_FIRST,
+                                       WRITE_ORDER_MIX};
+        gv_tb_axi_driver::read_t reads[$];
+        gv_tb_axi_driver::read_t r;
+        bit [1:0] resp;
+        int errors_before;
+        int together_before;
+
+        foreach (orders[o]) begin
+            int earlier[3] = '{mem.address_first_bursts, mem.with_data_bursts, mem.data_first_bursts};
+            int taken[3];
+            string name = orders[o].name();
+
+            mem.profile.write_order = orders[o];
+            repeat (2) @(posedge clk);
+            reads.delete();
+            for (int n = 0; n < 60; n++) begin
+                r.id = 1;
+                r.len = gv_rng::range(0, 3);
+                r.addr = region.base + 40'(o * 16384 + n * 256);
+                r.expect_resp = RESP_OKAY;
+                driver.write_burst_apart(4'(gv_rng::range(2, 3)), r.addr, r.len, gv_rng::range(0, 4),
+                                         gv_rng::range(0, 4), resp);
+                check(resp == RESP_OKAY, $sformatf("%s: write answered %0d", name, resp));
+                reads.push_back(r);
+            end
+            driver.read_bursts(reads, 16);
+            taken = '{mem.address_first_bursts - earlier[0], mem.with_data_bursts - earlier[1],
+                      mem.data_first_bursts - earlier[2]};
+            $display("selftest: %s took 60 bursts, %0d with the address first, %0d with the first beat, %0d with the data first",
+                     name, taken[0], taken[1], taken[2]);
+            case (orders[o])
+                WRITE_ORDER_WITH_DATA: check(taken[1] == 60, $sformatf("%s: %0d of 60 addresses with the first beat", name, taken[1]));
+                WRITE_ORDER_DATA_FIRST: check(taken[2] == 60, $sformatf("%s: %0d of 60 addresses after data", name, taken[2]));
+                default: check(taken[0] > 0 && taken[1] > 0 && taken[2] > 0, $sformatf("%s: an order never occurred", name));
+            endcase
+        end
+
+        // data 100 edges behind the address
+        mem.profile.write_order = WRITE_ORDER_WITH_DATA;
+        repeat (2) @(posedge clk);
+        together_before = mem.with_data_bursts;
+        fork
+            driver.write_burst_apart(3, region.base + 40'hc000, 1, 0, 100, resp);
+            begin
+                repeat (90) @(posedge clk);
+                check(axi.awvalid === 1'b1 && mem.aw_wait_cycles >= 80,
+                      $sformatf("AWVALID %0d waiting %0d cycles", axi.awvalid, mem.aw_wait_cycles));
+            end
+        join
+        check(resp == RESP_OKAY && mem.with_data_bursts == together_before + 1,
+              "the address held ahead of its data was not taken with its first beat");
+
+        // no WLAST
+        errors_before = mem.errors;
+        mem.quiet = 1;
+        for (int o = 0; o < 2; o++) begin
+            mem.profile.write_order = orders[o];
+            repeat (2) @(posedge clk);
+            driver.write_burst_apart(3, region.base + 40'hd000 + 40'(o * 256), 1, 0, 2, resp, 1);
+            expect_only($sformatf("no WLAST under %s", orders[o].name()), "WLAST");
+        end
+        mem.quiet = 0;
+        mem.errors = errors_before;
+        mem.profile.write_order = WRITE_ORDER_FREE;
+        check(awready_alone == 0, $sformatf("AWREADY high with WVALID low in %0d cycles of aw_with_w",
+                                            awready_alone));
+    endtask
+
     // SCOREBOARD PATH
     // Plays a finished stream through the scoreboard as if the encoder had
     // written it: the bytes sit in a ring so that the first frame wraps,
@@ -800,6 +894,7 @@ module tb_selftest;
                 $fatal(1, "the self-test needs +fixture and +outdir");
             check_scoreboard(fixture, outdir);
         end
+        check_write_orders();
 
         repeat (20) @(posedge clk);
         check(master.errors == 0, $sformatf("%0d register bus faults", master.errors));

@@ -139,6 +139,8 @@ module tb_top;
             last_records <= board.records;
             last_progress <= cycle;
         end
+        if (mem != null && (cycle >= max_cycles || cycle - last_progress >= stall_cycles))
+            $display("%s", mem.write_state());
         if (cycle >= max_cycles) $fatal(1, "watchdog: %s ran %0d cycles", test_name, cycle);
         if (cycle - last_progress >= stall_cycles)
             $fatal(1, "watchdog: %s made no progress for %0d cycles (cycle %0d)", test_name,
