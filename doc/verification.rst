@@ -779,6 +779,14 @@ e2e_axi_exokay_read                  as e2e_axi_exokay_ring with the first read 
 e2e_axi_recon_strobes                a 48x32 stream with every reconstruction beat held to full
                                      strobes, a stricter rule than the interface note's, in the
                                      known-issues suite
+e2e_axi_aw_with_w                    an IDR and three P frames at 64x48 under aw_with_w, each
+                                     compared with the model, every write address taken with
+                                     its first beat, and a watchdog bound of 300,000 cycles
+e2e_axi_aw_with_w_streams4           as e2e_axi_aw_with_w on four streams at once
+e2e_axi_w_before_aw                  two 64x48 streams of four frames under w_before_aw, every
+                                     write address taken after its data
+e2e_axi_write_order_mix              four 48x32 streams of three frames under write_order_mix,
+                                     with each of the three orders taken at least once
 e2e_bus_error                        SLVERR on the last source row and DECERR on a reconstruction
                                      write, each giving BUS_ERROR, the queued job CANCELLED, an
                                      error interrupt, a released reference and an IDR after
@@ -1053,6 +1061,15 @@ all eight tests once in Verilator through ``dv/scripts/vl_sim.py``, as
 ``make coverage`` does, with the reference model built in. The five tests
 that passed in the simulator passed there, and the other three failed there
 in the same way.
+
+We ran the four write-order tests at seed 1 with the test runner and the
+simulator of ``make top`` on the current RTL. Each was ended by the
+watchdog after 300,000 cycles without a record. The memory model's last
+line showed AWVALID of AWID 3 at the ring base waiting since the first
+write, with WVALID low the whole run (see Known issues). On a copy of the
+test list with the throughput profile in their place, the same four tests
+coded every frame DONE with no mismatch against the model, and only their
+order checks failed, because the design then sent every address first.
 
 With the new memory model and scoreboard checks we also ran the self-test,
 e2e_axi_harsh, e2e_bus_error, e2e_ring_end, e2e_narrow, e2e_crop,
@@ -1792,6 +1809,10 @@ Requirements
        e2e_axi_error_ids, the error bound in every test, e2e_error_random,
        e2e_error_random_2, e2e_error_last_write, e2e_error_ring,
        e2e_error_reset, e2e_error_abort_next
+   * - Write address and data taken in any order the AXI dependency rules
+       allow
+     - e2e_axi_aw_with_w, e2e_axi_aw_with_w_streams4, e2e_axi_w_before_aw,
+       e2e_axi_write_order_mix, the self-test
    * - Reset in mid-traffic and an access in the first cycle after it
      - e2e_reset, e2e_reset_busy, e2e_reset_pending, e2e_reset_pulse1,
        e2e_reset_pulse2, e2e_reset_cut, the port rules in every test, and
@@ -3583,6 +3604,14 @@ AXI master:
   no later burst takes them. Otherwise they show as a WLAST fault on the
   next burst.
 * The e2e_axi tests ran at seed 1 only.
+* e2e_axi_aw_with_w, e2e_axi_aw_with_w_streams4, e2e_axi_w_before_aw and
+  e2e_axi_write_order_mix fail on the current RTL. The output DMA raises
+  AWVALID (AWID 3) for its first ring write and holds WVALID low until
+  AWREADY, which a memory that takes an address only with its data or after
+  it never gives, so no record comes and the watchdog ends the run. AXI
+  lets a slave wait for WVALID before it raises AWREADY (AMBA AXI protocol
+  specification, section A3.3.1). The tests are in the regression suite and
+  pass only once the design presents W without waiting for AWREADY.
 
 Rate control:
 

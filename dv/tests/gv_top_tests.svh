@@ -875,6 +875,7 @@ endtask
 `include "gv_edge_tests.svh"
 `include "gv_error_tests.svh"
 `include "gv_engine_tests.svh"
+`include "gv_write_order_tests.svh"
 
 task automatic run_test(string name);
     case (name)
@@ -916,6 +917,10 @@ task automatic run_test(string name);
         "e2e_axi_exokay_read": test_e2e_axi_exokay(0, 1);
         "e2e_axi_error_ids": test_e2e_axi_error_ids();
         "e2e_axi_alignment": test_e2e_axi_alignment();
+        "e2e_axi_aw_with_w": test_e2e_axi_aw_with_w(1);
+        "e2e_axi_aw_with_w_streams4": test_e2e_axi_aw_with_w(4);
+        "e2e_axi_w_before_aw": test_e2e_axi_w_before_aw();
+        "e2e_axi_write_order_mix": test_e2e_axi_write_order_mix();
         "e2e_bus_error":  test_e2e_bus_error();
         "e2e_resize":     test_e2e_resize();
         "e2e_badcfg":     test_e2e_badcfg();
