@@ -1808,11 +1808,9 @@ Requirements
        e2e_axi_edges, e2e_axi_ring_min, e2e_axi_exokay_ring,
        e2e_axi_error_ids, the error bound in every test, e2e_error_random,
        e2e_error_random_2, e2e_error_last_write, e2e_error_ring,
-       e2e_error_reset, e2e_error_abort_next
-   * - Write address and data taken in any order the AXI dependency rules
-       allow
-     - e2e_axi_aw_with_w, e2e_axi_aw_with_w_streams4, e2e_axi_w_before_aw,
-       e2e_axi_write_order_mix, the self-test
+       e2e_error_reset, e2e_error_abort_next, e2e_axi_aw_with_w,
+       e2e_axi_aw_with_w_streams4, e2e_axi_w_before_aw,
+       e2e_axi_write_order_mix
    * - Reset in mid-traffic and an access in the first cycle after it
      - e2e_reset, e2e_reset_busy, e2e_reset_pending, e2e_reset_pulse1,
        e2e_reset_pulse2, e2e_reset_cut, the port rules in every test, and
@@ -3606,12 +3604,13 @@ AXI master:
 * The e2e_axi tests ran at seed 1 only.
 * e2e_axi_aw_with_w, e2e_axi_aw_with_w_streams4, e2e_axi_w_before_aw and
   e2e_axi_write_order_mix fail on the current RTL. The output DMA raises
-  AWVALID (AWID 3) for its first ring write and holds WVALID low until
-  AWREADY, which a memory that takes an address only with its data or after
-  it never gives, so no record comes and the watchdog ends the run. AXI
-  lets a slave wait for WVALID before it raises AWREADY (AMBA AXI protocol
-  specification, section A3.3.1). The tests are in the regression suite and
-  pass only once the design presents W without waiting for AWREADY.
+  AWVALID (AWID 3) for its first ring write and keeps WVALID low while it
+  waits for AWREADY, which a memory that takes an address only with its
+  data or after it never gives, so no record comes and the watchdog ends
+  the run. AXI lets a slave wait for WVALID before it raises AWREADY (AMBA
+  AXI protocol specification, section A3.3.1). The tests are in the
+  regression suite and can pass only once the design presents W without
+  waiting for AWREADY.
 
 Rate control:
 
@@ -4216,6 +4215,10 @@ Testbench, proofs and regression:
   because two products taken at different times stall the solver. Its
   factors are compared.
 * The ring proof has one stream at one base.
+* The memory model takes a profile name it does not know for the throughput
+  profile and says nothing, so a misspelled profile in the test list runs
+  as throughput. The write-order tests would fail their order checks on
+  such a name, and the other tests would not notice it.
 * The ring reach task runs without the reset-stage rule, and it finds its
   trace within 18 cycles only when the unit runs the first cycle from its
   power-on state. With the rule it finds none at that depth. Why that cycle
