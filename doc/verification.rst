@@ -42,7 +42,10 @@ Memory model              ``gv_axi_mem.svh``                   AXI slave on ``m_
                                                                beats. It can also hold back the error
                                                                responses of one stream's buffers, or all their
                                                                responses, and mark every write response of a
-                                                               stream to wait until the test releases it
+                                                               stream to wait until the test releases it. The
+                                                               profile sets the order in which it takes a
+                                                               write address and its data (see Memory
+                                                               profiles)
 Register master           ``gv_axil_master.svh``               AXI4-Lite master on ``s_axil_*`` with random
                                                                address skew and random response-ready delays, and
                                                                a monitor of the response channels. An access
@@ -129,7 +132,31 @@ Profile                                  Read latency  Write response  AR, AW, W
 =======================================  ============  ==============  ===========  ==========
 throughput (default, and the self-test)  20 to 120     5 to 60         10%          none
 harsh                                    60 to 400     10 to 200       40%          30%
+aw_with_w                                20 to 120     5 to 60         10%          none
+w_before_aw                              20 to 120     5 to 60         10%          none
+write_order_mix                          20 to 120     5 to 60         10%          none
 =======================================  ============  ==============  ===========  ==========
+
+The throughput and harsh profiles draw AWREADY and WREADY apart from each
+other, so a beat can be taken before its address whenever WREADY is drawn
+high. The last three profiles fix the order in which the memory takes a
+write address and its data:
+
+* aw_with_w takes an address only together with the first beat of its
+  burst. Both readies rise in the cycle after an edge at which AWVALID and
+  WVALID both wait, so AWREADY is never high in a cycle with WVALID low.
+  The other beats follow with the usual backpressure.
+* w_before_aw takes every beat of a burst before its address. The burst
+  ends at the beat with WLAST, or once a waiting address has its AWLEN + 1
+  beats, so that a wrong WLAST meets the WLAST check and not a hang.
+* write_order_mix draws one of these two orders or the free one for each
+  address. Under the free one it takes at most one burst of data ahead of
+  the address.
+
+In every profile the beats taken while no accepted burst owes any belong to
+the next address, in order, and the WLAST and leftover beat checks apply
+unchanged. The memory model counts each burst by whether its address came
+first, with its first beat, or after data.
 
 Port rules
 ~~~~~~~~~~
@@ -153,6 +180,13 @@ self-test plants is an error. They require:
 The assertions use sampled values, not ``disable iff``, which reads the
 current value of ``rst_n`` and would open an attempt at the edge that
 samples a one-cycle pulse.
+
+No rule checks that the master raises WVALID without waiting for AWREADY.
+AXI sets no bound on the delay between AWVALID and WVALID, so such a rule
+would need the design's own latency. Under aw_with_w and w_before_aw a
+master that waits becomes a hang, which the watchdog ends. The memory model
+then prints the state of its write channels, with the cycles that AWVALID
+has waited and that WVALID has been low.
 
 The self-test plants a violation of every rule through the behavioural agent
 on the side that the rule binds, listed below. Each plant must fire its own
@@ -575,8 +609,11 @@ Test                                 What it does
 ===================================  ============================================================
 selftest                             the testbench against behavioural agents: register and
                                      memory traffic, every memory model check and every port
-                                     rule on a planted violation (see Port rules), and the
-                                     scoreboard and stream check on a stream from ffmpeg
+                                     rule on a planted violation (see Port rules), the
+                                     scoreboard and stream check on a stream from ffmpeg, and
+                                     the three write orders with address and data sent apart,
+                                     each burst read back and a missing WLAST faulted under
+                                     both fixed orders
 reg_basic                            reset values of the global page and of streams 0, 3 and 15,
                                      SLVERR on unmapped and read-only addresses, shadow lock
                                      while a commit is pending, pushes to a disabled and a full
@@ -742,6 +779,14 @@ e2e_axi_exokay_read                  as e2e_axi_exokay_ring with the first read 
 e2e_axi_recon_strobes                a 48x32 stream with every reconstruction beat held to full
                                      strobes, a stricter rule than the interface note's, in the
                                      known-issues suite
+e2e_axi_aw_with_w                    an IDR and three P frames at 64x48 under aw_with_w, each
+                                     compared with the model, every write address taken with
+                                     its first beat, and a watchdog bound of 300,000 cycles
+e2e_axi_aw_with_w_streams4           as e2e_axi_aw_with_w on four streams at once
+e2e_axi_w_before_aw                  two 64x48 streams of four frames under w_before_aw, every
+                                     write address taken after its data
+e2e_axi_write_order_mix              four 48x32 streams of three frames under write_order_mix,
+                                     with each of the three orders taken at least once
 e2e_bus_error                        SLVERR on the last source row and DECERR on a reconstruction
                                      write, each giving BUS_ERROR, the queued job CANCELLED, an
                                      error interrupt, a released reference and an IDR after
@@ -1016,6 +1061,15 @@ all eight tests once in Verilator through ``dv/scripts/vl_sim.py``, as
 ``make coverage`` does, with the reference model built in. The five tests
 that passed in the simulator passed there, and the other three failed there
 in the same way.
+
+We ran the four write-order tests at seed 1 with the test runner and the
+simulator of ``make top`` on the current RTL. Each was ended by the
+watchdog after 300,000 cycles without a record. The memory model's last
+line showed AWVALID of AWID 3 at the ring base waiting since the first
+write, with WVALID low the whole run (see Known issues). On a copy of the
+test list with the throughput profile in their place, the same four tests
+coded every frame DONE with no mismatch against the model, and only their
+order checks failed, because the design then sent every address first.
 
 With the new memory model and scoreboard checks we also ran the self-test,
 e2e_axi_harsh, e2e_bus_error, e2e_ring_end, e2e_narrow, e2e_crop,
@@ -1754,7 +1808,9 @@ Requirements
        e2e_axi_edges, e2e_axi_ring_min, e2e_axi_exokay_ring,
        e2e_axi_error_ids, the error bound in every test, e2e_error_random,
        e2e_error_random_2, e2e_error_last_write, e2e_error_ring,
-       e2e_error_reset, e2e_error_abort_next
+       e2e_error_reset, e2e_error_abort_next, e2e_axi_aw_with_w,
+       e2e_axi_aw_with_w_streams4, e2e_axi_w_before_aw,
+       e2e_axi_write_order_mix
    * - Reset in mid-traffic and an access in the first cycle after it
      - e2e_reset, e2e_reset_busy, e2e_reset_pending, e2e_reset_pulse1,
        e2e_reset_pulse2, e2e_reset_cut, the port rules in every test, and
@@ -3610,6 +3666,15 @@ AXI master:
   no later burst takes them. Otherwise they show as a WLAST fault on the
   next burst.
 * The e2e_axi tests ran at seed 1 only.
+* e2e_axi_aw_with_w, e2e_axi_aw_with_w_streams4, e2e_axi_w_before_aw and
+  e2e_axi_write_order_mix fail on the current RTL. The output DMA raises
+  AWVALID (AWID 3) for its first ring write and keeps WVALID low while it
+  waits for AWREADY, which a memory that takes an address only with its
+  data or after it never gives, so no record comes and the watchdog ends
+  the run. AXI lets a slave wait for WVALID before it raises AWREADY (AMBA
+  AXI protocol specification, section A3.3.1). The tests are in the
+  regression suite and can pass only once the design presents W without
+  waiting for AWREADY.
 
 Rate control:
 
@@ -4217,6 +4282,10 @@ Testbench, proofs and regression:
   because two products taken at different times stall the solver. Its
   factors are compared.
 * The ring proof has one stream at one base.
+* The memory model takes a profile name it does not know for the throughput
+  profile and says nothing, so a misspelled profile in the test list runs
+  as throughput. The write-order tests would fail their order checks on
+  such a name, and the other tests would not notice it.
 * The ring reach task runs without the reset-stage rule, and it finds its
   trace within 18 cycles only when the unit runs the first cycle from its
   power-on state. With the rule it finds none at that depth. Why that cycle
