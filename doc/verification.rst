@@ -186,7 +186,10 @@ AXI sets no bound on the delay between AWVALID and WVALID, so such a rule
 would need the design's own latency. Under aw_with_w and w_before_aw a
 master that waits becomes a hang, which the watchdog ends. The memory model
 then prints the state of its write channels, with the cycles that AWVALID
-has waited and that WVALID has been low.
+has waited and that WVALID has been low. Inside the block the rule is held
+at the write arbiter, whose bound checker fires (``a_w_not_held``) and
+whose proof fails (``make formal``, ``wrarb prompt``) if WVALID is held
+back while a granted client has a beat ready.
 
 The self-test plants a violation of every rule through the behavioural agent
 on the side that the rule binds, listed below. Each plant must fire its own
@@ -3667,14 +3670,10 @@ AXI master:
   next burst.
 * The e2e_axi tests ran at seed 1 only.
 * e2e_axi_aw_with_w, e2e_axi_aw_with_w_streams4, e2e_axi_w_before_aw and
-  e2e_axi_write_order_mix fail on the current RTL. The output DMA raises
-  AWVALID (AWID 3) for its first ring write and keeps WVALID low while it
-  waits for AWREADY, which a memory that takes an address only with its
-  data or after it never gives, so no record comes and the watchdog ends
-  the run. AXI lets a slave wait for WVALID before it raises AWREADY (AMBA
-  AXI protocol specification, section A3.3.1). The tests are in the
-  regression suite and can pass only once the design presents W without
-  waiting for AWREADY.
+  e2e_axi_write_order_mix ran at seed 1 only. They pass on the current
+  RTL, and on the RTL before W stopped waiting for AWREADY each ended on
+  the cycle watchdog with the output DMA's AWVALID (AWID 3) high and WVALID
+  low.
 
 Rate control:
 

@@ -215,8 +215,8 @@ What the figures rest on:
   stream of the regression suite is decoded by ffmpeg equal to the
   reconstruction the encoder wrote, ffprobe reports Constrained Baseline,
   and each slice header carries the configuration of its job (`make top`,
-  91 tests and the testbench self-test, listed in the verification note).
-  Sixty of them compare every frame with the bit-exact reference
+  95 tests and the testbench self-test, listed in the verification note).
+  Sixty-four of them compare every frame with the bit-exact reference
   model (bytes, reconstruction, frame QP and the macroblock QPs of rate
   control), among them three random schedules of adds, retargets,
   resizes, forced IDRs, aborts, stream resets and block resets over up to
