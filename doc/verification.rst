@@ -2668,6 +2668,40 @@ task.
      - a_req_qp_range with five helper invariants, a_rsp_qp_range,
        a_desc_qp_range, a_pred_range, and gv_md_seq_chk's range assertion
        in simulation
+   * - The write arbiter passes whole bursts in address order, each beat
+       from the client whose address is out, awlen+1 beats with WLAST on
+       the last, and never a second address while beats are owed
+     - gv_axi_wr_arb alone, free clients and slave
+     - abc pdr, unbounded (``wrarb order``)
+     - a_aw_source, a_aw_next, a_w_owner, a_w_last, a_w_source and ten
+       more in the harness, and the bound checker's a_w_in_burst,
+       a_w_client, a_w_whole and a_wlast_last in simulation
+   * - W is not held back for AWREADY: while a granted client's burst is
+       presented or taken and its beat is ready, WVALID is high
+     - as above
+     - abc pdr, unbounded (``wrarb prompt``)
+     - a_w_prompt, and the checker's a_w_not_held in simulation
+   * - A presented address and beat stay until taken, both belong to a
+       granted burst, and an address taken back never sent a beat
+     - as above
+     - abc pdr, unbounded (``wrarb hold``)
+     - a_aw_hold, a_w_hold, a_aw_granted, a_w_granted, and the checker's
+       a_aw_stable and a_w_stable in simulation
+   * - A presented burst sees a handshake at least every 5 cycles, with a
+       slave whose AWREADY waits for WVALID (or for the burst's first beat
+       taken) and that answers a due handshake within 2 cycles, and clients
+       that leave WVALID low for at most 2 cycles
+     - as above
+     - abc pdr, unbounded (``wrarb progress``). A bound of 4 fails within
+       16 cycles (``wrarb progress_reach``), so 5 is exact
+     - a_progress in the harness only; the testbenches' cycle watchdogs
+       stand for it in simulation
+   * - When both clients ask at the arbitration point, the grant alternates
+     - as above
+     - abc pdr, unbounded (``wrarb rotate``). The cover task reaches an
+       address taken with its first beat, a take-back and a burst whose
+       beats all go before its address within 12 cycles (``wrarb reach``)
+     - a_rotate, and the checker's a_round_robin in simulation
 
 Every harness replaces the rest of the block by free inputs under the rules
 that the block's own units keep, written as assumptions in the harness
@@ -2692,6 +2726,14 @@ below as a restriction.
   size, at a fixed base. Its write grant is held high, so the proofs do
   not cover an address taken back for a killed frame, which writes
   nothing.
+* The write arbiter harness frees both clients and the slave. It keeps the
+  clients' rules that an address is held once its grant has been high,
+  that beats are offered only for a granted address and are held until
+  taken, and that a client takes back only an address whose grant is low.
+  The slave answers B only for bursts whose address and last beat it took.
+  Reset is held in the first cycle only, so the proofs do not cover a reset
+  in mid-burst. The progress task adds the bounds on the slave and the
+  clients given in its row.
 * The QP harnesses keep the whole unit except some internal outputs,
   which they replace by free values: ``qp request`` and ``qp slots`` the
   engine's read request, the job word and the slot table's outputs, ``qp md``
