@@ -4279,6 +4279,11 @@ Synthesis, netlist and layout:
   pessimistic for input hold at the slow corner and for output hold at
   the fast corner, and twice that for a path from an input straight to an
   output, and it is paid for in the hold buffers above.
+* The write data valid now runs from a flop of the write arbiter through
+  the grant into the output DMA, back out as its WVALID, and through the
+  arbiter to the port. The unit layouts time each crossing against the
+  port budgets alone, so the whole path is timed only in the synthesis of
+  the whole block (``make synth``), not in any layout.
 * The hold repair hook aims the outputs at 100 ps of hold uncertainty,
   because the estimates before detailed routing put the unit's own clock
   tree late at the fast corner. The 80 ps above the constraints' 20 ps
