@@ -3020,44 +3020,37 @@ where the synthesis also records a checksum of every RTL file of the build.
 ===========================================================  =======================  =====================
 Figure                                                       Result                   Make target
 ===========================================================  =======================  =====================
-Cells, registers, register-file macros                       1,125,932, 221,127, 165  ``make synth``
-Area                                                         204,007 um2              ``make synth``
-Slack at 2.604 ns, synthesis estimate                        +351 ps                  ``make synth``
-Intra-only build: cells, registers, register-file macros     479,990, 99,183, 61      ``make synth_intra``
-Intra-only build: area                                       86,310 um2               ``make synth_intra``
-Intra-only build: slack at 2.604 ns, synthesis estimate      +299 ps                  ``make synth_intra``
-Single-stream build: cells, registers, register-file macros  1,033,144, 203,981, 143  ``make synth_single``
-Single-stream build: area                                    185,305 um2              ``make synth_single``
-Single-stream build: slack at 2.604 ns, synthesis estimate   +301 ps                  ``make synth_single``
+Cells, registers, register-file macros                       1,124,916, 221,130, 165  ``make synth``
+Area                                                         203,890 um2              ``make synth``
+Slack at 2.604 ns, synthesis estimate                        +278 ps                  ``make synth``
+Intra-only build: cells, registers, register-file macros     475,363, 99,189, 61      ``make synth_intra``
+Intra-only build: area                                       86,049 um2               ``make synth_intra``
+Intra-only build: slack at 2.604 ns, synthesis estimate      +230 ps                  ``make synth_intra``
+Single-stream build: cells, registers, register-file macros  1,031,156, 203,984, 143  ``make synth_single``
+Single-stream build: area                                    185,146 um2              ``make synth_single``
+Single-stream build: slack at 2.604 ns, synthesis estimate   +324 ps                  ``make synth_single``
 ===========================================================  =======================  =====================
 
-All three builds were synthesized again from the RTL with the kill on
-error responses, the engine turns and gv_rc on the current law (the CABAC
-units are in no build), beside other jobs on the machine, in about 4 to 5
-minutes each with ``JOBS=3``. The latest path of the default build now runs
-in a CAVLC length lane of mode decision
-(``u_md.u_cand.u_code.u_rate.g_lane[1].u_len``), that of the intra-only build
-from the control unit's completion bytes to a stream's byte counter, and that
-of the single-stream build in the DC transform of the coder in mode
-decision. ``make gls_reset``, ``make gls_reset_intra`` and ``make
-gls_reset_single`` pass on the three new netlists for pulses of one, two and
-three cycles, and e2e_bus_error run on the new default netlist from unknown
-values (``make build/gls/default/e2e_bus_error.ok``) writes the same streams,
-reconstruction and records as the RTL. The figures and paragraphs below that
-name release 1.0 are those of its RTL. For release 1.0 all three builds were
-synthesized from its RTL, beside other jobs on the machine. With ``JOBS=4`` the default build took about 10 minutes, and
-with ``JOBS=2`` one after the other the reduced builds took about 4 and 10
-minutes. Their memory was not recorded. The synthesis of the RTL one change
-earlier, the first release candidate (before the register slave, EXOKAY and
-ENABLE fixes), gave 1,122,272 cells and +272 ps for the default build,
-471,954 cells and +279 ps for the intra-only build and 1,034,526 cells and
-+266 ps for the single-stream build, so the figures move by some 50 ps
-between runs. In the reduced builds the latest path runs inside the DC
-transform of the coder in mode decision (``u_md.u_cand.u_code.u_tq.u_dc``),
-as it did in every build of the first candidate, and in the default build
-it now runs inside the rate control's row plan (``u_rc.u_mb.u_plan``). The
-netlist of ``make synth`` contains the ten unit reset stages as ten flops,
-so the ``keep`` attribute holds.
+All three builds were synthesized from the current RTL, in which the write
+arbiter offers W beats with their address, one at a time with ``JOBS=3``
+beside layouts and simulations on the machine. The default build took 220 s
+of wall time and 4.2 GB, the intra-only build 74 s and 2.0 GB, and the
+single-stream build 129 s and 4.1 GB. The latest path of the default build
+runs in the control unit, from the completion byte count to the byte
+counter of stream 5 (``u_ctrl.cpl_bytes_reg`` to
+``u_ctrl.g_stream[5].u_stream.cnt_bytes_reg``). Those of the reduced builds
+run in the DC transform of the coder in mode decision
+(``u_md.u_cand.u_code.u_tq.u_dc``). No latest path passes through the write
+channel. A second ``make synth`` of the same RTL gave the same figures to
+the last digit, but the RTL one change earlier, synthesized with the same
+constraints, gave +329 ps with its latest path in the DC transform. A
+change in one unit can therefore move the estimate of another by tens of
+picoseconds.
+
+The intra-only build ends 30 ps short of the tenth of the period that
+synthesis aims to leave for layout. Its clock is still met. The netlist of
+``make synth`` contains the ten unit reset stages as ten flops, so the
+``keep`` attribute holds.
 
 ``make gls_reset`` runs ``tb_gls_reset`` on the synthesized netlist with the
 PDK cell models without timing and the macro models in ``dv/gls``. It
@@ -3101,16 +3094,11 @@ gls_reset_single`` run the testbench on the netlists of the reduced builds,
 and ``make gls_reset_rtl`` on the RTL. A netlist whose recorded RTL
 checksums no longer match the RTL is refused.
 
-``make gls_reset_rtl`` passes all three runs on the final RTL. After every
-power-on width the first push is answered in cycle 165, the first read burst
-is issued in cycle 186 and both records have been read by cycle 9,860. After
-the reference reset the same events fall in cycles 161, 182 and 9,856. The
-two frames take 718 bytes and equal those after the three-cycle reset. The
-target took 42 s of wall time, its two dump runs included. The intra-only
-RTL of the first release candidate, with its parameters set in a copy of
-the testbench, passed the one-cycle run with the cycles of the intra-only
-netlist given below, and the single-stream RTL passed it before the
-testbench fix described below. Neither copy has been run on the final RTL.
+``make gls_reset_rtl`` passes all three runs on the current RTL and took
+84 s of wall time, its two dump runs included. Its cycles are those of the
+default netlist in the table below. The intra-only RTL, with its parameters
+set in a copy of the testbench, passed the one-cycle run with the cycles of
+the intra-only netlist. No copy has run the single-stream RTL.
 On copies of the testbench, an unknown forced for one cycle after power-on
 into the configuration generation of stream 0 failed the run on the
 register read data, on CFG_STATUS after the first COMMIT and on both
@@ -3119,33 +3107,39 @@ on the port check, on the stream's first byte and on the comparison of the
 two encodings.
 
 ``make gls_reset``, ``make gls_reset_intra`` and ``make gls_reset_single``
-pass all three runs on the netlists of the final RTL, the frames included,
-with the fixed testbench. They took 16, 4 and 15 minutes beside other
-simulations. On each netlist, after every power-on width, the first push
-is answered in cycle 165 and the first read burst is issued in cycle 186,
-as on the RTL, and after the reference reset in cycles 161 and 182. Both
-records have been read by cycle 9,860 on the default and single-stream
-netlists, as on the RTL, and by 7,827 on the intra-only netlist. The
-default and single-stream netlists write 718 stream bytes, as many as the
-RTL, and the intra-only netlist 1,389.
+pass all three runs on the netlists of the current RTL, the frames
+included. Every power-on width gave the same cycles. The wall time is that
+of the whole target, beside synthesis, layouts and at most one other netlist
+simulation. The cycles are counted from the rise of ``rst_n``.
 
-Before the fix, the RTL answered the first push eight cycles after the
-netlists, in cycle 173 after power-on and 169 after the reference reset.
-The cause was in the testbench. The read task returned at the rising edge
-after the response, and the write of CFG_SIZE that follows the read of
-CFG_STATUS was presented at that edge itself, the one that ends cycle 25. Up
-to cycle 25 the register port showed the same values in both runs. The RTL
-took the write in that edge (``u_ctrl.u_axil.aw_full_reg`` set), so AWREADY
-and WREADY were low in cycles 26 to 33 and BVALID rose in cycle 34. The
-testbench saw the handshake only in cycle 34, when the readies rose again,
-and the RTL took the same write a second time and answered it in cycle 43.
-In the netlist the flop takes its input through cell models that update
-after the edge has been sampled, and it took the write once, at the end of
-cycle 26, and answered in cycle 35. The repeated write stored the same size
-and changed no frame. Each run kept the write latency of the interface note,
-counted from the edge at which it took the write. An input that changes at
-the sampling edge is a race in any simulation, and the offset is not a
-difference between the RTL and the netlist.
+=====================  ========================  ===================  ============  ==========  =========================
+Run                    First push, first read    Both records read    Stream bytes  Wall time   Make target
+                       burst (power-on,          (power-on,                         (s)
+                       reference reset)          reference reset)
+=====================  ========================  ===================  ============  ==========  =========================
+Default netlist        166, 187 and 161, 182     9,861 and 9,856      718           682         ``make gls_reset``
+Intra-only netlist     166, 187 and 161, 182     7,729 and 7,724      1,389         99          ``make gls_reset_intra``
+Single-stream netlist  166, 187 and 161, 182     9,861 and 9,856      718           508         ``make gls_reset_single``
+Default RTL            166, 187 and 161, 182     9,861 and 9,856      718           84          ``make gls_reset_rtl``
+=====================  ========================  ===================  ============  ==========  =========================
+
+Before a fix of the testbench, the RTL answered the first push eight cycles
+after the netlists, in cycle 173 after power-on and 169 after the reference
+reset. The cause was in the testbench. The read task returned at the rising
+edge after the response, and the write of CFG_SIZE that follows the read of
+CFG_STATUS was presented at that edge itself, the one that ends cycle 25.
+Up to cycle 25 the register port showed the same values in both runs. The
+RTL took the write in that edge (``u_ctrl.u_axil.aw_full_reg`` set), so
+AWREADY and WREADY were low in cycles 26 to 33 and BVALID rose in cycle 34.
+The testbench saw the handshake only in cycle 34, when the readies rose
+again, and the RTL took the same write a second time and answered it in
+cycle 43. In the netlist the flop takes its input through cell models that
+update after the edge has been sampled, and it took the write once, at the
+end of cycle 26, and answered in cycle 35. The repeated write stored the
+same size and changed no frame. Each run kept the write latency of the
+interface note, counted from the edge at which it took the write. An input
+that changes at the sampling edge is a race in any simulation, and the
+offset is not a difference between the RTL and the netlist.
 
 The read tasks now return half a nanosecond after the edge, as the write
 task does, and the count of slave responses would have caught the repeated
@@ -3171,37 +3165,36 @@ two at a time, and the target ends with the count of tests passed and
 failed. A netlist run is stopped after ``GLS_TIMEOUT`` seconds (four hours),
 because e2e_cbr runs well past the runner's own hour.
 
-On the netlist of the final RTL, from unknown values at seed 1, every test
-of the list wrote the same output as the RTL, each through its own ``make
-build/gls/default/TEST.ok``, three at a time and e2e_cbr beside them, with
-layouts and coverage builds on the machine. e2e_cbr's six frames matched
-the model as well (its frames only, since the macroblock QPs are read from
-RTL signals that the netlist does not keep). On the netlists of the reduced
-builds, e2e_intra_status (intra-only, five frames) and
-e2e_push_uncommitted_single (single-stream, three frames) wrote the same
-output as the RTL from unknown values, and their frames matched the model.
-Each run took as many cycles as on the netlist of the first release
-candidate, where the seven tests and the two reduced ones had passed as
-well, e2e_cbr in 7,767 seconds on a busier machine.
+On the default netlist of the current RTL, from unknown values at seed 1,
+reg_basic and e2e_bus_error of the list and e2e_axi_aw_with_w wrote the same
+streams, reconstruction and records as the RTL, each through its own ``make
+build/gls/default/TEST.ok``. Every write of these runs passes through the
+write arbiter that offers W with the address. The memory of
+e2e_axi_aw_with_w takes a write address only together with the first beat of
+its burst (the aw_with_w profile). All 311 write bursts of the netlist run
+were taken that way and its four frames matched the model, so the netlist
+raises WVALID without waiting for AWREADY, from unknown values as well.
+e2e_axi_aw_with_w is not in ``GLS_TESTS``, so ``make gls`` does not run it.
+The times below are wall seconds of the netlist run and of the whole target,
+with the RTL run, beside synthesis, layouts and at most one other netlist
+simulation.
 
-===========================  ============  =======  ====================  ======
-Test                         Netlist       Cycles   Run, netlist and RTL  Result
-                                                    (s wall)
-===========================  ============  =======  ====================  ======
-reg_basic                    default       22,524   326                   pass
-e2e_qp0                      default       15,561   281                   pass
-e2e_narrow                   default       39,685   583                   pass
-e2e_bus_error                default       50,520   482                   pass
-e2e_badcfg                   default       19,280   200                   pass
-e2e_resize                   default       58,200   613                   pass
-e2e_cbr                      default       371,558  3,183                 pass
-e2e_intra_status             intra-only    27,377   78                    pass
-e2e_push_uncommitted_single  single        30,303   323                   pass
-===========================  ============  =======  ====================  ======
+=================  ========  =======  ======================  ======
+Test               Netlist   Cycles   Netlist run and target  Result
+                                      (s wall)
+=================  ========  =======  ======================  ======
+reg_basic          default   22,371   163 and 168             pass
+e2e_bus_error      default   45,313   326 and 338             pass
+e2e_axi_aw_with_w  default   37,604   220 and 231             pass
+=================  ========  =======  ======================  ======
 
-``make gls`` has not run as one command with all seven tests of its list on
-the final netlist. Told to expect the default build, the reset check failed
-on an earlier intra-only netlist on CAPS (``0x04040010``, no inter path).
+The other five tests of the list (e2e_qp0, e2e_narrow, e2e_badcfg,
+e2e_resize and e2e_cbr) and e2e_intra_status and
+e2e_push_uncommitted_single on the reduced builds have not run on the
+current netlists. They last ran on the netlists of release 1.0, where each
+wrote the same output as the RTL. ``make gls`` has not run as one command.
+Told to expect the default build, the reset check failed on an earlier
+intra-only netlist on CAPS (``0x04040010``, no inter path).
 
 ``make pnr`` lays out one unit at a time from the configuration and
 constraints in ``syn/``: synthesis, placement, clock tree, routing and the
@@ -4171,7 +4164,7 @@ Reset:
   by the runs, not by construction.
 * No run can use a late value in IME, FME or mode decision, because the
   first job reaches the pipeline long after the last one is known (first
-  read burst in cycle 186, last late signal in cycle 15). The evidence
+  read burst in cycle 187, last late signal in cycle 15). The evidence
   there is the trace of each group to its qualifier (see Unknown values
   after a one-cycle pulse), which follows each group to the registers and
   enables it reaches in the RTL, not through the netlist.
@@ -4191,16 +4184,17 @@ Reset:
 
 Synthesis, netlist and layout:
 
-* Synthesis meets the clock with 272 ps (``make synth``), 12 ps above the
-  tenth of the period aimed at for layout, and the figure moves by some
-  50 ps between runs. The intra-only build has 279 ps and the single-stream
-  build 266 ps.
+* The intra-only build's slack after synthesis (``make synth_intra``) is
+  30 ps below the tenth of the period that synthesis aims to leave for
+  layout. Its latest path is in the DC transform of mode decision. A change
+  in another unit moved the default build's estimate by 51 ps, so the
+  figures are not stable to better than some tens of picoseconds.
 * Synthesis leaves the reset-stage paths out of timing, and only the unit
   layouts time them.
-* e2e_intra_status and e2e_push_uncommitted_single are the only top-level
-  tests run on netlists of the reduced builds.
-* ``make gls`` has run each test of its list through its own target, not as
-  one command.
+* No top-level test has run on the current netlists of the reduced builds,
+  and on the default netlist only reg_basic, e2e_bus_error and
+  e2e_axi_aw_with_w have run, each through its own target. ``make gls``
+  has not run as one command.
 * On a netlist the model comparison leaves out the macroblock reports of
   rate control, which it takes from inside the RTL. The netlist run of a
   test with the model is compared on frame QP, mean QP, bytes and

@@ -162,9 +162,9 @@ CAVLC streams only.
 | The same on clips the law was not chosen on | within 10% | with the current law, missed on three unseen clips of four (see below), met on Life at 640x360 (0.4%). Of these runs only the bars (136.8%) has run on the current law's RTL, equal to the model on every frame and macroblock QP | `make rate-unseen-model`, `make build/rate/rate_bars_retarget.ok` |
 | The same on four new clips, TARGET by rule | within 10% | with the current law, met on three (0.5%, 4.5% and 3.2%), missed on a cut from a checkerboard to gradients by 12.1% at one frame, an expensive last row at QP_MAX 48 (see the verification note). In the simulator on the current RTL, rate_hald_idr (4.5%), rate_perlin_retarget (0.5%) and rate_checker_cut (12.1%) equal the model on every frame and macroblock QP | `make rate-new-model`, `make build/rate/NAME.ok` for one run on the RTL |
 | Bits of candidate pruning against exhaustive RDO at equal QP | at most 3% more | +2.40% at worst, 42 clip and QP pairs | `make pruning` |
-| Clock, 2.604 ns at the slow corner, whole block | met | +351 ps by the synthesis estimate (intra-only +299 ps, single-stream +301 ps) | `make synth`, `make synth_intra`, `make synth_single` |
+| Clock, 2.604 ns at the slow corner, whole block | met | +278 ps by the synthesis estimate (intra-only +230 ps, single-stream +324 ps) | `make synth`, `make synth_intra`, `make synth_single` |
 | Unit layouts at WC and BC | every net routed, no router or DRC violation, no negative slack, equal to RTL | all 12 layouts pass (table below), every unit laid out from the current RTL and constraints, with hold checked at every port against the neighbours' clock at both corners. Worst setup 27.8 ps (mode decision, WC, from an input), worst hold 11.2 ps (FME, BC) | `make pnr` (each unit through its own target) |
-| Netlist from unknown values | one top-level test, control outputs known after reset | e2e_bus_error on the current default netlist with the same output as the RTL, and the reset check, with a frame coded after it, on all three current netlists. Seven tests on the default netlist and one on each reduced netlist of release 1.0 | `make gls_reset`, `make gls_reset_intra`, `make gls_reset_single`, `make build/gls/default/e2e_bus_error.ok` |
+| Netlist from unknown values | one top-level test, control outputs known after reset | reg_basic, e2e_bus_error and e2e_axi_aw_with_w (a memory that takes each write address only with its first beat) on the current default netlist with the same output as the RTL, and the reset check, with two frames coded after it, on all three current netlists. The other tests of `make gls` and the reduced builds' tests have not run on the current netlists | `make gls_reset`, `make gls_reset_intra`, `make gls_reset_single`, `make build/gls/default/TEST.ok` |
 | Register read and write latency, 16 streams busy | 37 and 37 cycles, as the interface note gives for the fixed rotation | read 37 and write 28 (e2e_reg_worst, the read bound reached from the ports), 33 and 24 (e2e_reg_latency16), 33 and 33 (e2e_reg_burst16), 35 and 33 (control unit test). Read bound proved, both bounds reached on the engine harness | `make top`, `make unit`, `make formal` |
 | Line and branch coverage, cover points | 90%, the test plan's points | 99.4% and 98.8% (default), 98.0% and 96.3% (intra-only), 98.4% and 97.2% (single-stream) on the final RTL, and 230 of 235 points, the other five unreachable (see the verification note) | `make coverage` |
 | Mutants | every one killed or proved equivalent, at most two waived | 118 rows, of which 101 killed, 8 proved equivalent by proofs run in the same target (M04, M16, M19, M20, M21, M41, M106, M114) and M104 waived (a kill flag that no legal input can tell apart, see the verification note). M36, M38 and M64 to M69 are gone with their lines, and M70 to M73 and M110 to M112, drawn from the logic that replaced them, are killed | `make mutants` |
@@ -234,8 +234,8 @@ What the figures rest on:
   e2e_reset_pulse2 and e2e_reset_cut (pulses of one to three cycles that
   cut accesses waiting for AWREADY, WREADY and ARREADY) run in `make top`.
   From unknown values, each netlist leaves a pulse of one, two or three
-  cycles with every control output known and then codes a frame with every
-  output byte known (`make gls_reset`, `make gls_reset_intra`,
+  cycles with every control output known and then codes two frames with
+  every output byte known (`make gls_reset`, `make gls_reset_intra`,
   `make gls_reset_single`).
 - Block resets over seeds 1 to 20 of e2e_reset, e2e_reset_busy and
   reconf_reset pass in both simulators and match the model
@@ -257,17 +257,17 @@ What the figures rest on:
   e2e_error_random, e2e_error_random_2 and four directed e2e_error tests
   inject errors on every kind of transaction around aborts, stream resets
   and block resets, with the model comparison of the other streams on.
-- The netlist runs: e2e_bus_error on the current default netlist, and on
-  the netlists of release 1.0 reg_basic, e2e_qp0, e2e_narrow,
-  e2e_bus_error, e2e_badcfg, e2e_resize and the CBR test e2e_cbr (default),
-  e2e_intra_status (intra-only) and e2e_push_uncommitted_single
-  (single-stream), each from unknown values, write the same streams,
-  reconstruction and records as the RTL (`make gls`, each test through its
-  own target `build/gls/BUILD/TEST.ok`).
+- The netlist runs: reg_basic, e2e_bus_error and e2e_axi_aw_with_w on the
+  current default netlist, each from unknown values, write the same
+  streams, reconstruction and records as the RTL (each test through its own
+  target `make build/gls/default/TEST.ok`). In e2e_axi_aw_with_w the
+  memory raises AWREADY only with WREADY for the first beat of a burst.
+  The other five tests of `make gls` and the tests of the reduced builds
+  last ran on the netlists of release 1.0.
 - Synthesis at the slow corner with every array over 4,096 bits built from
-  the platform's memory macros: 1,125,932 cells, 221,127 registers, 165
-  register-file macros and 204,007 um2 for the default build, 479,990 cells
-  and +299 ps for the intra-only build, and 1,033,144 cells and +301 ps for
+  the platform's memory macros: 1,124,916 cells, 221,130 registers, 165
+  register-file macros and 203,890 um2 for the default build, 475,363 cells
+  and +230 ps for the intra-only build, and 1,031,156 cells and +324 ps for
   the single-stream build (`make synth`, `make synth_intra`,
   `make synth_single`).
 
