@@ -1066,13 +1066,11 @@ that passed in the simulator passed there, and the other three failed there
 in the same way.
 
 We ran the four write-order tests at seed 1 with the test runner and the
-simulator of ``make top`` on the current RTL. Each was ended by the
-watchdog after 300,000 cycles without a record. The memory model's last
-line showed AWVALID of AWID 3 at the ring base waiting since the first
-write, with WVALID low the whole run (see Known issues). On a copy of the
-test list with the throughput profile in their place, the same four tests
-coded every frame DONE with no mismatch against the model, and only their
-order checks failed, because the design then sent every address first.
+simulator of ``make top``. On the current RTL all four pass, every frame
+compared with the model. On the RTL before W stopped waiting for AWREADY
+each was ended by the watchdog after 300,000 cycles without a record, and
+the memory model's last line showed AWVALID of AWID 3 at the ring base
+waiting since the first write, with WVALID low the whole run.
 
 With the new memory model and scoreboard checks we also ran the self-test,
 e2e_axi_harsh, e2e_bus_error, e2e_ring_end, e2e_narrow, e2e_crop,
@@ -4129,9 +4127,7 @@ Records after errors and stops:
   ``make known``, ``make mutants`` and ``make formal``, where every proof
   task ended as required. ``make coverage`` has not run since it was
   added, so its Verilator builds have not run the two e2e_edge tests that
-  joined the regression suite, and the layouts, synthesis figures and
-  netlist runs of the README were made before it for the deblocking,
-  output DMA, fetch, control and write arbiter units.
+  joined the regression suite.
 * An abort answered after a bus-error stop has ended starts a new stop
   that kills no frame, so STOP_CAUSE then reads ABORTED although the frame
   ended BUS_ERROR. In e2e_edge_error_abort at seed 1 this was the case for
