@@ -141,17 +141,20 @@ TARGET rule), `make rate-reach`, `make rate-bugs`, `make pruning`,
 Release 1.0 had every feature of the requirements. Since then a frame is
 killed at its first SLVERR or DECERR response, whatever else is stopping
 it, the control engine serves completions, register writes, dispatches and
-register reads in a fixed rotation, and the rate law measures its model
-error against the row profile's share. The units these changes touched
-(deblocking, output DMA, fetch, control at 4 and 16 streams, the write
-arbiter and rate control) were laid out again, all three builds were
-synthesized again, and the netlist reset checks and a netlist run with bus
-errors passed on the new netlists. No known issue is a data corruption or
-a hang. The misses are listed below the tables. CABAC (Main profile) is
-specified and coded by the reference model, and its writer's arithmetic
-coder, binarizer and mode decision's residual rate lane are built and
-unit-tested, but they are not yet part of the encoder, so the block codes
-CAVLC streams only.
+register reads in a fixed rotation, the rate law measures its model error
+against the row profile's share, and the write channel offers the data
+beats of a burst with its address instead of waiting for AWREADY, so a
+memory that takes an address only together with its data no longer stops
+the block. The unit constraints check hold at every input and output at
+both corners against the neighbours' clock. All twelve units were laid out
+again under them from the current RTL, all three builds were synthesized
+again, and the netlist reset checks and netlist runs with bus errors and
+with such a memory passed on the new netlists. No known issue is a data
+corruption or a hang. The misses are listed below the tables. CABAC (Main
+profile) is specified and coded by the reference model, and its writer's
+arithmetic coder, binarizer and mode decision's residual rate lane are
+built and unit-tested, but they are not yet part of the encoder, so the
+block codes CAVLC streams only.
 
 | Target | Required | Measured | Make target |
 | --- | --- | --- | --- |
@@ -166,7 +169,7 @@ CAVLC streams only.
 | Unit layouts at WC and BC | every net routed, no router or DRC violation, no negative slack, equal to RTL | all 12 layouts pass (table below), every unit laid out from the current RTL and constraints, with hold checked at every port against the neighbours' clock at both corners. Worst setup 27.8 ps (mode decision, WC, from an input), worst hold 11.2 ps (FME, BC) | `make pnr` (each unit through its own target) |
 | Netlist from unknown values | one top-level test, control outputs known after reset | reg_basic, e2e_bus_error and e2e_axi_aw_with_w (a memory that takes each write address only with its first beat) on the current default netlist with the same output as the RTL, and the reset check, with two frames coded after it, on all three current netlists. The other tests of `make gls` and the reduced builds' tests have not run on the current netlists | `make gls_reset`, `make gls_reset_intra`, `make gls_reset_single`, `make build/gls/default/TEST.ok` |
 | Register read and write latency, 16 streams busy | 37 and 37 cycles, as the interface note gives for the fixed rotation | read 37 and write 28 (e2e_reg_worst, the read bound reached from the ports), 33 and 24 (e2e_reg_latency16), 33 and 33 (e2e_reg_burst16), 35 and 33 (control unit test). Read bound proved, both bounds reached on the engine harness | `make top`, `make unit`, `make formal` |
-| Line and branch coverage, cover points | 90%, the test plan's points | 99.4% and 98.8% (default), 98.0% and 96.3% (intra-only), 98.4% and 97.2% (single-stream) on the final RTL, and 230 of 235 points, the other five unreachable (see the verification note) | `make coverage` |
+| Line and branch coverage, cover points | 90%, the test plan's points | 99.4% and 98.8% (default), 98.0% and 96.3% (intra-only), 98.4% and 97.2% (single-stream) on the RTL of release 1.0, which `make coverage` has not run on since, and 230 of 235 points, the other five unreachable (see the verification note) | `make coverage` |
 | Mutants | every one killed or proved equivalent, at most two waived | 118 rows, of which 101 killed, 8 proved equivalent by proofs run in the same target (M04, M16, M19, M20, M21, M41, M106, M114) and M104 waived (a kill flag that no legal input can tell apart, see the verification note). M36, M38 and M64 to M69 are gone with their lines, and M70 to M73 and M110 to M112, drawn from the logic that replaced them, are killed | `make mutants` |
 | Proofs | ordering, nothing lost or doubled, progress within a bound, depths stated | commit atomicity and ring room proved by k-induction, no record lost, doubled or reordered by PDR, QP_pred never above 51 by a chain of four unit proofs. The record bound of 51 live cycles with register reads, writes and ENABLE toggles free is proved by k-induction of length 56, for one stream on the engine harness with prompt units. Frame flight bounded at 70 cycles, and 90 with reads, to depths of 85 and 105. The write arbiter's burst order, W offered without waiting for AWREADY, held requests, rotation and a handshake every 5 cycles against a slave that waits for WVALID, by PDR | `make formal` |
 | CI time | 75 minutes on 2 cores, aim of 15 on 8 | 42 min 53 s on 2 cores and 20 min 35 s on 8 cores, with the mutant table and the proofs, on a shared machine. The aim on 8 cores was not met there | `make ci` (through `.ci/run`) |
