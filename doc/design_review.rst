@@ -35,7 +35,11 @@ DR-32 was found while the kill on an error response was built, in the
 plan for it. DR-33 came from the known issues of the verification note on
 the record bound, and it changed the engine's order. DR-34 came from the
 rate runs on clips the law was not chosen on, and it changed the law's
-model error term.
+model error term. DR-35 and DR-36 came from a reading of the write channel
+against AXI and of the unit constraints against their own model of the
+neighbours. The changed write channel was then worked through case by case
+(slave orders, kills in every phase of a burst, contention, take-backs and
+resets) by a reviewer who found no fault.
 
 The last column names the test or run that covers each case. Its state is
 given in the verification note, section Design review cases, and a case
@@ -506,3 +510,34 @@ whose test does not pass yet is in its Known issues.
      - gv_rc unit case built from the bars' macroblock bits (make unit),
        make rate-unseen-model and rate_bars_retarget in the simulator
        (frames 57 and 59 at +5.2% and -7.1%).
+   * - DR-35
+     - high
+     - A memory that raises AWREADY only with WVALID, as AXI allows. The
+       output DMA raises AWVALID for its first ring write and waits for
+       AWREADY before WVALID, the deblocking writeback does the same, and
+       the write arbiter passes W only after the address is taken, so the
+       block completes no frame.
+     - The arbiter offers the beats of the granted burst with its address
+       or after it, and both clients offer their beats once their address
+       is granted, when it can no longer be taken back. The interface note
+       says so (section AXI master).
+     - e2e_axi_aw_with_w, e2e_axi_aw_with_w_streams4, e2e_axi_w_before_aw
+       and e2e_axi_write_order_mix (make top), the arbiter, output DMA and
+       deblocking unit tests under the same slave orders (make unit), make
+       formal (wrarb prompt and progress), and e2e_axi_aw_with_w on the
+       default netlist.
+   * - DR-36
+     - medium
+     - The unit constraints referenced the output delays to the ideal
+       clock, so after the clock tree an output's hold reduced to an
+       arrival of 10 ps, and inputs were launched with the slow corner's
+       300 ps at the fast corner too. A flop reached at 240 ps that drives
+       a port through 40 ps misses the neighbour's capture at about 310 ps
+       and was reported with hundreds of ps of slack.
+     - io_clk launches the inputs and captures the outputs, with the
+       neighbours' insertion as source latency, 130 ps early and 300 ps
+       late, so hold at every port is checked against the less favourable
+       side at both corners. Hold repair runs past its default buffer cap
+       and aims the outputs past the estimate's late clock tree.
+     - make pnr: every unit's worst port hold at both corners, reported and
+       checked (the port column of the layout table).

@@ -1923,6 +1923,12 @@ DR-33  ``make formal`` (jobs progress_reads),       the record bound is proved f
 DR-34  gv_rc unit case from the bars' macroblock    passes, and the bars frames 57 and 59
        bits (``make unit``), rate_bars_retarget     land within 10% in the model and the
        (``make rate-unseen``)                       simulator
+DR-35  the four e2e_axi write-order tests,          pass, and end on the cycle watchdog on
+       wrarb, odma and dbf unit tests (``make       the RTL before the change. The proofs
+       unit``), ``make formal`` (wrarb prompt       pass, and e2e_axi_aw_with_w on the
+       and progress), the default netlist           default netlist matches the RTL
+DR-36  ``make pnr``, the port hold of every         positive in all twelve units (see
+       unit at both corners                         Synthesis and layout)
 =====  ===========================================  ========================================
 
 Results
