@@ -740,8 +740,9 @@ e2e_reset_cut                        two 64x48 streams and eighteen block resets
                                      at each edge of the pulse and in cycles 1 to 4 after it, and
                                      an ID read presented in cycle 1 must be taken in cycle 5 and
                                      answered correctly. The master must drive no valid before
-                                     the next push, the memory model must see no W beat before a
-                                     new AW and offer no response before a new burst or read, and
+                                     the next push, the memory model must take no W beat before a
+                                     new address is presented and offer no response before a new
+                                     burst or read, and
                                      the IDR and P frame pushed on each stream after every pulse
                                      are compared with the model. The test fails unless all
                                      eighteen cases are reached

@@ -6,7 +6,7 @@ localparam int CutDelayMax = 4000;       // random start of the hold into the ne
 // port watch, restarted at every cut
 bit     cut_watch_on;
 bit     cut_pushed;          // the first push after the cut has started
-int     cut_aw_taken;
+int     cut_aw_presented;
 int     cut_ar_taken;
 int     cut_bursts_written;
 
@@ -28,9 +28,11 @@ function automatic string cut_open_signals();
 endfunction
 
 // After a cut every stream is disabled and holds no job, so the master must
-// not drive a valid before the next push. A W beat before the first new AW,
-// or a response before the first new burst or read, would belong to the cut
-// access. Each cut reports its first fault only.
+// not drive a valid before the next push. A W beat before the first new
+// address is presented, or a response before the first new burst or read,
+// would belong to the cut access. A beat may be taken before its address,
+// because the master offers it with the address. Each cut reports its first
+// fault only.
 task automatic cut_watch();
     forever begin
         string fault = "";
@@ -41,10 +43,10 @@ task automatic cut_watch();
         if (master_valid && !cut_pushed)
             fault = $sformatf("master valid with no job pushed since the cut (AW %b, W %b, AR %b)",
                               axi.awvalid, axi.wvalid, axi.arvalid);
-        if (axi.awvalid === 1'b1 && axi.awready === 1'b1) cut_aw_taken++;
+        if (axi.awvalid === 1'b1) cut_aw_presented++;
         if (axi.arvalid === 1'b1 && axi.arready === 1'b1) cut_ar_taken++;
         if (axi.wvalid === 1'b1 && axi.wready === 1'b1) begin
-            if (cut_aw_taken == 0) fault = "W beat taken before any AW since the cut";
+            if (cut_aw_presented == 0) fault = "W beat taken before any AW presented since the cut";
             if (axi.wlast === 1'b1) cut_bursts_written++;
         end
         if (axi.bvalid === 1'b1 && cut_bursts_written == 0)
@@ -145,7 +147,7 @@ task automatic cut_access(int channel, int width, string label, output bit reach
     board.reset_all();
     rst_n <= 1;
     cut_pushed = 0;
-    cut_aw_taken = 0;
+    cut_aw_presented = 0;
     cut_ar_taken = 0;
     cut_bursts_written = 0;
     cut_watch_on = 1;
