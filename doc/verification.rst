@@ -559,6 +559,21 @@ took 334 seconds of its limit. The aim of 15 minutes on eight cores was not
 met on that shared machine, and a run on eight free cores has not been
 made.
 
+With W offered with its address, the write-order tests, the write
+arbiter's proofs and the new mutant rows, ``.ci/run`` ran from a clean
+clone with an empty HOME on all eight cores of a machine with nothing else
+running (load average 0.5 at the start), and passed every step in 12
+minutes 51 seconds of wall time and 5,864 processor seconds, within the aim
+of 15 minutes. Step by step, in wall and processor seconds: formal 770 and
+2,072, top 746 and 2,581, mutants 491 and 1,043, model 76 and 51, lint 64
+and 47, unit 57 and 56, elab 6 and 4, known 5 and 10. The regression suite
+held 96 runs, the self-test included, ``engine reads`` took 512 seconds and
+``engine latency_read`` 391, and the mutant table gave the line below::
+
+   mutants: 101 killed, 8 proved, 1 waived, 8 gone, 0 surviving, 0 not built, timed out or not run, of 118 rows
+
+The runs below were made on the RTL before that change.
+
 On the same RTL ``.ci/run`` then ran from a clean clone with an empty HOME,
 held to two cores with taskset, and passed every step in 42 minutes 53
 seconds of wall time and 4,999 processor seconds, within the 75 minutes
@@ -3225,24 +3240,31 @@ its burst (the aw_with_w profile). All 311 write bursts of the netlist run
 were taken that way and its four frames matched the model, so the netlist
 raises WVALID without waiting for AWREADY, from unknown values as well.
 e2e_axi_aw_with_w is not in ``GLS_TESTS``, so ``make gls`` does not run it.
-The times below are wall seconds of the netlist run and of the whole target,
-with the RTL run, beside synthesis, layouts and at most one other netlist
-simulation.
+The times below are wall seconds of the netlist run and of the RTL run that
+it is compared with, beside synthesis, layouts and other netlist
+simulations.
 
-=================  ========  =======  ======================  ======
-Test               Netlist   Cycles   Netlist run and target  Result
-                                      (s wall)
-=================  ========  =======  ======================  ======
-reg_basic          default   22,371   163 and 168             pass
-e2e_bus_error      default   45,313   326 and 338             pass
-e2e_axi_aw_with_w  default   37,604   220 and 231             pass
-=================  ========  =======  ======================  ======
+===========================  ==========  =======  ======================  ======
+Test                         Netlist     Cycles   Netlist and RTL run     Result
+                                                  (s wall)
+===========================  ==========  =======  ======================  ======
+reg_basic                    default     22,371   163 and 4               pass
+e2e_qp0                      default     15,547   134 and 5               pass
+e2e_narrow                   default     39,720   266 and 6               pass
+e2e_bus_error                default     45,313   326 and 10              pass
+e2e_badcfg                   default     19,280   158 and 6               pass
+e2e_resize                   default     58,157   320 and 6               pass
+e2e_axi_aw_with_w            default     37,604   220 and 10              pass
+e2e_intra_status             intra-only  27,170   47 and 5                pass
+e2e_push_uncommitted_single  single      30,291   187 and 5               pass
+===========================  ==========  =======  ======================  ======
 
-The other five tests of the list (e2e_qp0, e2e_narrow, e2e_badcfg,
-e2e_resize and e2e_cbr) and e2e_intra_status and
-e2e_push_uncommitted_single on the reduced builds have not run on the
-current netlists. They last ran on the netlists of release 1.0, where each
-wrote the same output as the RTL. ``make gls`` has not run as one command.
+e2e_qp0, e2e_narrow, e2e_badcfg, e2e_resize, e2e_intra_status and
+e2e_push_uncommitted_single ran after the others, four at a time on six
+cores beside a two-core CI run. e2e_cbr, the longest test of the list,
+has not run on the current netlist. It last ran on the netlist of release
+1.0, where it wrote the same output as the RTL. ``make gls`` has not run as
+one command.
 Told to expect the default build, the reset check failed on an earlier
 intra-only netlist on CAPS (``0x04040010``, no inter path).
 
@@ -3271,8 +3293,9 @@ launches the inputs and captures the outputs, with that insertion as source
 latency, 130 ps early and 300 ps late. Hold is therefore checked at both
 corners against the earlier launch at the inputs and the later capture at
 the outputs, and a path from an input straight to an output has to take
-both. Hold repair after the clock tree runs a second time with no cap on
-its buffers, and in that pass the outputs are aimed at a hold uncertainty of
+both. After the clock tree, hold repair runs again in up to four passes,
+each allowed as many buffers as the unit has cells instead of a fifth of
+them, and in these passes the outputs are aimed at a hold uncertainty of
 100 ps instead of 20 ps (``syn/hold_repair.tcl``), because the estimates
 before detailed routing put the unit's own tree at the fast corner up to a
 quarter later than the routed tree has it. In control at sixteen streams a
@@ -3723,8 +3746,9 @@ Rate control:
   build/pruning/prune_rotation1.ok build/pruning/prune_rotation2.ok``),
   and each matched the model on all 12 frames of its four streams.
   ``make pruning`` has not run as one command since the law changed.
-  ``make throughput`` ran again on the final RTL and gave the same 619.5
-  cycles per macroblock for both runs.
+  ``make throughput`` ran again on the current RTL, with W offered with
+  its address, and gave the same 619.5 cycles per macroblock for both runs
+  (513.1 for the 1080p IDR frame).
 * The rate target is missed on three of the four unseen clips
   (``make rate-unseen-model``) and on one of the four new clips (``make
   rate-new-model``, see Rate runs). Most of the unseen misses measure the
@@ -4235,10 +4259,10 @@ Synthesis, netlist and layout:
   figures are not stable to better than some tens of picoseconds.
 * Synthesis leaves the reset-stage paths out of timing, and only the unit
   layouts time them.
-* No top-level test has run on the current netlists of the reduced builds,
-  and on the default netlist only reg_basic, e2e_bus_error and
-  e2e_axi_aw_with_w have run, each through its own target. ``make gls``
-  has not run as one command.
+* e2e_intra_status and e2e_push_uncommitted_single are the only top-level
+  tests run on the netlists of the reduced builds. e2e_cbr has not run on
+  the current default netlist, and the others of ``make gls`` have run
+  each through its own target. ``make gls`` has not run as one command.
 * On a netlist the model comparison leaves out the macroblock reports of
   rate control, which it takes from inside the RTL. The netlist run of a
   test with the model is compared on frame QP, mean QP, bytes and

@@ -109,8 +109,9 @@ eight cores is given as uptime printed it.
 
 | Run | Cores | Wall | Processor | Load average |
 | --- | --- | --- | --- | --- |
-| `.ci/run` (`make ci`) from a clean clone, current RTL | 8 | 20 min 35 s | 5,558 s | about 15 at the start, 21 to 24 during the suite, beside unit layouts, a netlist run and a rate run |
-| `.ci/run` (`make ci`) from a clean clone, current RTL | 2 (taskset) | 42 min 53 s | 4,999 s | about 6 at the start and 2.5 at the end, with a layout and a simulation on the other cores in its first 20 minutes |
+| `.ci/run` (`make ci`) from a clean clone, current RTL | 8 | 12 min 51 s | 5,864 s | 0.5 at the start, nothing else running |
+| `.ci/run` (`make ci`) from a clean clone, before W was offered with its address | 8 | 20 min 35 s | 5,558 s | about 15 at the start, 21 to 24 during the suite, beside unit layouts, a netlist run and a rate run |
+| `.ci/run` (`make ci`) from a clean clone, before W was offered with its address | 2 (taskset) | 42 min 53 s | 4,999 s | about 6 at the start and 2.5 at the end, with a layout and a simulation on the other cores in its first 20 minutes |
 | `.ci/run` (`make ci`) from a clean clone, before the kill on bus errors, the engine turns and the CABAC units | 2 (taskset) | 41 min 37 s | 4,010 s | 15.2 at the start, 12.5 at the end, 3.4 to 24.4 between |
 | The same, with the mutant table started before the proofs | 2 (taskset) | 39 min 51 s | 3,939 s | 17.4 at the start, 18.3 at the end, 8.9 to 27.9 between |
 | Estimate for `.ci/run` from the two rows below and the last 2-core figures of the other steps | 2 | about 36 min | about 4,340 s | an estimate, not a run |
@@ -120,12 +121,10 @@ eight cores is given as uptime printed it.
 | `.ci/run` (`make ci`) before mutants and formal joined it | 2 (taskset) | 22 min 5 s | 2,635 s | not recorded, beside the Verilator builds of `make signoff` |
 | `make signoff` (`JOBS=6`) from a clean clone, with mutants and formal, before the e2e_edge tests | 8 | 1 h 50 min (coverage 97 min, mutants 4 min, formal 9 min) | 19,919 s | not recorded, beside both CI runs |
 
-On the current RTL `.ci/run` passed in 42 min 53 s on 2 cores and in 20 min
-35 s on 8 cores, both from a clean clone with an empty HOME on the shared
-machine. The 2-core run fits the 75 minutes. The 8-core run missed the aim
-of 15 minutes while layouts and simulations shared the machine, and it has
-not been run on eight free cores. The per-step figures are in the
-verification note, section Continuous integration.
+On the current RTL `.ci/run` passed in 12 min 51 s on 8 cores from a clean
+clone with an empty HOME, with nothing else running on the machine, within
+the aim of 15 minutes. The per-step figures are in the verification note,
+section Continuous integration.
 
 `make throughput`, `make synth` (`make synth_intra` and `make synth_single`
 for the reduced builds), `make gls_reset` and `make gls` (`GLS_BUILD=intra`
@@ -167,12 +166,12 @@ block codes CAVLC streams only.
 | Bits of candidate pruning against exhaustive RDO at equal QP | at most 3% more | +2.40% at worst, 42 clip and QP pairs | `make pruning` |
 | Clock, 2.604 ns at the slow corner, whole block | met | +278 ps by the synthesis estimate (intra-only +230 ps, single-stream +324 ps) | `make synth`, `make synth_intra`, `make synth_single` |
 | Unit layouts at WC and BC | every net routed, no router or DRC violation, no negative slack, equal to RTL | all 12 layouts pass (table below), every unit laid out from the current RTL and constraints, with hold checked at every port against the neighbours' clock at both corners. Worst setup 27.8 ps (mode decision, WC, from an input), worst hold 11.2 ps (FME, BC) | `make pnr` (each unit through its own target) |
-| Netlist from unknown values | one top-level test, control outputs known after reset | reg_basic, e2e_bus_error and e2e_axi_aw_with_w (a memory that takes each write address only with its first beat) on the current default netlist with the same output as the RTL, and the reset check, with two frames coded after it, on all three current netlists. The other tests of `make gls` and the reduced builds' tests have not run on the current netlists | `make gls_reset`, `make gls_reset_intra`, `make gls_reset_single`, `make build/gls/default/TEST.ok` |
+| Netlist from unknown values | one top-level test, control outputs known after reset | reg_basic, e2e_qp0, e2e_narrow, e2e_bus_error, e2e_badcfg, e2e_resize and e2e_axi_aw_with_w (a memory that takes each write address only with its first beat) on the current default netlist, e2e_intra_status and e2e_push_uncommitted_single on the reduced ones, each with the same output as the RTL, and the reset check, with two frames coded after it, on all three current netlists. e2e_cbr has not run on the current netlist | `make gls_reset`, `make gls_reset_intra`, `make gls_reset_single`, `make build/gls/default/TEST.ok` |
 | Register read and write latency, 16 streams busy | 37 and 37 cycles, as the interface note gives for the fixed rotation | read 37 and write 28 (e2e_reg_worst, the read bound reached from the ports), 33 and 24 (e2e_reg_latency16), 33 and 33 (e2e_reg_burst16), 35 and 33 (control unit test). Read bound proved, both bounds reached on the engine harness | `make top`, `make unit`, `make formal` |
 | Line and branch coverage, cover points | 90%, the test plan's points | 99.4% and 98.8% (default), 98.0% and 96.3% (intra-only), 98.4% and 97.2% (single-stream) on the RTL of release 1.0, which `make coverage` has not run on since, and 230 of 235 points, the other five unreachable (see the verification note) | `make coverage` |
 | Mutants | every one killed or proved equivalent, at most two waived | 118 rows, of which 101 killed, 8 proved equivalent by proofs run in the same target (M04, M16, M19, M20, M21, M41, M106, M114) and M104 waived (a kill flag that no legal input can tell apart, see the verification note). M36, M38 and M64 to M69 are gone with their lines, and M70 to M73 and M110 to M112, drawn from the logic that replaced them, are killed | `make mutants` |
 | Proofs | ordering, nothing lost or doubled, progress within a bound, depths stated | commit atomicity and ring room proved by k-induction, no record lost, doubled or reordered by PDR, QP_pred never above 51 by a chain of four unit proofs. The record bound of 51 live cycles with register reads, writes and ENABLE toggles free is proved by k-induction of length 56, for one stream on the engine harness with prompt units. Frame flight bounded at 70 cycles, and 90 with reads, to depths of 85 and 105. The write arbiter's burst order, W offered without waiting for AWREADY, held requests, rotation and a handshake every 5 cycles against a slave that waits for WVALID, by PDR | `make formal` |
-| CI time | 75 minutes on 2 cores, aim of 15 on 8 | 42 min 53 s on 2 cores and 20 min 35 s on 8 cores, with the mutant table and the proofs, on a shared machine. The aim on 8 cores was not met there | `make ci` (through `.ci/run`) |
+| CI time | 75 minutes on 2 cores, aim of 15 on 8 | 12 min 51 s on 8 free cores, with the mutant table and the proofs. On 2 cores 42 min 53 s on the RTL before W was offered with its address | `make ci` (through `.ci/run`) |
 
 Each unit is laid out alone at the default build's sizes from one
 configuration and constraints (`syn/`), with its reset nets timed and the
