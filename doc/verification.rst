@@ -572,6 +572,15 @@ held 96 runs, the self-test included, ``engine reads`` took 512 seconds and
 
    mutants: 101 killed, 8 proved, 1 waived, 8 gone, 0 surviving, 0 not built, timed out or not run, of 118 rows
 
+On the same RTL ``.ci/run`` ran from a clean clone with an empty HOME,
+held to two cores with taskset, and passed every step in 41 minutes 27
+seconds of wall time and 4,895 processor seconds, within the 75 minutes
+with 33 minutes to spare. The throughput runs and six netlist runs used
+the other six cores in its first 25 minutes. Step by step, in wall and
+processor seconds: formal 1,909 and 1,760, top 1,839 and 1,984, mutants
+641 and 982, lint 57 and 52, model 56 and 55, unit 48 and 50, known 9 and
+8, elab 4 and 4.
+
 The runs below were made on the RTL before that change.
 
 On the same RTL ``.ci/run`` then ran from a clean clone with an empty HOME,
