@@ -380,16 +380,16 @@ module gv_md_code (
 
     // RATE LANES
     // Lane 0 takes every block as its levels leave the transform, lane 1 the DC blocks. The blocks of an
-    // abandoned macroblock still pass through the lanes and their rates are discarded. The counts of
-    // their neighbours need not have been written (the drop stops the writes, and the accumulators are
-    // not reset), so these blocks take an nC of 0.
+    // abandoned macroblock still pass through lane 0 and their rates are discarded. The counts of their
+    // neighbours in the macroblock need not have been written (the drop stops the writes, and the
+    // accumulators are not reset), so these blocks take an nC of 0. Lane 1 reads only the neighbours'
+    // context, which holds committed counts wherever it is available.
     wire [1:0]   rt_in_valid = {tq_dcq_valid, tq_lvl_valid && (tq_lvl_tag[TAG_I4] || tq_lvl_tag[TAG_LVL])};
     wire [15:0]  rt_in_tag   = {3'd0, dq_luma ? 5'd16 : dq_cr ? 5'd18 : 5'd17, tq_lvl_tag};
     wire [1:0]   rt_kind0    = (!tq_lvl_tag[TAG_I4] && (lv_chroma || phase == PH_I16)) ? 2'd1 : 2'd0;
     wire [3:0]   rt_in_kind  = {dq_luma ? 2'd0 : 2'd2, rt_kind0};
     wire [5:0]   rt_nc0      = drop ? 6'd0 : tq_lvl_tag[TAG_I4] ? i4_nc : lv_nc;
-    wire [5:0]   rt_nc1      = !dq_luma ? 6'h3F : drop ? 6'd0 : dc_nc;
-    wire [11:0]  rt_in_nc    = {rt_nc1, rt_nc0};
+    wire [11:0]  rt_in_nc    = {dq_luma ? dc_nc : 6'h3F, rt_nc0};
 
     /* verilator lint_off PINCONNECTEMPTY */
     // The total_coeff outputs repeat the transform's own count
