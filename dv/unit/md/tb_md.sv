@@ -28,6 +28,8 @@ module tb_md #(
     import "DPI-C" function int md_c_pcm_mbs();
     import "DPI-C" function int md_c_bottom_mv(input int mbx, input int mby, input int k, input int comp);
 
+    `include "gv_md_states.vh"
+
     // CLOCK AND RESET
     reg clk = 1'b0;
     reg rst_n = 1'b0;
@@ -206,6 +208,16 @@ module tb_md #(
     int      i4_count = 0;
     int      inter_count = 0;
     int      fed_qp [0:1023];      // rate control QP of each MB of the frame
+    int      drained = 0;          // lane 0 blocks entered since the last kill at a coding point
+    int      drained_inside = 0;   // those whose nC reads a count of their own macroblock
+    int      drained_nc_max = 0;   // largest nC that the neighbour counts gave them
+    int      drained_nc_unknown = 0;
+    int      drained_dc = 0;       // luma DC blocks entered in lane 1
+    bit      scramble = 0;         // counts set out of range at each kill
+    int      scrambles = 0;
+    int      kills = 0;
+    bit [`GV_NUM_SLOTS-1:0] kill_last = '0;
+    bit      drop_seen = 0;
 
     always @(posedge clk) begin
         cycle <= cycle + 1;
@@ -566,7 +578,8 @@ module tb_md #(
     // pcm_expect: 1 when I_PCM must win in every MB, 0 when it must win in none, -1 unchecked
     // overlap: I frames only, the next MB is fed before the previous one is checked
     task automatic run_frame(int seed, int slot, int w, int h, int pf, int qp, int cqp, int idr, int noise,
-                             int kill_at, int smax = 0, int epres = 0, int pcm_expect = -1, int overlap = 0);
+                             int kill_at, int smax = 0, int epres = 0, int pcm_expect = -1, int overlap = 0,
+                             int kill_point = -1);
         int copy_releases_before;
         int i4_before;
         int n;
@@ -595,7 +608,9 @@ module tb_md #(
                     @(posedge clk);
                     while (!in_ready) @(posedge clk);
                     in_valid <= 1'b0;
-                    if (n == kill_at) begin
+                    if (n == kill_at && kill_point >= 0) begin
+                        kill_at_point(slot, kill_point, kill_target(kill_point));
+                    end else if (n == kill_at) begin
                         // Abort in the middle of this MB
                         repeat (40 + $urandom % 100) @(posedge clk);
                         slot_kill[slot] <= 1'b1;
@@ -623,6 +638,9 @@ module tb_md #(
             @(posedge clk);
             expect_bits.delete();
             done_q.delete();
+            if (kill_point >= 0) begin
+                report_drain($sformatf("MB %0d of slot %0d", kill_at, slot), kill_point);
+            end
         end
         last_progress = cycle;
         $display("frame done: slot %0d %0dx%0d MBs %s QP %0d noise %0d, %0d MBs checked, %0d slices, %0d oversize, %0d I_PCM",
@@ -783,6 +801,161 @@ module tb_md #(
         $display("slot %0d killed at point %0d: %0d MBs of slot %0d checked", kill_slot, point, checked, other);
     endtask
 
+    // KILLS AT A CODING POINT
+    localparam int KP_CHROMA = 0;          // levels of the first chroma mode
+    localparam int KP_I16    = 1;          // AC levels of the first Intra 16x16 mode
+    localparam int KP_I4     = 2;          // last trial of an Intra 4x4 block
+    localparam int KP_INTER  = 3;          // luma levels of the first FME candidate
+    localparam int KP_DC     = 4;          // Intra 16x16 DC block
+
+`ifdef GV_TB_KILL_FIRST
+    localparam int FIRST_KILL = `GV_TB_KILL_FIRST;
+`else
+    localparam int FIRST_KILL = KP_I16;
+`endif
+
+    // The point is the cycle before the chosen block, or the last trial of the chosen 4x4 block,
+    // leaves for the transform, with the blocks just before it still in flight
+    function automatic bit at_point(int point, int target);
+        bit issue;
+        issue = dut.u_cand.u_code.main_issue && !dut.u_seq.pass_reg && dut.u_seq.cnt_reg == target;
+        case (point)
+            KP_CHROMA: return issue && dut.u_seq.state_reg == S_CBLK && dut.u_seq.phase_reg == PH_CHROMA;
+            KP_I16:    return issue && dut.u_seq.state_reg == S_LBLK && dut.u_seq.phase_reg == PH_I16;
+            KP_INTER:  return issue && dut.u_seq.state_reg == S_LBLK && dut.u_seq.phase_reg == PH_INTER;
+            KP_DC:     return dut.u_cand.u_code.go_y_reg;
+            default:   return dut.u_cand.u_i4.tq_valid && dut.u_cand.u_i4.last_trial &&
+                              dut.u_cand.u_i4.blk_reg == target;
+        endcase
+    endfunction
+
+    function automatic int kill_target(int point);
+        return (point == KP_CHROMA) ? 1 + $urandom % 7 : 1 + $urandom % 15;
+    endfunction
+
+    task automatic kill_at_point(int slot, int point, int target);
+        bit hit;
+        hit = 0;
+        for (int t = 0; t < 8000 && !hit; t++) begin
+            @(negedge clk);
+            hit = at_point(point, target);
+        end
+        if (!hit) begin
+            $error("kill point %0d at block %0d not reached", point, target);
+            errors++;
+        end
+        drained = 0;
+        drained_inside = 0;
+        drained_nc_max = 0;
+        drained_nc_unknown = 0;
+        drained_dc = 0;
+        slot_kill[slot] <= 1'b1;
+    endtask
+
+    task automatic report_drain(string what, int point);
+        $display("%s killed at a coding point: %0d blocks drained through lane 0, %0d reading counts of their own MB, nC from the counts up to %0d, %0d unknown, %0d luma DC blocks through lane 1",
+                 what, drained, drained_inside, drained_nc_max, drained_nc_unknown, drained_dc);
+        if (point == KP_DC ? drained_dc == 0 : drained_inside == 0) begin
+            $error("no block of the kind the point aims at drained after the kill");
+            errors++;
+        end
+    endtask
+
+    // Blocks entering lane 0 while a killed macroblock drains
+    always @(posedge clk) begin
+        if (rst_n) begin
+            kills += $countones(slot_kill & ~kill_last);
+        end
+        kill_last <= slot_kill;
+        if (rst_n && dut.u_cand.u_code.drop && dut.u_cand.u_code.rt_in_valid[1] && dut.u_cand.u_code.dq_luma) begin
+            drained_dc++;
+        end
+        if (rst_n && dut.u_cand.u_code.drop && dut.u_cand.u_code.rt_in_valid[0]) begin
+            drained++;
+            if (dut.u_cand.u_code.tq_lvl_tag[7]) begin
+                if (dut.u_cand.u_i4.bx != 2'd0 || dut.u_cand.u_i4.by != 2'd0) begin
+                    drained_inside++;
+                end
+                if ($isunknown(dut.u_cand.u_code.i4_nc)) begin
+                    drained_nc_unknown++;
+                end else if (dut.u_cand.u_code.i4_nc > drained_nc_max) begin
+                    drained_nc_max = dut.u_cand.u_code.i4_nc;
+                end
+            end else begin
+                if (dut.u_cand.u_code.lv_chroma ? (dut.u_cand.u_code.lv_cx || dut.u_cand.u_code.lv_cy) :
+                    (dut.u_cand.u_code.lv_bx != 2'd0 || dut.u_cand.u_code.lv_by != 2'd0)) begin
+                    drained_inside++;
+                end
+                if ($isunknown(dut.u_cand.u_code.lv_nc)) begin
+                    drained_nc_unknown++;
+                end else if (dut.u_cand.u_code.lv_nc > drained_nc_max) begin
+                    drained_nc_max = dut.u_cand.u_code.lv_nc;
+                end
+            end
+        end
+    end
+
+    // COUNTS OUT OF RANGE AT A KILL
+    // Nothing writes the candidate counts while a killed macroblock drains, so counts set in the first
+    // cycle of the drop stand for counts that no macroblock has written since power-up. They are set to
+    // 17 to 31, which makes any read of them before a write show.
+    always @(negedge clk) begin
+        if (rst_n && scramble && dut.u_cand.u_code.drop && !drop_seen) begin
+            for (int k = 0; k < 27; k++) begin
+                dut.u_cand.u_code.cand_tc[k] = 5'(17 + (k + scrambles) % 15);
+                dut.u_cand.u_code.cand_nc[k] = 6'(31 - (k + scrambles) % 15);
+            end
+            for (int k = 0; k < 16; k++) begin
+                dut.u_cand.u_i4.tc_reg[k] = 5'(31 - (k + scrambles) % 15);
+                dut.u_cand.u_i4.nc_reg[k] = 6'(17 + (k + scrambles) % 15);
+            end
+            scrambles++;
+        end
+        drop_seen = rst_n && dut.u_cand.u_code.drop;
+    end
+
+    // FIRST MACROBLOCK KILLED
+    // The first macroblock after reset is killed at a coding point. No macroblock has written the
+    // candidate counts yet, so the blocks that drain through the rate lanes find their power-up values.
+    task automatic kill_first(int point);
+        int pf;
+        int target;
+        if (point == KP_INTER && INTER_ENABLE == 0) begin
+            point = KP_I16;
+        end
+        pf = (point == KP_INTER);
+        target = kill_target(point);
+        set_desc(1, 3, 2, pf, 28, 0, !pf);
+        md_c_frame(41, 3, 2, pf, 28, 0, !pf, 3, pf ? 5 : 0, 0, -2, 1, 8, 0, 0);
+        frame_wmb = 3;
+        frame_hmb = 2;
+        frame_slot = 1;
+        frame_overlap = 0;
+        checked = 0;
+        present_mb(1, 0, 3, 2, pf, 28, 0);
+        in_valid <= 1'b1;
+        @(posedge clk);
+        while (!in_ready) @(posedge clk);
+        in_valid <= 1'b0;
+
+        kill_at_point(1, point, target);
+        repeat (50) @(posedge clk);
+        if (busy[1]) begin
+            $error("busy[1] still high after the kill");
+            errors++;
+        end
+        if (bsw_valid || dbf_valid) begin
+            $error("outputs of a killed slot still offered");
+            errors++;
+        end
+        slot_kill[1] <= 1'b0;
+        @(posedge clk);
+        expect_bits.delete();
+        done_q.delete();
+        last_progress = cycle;
+        report_drain($sformatf("first MB after reset, point %0d block %0d,", point, target), point);
+    endtask
+
     initial begin
         desc_flat = '0;
         slot_kill = '0;
@@ -807,6 +980,9 @@ module tb_md #(
         rst_n <= 1'b1;
         repeat (3) @(posedge clk);
 
+        kill_first(FIRST_KILL);
+        scramble = 1;
+
         run_frame(1, 0, 4, 3, 0, 28, 0, 1, 8, -1, 0, 0, 0);
         reset_in_mb();
         run_frame(12, 0, 3, 2, 0, 24, 0, 1, 8, -1);
@@ -816,6 +992,18 @@ module tb_md #(
         abort_behind(34, 3, 0, 1, 30, 2);
         abort_behind(35, 0, 1, 0, 26, 3);
         abort_behind(36, 1, 2, 0, 26, 4);
+
+        // Kills at coding points with the counts out of range, each followed by a frame of the same slot
+        run_frame(25, 1, 3, 2, 0, 28, 0, 1, 8, 1, 0, 0, -1, 0, KP_CHROMA);
+        run_frame(26, 1, 3, 2, 0, 28, 0, 1, 8, -1);
+        run_frame(27, 2, 3, 2, 0, 24, 0, 1, 8, 2, 0, 0, -1, 0, KP_I16);
+        run_frame(28, 2, 3, 2, 0, 24, 0, 1, 8, -1);
+        run_frame(29, 3, 3, 2, 0, 30, 0, 1, 8, 4, 0, 0, -1, 0, KP_I4);
+        run_frame(30, 3, 3, 2, 0, 30, 0, 1, 8, -1);
+        run_frame(37, 0, 3, 2, 1, 30, 0, 0, 8, 3, 0, 0, -1, 0, KP_INTER);
+        run_frame(38, 0, 3, 2, 1, 30, 0, 0, 8, -1);
+        run_frame(39, 1, 3, 2, 0, 26, 0, 1, 8, 4, 0, 0, -1, 0, KP_DC);
+        run_frame(40, 1, 3, 2, 0, 26, 0, 1, 8, -1);
         run_frame(1, 1, 4, 3, 1, 30, 0, 0, 8, -1, 0, 0, 0);
         run_frame(2, 2, 3, 2, 0, 0, 2, 1, 255, -1);
         run_frame(3, 3, 3, 3, 1, 51, 5'h1E, 0, 4, -1);
@@ -859,6 +1047,12 @@ module tb_md #(
         end
         if (killed_outputs > 2) begin
             $error("%0d outputs of the killed slot were offered", killed_outputs);
+            errors++;
+        end
+        // Every kill after the first one sets the counts
+        $display("md kills: %0d, %0d of them with the counts set out of range", kills, scrambles);
+        if (scrambles != kills - 1 || scrambles < 8) begin
+            $error("%0d of %0d kills set the counts out of range", scrambles, kills);
             errors++;
         end
         if (total_mbs < 60) begin
