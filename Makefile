@@ -37,12 +37,19 @@ DUT_cabac  := gv_bsw_cabac
 DUT_cabacbins := gv_bsw_cabac_bins
 DUT_cabacrate := gv_rate_cabac
 
-# UNIT TEST VARIANTS: the same testbench on the intra-only build
-UNIT_VARIANTS    := fetch_intra md_intra ctrl_single bsw_worst bsw_worst_cavlc bsw_worst_dense bsw_worst_mix ram_macro
+# UNIT TEST VARIANTS: the same testbench with other parameters or defines
+UNIT_VARIANTS    := fetch_intra md_intra md_kill_chroma md_kill_i4 md_kill_inter ctrl_single bsw_worst bsw_worst_cavlc \
+                    bsw_worst_dense bsw_worst_mix ram_macro
 VDIR_fetch_intra := fetch
 VARGS_fetch_intra := -G INTER=0
 VDIR_md_intra    := md
 VARGS_md_intra   := -G INTER_ENABLE=0
+VDIR_md_kill_chroma  := md
+VARGS_md_kill_chroma := +define+GV_TB_KILL_FIRST=0
+VDIR_md_kill_i4      := md
+VARGS_md_kill_i4     := +define+GV_TB_KILL_FIRST=2
+VDIR_md_kill_inter   := md
+VARGS_md_kill_inter  := +define+GV_TB_KILL_FIRST=3
 VDIR_ctrl_single := ctrl
 VARGS_ctrl_single := +define+GV_TB_SINGLE
 VDIR_bsw_worst   := bsw
@@ -392,6 +399,9 @@ VL_SIM     := python3 dv/scripts/vl_sim.py --build-dir $(COV)/verilator
 VL_TOP     := $(VL_SIM) --build-jobs 4 --filelist {filelist} --top {top} --seed {seed} --coverage-by-outdir -- {plusargs}
 VLARGS_fetch_intra := --vflag=-GINTER=0
 VLARGS_md_intra    := --vflag=-GINTER_ENABLE=0
+VLARGS_md_kill_chroma := --vflag=+define+GV_TB_KILL_FIRST=0
+VLARGS_md_kill_i4     := --vflag=+define+GV_TB_KILL_FIRST=2
+VLARGS_md_kill_inter  := --vflag=+define+GV_TB_KILL_FIRST=3
 VLARGS_ctrl_single := --vflag=+define+GV_TB_SINGLE
 VLARGS_bsw_worst       := --vflag=+define+GV_TB_WORST
 VLARGS_bsw_worst_cavlc := --vflag=+define+GV_TB_WORST --vflag=+define+GV_TB_WORST_CAVLC

@@ -1345,6 +1345,11 @@ simulator exits 0 and prints the ``PASS`` line of its testbench.
 Variant                                      Testbench  Change
 ===========================================  =========  ====================================
 fetch_intra, md_intra                        fetch, md  the inter path left out
+md_kill_chroma, md_kill_i4, md_kill_inter    md         the first macroblock after reset
+                                                        killed in its chroma levels, an
+                                                        Intra 4x4 trial or its first FME
+                                                        candidate, where md kills it in
+                                                        its Intra 16x16 levels
 ctrl_single                                  ctrl       one stream
 bsw_worst, bsw_worst_cavlc, bsw_worst_dense  bsw        99 worst I_PCM, CAVLC or fully coded
                                                         macroblocks back to back
