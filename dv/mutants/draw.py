@@ -21,8 +21,10 @@ OPERATORS = [
     (r"1'b1;", "1'b0;"),
     (r"1'b0;", "1'b1;"),
     (r"if \(", "if (!"),
+    (r"(?<![!\w'])(\w+) \? ", "1'b0 ? "),  # a bare select of ?: held low
 ]
 
+NET = re.compile(r"^\s*wire\b[^;]*=")  # a net declared with its value
 SKIP = re.compile(r"^\s*(//|`|for \(|module|endmodule|input|output|parameter|localparam|wire|reg|integer|genvar|end(?!\s+else\s+if\b)|begin|case|default|assign\s+\w+\s*=\s*\w+;)")
 
 
@@ -38,7 +40,7 @@ def added_lines(path, revision):
     return lines
 
 
-def candidates(path, first=1, last=None, only=None):
+def candidates(path, first=1, last=None, only=None, nets=False):
     rows = []
     with open(path) as handle:
         for number, text in enumerate(handle, 1):
@@ -46,7 +48,7 @@ def candidates(path, first=1, last=None, only=None):
                 continue
             if only is not None and number not in only:
                 continue
-            if SKIP.match(text):
+            if SKIP.match(text) and not (nets and NET.match(text)):
                 continue
             for pattern, replacement in OPERATORS:
                 if re.search(pattern, text):
@@ -63,6 +65,7 @@ def main():
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--lines", help="FIRST-LAST: draw only from these lines of each file, for new code")
     parser.add_argument("--since", help="draw only lines added or changed since this git revision")
+    parser.add_argument("--nets", action="store_true", help="draw from nets declared with their value as well")
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
 
@@ -73,7 +76,7 @@ def main():
     pool = []
     for path in args.files:
         only = added_lines(path, args.since) if args.since else None
-        for number, text, pattern, replacement in candidates(path, first, last, only):
+        for number, text, pattern, replacement in candidates(path, first, last, only, args.nets):
             pool.append((path, number, text, pattern, replacement))
     listing = "\n".join(str(index) for index in range(len(pool))) + "\n"
     drawn = subprocess.run(["shuf", "-n", str(args.count)], input=listing, capture_output=True,
