@@ -2836,10 +2836,8 @@ proved equivalent by eqy                  M16, M19, M20 and M21 (extra loop pass
                                           arbiter's last-beat flag reset high, which
                                           idle clears before any burst)
 waived                                    M104 (a kill recorded in a flag that no legal
-                                          input can tell apart, see below), M120 (the
-                                          drop gate of rate lane 1, whose nC no legal
-                                          input can take out of range, see below)
-gone with the lines they were drawn from  M36, M38, M64 to M69
+                                          input can tell apart, see below)
+gone with the lines they were drawn from  M36, M38, M64 to M69, M120
 ========================================  ==============================================
 
 How the proofs hold:
@@ -2955,8 +2953,7 @@ idle for two cycles, so the frame's marker carries the kill through
 ``frame_killed`` either way, and the next frame start clears the flag. An
 input that drops the kill while the unit is busy would tell the two apart,
 but the slot table never gives one, so no test can, and a proof would need
-that environment around the whole unit. M104 and M120 are the table's two
-waivers, the most that the runner allows.
+that environment around the whole unit. M104 is the table's only waiver.
 
 M09 was drawn from the ``killed_reg`` assignment at the frame start. Three
 port lines added above it left that line and the reset assignment of the
@@ -3021,7 +3018,7 @@ are:
   burst with the flag high (run by hand).
 
 M119 and M120 were drawn (``draw.py --since 62b7d98 --nets``, data rows)
-from the two lines that give the rate lanes an nC of 0 for the blocks of an
+from the two lines that gave the rate lanes an nC of 0 for the blocks of an
 abandoned macroblock. Both lines are nets declared with their value, which
 the drawing reaches only with ``--nets``, and on both the operator that
 holds a bare select of ``?:`` low removes the drop. They ran with the other
@@ -3032,14 +3029,11 @@ rows of mode decision in ``make mutants MUTANT_UNITS=md JOBS=2``:
   reset is killed, whose counts are unknown from the four-state start of
   the mutant run, and at the later kills, where the testbench sets the
   counts out of range.
-* M120 (lane 1 without the drop) survives and is waived. Lane 1 takes
-  ``dc_nc`` only for the luma DC block, whose nC reads the left and top
-  counts of the macroblock. A committed macroblock of the same frame has
-  written those whenever ``avail_a`` or ``avail_b`` is set, so they never
-  exceed 16, and the lane's result under the drop is discarded. The md
-  unit test drains a luma DC block through lane 1 after a kill, but no
-  legal input gives it an nC out of range. No proof was attempted, because
-  it would need that bound across macroblocks.
+* M120 (lane 1 without the drop) survived. Lane 1 takes ``dc_nc`` only for
+  the luma DC block, whose nC reads the left and top counts of committed
+  macroblocks of the same frame wherever ``avail_a`` or ``avail_b`` is set,
+  so no legal input takes it out of range. The gate was therefore removed
+  from the RTL, and the row is gone with its line.
 
 How the rows were drawn and first run:
 
