@@ -46,8 +46,11 @@ module gv_ctrl_chk #(
     input wire [3:0]                       eng_state_reg,
     input wire [`GV_SLOT_W-1:0]            disp_slot_reg,
     input wire [`GV_NUM_SLOTS-1:0]         seq_busy,
-    input wire [72+`GV_STREAM_W-1:0]       cpl_fields_reg,
-    input wire [72+`GV_STREAM_W-1:0]       cpl_fields_live,
+    input wire [3:0]                       cpl_status,
+    input wire [`GV_STREAM_W-1:0]          cpl_stream_reg,
+    input wire [`GV_STREAM_W-1:0]          cpl_stream,
+    input wire [71:0]                      cpl_fields_reg,
+    input wire [71:0]                      cpl_fields_live,
     input wire                             init_done,
     input wire [NUM_STREAMS-1:0]           st_job_wr_en,
     input wire [NUM_STREAMS-1:0]           st_rec_wr_en,
@@ -122,9 +125,16 @@ module gv_ctrl_chk #(
     a_cpl_flight: assert property ((st_cpl_en & ~st_in_flight) == '0);
 
     // Completion fields taken during the division still match the slot
+    // The byte count, offset and oversize of a slot are written only by the reports of a live frame, so
+    // a frame killed before them leaves the values of an earlier frame, or none since power-up. They
+    // are compared when the slot was not killed, which covers every completion that a record or rate
+    // control takes them from (DONE).
     localparam [3:0] E_CPL_DO = 4'd4;
 
-    a_cpl_fields: assert property (eng_state_reg == E_CPL_DO |-> cpl_fields_reg == cpl_fields_live);
+    wire cpl_reported = (cpl_status == `GV_ST_DONE) || (cpl_status == `GV_ST_OVERFLOW);
+
+    a_cpl_stream: assert property (eng_state_reg == E_CPL_DO |-> cpl_stream_reg == cpl_stream);
+    a_cpl_fields: assert property (eng_state_reg == E_CPL_DO && cpl_reported |-> cpl_fields_reg == cpl_fields_live);
 
     // The rate-control clear carries one stream a cycle
     a_one_clear:  assert property ($onehot0(st_rc_clr));
@@ -365,8 +375,11 @@ bind gv_ctrl gv_ctrl_chk #(
     .eng_state_reg  (eng_state_reg),
     .disp_slot_reg  (disp_slot_reg),
     .seq_busy       (seq_busy),
-    .cpl_fields_reg ({cpl_bytes_reg, cpl_offset_reg, cpl_oversize_reg, cpl_stream_reg}),
-    .cpl_fields_live({cpl_bytes, cpl_offset, cpl_oversize, cpl_stream}),
+    .cpl_status     (cpl_status),
+    .cpl_stream_reg (cpl_stream_reg),
+    .cpl_stream     (cpl_stream),
+    .cpl_fields_reg ({cpl_bytes_reg, cpl_offset_reg, cpl_oversize_reg}),
+    .cpl_fields_live({cpl_bytes, cpl_offset, cpl_oversize}),
     .init_done      (init_done),
     .st_job_wr_en   (st_job_wr_en),
     .st_rec_wr_en   (st_rec_wr_en),
