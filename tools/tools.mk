@@ -48,6 +48,11 @@ GLS_TOP        := poppy sim -f {filelist} --top {top} --seed {seed} -nospecify {
 GLS_DUMP_ARRAYS := +vcd_arrays
 GLS_TOP_RANDOM := poppy sim -f {filelist} --top {top} --seed {seed} -initreg random:{seed} -nospecify {plusargs}
 
+# TOP-LEVEL RTL FROM UNKNOWN VALUES
+# SIM_TOP without the random two-state start, so every register without a reset and every RAM word
+# stays unknown until it is written
+RTL_UNKNOWN_TOP := poppy sim -f {filelist} --top {top} --seed {seed} {plusargs}
+
 # LAYOUT OF ONE UNIT: synthesis, the router under OpenROAD-flow-scripts, DRC of the final database, equivalence
 # pnr_run(unit, top, filelist, build dir, utilization, parameters, log)
 pnr_run = NUM_CORES=2 SYNTH_AIM=$(SYNTH_AIM) tools/pnr_unit.sh $(1) $(2) $(3) $(4) $(5) $(6) > $(7) 2>&1
