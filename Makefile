@@ -60,7 +60,7 @@ unit_dir = $(or $(VDIR_$(1)),$(1))
 # TOP-LEVEL TESTS
 TOP_TESTS  ?=
 
-.PHONY: all ci signoff lint elab test unit top known top_times model cabac-rules mutants synth synth_units coverage_cabac coverage_cabacbins gls gls_reset gls_reset_rtl pnr pnr_table throughput reconf_seeds reset_seeds formal coverage rate rate-model rate-unseen rate-unseen-model rate-bugs pruning clean rate-new rate-new-model rate-new-targets rate-reach ci_tools
+.PHONY: all ci signoff lint elab test unit top known top_times model cabac-rules mutants synth synth_units coverage_cabac coverage_cabacbins gls gls_reset gls_reset_rtl pnr pnr_table throughput reconf_seeds reset_seeds rtl_unknown formal coverage rate rate-model rate-unseen rate-unseen-model rate-bugs pruning clean rate-new rate-new-model rate-new-targets rate-reach ci_tools
 all: lint test elab
 
 # CONTINUOUS INTEGRATION AND SIGNOFF
@@ -284,6 +284,31 @@ $(RESET_DIR)/%.ok: FORCE
 	  --timeout $(RESET_TIMEOUT) --build-dir $(RESET_DIR)/$* > $(RESET_DIR)/$*.log 2>&1 ; rc=$$? ; \
 	if [ $$rc -eq 0 ] ; then echo "PASS $$simulator $$test seed $$seed" ; touch $@ ; \
 	else echo "FAIL $$simulator $$test seed $$seed, log $(RESET_DIR)/$*.log" ; [ $$rc -ne 2 ] ; fi
+
+# TOP-LEVEL TESTS FROM UNKNOWN VALUES (outside CI)
+# Each of RTL_UNKNOWN_TESTS runs on the RTL in four states from unknown values, with assertions on,
+# in a folder of its own. Any test of the suite can be named.
+RTL_UNKNOWN_TESTS   ?= e2e_kill_queued e2e_error_random e2e_error_random_2 e2e_abort e2e_abort_md e2e_stream_reset
+RTL_UNKNOWN_JOBS    ?= 2
+RTL_UNKNOWN_TIMEOUT ?= 7200
+RTL_UNKNOWN_DIR     := $(BUILD)/rtl_unknown
+RTL_UNKNOWN_RUNS     = $(foreach t,$(RTL_UNKNOWN_TESTS),$(RTL_UNKNOWN_DIR)/$(t).ok)
+
+rtl_unknown:
+	@test -n "$(strip $(RTL_UNKNOWN_TESTS))" || { echo "FAIL rtl_unknown: RTL_UNKNOWN_TESTS names no test" ; exit 1 ; }
+	@rm -f $(RTL_UNKNOWN_RUNS)
+	@$(MAKE) --no-print-directory -k -j$(RTL_UNKNOWN_JOBS) $(RTL_UNKNOWN_RUNS) || true
+	@f=0 ; for run in $(RTL_UNKNOWN_RUNS) ; do [ -f $$run ] || f=$$((f + 1)) ; done ; \
+	echo "$$(( $(words $(RTL_UNKNOWN_RUNS)) - f )) passed, $$f failed" ; test $$f -eq 0
+
+$(RTL_UNKNOWN_DIR)/%.ok: FORCE
+	@mkdir -p $(RTL_UNKNOWN_DIR)
+	@rm -rf $(RTL_UNKNOWN_DIR)/$* ; \
+	SIM_RUN='$(RTL_UNKNOWN_TOP)' python3 dv/scripts/run_top.py --test $* --seed $(SEED) \
+	  --timeout $(RTL_UNKNOWN_TIMEOUT) --build-dir $(RTL_UNKNOWN_DIR)/$* > $(RTL_UNKNOWN_DIR)/$*.log 2>&1 ; rc=$$? ; \
+	took=$$(grep '^run_top: .* s wall' $(RTL_UNKNOWN_DIR)/$*.log | tail -1 | cut -d: -f2) ; \
+	if [ $$rc -eq 0 ] ; then echo "PASS $* from unknown values,$$took" ; touch $@ ; \
+	else echo "FAIL $* from unknown values,$$took log $(RTL_UNKNOWN_DIR)/$*.log" ; tail -3 $(RTL_UNKNOWN_DIR)/$*.log ; exit 1 ; fi
 
 # RATE TARGET: four 60-frame runs compared with the model (outside CI, make -j2 rate).
 # Each run passes only when its streams decode in ffmpeg equal to the reconstruction.

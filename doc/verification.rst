@@ -392,6 +392,17 @@ top-level test is compiled with the reference model and a test that does not
 ask for the comparison passes ``+no_model``. One build per shipped build
 then serves the whole suite.
 
+``make rtl_unknown`` runs the tests named in ``RTL_UNKNOWN_TESTS`` on the RTL
+in four states from unknown values, with assertions on, instead of from a
+random start. A register without a reset and a RAM word stay unknown until
+they are written, so a check that compares such a value before its first
+write fails, where a random start would pass it. The default list holds tests
+that kill frames (e2e_kill_queued, e2e_error_random, e2e_error_random_2,
+e2e_abort, e2e_abort_md and e2e_stream_reset). Each test runs in a folder of its own under
+``build/rtl_unknown``, and the target prints a PASS or FAIL line per test
+and one count of passes and failures. It fails when a test fails or cannot
+start. The target is outside CI.
+
 The testbenches hold no code for one simulator or the other. They follow
 these rules, each forced by a Verilator 5.052 fault:
 
