@@ -401,7 +401,8 @@ that kill frames (e2e_kill_queued, e2e_error_random, e2e_error_random_2,
 e2e_abort, e2e_abort_md and e2e_stream_reset). Each test runs in a folder of its own under
 ``build/rtl_unknown``, and the target prints a PASS or FAIL line per test
 and one count of passes and failures. It fails when a test fails or cannot
-start. The target is outside CI.
+start. The target is outside CI. On the current RTL the six tests of the
+default list pass, in 33 to 109 s each with two running side by side.
 
 The testbenches hold no code for one simulator or the other. They follow
 these rules, each forced by a Verilator 5.052 fault:

@@ -135,7 +135,8 @@ or `single` for the reduced builds), `make gls_reset_rtl`, `make pnr`,
 (`make rate-unseen-model` on the model alone), `make rate-new`
 (`make rate-new-model` on the model alone, `make rate-new-targets` for the
 TARGET rule), `make rate-reach`, `make rate-bugs`, `make pruning`,
-`make reconf_seeds`, `make reset_seeds` and `make top_times` run outside CI.
+`make reconf_seeds`, `make reset_seeds`, `make rtl_unknown` and
+`make top_times` run outside CI.
 
 ## Status and measured results
 
