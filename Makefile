@@ -60,7 +60,7 @@ unit_dir = $(or $(VDIR_$(1)),$(1))
 # TOP-LEVEL TESTS
 TOP_TESTS  ?=
 
-.PHONY: all ci signoff lint elab test unit top known top_times model cabac-rules mutants synth synth_units coverage_cabac coverage_cabacbins gls gls_reset gls_reset_rtl pnr pnr_table throughput reconf_seeds reset_seeds formal coverage rate rate-model rate-unseen rate-unseen-model rate-bugs pruning clean rate-new rate-new-model rate-new-targets rate-reach ci_tools
+.PHONY: all ci signoff lint elab test unit top known top_times model cabac-rules mutants synth synth_units coverage_cabac coverage_cabacbins gls gls_reset gls_reset_rtl pnr pnr_table throughput reconf_seeds reset_seeds kill_seeds formal coverage rate rate-model rate-unseen rate-unseen-model rate-bugs pruning clean rate-new rate-new-model rate-new-targets rate-reach ci_tools
 all: lint test elab
 
 # CONTINUOUS INTEGRATION AND SIGNOFF
@@ -284,6 +284,19 @@ $(RESET_DIR)/%.ok: FORCE
 	  --timeout $(RESET_TIMEOUT) --build-dir $(RESET_DIR)/$* > $(RESET_DIR)/$*.log 2>&1 ; rc=$$? ; \
 	if [ $$rc -eq 0 ] ; then echo "PASS $$simulator $$test seed $$seed" ; touch $@ ; \
 	else echo "FAIL $$simulator $$test seed $$seed, log $(RESET_DIR)/$*.log" ; [ $$rc -ne 2 ] ; fi
+
+# KILL SWEEP: the kill, stop and reset tests at RESET_SEEDS in the simulator only (outside CI)
+KILL_TESTS := e2e_abort_md e2e_edge_error_abort e2e_reset_drain e2e_bus_error e2e_error_abort_next \
+              e2e_error_reset e2e_error_ring e2e_error_last_write e2e_kill_queued e2e_abort e2e_abort_slices \
+              e2e_stream_reset e2e_reset e2e_reset_busy e2e_reset_pending e2e_reset_pulse1 e2e_reset_pulse2 \
+              e2e_reset_cut e2e_geom_reset_resize e2e_edge_slots e2e_edge_slots_reuse reconf_reset reconf_random
+KILL_RUNS  := $(foreach s,$(RESET_SEEDS),$(foreach t,$(KILL_TESTS),$(RESET_DIR)/sim/$(t)_s$(s).ok))
+
+kill_seeds:
+	@rm -f $(KILL_RUNS)
+	@$(MAKE) --no-print-directory -k -j$(RESET_JOBS) $(KILL_RUNS) || true
+	@f=0 ; for run in $(KILL_RUNS) ; do [ -f $$run ] || f=$$((f + 1)) ; done ; \
+	echo "$$(( $(words $(KILL_RUNS)) - f )) passed, $$f failed" ; test $$f -eq 0
 
 # RATE TARGET: four 60-frame runs compared with the model (outside CI, make -j2 rate).
 # Each run passes only when its streams decode in ffmpeg equal to the reconstruction.
