@@ -219,7 +219,9 @@ def run(args):
     filelist = write_filelist(args, build_name, compare, build / "run.f")
     if filelist is None:
         return NOT_RUN
-    plusargs = [f"+test={args.test}", f"+seed={seed}",
+    # an entry may run another entry's test under a name of its own, at a seed of its own
+    task = test.get("task", args.test)
+    plusargs = [f"+test={task}", f"+seed={seed}",
                 f"+outdir={outdir.relative_to(ROOT)}",
                 f"+max_cycles={test.get('max_cycles', 6000000)}"]
     if "profile" in test:
@@ -233,7 +235,7 @@ def run(args):
                                   seed=seed, plusargs=" ".join(plusargs))
 
     say(f"run_top: {args.test} seed {seed} build {build_name}")
-    status, elapsed = simulate(command, build / "sim.log", "tb_top", args.test, args.timeout)
+    status, elapsed = simulate(command, build / "sim.log", "tb_top", task, args.timeout)
     if status != 0:
         return status
 
