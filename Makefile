@@ -642,6 +642,7 @@ PNR_UTIL_ctrl16  := 20
 PNR_UTIL_fme     := 35
 PNR_UTIL_ram     := 30
 PNR_UTIL_fetch   := 30
+PNR_UTIL_md      := 32
 PNR_PARAMS_ram   := -GWIDTH=128 -GDEPTH=256
 
 pnr: $(foreach u,$(PNR_UNITS),$(BUILD)/pnr/$(u).ok)

@@ -3129,37 +3129,29 @@ where the synthesis also records a checksum of every RTL file of the build.
 ===========================================================  =======================  =====================
 Figure                                                       Result                   Make target
 ===========================================================  =======================  =====================
-Cells, registers, register-file macros                       1,124,916, 221,130, 165  ``make synth``
-Area                                                         203,890 um2              ``make synth``
-Slack at 2.604 ns, synthesis estimate                        +278 ps                  ``make synth``
-Intra-only build: cells, registers, register-file macros     475,363, 99,189, 61      ``make synth_intra``
-Intra-only build: area                                       86,049 um2               ``make synth_intra``
-Intra-only build: slack at 2.604 ns, synthesis estimate      +230 ps                  ``make synth_intra``
-Single-stream build: cells, registers, register-file macros  1,031,156, 203,984, 143  ``make synth_single``
-Single-stream build: area                                    185,146 um2              ``make synth_single``
-Single-stream build: slack at 2.604 ns, synthesis estimate   +324 ps                  ``make synth_single``
+Cells, registers, register-file macros                       1,124,457, 221,130, 165  ``make synth``
+Area                                                         203,873 um2              ``make synth``
+Slack at 2.604 ns, synthesis estimate                        +313 ps                  ``make synth``
+Intra-only build: cells, registers, register-file macros     476,169, 99,189, 61      ``make synth_intra``
+Intra-only build: area                                       86,071 um2               ``make synth_intra``
+Intra-only build: slack at 2.604 ns, synthesis estimate      +275 ps                  ``make synth_intra``
+Single-stream build: cells, registers, register-file macros  1,030,942, 203,984, 143  ``make synth_single``
+Single-stream build: area                                    185,101 um2              ``make synth_single``
+Single-stream build: slack at 2.604 ns, synthesis estimate   +286 ps                  ``make synth_single``
 ===========================================================  =======================  =====================
 
-All three builds were synthesized from the current RTL, in which the write
-arbiter offers W beats with their address, one at a time with ``JOBS=3``
-beside layouts and simulations on the machine. The default build took 220 s
-of wall time and 4.2 GB, the intra-only build 74 s and 2.0 GB, and the
-single-stream build 129 s and 4.1 GB. The latest path of the default build
-runs in the control unit, from the completion byte count to the byte
-counter of stream 5 (``u_ctrl.cpl_bytes_reg`` to
-``u_ctrl.g_stream[5].u_stream.cnt_bytes_reg``). Those of the reduced builds
-run in the DC transform of the coder in mode decision
-(``u_md.u_cand.u_code.u_tq.u_dc``). No latest path passes through the write
-channel. A second ``make synth`` of the same RTL gave the same figures to
-the last digit, but the RTL one change earlier, synthesized with the same
-constraints, gave +329 ps with its latest path in the DC transform. A
-change in one unit can therefore move the estimate of another by tens of
-picoseconds.
+All three builds were synthesized from the current RTL, in which rate lane
+0 of mode decision takes nC 0 for the blocks of an abandoned macroblock,
+one at a time with ``JOBS=2`` beside a layout and simulations on the
+machine. The latest path of every build now runs in the DC transform of
+the coder in mode decision (``u_md.u_cand.u_code.u_tq.u_dc``), and none
+passes through the changed lane input. The same builds of the RTL one
+change earlier, which also gated the nC of lane 1, gave +265 ps, +196 ps
+and +332 ps. A change of one 6-bit select thus moved the estimates by up
+to 79 ps, so the estimate of a build carries that much noise.
 
-The intra-only build ends 30 ps short of the tenth of the period that
-synthesis aims to leave for layout. Its clock is still met. The netlist of
-``make synth`` contains the ten unit reset stages as ten flops, so the
-``keep`` attribute holds.
+The netlist of ``make synth`` contains the ten unit reset stages as ten
+flops, so the ``keep`` attribute holds.
 
 ``make gls_reset`` runs ``tb_gls_reset`` on the synthesized netlist with the
 PDK cell models without timing and the macro models in ``dv/gls``. It
@@ -3364,21 +3356,34 @@ below from the units' reports (``build/pnr/table.rst``, and
 its report check with the same aim, constraints and configuration, and from
 its RTL as it now stands.
 
-Every row was written by ``make pnr_table`` from one run of each of the
-twelve units, all from the RTL, constraints and layout settings of commit
-14beba4, and the table script checked each unit's recorded RTL checksums
-against the RTL as it stands. Every unit was laid out with its own make
-target, several at a time on the shared machine, and ``make pnr`` did not
-run as one command. With the constraints' model of the neighbours every
-port bit needs hold buffers, so the cell counts rose against the previous
-layouts, by 56% in control at four streams and by 5% to 13% in FME, mode
-decision and IME, and the write arbiter, whose 128-bit data passes straight
-from its clients to the port, went from 976 cells to 3,985 and is laid out
-at 5% utilization to leave room for them. The lowest hold slack is that of
-FME at the fast corner (11.2 ps), and every unit is under the 20 ps margin
-that hold repair aims at. The lowest setup slack is that of mode decision
-at the slow corner (27.8 ps), on a path from an input through 13 hold
-buffers, its logic and 24 more hold buffers, and then fetch (32.6 ps),
+The rows of eleven units were written by ``make pnr_table`` from one run of
+each, all from the RTL, constraints and layout settings of commit 14beba4,
+and the table script checked each unit's recorded RTL checksums against the
+RTL as it stood. Later commits leave the RTL files of those units unchanged
+(their checksums, computed as the table script computes them, are equal on
+the current RTL). The mode decision row comes from its layout at commit
+136cbeb, after rate lane 0 took nC 0 for the blocks of an abandoned
+macroblock, and ``make pnr_table`` wrote it from that report alone,
+checking it against the current RTL. The two sets of rows were joined by
+hand, because no single build folder holds all twelve layouts. Every unit
+was laid out with its own make target, several at a time on the shared
+machine, and ``make pnr`` did not run as one command.
+
+Mode decision took three layouts of its current RTL. At the 40%
+utilization of its earlier layouts the router stopped with 6,181
+violations left after nine rounds, its count falling too slowly to reach
+zero, and at 35% it routed but missed setup at the slow corner by 32.5 ps
+(8.0 ps on input paths). At 32% it passes, and the Makefile now sets 32%.
+
+With the constraints' model of the neighbours every port bit needs hold
+buffers, so the cell counts rose against the layouts before that model,
+by 56% in control at four streams and by 5% to 13% in FME and IME, and
+the write arbiter, whose 128-bit data passes straight from its clients to
+the port, went from 976 cells to 3,985 and is laid out at 5% utilization
+to leave room for them. The lowest hold slack is that of FME at the fast
+corner (11.2 ps), and every unit is under the 20 ps margin that hold
+repair aims at. The lowest setup slack is that of mode decision at the
+slow corner (12.6 ps), on a path from an input, and then fetch (32.6 ps),
 also from an input. Cells are the standard cells without fillers, and the
 area is that of the cells and macros. At sixteen streams the active
 configuration words (16 by 246 bits) fit within the 4,096 bits kept in
@@ -3523,13 +3528,13 @@ from the data inputs and to the outputs at each corner.
      - pass
      - ``make build/pnr/fme.ok``
    * - Mode decision (gv_md)
-     - 443,607, 17
-     - 61,927
-     - 40 / 48.1
-     - 27.8 / 775.0
-     - 47.0 / 15.7
-     - 100.9 / 194.7, 47.2 / 47.2
-     - 1,001.3 / 117.8
+     - 456,608, 17
+     - 63,098
+     - 32 / 39.2
+     - 12.6 / 840.1
+     - 49.2 / 16.5
+     - 140.6 / 217.6, 39.7 / 39.7
+     - 1,020.4 / 213.4
      - 0
      - 0, 0, 0
      - pass
@@ -4296,11 +4301,12 @@ Reset:
 
 Synthesis, netlist and layout:
 
-* The intra-only build's slack after synthesis (``make synth_intra``) is
-  30 ps below the tenth of the period that synthesis aims to leave for
-  layout. Its latest path is in the DC transform of mode decision. A change
-  in another unit moved the default build's estimate by 51 ps, so the
-  figures are not stable to better than some tens of picoseconds.
+* The synthesis estimate is not stable to better than about 80 ps. The
+  intra-only build (``make synth_intra``) gives +275 ps on the current RTL,
+  above the tenth of the period that synthesis aims to leave for layout,
+  but +196 ps, 64 ps below it, on the RTL one change earlier, which
+  differed by one 6-bit select in mode decision. Its latest path is in the
+  DC transform of mode decision in both.
 * Synthesis leaves the reset-stage paths out of timing, and only the unit
   layouts time them.
 * e2e_intra_status and e2e_push_uncommitted_single are the only top-level
@@ -4326,13 +4332,15 @@ Synthesis, netlist and layout:
   unit, after 11 minutes on one of its front-end rules.
 * At the fast corner, hold slack is positive in every unit but under the
   20 ps margin that hold repair aims at in all twelve layouts, lowest in
-  FME (11.2 ps, ``make build/pnr/fme.ok``) and mode decision (15.7 ps,
+  FME (11.2 ps, ``make build/pnr/fme.ok``) and mode decision (16.5 ps,
   ``make build/pnr/md.ok``).
-* Hold repair inserts 82,646 buffers in mode decision (19% of its cells),
+* Hold repair inserts 91,718 buffers in mode decision (20% of its cells),
   47,343 in control at sixteen streams, 43,467 in IME, 42,533 in FME,
   35,778 in control at four streams and 21,611 in fetch (``make pnr``).
-  The worst setup path of mode decision, 27.8 ps at the slow corner, runs
-  from an input through 13 of them, its logic and 24 more. The skews of
+  The worst setup path of mode decision, 12.6 ps at the slow corner, runs
+  from an input. In the earlier layout of mode decision at 40% its worst
+  path (27.8 ps) ran through 13 hold buffers, its logic and 24 more. The
+  path of the current layout has not been traced. The skews of
   the clock trees were measured on the layouts of release 1.0 only: 333 ps
   at the slow corner in FME (239 to 573 ps), 324 ps in mode decision (291
   to 615 ps) and 220 ps in IME, against 7 ps or less in deblocking, the

@@ -167,8 +167,8 @@ block codes CAVLC streams only.
 | The same on clips the law was not chosen on | within 10% | with the current law, missed on three unseen clips of four (see below), met on Life at 640x360 (0.4%). Of these runs only the bars (136.8%) has run on the current law's RTL, equal to the model on every frame and macroblock QP | `make rate-unseen-model`, `make build/rate/rate_bars_retarget.ok` |
 | The same on four new clips, TARGET by rule | within 10% | with the current law, met on three (0.5%, 4.5% and 3.2%), missed on a cut from a checkerboard to gradients by 12.1% at one frame, an expensive last row at QP_MAX 48 (see the verification note). In the simulator on the current RTL, rate_hald_idr (4.5%), rate_perlin_retarget (0.5%) and rate_checker_cut (12.1%) equal the model on every frame and macroblock QP | `make rate-new-model`, `make build/rate/NAME.ok` for one run on the RTL |
 | Bits of candidate pruning against exhaustive RDO at equal QP | at most 3% more | +2.40% at worst, 42 clip and QP pairs | `make pruning` |
-| Clock, 2.604 ns at the slow corner, whole block | met | +278 ps by the synthesis estimate (intra-only +230 ps, single-stream +324 ps) | `make synth`, `make synth_intra`, `make synth_single` |
-| Unit layouts at WC and BC | every net routed, no router or DRC violation, no negative slack, equal to RTL | all 12 layouts pass (table below), every unit laid out from the current RTL and constraints, with hold checked at every port against the neighbours' clock at both corners. Worst setup 27.8 ps (mode decision, WC, from an input), worst hold 11.2 ps (FME, BC) | `make pnr` (each unit through its own target) |
+| Clock, 2.604 ns at the slow corner, whole block | met | +313 ps by the synthesis estimate (intra-only +275 ps, single-stream +286 ps) | `make synth`, `make synth_intra`, `make synth_single` |
+| Unit layouts at WC and BC | every net routed, no router or DRC violation, no negative slack, equal to RTL | all 12 layouts pass (table below), every unit laid out from the current RTL and constraints, with hold checked at every port against the neighbours' clock at both corners. Worst setup 12.6 ps (mode decision, WC, from an input), worst hold 11.2 ps (FME, BC) | `make pnr` (each unit through its own target) |
 | Netlist from unknown values | one top-level test, control outputs known after reset | reg_basic, e2e_qp0, e2e_narrow, e2e_bus_error, e2e_badcfg, e2e_resize and e2e_axi_aw_with_w (a memory that takes each write address only with its first beat) on the current default netlist, e2e_intra_status and e2e_push_uncommitted_single on the reduced ones, each with the same output as the RTL, and the reset check, with two frames coded after it, on all three current netlists. e2e_cbr has not run on the current netlist | `make gls_reset`, `make gls_reset_intra`, `make gls_reset_single`, `make build/gls/default/TEST.ok` |
 | Register read and write latency, 16 streams busy | 37 and 37 cycles, as the interface note gives for the fixed rotation | read 37 and write 28 (e2e_reg_worst, the read bound reached from the ports), 33 and 24 (e2e_reg_latency16), 33 and 33 (e2e_reg_burst16), 35 and 33 (control unit test). Read bound proved, both bounds reached on the engine harness | `make top`, `make unit`, `make formal` |
 | Line and branch coverage, cover points | 90%, the test plan's points | 99.4% and 98.8% (default), 98.0% and 96.3% (intra-only), 98.4% and 97.2% (single-stream) on the RTL of release 1.0, which `make coverage` has not run on since, and 230 of 235 points, the other five unreachable (see the verification note) | `make coverage` |
@@ -182,10 +182,14 @@ final DRC of the routed database run by `make pnr`. The neighbours at the
 ports are modelled as registers on the same balanced clock tree, launching
 the inputs 130 ps after the clock edge at the earliest and capturing the
 outputs 300 ps after it at the latest, so hold at every port is checked at
-both corners against the less favourable side. Every row comes from the
-layouts of the RTL, constraints and layout settings of commit 14beba4, which
-the later commits leave unchanged. The table is written by
-`make pnr_table`.
+both corners against the less favourable side. The mode decision row comes
+from its layout at commit 136cbeb, at 32% utilization. The other eleven
+rows come from the layouts of the RTL, constraints and layout settings of
+commit 14beba4, which the later commits leave unchanged for those units
+(their RTL checksums, as `make pnr_table` computes them, are equal). Each
+row is written by `make pnr_table` from its unit's report, and the two sets
+of rows were joined by hand because no single run holds all twelve
+layouts.
 
 | Unit (top) | Cells, macros | Area (um2) | Utilization set / final (%) | Setup WC / BC (ps) | Hold WC / BC (ps) | Port hold in / out, WC / BC (ps) | Reset setup / hold WC (ps) | Router violations | Final DRC, opens, antennas | Equivalence | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -199,7 +203,7 @@ the later commits leave unchanged. The table is written by
 | IME (gv_ime) | 283,414, 2 | 36,984 | 40 / 47.1 | 97.1 / 853.3 | 36.8 / 18.3 | 122.2 / 202.1, 21.1 / 21.1 | 1,255.6 / 130.4 | 0 | 0, 0, 0 | pass | `make build/pnr/ime.ok` |
 | Fetch (gv_fetch) | 109,404, 76 | 30,165 | 30 / 34.2 | 32.6 / 736.3 | 55.4 / 17.6 | 55.4 / 208.4, 27.2 / 27.2 | 1,260.0 / 165.1 | 0 | 0, 0, 0 | pass | `make build/pnr/fetch.ok` |
 | FME (gv_fme) | 436,050, 30 | 62,286 | 35 / 39.1 | 285.6 / 1,073.4 | 50.1 / 11.2 | 120.4 / 193.6, 19.8 / 19.8 | 898.5 / 88.9 | 0 | 0, 0, 0 | pass | `make build/pnr/fme.ok` |
-| Mode decision (gv_md) | 443,607, 17 | 61,927 | 40 / 48.1 | 27.8 / 775.0 | 47.0 / 15.7 | 100.9 / 194.7, 47.2 / 47.2 | 1,001.3 / 117.8 | 0 | 0, 0, 0 | pass | `make build/pnr/md.ok` |
+| Mode decision (gv_md) | 456,608, 17 | 63,098 | 32 / 39.2 | 12.6 / 840.1 | 49.2 / 16.5 | 140.6 / 217.6, 39.7 / 39.7 | 1,020.4 / 213.4 | 0 | 0, 0, 0 | pass | `make build/pnr/md.ok` |
 | One RAM wrapper (gv_ram_1r1w, 128 bits by 256 words) | 2,615, 4 | 1,298 | 30 / 34.4 | 1,219.3 / 1,653.5 | 37.2 / 16.1 | 37.2 / 216.9, 51.4 / 16.1 | no reset stage | 0 | 0, 0, 0 | pass | `make build/pnr/ram.ok` |
 
 Stage cycles per macroblock, measured by the unit tests (`make unit`):
@@ -270,9 +274,9 @@ What the figures rest on:
   The other five tests of `make gls` and the tests of the reduced builds
   last ran on the netlists of release 1.0.
 - Synthesis at the slow corner with every array over 4,096 bits built from
-  the platform's memory macros: 1,124,916 cells, 221,130 registers, 165
-  register-file macros and 203,890 um2 for the default build, 475,363 cells
-  and +230 ps for the intra-only build, and 1,031,156 cells and +324 ps for
+  the platform's memory macros: 1,124,457 cells, 221,130 registers, 165
+  register-file macros and 203,873 um2 for the default build, 476,169 cells
+  and +275 ps for the intra-only build, and 1,030,942 cells and +286 ps for
   the single-stream build (`make synth`, `make synth_intra`,
   `make synth_single`).
 
@@ -315,9 +319,10 @@ Missed, with the reasons in the verification note, section Known issues:
 - Hold slack at the fast corner is positive in every unit but under the
   20 ps margin that hold repair aims at in all twelve layouts, lowest in
   FME (11.2 ps, `make build/pnr/fme.ok`). Setup slack at the slow corner
-  is lowest on paths from an input, 27.8 ps in mode decision, whose worst
-  path passes 13 hold buffers before its logic and 24 after it, and
-  32.6 ps in fetch (`make build/pnr/md.ok`, `make build/pnr/fetch.ok`).
+  is lowest on paths from an input, 12.6 ps in mode decision and 32.6 ps
+  in fetch (`make build/pnr/md.ok`, `make build/pnr/fetch.ok`). Mode
+  decision no longer routes at 40% utilization and misses setup at 35%
+  (see the verification note).
 
 The tool that runs each step, and its version, is named in
 `tools/README.rst`.
