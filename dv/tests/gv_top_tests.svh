@@ -876,6 +876,7 @@ endtask
 `include "gv_error_tests.svh"
 `include "gv_engine_tests.svh"
 `include "gv_write_order_tests.svh"
+`include "gv_kill_first_tests.svh"
 
 task automatic run_test(string name);
     case (name)
@@ -984,6 +985,22 @@ task automatic run_test(string name);
         "e2e_error_reset": test_e2e_error_reset();
         "e2e_error_abort_next": test_e2e_error_abort_next();
         "e2e_reg_worst":  test_e2e_reg_worst();
+        "e2e_kill_first_abort_1": test_e2e_kill_first(KILL_ABORT, 64);
+        "e2e_kill_first_abort_2": test_e2e_kill_first(KILL_ABORT, 70);
+        "e2e_kill_first_abort_3": test_e2e_kill_first(KILL_ABORT, 136);
+        "e2e_kill_first_abort_4": test_e2e_kill_first(KILL_ABORT, 148);
+        "e2e_kill_first_reset_1": test_e2e_kill_first(KILL_RESET, 66);
+        "e2e_kill_first_reset_2": test_e2e_kill_first(KILL_RESET, 72);
+        "e2e_kill_first_reset_3": test_e2e_kill_first(KILL_RESET, 132);
+        "e2e_kill_first_reset_4": test_e2e_kill_first(KILL_RESET, 144);
+        "e2e_kill_first_error_1": test_e2e_kill_first(KILL_ERROR, 72);
+        "e2e_kill_first_error_2": test_e2e_kill_first(KILL_ERROR, 78);
+        "e2e_kill_first_error_3": test_e2e_kill_first(KILL_ERROR, 138);
+        "e2e_kill_first_error_4": test_e2e_kill_first(KILL_ERROR, 154);
+        "e2e_kill_first_intra_1": test_e2e_kill_first(KILL_RESET, 66);
+        "e2e_kill_first_intra_2": test_e2e_kill_first(KILL_ABORT, 144);
+        "e2e_kill_first_single_1": test_e2e_kill_first(KILL_ABORT, 68);
+        "e2e_kill_first_single_2": test_e2e_kill_first(KILL_RESET, 148);
         default: $fatal(1, "unknown test %s", name);
     endcase
 endtask
