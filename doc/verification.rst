@@ -861,6 +861,50 @@ e2e_kill_queued                      a 32x32 stream's P frame dispatched while a
                                      and the third stream's frame end DONE. The aborted stream
                                      then starts again with an IDR, every DONE frame compared
                                      with the model
+e2e_kill_first_abort_1               from the random start state at seed 201, streams 0, 1, 11,
+                                     8, 7 and 15 committed and enabled, stream 0's first job (a
+                                     64x16 IDR) pushed, streams 8 and 7 pushed behind it and
+                                     stream 8 disabled, then stream 0's frame aborted 64 cycles
+                                     after the last source burst of its first four-MB group is
+                                     read in. PROGRESS must read 0 just before, so the abort
+                                     meets the first macroblock that mode decision codes after
+                                     power-up. With every bound checker on, the frame must end
+                                     ABORTED within 4,000 cycles with STATUS, REF and STOP_CAUSE
+                                     as after any abort, and every stream then codes an IDR and
+                                     a P frame, compared with the model
+e2e_kill_first_abort_2               the same at seed 202, aborted 70 cycles after the first
+                                     group
+e2e_kill_first_abort_3               the same at seed 203, aborted 136 cycles after the first
+                                     group
+e2e_kill_first_abort_4               the same at seed 204, aborted 148 cycles after the first
+                                     group
+e2e_kill_first_reset_1               as e2e_kill_first_abort_1 with a CMD.RESET 66 cycles after
+                                     the first group, at seed 205
+e2e_kill_first_reset_2               as e2e_kill_first_abort_1 with a CMD.RESET 72 cycles after
+                                     the first group, at seed 206
+e2e_kill_first_reset_3               as e2e_kill_first_abort_1 with a CMD.RESET 132 cycles after
+                                     the first group, at seed 207
+e2e_kill_first_reset_4               as e2e_kill_first_abort_1 with a CMD.RESET 144 cycles after
+                                     the first group, at seed 208
+e2e_kill_first_error_1               as e2e_kill_first_abort_1 on a 128x16 frame killed by an
+                                     SLVERR on the first luma read of its second four-MB group,
+                                     whose response is held and released 72 cycles after the
+                                     first group, at seed 209. The frame must end BUS_ERROR with
+                                     STOP_CAUSE BUS_ERROR and an error interrupt
+e2e_kill_first_error_2               the same with the response released 78 cycles after the
+                                     first group, at seed 210
+e2e_kill_first_error_3               the same with the response released 138 cycles after the
+                                     first group, at seed 211
+e2e_kill_first_error_4               the same with the response released 154 cycles after the
+                                     first group, at seed 212
+e2e_kill_first_intra_1               e2e_kill_first_reset_1 on the intra-only build, 66 cycles
+                                     after the first group, at seed 213
+e2e_kill_first_intra_2               e2e_kill_first_abort_1 on the intra-only build, 144 cycles
+                                     after the first group, at seed 214
+e2e_kill_first_single_1              e2e_kill_first_abort_1 on the single-stream build, with
+                                     stream 0 alone, 68 cycles after the first group, at seed 215
+e2e_kill_first_single_2              the same with a CMD.RESET 148 cycles after the first group,
+                                     at seed 216
 e2e_slices                           slice limits of 250 bytes on QCIF and 200 bytes on noise at
                                      QP 12, every slice NAL measured against the limit and the
                                      count over it equal to OVERSIZE
