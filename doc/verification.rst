@@ -3792,8 +3792,12 @@ cases:
 Known issues
 ------------
 
-One top-level test is in the known-issues suite, e2e_axi_recon_strobes (see
-AXI master). The weaknesses we know of are listed by area.
+Five top-level runs are in the known-issues suite: e2e_axi_recon_strobes
+(see AXI master), e2e_reset_pulse1_s22, e2e_reset_pulse1_s28 and
+e2e_reset_pulse2_s32 (see Reset) and reconf_random_s36 (see Testbench,
+proofs and regression). The last four run a regression test at a seed of
+a probe (``make kill_seeds``) that the suite does not otherwise use. The
+weaknesses we know of are listed by area.
 
 CABAC is not yet in the RTL's writer or mode decision. It exists in the
 reference model and the algorithms note, and in the RTL only as the
@@ -4281,6 +4285,22 @@ Records after errors and stops:
 
 Reset:
 
+* e2e_reset_pulse1_s22 and e2e_reset_pulse1_s28 fail. From these random
+  initial states, after a one-cycle power-on pulse, bound checkers fire at
+  the third edge, the one edge at which the units are in reset: at seed 22
+  the stream invariants of the control unit (``a_inv_pointers``,
+  ``a_inv_pending``, ``a_inv_resetting``, ``a_stall_limit``) for all 16
+  streams, at seed 28 the output DMA's (``a_inv_return``,
+  ``a_inv_beats``, ``a_inv_fifo``, ``a_inv_empty``). Nothing fires later,
+  and every functional check passes. In ``make kill_seeds`` at seeds 21 to
+  40, 10 of the 20 e2e_reset_pulse1 runs failed this way, on the RTL before
+  rate lane 0's nC gate as well. The checkers have not been changed.
+* e2e_reset_pulse2_s32 fails in the testbench. Its rate-control monitor
+  (``tb_top.sv``, section RATE-CONTROL REPORTS) samples the rate-control
+  unit whenever the ``rst_n`` pin is high, two cycles before the units
+  leave reset, so after a short power-on pulse it can take the unit's
+  random start values as a macroblock report outside a started frame. The
+  design's outputs are right. The monitor has not been changed.
 * In e2e_reset, e2e_reset_busy and e2e_reset_pending an access in the first
   cycle after reset must not be accepted before cycle 5, and no later bound
   is asserted but the master's 4,000-cycle time-out. The top checker asserts
@@ -4468,6 +4488,42 @@ Testbench, proofs and regression:
   stops stay in the middle of a frame.
 * e2e_ring_end fails after 136 frames with its own message if every later
   frame lands exactly on the ring end or is too large to wrap.
+* reconf_random_s36 fails in the stream check. Its stream 3 codes four
+  16x32 frames and then an IDR at 16x18, the same coded size with only the
+  cropping changed. The decoder returns all five frames at 16x18, and the
+  check then stops on a NumPy error (buffer smaller than requested) rather
+  than a message of its own. The stream's two parts, decoded apart, equal
+  the reconstruction byte for byte.
+* ``make kill_seeds`` ran 23 kill, stop and reset tests at seeds 21 to 40
+  (450 runs) in the simulator only. The Verilator build of the same runs
+  did not finish within its 7,200 s limit on the shared machine, so none
+  ran there. The tests with a fixed seed (e2e_error_random and the numbered
+  reconf_random runs) cannot be swept that way, and the intra-only and single-stream
+  builds were not swept.
+* ``make rtl_unknown`` runs top-level tests from unknown values (four
+  states), outside CI. The average QP of a killed frame is computed from a
+  slot's QP sum that its reports never wrote, so it is unknown from
+  power-up. No record or checker takes it then.
+* The rate lanes' kind follows mode decision's phase, not the block's tag,
+  except for Intra 4x4 trials. By reading, the phase changes only once the
+  coder is idle, but no checker compares the kind a block was issued with
+  and the kind it enters a lane with. A wrong kind would give a wrong rate
+  without any assertion.
+* The work-level RAM of mode decision meets its one-writer rule
+  (``a_one_writer``) with a one-cycle margin between the last Cr AC levels
+  and the Cb DC result, by reading. Nothing in the notes states that
+  margin.
+* Three more points were found by reading and have no test. Fetch numbers
+  its window groups with 8 bits, and the request of a killed frame is
+  dropped without starting, so an entry passed over 63 times in a row could
+  match a sequence number 256 later and hand a macroblock another frame's
+  window. That needs some 63 kills each timed to drop one entry's request.
+  Rate control's clear on a stream reset lands one cycle after the learn
+  step of a DONE completion just before it, which rests on the 5-cycle
+  settle of its writes, and no checker guards it. The deblocking writeback
+  sends staging words that the frame never wrote on beats of WSTRB 0 in the
+  right-hand group of a picture whose width in macroblocks is not a
+  multiple of 4, which the interface note allows.
 * The ring check uses the host read pointer as written and the end of the
   last popped frame, so it can miss a late overwrite but never reports a
   false one.
