@@ -4513,6 +4513,25 @@ Testbench, proofs and regression:
   (``a_one_writer``) with a one-cycle margin between the last Cr AC levels
   and the Cb DC result, by reading. Nothing in the notes states that
   margin.
+* The e2e_kill_first tests kill at fixed delays from the cycle the frame's
+  first four-MB group is read in. A kill fires the old fault only in two
+  spans of that macroblock, about 64 to 77 and 130 to 156 cycles after it,
+  found by a sweep of the kill time on the RTL before the mend. If the
+  fetch or mode decision schedule shifts, the tests can leave those spans
+  and still pass. Their PROGRESS check only shows that the kill came before
+  the first macroblock left mode decision. On the old RTL 5 of the 16
+  passed although their kill landed in a span, because the fault needs a
+  count above 16 in the random start state. Only lane 0 fired, and from
+  the ports the tests cannot tell which of its inputs (an Intra 4x4 trial
+  or a main candidate's block) they reached. The error variants hold the
+  SLVERR response, and with it every later source read of every stream on
+  the same read ID, for up to 156 cycles.
+* The e2e_kill_first tests pass from unknown values as well (``make
+  rtl_unknown`` with abort_1, reset_1, error_1 and abort_3 named, and all
+  16 by hand), where before the control checker's mend each fired
+  ``a_cpl_fields`` at the killed frame's record. e2e_kill_first_intra_1 and
+  e2e_kill_first_single_1 write the RTL's output on the current reduced
+  netlists.
 * Three more points were found by reading and have no test. Fetch numbers
   its window groups with 8 bits, and the request of a killed frame is
   dropped without starting, so an entry passed over 63 times in a row could

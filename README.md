@@ -147,7 +147,12 @@ register reads in a fixed rotation, the rate law measures its model error
 against the row profile's share, and the write channel offers the data
 beats of a burst with its address instead of waiting for AWREADY, so a
 memory that takes an address only together with its data no longer stops
-the block. The unit constraints check hold at every input and output at
+the block. The block's own checkers now hold when a frame is killed during
+the first macroblock that mode decision codes after power-up: the blocks
+of an abandoned macroblock enter mode decision's rate lane with an nC of
+0 instead of one read from counts that were never written, and the control
+checker compares a completion's byte count, offset and oversize only for a
+frame that was not killed. The unit constraints check hold at every input and output at
 both corners against the neighbours' clock. All twelve units were laid out
 again under them from the current RTL, all three builds were synthesized
 again, and the netlist reset checks and netlist runs with bus errors and
@@ -169,10 +174,10 @@ block codes CAVLC streams only.
 | Bits of candidate pruning against exhaustive RDO at equal QP | at most 3% more | +2.40% at worst, 42 clip and QP pairs | `make pruning` |
 | Clock, 2.604 ns at the slow corner, whole block | met | +313 ps by the synthesis estimate (intra-only +275 ps, single-stream +286 ps) | `make synth`, `make synth_intra`, `make synth_single` |
 | Unit layouts at WC and BC | every net routed, no router or DRC violation, no negative slack, equal to RTL | all 12 layouts pass (table below), every unit laid out from the current RTL and constraints, with hold checked at every port against the neighbours' clock at both corners. Worst setup 12.6 ps (mode decision, WC, from an input), worst hold 11.2 ps (FME, BC) | `make pnr` (each unit through its own target) |
-| Netlist from unknown values | one top-level test, control outputs known after reset | reg_basic, e2e_qp0, e2e_narrow, e2e_bus_error, e2e_badcfg, e2e_resize and e2e_axi_aw_with_w (a memory that takes each write address only with its first beat) on the current default netlist, e2e_intra_status and e2e_push_uncommitted_single on the reduced ones, each with the same output as the RTL, and the reset check, with two frames coded after it, on all three current netlists. e2e_cbr has not run on the current netlist | `make gls_reset`, `make gls_reset_intra`, `make gls_reset_single`, `make build/gls/default/TEST.ok` |
+| Netlist from unknown values | one top-level test, control outputs known after reset | reg_basic, e2e_qp0, e2e_narrow, e2e_bus_error, e2e_badcfg, e2e_resize and e2e_axi_aw_with_w (a memory that takes each write address only with its first beat) on the default netlist of the RTL before the first-macroblock kill was mended, e2e_intra_status and e2e_push_uncommitted_single on the reduced ones, and e2e_kill_first_intra_1 and e2e_kill_first_single_1 on the current reduced netlists, each with the same output as the RTL, and the reset check, with two frames coded after it, on all three current netlists. e2e_cbr has not run on the current netlist | `make gls_reset`, `make gls_reset_intra`, `make gls_reset_single`, `make build/gls/default/TEST.ok` |
 | Register read and write latency, 16 streams busy | 37 and 37 cycles, as the interface note gives for the fixed rotation | read 37 and write 28 (e2e_reg_worst, the read bound reached from the ports), 33 and 24 (e2e_reg_latency16), 33 and 33 (e2e_reg_burst16), 35 and 33 (control unit test). Read bound proved, both bounds reached on the engine harness | `make top`, `make unit`, `make formal` |
 | Line and branch coverage, cover points | 90%, the test plan's points | 99.4% and 98.8% (default), 98.0% and 96.3% (intra-only), 98.4% and 97.2% (single-stream) on the RTL of release 1.0, which `make coverage` has not run on since, and 230 of 235 points, the other five unreachable (see the verification note) | `make coverage` |
-| Mutants | every one killed or proved equivalent, at most two waived | 118 rows, of which 101 killed, 8 proved equivalent by proofs run in the same target (M04, M16, M19, M20, M21, M41, M106, M114) and M104 waived (a kill flag that no legal input can tell apart, see the verification note). M36, M38 and M64 to M69 are gone with their lines, and M70 to M73 and M110 to M112, drawn from the logic that replaced them, are killed | `make mutants` |
+| Mutants | every one killed or proved equivalent, at most two waived | 120 rows, of which 102 killed, 8 proved equivalent by proofs run in the same target (M04, M16, M19, M20, M21, M41, M106, M114) and M104 waived (a kill flag that no legal input can tell apart, see the verification note). M36, M38, M64 to M69 and M120 are gone with their lines, and M70 to M73 and M110 to M112, drawn from the logic that replaced them, are killed | `make mutants` |
 | Proofs | ordering, nothing lost or doubled, progress within a bound, depths stated | commit atomicity and ring room proved by k-induction, no record lost, doubled or reordered by PDR, QP_pred never above 51 by a chain of four unit proofs. The record bound of 51 live cycles with register reads, writes and ENABLE toggles free is proved by k-induction of length 56, for one stream on the engine harness with prompt units. Frame flight bounded at 70 cycles, and 90 with reads, to depths of 85 and 105. The write arbiter's burst order, W offered without waiting for AWREADY, held requests, rotation and a handshake every 5 cycles against a slave that waits for WVALID, by PDR | `make formal` |
 | CI time | 75 minutes on 2 cores, aim of 15 on 8 | 41 min 27 s on 2 cores and 12 min 51 s on 8 free cores, with the mutant table and the proofs | `make ci` (through `.ci/run`) |
 
@@ -224,12 +229,22 @@ What the figures rest on:
   stream of the regression suite is decoded by ffmpeg equal to the
   reconstruction the encoder wrote, ffprobe reports Constrained Baseline,
   and each slice header carries the configuration of its job (`make top`,
-  95 tests and the testbench self-test, listed in the verification note).
-  Sixty-four of them compare every frame with the bit-exact reference
+  111 tests and the testbench self-test, listed in the verification note).
+  Eighty of them compare every frame with the bit-exact reference
   model (bytes, reconstruction, frame QP and the macroblock QPs of rate
   control), among them three random schedules of adds, retargets,
   resizes, forced IDRs, aborts, stream resets and block resets over up to
   sixteen streams.
+- Sixteen e2e_kill_first tests kill a stream's first frame with ABORT,
+  RESET or a bus error while mode decision codes the first macroblock
+  after power-up, at fixed seeds that also set the random initial state,
+  in all three builds, and then code every stream against the model with
+  every bound checker on. The mode decision unit test and its kill
+  variants kill the first macroblock after reset at each coding point
+  and set the counts out of range at later kills (`make top`, `make
+  unit`). On the RTL before rate lane 0's nC gate 11 of the 16 top-level
+  tests and every unit run failed on the lane's range check, and nothing
+  else fired.
 - Tests written from the interface note alone walk every field of the
   register map under each byte strobe, hold the register responses back,
   place buffers and the smallest rings against 4 KB boundaries with error
