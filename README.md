@@ -152,11 +152,13 @@ the first macroblock that mode decision codes after power-up: the blocks
 of an abandoned macroblock enter mode decision's rate lane with an nC of
 0 instead of one read from counts that were never written, and the control
 checker compares a completion's byte count, offset and oversize only for a
-frame that was not killed. The unit constraints check hold at every input and output at
-both corners against the neighbours' clock. All twelve units were laid out
-again under them from the current RTL, all three builds were synthesized
-again, and the netlist reset checks and netlist runs with bus errors and
-with such a memory passed on the new netlists. No known issue is a data
+frame that was not killed. The unit constraints check hold at every
+input and output at both corners against the neighbours' clock. All twelve
+units are laid out under them from their current RTL, mode decision again
+after its change, and the netlist runs with bus errors and with such a
+memory passed on the netlists before it. All three builds were synthesized
+again from the current RTL, and the netlist reset checks and the first
+kill tests passed on the new netlists. No known issue is a data
 corruption or a hang. The misses are listed below the tables. CABAC (Main
 profile) is specified and coded by the reference model, and its writer's
 arithmetic coder, binarizer and mode decision's residual rate lane are
