@@ -37,7 +37,9 @@ the record bound, and it changed the engine's order. DR-34 came from the
 rate runs on clips the law was not chosen on, and it changed the law's
 model error term. DR-35 and DR-36 came from a reading of the write channel
 against AXI and of the unit constraints against their own model of the
-neighbours. The changed write channel was then worked through case by case
+neighbours. DR-37 came from a run in which a frame was killed during the
+first macroblock after power-up, and DR-38 from a reading of every unit
+for the same kind of fault that followed it. The changed write channel was then worked through case by case
 (slave orders, kills in every phase of a burst, contention, take-backs and
 resets) by a reviewer who found no fault.
 
@@ -541,3 +543,30 @@ whose test does not pass yet is in its Known issues.
        and aims the outputs past the estimate's late clock tree.
      - make pnr: every unit's worst port hold at both corners, reported and
        checked (the port column of the layout table).
+   * - DR-37
+     - low
+     - A frame killed while mode decision codes the first macroblock after
+       power-up. The blocks of the abandoned macroblock still leave the
+       transform for rate lane 0, whose nC reads the counts of neighbours
+       in the macroblock that the drop no longer writes and that are not
+       reset, so nC reached 31 and the lane's own range check fired. The
+       rates are discarded, so no output was wrong.
+     - Lane 0 takes nC 0 for every block that enters it while an abandoned
+       macroblock drains. Lane 1 needs no gate, because its luma DC nC
+       reads only the context of committed neighbours.
+     - The 16 e2e_kill_first tests (make top), the md unit test and the
+       md_kill_chroma, md_kill_i4 and md_kill_inter variants (make unit),
+       mutant M119 (make mutants).
+   * - DR-38
+     - low
+     - The same kill, from unknown values. The byte count, offset and
+       oversize of a slot are written only by the writer's and output
+       DMA's reports of a live frame, so a killed first frame in a slot
+       leaves them unknown, and the control checker compared unknown with
+       unknown at its completion. No record or rate-control update takes
+       them for such a frame.
+     - The checker compares those fields only for a DONE or OVERFLOW
+       completion, and the stream of every completion in a check of its
+       own.
+     - make rtl_unknown (outside CI) with the kill tests of the regression
+       suite and e2e_kill_first tests named, and the ctrl unit test.

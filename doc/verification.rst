@@ -2015,6 +2015,13 @@ DR-35  the four e2e_axi write-order tests,          pass, and end on the cycle w
        and progress), the default netlist           default netlist matches the RTL
 DR-36  ``make pnr``, the port hold of every         positive in all twelve units (see
        unit at both corners                         Synthesis and layout)
+DR-37  the e2e_kill_first tests, the md unit        pass. On the RTL before the change 11
+       test and its kill variants, M119             of the 16 top-level tests and every md
+                                                    unit run fail on ``a_nc``
+DR-38  ``make rtl_unknown``, the ctrl unit test     pass. Before the change
+                                                    e2e_error_random, e2e_error_random_2
+                                                    and e2e_stream_reset fail from unknown
+                                                    values on ``a_cpl_fields``
 =====  ===========================================  ========================================
 
 Results
