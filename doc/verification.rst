@@ -4536,9 +4536,10 @@ Testbench, proofs and regression:
 * The e2e_kill_first tests pass from unknown values as well (``make
   rtl_unknown`` with abort_1, reset_1, error_1 and abort_3 named, and all
   16 by hand), where before the control checker's mend each fired
-  ``a_cpl_fields`` at the killed frame's record. e2e_kill_first_intra_1 and
-  e2e_kill_first_single_1 write the RTL's output on the current reduced
-  netlists.
+  ``a_cpl_fields`` at the killed frame's record. e2e_kill_first_abort_1,
+  e2e_kill_first_intra_1 and e2e_kill_first_single_1 write the RTL's
+  output on the current default, intra-only and single-stream netlists
+  from unknown values (``make build/gls/BUILD/TEST.ok``).
 * Three more points were found by reading and have no test. Fetch numbers
   its window groups with 8 bits, and the request of a killed frame is
   dropped without starting, so an entry passed over 63 times in a row could

@@ -176,7 +176,7 @@ block codes CAVLC streams only.
 | Bits of candidate pruning against exhaustive RDO at equal QP | at most 3% more | +2.40% at worst, 42 clip and QP pairs | `make pruning` |
 | Clock, 2.604 ns at the slow corner, whole block | met | +313 ps by the synthesis estimate (intra-only +275 ps, single-stream +286 ps) | `make synth`, `make synth_intra`, `make synth_single` |
 | Unit layouts at WC and BC | every net routed, no router or DRC violation, no negative slack, equal to RTL | all 12 layouts pass (table below), every unit laid out from the current RTL and constraints, with hold checked at every port against the neighbours' clock at both corners. Worst setup 12.6 ps (mode decision, WC, from an input), worst hold 11.2 ps (FME, BC) | `make pnr` (each unit through its own target) |
-| Netlist from unknown values | one top-level test, control outputs known after reset | reg_basic, e2e_qp0, e2e_narrow, e2e_bus_error, e2e_badcfg, e2e_resize and e2e_axi_aw_with_w (a memory that takes each write address only with its first beat) on the default netlist of the RTL before the first-macroblock kill was mended, e2e_intra_status and e2e_push_uncommitted_single on the reduced ones, and e2e_kill_first_intra_1 and e2e_kill_first_single_1 on the current reduced netlists, each with the same output as the RTL, and the reset check, with two frames coded after it, on all three current netlists. e2e_cbr has not run on the current netlist | `make gls_reset`, `make gls_reset_intra`, `make gls_reset_single`, `make build/gls/default/TEST.ok` |
+| Netlist from unknown values | one top-level test, control outputs known after reset | reg_basic, e2e_qp0, e2e_narrow, e2e_bus_error, e2e_badcfg, e2e_resize and e2e_axi_aw_with_w (a memory that takes each write address only with its first beat) on the default netlist of the RTL before the first-macroblock kill was mended, e2e_intra_status and e2e_push_uncommitted_single on the reduced ones, and e2e_kill_first_abort_1, e2e_kill_first_intra_1 and e2e_kill_first_single_1 on the current default, intra-only and single-stream netlists, each with the same output as the RTL, and the reset check, with two frames coded after it, on all three current netlists. e2e_cbr has not run on the current netlist | `make gls_reset`, `make gls_reset_intra`, `make gls_reset_single`, `make build/gls/default/TEST.ok` |
 | Register read and write latency, 16 streams busy | 37 and 37 cycles, as the interface note gives for the fixed rotation | read 37 and write 28 (e2e_reg_worst, the read bound reached from the ports), 33 and 24 (e2e_reg_latency16), 33 and 33 (e2e_reg_burst16), 35 and 33 (control unit test). Read bound proved, both bounds reached on the engine harness | `make top`, `make unit`, `make formal` |
 | Line and branch coverage, cover points | 90%, the test plan's points | 99.4% and 98.8% (default), 98.0% and 96.3% (intra-only), 98.4% and 97.2% (single-stream) on the RTL of release 1.0, which `make coverage` has not run on since, and 230 of 235 points, the other five unreachable (see the verification note) | `make coverage` |
 | Mutants | every one killed or proved equivalent, at most two waived | 120 rows, of which 102 killed, 8 proved equivalent by proofs run in the same target (M04, M16, M19, M20, M21, M41, M106, M114) and M104 waived (a kill flag that no legal input can tell apart, see the verification note). M36, M38, M64 to M69 and M120 are gone with their lines, and M70 to M73 and M110 to M112, drawn from the logic that replaced them, are killed | `make mutants` |
