@@ -571,6 +571,25 @@ took 334 seconds of its limit. The aim of 15 minutes on eight cores was not
 met on that shared machine, and a run on eight free cores has not been
 made.
 
+With the first-macroblock kill tests, the known-issue runs of the kill
+sweep and the mode decision kill variants, ``.ci/run`` ran from two clean
+clones with an empty HOME at the same time, one held to two cores and one
+to the other six with taskset, beside a netlist run. Both passed every
+step. On six cores it took 19 minutes 25 seconds of wall time and 6,838
+processor seconds: top 1,164 and 2,987, formal 1,130 and 2,285, mutants
+667 and 1,196, known 125 and 155, unit 95 and 88, lint 93 and 57, model 83
+and 65, elab 6 and 5. On two cores it took 53 minutes 50 seconds and 6,353
+processor seconds, within the 75 minutes with 21 minutes to spare: formal
+2,599 and 2,304, top 2,343 and 2,616, mutants 882 and 1,067, known 137 and
+166, unit 70 and 74, lint 66 and 65, model 56 and 55, elab 6 and 6. The
+regression suite held 112 runs, the self-test included, and the mutant
+table gave the line below. The run on eight free cores has not been
+repeated on this RTL::
+
+   mutants: 102 killed, 8 proved, 1 waived, 9 gone, 0 surviving, 0 not built, timed out or not run, of 120 rows
+
+The runs below were made on the RTL before that change.
+
 With W offered with its address, the write-order tests, the write
 arbiter's proofs and the new mutant rows, ``.ci/run`` ran from a clean
 clone with an empty HOME on all eight cores of a machine with nothing else

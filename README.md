@@ -109,8 +109,10 @@ eight cores is given as uptime printed it.
 
 | Run | Cores | Wall | Processor | Load average |
 | --- | --- | --- | --- | --- |
-| `.ci/run` (`make ci`) from a clean clone, current RTL | 8 | 12 min 51 s | 5,864 s | 0.5 at the start, nothing else running |
-| `.ci/run` (`make ci`) from a clean clone, current RTL | 2 (taskset) | 41 min 27 s | 4,895 s | about 1 at the start, with the throughput runs and six netlist runs on the other six cores in its first 25 minutes |
+| `.ci/run` (`make ci`) from a clean clone, current RTL | 6 (taskset) | 19 min 25 s | 6,838 s | 1.0 at the start, 21.0 at the end, beside the two-core run below and a netlist run |
+| `.ci/run` (`make ci`) from a clean clone, current RTL | 2 (taskset) | 53 min 50 s | 6,353 s | 1.0 at the start, 2.8 at the end, beside the six-core run above for its first 20 minutes and a netlist run |
+| `.ci/run` (`make ci`) from a clean clone, before the first-macroblock kill tests | 8 | 12 min 51 s | 5,864 s | 0.5 at the start, nothing else running |
+| `.ci/run` (`make ci`) from a clean clone, before the first-macroblock kill tests | 2 (taskset) | 41 min 27 s | 4,895 s | about 1 at the start, with the throughput runs and six netlist runs on the other six cores in its first 25 minutes |
 | `.ci/run` (`make ci`) from a clean clone, before W was offered with its address | 8 | 20 min 35 s | 5,558 s | about 15 at the start, 21 to 24 during the suite, beside unit layouts, a netlist run and a rate run |
 | `.ci/run` (`make ci`) from a clean clone, before W was offered with its address | 2 (taskset) | 42 min 53 s | 4,999 s | about 6 at the start and 2.5 at the end, with a layout and a simulation on the other cores in its first 20 minutes |
 | `.ci/run` (`make ci`) from a clean clone, before the kill on bus errors, the engine turns and the CABAC units | 2 (taskset) | 41 min 37 s | 4,010 s | 15.2 at the start, 12.5 at the end, 3.4 to 24.4 between |
@@ -181,7 +183,7 @@ block codes CAVLC streams only.
 | Line and branch coverage, cover points | 90%, the test plan's points | 99.4% and 98.8% (default), 98.0% and 96.3% (intra-only), 98.4% and 97.2% (single-stream) on the RTL of release 1.0, which `make coverage` has not run on since, and 230 of 235 points, the other five unreachable (see the verification note) | `make coverage` |
 | Mutants | every one killed or proved equivalent, at most two waived | 120 rows, of which 102 killed, 8 proved equivalent by proofs run in the same target (M04, M16, M19, M20, M21, M41, M106, M114) and M104 waived (a kill flag that no legal input can tell apart, see the verification note). M36, M38, M64 to M69 and M120 are gone with their lines, and M70 to M73 and M110 to M112, drawn from the logic that replaced them, are killed | `make mutants` |
 | Proofs | ordering, nothing lost or doubled, progress within a bound, depths stated | commit atomicity and ring room proved by k-induction, no record lost, doubled or reordered by PDR, QP_pred never above 51 by a chain of four unit proofs. The record bound of 51 live cycles with register reads, writes and ENABLE toggles free is proved by k-induction of length 56, for one stream on the engine harness with prompt units. Frame flight bounded at 70 cycles, and 90 with reads, to depths of 85 and 105. The write arbiter's burst order, W offered without waiting for AWREADY, held requests, rotation and a handshake every 5 cycles against a slave that waits for WVALID, by PDR | `make formal` |
-| CI time | 75 minutes on 2 cores, aim of 15 on 8 | 41 min 27 s on 2 cores and 12 min 51 s on 8 free cores, with the mutant table and the proofs | `make ci` (through `.ci/run`) |
+| CI time | 75 minutes on 2 cores, aim of 15 on 8 | 53 min 50 s on 2 cores, and 19 min 25 s on 6 cores beside the 2-core run, with the mutant table and the proofs. 12 min 51 s on 8 free cores before the first-macroblock kill tests, not measured since | `make ci` (through `.ci/run`) |
 
 Each unit is laid out alone at the default build's sizes from one
 configuration and constraints (`syn/`), with its reset nets timed and the
